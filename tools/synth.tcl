@@ -1,0 +1,44 @@
+lassign $argv build top out_dir
+set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+
+# slow corner cells, macros last
+read_liberty \
+  $lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+read_liberty $lib_dir/fakeram7_2048x39.lib $lib_dir/fakeregfile_64x64.lib
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
+# file lists take +incdir+, +define+ and -f
+proc read_file_list {path} {
+  set channel [open $path]
+  set words [regexp -all -inline {\S+} [read $channel]]
+  close $channel
+  for {set index 0} {$index < [llength $words]} {incr index} {
+    set word [lindex $words $index]
+    if {$word eq "-f"} {
+      read_file_list [lindex $words [incr index]]
+    } elseif {[string match +incdir+* $word]} {
+      read_rtl -include [string range $word 8 end]
+    } elseif {[string match +define+* $word]} {
+      read_rtl -define [string range $word 8 end]
+    } else {
+      read_rtl $word
+    }
+  }
+}
+
+read_rtl -top $top -define SYNTHESIS -define MKB_ASAP7_MACROS
+read_file_list rtl/mkb_$build.f
+set_design_rules -same_polarity -no_loops
+set_thread_count 4
+read_sdc syn/mkb.sdc
+
+synthesize
+report_results > $out_dir/results.txt
+report_checks -path_count 20 > $out_dir/timing.txt
+report_design_area > $out_dir/area.txt
+report_cell_usage > $out_dir/cells.txt
+write_netlist $out_dir/$top.v
