@@ -1,0 +1,61 @@
+SHELL := bash
+.SHELLFLAGS := -eo pipefail -c
+
+BUILDS := test small large
+TOP := mkb_top
+BUILD_DIR := build
+PYTHON ?= python3
+SEED ?= 1
+JOBS ?= 4
+TEST_JOBS ?= 1
+
+include tools/tools.mk
+include dv/tests.mk
+include dv/verilator.mk
+
+VERILATOR_LINT := verilator --lint-only --quiet-stats -Wall --top-module $(TOP) rtl/mkb_lint.vlt
+SLANG_LINT := slang -q -Wextra -Werror --top $(TOP)
+
+.PHONY: all ci check-tools lint elab test synth clean
+.PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+
+all: ci
+
+# per-landing checks, in order
+ci:
+	$(MAKE) --no-print-directory -j3 --output-sync=target lint
+	$(MAKE) --no-print-directory test
+	$(MAKE) --no-print-directory -j3 --output-sync=target elab
+
+check-tools:
+	@for tool in verilator slang $(PYTHON) $(SYNTH_EXE); do \
+	  command -v $$tool > /dev/null || { echo "error: $$tool is not on PATH" >&2; exit 1; }; \
+	done
+	@verilator --version
+	@slang --version
+	@$(SYNTH_VERSION)
+
+lint: $(addprefix lint-,$(BUILDS))
+
+$(addprefix lint-,$(BUILDS)): lint-%:
+	$(VERILATOR_LINT) -f rtl/mkb_$*.f
+	$(SLANG_LINT) -f rtl/mkb_$*.f
+
+# elaboration by synthesis
+elab: $(addprefix elab-,$(BUILDS))
+
+$(addprefix elab-,$(BUILDS)): elab-%:
+	$(call synth_elab,$*)
+
+test:
+	$(PYTHON) dv/run_tests.py --jobs $(TEST_JOBS) $(TESTS)
+
+# full-size synthesis to the slow corner, outside CI
+SYNTH_BUILD ?= large
+SYNTH_TOP ?= $(TOP)
+
+synth:
+	$(call synth_run,$(SYNTH_BUILD),$(SYNTH_TOP))
+
+clean:
+	rm -rf $(BUILD_DIR)
