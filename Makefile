@@ -12,6 +12,7 @@ TEST_JOBS ?= 1
 include tools/tools.mk
 include dv/tests.mk
 include dv/verilator.mk
+include dv/tb/top.mk
 
 VERILATOR_LINT := verilator --lint-only --quiet-stats -Wall --top-module $(TOP) rtl/mkb_lint.vlt
 SLANG_LINT := slang -q -Wextra -Werror --top $(TOP)

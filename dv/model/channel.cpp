@@ -1,0 +1,143 @@
+#include "channel.h"
+
+#include <algorithm>
+#include <cmath>
+
+namespace mkb {
+
+namespace {
+
+double root_raised_cosine(double t, double beta) {
+  if (std::fabs(t) < 1e-9) return 1.0 - beta + 4.0 * beta / M_PI;
+  if (beta > 0.0 && std::fabs(std::fabs(t) - 1.0 / (4.0 * beta)) < 1e-9) {
+    const double angle = M_PI / (4.0 * beta);
+    return beta / std::sqrt(2.0) *
+           ((1.0 + 2.0 / M_PI) * std::sin(angle) + (1.0 - 2.0 / M_PI) * std::cos(angle));
+  }
+  const double numerator = std::sin(M_PI * t * (1.0 - beta)) + 4.0 * beta * t * std::cos(M_PI * t * (1.0 + beta));
+  const double denominator = M_PI * t * (1.0 - 16.0 * beta * beta * t * t);
+  return numerator / denominator;
+}
+
+}  // namespace
+
+Channel::Channel(const ChannelConfig& config, Transmitter& transmitter)
+    : config_(config),
+      transmitter_(transmitter),
+      noise_rng_(config.seed * 0x2545f4914f6cdd1dULL + 11),
+      phase_rng_(config.seed * 0x2545f4914f6cdd1dULL + 23),
+      noise_sigma_(std::sqrt(std::pow(10.0, -config.snr_db / 10.0))),
+      tx_period_(1.0 / (1.0 + config.tx_clock_ppm * 1e-6)),
+      time_(config.start_symbol * tx_period_) {
+  // pulse table, unit energy
+  const int points = 2 * config_.pulse_span * table_resolution_ + 2;
+  table_.resize(points);
+  for (int i = 0; i < points; ++i) {
+    const double u = static_cast<double>(i) / table_resolution_ - config_.pulse_span;
+    table_[i] = root_raised_cosine(u, config_.rolloff);
+  }
+
+  // jones matrix
+  jones_ = {{{cplx(1, 0), cplx(0, 0)}, {cplx(0, 0), cplx(1, 0)}}};
+  if (config_.rotation == Rotation::swap) {
+    jones_ = {{{cplx(0, 0), cplx(1, 0)}, {cplx(1, 0), cplx(0, 0)}}};
+  } else if (config_.rotation == Rotation::random) {
+    Rng rng(config_.seed * 0x9e3779b97f4a7c15ULL + 37);
+    double v[4];
+    double norm = 0.0;
+    for (double& x : v) {
+      x = rng.normal();
+      norm += x * x;
+    }
+    norm = std::sqrt(norm);
+    const cplx a(v[0] / norm, v[1] / norm);
+    const cplx b(v[2] / norm, v[3] / norm);
+    const cplx common = std::polar(1.0, rng.uniform(-M_PI, M_PI));
+    jones_ = {{{common * a, -common * std::conj(b)}, {common * b, common * std::conj(a)}}};
+  }
+  phase_ = config_.initial_phase;
+}
+
+double Channel::pulse(double u) const {
+  const double position = (u + config_.pulse_span) * table_resolution_;
+  if (position < 0.0 || position >= static_cast<double>(table_.size() - 1)) return 0.0;
+  const auto index = static_cast<size_t>(position);
+  const double fraction = position - static_cast<double>(index);
+  return table_[index] + fraction * (table_[index + 1] - table_[index]);
+}
+
+const std::array<cplx, kPols>& Channel::impaired_symbol(int64_t n) {
+  while (first_symbol_ + static_cast<int64_t>(symbols_.size()) <= n) {
+    const int64_t index = next_phase_symbol_++;
+    if (index > 0 && config_.phase_noise_var > 0.0)
+      phase_ += std::sqrt(config_.phase_noise_var) * phase_rng_.normal();
+    for (const Slip& slip : config_.slips)
+      if (slip.symbol == index) phase_ += slip.quarter_turns * M_PI / 2.0;
+    auto clean = transmitter_.symbol(index);
+    const cplx rotation = std::polar(1.0, phase_);
+    symbols_.push_back({clean[0] * rotation, clean[1] * rotation});
+  }
+  return symbols_[static_cast<size_t>(n - first_symbol_)];
+}
+
+cplx Channel::field(int pol, double t) {
+  const double u = t / tx_period_;
+  const auto low = static_cast<int64_t>(std::ceil(u - config_.pulse_span));
+  const auto high = static_cast<int64_t>(std::floor(u + config_.pulse_span));
+  cplx sum[kPols] = {};
+  for (int64_t n = std::max<int64_t>(low, 0); n <= high; ++n) {
+    const double weight = pulse(u - static_cast<double>(n));
+    const auto& symbol = impaired_symbol(n);
+    sum[0] += weight * symbol[0];
+    sum[1] += weight * symbol[1];
+  }
+  const cplx carrier = std::polar(1.0, 2.0 * M_PI * config_.freq_offset * t);
+  return (jones_[pol][0] * sum[0] + jones_[pol][1] * sum[1]) * carrier;
+}
+
+int8_t Channel::quantize(double value) {
+  const long code = std::lround(value * config_.adc_gain);
+  ++samples_;
+  if (code > 127 || code < -128) ++saturated_;
+  return static_cast<int8_t>(std::clamp<long>(code, -128, 127));
+}
+
+AdcBeat Channel::next_beat(double sample_period, bool zero) {
+  const int count = 2 * config_.lanes;
+  const double step = 0.5 * sample_period;
+  AdcBeat beat;
+  beat.first_symbol = time_ / tx_period_;
+  for (auto& rail : beat.rail) rail.assign(count, 0);
+
+  if (!zero) {
+    for (int m = 0; m < count; ++m) {
+      const double t = time_ + m * step;
+      for (int r = 0; r < kRails; ++r) {
+        const int pol = r / 2;
+        const double instant = t - 0.5 * config_.skew[r];
+        cplx value = field(pol, instant);
+        value += cplx(noise_sigma_ * noise_rng_.normal(), noise_sigma_ * noise_rng_.normal());
+        double out;
+        if (r % 2 == 0) {
+          out = value.real();
+        } else {
+          const double phase = config_.iq_phase[pol];
+          out = config_.iq_gain[pol] * (value.imag() * std::cos(phase) - value.real() * std::sin(phase));
+        }
+        beat.rail[r][m] = quantize(out + config_.dc[r]);
+      }
+    }
+  }
+  time_ += count * step;
+
+  // drop symbols no rail can reach again
+  const double max_skew = *std::max_element(config_.skew.begin(), config_.skew.end());
+  const auto oldest = static_cast<int64_t>((time_ - 0.5 * max_skew) / tx_period_) - config_.pulse_span - 64;
+  while (!symbols_.empty() && first_symbol_ < oldest) {
+    symbols_.pop_front();
+    ++first_symbol_;
+  }
+  return beat;
+}
+
+}  // namespace mkb

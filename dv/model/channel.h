@@ -1,0 +1,98 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <vector>
+
+#include "frame.h"
+#include "rng.h"
+#include "transmitter.h"
+
+namespace mkb {
+
+enum Rail { rail_xi, rail_xq, rail_yi, rail_yq, kRails };
+
+enum class Rotation { identity, swap, random };
+
+struct Slip {
+  int64_t symbol;     // transmitted symbol from which the jump applies
+  int quarter_turns;  // +1 or -1
+};
+
+struct ChannelConfig {
+  Modulation modulation = Modulation::qam16;
+  uint64_t seed = 1;
+  int lanes = 4;
+
+  // transmitter
+  double rolloff = 0.15;
+  int pulse_span = 16;        // root-raised-cosine half length in symbols
+  double tx_clock_ppm = 0.0;  // transmitter symbol rate above nominal
+  double start_symbol = 1000.0;
+
+  // optical channel and front end
+  double snr_db = 200.0;           // symbol SNR Es/N0
+  double phase_noise_var = 0.0;    // Wiener increment variance per symbol, rad^2
+  double freq_offset = 0.0;        // carrier offset as a fraction of the symbol rate
+  double initial_phase = 0.0;
+  Rotation rotation = Rotation::identity;
+  std::vector<Slip> slips;
+  std::array<double, kRails> skew{};  // rail delay in samples, integer and fraction
+  std::array<double, kPols> iq_gain{1.0, 1.0};
+  std::array<double, kPols> iq_phase{};  // rad
+  std::array<double, kRails> dc{};       // in units of the unit-power signal
+
+  // ADC
+  double adc_gain = 40.0;  // codes for an amplitude of 1.0
+};
+
+struct AdcBeat {
+  std::array<std::vector<int8_t>, kRails> rail;
+  double first_symbol;  // transmitted-symbol time of sample 0
+};
+
+// continuous-time channel sampled at the PLL's instants. The ADC runs on every
+// clock whether or not the beat is presented, so a gap loses its samples.
+class Channel {
+ public:
+  Channel(const ChannelConfig& config, Transmitter& transmitter);
+
+  // samples of one beat, with the sample period in nominal sample periods
+  AdcBeat next_beat(double sample_period, bool zero = false);
+
+  const ChannelConfig& config() const { return config_; }
+  uint64_t saturated() const { return saturated_; }
+  uint64_t samples() const { return samples_; }
+  double time() const { return time_; }
+
+ private:
+  cplx field(int pol, double t);
+  const std::array<cplx, kPols>& impaired_symbol(int64_t n);
+  double pulse(double u) const;
+  int8_t quantize(double value);
+
+  ChannelConfig config_;
+  Transmitter& transmitter_;
+  Rng noise_rng_;
+  Rng phase_rng_;
+  double noise_sigma_;
+  double tx_period_;
+  double time_;  // nominal symbol periods
+  std::array<std::array<cplx, kPols>, kPols> jones_;
+
+  // pulse table
+  int table_resolution_ = 512;
+  std::vector<double> table_;
+
+  // impaired transmitted symbols, oldest first
+  std::deque<std::array<cplx, kPols>> symbols_;
+  int64_t first_symbol_ = 0;
+  double phase_ = 0.0;
+  int64_t next_phase_symbol_ = 0;
+
+  uint64_t saturated_ = 0;
+  uint64_t samples_ = 0;
+};
+
+}  // namespace mkb

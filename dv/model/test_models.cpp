@@ -1,0 +1,353 @@
+#include <cmath>
+#include <complex>
+#include <cstdio>
+#include <cstdlib>
+#include <string>
+#include <vector>
+
+#include "arith.h"
+#include "channel.h"
+#include "cpr_model.h"
+#include "demap_model.h"
+#include "pll.h"
+#include "rng.h"
+#include "transmitter.h"
+
+using namespace mkb;
+
+namespace {
+
+int passed = 0;
+int failed = 0;
+
+void report(const std::string& name, bool ok, const std::string& detail) {
+  std::printf("%s %s: %s\n", ok ? "PASS" : "FAIL", name.c_str(), detail.c_str());
+  (ok ? passed : failed)++;
+}
+
+// the CORDIC within the four-part error bound of the arithmetic chapter, for
+// inputs of at least a quarter of full scale
+void cordic_accuracy() {
+  constexpr int kAngleBits = 16;
+  const double lsb = 2.0 * M_PI / 65536.0;
+  const double bound = kAngleBits / 32.0 + std::atan(std::ldexp(1.0, 1 - kAngleBits)) / lsb + 0.5 +
+                       kAngleBits * std::sqrt(2.0) / (4.0 * std::ldexp(1.0, 22)) / lsb;
+  Rng rng(3);
+  double worst = 0.0;
+  for (int i = 0; i < 200000; ++i) {
+    const double radius = rng.uniform(1 << 22, (1 << 23) - 1);
+    const double angle = rng.uniform(-M_PI, M_PI);
+    const auto x = static_cast<int64_t>(std::lround(radius * std::cos(angle)));
+    const auto y = static_cast<int64_t>(std::lround(radius * std::sin(angle)));
+    const double exact = std::atan2(static_cast<double>(y), static_cast<double>(x)) / (2 * M_PI) * 65536.0;
+    double error = static_cast<double>(cordic_angle(x, y, 24, 16)) - exact;
+    error -= 65536.0 * std::round(error / 65536.0);
+    worst = std::max(worst, std::fabs(error));
+  }
+  char text[64];
+  std::snprintf(text, sizeof text, "worst %.3f LSB, bound %.3f", worst, bound);
+  report("cordic 24/16 against atan2", worst <= bound, text);
+}
+
+void rsqrt_accuracy() {
+  Rng rng(4);
+  double worst = 0.0;
+  for (int i = 0; i < 200000; ++i) {
+    const uint64_t x = (1ULL << 28) + rng.below((1ULL << 31) - (1ULL << 28) + 1);
+    const Rsqrt root = rsqrt(x, 32);
+    const double value = static_cast<double>(root.g) * std::ldexp(1.0, root.k - 16 - 14);
+    worst = std::max(worst, std::fabs(value * std::sqrt(static_cast<double>(x)) - 1.0));
+  }
+  char text[64];
+  std::snprintf(text, sizeof text, "worst relative error %.2e", worst);
+  report("rsqrt 32", worst < std::ldexp(1.0, -11), text);
+}
+
+struct Run {
+  double alpha;
+  int window;
+  bool qam16;
+  int beats;
+  double gap_chance;
+};
+
+std::complex<double> point(unsigned word, bool qam16) {
+  Complex64 value;
+  const int64_t re = (word & 1) ? -1 : 1;
+  const int64_t im = (word & 4) ? -1 : 1;
+  if (!qam16) return {181.0 * re, 181.0 * im};
+  value = {re * ((word & 2) ? 243 : 81), im * ((word & 8) ? 243 : 81)};
+  return {static_cast<double>(value.re), static_cast<double>(value.im)};
+}
+
+// every V(k) against the window sum of Eq. 2 over the decisions the model made
+void window_sums(const Run& run, int lanes) {
+  CprModel model(lanes);
+  Rng rng(static_cast<uint64_t>(run.window * 131 + lanes));
+  const auto alpha = static_cast<uint32_t>(std::lround(run.alpha * 32768.0));
+
+  // reference history per polarization: terms and the window restart
+  std::vector<std::complex<double>> terms[2];
+  size_t window_start[2] = {0, 0};
+  double worst = 0.0;
+  uint64_t exact_misses = 0;
+  uint64_t checked = 0;
+  double phase = 0.3;
+  uint32_t tag = 0;
+
+  // idle cycles first so that the table settles before traffic
+  std::vector<CprInput> inputs(1024);
+  for (auto& idle : inputs) {
+    idle.alpha = alpha;
+    idle.window = run.window;
+  }
+  for (int b = 0; b < run.beats; ++b) {
+    CprInput in;
+    in.valid = !(b > 200 && rng.chance(run.gap_chance));
+    in.tag = tag;
+    in.qam16 = run.qam16;
+    in.alpha = alpha;
+    in.window = run.window;
+    for (int pol = 0; pol < 2; ++pol) {
+      in.symbol[pol].resize(lanes);
+      for (int lane = 0; lane < lanes; ++lane) {
+        phase += 0.02 * rng.normal();
+        const std::complex<double> value =
+            point(static_cast<unsigned>(rng.below(16)), run.qam16) * std::polar(1.0, phase) +
+            std::complex<double>(8 * rng.normal(), 8 * rng.normal());
+        in.symbol[pol][lane] = {sat(std::lround(value.real()), 12), sat(std::lround(value.imag()), 12)};
+      }
+    }
+    if (in.valid) tag += lanes;
+    inputs.push_back(in);
+  }
+
+  bool previous_valid = false;
+  size_t next_input = 0;
+  for (size_t cycle = 0; cycle < inputs.size() + 8; ++cycle) {
+    CprInput in = cycle < inputs.size() ? inputs[cycle] : CprInput{};
+    if (cycle >= inputs.size()) {
+      in.alpha = alpha;
+      in.window = run.window;
+    }
+    for (const CprOutput& out : model.push(in)) {
+      if (next_input >= inputs.size()) break;
+      const CprInput& source = inputs[next_input++];
+      if (!out.valid) {
+        previous_valid = false;
+        continue;
+      }
+      const bool restart = !previous_valid;
+      previous_valid = true;
+      for (int pol = 0; pol < 2; ++pol) {
+        if (restart) window_start[pol] = terms[pol].size();
+        for (int lane = 0; lane < lanes; ++lane) {
+          // expected V(k) from the terms before k inside the window
+          const size_t k = terms[pol].size();
+          const size_t low = std::max(window_start[pol], k >= static_cast<size_t>(run.window) ? k - run.window : 0);
+          std::complex<double> expected = 0.0;
+          for (size_t l = low; l < k; ++l) expected += 4.0 * std::pow(run.alpha, static_cast<double>(k - l)) * terms[pol][l];
+          const Complex64 got = out.estimate[pol][lane];
+          const std::complex<double> value(static_cast<double>(got.re), static_cast<double>(got.im));
+          if (run.alpha == 1.0) {
+            if (value != expected) ++exact_misses;
+          } else {
+            worst = std::max(worst, std::abs(value - expected));
+          }
+          ++checked;
+
+          // the term of this symbol, from the model's tentative decision
+          const Complex64 r = source.symbol[pol][lane];
+          const std::complex<double> m = point(out.tentative[pol][lane], run.qam16);
+          const std::complex<double> product = std::complex<double>(static_cast<double>(r.re), static_cast<double>(r.im)) * std::conj(m);
+          terms[pol].push_back({static_cast<double>(rnd(std::llround(product.real()), 6)),
+                                static_cast<double>(rnd(std::llround(product.imag()), 6))});
+        }
+      }
+    }
+  }
+
+  char text[160];
+  if (run.alpha == 1.0) {
+    std::snprintf(text, sizeof text, "%llu of %llu V(k) differ from 4·sum t(l)", static_cast<unsigned long long>(exact_misses),
+                  static_cast<unsigned long long>(checked));
+    report("V(k) exact at alpha 1, L " + std::to_string(run.window) + ", " + std::to_string(lanes) + " lanes",
+           exact_misses == 0 && checked > 0 && model.unsupported().empty(), text);
+  } else {
+    // rounding residues: a few LSB per product in the scan and the join
+    const double limit = 8.0 * (run.window + lanes);
+    std::snprintf(text, sizeof text, "worst |V - 4·sum alpha^(k-l) t(l)| %.1f over %llu V(k), limit %.0f", worst,
+                  static_cast<unsigned long long>(checked), limit);
+    report("V(k) at alpha " + std::to_string(run.alpha).substr(0, 4) + ", L " + std::to_string(run.window) + ", " +
+               std::to_string(lanes) + " lanes",
+           worst <= limit && checked > 0 && model.unsupported().empty(), text);
+  }
+}
+
+// root-raised-cosine matched filter at the known symbol instants. The SNR
+// of its output against the transmitted symbols must be the configured one,
+// which checks the pulse energy, the noise scale, the sample instants and the
+// sign of the PLL word.
+void channel_snr(const char* name, double ppm, int32_t word, double offset, Rotation rotation) {
+  constexpr int kLanesHere = 4;
+  constexpr int kBeats = 6000;
+  ChannelConfig config;
+  config.modulation = Modulation::qam16;
+  config.seed = 9;
+  config.lanes = kLanesHere;
+  config.snr_db = 20.0;
+  config.tx_clock_ppm = ppm;
+  config.freq_offset = offset;
+  config.rotation = rotation;
+  config.start_symbol = 300.0;
+  Transmitter transmitter(config.modulation, config.seed);
+  Channel channel(config, transmitter);
+  Pll pll;
+  for (int i = 0; i < Pll::kLatency; ++i) pll.sample(static_cast<uint32_t>(word) & 0xffffff);
+
+  std::vector<double> time;
+  std::vector<std::complex<double>> x;
+  std::vector<std::complex<double>> y;
+  double first_beat = 0.0;
+  double drift = 0.0;
+  for (int b = 0; b < kBeats; ++b) {
+    const AdcBeat beat = channel.next_beat(pll.sample_period());
+    if (b == 0) first_beat = beat.first_symbol;
+    drift = beat.first_symbol - first_beat - static_cast<double>(b) * kLanesHere;
+    for (int m = 0; m < 2 * kLanesHere; ++m) {
+      time.push_back(beat.first_symbol + m * 0.5 * pll.sample_period() * (1.0 + ppm * 1e-6));
+      x.push_back({beat.rail[rail_xi][m] / config.adc_gain, beat.rail[rail_xq][m] / config.adc_gain});
+      y.push_back({beat.rail[rail_yi][m] / config.adc_gain, beat.rail[rail_yq][m] / config.adc_gain});
+    }
+  }
+
+  // filter, then undo the carrier and the Jones matrix by least squares
+  // over the known symbols
+  const double beta = config.rolloff;
+  auto pulse = [&](double t) {
+    if (std::fabs(t) < 1e-9) return 1.0 - beta + 4.0 * beta / M_PI;
+    if (std::fabs(std::fabs(t) - 1.0 / (4.0 * beta)) < 1e-9)
+      return beta / std::sqrt(2.0) *
+             ((1 + 2 / M_PI) * std::sin(M_PI / (4 * beta)) + (1 - 2 / M_PI) * std::cos(M_PI / (4 * beta)));
+    return (std::sin(M_PI * t * (1 - beta)) + 4 * beta * t * std::cos(M_PI * t * (1 + beta))) /
+           (M_PI * t * (1 - 16 * beta * beta * t * t));
+  };
+  const auto first = static_cast<int64_t>(time.front()) + 40;
+  const auto last = static_cast<int64_t>(time.back()) - 40;
+  std::complex<double> gram[2][2] = {};
+  std::complex<double> cross[2][2] = {};
+  std::vector<std::array<std::complex<double>, 2>> filtered;
+  std::vector<std::array<std::complex<double>, 2>> sent;
+  size_t start = 0;
+  for (int64_t k = first; k < last; ++k) {
+    while (time[start] < k - 20) ++start;
+    std::complex<double> out[2] = {};
+    for (size_t m = start; m < time.size() && time[m] < k + 20; ++m) {
+      const double weight = 0.5 * pulse(time[m] - static_cast<double>(k));
+      out[0] += weight * x[m];
+      out[1] += weight * y[m];
+    }
+    const double carrier = -2.0 * M_PI * offset * static_cast<double>(k) / (1.0 + ppm * 1e-6);
+    out[0] *= std::polar(1.0, carrier);
+    out[1] *= std::polar(1.0, carrier);
+    const auto symbol = transmitter.symbol(k);
+    filtered.push_back({out[0], out[1]});
+    sent.push_back({symbol[0], symbol[1]});
+    for (int a = 0; a < 2; ++a)
+      for (int c = 0; c < 2; ++c) {
+        gram[a][c] += std::conj(out[a]) * out[c];
+        cross[a][c] += std::conj(out[a]) * symbol[c];
+      }
+  }
+  const std::complex<double> det = gram[0][0] * gram[1][1] - gram[0][1] * gram[1][0];
+  const std::complex<double> inverse[2][2] = {{gram[1][1] / det, -gram[0][1] / det}, {-gram[1][0] / det, gram[0][0] / det}};
+  std::complex<double> solve[2][2] = {};
+  for (int a = 0; a < 2; ++a)
+    for (int c = 0; c < 2; ++c)
+      for (int e = 0; e < 2; ++e) solve[a][c] += inverse[a][e] * cross[e][c];
+  double signal = 0.0;
+  double error = 0.0;
+  for (size_t i = 0; i < filtered.size(); ++i)
+    for (int c = 0; c < 2; ++c) {
+      const std::complex<double> estimate = filtered[i][0] * solve[0][c] + filtered[i][1] * solve[1][c];
+      signal += std::norm(sent[i][c]);
+      error += std::norm(estimate - sent[i][c]);
+    }
+  const double snr_db = 10.0 * std::log10(signal / error);
+  // the pilots and preamble sit on the 16-QAM corners, 0.16 dB above the mean
+  const double expected = config.snr_db + 10.0 * std::log10((kPayload + (kSuperframe - kPayload) * 1.8) / kSuperframe);
+  const bool tracked = std::fabs(ppm * 1e-6 * 4294967296.0 - word) < 1.0;
+  char text[160];
+  std::snprintf(text, sizeof text,
+                "matched-filter SNR %.2f dB for %.2f dB, %llu of %llu samples saturated, drift %.2e symbols", snr_db,
+                expected, static_cast<unsigned long long>(channel.saturated()),
+                static_cast<unsigned long long>(channel.samples()), drift);
+  report(std::string("channel ") + name,
+         std::fabs(snr_db - expected) < 0.1 && channel.saturated() == 0 && (!tracked || std::fabs(drift) < 1e-3), text);
+}
+
+// Every LLR nonzero, its sign that of the slicer's decision, and its value
+// within half a step of 4·a·G·S/2^24 until it saturates.
+void demap_llrs() {
+  Rng rng(12);
+  uint64_t wrong_sign = 0;
+  uint64_t off = 0;
+  uint64_t count = 0;
+  for (bool qam16 : {false, true}) {
+    const double level = qam16 ? 81.0 : 181.0;
+    for (int i = 0; i < 20000; ++i) {
+      DemapSettings settings;
+      settings.qam16 = qam16;
+      settings.scale_override = rng.bit();
+      settings.programmed_scale = {static_cast<uint32_t>(rng.below(65536)), static_cast<uint32_t>(rng.below(65536))};
+      settings.monitor_scale = {static_cast<uint32_t>(rng.below(65536)), static_cast<uint32_t>(rng.below(65536))};
+      std::array<std::vector<Complex64>, 2> z;
+      std::array<std::vector<unsigned>, 2> decision;
+      for (int pol = 0; pol < 2; ++pol) {
+        const Complex64 value{rng.range(-2048, 2047), rng.range(-2048, 2047)};
+        z[pol].assign(1, value);
+        decision[pol].assign(1, CprModel::slice(value.re, value.im, qam16, nullptr));
+      }
+      const LlrBeat llrs = DemapModel::beat(z, decision, settings);
+      for (int pol = 0; pol < 2; ++pol) {
+        const double scale = settings.scale_override ? settings.programmed_scale[pol] : settings.monitor_scale[pol];
+        for (int bit = 0; bit < (qam16 ? 4 : 2); ++bit) {
+          const int value = llrs[pol][bit];
+          const int64_t component = (qam16 ? bit >= 2 : bit == 1) ? z[pol][0].im : z[pol][0].re;
+          const unsigned decided = (decision[pol][0] >> (qam16 ? bit : 2 * bit)) & 1;
+          ++count;
+          if (value == 0 || (value < 0) != (decided == 1)) ++wrong_sign;
+          const double ideal = 4.0 * level * DemapModel::metric(component, bit, qam16) * scale / std::ldexp(1.0, 24);
+          const double gain_error = std::fabs(DemapModel::metric(component, bit, qam16)) / 16384.0 + 0.5;
+          if (std::fabs(ideal) < 30.0 && std::fabs(value - ideal) > gain_error + 1.0) ++off;
+        }
+      }
+    }
+  }
+  char text[128];
+  std::snprintf(text, sizeof text, "%llu LLRs, %llu with a wrong sign or zero, %llu away from the max-log value",
+                static_cast<unsigned long long>(count), static_cast<unsigned long long>(wrong_sign),
+                static_cast<unsigned long long>(off));
+  report("demapper LLRs", wrong_sign == 0 && off == 0, text);
+}
+
+}  // namespace
+
+int main() {
+  demap_llrs();
+  channel_snr("plain", 0.0, 0, 0.0, Rotation::identity);
+  channel_snr("rotated, 100 ppm tracked by the PLL word", 100.0, static_cast<int32_t>(std::lround(100e-6 * 4294967296.0)), 0.0,
+              Rotation::random);
+  channel_snr("with carrier offset", 0.0, 0, 0.01, Rotation::swap);
+  cordic_accuracy();
+  rsqrt_accuracy();
+  for (int lanes : {4, 16}) {
+    window_sums({1.0, 10, true, 3000, 0.01}, lanes);
+    window_sums({1.0, 32, false, 3000, 0.01}, lanes);
+    window_sums({1.0, 1, true, 1000, 0.02}, lanes);
+    window_sums({0.7, 10, true, 3000, 0.01}, lanes);
+    window_sums({0.25, 5, false, 2000, 0.01}, lanes);
+  }
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}

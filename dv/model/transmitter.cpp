@@ -1,0 +1,50 @@
+#include "transmitter.h"
+
+namespace mkb {
+
+Transmitter::Transmitter(Modulation modulation, uint64_t seed)
+    : modulation_(modulation), seed_(seed), known_{known_symbols(0), known_symbols(1)} {}
+
+const Transmitter::Words& Transmitter::words(int64_t superframe) {
+  auto found = cache_.find(superframe);
+  if (found != cache_.end()) return found->second;
+
+  Rng rng(seed_ ^ (static_cast<uint64_t>(superframe) * 0xd1b54a32d192ed03ULL + 0x51ed27));
+  const unsigned mask = (1u << bits_per_symbol(modulation_)) - 1;
+  Words generated;
+  for (auto& pol_words : generated) {
+    pol_words.resize(kPayload);
+    for (auto& word : pol_words) word = static_cast<uint8_t>(rng.next() >> 60) & mask;
+  }
+  return cache_.emplace(superframe, std::move(generated)).first->second;
+}
+
+unsigned Transmitter::payload_word(int64_t superframe, int pol, int j) {
+  return words(superframe)[pol][j];
+}
+
+std::array<cplx, kPols> Transmitter::symbol(int64_t n) {
+  const int64_t superframe = n / kSuperframe;
+  const int position = static_cast<int>(n % kSuperframe);
+  std::array<cplx, kPols> out;
+  for (int pol = 0; pol < kPols; ++pol) {
+    switch (kind_at(position)) {
+      case SymbolKind::preamble:
+        out[pol] = map_known(modulation_, known_[pol].preamble[position]);
+        break;
+      case SymbolKind::pilot:
+        out[pol] = map_known(modulation_, known_[pol].pilot[(position - kPreamble) / kPilotPeriod]);
+        break;
+      case SymbolKind::payload:
+        out[pol] = map_symbol(modulation_, payload_word(superframe, pol, payload_index(position)));
+        break;
+    }
+  }
+  return out;
+}
+
+void Transmitter::forget_before(int64_t superframe) {
+  cache_.erase(cache_.begin(), cache_.lower_bound(superframe));
+}
+
+}  // namespace mkb

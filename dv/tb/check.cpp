@@ -1,0 +1,26 @@
+#include "check.h"
+
+#include <cstdarg>
+#include <vector>
+
+namespace mkb {
+
+Checks& checks() {
+  static Checks instance;
+  return instance;
+}
+
+std::string format(const char* pattern, ...) {
+  va_list args;
+  va_start(args, pattern);
+  va_list copy;
+  va_copy(copy, args);
+  const int length = std::vsnprintf(nullptr, 0, pattern, copy);
+  va_end(copy);
+  std::vector<char> buffer(static_cast<size_t>(length) + 1);
+  std::vsnprintf(buffer.data(), buffer.size(), pattern, args);
+  va_end(args);
+  return std::string(buffer.data(), static_cast<size_t>(length));
+}
+
+}  // namespace mkb

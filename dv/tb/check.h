@@ -1,0 +1,34 @@
+#pragma once
+
+#include <cstdint>
+#include <cstdio>
+#include <string>
+
+namespace mkb {
+
+// failures of one test run; the first few are printed as they happen
+class Checks {
+ public:
+  void fail(uint64_t cycle, const std::string& where, const std::string& what) {
+    if (errors_ < kPrinted)
+      std::printf("ERROR cycle %llu %s: %s\n", static_cast<unsigned long long>(cycle), where.c_str(), what.c_str());
+    if (errors_ == 0) first_ = where + ": " + what;
+    ++errors_;
+  }
+
+  void info(const std::string& text) const { std::printf("note: %s\n", text.c_str()); }
+
+  int errors() const { return errors_; }
+  const std::string& first() const { return first_; }
+
+ private:
+  static constexpr int kPrinted = 20;
+  int errors_ = 0;
+  std::string first_;
+};
+
+Checks& checks();
+
+std::string format(const char* pattern, ...) __attribute__((format(printf, 1, 2)));
+
+}  // namespace mkb

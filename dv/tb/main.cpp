@@ -1,0 +1,73 @@
+#include <chrono>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <string>
+
+#include "check.h"
+#include "tests.h"
+
+namespace mkb {
+void report_taps();
+void report_demap_tap();
+}
+
+namespace {
+
+const mkb::TestEntry kTests[] = {
+    {"smoke", mkb::test_smoke},
+    {"qpsk", mkb::test_qpsk},
+    {"qam16", mkb::test_qam16},
+    {"backpressure", mkb::test_backpressure},
+    {"overflow", mkb::test_overflow},
+    {"hw_reset", mkb::test_hw_reset},
+    {"sw_reset", mkb::test_sw_reset},
+    {"gap", mkb::test_gap},
+    {"zero", mkb::test_zero},
+    {"slips", mkb::test_slips},
+};
+
+const char* plusarg(int argc, char** argv, const char* name) {
+  const size_t length = std::strlen(name);
+  for (int i = 1; i < argc; ++i)
+    if (argv[i][0] == '+' && std::strncmp(argv[i] + 1, name, length) == 0 && argv[i][1 + length] == '=')
+      return argv[i] + 2 + length;
+  return nullptr;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  const char* name = plusarg(argc, argv, "test");
+  const char* seed = plusarg(argc, argv, "seed");
+  mkb::RunOptions options;
+  options.argc = argc;
+  options.argv = argv;
+  options.seed = seed ? std::strtoull(seed, nullptr, 0) : 1;
+  options.init_seed = options.seed;
+
+  const mkb::TestEntry* entry = nullptr;
+  for (const auto& test : kTests)
+    if (name && std::strcmp(name, test.name) == 0) entry = &test;
+  if (!entry) {
+    std::printf("usage: %s +test=NAME [+seed=N] [+verilator+rand+reset+2]\ntests:", argv[0]);
+    for (const auto& test : kTests) std::printf(" %s", test.name);
+    std::printf("\n");
+    return 2;
+  }
+
+  const auto start = std::chrono::steady_clock::now();
+  entry->function(options);
+  mkb::report_taps();
+  mkb::report_demap_tap();
+  const double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
+
+  const int errors = mkb::checks().errors();
+  if (errors == 0) {
+    std::printf("PASS top_%s seed %llu (%.1f s)\n", entry->name, static_cast<unsigned long long>(options.seed), seconds);
+    return 0;
+  }
+  std::printf("FAIL top_%s seed %llu (%.1f s, %d errors): %s\n", entry->name,
+              static_cast<unsigned long long>(options.seed), seconds, errors, mkb::checks().first().c_str());
+  return 1;
+}

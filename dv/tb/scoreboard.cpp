@@ -1,0 +1,74 @@
+#include "scoreboard.h"
+
+#include <cmath>
+
+#include "check.h"
+
+namespace mkb {
+
+void Scoreboard::add(const OutputBeat& beat) {
+  if (beat.closing) return;
+  if (beat.lock_lost) {
+    ++skipped_;
+    return;
+  }
+
+  // transmitted superframe of this output superframe
+  if (beat.frame_tag != cached_frame_tag_) {
+    double time = 0.0;
+    if (beat.frame_tag < 0 || !adc_.tx_time(static_cast<uint64_t>(beat.frame_tag), time)) {
+      checks().fail(beat.cycle, "scoreboard",
+                    format("superframe start tag %lld was never taken from the ADC",
+                           static_cast<long long>(beat.frame_tag)));
+      ++skipped_;
+      return;
+    }
+    cached_frame_tag_ = beat.frame_tag;
+    cached_superframe_ = std::llround(time / kSuperframe);
+    if (first_superframe_ < 0) first_superframe_ = cached_superframe_;
+    last_superframe_ = cached_superframe_;
+  }
+
+  const int bps = bits_per_symbol(modulation_);
+  const int per_beat = kLlrsPerBeat / (kPols * bps);
+  for (int s = 0; s < per_beat; ++s) {
+    const int j = beat.index * per_beat + s;
+    if (j >= kPayload) {
+      checks().fail(beat.cycle, "scoreboard", format("payload symbol %d beyond the superframe", j));
+      return;
+    }
+    int symbol_errors = 0;
+    for (int pol = 0; pol < kPols; ++pol) {
+      const unsigned word = adc_.transmitter().payload_word(cached_superframe_, pol, j);
+      for (int b = 0; b < bps; ++b) {
+        const int llr = beat.llr[(s * kPols + pol) * bps + b];
+        if (llr == 0 && zero_llrs_++ == 0)
+          checks().fail(beat.cycle, "scoreboard", format("zero LLR in the beat at tag %u", beat.tag));
+        const unsigned decided = llr < 0 ? 1 : 0;
+        ++bits_;
+        if (decided != ((word >> b) & 1)) {
+          ++errors_;
+          ++symbol_errors;
+        }
+      }
+    }
+    if (symbol_listener_) symbol_listener_(cached_superframe_ * kSuperframe + payload_position(j), symbol_errors);
+  }
+  if (reference_) {
+    std::vector<int> expected;
+    if (reference_(beat, expected) && expected != beat.llr) {
+      if (mismatches_ == 0) {
+        for (size_t i = 0; i < expected.size(); ++i)
+          if (expected[i] != beat.llr[i]) {
+            checks().fail(beat.cycle, "scoreboard",
+                          format("LLR %zu of the beat at tag %u is %d, the model gives %d", i, beat.tag,
+                                 beat.llr[i], expected[i]));
+            break;
+          }
+      }
+      ++mismatches_;
+    }
+  }
+}
+
+}  // namespace mkb

@@ -1,0 +1,61 @@
+#pragma once
+
+#include <cstdint>
+#include <functional>
+#include <vector>
+
+#include "adc_driver.h"
+#include "axi_sink.h"
+
+namespace mkb {
+
+// hard-decision check of the LLR signs against the transmitted payload. The
+// superframe is found from the tag of its start and the time at which the ADC
+// took that beat, so only the payload bits need to match.
+class Scoreboard {
+ public:
+  Scoreboard(AdcDriver& adc, Modulation modulation) : adc_(adc), modulation_(modulation) {}
+
+  void add(const OutputBeat& beat);
+
+  // errors of every payload symbol, by transmitted symbol number
+  using SymbolListener = std::function<void(int64_t symbol, int errors)>;
+  void on_symbol(SymbolListener listener) { symbol_listener_ = std::move(listener); }
+
+  // bit-exact reference for whole output beats, from the transaction-level model
+  using Reference = std::function<bool(const OutputBeat&, std::vector<int>&)>;
+  void set_reference(Reference reference) { reference_ = std::move(reference); }
+
+  // counts start again, for a phase of the test after an event
+  void restart_counts() {
+    bits_ = 0;
+    errors_ = 0;
+  }
+
+  uint64_t bits() const { return bits_; }
+  uint64_t bit_errors() const { return errors_; }
+  double ber() const { return bits_ ? static_cast<double>(errors_) / static_cast<double>(bits_) : 0.0; }
+  uint64_t zero_llrs() const { return zero_llrs_; }
+  uint64_t skipped_beats() const { return skipped_; }
+  uint64_t reference_mismatches() const { return mismatches_; }
+  int64_t first_superframe() const { return first_superframe_; }
+  int64_t last_superframe() const { return last_superframe_; }
+
+ private:
+  AdcDriver& adc_;
+  Modulation modulation_;
+  Reference reference_;
+  SymbolListener symbol_listener_;
+
+  uint64_t bits_ = 0;
+  uint64_t errors_ = 0;
+  uint64_t zero_llrs_ = 0;
+  uint64_t skipped_ = 0;
+  uint64_t mismatches_ = 0;
+  int64_t first_superframe_ = -1;
+  int64_t last_superframe_ = -1;
+  int64_t cached_frame_tag_ = -1;
+  int64_t cached_superframe_ = -1;
+};
+
+}  // namespace mkb

@@ -1,0 +1,353 @@
+#include <chrono>
+#include <cmath>
+
+#include "check.h"
+#include "regmap.h"
+#include "tests.h"
+
+namespace mkb {
+
+namespace {
+
+// acquisition must lock within 2^17 symbols, and output starts with the next
+// superframe, so the first beat is due one superframe and the pipeline later.
+constexpr uint64_t kLockCycles = (1u << 17) / kLanes;
+constexpr uint64_t kFrameCycles = kSuperframe / kLanes;
+constexpr uint64_t kFirstBeatCycles = kLockCycles + 2 * kFrameCycles;
+
+// settings take effect through the carrier recovery's table recompute, so the
+// ADC starts after it has certainly finished.
+constexpr uint64_t kSettleCycles = 512;
+
+// end-to-end allowance over the erfc curve, not the SNR-penalty target
+constexpr double kMarginDb = 1.5;
+
+double q_function(double x) { return 0.5 * std::erfc(x / std::sqrt(2.0)); }
+
+// Gray-coded BER over AWGN at symbol SNR Es/N0
+double ber_theory(Modulation modulation, double snr_db) {
+  const double snr = std::pow(10.0, snr_db / 10.0);
+  if (modulation == Modulation::qpsk) return q_function(std::sqrt(snr));
+  const double x = std::sqrt(snr / 5.0);
+  return (3.0 * q_function(x) + 2.0 * q_function(3.0 * x) - q_function(5.0 * x)) / 4.0;
+}
+
+const char* name_of(Modulation modulation) { return modulation == Modulation::qam16 ? "16-QAM" : "QPSK"; }
+
+ChannelConfig traffic_channel(Modulation modulation, uint64_t seed) {
+  Rng rng(seed * 0x632be59bd9b4e019ULL + 3);
+  ChannelConfig channel;
+  channel.modulation = modulation;
+  channel.seed = seed;
+  channel.lanes = kLanes;
+  channel.snr_db = modulation == Modulation::qam16 ? 18.0 : 11.0;
+  channel.tx_clock_ppm = 20.0;
+  channel.phase_noise_var = 2.0 * M_PI * 6.35e-5;
+  channel.freq_offset = 5e-3;
+  channel.initial_phase = rng.uniform(-M_PI, M_PI);
+  channel.rotation = Rotation::random;
+  channel.iq_gain = {1.02, 0.98};
+  channel.iq_phase = {0.03, -0.02};
+  channel.dc = {0.02, -0.01, 0.015, 0.0};
+  channel.start_symbol = rng.uniform(500.0, 4000.0);
+  return channel;
+}
+
+bool start_traffic(Bench& bench, Modulation modulation) {
+  bench.run_until([&] { return !bench.reset.active(); }, 4 * Bench::kResetCycles, "rst_ni never released");
+  const auto transfer = program_modulation(bench, modulation);
+  if (!transfer || !bench.complete(transfer)) return false;
+  bench.run(kSettleCycles);
+  bench.adc.enable(true);
+  return true;
+}
+
+bool await_first_beat(Bench& bench) {
+  const uint64_t before = bench.sink.beats();
+  return bench.run_until([&] { return bench.sink.beats() > before; }, kFirstBeatCycles,
+                         format("no output beat within %llu cycles of the first ADC beat",
+                                static_cast<unsigned long long>(kFirstBeatCycles)));
+}
+
+bool await_frames(Bench& bench, uint64_t count) {
+  const uint64_t target = bench.sink.frames() + count;
+  return bench.run_until([&] { return bench.sink.frames() >= target; }, (count + 1) * kFrameCycles + 512,
+                         format("fewer than %llu superframes delivered in time", static_cast<unsigned long long>(count)));
+}
+
+void check_ber(Bench& bench, Modulation modulation, double snr_db, uint64_t min_bits) {
+  const double limit = ber_theory(modulation, snr_db - kMarginDb);
+  const auto& score = bench.score;
+  checks().info(format("%s at %.1f dB: %llu bits, %llu errors, BER %.3g (erfc curve %.3g, limit %.3g)",
+                       name_of(modulation), snr_db, static_cast<unsigned long long>(score.bits()),
+                       static_cast<unsigned long long>(score.bit_errors()), score.ber(),
+                       ber_theory(modulation, snr_db), limit));
+  if (score.bits() < min_bits)
+    checks().fail(bench.dut.cycle(), "scoreboard",
+                  format("only %llu payload bits checked, %llu needed", static_cast<unsigned long long>(score.bits()),
+                         static_cast<unsigned long long>(min_bits)));
+  else if (score.ber() > limit)
+    checks().fail(bench.dut.cycle(), "scoreboard", format("BER %.3g > %.3g", score.ber(), limit));
+}
+
+uint64_t frame_bits(Modulation modulation) {
+  return static_cast<uint64_t>(kPayload) * kPols * bits_per_symbol(modulation);
+}
+
+void check_clean_stream(Bench& bench) {
+  if (bench.sink.aborted_frames() > 0)
+    checks().fail(bench.dut.cycle(), "axi",
+                  format("%llu superframes aborted", static_cast<unsigned long long>(bench.sink.aborted_frames())));
+  if (bench.sink.lock_lost_beats() > 0)
+    checks().fail(bench.dut.cycle(), "axi",
+                  format("%llu beats flagged lock lost", static_cast<unsigned long long>(bench.sink.lock_lost_beats())));
+}
+
+void traffic(const RunOptions& options, Modulation modulation, const ReadyPolicy& ready) {
+  constexpr uint64_t kFrames = 8;
+  const ChannelConfig channel = traffic_channel(modulation, options.seed);
+  Bench bench(options, channel, kFirstBeatCycles + (kFrames + 3) * kFrameCycles);
+  bench.sink.set_policy(ready);
+  if (!start_traffic(bench, modulation) || !await_first_beat(bench)) return;
+  checks().info(format("first beat after %llu cycles", static_cast<unsigned long long>(bench.dut.cycle())));
+  if (!await_frames(bench, kFrames)) return;
+  check_clean_stream(bench);
+  check_ber(bench, modulation, channel.snr_db, (kFrames - 1) * frame_bits(modulation));
+}
+
+// runs until a superframe that starts after the given tag has begun, then
+// counts bits from there.
+bool await_frame_after(Bench& bench, uint64_t tag, const std::string& what) {
+  if (!bench.run_until([&] { return bench.sink.frame_open() && bench.sink.frame_tag() > static_cast<int64_t>(tag); },
+                       kFirstBeatCycles, what))
+    return false;
+  bench.score.restart_counts();
+  return true;
+}
+
+// A gap in mid-superframe must close the open superframe with a closing
+// beat. After a gap or an all-zero span acquisition starts again and the
+// output resumes with tags that keep increasing.
+void discontinuity(const RunOptions& options, const std::vector<uint64_t>& lengths, bool zero) {
+  const Modulation modulation = Modulation::qam16;
+  const ChannelConfig channel = traffic_channel(modulation, options.seed);
+  uint64_t limit = kFirstBeatCycles + kFrameCycles;
+  for (uint64_t length : lengths) limit += kFirstBeatCycles + 4 * kFrameCycles + length;
+  Bench bench(options, channel, limit);
+  if (!start_traffic(bench, modulation) || !await_first_beat(bench) || !await_frames(bench, 1)) return;
+
+  for (uint64_t length : lengths) {
+    if (!bench.run_until([&] { return bench.sink.frame_beats() > bench.sink.beats_per_frame() / 3; }, 2 * kFrameCycles,
+                         "no superframe in progress"))
+      return;
+    const uint64_t aborted = bench.sink.aborted_frames();
+    const uint32_t tag_before = bench.sink.last_tag();
+    const uint64_t from = bench.dut.cycle() + 2;
+    if (zero)
+      bench.adc.add_zero_span(from, from + length);
+    else
+      bench.adc.add_gap(from, from + length);
+    bench.sink.expect_discontinuity();
+    bench.run(length + 2);
+    const uint64_t tag_after = bench.adc.next_tag();
+
+    if (!zero && !bench.run_until([&] { return bench.sink.aborted_frames() > aborted; }, kFrameCycles,
+                                  format("no closing beat for the superframe open at a gap of %llu cycles",
+                                         static_cast<unsigned long long>(length))))
+      return;
+    if (!await_frame_after(bench, tag_after, "no superframe after the discontinuity")) return;
+    if (bench.sink.last_tag() <= tag_before)
+      checks().fail(bench.dut.cycle(), "axi",
+                    format("tag %u after the discontinuity, %u before it", bench.sink.last_tag(), tag_before));
+    if (!await_frames(bench, 2)) return;
+    check_ber(bench, modulation, channel.snr_db, 2 * frame_bits(modulation));
+  }
+}
+
+}  // namespace
+
+void test_qpsk(const RunOptions& options) { traffic(options, Modulation::qpsk, ReadyPolicy{}); }
+
+void test_qam16(const RunOptions& options) { traffic(options, Modulation::qam16, ReadyPolicy{}); }
+
+// stalls of up to six cycles a few hundred cycles apart stay inside the
+// skid buffer at the 16-QAM output rate of 62 beats in 65.
+void test_backpressure(const RunOptions& options) {
+  ReadyPolicy ready;
+  ready.burst_min = 1;
+  ready.burst_max = 6;
+  ready.gap_min = 150;
+  ready.gap_max = 400;
+  traffic(options, Modulation::qam16, ready);
+}
+
+// A stall longer than a superframe overflows the skid buffer. The open
+// superframe must end with a closing beat and the next complete one follow.
+void test_overflow(const RunOptions& options) {
+  constexpr uint64_t kStall = 3 * kFrameCycles / 2;
+  const Modulation modulation = Modulation::qam16;
+  const ChannelConfig channel = traffic_channel(modulation, options.seed);
+  Bench bench(options, channel, kFirstBeatCycles + 8 * kFrameCycles + kStall);
+  if (!start_traffic(bench, modulation) || !await_first_beat(bench) || !await_frames(bench, 1)) return;
+
+  // stall in mid-superframe
+  if (!bench.run_until([&] { return bench.sink.frame_beats() > bench.sink.beats_per_frame() / 3; }, 2 * kFrameCycles,
+                       "no superframe in progress to stall"))
+    return;
+  const uint64_t from = bench.dut.cycle() + 1;
+  ReadyPolicy ready;
+  ready.stalls.emplace_back(from, from + kStall);
+  bench.sink.set_policy(ready);
+  bench.run(kStall);
+
+  if (!bench.run_until([&] { return bench.sink.aborted_frames() > 0; }, kFrameCycles,
+                       "no closing beat after the skid buffer overflowed"))
+    return;
+  const uint64_t frames = bench.sink.frames();
+  if (!await_frames(bench, 2)) return;
+  if (bench.sink.frames() < frames + 2) checks().fail(bench.dut.cycle(), "axi", "no complete superframe after the overflow");
+  check_ber(bench, modulation, channel.snr_db, 2 * frame_bits(modulation));
+}
+
+// rst_ni in mid-superframe, with an APB read in the first cycle after it
+void test_hw_reset(const RunOptions& options) {
+  constexpr int kPulse = 5;
+  constexpr uint32_t kProbe = 0x000;
+  const Modulation modulation = Modulation::qam16;
+  const ChannelConfig channel = traffic_channel(modulation, options.seed);
+  Bench bench(options, channel, 2 * kFirstBeatCycles + 6 * kFrameCycles);
+  if (!start_traffic(bench, modulation) || !await_first_beat(bench) || !await_frames(bench, 1)) return;
+  if (!bench.run_until([&] { return bench.sink.frame_open(); }, 2 * kFrameCycles, "no superframe in progress")) return;
+
+  bench.reset.pulse(kPulse);
+  bench.step();
+  const auto first = bench.apb.read(kProbe);
+  if (!bench.complete(first)) return;
+  if (first->setup_cycle != bench.reset.released_at())
+    checks().fail(first->setup_cycle, "apb", "the read after reset did not start in the first cycle");
+  bench.run(64);
+  const auto later = bench.apb.read(kProbe);
+  if (!bench.complete(later)) return;
+  if (first->read_data != later->read_data || first->error != later->error)
+    checks().fail(later->end_cycle, "apb",
+                  format("read of 0x%03x in the first cycle after reset gave 0x%08x/%d, 64 cycles later 0x%08x/%d",
+                         kProbe, first->read_data, first->error, later->read_data, later->error));
+
+  // settings are lost with rst_ni
+  const auto setting = program_modulation(bench, modulation);
+  if (!setting || !bench.complete(setting)) return;
+  if (!await_first_beat(bench) || !await_frames(bench, 2)) return;
+  check_ber(bench, modulation, channel.snr_db, 2 * frame_bits(modulation));
+}
+
+// software datapath reset in mid-superframe, with an APB read in the first
+// cycle after it ends
+void test_sw_reset(const RunOptions& options) {
+  constexpr int kHold = 16;
+  constexpr uint32_t kProbe = 0x000;
+  const Modulation modulation = Modulation::qam16;
+  const ChannelConfig channel = traffic_channel(modulation, options.seed);
+  Bench bench(options, channel, 2 * kFirstBeatCycles + 6 * kFrameCycles);
+  if (!start_traffic(bench, modulation) || !await_first_beat(bench) || !await_frames(bench, 1)) return;
+  if (!bench.run_until([&] { return bench.sink.frame_open(); }, 2 * kFrameCycles, "no superframe in progress")) return;
+
+  const uint64_t aborted = bench.sink.aborted_frames();
+  const auto enter = set_datapath_reset(bench, true);
+  if (!enter || !bench.complete(enter)) return;
+  bench.run(kHold);
+
+  // the read follows the releasing write back to back
+  const auto leave = set_datapath_reset(bench, false);
+  if (!leave) return;
+  const auto first = bench.apb.read(kProbe);
+  if (!bench.complete(first)) return;
+  if (first->setup_cycle != leave->end_cycle + 1)
+    checks().fail(first->setup_cycle, "apb", "the read after the software reset did not follow it directly");
+  bench.adc.restart_tags();
+  bench.sink.expect_discontinuity();
+  bench.run(64);
+  const auto later = bench.apb.read(kProbe);
+  if (!bench.complete(later)) return;
+  if (first->read_data != later->read_data || first->error != later->error)
+    checks().fail(later->end_cycle, "apb",
+                  format("read of 0x%03x right after the software reset gave 0x%08x/%d, 64 cycles later 0x%08x/%d",
+                         kProbe, first->read_data, first->error, later->read_data, later->error));
+
+  if (!bench.run_until([&] { return bench.sink.aborted_frames() > aborted; }, kFrameCycles,
+                       "no closing beat for the superframe open at the software reset"))
+    return;
+  if (!await_first_beat(bench) || !await_frames(bench, 2)) return;
+  check_ber(bench, modulation, channel.snr_db, 2 * frame_bits(modulation));
+}
+
+}  // namespace mkb
+
+namespace mkb {
+
+// a one-beat gap, then a long one, each in mid-superframe
+void test_gap(const RunOptions& options) { discontinuity(options, {1, 3000}, false); }
+
+// all-zero input for longer than a superframe, then relock
+void test_zero(const RunOptions& options) { discontinuity(options, {3 * kFrameCycles / 2}, true); }
+
+}  // namespace mkb
+
+namespace mkb {
+
+// quarter-turn slips injected after lock, one every few pilot periods and
+// half of them one symbol before a pilot. A slip counts as corrected when
+// the payload from two pilot periods after it on is decided as well as
+// before it.
+void test_slips(const RunOptions& options) {
+  constexpr int kSlips = 24;
+  constexpr int64_t kSpacing = 40 * kPilotPeriod;
+  constexpr int64_t kSettle = 2 * kPilotPeriod;
+  constexpr int64_t kCheck = 8 * kPilotPeriod;
+  constexpr double kCorrectedErrorRate = 0.05;
+  constexpr double kTarget = 0.99;
+
+  const Modulation modulation = Modulation::qam16;
+  ChannelConfig channel = traffic_channel(modulation, options.seed);
+
+  // slips from three superframes after the start of sampling, so after lock
+  Rng rng(options.seed * 0x94d049bb133111ebULL + 7);
+  const auto first = static_cast<int64_t>(channel.start_symbol) + kLockCycles * kLanes + 3 * kSuperframe;
+  std::vector<int64_t> at;
+  for (int i = 0; i < kSlips; ++i) {
+    int64_t symbol = first + i * kSpacing + rng.range(0, kSpacing / 2);
+    const int64_t position = symbol % kSuperframe;
+    if (i % 2 == 0 && position > kPreamble) symbol += kPilotPeriod - 1 - (position - kPreamble) % kPilotPeriod;
+    at.push_back(symbol);
+    channel.slips.push_back({symbol, rng.bit() ? 1 : -1});
+  }
+
+  const uint64_t cycles = static_cast<uint64_t>(at.back() + kSpacing - channel.start_symbol) / kLanes + 4 * kFrameCycles;
+  Bench bench(options, channel, cycles + kFrameCycles);
+  std::vector<std::pair<int, int>> window(kSlips, {0, 0});
+  bench.score.on_symbol([&](int64_t symbol, int errors) {
+    for (int i = 0; i < kSlips; ++i)
+      if (symbol >= at[i] + kSettle && symbol < at[i] + kSettle + kCheck) {
+        window[i].first += errors;
+        window[i].second += kPols * bits_per_symbol(modulation);
+      }
+  });
+  if (!start_traffic(bench, modulation) || !await_first_beat(bench)) return;
+  bench.run_until([&] { return bench.score.last_superframe() * kSuperframe > at.back() + kSpacing; }, cycles,
+                  "output did not reach the last slip");
+
+  int corrected = 0;
+  int seen = 0;
+  for (int i = 0; i < kSlips; ++i) {
+    if (window[i].second == 0) continue;
+    ++seen;
+    const double rate = static_cast<double>(window[i].first) / window[i].second;
+    if (rate <= kCorrectedErrorRate) ++corrected;
+  }
+  checks().info(format("%d of %d slips corrected within two pilot periods (%d inside the output)", corrected, kSlips, seen));
+  if (seen < kSlips)
+    checks().fail(bench.dut.cycle(), "slips", format("only %d of %d slips fell in checked output", seen, kSlips));
+  else if (corrected < kTarget * kSlips)
+    checks().fail(bench.dut.cycle(), "slips", format("%d of %d slips corrected, %.0f%% needed", corrected, kSlips, 100 * kTarget));
+}
+
+}  // namespace mkb

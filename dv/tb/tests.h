@@ -1,0 +1,27 @@
+#pragma once
+
+#include <string>
+
+#include "bench.h"
+
+namespace mkb {
+
+using TestFunction = void (*)(const RunOptions&);
+
+struct TestEntry {
+  const char* name;
+  TestFunction function;
+};
+
+void test_smoke(const RunOptions& options);
+void test_qpsk(const RunOptions& options);
+void test_qam16(const RunOptions& options);
+void test_backpressure(const RunOptions& options);
+void test_overflow(const RunOptions& options);
+void test_hw_reset(const RunOptions& options);
+void test_sw_reset(const RunOptions& options);
+void test_gap(const RunOptions& options);
+void test_zero(const RunOptions& options);
+void test_slips(const RunOptions& options);
+
+}  // namespace mkb

@@ -1,0 +1,57 @@
+# top-level C++ testbench, one model shared by every top-level test
+
+BUILD_DIR ?= build
+SEED ?= 1
+JOBS ?= 4
+VERILATOR ?= verilator
+VERILATOR_TEST_FLAGS ?= -Wall -Wno-fatal --assert --x-assign unique --x-initial unique -CFLAGS -O2 -j $(JOBS)
+VERILATOR_RUN_FLAGS ?= +verilator+rand+reset+2
+
+TOP_BUILD ?= $(BUILD_DIR)/top
+TOP_FILELIST ?= rtl/mkb_test.f
+TOP_LANES ?= $(shell sed -n 's/^+define+MKB_LANES=//p' $(TOP_FILELIST))
+TOP_TESTS := smoke qpsk qam16 backpressure overflow hw-reset sw-reset gap zero slips
+
+TOP_CXX := $(wildcard dv/tb/*.cpp) $(filter-out dv/model/test_%,$(wildcard dv/model/*.cpp))
+TOP_TAPS := $(wildcard dv/tb/*_taps.sv)
+TOP_DEPS := $(TOP_CXX) $(TOP_TAPS) $(wildcard dv/tb/*.h dv/model/*.h rtl/*.f rtl/*.vlt rtl/*.sv rtl/*/*.sv rtl/*/*.svh)
+TOP_BIN := $(TOP_BUILD)/Vmkb_top
+
+# -ffp-contract=off keeps the channel bit-identical on hosts with fused multiply-add
+TOP_CFLAGS := -std=c++17 -O2 -ffp-contract=off -DMKB_LANES=$(TOP_LANES)
+
+$(TOP_BIN): $(TOP_DEPS)
+	@mkdir -p $(TOP_BUILD)
+	$(VERILATOR) $(VERILATOR_TEST_FLAGS) --cc --exe --build \
+	  --top-module mkb_top --Mdir $(TOP_BUILD) -o Vmkb_top -CFLAGS "$(TOP_CFLAGS)" \
+	  -f $(TOP_FILELIST) $(TOP_TAPS) $(abspath $(TOP_CXX))
+
+# every test starts from a random flop state
+.PHONY: top-build test-top $(addprefix test-top-,$(TOP_TESTS))
+top-build: $(TOP_BIN)
+
+$(addprefix test-top-,$(TOP_TESTS)): test-top-%: $(TOP_BIN)
+	$(TOP_BIN) $(VERILATOR_RUN_FLAGS) +verilator+seed+$(SEED) +seed=$(SEED) +test=$(subst -,_,$*) \
+	  $(if $(COVERAGE),+verilator+coverage+file+$(TOP_BUILD)/coverage-$*.dat)
+
+test-top: $(addprefix test-top-,$(TOP_TESTS))
+
+# models on their own
+MODEL_TEST := $(TOP_BUILD)/test_models
+MODEL_CXX := $(wildcard dv/model/*.cpp)
+
+$(MODEL_TEST): $(MODEL_CXX) $(wildcard dv/model/*.h)
+	@mkdir -p $(dir $@)
+	$(CXX) $(TOP_CFLAGS) -Wall -o $@ $(MODEL_CXX)
+
+.PHONY: test-model
+test-model: $(MODEL_TEST)
+	$(MODEL_TEST)
+
+# float model
+.PHONY: test-float float-eq3
+test-float:
+	cd dv/float && python3 test_float.py
+
+float-eq3:
+	cd dv/float && python3 eq3_points.py
