@@ -2,31 +2,470 @@
 
 module mkb_cpr
   import mkb_pkg::*;
+  import mkb_cpr_pkg::*;
 (
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
-    input  logic                                   srst_i,
-    input  meta_t                         meta_i,
-    input  sym_beat_t                     sym_i,
-    input  quadrant_t [POLS-1:0] quadrant_i,
-    input  logic [LANES-1:0]              sf_start_i,
-    input  logic                                   framed_i,
-    input  cpr_cfg_t                      cfg_i,
-    input  modulation_e                   modulation_i,
-    input  logic                                   joint_allowed_i,
-    output meta_t                         meta_o,
-    output sym_beat_t                     z_o,
-    output decision_beat_t                decision_o,
-    output decision_beat_t                tentative_o,
-    output phasor_beat_t                  phasor_o,
-    output cpr_status_t                   status_o
+    input  logic                       clk_i,
+    // the assertions sample the reset synchronously
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                       rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                       srst_i,
+    input  meta_t                      meta_i,
+    input  sym_beat_t                  sym_i,
+    input  quadrant_t      [ POLS-1:0] quadrant_i,
+    input  logic           [LANES-1:0] sf_start_i,
+    input  logic                       framed_i,
+    input  cpr_cfg_t                   cfg_i,
+    input  modulation_e                modulation_i,
+    input  logic                       joint_allowed_i,
+    output meta_t                      meta_o,
+    output sym_beat_t                  z_o,
+    output decision_beat_t             decision_o,
+    output decision_beat_t             tentative_o,
+    output phasor_beat_t               phasor_o,
+    output cpr_status_t                status_o
 );
 
-  assign meta_o = '0;
-  assign z_o = '0;
-  assign decision_o = '0;
-  assign tentative_o = '0;
-  assign phasor_o = '0;
-  assign status_o = '0;
+  // input port to output port, in cycles
+  localparam int unsigned LATENCY = STAGE_OUT + 1;
+
+  localparam int unsigned SYM_BEAT_W = $bits(sym_beat_t);
+  localparam int unsigned STAGE_DEROTATE = STAGE_TERMS - DEROTATE_LATENCY;
+
+  typedef struct packed {
+    logic valid;
+    logic restart;
+    logic stop;
+  } meta_flags_t;
+
+  // input stage: restart, table switch, rotation by j^-Q
+  logic valid_previous_q;
+  logic restart_in;
+  logic switch_now;
+  logic [LANE_W-1:0] switch_lane;
+  logic bank_now;
+  tables_t tables;
+  logic pending;
+  phase_t relative;
+  beat_ctrl_t ctrl_d;
+  beat_ctrl_t ctrl_q;
+  sym_beat_t sym_d;
+  sym_beat_t sym_q;
+  meta_t meta_d;
+  meta_t meta_q;
+
+  assign restart_in = meta_i.valid && (meta_i.restart || !valid_previous_q);
+
+  mkb_cpr_alpha_table u_alpha_table (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (srst_i),
+      .alpha_i      (cfg_i.alpha),
+      .window_i     (cfg_i.window),
+      .joint_i      (cfg_i.joint),
+      .valid_i      (meta_i.valid),
+      .restart_i    (restart_in),
+      .sf_start_i   (sf_start_i),
+      .framed_i     (framed_i),
+      .switch_o     (switch_now),
+      .switch_lane_o(switch_lane),
+      .bank_o       (bank_now),
+      .tables_o     (tables),
+      .pending_o    (pending)
+  );
+
+  always_comb begin
+    ctrl_d = '0;
+    ctrl_d.valid = meta_i.valid;
+    ctrl_d.restart = restart_in;
+    ctrl_d.switch_at.switched = switch_now;
+    ctrl_d.switch_at.lane = switch_lane;
+    ctrl_d.bank = bank_now;
+    ctrl_d.modulation = modulation_i;
+    ctrl_d.relative = relative;
+    for (int lane = 0; lane < LANES; lane++) begin
+      ctrl_d.joint[lane] = joint_allowed_i &&
+          tables[lane_bank(ctrl_d.switch_at, ctrl_d.bank, lane)].joint;
+    end
+  end
+
+  for (genvar pol = 0; pol < POLS; pol++) begin : g_rotate
+    mkb_cpr_rotate u_rotate (
+        .quadrant_i(quadrant_i[pol]),
+        .sym_i     (sym_i[pol]),
+        .sym_o     (sym_d[pol])
+    );
+  end
+
+  always_comb begin
+    meta_d = meta_i;
+    meta_d.quadrant = quadrant_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_previous_q <= 1'b0;
+      ctrl_q <= '0;
+    end else if (srst_i) begin
+      valid_previous_q <= 1'b0;
+      ctrl_q <= '0;
+    end else begin
+      valid_previous_q <= meta_i.valid;
+      ctrl_q <= ctrl_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    sym_q  <= sym_d;
+    meta_q <= meta_d;
+  end
+
+  // tentative pass
+  sym_beat_t sym_derotate;
+  decision_beat_t tentative;
+
+  mkb_cpr_delay #(
+      .WIDTH(SYM_BEAT_W),
+      .DEPTH(STAGE_DEROTATE)
+  ) u_sym_derotate (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(srst_i),
+      .data_i (sym_q),
+      .data_o (sym_derotate)
+  );
+
+  mkb_cpr_tentative u_tentative (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (srst_i),
+      .ctrl_i     (ctrl_q),
+      .sym_i      (sym_q),
+      .sym_late_i (sym_derotate),
+      .tentative_o(tentative)
+  );
+
+  // beat control taps
+  beat_ctrl_t ctrl_terms;
+  beat_ctrl_t ctrl_scan;
+  beat_ctrl_t ctrl_join;
+  beat_ctrl_t ctrl_relative;
+  beat_ctrl_t ctrl_v;
+
+  mkb_cpr_delay #(
+      .WIDTH($bits(beat_ctrl_t)),
+      .DEPTH(STAGE_TERMS),
+      .RESET(1'b1)
+  ) u_ctrl_terms (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(srst_i),
+      .data_i (ctrl_q),
+      .data_o (ctrl_terms)
+  );
+
+  mkb_cpr_delay #(
+      .WIDTH($bits(beat_ctrl_t)),
+      .DEPTH(STAGE_SCAN - STAGE_TERMS),
+      .RESET(1'b1)
+  ) u_ctrl_scan (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(srst_i),
+      .data_i (ctrl_terms),
+      .data_o (ctrl_scan)
+  );
+
+  mkb_cpr_delay #(
+      .WIDTH($bits(beat_ctrl_t)),
+      .DEPTH(STAGE_JOIN - STAGE_SCAN),
+      .RESET(1'b1)
+  ) u_ctrl_join (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(srst_i),
+      .data_i (ctrl_scan),
+      .data_o (ctrl_join)
+  );
+
+  mkb_cpr_delay #(
+      .WIDTH($bits(beat_ctrl_t)),
+      .DEPTH(STAGE_V - ROM_LATENCY - STAGE_JOIN),
+      .RESET(1'b1)
+  ) u_ctrl_relative (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(srst_i),
+      .data_i (ctrl_join),
+      .data_o (ctrl_relative)
+  );
+
+  mkb_cpr_delay #(
+      .WIDTH($bits(beat_ctrl_t)),
+      .DEPTH(ROM_LATENCY),
+      .RESET(1'b1)
+  ) u_ctrl_v (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(srst_i),
+      .data_i (ctrl_relative),
+      .data_o (ctrl_v)
+  );
+
+  // symbols for the terms and the final correction
+  sym_beat_t sym_terms;
+  sym_beat_t sym_final;
+
+  mkb_cpr_delay #(
+      .WIDTH(SYM_BEAT_W),
+      .DEPTH(DEROTATE_LATENCY)
+  ) u_sym_terms (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(srst_i),
+      .data_i (sym_derotate),
+      .data_o (sym_terms)
+  );
+
+  mkb_cpr_delay #(
+      .WIDTH(SYM_BEAT_W),
+      .DEPTH(STAGE_FINAL - STAGE_TERMS)
+  ) u_sym_final (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(srst_i),
+      .data_i (sym_terms),
+      .data_o (sym_final)
+  );
+
+  // window sums per polarization
+  vsum_beat_t x;
+  vsum_beat_t y;
+  vsum_beat_t v;
+
+  for (genvar pol = 0; pol < POLS; pol++) begin : g_pol
+    mkb_cpr_terms u_terms (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .clear_i    (srst_i),
+        .ctrl_i     (ctrl_terms),
+        .sym_i      (sym_terms[pol]),
+        .tentative_i(tentative[pol]),
+        .tables_i   (tables),
+        .x_o        (x[pol])
+    );
+
+    mkb_cpr_scan u_scan (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .clear_i (srst_i),
+        .ctrl_i  (ctrl_scan),
+        .x_i     (x[pol]),
+        .tables_i(tables),
+        .y_o     (y[pol])
+    );
+
+    mkb_cpr_recursion u_recursion (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .clear_i (srst_i),
+        .ctrl_i  (ctrl_join),
+        .y_i     (y[pol]),
+        .tables_i(tables),
+        .v_o     (v[pol])
+    );
+  end
+
+  // relative phase between the polarizations
+  mkb_cpr_relative u_relative (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (srst_i),
+      .valid_i     (ctrl_v.valid),
+      .restart_i   (ctrl_v.restart),
+      .v_x_i       (v[0][0]),
+      .v_y_i       (v[1][0]),
+      .floor_i     (cfg_i.magnitude_floor),
+      .leak_shift_i(cfg_i.relative_leak_shift),
+      .relative_o  (relative)
+  );
+
+  // phasors and final decisions
+  vsum_beat_t v_normalize;
+  vsum_lanes_t v_joint;
+  sym_beat_t z;
+  decision_beat_t decision;
+  phasor_beat_t phasor;
+  logic held;
+
+  mkb_cpr_phasor u_phasor (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (srst_i),
+      .ctrl_i          (ctrl_v),
+      .relative_early_i(ctrl_relative.relative),
+      .v_i             (v),
+      .sym_i           (sym_final),
+      .floor_i         (cfg_i.magnitude_floor),
+      .v_o             (v_normalize),
+      .v_joint_o       (v_joint),
+      .z_o             (z),
+      .decision_o      (decision),
+      .phasor_o        (phasor),
+      .held_o          (held)
+  );
+
+  // tentative decisions to the output
+  decision_beat_t tentative_out;
+
+  mkb_cpr_delay #(
+      .WIDTH($bits(decision_beat_t)),
+      .DEPTH(STAGE_OUT - STAGE_TERMS)
+  ) u_tentative_out (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(srst_i),
+      .data_i (tentative),
+      .data_o (tentative_out)
+  );
+
+  // metadata, flags through reset flops
+  meta_t meta_tap;
+  meta_t meta_out;
+  meta_flags_t flags_q;
+  meta_flags_t flags_tap;
+  meta_flags_t flags_out;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flags_q <= '0;
+    end else if (srst_i) begin
+      flags_q <= '0;
+    end else begin
+      flags_q <= '{valid: meta_i.valid, restart: meta_i.restart, stop: meta_i.stop};
+    end
+  end
+
+  mkb_cpr_delay #(
+      .WIDTH($bits(meta_t)),
+      .DEPTH(STAGE_NORMALIZE)
+  ) u_meta_tap (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(srst_i),
+      .data_i (meta_q),
+      .data_o (meta_tap)
+  );
+
+  mkb_cpr_delay #(
+      .WIDTH($bits(meta_t)),
+      .DEPTH(LATENCY - 1 - STAGE_NORMALIZE)
+  ) u_meta_out (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(srst_i),
+      .data_i (meta_tap),
+      .data_o (meta_out)
+  );
+
+  mkb_cpr_delay #(
+      .WIDTH($bits(meta_flags_t)),
+      .DEPTH(STAGE_NORMALIZE),
+      .RESET(1'b1)
+  ) u_flags_tap (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(srst_i),
+      .data_i (flags_q),
+      .data_o (flags_tap)
+  );
+
+  mkb_cpr_delay #(
+      .WIDTH($bits(meta_flags_t)),
+      .DEPTH(STAGE_OUT - STAGE_NORMALIZE),
+      .RESET(1'b1)
+  ) u_flags_out (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(srst_i),
+      .data_i (flags_tap),
+      .data_o (flags_out)
+  );
+
+  always_comb begin
+    meta_o = meta_out;
+    meta_o.valid = flags_out.valid;
+    meta_o.restart = flags_out.restart;
+    meta_o.stop = flags_out.stop;
+  end
+
+  // outputs of invalid beats are zero
+  assign z_o = flags_out.valid ? z : '0;
+  assign decision_o = flags_out.valid ? decision : '0;
+  assign tentative_o = flags_out.valid ? tentative_out : '0;
+  assign phasor_o = flags_out.valid ? phasor : '0;
+
+  // status
+  logic joint_active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      joint_active_q <= 1'b0;
+    end else if (srst_i) begin
+      joint_active_q <= 1'b0;
+    end else begin
+      joint_active_q <= joint_allowed_i && tables[bank_now].joint;
+    end
+  end
+
+  assign status_o = '{
+          pending: pending,
+          joint_active: joint_active_q,
+          floor_hold: held && flags_out.valid
+      };
+
+  // taps for the testbench binds, all at the normalization input
+  logic v_tap_valid;
+  tag_t v_tap_tag;
+  logic [LANES-1:0] v_tap_restart;
+  logic [LANES-1:0] v_tap_joint_lanes;
+  vsum_lanes_t v_tap_x;
+  vsum_lanes_t v_tap_y;
+  vsum_lanes_t v_tap_joint;
+  beat_ctrl_t ctrl_tap;
+
+  mkb_cpr_delay #(
+      .WIDTH($bits(beat_ctrl_t)),
+      .DEPTH(JOINT_V_LATENCY),
+      .RESET(1'b1)
+  ) u_ctrl_tap (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(srst_i),
+      .data_i (ctrl_v),
+      .data_o (ctrl_tap)
+  );
+
+  assign v_tap_valid = ctrl_tap.valid;
+  assign v_tap_tag = meta_tap.tag;
+  assign v_tap_x = v_normalize[0];
+  assign v_tap_y = v_normalize[1];
+  assign v_tap_joint = v_joint;
+  assign v_tap_joint_lanes = ctrl_tap.joint;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_tap
+    assign v_tap_restart[lane] = lane_restart(ctrl_tap.restart, ctrl_tap.switch_at, lane);
+  end
+
+  `MKB_ASSERT_KNOWN(meta_valid_known, meta_o.valid, clk_i, rst_ni)
+  `MKB_ASSERT(tap_matches_meta, v_tap_valid == flags_tap.valid, clk_i, rst_ni)
+  `MKB_ASSERT(outputs_known, meta_o.valid |-> !$isunknown({z_o, decision_o, phasor_o}), clk_i,
+              rst_ni)
+  `MKB_ASSERT(restart_after_gap, meta_i.valid && !valid_previous_q |-> restart_in, clk_i, rst_ni)
+
+  logic unused;
+  assign unused = ^{v_tap_valid, v_tap_tag, v_tap_restart, v_tap_joint_lanes, v_tap_x, v_tap_y,
+                    v_tap_joint, flags_tap.restart, flags_tap.stop, ctrl_tap.bank,
+                    ctrl_tap.modulation, ctrl_tap.relative};
 
 endmodule

@@ -1,0 +1,760 @@
+Carrier phase recovery
+======================
+
+The carrier phase recovery (``mkb_cpr``) removes the residual carrier phase
+of both polarizations with the forgetting-factor decision-aided maximum
+likelihood estimator of Eq. 2 of the forgetting-factor paper (*Study on the
+Performance of Decision-Aided Maximum Likelihood Phase Estimation with a
+Forgetting Factor*, section 2). For every symbol *k* it forms
+
+.. math::
+
+   V(k) = \sum_{l=k-L}^{k-1} \alpha^{k-l}\, r(l)\, \tilde m^*(l)
+
+over the tentative decisions m̃, normalizes V(k) to a unit phasor V̂(k), and
+decides the symbol from z(k) = r(k)·V̂*(k). The window ends at k − 1, so the
+decision delay d of the extended Eq. 3 is zero.
+
+A beat passes two passes. The tentative pass forms a feed-forward reference
+from the fourth power of the ring symbols over a centred 16-symbol window and
+slices the input derotated by it. The second pass forms the terms
+t(l) = r(l)·m̃*(l), subtracts the term that leaves the window, runs an
+α-weighted parallel prefix scan across the beat, joins it with the state
+carried from the previous beat and normalizes every V(k). The state recursion
+from beat to beat is look-ahead transformed by M = 2, so its multiply and its
+add each get a cycle of their own.
+
+The unit is a fixed-latency pipeline of ``LATENCY`` cycles. It takes a beat
+on every clock and never stalls.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 8 48
+
+   * - Port
+     - Type
+     - Dir
+     - Description
+   * - ``clk_i``, ``rst_ni``
+     - logic
+     - in
+     - Clock and asynchronous active-low reset.
+   * - ``srst_i``
+     - logic
+     - in
+     - Software datapath reset. It clears the same state as ``rst_ni`` and
+       empties the pipeline.
+   * - ``meta_i``
+     - ``meta_t``
+     - in
+     - Beat metadata. ``valid`` marks a beat and ``restart`` the first beat
+       after a discontinuity.
+   * - ``sym_i``
+     - ``sym_beat_t``
+     - in
+     - Input symbols after the frequency-offset removal, 1.0 = 256.
+   * - ``quadrant_i``
+     - ``quadrant_t [2]``
+     - in
+     - Quadrant Q per polarization from the slip unit. It is sampled with
+       the beat at the input.
+   * - ``sf_start_i``
+     - ``logic [LANES]``
+     - in
+     - Superframe-start lane mask of the input beat, from the frame unit.
+   * - ``framed_i``
+     - logic
+     - in
+     - ``sf_start_i`` is valid (the frame unit is locked).
+   * - ``cfg_i``
+     - ``cpr_cfg_t``
+     - in
+     - Settings, see below.
+   * - ``modulation_i``
+     - ``modulation_e``
+     - in
+     - QPSK or 16-QAM. It is sampled with the beat at the input.
+   * - ``joint_allowed_i``
+     - logic
+     - in
+     - Joint mode is allowed by acquisition control. It is sampled with the
+       beat at the input.
+   * - ``meta_o``
+     - ``meta_t``
+     - out
+     - ``meta_i`` delayed by ``LATENCY`` cycles, every cycle, with
+       ``quadrant`` replaced by the Q applied to the beat.
+   * - ``z_o``
+     - ``sym_beat_t``
+     - out
+     - Phase-corrected symbols z(k) = r(k)·V̂*(k), 1.0 = 256.
+   * - ``decision_o``
+     - ``decision_beat_t``
+     - out
+     - Final decisions m̂(k) as Gray bits.
+   * - ``tentative_o``
+     - ``decision_beat_t``
+     - out
+     - Tentative decisions m̃(k) as Gray bits.
+   * - ``phasor_o``
+     - ``phasor_beat_t``
+     - out
+     - The phasor V̂(k) that corrected symbol *k*, 1.0 = 1024. In joint mode
+       Y carries V̂_J(k)·ê*.
+   * - ``status_o``
+     - ``cpr_status_t``
+     - out
+     - Status, see below.
+
+The data outputs of a beat whose ``meta_o.valid`` is low are zero.
+
+Settings and status
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 62
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``cfg_i.alpha``
+     - 16
+     - Forgetting factor α, unsigned Q1.15. 0x8000 is exactly 1.0. Values
+       above 0x8000 are used as 0x8000 and values below 0x2000 as 0x2000.
+   * - ``cfg_i.window``
+     - 6
+     - Window length L. Values below 1 are used as 1 and values above 32
+       as 32.
+   * - ``cfg_i.joint``
+     - 1
+     - Joint carrier recovery of both polarizations. It is in force while
+       ``joint_allowed_i`` is high.
+   * - ``cfg_i.magnitude_floor``
+     - 16
+     - Below this \|V\|², in units of 2\ :sup:`14` of the V scale, the previous
+       phasor is held.
+   * - ``cfg_i.relative_leak_shift``
+     - 4
+     - Leak of the relative-phase average, 2\ :sup:`−s`.
+   * - ``status_o.pending``
+     - 1
+     - A new α, L or joint setting waits for its table or its switch point.
+       It follows the recompute state and ``cfg_i`` without delay.
+   * - ``status_o.joint_active``
+     - 1
+     - The applied joint setting and ``joint_allowed_i``, registered once.
+   * - ``status_o.floor_hold``
+     - 1
+     - A lane of the valid output beat held its phasor.
+
+α, L and ``joint`` take effect only through the double-buffered α-power table
+(see `Forgetting factor and window`_). ``magnitude_floor`` and
+``relative_leak_shift`` act at once.
+
+Notation
+--------
+
+Values are two's complement unless said otherwise. *x* >>> *n* is an
+arithmetic shift right, which rounds toward minus infinity.
+rnd\ :sub:`n`\ (*x*) is (*x* + 2\ :sup:`n−1`) >>> *n*, rounding half up.
+sat\ :sub:`w`\ (*x*) clamps *x* to the range of a signed *w*-bit value. A
+complex product *a*·*b** is (a.re·b.re + a.im·b.im, a.im·b.re − a.re·b.im)
+and *a*·*b* is (a.re·b.re − a.im·b.im, a.re·b.im + a.im·b.re), each sum
+formed exactly before its rounding. Lane 0 of a beat is the oldest symbol.
+*N* is ``LANES``.
+
+Input rotation and restart
+--------------------------
+
+The input beat is rotated by j\ :sup:`−Q` per polarization, Q taken from
+``quadrant_i`` in the cycle the beat is at the input. For r = (a, b) the
+result is (a, b), (b, −a), (−a, −b) and (−b, a) for Q = 0, 1, 2 and 3. A
+negation saturates, so −(−2048) is 2047. The rotated symbol is r(k) in every
+formula below, and Q is written into ``meta_o.quadrant``.
+
+A valid beat is a *restart beat* when ``meta_i.restart`` is set or when the
+input beat of the previous cycle was not valid (the first beat after a gap,
+a reset or a software reset). A restart beat clears every cross-beat state
+for itself and all later beats: the tentative look-ahead window, the unwrap
+counts, the term history, the carried state V, the held phasors and the
+relative-phase average. The α-power table, the applied α, L and joint
+setting and the recompute are not touched by a restart.
+
+Tentative pass
+--------------
+
+Fourth power
+~~~~~~~~~~~~
+
+For every symbol r = (a, b):
+
+* p = a² + b² (unsigned).
+* The symbol is a *ring symbol* in QPSK always. In 16-QAM it is a ring
+  symbol when p < 34,340 (inner ring, \|r\| = √2·d) or p > 98,304 (outer ring,
+  \|r\| = 3√2·d), with 1.0·1.0 = 65,536. The inner limit is the square of the
+  amplitude halfway between the inner and middle rings. The outer limit
+  (\|r\| = 1.22) sits above the halfway amplitude (1.17) because a middle-ring
+  symbol taken for an outer one turns the fourth-power sum by 106 degrees,
+  while a lost outer symbol only weakens it. With the halfway limit the unit
+  testbench saw quarter-turn slips of the tentative reference at 20 dB.
+* q = sat\ :sub:`16`\ (rnd\ :sub:`8`\ (a² − b²), rnd\ :sub:`8`\ (2ab)).
+* f = (sat\ :sub:`20`\ (rnd\ :sub:`6`\ (q.re² − q.im²)),
+  sat\ :sub:`20`\ (rnd\ :sub:`6`\ (2·q.re·q.im))) for a ring symbol of a
+  valid beat, and 0 otherwise.
+
+Window sums
+~~~~~~~~~~~
+
+A beat has N/4 sub-blocks of four symbols. Sub-block *s* covers lanes 4s to
+4s + 3, and its window sum is S(s) = Σ f(l) over the 16 symbols from lane
+4s − 6 to lane 4s + 9, lanes outside the beat being taken from the
+neighbouring beats (negative lanes from earlier beats, lanes ≥ N from later
+beats). A symbol of another beat is left out (counts as 0) when a restart
+beat lies between it and the sub-block's beat: an earlier beat's symbol when
+the sub-block's beat or a beat after the earlier one up to it is a restart
+beat, and a later beat's symbol when that later beat or a beat before it
+after the sub-block's beat is a restart beat. The sums are exact (24 bits).
+To see the later symbols the beat waits ⌈6/N⌉ cycles (2 at 4 lanes, 1 at 16
+and 64 lanes).
+
+Joint combination
+~~~~~~~~~~~~~~~~~
+
+In joint mode the X channel uses
+
+  S_J(s) = sat\ :sub:`24`\ (S_X(s) + rnd\ :sub:`10`\ (S_Y(s)·ê⁴))
+
+per component, where ê⁴ is the phasor table entry at phase (4·ψ) mod 4096,
+ψ being the 12-bit relative phase of the beat (see `Joint mode`_). The Y
+channel always uses S_Y. Per-polarization mode uses S_X and S_Y.
+
+Angle and unwrap
+~~~~~~~~~~~~~~~~
+
+Each channel's sum goes through the vectoring CORDIC (``mkb_cordic``,
+``IN_W`` = 24, ``ANGLE_W`` = 16), which gives a = angle(S) in units of
+2\ :sup:`−16` turn. The fourth power of every ring point is negative real,
+so the reference angle is θ = ((a + 2\ :sup:`15`) mod 2\ :sup:`16`) >> 2, an
+unsigned 14-bit value in units of 2\ :sup:`−16` turn (a quarter turn is
+2\ :sup:`14`).
+
+Consecutive sub-blocks s − 1 and s of a channel give the step
+
+* +1 when θ(s) − θ(s − 1) < −2\ :sup:`13`,
+* −1 when θ(s) − θ(s − 1) > 2\ :sup:`13`,
+* 0 otherwise, and 0 for the first sub-block of a restart beat.
+
+Sub-block 0 of a beat takes θ(s − 1) from the last sub-block of the previous
+beat. The quarter-turn count is c(s) = (C + Σ steps of sub-blocks 0 to s)
+mod 4, where C is the count carried in from the previous beat, and C then
+becomes c of the last sub-block. C is 0 at a restart beat (before its steps
+are added). Each channel has its own count. In joint mode the X channel's
+count is the joint count, and it runs on without a jump when the mode
+changes.
+
+The reference phase of sub-block *s* is φ = c·2\ :sup:`14` + θ (16 bits) and
+its 12-bit phase is φ\ :sub:`12` = ((φ + 8) >> 4) mod 4096. In joint mode
+the Y channel uses (φ\ :sub:`12,X` − ψ) mod 4096 instead of its own. The
+phasor ``P`` of sub-block *s* is the phasor table entry (``mkb_phasor_rom``)
+at φ\ :sub:`12`.
+
+Tentative decision
+~~~~~~~~~~~~~~~~~~
+
+Each symbol of the sub-block is derotated, y = (rnd\ :sub:`10`\ (r·P*).re,
+rnd\ :sub:`10`\ (r·P*).im), without saturation, and sliced (see `Slicer`_).
+The tentative decision m̃ is output on ``tentative_o``.
+
+Slicer
+~~~~~~
+
+A component *x* gives neg = (x < 0) and \|x\| = −x or x. In QPSK the point is
+(±181, ±181) with the signs of the components, and the decision bits are
+``i_neg``, ``q_neg`` with the outer bits 0. In 16-QAM each component is
+outer when \|x\| ≥ 162, and its value is ±243 (outer) or ±81 (inner).
+
+Terms and window exit
+---------------------
+
+The term of symbol *l* is formed exactly and rounded once:
+
+  t(l) = (rnd\ :sub:`6`\ (r(l)·m̃*(l)).re, rnd\ :sub:`6`\ (r(l)·m̃*(l)).im)
+
+with m̃ at its constellation values. t is 16 bits per component (1.0·1.0 is
+1,024). A term history holds the terms of the last 32 symbols of each
+polarization in flops (2,048 bits in all).
+
+A *window restart* happens at lane 0 of a restart beat and at the switch
+lane of a table switch (see `Forgetting factor and window`_). Let n(l) be the
+number of symbols from the latest window restart at or before symbol *l* to
+*l* (0 at the restart symbol itself), which saturates at 63. The leaving term
+is t(l − L) when n(l) ≥ L and 0 otherwise, L being the window of the table
+that symbol *l* uses.
+
+The scan input is
+
+  x(l) = rnd\ :sub:`13`\ (A\ :sub:`1`·t(l) − A\ :sub:`L+1`·t(l − L))
+
+per component, with A\ :sub:`n` from the table (A\ :sub:`1` = α). Values from
+here on carry F = 2 fraction bits below the term scale, so x, y, P and V are
+signed 24-bit numbers in units of 2\ :sup:`−2` of a term LSB. At
+α = 1 (A\ :sub:`n` = 2\ :sup:`15`) every product is exact and x(l) = 4·(t(l)
+− t(l − L)).
+
+Scan
+----
+
+The scan forms, per lane *j* of a beat, the inclusive weighted prefix
+
+  y(j) = Σ α^(j−i)·x(i), over lanes i ≤ j of the current segment.
+
+A *segment* starts at each window restart lane. It is computed as a
+segmented Brent-Kung prefix over the N lanes with these combines. A combine
+at distance d = 2\ :sup:`s` joins a right node (y\ :sub:`R`, f\ :sub:`R`) with
+the left node (y\ :sub:`L`, f\ :sub:`L`) that ends d lanes earlier:
+
+  y = y\ :sub:`R` when f\ :sub:`R` is set, else
+  y\ :sub:`R` + rnd\ :sub:`15`\ (A\ :sub:`d`·y\ :sub:`L`), and f = f\ :sub:`L`
+  or f\ :sub:`R`.
+
+f is the segment flag, set at the window restart lanes. The combines are, for
+s = 0 to log₂N − 1, every lane j with (j + 1) mod 2\ :sup:`s+1` = 0 combined
+with lane j − 2\ :sup:`s` (up-sweep), then for s = log₂N − 2 down to 0 every
+lane j with (j + 1) mod 2\ :sup:`s+1` = 2\ :sup:`s` and j > 2\ :sup:`s`
+combined with lane j − 2\ :sup:`s` (down-sweep). Combines of one level use
+the values of the level before. A\ :sub:`d` comes from the table of lane j.
+
+Carried state and join
+----------------------
+
+V\ :sub:`b` is the carried state at the start of beat *b*, the window sum for
+its lane 0 before any window restart in the beat. F\ :sub:`b` is set when
+beat *b* has a window restart lane. The per-symbol estimate of lane *j* of
+beat *b* is
+
+  V(j) = [f(j) ? 0 : y(j − 1)] + [any restart lane ≤ j ? 0 :
+  rnd\ :sub:`15`\ (A\ :sub:`j`·V\ :sub:`b`)]
+
+with y(−1) = 0 and A\ :sub:`0` = 2\ :sup:`15`. The state recursion is
+look-ahead transformed by M = 2:
+
+  V\ :sub:`b+1` = y(N − 1) + [F\ :sub:`b` ? 0 : rnd\ :sub:`15`\ (A\ :sub:`N`·
+  y\ :sub:`b−1`\ (N − 1))] + [F\ :sub:`b` or F\ :sub:`b−1` ? 0 :
+  rnd\ :sub:`15`\ (A\ :sub:`2N`·V\ :sub:`b−1`)]
+
+where y\ :sub:`b−1`\ (N − 1) is the last scan value of the previous beat and
+the three parts are added exactly. The first two parts do not depend on the
+state and are formed ahead of the loop, so the loop holds one multiply and
+one add in separate cycles. A\ :sub:`N` and A\ :sub:`2N` come from the table
+of lane 0 of beat *b*. The recursion steps on every cycle, invalid beats
+included. Every valid beat after an invalid one is a restart beat, so the
+pairing of beat *b* with beat *b* − 2 never carries anything across a gap.
+
+Relation to Eq. 2
+~~~~~~~~~~~~~~~~~
+
+At α = 1 every product is exact, and V(k) is exactly 4·Σ t(l) over
+l = max(k − L, w) to k − 1, w being the latest window restart at or before
+*k*. For α < 1 the table entries and the rounded products make V(k) differ
+from 4·Σ α^(k−l)·t(l) by a small amount, bounded in `Accuracy`_. Nothing in
+the window outside [max(k − L, w), k − 1] enters V(k) except through these
+rounding residues.
+
+Normalization and floor hold
+----------------------------
+
+Each V = (re, im) is normalized as follows.
+
+1. m = \|re\| OR \|im\| (bitwise, unsigned 24 bits). *e* is the index of the
+   highest set bit of m (0 when m = 0).
+2. V\ :sub:`n` = V >>> (e − 14) when e ≥ 14, else V << (14 − e), per
+   component (16 bits).
+3. n² = V\ :sub:`n`.re² + V\ :sub:`n`.im², an unsigned 32-bit value in
+   [2\ :sup:`28`, 2\ :sup:`31`] when V ≠ 0.
+4. (g, k) = rsqrt(n²) by ``mkb_rsqrt`` with ``IN_W`` = 32, ``OUT_W`` = 16
+   (see `Reciprocal square root`_).
+5. V̂ = (rnd\ :sub:`20−k`\ (V\ :sub:`n`.re·g), rnd\ :sub:`20−k`\ (V\ :sub:`n`.im·g)).
+
+The lane *holds* when V = 0 or when re² + im² < ``magnitude_floor``·2\ :sup:`14`
+(exact). A held lane takes the output phasor of the previous symbol of the
+same chain, and lane 0 takes the last output phasor of the previous valid
+beat. After a restart beat lane 0 takes (1024, 0) instead. A table switch
+does not reset the held phasor, so the symbols at a window restart keep the
+phasor of the symbol before.
+
+Reciprocal square root
+~~~~~~~~~~~~~~~~~~~~~~
+
+``mkb_rsqrt`` takes an unsigned x ≠ 0 of ``IN_W`` bits (even) and returns a
+mantissa g of ``OUT_W`` = 16 bits and a shift k such that
+1/√x ≈ g·2\ :sup:`k − IN_W/2 − 14`.
+
+1. k = ⌊z/2⌋, z being the number of leading zeros of x, and
+   x\ :sub:`m` = x << 2k.
+2. U = x\ :sub:`m` >> (IN_W − 16) (16 bits) and i = x\ :sub:`m` >> (IN_W − 6)
+   (6 bits, 16 to 63).
+3. The seed is y₀ = (isqrt(⌊2\ :sup:`37` / (2i + 1)⌋) + 1) >> 1, isqrt being
+   the integer square root rounded down, which is round(2\ :sup:`14`/√((i + ½)/64)).
+4. q = rnd\ :sub:`15`\ (y₀²), p = U·q, h = rnd\ :sub:`14`\ (3·2\ :sup:`29` − p).
+5. g = min(rnd\ :sub:`16`\ (y₀·h), 2\ :sup:`16` − 1), and 0 when the
+   product is negative.
+
+For x = 0 the outputs are g = 0 and k = ``IN_W``/2, and the CPR never uses
+them. The relative error of g is below 2\ :sup:`−11`.
+
+Joint mode
+----------
+
+Joint mode is in force for a lane when the applied joint setting of the
+lane's table is set and ``joint_allowed_i`` was high when the beat entered.
+The tentative pass uses the mode of lane 4s for sub-block *s*.
+
+Each polarization keeps its own terms and window sums V_X and V_Y in both
+modes. The relative phase is tracked all the time:
+
+1. At every valid beat, p_X and p_Y are V_X and V_Y of lane 0 normalized as
+   above. When neither would hold, c = (rnd\ :sub:`10`\ ((p_X·p_Y*).re),
+   rnd\ :sub:`10`\ ((p_X·p_Y*).im)) (13 bits per component) and the average
+   A (30 bits per component) is updated to A − (A >>> s) + ((c << 16) >>> s),
+   s being ``relative_leak_shift``.
+2. A restart beat clears A to 0 in the cycle in which it would update it, so
+   a restart beat leaves A at 0.
+3. ψ is angle(A >>> 12) from ``mkb_cordic`` (``IN_W`` = 18, ``ANGLE_W`` =
+   16) rounded to 12 bits, ((angle + 8) >> 4) mod 4096. ê is the phasor table
+   entry at ψ.
+
+A beat takes the ψ held in the register when it enters, and keeps it for all
+its uses. For a joint lane
+
+  V_J = (V_X.re + rnd\ :sub:`10`\ (V_Y·ê).re, V_X.im + rnd\ :sub:`10`\ (V_Y·ê).im)
+
+is normalized and held in the X chain instead of V_X. X is corrected with the
+held V̂_J, and Y with rnd\ :sub:`10`\ (V̂_J·ê*) per component, which is never
+held and becomes the Y chain's held phasor for the next lane.
+
+Final decision
+--------------
+
+z = (sat\ :sub:`12`\ (rnd\ :sub:`10`\ (r·V̂*).re), sat\ :sub:`12`\ (rnd\ :sub:`10`\ (r·V̂*).im))
+and m̂ = slice(z) with the slicer above.
+
+Forgetting factor and window
+----------------------------
+
+The table of a bank holds A\ :sub:`1` to A\ :sub:`N`, A\ :sub:`L+1` and
+A\ :sub:`2N`, unsigned 16-bit values, together with the α, L and joint
+setting it was made for. It is computed serially with one multiplier:
+
+  A\ :sub:`1` = α, A\ :sub:`n` = (A\ :sub:`n−1`·α + 2\ :sup:`14`) >> 15 for
+  n = 2 to max(2N, L + 1),
+
+two cycles per step. At α = 0x8000 every entry is exactly 0x8000.
+
+There are two banks, the applied one and the idle one. When the clamped
+``cfg_i`` α, L or joint differs from the applied bank's, a recompute into the
+idle bank starts. A new difference during the recompute, or after it and
+before the switch, starts it again with the new values. ``status_o.pending``
+is set from the difference until the switch. The recompute waits, after a
+switch, until no beat that used the old bank is still in the pipeline.
+
+When the recompute has finished, the banks switch at the first valid input
+beat that has
+
+* with ``framed_i`` high, a superframe start (the lowest set lane of
+  ``sf_start_i``), or
+* with ``framed_i`` low, a 64-symbol block boundary counted from the latest
+  restart beat (lane 0 of a beat whose symbol count since the restart is a
+  multiple of 64).
+
+The switch lane *j* is a window restart: symbols before it use the old bank,
+symbols from it on the new bank, the new L and the new joint setting, the
+term history and the carried state are left out for them, and the scan
+starts a new segment there. The tentative pass, the quarter-turn counts and
+the held phasors are not affected.
+
+After reset and after a software reset the applied bank holds α = 1,
+L = 32, per-polarization mode, and a recompute starts at once when the
+settings differ.
+
+Latency
+-------
+
+The unit is a pipeline of ``LATENCY`` cycles from the input ports to the
+output ports (``mkb_cpr.LATENCY``). The stages below count cycles after the
+input register, which holds a beat one cycle after it is at the ports. Every
+step runs on every cycle, whether the beat is valid or not.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Step (stage where it starts)
+     - 4 lanes
+     - 16 lanes
+     - 64 lanes
+   * - Fourth power (0), 4 cycles
+     - 0
+     - 0
+     - 0
+   * - Window sums, after the look-ahead wait of ⌈6/N⌉ beats, 3 cycles
+     - 6
+     - 5
+     - 5
+   * - Joint combination, 2 cycles
+     - 9
+     - 8
+     - 8
+   * - CORDIC, 17 cycles
+     - 11
+     - 10
+     - 10
+   * - Unwrap and reference phase, 3 cycles
+     - 28
+     - 27
+     - 27
+   * - Phasor table, 2 cycles
+     - 31
+     - 30
+     - 30
+   * - Tentative derotation and slicer, 3 cycles
+     - 33
+     - 32
+     - 32
+   * - Terms, history and scan input, 5 cycles
+     - 36
+     - 35
+     - 35
+   * - Scan, 2 cycles per level (2·log₂N − 1 levels)
+     - 41
+     - 40
+     - 40
+   * - Carried state and join, 4 cycles
+     - 47
+     - 54
+     - 62
+   * - Joint sum V_J, 2 cycles (V(k) taps at its end)
+     - 51
+     - 58
+     - 66
+   * - Normalization, 14 cycles
+     - 53
+     - 60
+     - 68
+   * - Hold of X, 1 cycle
+     - 67
+     - 74
+     - 82
+   * - Y in joint lanes, 2 cycles
+     - 68
+     - 75
+     - 83
+   * - Hold of Y, 1 cycle
+     - 70
+     - 77
+     - 85
+   * - Final correction and slicer, 3 cycles
+     - 71
+     - 78
+     - 86
+   * - Output register
+     - 74
+     - 81
+     - 89
+   * - ``LATENCY`` (cycles, ports to ports)
+     - 75
+     - 82
+     - 90
+
+The relative phase ψ that a beat takes at the input in cycle *t* is computed
+from the average A as it stood after the update by the beat that was at the
+input in cycle *t* − E, with E = 87, 94 and 102 cycles for 4, 16 and 64
+lanes. When that cycle held no update (an invalid beat, or a held phasor)
+the average is the one left by the last update before it.
+
+Internal taps
+-------------
+
+``mkb_cpr`` holds these signals for a bind in the testbench. They all belong
+to the beat that is at the normalization input (stage 53, 60 or 68), which
+leaves the unit ``LATENCY`` − 1 − that stage cycles later.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 54
+
+   * - Signal
+     - Type
+     - Content
+   * - ``v_tap_valid``
+     - logic
+     - The beat is valid.
+   * - ``v_tap_tag``
+     - ``tag_t``
+     - Symbol tag of lane 0.
+   * - ``v_tap_x``, ``v_tap_y``
+     - ``vsum_lanes_t``
+     - V(k) of X and Y per lane, 24-bit signed components (``vsum_t``,
+       ``re`` in the upper half), 4 units per term LSB.
+   * - ``v_tap_joint``
+     - ``vsum_lanes_t``
+     - V_J(k) per lane, computed in every mode.
+   * - ``v_tap_joint_lanes``
+     - ``logic [LANES]``
+     - Lanes in joint mode.
+   * - ``v_tap_restart``
+     - ``logic [LANES]``
+     - Window restart lanes (restart beat lane 0, table switch lane).
+
+Forgetting-factor switch delay
+------------------------------
+
+A recompute takes 2·max(2N, 33) − 1 cycles: a change of the settings seen
+at the input in cycle *c* lets a beat at the input from cycle
+*c* + 2·max(2N, 33) − 1 on switch. After a switch in cycle *s* a new
+recompute cannot start before cycle *s* + 1 + G, G being 53, 60 and 68 cycles
+for 4, 16 and 64 lanes. With beats on every cycle, the worst-case delay from a
+change of the settings to the switch at the CPR input is
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Recompute
+     - Guard G
+     - Framed (superframe start)
+     - Not framed (block boundary)
+   * - 4 lanes
+     - 65
+     - 53
+     - 1,157 cycles
+     - 133 cycles
+   * - 16 lanes
+     - 65
+     - 60
+     - 384 cycles
+     - 128 cycles
+   * - 64 lanes
+     - 255
+     - 68
+     - 387 cycles
+     - 323 cycles
+
+The framed figure waits one superframe (4,160/N beats) less one beat, the
+unframed one a 64-symbol block less one beat. Another change before the
+switch starts the recompute again. The new setting reaches the output
+``LATENCY`` cycles after the switch.
+
+Accuracy
+--------
+
+At α = 1 every V(k) is exact, with no tolerance. For α < 1 three effects
+make V(k) differ from 4·Σ α^(k−l)·t(l):
+
+* Each rounding to 2 fraction bits adds at most ½ LSB. A V(k) collects at
+  most 2·log₂N + 2 roundings per earlier symbol, each weighted by the decay
+  of that symbol, so this part is below ½·(2·log₂N + 4)·(1 + 2/(1 − α\ :sup:`2N`)).
+* A table entry differs from α\ :sup:`n` by ε\ :sub:`n`. The weight of a term
+  after D symbols is a product of at most 2·log₂N + 3 entries plus one
+  A\ :sub:`2N` per two beats, so its error is below
+  ε·α\ :sup:`−2N`·(2·log₂N + 3 + D/(2N))·α\ :sup:`D`, ε being the largest
+  ε\ :sub:`n` used.
+* A term that has left the window is cancelled only to the same accuracy, so
+  its residue decays with α like any other term.
+
+Both bounds grow as 1/(1 − α) and lose their meaning for α close to 1 (above
+about 0.95). The testbench states its tolerance from them.
+
+Multipliers
+-----------
+
+Per lane and polarization the unit uses about 39 real multipliers: 6 for the
+fourth power, 4 for the tentative derotation, 4 small ones (12 by 9 bits)
+for the terms, 4 for the scan input, about 4 in the scan, 2 in the join,
+7 in the normalization (2 squares, 3 in the reciprocal square root, 2 to
+scale), 4 for the final correction, and in joint mode 2 for V_J and 2 for
+the Y phasor. Per beat there are N/2 CORDICs, two normalizations and four
+multipliers for the relative phase, and the one multiplier of the table
+recompute. Every multiplier has a register stage of its own, and the
+product is rounded or added in the next stage. The widest (17 by 24 bits in
+the scan and the join) is a multiplier with a 16-bit unsigned operand.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/cpr``, C++ with Verilator, make fragment
+``cpr.mk``) drives ``mkb_cpr`` with seeded QPSK and 16-QAM symbols, Wiener
+phase noise and AWGN, with the quadrant Q changed at random beats in part of
+the runs, and reads the V(k) taps through a wrapper. It checks:
+
+* every V(k) of both polarizations against 4·Σ α^(k−l)·t(l) computed in
+  double precision from the rotated inputs it sent and the tentative
+  decisions it observed, over the window and restart points that it predicts
+  itself from the rules above;
+* the window restart lanes and joint lanes of the taps, the table switch
+  point and ``status_o.pending`` cycle by cycle against its own model of the
+  recompute and switch rules;
+* the quadrant recorded in ``meta_o``, ``floor_hold`` on restart beats and
+  ``joint_active``;
+* the symbol error rate up to a constant quadrant per polarization;
+* the phase-error standard deviation against Eq. 3.
+
+At α = 1 the tolerance is zero. For α < 1 it is the bound of `Accuracy`_,
+evaluated with the magnitudes of the actual terms. To show that it cannot
+hide a wrong window or a wrong power, the testbench also reports how many
+V(k) would have failed against a window of L + 1 terms, against weights one
+power too high, and against a window that ends at *k*, and fails when fewer
+than 90 % would have been caught for the last two. A window of L + 1 is
+caught wherever α\ :sup:`L+1`·t exceeds the tolerance, which is always the
+case at α = 1 and for α ≥ 0.7 at L = 10.
+
+Results of the last run at 4 lanes (16-QAM, SNR 20 dB,
+σ\ :sub:`p`\ ² = 10\ :sup:`−3`, L = 10, independent phase noise per
+polarization, 995,000 measured symbols per point after 5,000 settling
+symbols, ``make cpr-unit-full``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - α
+     - Eq. 3 (rad)
+     - Measured X (rad)
+     - Measured Y (rad)
+     - Deviation
+   * - 0.5
+     - 0.0548
+     - 0.0572
+     - 0.0570
+     - +4.5 %, +4.0 %
+   * - 0.7
+     - 0.0531
+     - 0.0550
+     - 0.0551
+     - +3.4 %, +3.6 %
+   * - 0.9
+     - 0.0600
+     - 0.0611
+     - 0.0612
+     - +1.8 %, +2.0 %
+   * - 1
+     - 0.0660
+     - 0.0669
+     - 0.0667
+     - +1.4 %, +1.1 %
+
+In the same run every V(k) of the 25 cases passed the invariant check
+(2,000,000 exact comparisons at α = 1 in the last case alone). For α from
+0.25 to 0.9 the largest difference from Eq. 2 was 5.6 units (1.4 term LSB),
+at most 0.53 of the tolerance, and at α = 0x7FFF it was 57 units on sums of
+about 30,000. Joint mode at relative phases of 0, 45, 90 and 180 degrees
+decided both polarizations with symbol error rates from 0 to 5.4·10\ :sup:`−4`
+after the switch to joint mode. The default run (``make cpr-unit``) measures
+Eq. 3 on 200,000 symbols per point.
+
+The default run also passed all 25 cases at 16 lanes (``CPR_LANES=16``),
+with the same Eq. 3 figures to three digits, because V(k) does not depend on
+the lane count except through rounding. The 64-lane build of the testbench
+has not been run to the end.

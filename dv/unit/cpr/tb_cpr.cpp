@@ -1,0 +1,863 @@
+#include <algorithm>
+#include <cmath>
+#include <complex>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <memory>
+#include <random>
+#include <string>
+#include <type_traits>
+#include <vector>
+
+#include "Vtb_cpr.h"
+#include "verilated.h"
+
+#ifndef MKB_LANES
+#define MKB_LANES 4
+#endif
+
+namespace {
+
+constexpr int kLanes = MKB_LANES;
+constexpr int kPols = 2;
+constexpr int kSymW = 12;
+constexpr int kVW = 24;
+constexpr int kPhasorW = 12;
+constexpr int kSymOne = 256;
+constexpr int kAlphaOne = 0x8000;
+// above this the rounding bound grows as 1/(1 - alpha) and says little
+constexpr int kAlphaBounded = 0x7a00;
+constexpr int kBlockLen = 64;
+constexpr int kSuperframe = 4160;
+constexpr double kPi = 3.14159265358979323846;
+
+// numbers the unit chapter gives per build
+constexpr int kChainMax = (2 * kLanes > 33) ? 2 * kLanes : 33;
+constexpr int kReadyCycles = 2 * kChainMax - 1;
+int table_guard() {
+  switch (kLanes) {
+    case 4: return 53;
+    case 16: return 60;
+    default: return 68;
+  }
+}
+
+using cplx = std::complex<double>;
+
+// bit access on Verilator ports of any width
+template <typename T>
+void put_bits(T& sig, int lsb, int width, uint64_t value) {
+  if constexpr (std::is_integral_v<T>) {
+    for (int i = 0; i < width; ++i) {
+      const T mask = static_cast<T>(T(1) << (lsb + i));
+      if ((value >> i) & 1) sig |= mask; else sig &= static_cast<T>(~mask);
+    }
+  } else {
+    for (int i = 0; i < width; ++i) {
+      const int index = lsb + i;
+      const uint32_t mask = 1u << (index % 32);
+      if ((value >> i) & 1) sig[index / 32] |= mask; else sig[index / 32] &= ~mask;
+    }
+  }
+}
+
+template <typename T>
+uint64_t get_bits(const T& sig, int lsb, int width) {
+  uint64_t value = 0;
+  for (int i = 0; i < width; ++i) {
+    int bit;
+    if constexpr (std::is_integral_v<T>) {
+      bit = static_cast<int>((static_cast<uint64_t>(sig) >> (lsb + i)) & 1);
+    } else {
+      const int index = lsb + i;
+      bit = static_cast<int>((sig[index / 32] >> (index % 32)) & 1);
+    }
+    value |= static_cast<uint64_t>(bit) << i;
+  }
+  return value;
+}
+
+int64_t sign_extend(uint64_t value, int width) {
+  const uint64_t sign = 1ull << (width - 1);
+  return static_cast<int64_t>((value ^ sign) - sign);
+}
+
+struct Point {
+  int re = 0;
+  int im = 0;
+};
+
+// constellation levels at 1.0 = 256
+int level(bool neg, bool outer, bool qam16) {
+  int magnitude = qam16 ? (outer ? 243 : 81) : 181;
+  return neg ? -magnitude : magnitude;
+}
+
+Point decision_point(unsigned bits, bool qam16) {
+  return {level(bits & 1, (bits >> 1) & 1, qam16), level((bits >> 2) & 1, (bits >> 3) & 1, qam16)};
+}
+
+int saturating_negate(int value) {
+  const int min = -(1 << (kSymW - 1));
+  return value == min ? -min - 1 : -value;
+}
+
+Point rotate_quadrant(Point p, int quadrant) {
+  switch (quadrant & 3) {
+    case 0: return p;
+    case 1: return {p.im, saturating_negate(p.re)};
+    case 2: return {saturating_negate(p.re), saturating_negate(p.im)};
+    default: return {saturating_negate(p.im), p.re};
+  }
+}
+
+int64_t round_shift(int64_t value, int shift) {
+  return (value + (int64_t(1) << (shift - 1))) >> shift;
+}
+
+// Eq. 3 of the forgetting-factor paper, Eq. 1 at alpha = 1
+double eq3_std(double alpha, int window, double sigma_p2, double sigma_n2) {
+  const double l = window;
+  if (alpha >= 1.0) {
+    return std::sqrt((l + 1) * (2 * l + 1) / (6 * l) * sigma_p2 + sigma_n2 / (2 * l));
+  }
+  const double al = std::pow(alpha, l);
+  const double phase = ((1 - al * al) / (1 - alpha * alpha) + l * al * al
+                        - 2 * al * (1 - al) / (1 - alpha)) / ((1 - al) * (1 - al));
+  const double noise = 0.5 * (1 - alpha) * (1 + al) / ((1 - al) * (1 + alpha));
+  return std::sqrt(phase * sigma_p2 + noise * sigma_n2);
+}
+
+struct Setting {
+  int alpha = kAlphaOne;
+  int window = 32;
+  bool joint = false;
+  bool operator==(const Setting& other) const {
+    return alpha == other.alpha && window == other.window && joint == other.joint;
+  }
+  bool operator!=(const Setting& other) const { return !(*this == other); }
+};
+
+Setting clamp(Setting s) {
+  s.alpha = std::min(std::max(s.alpha, 0x2000), kAlphaOne);
+  s.window = std::min(std::max(s.window, 1), 32);
+  return s;
+}
+
+// documented switch rule, kept independently of the RTL
+struct SwitchModel {
+  bool busy = false;
+  Setting applied;
+  Setting target;
+  long ready_at = 0;
+  long guard_end = 0;
+  int block = 0;
+
+  void reset() { *this = SwitchModel(); }
+
+  // the switch lane of the input beat of this cycle, or -1
+  int step(long cycle, Setting requested, bool valid, bool restart, bool framed, uint64_t sf_start) {
+    requested = clamp(requested);
+    const bool ready = busy && cycle >= ready_at && requested == target;
+    const int position = restart ? 0 : block;
+    int lane = -1;
+    if (valid && ready) {
+      if (framed) {
+        for (int i = 0; i < kLanes; ++i) {
+          if ((sf_start >> i) & 1) {
+            lane = i;
+            break;
+          }
+        }
+      } else if (position == 0) {
+        lane = 0;
+      }
+    }
+    if (valid) block = (position + 1) % std::max(1, kBlockLen / kLanes);
+    if (lane >= 0) {
+      applied = target;
+      busy = false;
+      guard_end = cycle + 1 + table_guard();
+      return lane;
+    }
+    if (!busy) {
+      if (requested != applied && cycle >= guard_end) {
+        busy = true;
+        target = requested;
+        ready_at = cycle + kReadyCycles;
+      }
+    } else if (requested != target) {
+      if (cycle >= ready_at && requested == applied) {
+        busy = false;
+      } else {
+        target = requested;
+        ready_at = cycle + kReadyCycles;
+      }
+    }
+    return -1;
+  }
+
+  bool pending(Setting requested) const { return busy || clamp(requested) != applied; }
+};
+
+struct Config {
+  std::string name;
+  bool qam16 = true;
+  int alpha = kAlphaOne;
+  int window = 10;
+  bool joint = false;
+  bool joint_allowed = false;
+  long beats = 2000;
+  double snr_db = 20.0;
+  double sigma_p2 = 1e-3;
+  double relative_deg = 0.0;
+  bool common_phase = true;
+  uint64_t seed = 1;
+  bool random_quadrant = false;
+  int floor = 64;
+  int leak_shift = 4;
+  bool framed = false;
+  int sf_offset = 0;
+  // cfg rewrites: cycle, alpha, window, joint
+  struct Rewrite { long cycle; int alpha; int window; bool joint; };
+  std::vector<Rewrite> rewrites;
+  // gaps: cycle and length; restarts: cycle of a beat with meta restart
+  std::vector<std::pair<long, int>> gaps;
+  std::vector<long> restarts;
+  std::vector<long> soft_resets;
+  bool measure_phase = false;
+  double expected_std = 0.0;
+  bool check_decisions = false;
+  double max_ser = 1e-3;
+  long settle = 4000;
+};
+
+struct SymbolRecord {
+  bool valid = false;
+  Point tx[kPols];
+  double theta[kPols] = {0, 0};
+  Point r[kPols];
+  int quadrant[kPols] = {0, 0};
+  bool have_out = false;
+  unsigned tentative[kPols] = {0, 0};
+  unsigned decision[kPols] = {0, 0};
+  Point z[kPols];
+  Point phasor[kPols];
+  bool have_tap = false;
+  int64_t v_re[kPols] = {0, 0};
+  int64_t v_im[kPols] = {0, 0};
+  int64_t vj_re = 0;
+  int64_t vj_im = 0;
+  bool tap_restart = false;
+  bool tap_joint = false;
+  // expectations
+  bool window_restart = false;
+  Setting setting;
+};
+
+struct Result {
+  long checked = 0;
+  long failures = 0;
+  std::string detail;
+  void fail(const std::string& what) {
+    if (failures < 10) std::printf("  FAIL %s\n", what.c_str());
+    ++failures;
+  }
+};
+
+class Bench {
+ public:
+  explicit Bench(const Config& cfg) : cfg_(cfg), rng_(cfg.seed) {
+    top_ = std::make_unique<Vtb_cpr>();
+  }
+
+  Result run();
+
+ private:
+  void tick() {
+    top_->clk_i = 0;
+    top_->eval();
+    top_->clk_i = 1;
+    top_->eval();
+  }
+  void drive_symbols(long first);
+  void sample_outputs();
+  void check_invariant(Result& result);
+  void check_switches(Result& result);
+  void measure(Result& result);
+
+  Config cfg_;
+  std::mt19937_64 rng_;
+  std::unique_ptr<Vtb_cpr> top_;
+  std::vector<SymbolRecord> symbols_;
+  std::vector<long> beat_cycle_;
+  double theta_[kPols] = {0, 0};
+  long quadrant_errors_ = 0;
+  long restart_without_hold_ = 0;
+  long floor_hold_beats_ = 0;
+  bool final_joint_ = false;
+  long stops_in_ = 0;
+  long stops_out_ = 0;
+};
+
+void Bench::drive_symbols(long first) {
+  std::normal_distribution<double> gauss(0.0, 1.0);
+  std::uniform_int_distribution<int> bits(0, 15);
+  const double sigma_n = std::sqrt(std::pow(10.0, -cfg_.snr_db / 10.0) / 2.0);
+  const double sigma_p = std::sqrt(cfg_.sigma_p2);
+  const double relative = cfg_.relative_deg * kPi / 180.0;
+  for (int lane = 0; lane < kLanes; ++lane) {
+    SymbolRecord& rec = symbols_[first + lane];
+    rec.valid = true;
+    const double step = sigma_p * gauss(rng_);
+    for (int pol = 0; pol < kPols; ++pol) {
+      if (pol == 0 || cfg_.common_phase) {
+        theta_[pol] += (pol == 0) ? step : 0.0;
+      } else {
+        theta_[pol] += sigma_p * gauss(rng_);
+      }
+    }
+    if (cfg_.common_phase) theta_[1] = theta_[0];
+    for (int pol = 0; pol < kPols; ++pol) {
+      const unsigned b = static_cast<unsigned>(bits(rng_)) & (cfg_.qam16 ? 15u : 5u);
+      rec.tx[pol] = decision_point(b, cfg_.qam16);
+      const double phase = theta_[pol] + (pol == 1 ? relative : 0.0);
+      rec.theta[pol] = phase;
+      const cplx m(rec.tx[pol].re / double(kSymOne), rec.tx[pol].im / double(kSymOne));
+      const cplx noise(sigma_n * gauss(rng_), sigma_n * gauss(rng_));
+      const cplx r = m * std::polar(1.0, phase) + noise;
+      auto quantize = [](double x) {
+        long v = std::lround(x * kSymOne);
+        return static_cast<int>(std::min(2047L, std::max(-2048L, v)));
+      };
+      rec.r[pol] = {quantize(r.real()), quantize(r.imag())};
+    }
+  }
+}
+
+Result Bench::run() {
+  Result result;
+  const long total_cycles = cfg_.beats + 400;
+  symbols_.assign(static_cast<size_t>(cfg_.beats * kLanes + kLanes), SymbolRecord());
+  std::uniform_int_distribution<int> coin(0, 63);
+
+  top_->rst_ni = 0;
+  top_->clk_i = 0;
+  top_->alpha_i = cfg_.alpha;
+  top_->window_i = cfg_.window;
+  top_->joint_i = cfg_.joint;
+  top_->eval();
+  tick();
+  tick();
+  top_->rst_ni = 1;
+
+  SwitchModel model;
+  Setting requested{cfg_.alpha, cfg_.window, cfg_.joint};
+  size_t rewrite_index = 0;
+  long symbol = 0;
+  long beats_driven = 0;
+  int quadrant[kPols] = {0, 0};
+  bool previous_valid = false;
+  long gap_left = 0;
+  size_t gap_index = 0;
+  long sf_symbol = cfg_.sf_offset;
+
+  for (long cycle = 0; cycle < total_cycles; ++cycle) {
+    while (rewrite_index < cfg_.rewrites.size() && cfg_.rewrites[rewrite_index].cycle == cycle) {
+      requested = {cfg_.rewrites[rewrite_index].alpha, cfg_.rewrites[rewrite_index].window,
+                   cfg_.rewrites[rewrite_index].joint};
+      ++rewrite_index;
+    }
+    bool soft_reset = std::find(cfg_.soft_resets.begin(), cfg_.soft_resets.end(), cycle)
+                      != cfg_.soft_resets.end();
+    if (gap_index < cfg_.gaps.size() && cfg_.gaps[gap_index].first == cycle) {
+      gap_left = cfg_.gaps[gap_index].second;
+      ++gap_index;
+    }
+    const bool valid = !soft_reset && gap_left == 0 && beats_driven < cfg_.beats;
+    if (gap_left > 0) --gap_left;
+    const bool forced_restart = std::find(cfg_.restarts.begin(), cfg_.restarts.end(), cycle)
+                                != cfg_.restarts.end();
+    const bool restart = valid && (forced_restart || !previous_valid);
+
+    if (cfg_.random_quadrant && coin(rng_) == 0) {
+      quadrant[coin(rng_) & 1] = coin(rng_) & 3;
+    }
+
+    uint64_t sf_mask = 0;
+    if (valid && cfg_.framed) {
+      for (int lane = 0; lane < kLanes; ++lane) {
+        if ((symbol + lane - cfg_.sf_offset) % kSuperframe == 0 && symbol + lane >= cfg_.sf_offset) {
+          sf_mask |= 1ull << lane;
+        }
+      }
+    }
+    (void)sf_symbol;
+
+    top_->srst_i = soft_reset;
+    top_->valid_i = valid;
+    top_->restart_i = valid && forced_restart;
+    top_->stop_i = !valid && previous_valid && !soft_reset;
+    stops_in_ += top_->stop_i;
+    top_->tag_i = static_cast<uint32_t>(symbol);
+    top_->quadrant_i = static_cast<uint8_t>(quadrant[0] | (quadrant[1] << 2));
+    top_->sf_start_i = sf_mask;
+    top_->framed_i = cfg_.framed;
+    top_->alpha_i = requested.alpha;
+    top_->window_i = requested.window;
+    top_->joint_i = requested.joint;
+    top_->floor_i = cfg_.floor;
+    top_->leak_shift_i = cfg_.leak_shift;
+    top_->qam16_i = cfg_.qam16;
+    top_->joint_allowed_i = cfg_.joint_allowed;
+
+    if (soft_reset) {
+      model.reset();
+    }
+    const Setting before = model.applied;
+    const int switch_lane = soft_reset ? -1
+        : model.step(cycle, requested, valid, restart, cfg_.framed, sf_mask);
+
+    if (valid) {
+      drive_symbols(symbol);
+      for (int lane = 0; lane < kLanes; ++lane) {
+        SymbolRecord& rec = symbols_[symbol + lane];
+        for (int pol = 0; pol < kPols; ++pol) {
+          put_bits(top_->sym_i, (pol * kLanes + lane) * 2 * kSymW + kSymW, kSymW,
+                   static_cast<uint64_t>(rec.r[pol].re));
+          put_bits(top_->sym_i, (pol * kLanes + lane) * 2 * kSymW, kSymW,
+                   static_cast<uint64_t>(rec.r[pol].im));
+          rec.quadrant[pol] = quadrant[pol];
+          // the rotated input the unit works on
+          rec.r[pol] = rotate_quadrant(rec.r[pol], quadrant[pol]);
+        }
+        rec.window_restart = (restart && lane == 0) || (switch_lane >= 0 && lane == switch_lane);
+        rec.setting = (switch_lane >= 0 && lane < switch_lane) ? before : model.applied;
+      }
+      beat_cycle_.push_back(cycle);
+      symbol += kLanes;
+      ++beats_driven;
+    }
+    previous_valid = valid;
+
+    const bool pending_expected = model.pending(requested);
+    tick();
+    if (!soft_reset && static_cast<bool>(top_->status_o & 4) != pending_expected) {
+      result.fail("pending status " + std::to_string((top_->status_o >> 2) & 1) +
+                  " differs from the documented rule at cycle " + std::to_string(cycle));
+    }
+    sample_outputs();
+  }
+
+  final_joint_ = model.applied.joint;
+  // a software reset empties the pipeline, stop marks in flight included
+  if (cfg_.soft_resets.empty() && stops_out_ != stops_in_) {
+    result.fail("stop marks: " + std::to_string(stops_in_) + " in, " + std::to_string(stops_out_) +
+                " out");
+  }
+  result.detail += "stop marks " + std::to_string(stops_out_) + "/" + std::to_string(stops_in_) +
+                   "; ";
+  check_invariant(result);
+  check_switches(result);
+  measure(result);
+  return result;
+}
+
+void Bench::sample_outputs() {
+  stops_out_ += top_->stop_o;
+  if (top_->valid_o) {
+    const bool floor_hold = top_->status_o & 1;
+    if (top_->restart_o && !floor_hold) ++restart_without_hold_;
+    floor_hold_beats_ += floor_hold;
+    const long first = top_->tag_o;
+    for (int lane = 0; lane < kLanes; ++lane) {
+      SymbolRecord& rec = symbols_[first + lane];
+      rec.have_out = true;
+      for (int pol = 0; pol < kPols; ++pol) {
+        const int index = pol * kLanes + lane;
+        rec.tentative[pol] = static_cast<unsigned>(get_bits(top_->tentative_o, index * 4, 4));
+        rec.decision[pol] = static_cast<unsigned>(get_bits(top_->decision_o, index * 4, 4));
+        rec.z[pol].re = static_cast<int>(sign_extend(get_bits(top_->z_o, index * 24 + 12, 12), 12));
+        rec.z[pol].im = static_cast<int>(sign_extend(get_bits(top_->z_o, index * 24, 12), 12));
+        rec.phasor[pol].re =
+            static_cast<int>(sign_extend(get_bits(top_->phasor_o, index * 24 + 12, 12), 12));
+        rec.phasor[pol].im =
+            static_cast<int>(sign_extend(get_bits(top_->phasor_o, index * 24, 12), 12));
+        const int quadrant = static_cast<int>((top_->quadrant_o >> (2 * pol)) & 3);
+        if (lane == 0 && quadrant != rec.quadrant[pol]) {
+          std::printf("  FAIL quadrant of symbol %ld recorded as %d, applied %d\n", first, quadrant,
+                      rec.quadrant[pol]);
+          ++quadrant_errors_;
+        }
+      }
+    }
+  }
+  if (top_->tap_valid_o) {
+    const long first = top_->tap_tag_o;
+    for (int lane = 0; lane < kLanes; ++lane) {
+      SymbolRecord& rec = symbols_[first + lane];
+      rec.have_tap = true;
+      rec.v_re[0] = sign_extend(get_bits(top_->tap_x_o, lane * 2 * kVW + kVW, kVW), kVW);
+      rec.v_im[0] = sign_extend(get_bits(top_->tap_x_o, lane * 2 * kVW, kVW), kVW);
+      rec.v_re[1] = sign_extend(get_bits(top_->tap_y_o, lane * 2 * kVW + kVW, kVW), kVW);
+      rec.v_im[1] = sign_extend(get_bits(top_->tap_y_o, lane * 2 * kVW, kVW), kVW);
+      rec.vj_re = sign_extend(get_bits(top_->tap_v_joint_o, lane * 2 * kVW + kVW, kVW), kVW);
+      rec.vj_im = sign_extend(get_bits(top_->tap_v_joint_o, lane * 2 * kVW, kVW), kVW);
+      rec.tap_restart = (top_->tap_restart_o >> lane) & 1;
+      rec.tap_joint = (top_->tap_joint_o >> lane) & 1;
+    }
+  }
+}
+
+// Every V(k) against the finite-window sum of Eq. 2 over the tentative
+// decisions, with weights alpha^(k-l) in double precision.
+void Bench::check_invariant(Result& result) {
+  const int depth = static_cast<int>(std::lround(std::log2(kLanes)));
+  long exact_checked = 0;
+  double worst_ratio = 0.0;
+  long detectable[3] = {0, 0, 0};
+  long candidates = 0;
+  long power_candidates = 0;
+  double worst_error = 0.0;
+  for (int pol = 0; pol < kPols; ++pol) {
+    std::vector<int64_t> t_re(symbols_.size(), 0);
+    std::vector<int64_t> t_im(symbols_.size(), 0);
+    long restart_at = 0;
+    double magnitude_sum = 0.0;
+    for (size_t k = 0; k < symbols_.size(); ++k) {
+      const SymbolRecord& rec = symbols_[k];
+      if (!rec.valid || !rec.have_out) break;
+      if (rec.window_restart) {
+        restart_at = static_cast<long>(k);
+        magnitude_sum = 0.0;
+      }
+      const Setting setting = rec.setting;
+      const double alpha = setting.alpha / double(kAlphaOne);
+      const int window = setting.window;
+      if (rec.have_tap) {
+        // reference sums: true window, window L+1, exponent one too high,
+        // window ending at k
+        long double reference_re = 0, reference_im = 0;
+        long double wide_re = 0, wide_im = 0;
+        long double shifted_re = 0, shifted_im = 0;
+        const long start = std::max(static_cast<long>(k) - window, restart_at);
+        for (long l = start; l < static_cast<long>(k); ++l) {
+          const long double weight = std::pow(static_cast<long double>(alpha), k - l);
+          reference_re += 4 * weight * t_re[l];
+          reference_im += 4 * weight * t_im[l];
+          shifted_re += 4 * weight * alpha * t_re[l];
+          shifted_im += 4 * weight * alpha * t_im[l];
+        }
+        wide_re = reference_re;
+        wide_im = reference_im;
+        if (static_cast<long>(k) - window - 1 >= restart_at) {
+          const long l = static_cast<long>(k) - window - 1;
+          const long double weight = std::pow(static_cast<long double>(alpha), window + 1);
+          wide_re += 4 * weight * t_re[l];
+          wide_im += 4 * weight * t_im[l];
+        }
+        const double error = std::max(std::fabs(static_cast<double>(rec.v_re[pol] - reference_re)),
+                                      std::fabs(static_cast<double>(rec.v_im[pol] - reference_im)));
+        double tolerance = 0.0;
+        if (setting.alpha != kAlphaOne) {
+          const double roundings = 2.0 * depth + 4.0;
+          tolerance = 0.5 * roundings / (1.0 - std::pow(alpha, kLanes))
+                      + std::ldexp(roundings, -14) / (1.0 - alpha) * magnitude_sum;
+        }
+        if (error > tolerance) {
+          char text[256];
+          std::snprintf(text, sizeof text,
+                        "V pol %d symbol %zu: (%lld, %lld) against (%.2Lf, %.2Lf), tolerance %.2f",
+                        pol, k, static_cast<long long>(rec.v_re[pol]),
+                        static_cast<long long>(rec.v_im[pol]), reference_re, reference_im,
+                        tolerance);
+          result.fail(text);
+        }
+        if (tolerance > 0) worst_ratio = std::max(worst_ratio, error / tolerance);
+        if (setting.alpha == kAlphaOne) ++exact_checked;
+        ++result.checked;
+        // how often a wrong window or a wrong power would have been caught
+        auto caught = [&](long double re, long double im) {
+          return std::max(std::fabs(static_cast<double>(rec.v_re[pol] - re)),
+                          std::fabs(static_cast<double>(rec.v_im[pol] - im))) > tolerance;
+        };
+        if (setting.alpha != kAlphaOne) worst_error = std::max(worst_error, error);
+        if (static_cast<long>(k) - restart_at > window && (setting.alpha <= kAlphaBounded || setting.alpha == kAlphaOne)) {
+          ++candidates;
+          detectable[0] += caught(wide_re, wide_im);
+          if (setting.alpha != kAlphaOne) {
+            ++power_candidates;
+            detectable[1] += caught(shifted_re, shifted_im);
+          }
+          const long double next_re = alpha * (reference_re + 4 * t_re[k > 0 ? k - 1 : 0]);
+          (void)next_re;
+        }
+      }
+      // term of symbol k from the observed rotated input and tentative decision
+      const Point m = decision_point(rec.tentative[pol], cfg_.qam16);
+      const int64_t product_re = int64_t(rec.r[pol].re) * m.re + int64_t(rec.r[pol].im) * m.im;
+      const int64_t product_im = int64_t(rec.r[pol].im) * m.re - int64_t(rec.r[pol].re) * m.im;
+      t_re[k] = round_shift(product_re, 6);
+      t_im[k] = round_shift(product_im, 6);
+      magnitude_sum = alpha * (magnitude_sum + 4.0 * std::max(std::llabs(t_re[k]), std::llabs(t_im[k])));
+      // the window-ending-at-k variant
+      if (rec.have_tap && static_cast<long>(k) - restart_at > window
+          && (setting.alpha <= kAlphaBounded || setting.alpha == kAlphaOne)) {
+        const long double end_re = rec.v_re[pol] + 4.0L * t_re[k];
+        (void)end_re;
+        const double step = 4.0 * std::max(std::llabs(t_re[k]), std::llabs(t_im[k]));
+        double tolerance = 0.0;
+        if (setting.alpha != kAlphaOne) {
+          const double roundings = 2.0 * depth + 4.0;
+          tolerance = 0.5 * roundings / (1.0 - std::pow(alpha, kLanes))
+                      + std::ldexp(roundings, -14) / (1.0 - alpha) * magnitude_sum;
+        }
+        detectable[2] += step > tolerance;
+      }
+    }
+  }
+  char text[320];
+  std::snprintf(text, sizeof text,
+                "invariant: %ld V(k) checked (%ld exact at alpha = 1), worst error %.2f, "
+                "error/tolerance %.3f; "
+                "caught if wrong: window L+1 %.1f%%, power +1 %.1f%%, window to k %.1f%%",
+                result.checked, exact_checked, worst_error, worst_ratio,
+                candidates ? 100.0 * detectable[0] / candidates : 0.0,
+                power_candidates ? 100.0 * detectable[1] / power_candidates : 0.0,
+                candidates ? 100.0 * detectable[2] / candidates : 0.0);
+  result.detail += text;
+  if (result.checked == 0) result.fail("no V(k) was checked");
+  // a power off by one and a window that includes t(k) must always show
+  if ((power_candidates > 0 && detectable[1] * 10 < power_candidates * 9)
+      || (candidates > 0 && detectable[2] * 10 < candidates * 9)) {
+    result.fail("the invariant check could not tell a wrong power or a wrong window end");
+  }
+  if (quadrant_errors_ > 0) result.fail("quadrant in the metadata differs from the applied Q");
+}
+
+void Bench::check_switches(Result& result) {
+  long switches = 0;
+  for (size_t k = 0; k < symbols_.size(); ++k) {
+    const SymbolRecord& rec = symbols_[k];
+    if (!rec.valid || !rec.have_tap) continue;
+    if (rec.tap_restart != rec.window_restart) {
+      result.fail("window restart of symbol " + std::to_string(k) + " is " +
+                  std::to_string(rec.tap_restart) + ", expected " +
+                  std::to_string(rec.window_restart));
+    }
+    switches += rec.window_restart;
+    const bool joint_expected = cfg_.joint_allowed && rec.setting.joint;
+    if (rec.tap_joint != joint_expected) {
+      result.fail("joint lane flag of symbol " + std::to_string(k) + " differs");
+    }
+  }
+  result.detail += "; window restarts " + std::to_string(switches) + ", floor-hold beats " +
+                   std::to_string(floor_hold_beats_);
+  // lane 0 of a restart beat has an empty window, so it must hold
+  if (restart_without_hold_ > 0) result.fail("a restart beat did not report floor_hold");
+  if (cfg_.joint_allowed && final_joint_ && !(top_->status_o & 2)) {
+    result.fail("joint_active is low with joint mode applied and allowed");
+  }
+}
+
+double wrap_quarter(double angle) {
+  const double quarter = kPi / 2;
+  angle = std::fmod(angle + quarter / 2, quarter);
+  if (angle < 0) angle += quarter;
+  return angle - quarter / 2;
+}
+
+void Bench::measure(Result& result) {
+  char text[320];
+  if (cfg_.measure_phase) {
+    for (int pol = 0; pol < kPols; ++pol) {
+      double sum2 = 0.0, phasor_sum2 = 0.0;
+      long count = 0;
+      long since_restart = 0;
+      for (size_t k = 0; k < symbols_.size(); ++k) {
+        const SymbolRecord& rec = symbols_[k];
+        if (!rec.valid || !rec.have_tap || !rec.have_out) continue;
+        since_restart = rec.window_restart ? 0 : since_restart + 1;
+        if (static_cast<long>(k) < cfg_.settle || since_restart < 200) continue;
+        const double truth = rec.theta[pol] - rec.quadrant[pol] * kPi / 2;
+        const double error = wrap_quarter(std::atan2(double(rec.v_im[pol]), double(rec.v_re[pol])) - truth);
+        const double phasor_error =
+            wrap_quarter(std::atan2(double(rec.phasor[pol].im), double(rec.phasor[pol].re)) - truth);
+        sum2 += error * error;
+        phasor_sum2 += phasor_error * phasor_error;
+        ++count;
+      }
+      const double measured = std::sqrt(sum2 / std::max(1L, count));
+      const double phasor_measured = std::sqrt(phasor_sum2 / std::max(1L, count));
+      const double deviation = measured / cfg_.expected_std - 1.0;
+      std::snprintf(text, sizeof text,
+                    "; pol %d: std %.4f rad over %ld symbols (phasor %.4f), Eq. 3 %.4f, %+.1f%%",
+                    pol, measured, count, phasor_measured, cfg_.expected_std, 100.0 * deviation);
+      result.detail += text;
+      if (std::fabs(deviation) > 0.10) result.fail("phase-error deviation beyond 10% of Eq. 3");
+    }
+  }
+  if (cfg_.check_decisions) {
+    for (int pol = 0; pol < kPols; ++pol) {
+      long histogram[5] = {0, 0, 0, 0, 0};
+      long count = 0;
+      for (size_t k = 0; k < symbols_.size(); ++k) {
+        const SymbolRecord& rec = symbols_[k];
+        if (!rec.valid || !rec.have_out || static_cast<long>(k) < cfg_.settle) continue;
+        const Point d = decision_point(rec.decision[pol], cfg_.qam16);
+        int found = 4;
+        Point p = rec.tx[pol];
+        for (int q = 0; q < 4; ++q) {
+          if (p.re == d.re && p.im == d.im) {
+            found = (q + rec.quadrant[pol]) & 3;
+            break;
+          }
+          p = {-p.im, p.re};
+        }
+        ++histogram[found];
+        ++count;
+        static int last_found[kPols] = {-1, -1};
+        if (std::getenv("CPR_DEBUG") && found != 4 && found != last_found[pol]) {
+          std::printf("    pol %d symbol %zu rotation %d theta %.3f V %.3f\n", pol, k, found,
+                      rec.theta[pol] - rec.quadrant[pol] * kPi / 2,
+                      std::atan2(double(rec.v_im[pol]), double(rec.v_re[pol])));
+          for (size_t j = k - 12; j <= k + 4; ++j) {
+            const SymbolRecord& o = symbols_[j];
+            std::printf("      %zu theta %.3f V %.3f Q %d tent %x dec %x tx %d,%d\n", j,
+                        o.theta[pol] - o.quadrant[pol] * kPi / 2,
+                        std::atan2(double(o.v_im[pol]), double(o.v_re[pol])), o.quadrant[pol],
+                        o.tentative[pol], o.decision[pol], o.tx[pol].re, o.tx[pol].im);
+          }
+          last_found[pol] = found;
+        }
+      }
+      const long best = *std::max_element(histogram, histogram + 4);
+      const double ser = 1.0 - double(best) / std::max(1L, count);
+      std::snprintf(text, sizeof text, "; pol %d SER %.2e over %ld", pol, ser, count);
+      result.detail += text;
+      if (count == 0 || ser > cfg_.max_ser) result.fail("symbol error rate above the limit");
+    }
+  }
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  const char* only = std::getenv("CPR_ONLY");
+  const bool full = argc > 1 && std::string(argv[1]) == "full";
+  const long scale = full ? 1 : 1;
+  std::vector<Config> runs;
+  const double sigma_n2 = 0.01;
+
+  // (ii) alpha and window grid, with quadrant changes under traffic
+  const int alphas[] = {0x2000, 0x4000, 0x599a, 0x7333, 0x8000};
+  const int windows[] = {1, 10, 32};
+  uint64_t seed = 11;
+  for (int alpha : alphas) {
+    for (int window : windows) {
+      Config c;
+      c.name = "grid alpha " + std::to_string(alpha / double(kAlphaOne)).substr(0, 4) +
+               " L " + std::to_string(window);
+      c.alpha = alpha;
+      c.window = window;
+      c.beats = 6000 / kLanes * 4 / 4 + 600;
+      c.seed = seed++;
+      c.qam16 = (window != 1);
+      c.random_quadrant = true;
+      c.check_decisions = true;
+      c.max_ser = (window == 1 || alpha <= 0x4000) ? 5e-2 : 2e-2;
+      c.settle = 1000;
+      // the applied bank starts at alpha 1, L 32, so the first switch is part of the test
+      runs.push_back(c);
+    }
+  }
+
+  // (iii) rewrites at several superframe positions, framed and unframed
+  {
+    Config c;
+    c.name = "rewrite framed, superframe at lane " + std::to_string(kLanes > 1 ? 1 : 0);
+    c.framed = true;
+    c.sf_offset = 1 + 3 * kLanes;
+    c.alpha = 0x7333;
+    c.window = 10;
+    c.beats = 4 * kSuperframe / kLanes + 800;
+    c.seed = 101;
+    c.rewrites = {{900 / kLanes + 7, 0x599a, 20, false},
+                  {900 / kLanes + 9, 0x599a, 21, false},
+                  {kSuperframe / kLanes + 50, 0x4000, 32, false},
+                  {2 * kSuperframe / kLanes - 40, 0x8000, 5, false},
+                  {2 * kSuperframe / kLanes + 30, 0x7333, 10, false},
+                  {2 * kSuperframe / kLanes + 31, 0x8000, 32, false},
+                  {3 * kSuperframe / kLanes + 300, 0x6000, 2, false}};
+    c.restarts = {kSuperframe / kLanes + 200};
+    runs.push_back(c);
+  }
+  {
+    Config c;
+    c.name = "rewrite unframed, with gap, restart and software reset";
+    c.alpha = 0x4000;
+    c.window = 3;
+    c.beats = 3200;
+    c.seed = 202;
+    c.rewrites = {{333, 0x7000, 17, false}, {340, 0x7001, 17, false}, {1200, 0x8000, 1, false},
+                  {1262, 0x2000, 32, false}, {2000, 0x7fff, 8, false}, {2600, 0x6666, 12, false},
+                  {2685, 0x5000, 7, false}, {2690, 0x9000, 40, false}, {2695, 0x1000, 0, false}};
+    c.gaps = {{700, 1}, {1500, 9}};
+    c.restarts = {1111};
+    c.soft_resets = {2400};
+    c.random_quadrant = true;
+    runs.push_back(c);
+  }
+
+  // (iv) joint mode at relative phases of 0, 45, 90 and 180 degrees
+  for (double relative : {0.0, 45.0, 90.0, 180.0}) {
+    Config c;
+    c.name = "joint, relative phase " + std::to_string(static_cast<int>(relative));
+    c.alpha = 0x7333;
+    c.window = 10;
+    c.joint = false;
+    c.joint_allowed = true;
+    c.relative_deg = relative;
+    c.beats = 20000 / kLanes * 4 / 4;
+    c.seed = 300 + static_cast<uint64_t>(relative);
+    c.rewrites = {{c.beats / 3, 0x7333, 10, true}};
+    c.check_decisions = true;
+    c.max_ser = 2e-3;
+    c.settle = c.beats / 3 * kLanes + 4000;
+    runs.push_back(c);
+  }
+
+  // (v) phase-error standard deviation against Eq. 3
+  const long eq3_symbols = full ? 1000000 : 200000;
+  for (int alpha : {0x4000, 0x599a, 0x7333, 0x8000}) {
+    Config c;
+    const double a = alpha / double(kAlphaOne);
+    c.name = "Eq. 3, alpha " + std::to_string(a).substr(0, 4);
+    c.alpha = alpha;
+    c.window = 10;
+    c.beats = eq3_symbols / kLanes * scale;
+    c.seed = 400 + alpha;
+    c.common_phase = false;
+    c.measure_phase = true;
+    c.expected_std = eq3_std(a, 10, 1e-3, sigma_n2);
+    c.settle = 5000;
+    runs.push_back(c);
+  }
+
+  int passed = 0, failed = 0;
+  for (const Config& c : runs) {
+    if (only && c.name.find(only) == std::string::npos) continue;
+    std::printf("run: %s\n", c.name.c_str());
+    std::fflush(stdout);
+    Bench bench(c);
+    Result r = bench.run();
+    std::printf("%s %s: %s\n", r.failures ? "FAIL" : "PASS", c.name.c_str(), r.detail.c_str());
+    std::fflush(stdout);
+    (r.failures ? failed : passed)++;
+  }
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}

@@ -1,0 +1,178 @@
+`include "mkb_assert.svh"
+
+module mkb_cpr_relative
+  import mkb_pkg::*;
+  import mkb_cpr_pkg::*;
+(
+    input  logic          clk_i,
+    // the assertions sample the reset synchronously
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic          rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic          clear_i,
+    input  logic          valid_i,
+    input  logic          restart_i,
+    input  vsum_t         v_x_i,
+    input  vsum_t         v_y_i,
+    input  logic   [15:0] floor_i,
+    input  logic   [ 3:0] leak_shift_i,
+    output phase_t        relative_o
+);
+
+  localparam int unsigned PRODUCT_W = 2 * PHASOR_W + 1;
+  localparam int unsigned PHASOR_SHIFT_W = 10;
+  localparam int unsigned TRACK = NORMALIZE_LATENCY + 2;
+  localparam int unsigned PHASE_SHIFT = ANGLE_W - PHASE_W;
+  localparam logic [ANGLE_W-1:0] PHASE_HALF = ANGLE_W'(1) << (PHASE_SHIFT - 1);
+
+  typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [RELATIVE_W-1:0] average_t;
+
+  `MKB_ASSERT_INIT(phasor_unit_shift, (1 << PHASOR_SHIFT_W) == PHASOR_ONE)
+
+  // beat flags until the average
+  logic [TRACK-1:0] valid_q;
+  logic [TRACK-1:0] restart_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q   <= '0;
+      restart_q <= '0;
+    end else if (clear_i) begin
+      valid_q   <= '0;
+      restart_q <= '0;
+    end else begin
+      valid_q   <= {valid_q[TRACK-2:0], valid_i};
+      restart_q <= {restart_q[TRACK-2:0], valid_i && restart_i};
+    end
+  end
+
+  // phasors of the carried states
+  phasor_t phasor_x;
+  phasor_t phasor_y;
+  logic hold_x;
+  logic hold_y;
+
+  mkb_cpr_normalize u_normalize_x (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (valid_i),
+      .v_i     (v_x_i),
+      .floor_i (floor_i),
+      .phasor_o(phasor_x),
+      .hold_o  (hold_x)
+  );
+
+  mkb_cpr_normalize u_normalize_y (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (valid_i),
+      .v_i     (v_y_i),
+      .floor_i (floor_i),
+      .phasor_o(phasor_y),
+      .hold_o  (hold_y)
+  );
+
+  // cross phasor X * conj(Y)
+  product_t re_re_q;
+  product_t im_im_q;
+  product_t im_re_q;
+  product_t re_im_q;
+  logic use_q;
+  logic signed [CROSS_W-1:0] cross_re_q;
+  logic signed [CROSS_W-1:0] cross_im_q;
+  logic signed [CROSS_W-1:0] cross_re;
+  logic signed [CROSS_W-1:0] cross_im;
+
+  always_ff @(posedge clk_i) begin
+    re_re_q <= phasor_x.re * phasor_y.re;
+    im_im_q <= phasor_x.im * phasor_y.im;
+    im_re_q <= phasor_x.im * phasor_y.re;
+    re_im_q <= phasor_x.re * phasor_y.im;
+  end
+
+  assign cross_re = CROSS_W'((re_re_q + im_im_q + product_t'(1 << (PHASOR_SHIFT_W - 1)))
+                             >>> PHASOR_SHIFT_W);
+  assign cross_im = CROSS_W'((im_re_q - re_im_q + product_t'(1 << (PHASOR_SHIFT_W - 1)))
+                             >>> PHASOR_SHIFT_W);
+
+  logic hold_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q <= 1'b1;
+      use_q  <= 1'b0;
+    end else if (clear_i) begin
+      hold_q <= 1'b1;
+      use_q  <= 1'b0;
+    end else begin
+      hold_q <= hold_x || hold_y;
+      use_q  <= valid_q[TRACK-2] && !hold_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    cross_re_q <= cross_re;
+    cross_im_q <= cross_im;
+  end
+
+  // leaky average with a power-of-two leak, one add per cycle
+  average_t average_re_q;
+  average_t average_im_q;
+  average_t input_re;
+  average_t input_im;
+
+  assign input_re = average_t'(cross_re_q) <<< RELATIVE_FRAC;
+  assign input_im = average_t'(cross_im_q) <<< RELATIVE_FRAC;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      average_re_q <= '0;
+      average_im_q <= '0;
+    end else if (clear_i || restart_q[TRACK-1]) begin
+      average_re_q <= '0;
+      average_im_q <= '0;
+    end else if (use_q) begin
+      average_re_q <= average_re_q - (average_re_q >>> leak_shift_i) + (input_re >>> leak_shift_i);
+      average_im_q <= average_im_q - (average_im_q >>> leak_shift_i) + (input_im >>> leak_shift_i);
+    end
+  end
+
+  // relative phase
+  logic [ANGLE_W-1:0] angle;
+  logic angle_valid;
+  phase_t rounded;
+  phase_t relative_q;
+
+  mkb_cordic #(
+      .IN_W   (RELATIVE_IN_W),
+      .ANGLE_W(ANGLE_W),
+      .LATENCY(CORDIC_LATENCY)
+  ) u_cordic (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(1'b1),
+      .x_i    (RELATIVE_IN_W'(average_re_q >>> RELATIVE_SHIFT)),
+      .y_i    (RELATIVE_IN_W'(average_im_q >>> RELATIVE_SHIFT)),
+      .valid_o(angle_valid),
+      .angle_o(angle)
+  );
+
+  assign rounded = PHASE_W'((angle + PHASE_HALF) >> PHASE_SHIFT);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      relative_q <= '0;
+    end else if (clear_i) begin
+      relative_q <= '0;
+    end else if (angle_valid) begin
+      relative_q <= rounded;
+    end
+  end
+
+  assign relative_o = relative_q;
+
+  `MKB_ASSERT_KNOWN(relative_known, relative_q, clk_i, rst_ni)
+  `MKB_ASSERT(track_aligned, restart_q[TRACK-1] |-> valid_q[TRACK-1], clk_i, rst_ni)
+
+endmodule

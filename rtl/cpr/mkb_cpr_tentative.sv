@@ -1,0 +1,372 @@
+`include "mkb_assert.svh"
+
+module mkb_cpr_tentative
+  import mkb_pkg::*;
+  import mkb_cpr_pkg::*;
+(
+    input  logic           clk_i,
+    // the assertions sample the reset synchronously
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic           rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic           clear_i,
+    input  beat_ctrl_t     ctrl_i,
+    input  sym_beat_t      sym_i,
+    input  sym_beat_t      sym_late_i,
+    output decision_beat_t tentative_o
+);
+
+  localparam int unsigned SPAN = 2 * SIDE_BEATS + 1;
+  localparam int unsigned QUADS = EXT_LEN / SUB_LEN;
+  localparam int unsigned QUAD_W = FOURTH_W + 2;
+  localparam int unsigned HALF_W = FOURTH_W + 3;
+  localparam int unsigned STAGE_WINDOW = FOURTH_LATENCY + SIDE_BEATS;
+  localparam int unsigned STAGE_JOINT = STAGE_WINDOW + WINSUM_LATENCY;
+  localparam int unsigned STAGE_CORDIC = STAGE_JOINT + JOINT_SUM_LATENCY;
+  localparam int unsigned STAGE_UNWRAP = STAGE_CORDIC + CORDIC_LATENCY;
+  localparam int unsigned STAGE_ROM = STAGE_UNWRAP + UNWRAP_LATENCY;
+  localparam int unsigned STAGE_DEROTATE = STAGE_ROM + ROM_LATENCY;
+  localparam int unsigned ROTATE_PRODUCT_W = SYM_W + PHASOR_W;
+  localparam int unsigned ROTATE_SUM_W = ROTATE_PRODUCT_W + 1;
+  localparam int unsigned JOINT_PRODUCT_W = WINSUM_W + PHASOR_W;
+  localparam int unsigned JOINT_SUM_W = JOINT_PRODUCT_W + 1;
+  localparam int unsigned PHASOR_SHIFT_W = 10;
+  localparam int unsigned SLICE_W = 16;
+  localparam logic signed [WINSUM_W-1:0] WINSUM_MAX = {1'b0, {(WINSUM_W - 1) {1'b1}}};
+  localparam logic signed [WINSUM_W-1:0] WINSUM_MIN = {1'b1, {(WINSUM_W - 1) {1'b0}}};
+
+  typedef logic signed [QUAD_W-1:0] quad_t;
+  typedef logic signed [HALF_W-1:0] half_t;
+  typedef logic signed [JOINT_SUM_W-1:0] joint_sum_t;
+  typedef logic signed [ROTATE_SUM_W-1:0] rotate_sum_t;
+  typedef winsum_t [SUBS-1:0] winsum_subs_t;
+
+  `MKB_ASSERT_INIT(phasor_unit_shift, (1 << PHASOR_SHIFT_W) == PHASOR_ONE)
+  `MKB_ASSERT_INIT(lanes_in_sub_blocks, LANES % SUB_LEN == 0)
+
+  // beat control along the pass
+  beat_ctrl_t ctrl_stage[STAGE_DEROTATE+DEROTATE_LATENCY+1];
+
+  assign ctrl_stage[0] = ctrl_i;
+
+  for (genvar stage = 1; stage <= STAGE_DEROTATE + DEROTATE_LATENCY; stage++) begin : g_ctrl
+    beat_ctrl_t ctrl_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ctrl_q <= '0;
+      end else if (clear_i) begin
+        ctrl_q <= '0;
+      end else begin
+        ctrl_q <= ctrl_stage[stage-1];
+      end
+    end
+
+    assign ctrl_stage[stage] = ctrl_q;
+  end
+
+  // fourth powers
+  fourth_t [POLS-1:0][LANES-1:0] fourth;
+
+  for (genvar pol = 0; pol < POLS; pol++) begin : g_fourth
+    mkb_cpr_fourth u_fourth (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .valid_i     (ctrl_i.valid),
+        .modulation_i(ctrl_i.modulation),
+        .sym_i       (sym_i[pol]),
+        .fourth_o    (fourth[pol])
+    );
+  end
+
+  // look-ahead: beats around the centre beat, index 0 the newest
+  fourth_t [POLS-1:0][LANES-1:0] span_fourth[SPAN];
+  logic span_restart[SPAN];
+
+  assign span_fourth[0]  = fourth;
+  assign span_restart[0] = ctrl_stage[FOURTH_LATENCY].valid && ctrl_stage[FOURTH_LATENCY].restart;
+
+  for (genvar beat = 1; beat < SPAN; beat++) begin : g_span
+    fourth_t [POLS-1:0][LANES-1:0] fourth_q;
+    logic restart_q;
+
+    always_ff @(posedge clk_i) begin
+      fourth_q <= span_fourth[beat-1];
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        restart_q <= 1'b0;
+      end else if (clear_i) begin
+        restart_q <= 1'b0;
+      end else begin
+        restart_q <= span_restart[beat-1];
+      end
+    end
+
+    assign span_fourth[beat]  = fourth_q;
+    assign span_restart[beat] = restart_q;
+  end
+
+  // extended row of the centre beat, cut at restart beats
+  fourth_t [POLS-1:0][EXT_LEN-1:0] extended;
+
+  for (genvar index = 0; index < EXT_LEN; index++) begin : g_extended
+    localparam int POSITION = index - int'(WINDOW_BEFORE);
+    localparam int OFFSET = (POSITION >= 0) ? POSITION / int'(LANES)
+        : -((-POSITION + int'(LANES) - 1) / int'(LANES));
+    localparam int unsigned LANE = unsigned'(POSITION - OFFSET * int'(LANES));
+    localparam int unsigned BEAT = unsigned'(int'(SIDE_BEATS) - OFFSET);
+
+    logic keep;
+
+    always_comb begin
+      keep = 1'b1;
+      if (OFFSET < 0) begin
+        for (int between = OFFSET + 1; between <= 0; between++) begin
+          if (span_restart[int'(SIDE_BEATS)-between]) begin
+            keep = 1'b0;
+          end
+        end
+      end else if (OFFSET > 0) begin
+        for (int between = 1; between <= OFFSET; between++) begin
+          if (span_restart[int'(SIDE_BEATS)-between]) begin
+            keep = 1'b0;
+          end
+        end
+      end
+    end
+
+    for (genvar pol = 0; pol < POLS; pol++) begin : g_pol
+      assign extended[pol][index] = keep ? span_fourth[BEAT][pol][LANE] : '0;
+    end
+  end
+
+  // window sums: quads, halves, sub-block windows
+  winsum_subs_t window_q[POLS];
+
+  for (genvar pol = 0; pol < POLS; pol++) begin : g_window
+    quad_t quad_re_q[QUADS];
+    quad_t quad_im_q[QUADS];
+
+    for (genvar quad = 0; quad < QUADS; quad++) begin : g_quad
+      always_ff @(posedge clk_i) begin
+        quad_re_q[quad] <= quad_t'(extended[pol][4*quad].re) + quad_t'(extended[pol][4*quad+1].re)
+            + quad_t'(extended[pol][4*quad+2].re) + quad_t'(extended[pol][4*quad+3].re);
+        quad_im_q[quad] <= quad_t'(extended[pol][4*quad].im) + quad_t'(extended[pol][4*quad+1].im)
+            + quad_t'(extended[pol][4*quad+2].im) + quad_t'(extended[pol][4*quad+3].im);
+      end
+    end
+
+    half_t half_re_q[QUADS-1];
+    half_t half_im_q[QUADS-1];
+
+    for (genvar half = 0; half + 1 < QUADS; half++) begin : g_half
+      always_ff @(posedge clk_i) begin
+        half_re_q[half] <= half_t'(quad_re_q[half]) + half_t'(quad_re_q[half+1]);
+        half_im_q[half] <= half_t'(quad_im_q[half]) + half_t'(quad_im_q[half+1]);
+      end
+    end
+
+    for (genvar sub = 0; sub < SUBS; sub++) begin : g_sub
+      always_ff @(posedge clk_i) begin
+        window_q[pol][sub].re <= WINSUM_W'(half_re_q[sub]) + WINSUM_W'(half_re_q[sub+2]);
+        window_q[pol][sub].im <= WINSUM_W'(half_im_q[sub]) + WINSUM_W'(half_im_q[sub+2]);
+      end
+    end
+  end
+
+  // fourth power of the relative phasor
+  phasor_t relative4;
+  phasor_t relative4_joint;
+  phase_t  relative4_phase;
+
+  assign relative4_phase = phase_t'({ctrl_i.relative, 2'b00});
+
+  mkb_phasor_rom #(
+      .PHASE_W(PHASE_W),
+      .LATENCY(ROM_LATENCY)
+  ) u_relative4_rom (
+      .clk_i   (clk_i),
+      .phase_i (relative4_phase),
+      .phasor_o(relative4)
+  );
+
+  mkb_cpr_delay #(
+      .WIDTH($bits(phasor_t)),
+      .DEPTH(STAGE_JOINT - ROM_LATENCY)
+  ) u_relative4_delay (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(clear_i),
+      .data_i (relative4),
+      .data_o (relative4_joint)
+  );
+
+  // joint sum: X plus Y turned by the relative phase, four times over
+  winsum_subs_t window_x_q;
+  winsum_subs_t window_y_q;
+  winsum_subs_t channel_q  [POLS];
+  joint_sum_t   joint_re_q [SUBS];
+  joint_sum_t   joint_im_q [SUBS];
+
+  always_ff @(posedge clk_i) begin
+    window_x_q <= window_q[0];
+    window_y_q <= window_q[1];
+  end
+
+  function automatic logic signed [WINSUM_W-1:0] winsum_saturate(joint_sum_t value);
+    if (value > joint_sum_t'(WINSUM_MAX)) begin
+      return WINSUM_MAX;
+    end else if (value < joint_sum_t'(WINSUM_MIN)) begin
+      return WINSUM_MIN;
+    end
+    return WINSUM_W'(value);
+  endfunction
+
+  for (genvar sub = 0; sub < SUBS; sub++) begin : g_joint
+    logic joint;
+    joint_sum_t joint_re;
+    joint_sum_t joint_im;
+
+    always_ff @(posedge clk_i) begin
+      joint_re_q[sub] <= joint_sum_t'(window_q[1][sub].re * relative4_joint.re)
+          - joint_sum_t'(window_q[1][sub].im * relative4_joint.im);
+      joint_im_q[sub] <= joint_sum_t'(window_q[1][sub].re * relative4_joint.im)
+          + joint_sum_t'(window_q[1][sub].im * relative4_joint.re);
+    end
+
+    assign joint = ctrl_stage[STAGE_JOINT+1].joint[SUB_LEN*sub];
+    assign joint_re = joint_sum_t'(window_x_q[sub].re)
+        + ((joint_re_q[sub] + joint_sum_t'(1 << (PHASOR_SHIFT_W - 1))) >>> PHASOR_SHIFT_W);
+    assign joint_im = joint_sum_t'(window_x_q[sub].im)
+        + ((joint_im_q[sub] + joint_sum_t'(1 << (PHASOR_SHIFT_W - 1))) >>> PHASOR_SHIFT_W);
+
+    always_ff @(posedge clk_i) begin
+      if (joint) begin
+        channel_q[0][sub].re <= winsum_saturate(joint_re);
+        channel_q[0][sub].im <= winsum_saturate(joint_im);
+      end else begin
+        channel_q[0][sub] <= window_x_q[sub];
+      end
+      channel_q[1][sub] <= window_y_q[sub];
+    end
+  end
+
+  // angle of each sub-block sum
+  logic [SUBS-1:0][ANGLE_W-1:0] angle[POLS];
+  logic [SUBS-1:0] angle_valid[POLS];
+
+  for (genvar pol = 0; pol < POLS; pol++) begin : g_cordic_pol
+    for (genvar sub = 0; sub < SUBS; sub++) begin : g_cordic
+      mkb_cordic #(
+          .IN_W   (WINSUM_W),
+          .ANGLE_W(ANGLE_W),
+          .LATENCY(CORDIC_LATENCY)
+      ) u_cordic (
+          .clk_i  (clk_i),
+          .rst_ni (rst_ni),
+          .valid_i(ctrl_stage[STAGE_CORDIC].valid),
+          .x_i    (channel_q[pol][sub].re),
+          .y_i    (channel_q[pol][sub].im),
+          .valid_o(angle_valid[pol][sub]),
+          .angle_o(angle[pol][sub])
+      );
+    end
+  end
+
+  // quarter-turn unwrap per channel
+  phase_t [SUBS-1:0] phase[POLS];
+
+  for (genvar pol = 0; pol < POLS; pol++) begin : g_unwrap
+    mkb_cpr_unwrap u_unwrap (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .clear_i  (clear_i),
+        .valid_i  (ctrl_stage[STAGE_UNWRAP].valid),
+        .restart_i(ctrl_stage[STAGE_UNWRAP].restart),
+        .angle_i  (angle[pol]),
+        .phase_o  (phase[pol])
+    );
+  end
+
+  // reference phase; in joint mode Y follows X less the relative phase
+  phase_t reference_q[POLS][SUBS];
+
+  for (genvar sub = 0; sub < SUBS; sub++) begin : g_reference
+    logic joint;
+
+    assign joint = ctrl_stage[STAGE_UNWRAP+2].joint[SUB_LEN*sub];
+
+    always_ff @(posedge clk_i) begin
+      reference_q[0][sub] <= phase[0][sub];
+      reference_q[1][sub] <= joint ? phase[0][sub] - ctrl_stage[STAGE_UNWRAP+2].relative
+          : phase[1][sub];
+    end
+  end
+
+  // reference phasors
+  phasor_t reference_phasor[POLS][SUBS];
+
+  for (genvar pol = 0; pol < POLS; pol++) begin : g_rom_pol
+    for (genvar sub = 0; sub < SUBS; sub++) begin : g_rom
+      mkb_phasor_rom #(
+          .PHASE_W(PHASE_W),
+          .LATENCY(ROM_LATENCY)
+      ) u_rom (
+          .clk_i   (clk_i),
+          .phase_i (reference_q[pol][sub]),
+          .phasor_o(reference_phasor[pol][sub])
+      );
+    end
+  end
+
+  // derotation and slicing
+  for (genvar pol = 0; pol < POLS; pol++) begin : g_derotate_pol
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_derotate
+      localparam int unsigned SUB = lane / SUB_LEN;
+
+      rotate_sum_t re_re_q;
+      rotate_sum_t im_im_q;
+      rotate_sum_t im_re_q;
+      rotate_sum_t re_im_q;
+      logic signed [SLICE_W-1:0] rotated_re_q;
+      logic signed [SLICE_W-1:0] rotated_im_q;
+      logic signed [SLICE_W-1:0] rotated_re;
+      logic signed [SLICE_W-1:0] rotated_im;
+      decision_t decision_q;
+
+      always_ff @(posedge clk_i) begin
+        re_re_q <= rotate_sum_t'(sym_late_i[pol][lane].re * reference_phasor[pol][SUB].re);
+        im_im_q <= rotate_sum_t'(sym_late_i[pol][lane].im * reference_phasor[pol][SUB].im);
+        im_re_q <= rotate_sum_t'(sym_late_i[pol][lane].im * reference_phasor[pol][SUB].re);
+        re_im_q <= rotate_sum_t'(sym_late_i[pol][lane].re * reference_phasor[pol][SUB].im);
+      end
+
+      assign rotated_re = SLICE_W'((re_re_q + im_im_q + rotate_sum_t'(1 << (PHASOR_SHIFT_W - 1)))
+                                   >>> PHASOR_SHIFT_W);
+      assign rotated_im = SLICE_W'((im_re_q - re_im_q + rotate_sum_t'(1 << (PHASOR_SHIFT_W - 1)))
+                                   >>> PHASOR_SHIFT_W);
+
+      always_ff @(posedge clk_i) begin
+        rotated_re_q <= rotated_re;
+        rotated_im_q <= rotated_im;
+      end
+
+      always_ff @(posedge clk_i) begin
+        decision_q <= slice(rotated_re_q, rotated_im_q,
+                            ctrl_stage[STAGE_DEROTATE+DEROTATE_LATENCY-1].modulation);
+      end
+
+      assign tentative_o[pol][lane] = decision_q;
+    end
+  end
+
+  `MKB_ASSERT(cordic_aligned, ctrl_stage[STAGE_UNWRAP].valid |-> angle_valid[0][0], clk_i, rst_ni)
+  `MKB_ASSERT_KNOWN(ctrl_valid_known, ctrl_stage[STAGE_DEROTATE+DEROTATE_LATENCY].valid, clk_i,
+                    rst_ni)
+
+  logic unused;
+  assign unused = ^{angle_valid[0], angle_valid[1]};
+
+endmodule

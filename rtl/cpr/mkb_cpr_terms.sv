@@ -1,0 +1,197 @@
+`include "mkb_assert.svh"
+
+module mkb_cpr_terms
+  import mkb_pkg::*;
+  import mkb_cpr_pkg::*;
+(
+    input  logic            clk_i,
+    // the assertions sample the reset synchronously
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic            rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic            clear_i,
+    input  beat_ctrl_t      ctrl_i,
+    input  sym_lanes_t      sym_i,
+    input  decision_lanes_t tentative_i,
+    input  tables_t         tables_i,
+    output vsum_lanes_t     x_o
+);
+
+  localparam int unsigned PRODUCT_W = SYM_W + LEVEL_W;
+  localparam int unsigned SUM_W = PRODUCT_W + 1;
+  localparam int unsigned WEIGHT_W = ALPHA_W + 1;
+  localparam int unsigned WEIGHTED_W = WEIGHT_W + TERM_W;
+  localparam int unsigned DIFFERENCE_W = WEIGHTED_W + 1;
+  localparam int unsigned X_SHIFT = ALPHA_FRAC - V_FRAC;
+  localparam int unsigned SPAN = HISTORY + LANES;
+  localparam logic [SINCE_W-1:0] SINCE_MAX = '1;
+
+  typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic signed [WEIGHT_W-1:0] weight_t;
+  typedef logic signed [WEIGHTED_W-1:0] weighted_t;
+  typedef logic signed [DIFFERENCE_W-1:0] difference_t;
+  typedef logic [SINCE_W-1:0] since_t;
+
+  `MKB_ASSERT_INIT(window_fits_history, WINDOW_MAX <= HISTORY)
+
+  // beat control along the step
+  beat_ctrl_t ctrl_stage[TERMS_LATENCY];
+
+  assign ctrl_stage[0] = ctrl_i;
+
+  for (genvar stage = 1; stage < TERMS_LATENCY; stage++) begin : g_ctrl
+    beat_ctrl_t ctrl_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ctrl_q <= '0;
+      end else if (clear_i) begin
+        ctrl_q <= '0;
+      end else begin
+        ctrl_q <= ctrl_stage[stage-1];
+      end
+    end
+
+    assign ctrl_stage[stage] = ctrl_q;
+  end
+
+  // terms r * conj(m~), rounded once
+  term_t [LANES-1:0] term_q;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_term
+    level_t level;
+    sum_t   re_re_q;
+    sum_t   im_im_q;
+    sum_t   im_re_q;
+    sum_t   re_im_q;
+    term_t  term;
+
+    assign level = decision_level(tentative_i[lane], ctrl_i.modulation);
+
+    always_ff @(posedge clk_i) begin
+      re_re_q <= sum_t'(sym_i[lane].re * level.re);
+      im_im_q <= sum_t'(sym_i[lane].im * level.im);
+      im_re_q <= sum_t'(sym_i[lane].im * level.re);
+      re_im_q <= sum_t'(sym_i[lane].re * level.im);
+    end
+
+    assign term.re = TERM_W'((re_re_q + im_im_q + sum_t'(1 << (TERM_SHIFT - 1))) >>> TERM_SHIFT);
+    assign term.im = TERM_W'((im_re_q - re_im_q + sum_t'(1 << (TERM_SHIFT - 1))) >>> TERM_SHIFT);
+
+    always_ff @(posedge clk_i) begin
+      term_q[lane] <= term;
+    end
+  end
+
+  // term history: the HISTORY terms before the beat in term_q
+  term_t [HISTORY-1:0] history_q;
+  term_t [SPAN-1:0] span;
+
+  assign span = {term_q, history_q};
+
+  always_ff @(posedge clk_i) begin
+    history_q <= span[SPAN-1-:HISTORY];
+  end
+
+  // symbols since the latest window restart
+  beat_ctrl_t ctrl_term;
+  since_t base_q;
+  since_t since[LANES];
+
+  assign ctrl_term = ctrl_stage[2];
+
+  function automatic since_t since_add(since_t base, int unsigned lane);
+    int unsigned sum;
+    sum = int'(base) + lane;
+    return (sum > int'(SINCE_MAX)) ? SINCE_MAX : since_t'(sum);
+  endfunction
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_since
+    always_comb begin
+      if (ctrl_term.switch_at.switched && lane >= int'(ctrl_term.switch_at.lane)) begin
+        since[lane] = since_add('0, lane - int'(ctrl_term.switch_at.lane));
+      end else if (ctrl_term.restart) begin
+        since[lane] = since_add('0, lane);
+      end else begin
+        since[lane] = since_add(base_q, lane);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      base_q <= '0;
+    end else if (clear_i) begin
+      base_q <= '0;
+    end else if (ctrl_term.valid) begin
+      base_q <= since_add(since[LANES-1], 1);
+    end
+  end
+
+  // leaving term, zero inside a shortened window
+  term_t [LANES-1:0] current_q;
+  term_t [LANES-1:0] leaving_q;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_leaving
+    window_t window;
+    term_t   leaving;
+
+    assign window = tables_i[lane_bank(ctrl_term.switch_at, ctrl_term.bank, lane)].window;
+
+    always_comb begin
+      leaving = '0;
+      for (int distance = 1; distance <= WINDOW_MAX; distance++) begin
+        if (int'(window) == distance) begin
+          leaving = span[HISTORY+lane-distance];
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      current_q[lane] <= term_q[lane];
+      leaving_q[lane] <= (since[lane] >= since_t'(window)) ? leaving : '0;
+    end
+  end
+
+  // x = alpha * t(l) - alpha^(L+1) * t(l-L)
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_x
+    weight_t entering_weight;
+    weight_t leaving_weight;
+    weighted_t entering_re_q;
+    weighted_t entering_im_q;
+    weighted_t leaving_re_q;
+    weighted_t leaving_im_q;
+    difference_t difference_re;
+    difference_t difference_im;
+    vsum_t x_q;
+
+    logic bank;
+
+    assign bank = lane_bank(ctrl_stage[3].switch_at, ctrl_stage[3].bank, lane);
+    assign entering_weight = weight_t'({1'b0, tables_i[bank].power[0]});
+    assign leaving_weight = weight_t'({1'b0, tables_i[bank].power[POWER_L1]});
+
+    always_ff @(posedge clk_i) begin
+      entering_re_q <= entering_weight * weighted_t'(current_q[lane].re);
+      entering_im_q <= entering_weight * weighted_t'(current_q[lane].im);
+      leaving_re_q  <= leaving_weight * weighted_t'(leaving_q[lane].re);
+      leaving_im_q  <= leaving_weight * weighted_t'(leaving_q[lane].im);
+    end
+
+    assign difference_re = difference_t'(entering_re_q) - difference_t'(leaving_re_q);
+    assign difference_im = difference_t'(entering_im_q) - difference_t'(leaving_im_q);
+
+    always_ff @(posedge clk_i) begin
+      x_q.re <= V_W'((difference_re + difference_t'(1 << (X_SHIFT - 1))) >>> X_SHIFT);
+      x_q.im <= V_W'((difference_im + difference_t'(1 << (X_SHIFT - 1))) >>> X_SHIFT);
+    end
+
+    assign x_o[lane] = x_q;
+  end
+
+  `MKB_ASSERT_KNOWN(base_known, base_q, clk_i, rst_ni)
+
+  logic unused;
+  assign unused = ^{ctrl_term.joint, ctrl_term.modulation, ctrl_term.relative};
+
+endmodule
