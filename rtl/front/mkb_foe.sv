@@ -2,22 +2,143 @@
 
 module mkb_foe
   import mkb_pkg::*;
-(
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
-    input  logic                 srst_i,
+#(
+    localparam int unsigned LATENCY = 7
+) (
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  logic        srst_i,
     input  meta_t       meta_i,
     input  sym_beat_t   sym_i,
     input  foe_cfg_t    cfg_i,
     input  modulation_e modulation_i,
-    input  logic                 freeze_i,
+    input  logic        freeze_i,
     output meta_t       meta_o,
     output sym_beat_t   sym_o,
     output foe_status_t status_o
 );
 
-  assign meta_o = '0;
-  assign sym_o = '0;
-  assign status_o = '0;
+  localparam int unsigned NCO_TABLE_W = 10;
+  localparam int unsigned NCO_LATENCY = 4;
+  localparam int unsigned DEROTATE_LATENCY = 2;
+  localparam int unsigned SYM_DELAY = NCO_LATENCY;
+
+  `MKB_ASSERT_INIT(latency_matches, LATENCY == 1 + NCO_LATENCY + DEROTATE_LATENCY)
+
+  // settings
+  foe_cfg_t cfg_q;
+  modulation_e modulation_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_q <= '0;
+      modulation_q <= MOD_QPSK;
+    end else begin
+      cfg_q <= cfg_i;
+      modulation_q <= modulation_i;
+    end
+  end
+
+  // metadata, every clock with a fixed delay
+  meta_t meta_q[LATENCY];
+  nco_t nco_phase;
+  nco_t step_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int stage = 0; stage < LATENCY; stage++) begin
+        meta_q[stage] <= META_IDLE;
+      end
+    end else if (srst_i) begin
+      for (int stage = 0; stage < LATENCY; stage++) begin
+        meta_q[stage] <= META_IDLE;
+      end
+    end else begin
+      meta_q[0] <= meta_i;
+      meta_q[1] <= meta_q[0];
+      meta_q[1].nco_phase <= nco_phase;
+      meta_q[1].nco_step <= step_q;
+      for (int stage = 2; stage < LATENCY; stage++) begin
+        meta_q[stage] <= meta_q[stage-1];
+      end
+    end
+  end
+
+  assign meta_o = meta_q[LATENCY-1];
+
+  // input symbols
+  sym_beat_t sym_q[SYM_DELAY+1];
+
+  always_ff @(posedge clk_i) begin
+    sym_q[0] <= sym_i;
+    for (int stage = 1; stage <= SYM_DELAY; stage++) begin
+      sym_q[stage] <= sym_q[stage-1];
+    end
+  end
+
+  // offset estimate
+  logic estimate_valid;
+  logic signed [NCO_W-1:0] estimate;
+
+  mkb_foe_estimator u_estimator (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .srst_i           (srst_i),
+      .valid_i          (meta_q[0].valid),
+      .restart_i        (meta_q[0].restart),
+      .sym_i            (sym_q[0]),
+      .leak_shift_i     (cfg_q.leak_shift),
+      .ring_inner_low_i (cfg_q.ring_inner_low),
+      .ring_inner_high_i(cfg_q.ring_inner_high),
+      .ring_outer_low_i (cfg_q.ring_outer_low),
+      .ring_outer_high_i(cfg_q.ring_outer_high),
+      .modulation_i     (modulation_q),
+      .estimate_valid_o (estimate_valid),
+      .estimate_o       (estimate)
+  );
+
+  // step register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q <= '0;
+    end else if (srst_i) begin
+      step_q <= '0;
+    end else if (cfg_q.step_override) begin
+      step_q <= cfg_q.step_value;
+    end else if (estimate_valid && !freeze_i) begin
+      step_q <= estimate;
+    end
+  end
+
+  assign status_o.step = step_q;
+
+  // oscillator and derotation
+  phasor_lanes_t phasor;
+
+  mkb_nco #(
+      .TABLE_W(NCO_TABLE_W)
+  ) u_nco (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .srst_i  (srst_i),
+      .valid_i (meta_q[0].valid),
+      .step_i  (step_q),
+      .phase_o (nco_phase),
+      .phasor_o(phasor)
+  );
+
+  mkb_derotate u_derotate (
+      .clk_i   (clk_i),
+      .sym_i   (sym_q[SYM_DELAY]),
+      .phasor_i(phasor),
+      .sym_o   (sym_o)
+  );
+
+  `MKB_ASSERT_KNOWN(meta_valid_known, meta_o.valid, clk_i, rst_ni)
+  `MKB_ASSERT_KNOWN(step_known, step_q, clk_i, rst_ni)
+  `MKB_ASSERT(output_known, meta_o.valid |-> !$isunknown(sym_o), clk_i, rst_ni)
+  `MKB_ASSERT(stop_passes, meta_i.stop |-> ##LATENCY meta_o.stop, clk_i, rst_ni && !srst_i)
+  `MKB_ASSERT(tag_passes, meta_i.valid |-> ##LATENCY meta_o.valid && meta_o.tag == $past
+                          (meta_i.tag, LATENCY), clk_i, rst_ni && !srst_i)
 
 endmodule

@@ -1,0 +1,321 @@
+Frequency offset
+================
+
+The frequency-offset unit (``mkb_foe``) removes the carrier frequency offset
+from the equalizer output. It is feed-forward: a differential fourth-power
+estimator measures the offset on the unit's input, the angle of its average
+sets the step of a parallel numerically controlled oscillator (NCO), and both
+polarizations are turned back by the NCO phasor. There is no loop through the
+derotated output, so the estimate cannot lock to a false point, and its
+unambiguous range is ±1/8 of the symbol rate.
+
+The input follows the signal model of "Performance of Decision-Aided
+Maximum-Likelihood Carrier Phase Estimation with Frequency Offset"
+(Section 2),
+
+   r(k) = m(k) · exp(j(2π·f·k + θ(k))) + n(k)
+
+where *f* is the offset as a fraction of the symbol rate, θ the laser phase
+noise and *n* the additive noise. The output is
+r(k) · exp(−j·2π·φ(k) / 2\ :sup:`20`), φ(k) being the NCO phase of symbol *k*.
+A positive offset gives a positive step.
+
+``K`` is log2 of twice ``LANES``, so it is 3, 5 and 7 in the test, small and
+large builds. Every right shift is arithmetic, so ⌊x / 2\ :sup:`s`\ ⌋ rounds
+toward minus infinity, and round(x, s) = ⌊(x + 2\ :sup:`s−1`) / 2\ :sup:`s`\ ⌋
+rounds to nearest with ties up.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 24 8 46
+
+   * - Port
+     - Type
+     - Dir
+     - Description
+   * - ``clk_i``, ``rst_ni``
+     - logic
+     - in
+     - Clock and asynchronous active-low reset.
+   * - ``srst_i``
+     - logic
+     - in
+     - Software datapath reset, see `Reset and restart`_.
+   * - ``meta_i``, ``sym_i``
+     - ``meta_t``, ``sym_beat_t``
+     - in
+     - Equalizer output.
+   * - ``cfg_i``
+     - ``foe_cfg_t``
+     - in
+     - Settings, see `Settings`_.
+   * - ``modulation_i``
+     - ``modulation_e``
+     - in
+     - QPSK or 16-QAM.
+   * - ``freeze_i``
+     - logic
+     - in
+     - Holds the step, from acquisition control.
+   * - ``meta_o``, ``sym_o``
+     - ``meta_t``, ``sym_beat_t``
+     - out
+     - Derotated beat with the NCO phase and step in its metadata.
+   * - ``status_o``
+     - ``foe_status_t``
+     - out
+     - ``step``, the step register.
+
+Timing
+------
+
+The unit is a fixed pipeline of ``LATENCY`` = 7 clocks. The metadata and the
+symbols presented in clock *c* leave in clock *c* + 7, on every clock and for
+invalid beats too, so a stop mark always reaches the output. The metadata
+leaves unchanged except for ``nco_phase`` and ``nco_step``, which the unit
+writes. The symbols of an invalid beat have no defined value at the output.
+
+A beat presented in clock *c* sits in the input register in clock
+*e* = *c* + 1, which is called its entry clock below. The NCO uses the step
+register and the phase accumulator as they are in the entry clock. The
+estimator's result for the beat reaches the step register 29 + ``K`` clocks
+after the entry clock, so the step used for the beat presented in clock *c*
+includes every beat presented up to clock *c* − (29 + ``K``), that is 32, 34
+and 36 clocks earlier in the test, small and large builds.
+
+Estimator
+---------
+
+Pairs
+~~~~~
+
+Within a polarization, every symbol r(k) forms a pair with the symbol before
+it, r(k − 1). For lane 0 that is lane ``LANES`` − 1 of the beat in the
+previous clock. The pair of lane 0 is valid only when the beat is valid,
+is not a restart and the beat in the previous clock was valid. The pairs of
+the other lanes are valid whenever the beat is valid.
+
+In QPSK every valid pair is used. In 16-QAM both symbols of a pair must lie on
+the inner or the outer ring, whose points are at 45 degrees and so behave like
+QPSK under the fourth power. The power of a symbol in units of 2\ :sup:`−12`
+is P = ⌊(re² + im²) / 16⌋, and the symbol lies on a ring when
+``ring_inner_low`` ≤ P ≤ ``ring_inner_high`` or
+``ring_outer_low`` ≤ P ≤ ``ring_outer_high`` (inclusive, thresholds
+zero-extended).
+
+Fourth power
+~~~~~~~~~~~~
+
+For a used pair with r(k) = (a, b) and r(k − 1) = (c, e), all integers at
+``SYM_ONE`` = 256, the term t = (r(k) · r*(k − 1))\ :sup:`4` is formed in
+three rounded steps. The widths below hold every input without overflow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 50 16 20
+
+   * - Quantity
+     - Formula
+     - Unit of 1.0
+     - Range
+   * - d
+     - d\ :sub:`re` = ac + be,  d\ :sub:`im` = bc − ae
+     - 2\ :sup:`16`
+     - 25 bits
+   * - x, y
+     - clamp(round(d\ :sub:`re`, 7)), clamp(round(d\ :sub:`im`, 7)),
+       clamp to ±2047
+     - 2\ :sup:`9`
+     - ±2047
+   * - u, v
+     - u = round((x + y)(x − y), 9),  v = round(xy, 8)
+     - 2\ :sup:`9`
+     - ±8184, ±16368
+   * - t
+     - t\ :sub:`re` = round((u + v)(u − v), 10),
+       t\ :sub:`im` = round(uv, 9)
+     - 2\ :sup:`8`
+     - ±261,632
+
+(u, v) is d² and t is d⁴, so u, v and t need no clamp. The beat sum
+S = Σ t over the used pairs of both polarizations has 19 + ``K`` bits.
+
+Average
+~~~~~~~
+
+The average A (real and imaginary part, 32 bits each) is a leaky sum with the
+leak 2\ :sup:`−s`, s = ``leak_shift``. Its input is the beat sum scaled by
+2\ :sup:`G − s` and rounded,
+
+   T = ⌊(S · 2\ :sup:`G` + h) / 2\ :sup:`s`\ ⌋,  h = 2\ :sup:`s−1` for s > 0,
+   h = 0 for s = 0
+
+with G = 12 − ``K`` (9, 7 and 5), which keeps the average at the scale of
+S · 2\ :sup:`G` and inside 31 bits for every s. For each valid beat, in order,
+
+   A ← T                                      on a restart beat
+
+   A ← A − round(A, s) + T                    otherwise (A − A + T for s = 0)
+
+An invalid beat leaves A unchanged. The leak is rounded to nearest because a
+truncated leak biases both parts of A alike and turns its angle toward
+45 degrees. In hardware round(A, s) is ⌊A / 2\ :sup:`s`\ ⌋ plus bit s − 1 of
+A, so the loop holds one shift and one adder with a carry input.
+
+Angle and step
+~~~~~~~~~~~~~~
+
+After each update the CORDIC of the shared arithmetic chapter
+(IN_W = 28, ANGLE_W = 18) takes x = ⌊A\ :sub:`re` / 16⌋ and
+y = ⌊A\ :sub:`im` / 16⌋. Its angle, read as a signed 18-bit fraction of a
+turn, is 4·f in units of 2\ :sup:`−18` turn, and is therefore f in units of
+2\ :sup:`−20` turn, the NCO unit. Sign-extended to 20 bits it is the estimate.
+When x and y are both zero there is no estimate and the step holds.
+
+The step register is updated in each clock, with this priority:
+
+1. ``srst_i`` clears it.
+2. With ``step_override`` set it takes ``step_value``.
+3. With an estimate present and ``freeze_i`` low it takes the estimate.
+4. Otherwise it holds.
+
+Settings pass through one register, so a change at ``cfg_i`` is seen one
+clock later, while ``freeze_i`` acts in the clock it is high. A change of a
+setting under traffic reaches a beat at the stage that reads it. Counted from
+the beat's entry clock, the registered copy is read by the ring selection
+(with ``modulation_i``) in clock *e* + 2, by the rounding of T in
+*e* + 6 + ``K``, by the shift of T in *e* + 7 + ``K`` and by the average in
+*e* + 8 + ``K``.
+
+NCO and derotation
+------------------
+
+The phase accumulator φ\ :sub:`0` has ``NCO_W`` = 20 bits and wraps. In the
+entry clock of a valid beat it gives the beat its lane-0 phase and then
+advances by ``LANES`` · step, modulo 2\ :sup:`20`. An invalid beat leaves it
+unchanged. Lane *j* gets
+
+   φ\ :sub:`j` = (φ\ :sub:`0` + j · step) mod 2\ :sup:`20`
+
+and its phasor p\ :sub:`j` = (c, s) comes from the phasor table of the shared
+arithmetic chapter with ``PHASE_W`` = 10, addressed by the top ten bits of
+φ\ :sub:`j` (truncated). Each symbol r = (a, b) of both polarizations in lane
+*j* becomes r · conj(p\ :sub:`j`),
+
+   re = clamp(⌊(ac + bs + 512) / 1024⌋),  im = clamp(⌊(bc − as + 512) / 1024⌋)
+
+clamped to −2048 … 2047. The multiply takes one stage and the sum, rounding
+and clamp the next.
+
+The beat leaves with ``nco_phase`` = φ\ :sub:`0` and ``nco_step`` = step as
+they were in its entry clock (the step as a 20-bit two's complement value).
+A unit that must undo the derotation of lane *j* recomputes p\ :sub:`j` from
+these two fields exactly as above and multiplies by p\ :sub:`j`.
+
+Reset and restart
+-----------------
+
+``rst_ni`` and ``srst_i`` clear the metadata pipeline to ``META_IDLE``, the
+average, the step, the phase accumulator and every valid bit. The beat
+presented in a clock with ``srst_i`` high is dropped, as are the beats in
+flight, and CORDIC results of averages formed before the reset are discarded.
+A restart beat restarts the average as above and leaves the step and the
+phase accumulator running. The step keeps its old value until the first
+estimate after the restart, so a gap does not disturb the NCO.
+
+Settings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 66
+
+   * - Field of ``foe_cfg_t``
+     - Bits
+     - Meaning
+   * - ``leak_shift``
+     - 4
+     - s, the average's leak 2\ :sup:`−s`. The recommended value is
+       14 − log2(``LANES``) (12, 10 and 8), a time constant of 16,384
+       symbols in every build.
+   * - ``ring_inner_low``, ``ring_inner_high``
+     - 16 each
+     - Inner-ring window of P. Recommended 0 and 2145 (\|r\|² ≤ 0.524, the
+       midpoint in radius to the middle ring).
+   * - ``ring_outer_low``, ``ring_outer_high``
+     - 16 each
+     - Outer-ring window of P. Recommended 5615 and 65535
+       (\|r\|² ≥ 1.371).
+   * - ``step_override``
+     - 1
+     - Forces the step to ``step_value``.
+   * - ``step_value``
+     - 20
+     - Forced step, signed, 2\ :sup:`−20` of a turn per symbol.
+
+Behaviour
+---------
+
+For a constant offset *f* with \|f\| < 1/8, every term has the expected angle
+4·2π·f and the step converges to f · 2\ :sup:`20`. An offset outside that
+range is seen modulo 1/4, as f − n/4, because the fourth power cannot tell
+them apart. After a restart the estimate is unbiased from the first used
+pair, and its noise falls with the number of pairs averaged until the average
+reaches its time constant of 2\ :sup:`s` beats. Near ±1/8 the noise of an
+early estimate can carry it across the range end, so the first beats may give
+the opposite sign until enough pairs are averaged.
+
+The table gives measured figures for the recommended settings: 16-QAM at a
+symbol SNR of 20 dB and QPSK at 12 dB, without phase noise, three seeds per
+point, offsets 0, 0.1, 0.124 and −0.124 of the symbol rate. The settling time
+is the number of valid beats after the first beat until the step stays within
+10\ :sup:`−3` of the symbol rate, given as the median (and the worst) of the
+twelve runs. It includes the estimator delay of 32 to 36 beats. The deviation
+is the standard deviation of the step over the second half of a run of about
+15 time constants, as a fraction of the symbol rate, and is the same in every
+build because the time constant is the same in symbols.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - s
+     - Settling, 16-QAM (beats)
+     - Settling, QPSK (beats)
+     - Deviation, 16-QAM
+     - Deviation, QPSK
+   * - test
+     - 12
+     - 438 (1,894)
+     - 253 (685)
+     - 1.5·10\ :sup:`−4`
+     - 1.5·10\ :sup:`−4`
+   * - small
+     - 10
+     - 95 (500)
+     - 76 (196)
+     - 1.5·10\ :sup:`−4`
+     - 1.5·10\ :sup:`−4`
+   * - large
+     - 8
+     - 50 (151)
+     - 46 (70)
+     - 1.5·10\ :sup:`−4`
+     - 1.5·10\ :sup:`−4`
+
+These figures were measured in simulation of the RTL, which matched a model
+written from this chapter bit for bit on every clock, including runs with
+gaps, software resets, freeze and override.
+
+Resources
+---------
+
+Each symbol of each polarization uses ten multipliers in the estimator (six
+of 12 × 12 bits for \|r\|² and d, two for d², two of at most 16 × 16 bits for
+d⁴) and four of 12 × 12 bits for the derotation, 28 · ``LANES`` in all (112,
+448 and 1,792 in the test, small and large builds). The lane offsets
+j · step are multiplications by constants. One CORDIC of 19 stages serves the
+whole unit, and each lane has its own phasor table.

@@ -1,0 +1,147 @@
+`include "mkb_assert.svh"
+
+module mkb_foe_term
+  import mkb_pkg::*;
+#(
+    localparam int unsigned TERM_W  = 19,
+    localparam int unsigned POWER_W = 2 * SYM_W - 4
+) (
+    input  logic                      clk_i,
+    input  sym_t                      current_i,
+    input  sym_t                      previous_i,
+    output logic        [POWER_W-1:0] power_o,
+    output logic signed [ TERM_W-1:0] term_re_o,
+    output logic signed [ TERM_W-1:0] term_im_o
+);
+
+  // widths of d = r(k) r*(k-1), d^2 and d^4 after each rounding
+  localparam int unsigned PRODUCT_W = 2 * SYM_W;
+  localparam int unsigned SUM_W = PRODUCT_W + 1;
+  localparam int unsigned POWER_SHIFT = 2 * SYM_W - POWER_W;
+  localparam int unsigned D1_W = 12;
+  localparam int unsigned D1_SHIFT = 7;
+  localparam int unsigned D2_W = 15;
+  localparam int unsigned D2_SHIFT = 9;
+  localparam int unsigned D1_SUM_W = D1_W + 1;
+  localparam int unsigned SQUARE_W = 2 * D1_SUM_W;
+  localparam int unsigned D2_SUM_W = D2_W + 1;
+  localparam int unsigned FOURTH_W = 2 * D2_SUM_W;
+  localparam int unsigned TERM_SHIFT = 10;
+
+  typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic signed [D1_W-1:0] d1_t;
+  typedef logic signed [D1_SUM_W-1:0] d1_sum_t;
+  typedef logic signed [SQUARE_W-1:0] square_t;
+  typedef logic signed [D2_W-1:0] d2_t;
+  typedef logic signed [D2_SUM_W-1:0] d2_sum_t;
+  typedef logic signed [FOURTH_W-1:0] fourth_t;
+
+  localparam product_t D1_ROUND = product_t'(1) <<< (D1_SHIFT - 1);
+  localparam square_t D2_RE_ROUND = square_t'(1) <<< (D2_SHIFT - 1);
+  localparam square_t D2_IM_ROUND = square_t'(1) <<< (D2_SHIFT - 2);
+  localparam fourth_t TERM_RE_ROUND = fourth_t'(1) <<< (TERM_SHIFT - 1);
+  localparam fourth_t TERM_IM_ROUND = fourth_t'(1) <<< (TERM_SHIFT - 2);
+  localparam d1_t D1_MAX = d1_t'((1 << (D1_W - 1)) - 1);
+
+  // the bounds of every stage assume 12-bit symbols
+  `MKB_ASSERT_INIT(symbol_width, SYM_W == 12)
+
+  function automatic d1_t saturate_d1(sum_t value);
+    sum_t shifted = value >>> D1_SHIFT;
+    if (shifted > sum_t'(D1_MAX)) begin
+      return D1_MAX;
+    end else if (shifted < -sum_t'(D1_MAX)) begin
+      return -D1_MAX;
+    end
+    return d1_t'(shifted);
+  endfunction
+
+  // stage 1: squares and cross products, rounding constant of d folded in
+  product_t square_re_q;
+  product_t square_im_q;
+  product_t product_ac_q;
+  product_t product_bd_q;
+  product_t product_bc_q;
+  product_t product_ad_q;
+
+  always_ff @(posedge clk_i) begin
+    square_re_q  <= product_t'(current_i.re) * product_t'(current_i.re);
+    square_im_q  <= product_t'(current_i.im) * product_t'(current_i.im);
+    product_ac_q <= product_t'(current_i.re) * product_t'(previous_i.re) + D1_ROUND;
+    product_bd_q <= product_t'(current_i.im) * product_t'(previous_i.im);
+    product_bc_q <= product_t'(current_i.im) * product_t'(previous_i.re) + D1_ROUND;
+    product_ad_q <= product_t'(current_i.re) * product_t'(previous_i.im);
+  end
+
+  // stage 2: power, d rounded and saturated
+  logic [POWER_W-1:0] power_q;
+  d1_t d1_re_q;
+  d1_t d1_im_q;
+
+  always_ff @(posedge clk_i) begin
+    power_q <= POWER_W'(($unsigned(square_re_q) + $unsigned(square_im_q)) >> POWER_SHIFT);
+    d1_re_q <= saturate_d1(sum_t'(product_ac_q) + sum_t'(product_bd_q));
+    d1_im_q <= saturate_d1(sum_t'(product_bc_q) - sum_t'(product_ad_q));
+  end
+
+  assign power_o = power_q;
+
+  // stage 3: factors of d^2
+  d1_sum_t d1_plus_q;
+  d1_sum_t d1_minus_q;
+  d1_t d1_re_pass_q;
+  d1_t d1_im_pass_q;
+
+  always_ff @(posedge clk_i) begin
+    d1_plus_q <= d1_sum_t'(d1_re_q) + d1_sum_t'(d1_im_q);
+    d1_minus_q <= d1_sum_t'(d1_re_q) - d1_sum_t'(d1_im_q);
+    d1_re_pass_q <= d1_re_q;
+    d1_im_pass_q <= d1_im_q;
+  end
+
+  // stage 4: d^2 rounded
+  square_t d2_re_full;
+  square_t d2_im_full;
+  d2_t d2_re_q;
+  d2_t d2_im_q;
+
+  assign d2_re_full = square_t'(d1_plus_q) * square_t'(d1_minus_q) + D2_RE_ROUND;
+  assign d2_im_full = square_t'(d1_re_pass_q) * square_t'(d1_im_pass_q) + D2_IM_ROUND;
+
+  always_ff @(posedge clk_i) begin
+    d2_re_q <= d2_t'(d2_re_full >>> D2_SHIFT);
+    d2_im_q <= d2_t'(d2_im_full >>> (D2_SHIFT - 1));
+  end
+
+  // stage 5: factors of d^4
+  d2_sum_t d2_plus_q;
+  d2_sum_t d2_minus_q;
+  d2_t d2_re_pass_q;
+  d2_t d2_im_pass_q;
+
+  always_ff @(posedge clk_i) begin
+    d2_plus_q <= d2_sum_t'(d2_re_q) + d2_sum_t'(d2_im_q);
+    d2_minus_q <= d2_sum_t'(d2_re_q) - d2_sum_t'(d2_im_q);
+    d2_re_pass_q <= d2_re_q;
+    d2_im_pass_q <= d2_im_q;
+  end
+
+  // stage 6: d^4 rounded
+  fourth_t term_re_full;
+  fourth_t term_im_full;
+  logic signed [TERM_W-1:0] term_re_q;
+  logic signed [TERM_W-1:0] term_im_q;
+
+  assign term_re_full = fourth_t'(d2_plus_q) * fourth_t'(d2_minus_q) + TERM_RE_ROUND;
+  assign term_im_full = fourth_t'(d2_re_pass_q) * fourth_t'(d2_im_pass_q) + TERM_IM_ROUND;
+
+  always_ff @(posedge clk_i) begin
+    term_re_q <= TERM_W'(term_re_full >>> TERM_SHIFT);
+    term_im_q <= TERM_W'(term_im_full >>> (TERM_SHIFT - 1));
+  end
+
+  assign term_re_o = term_re_q;
+  assign term_im_o = term_im_q;
+
+endmodule
