@@ -8,7 +8,7 @@ read_liberty \
   $lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
   $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
   $lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
-read_liberty $lib_dir/fakeram7_2048x39.lib $lib_dir/fakeregfile_64x64.lib
+read_liberty $lib_dir/fakeram7_256x32.lib $lib_dir/fakeram7_64x256.lib $lib_dir/fakeregfile_64x64.lib
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
 # file lists take +incdir+, +define+ and -f
@@ -39,6 +39,7 @@ read_sdc syn/mkb.sdc
 synthesize
 report_results > $out_dir/results.txt
 report_checks -path_count 20 > $out_dir/timing.txt
+report_estimate -path_count 4 > $out_dir/estimate.txt
 report_design_area > $out_dir/area.txt
 report_cell_usage > $out_dir/cells.txt
 write_netlist $out_dir/$top.v
