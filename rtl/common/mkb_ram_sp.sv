@@ -15,41 +15,61 @@ module mkb_ram_sp #(
 
 `ifdef MKB_ASAP7_MACROS
 
-  localparam int unsigned MACRO_DEPTH = 2048;
-  localparam int unsigned MACRO_WIDTH = 39;
+  // shallow arrays take the 64-word macro, deeper ones the 256-word macro
+  localparam bit SHALLOW = DEPTH <= 64;
+  localparam int unsigned MACRO_DEPTH = SHALLOW ? 64 : 256;
+  localparam int unsigned MACRO_WIDTH = SHALLOW ? 256 : 32;
   localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
-  localparam int unsigned BANKS = DEPTH / MACRO_DEPTH;
-  localparam int unsigned BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
+  localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+  localparam int unsigned COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+  localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int unsigned PADDED_W = COLUMNS * MACRO_WIDTH;
 
-  logic [BANKS-1:0][MACRO_WIDTH-1:0] bank_rdata;
-  logic [BANK_W-1:0] bank_sel_q;
+  logic [PADDED_W-1:0] wdata_padded;
+  logic [ROWS-1:0][PADDED_W-1:0] row_rdata;
+  logic [ROW_W-1:0] row_q;
+  logic [ROW_W-1:0] row_sel;
+  logic [MACRO_ADDR_W-1:0] macro_addr;
 
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-    logic bank_hit;
-    logic [MACRO_WIDTH-1:0] bank_wdata;
+  assign wdata_padded = PADDED_W'(wdata_i);
+  assign macro_addr = MACRO_ADDR_W'(addr_i);
+  assign row_sel = (ROWS > 1) ? ROW_W'(addr_i >> MACRO_ADDR_W) : '0;
 
-    assign bank_hit = (BANKS == 1) || (addr_i[ADDR_W-1:MACRO_ADDR_W] == bank);
-    assign bank_wdata = MACRO_WIDTH'(wdata_i);
+  for (genvar row = 0; row < ROWS; row++) begin : g_row
+    logic row_hit;
 
-    fakeram7_2048x39 u_macro (
-        .clk(clk_i),
-        .ce_in(en_i && bank_hit),
-        .we_in(we_i),
-        .addr_in(addr_i[MACRO_ADDR_W-1:0]),
-        .wd_in(bank_wdata),
-        .rd_out(bank_rdata[bank])
-    );
+    assign row_hit = (ROWS == 1) || (row_sel == ROW_W'(row));
+
+    for (genvar column = 0; column < COLUMNS; column++) begin : g_column
+      if (SHALLOW) begin : g_shallow
+        fakeram7_64x256 u_macro (
+            .clk(clk_i),
+            .ce_in(en_i && row_hit),
+            .we_in(we_i),
+            .addr_in(macro_addr),
+            .wd_in(wdata_padded[column*MACRO_WIDTH+:MACRO_WIDTH]),
+            .rd_out(row_rdata[row][column*MACRO_WIDTH+:MACRO_WIDTH])
+        );
+      end else begin : g_deep
+        fakeram7_256x32 u_macro (
+            .clk(clk_i),
+            .ce_in(en_i && row_hit),
+            .we_in(we_i),
+            .addr_in(macro_addr),
+            .wd_in(wdata_padded[column*MACRO_WIDTH+:MACRO_WIDTH]),
+            .rd_out(row_rdata[row][column*MACRO_WIDTH+:MACRO_WIDTH])
+        );
+      end
+    end
   end
 
   always_ff @(posedge clk_i) begin
     if (en_i && !we_i) begin
-      bank_sel_q <= BANK_W'(addr_i >> MACRO_ADDR_W);
+      row_q <= row_sel;
     end
   end
 
-  assign rdata_o = bank_rdata[bank_sel_q][WIDTH-1:0];
-
-  `MKB_ASSERT_INIT(macro_shape, (WIDTH <= MACRO_WIDTH) && (DEPTH % MACRO_DEPTH == 0))
+  assign rdata_o = row_rdata[row_q][WIDTH-1:0];
 
 `else
 

@@ -1,13 +1,13 @@
-module fakeram7_2048x39 (
+module fakeram7_256x32 (
     input  logic        clk,
     input  logic        ce_in,
     input  logic        we_in,
-    input  logic [10:0] addr_in,
-    input  logic [38:0] wd_in,
-    output logic [38:0] rd_out
+    input  logic [ 7:0] addr_in,
+    input  logic [31:0] wd_in,
+    output logic [31:0] rd_out
 );
 
-  logic [38:0] mem_q[2048];
+  logic [31:0] mem_q[256];
 
   always_ff @(posedge clk) begin
     if (ce_in) begin
