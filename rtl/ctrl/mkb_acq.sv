@@ -3,12 +3,12 @@
 module mkb_acq
   import mkb_pkg::*;
 (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
-    input  logic                     srst_i,
+    input  logic            clk_i,
+    input  logic            rst_ni,
+    input  logic            srst_i,
     input  acq_cfg_t        cfg_i,
     input  modulation_e     modulation_i,
-    input  logic                     block_i,
+    input  logic            block_i,
     input  ingress_status_t ingress_status_i,
     input  ted_status_t     ted_status_i,
     input  adapt_status_t   adapt_status_i,
@@ -20,7 +20,290 @@ module mkb_acq
     output acq_status_t     status_o
 );
 
-  assign cmd_o = '0;
-  assign status_o = '0;
+  localparam int unsigned TIMER_W = 20;
+  localparam int unsigned BLOCKS_W = 16;
+  localparam int unsigned PILOT_COUNT_W = 16;
+  localparam int unsigned ERROR_SUM_W = 20;
+  localparam int unsigned BIT_ERRORS_W = 3;
+  localparam int unsigned HOLD_W = 2;
+  localparam logic [HOLD_W-1:0] SEARCH_HOLD = 2'd3;
+
+  acq_state_e state_q;
+  acq_state_e state_d;
+  logic [TIMER_W-1:0] timer_q;
+  logic [BLOCKS_W-1:0] blocks_q;
+  logic swap_wait_q;
+  logic swap_wait_d;
+  logic [HOLD_W-1:0] hold_q;
+  logic [HOLD_W-1:0] hold_d;
+  logic lost_q;
+  logic lost_d;
+  logic reseed_q;
+  logic reseed_d;
+  logic swap_q;
+  logic swap_d;
+  logic timeout_q;
+  logic timeout_d;
+  logic lock_lost_q;
+  logic lock_lost_d;
+  logic relock_q;
+  logic relock_d;
+
+  // timeout of the current state, 0 turns it off
+  logic [TIMER_W-1:0] timeout_limit;
+  logic [BLOCKS_W-1:0] block_limit;
+
+  always_comb begin
+    timeout_limit = '0;
+    block_limit   = '0;
+    case (state_q)
+      ACQ_TIMING: timeout_limit = cfg_i.timeout_timing;
+      ACQ_CMA: begin
+        timeout_limit = cfg_i.timeout_cma;
+        block_limit   = cfg_i.cma_blocks;
+      end
+      ACQ_FOE: begin
+        timeout_limit = cfg_i.timeout_foe;
+        block_limit   = cfg_i.foe_settle_blocks;
+      end
+      ACQ_RDE: begin
+        timeout_limit = cfg_i.timeout_rde;
+        block_limit   = cfg_i.rde_blocks;
+      end
+      ACQ_FRAME: timeout_limit = cfg_i.timeout_frame;
+      ACQ_DD: begin
+        timeout_limit = cfg_i.timeout_dd;
+        block_limit   = cfg_i.dd_blocks;
+      end
+      default: ;
+    endcase
+  end
+
+  logic timed_out;
+  logic blocks_done;
+  logic dd_used;
+  logic pilot_failed;
+
+  assign timed_out = timeout_limit != '0 && timer_q >= timeout_limit;
+  assign blocks_done = blocks_q >= block_limit;
+  assign dd_used = cfg_i.dd_blocks != '0;
+
+  // pilot error rate over a window of pilot beats
+  logic [PILOT_COUNT_W-1:0] pilot_count_q;
+  logic [ERROR_SUM_W-1:0] error_sum_q;
+  logic check_q;
+  logic [BIT_ERRORS_W:0] beat_errors;
+  logic [PILOT_COUNT_W-1:0] window_last;
+  logic counting;
+
+  assign counting = state_q == ACQ_LOCKED || state_q == ACQ_DD;
+  assign beat_errors = {1'b0, slip_status_i.pilot_bit_errors[0]} +
+      {1'b0, slip_status_i.pilot_bit_errors[1]};
+  assign window_last = PILOT_COUNT_W'((32'd1 << cfg_i.pilot_window_log2) - 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pilot_count_q <= '0;
+      error_sum_q <= '0;
+      check_q <= 1'b0;
+    end else if (srst_i || !counting || state_d != state_q || check_q) begin
+      pilot_count_q <= '0;
+      error_sum_q <= '0;
+      check_q <= 1'b0;
+    end else if (slip_status_i.pilot_seen[0]) begin
+      pilot_count_q <= pilot_count_q + 1'b1;
+      error_sum_q <= error_sum_q + ERROR_SUM_W'(beat_errors);
+      check_q <= pilot_count_q == window_last;
+    end
+  end
+
+  assign pilot_failed = check_q && error_sum_q > ERROR_SUM_W'(cfg_i.pilot_error_limit);
+
+  // state sequence
+  always_comb begin
+    state_d = state_q;
+    swap_wait_d = swap_wait_q;
+    hold_d = hold_q == '0 ? '0 : hold_q - 1'b1;
+    lost_d = lost_q;
+    reseed_d = 1'b0;
+    swap_d = 1'b0;
+    timeout_d = 1'b0;
+    lock_lost_d = 1'b0;
+    relock_d = 1'b0;
+
+    if (cfg_i.manual) begin
+      state_d = cfg_i.manual_state;
+      swap_wait_d = 1'b0;
+    end else if (ingress_status_i.los) begin
+      state_d = ACQ_LOS;
+      swap_wait_d = 1'b0;
+      if (state_q == ACQ_LOCKED) begin
+        lock_lost_d = 1'b1;
+        lost_d = 1'b1;
+      end
+    end else if (timed_out) begin
+      state_d = ACQ_TIMING;
+      swap_wait_d = 1'b0;
+      reseed_d = 1'b1;
+      timeout_d = 1'b1;
+    end else begin
+      case (state_q)
+        ACQ_LOS: begin
+          state_d  = ACQ_TIMING;
+          reseed_d = 1'b1;
+        end
+        ACQ_TIMING: begin
+          if (ted_status_i.locked) state_d = ACQ_CMA;
+        end
+        ACQ_CMA: begin
+          if (blocks_done) state_d = ACQ_FOE;
+        end
+        ACQ_FOE: begin
+          if (blocks_done) state_d = modulation_i == MOD_QAM16 ? ACQ_RDE : ACQ_FRAME;
+        end
+        ACQ_RDE: begin
+          if (blocks_done) state_d = ACQ_FRAME;
+        end
+        ACQ_FRAME: begin
+          if (hold_q != '0) begin
+            state_d = ACQ_FRAME;
+          end else if (swap_wait_q) begin
+            swap_wait_d = frame_status_i.swap_detected;
+          end else if (frame_status_i.swap_detected) begin
+            swap_d = 1'b1;
+            swap_wait_d = 1'b1;
+          end else if (frame_status_i.locked) begin
+            state_d = dd_used ? ACQ_DD : ACQ_LOCKED;
+          end
+        end
+        ACQ_DD: begin
+          if (!frame_status_i.locked) begin
+            state_d = ACQ_FRAME;
+          end else if (blocks_done) begin
+            state_d = ACQ_LOCKED;
+          end
+        end
+        ACQ_LOCKED: begin
+          if (!frame_status_i.locked || pilot_failed) begin
+            state_d = ACQ_FRAME;
+            lock_lost_d = 1'b1;
+            lost_d = 1'b1;
+          end
+          // the frame unit still holds its lock, so its search is restarted
+          if (frame_status_i.locked && pilot_failed) begin
+            hold_d = SEARCH_HOLD;
+          end
+        end
+        default: state_d = ACQ_LOS;
+      endcase
+      if (state_d == ACQ_LOCKED && state_q != ACQ_LOCKED && lost_q) begin
+        relock_d = 1'b1;
+        lost_d   = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= ACQ_LOS;
+      timer_q <= '0;
+      blocks_q <= '0;
+      swap_wait_q <= 1'b0;
+      hold_q <= '0;
+      lost_q <= 1'b0;
+      reseed_q <= 1'b0;
+      swap_q <= 1'b0;
+      timeout_q <= 1'b0;
+      lock_lost_q <= 1'b0;
+      relock_q <= 1'b0;
+    end else if (srst_i) begin
+      state_q <= ACQ_LOS;
+      timer_q <= '0;
+      blocks_q <= '0;
+      swap_wait_q <= 1'b0;
+      hold_q <= '0;
+      lost_q <= 1'b0;
+      reseed_q <= 1'b0;
+      swap_q <= 1'b0;
+      timeout_q <= 1'b0;
+      lock_lost_q <= 1'b0;
+      relock_q <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      swap_wait_q <= swap_wait_d;
+      hold_q <= hold_d;
+      lost_q <= lost_d;
+      reseed_q <= reseed_d;
+      swap_q <= swap_d;
+      timeout_q <= timeout_d;
+      lock_lost_q <= lock_lost_d;
+      relock_q <= relock_d;
+
+      if (state_d != state_q || reseed_d) begin
+        timer_q  <= '0;
+        blocks_q <= '0;
+      end else begin
+        if (timer_q != '1) timer_q <= timer_q + 1'b1;
+        if (block_i && blocks_q != '1) blocks_q <= blocks_q + 1'b1;
+      end
+    end
+  end
+
+  // commands follow the state register
+  logic adapt_running;
+
+  always_comb begin
+    adapt_running = state_q != ACQ_LOS && state_q != ACQ_TIMING;
+
+    cmd_o = '0;
+    cmd_o.ted_enable = state_q != ACQ_LOS;
+    cmd_o.dc_freeze = state_q == ACQ_LOS;
+    cmd_o.iq_freeze = state_q == ACQ_LOS;
+    cmd_o.agc_freeze = state_q == ACQ_LOS;
+    cmd_o.adapt_freeze = !adapt_running;
+    cmd_o.foe_freeze = !adapt_running || state_q == ACQ_CMA;
+    cmd_o.frame_search = (state_q == ACQ_FRAME || state_q == ACQ_DD || state_q == ACQ_LOCKED) &&
+        !swap_wait_q && hold_q == '0;
+    cmd_o.cpr_joint_allowed = state_q == ACQ_LOCKED;
+    cmd_o.locked = state_q == ACQ_LOCKED;
+    cmd_o.adapt_reseed = reseed_q;
+    cmd_o.adapt_swap_rows = swap_q;
+
+    case (state_q)
+      ACQ_RDE: cmd_o.adapt_mode = ADAPT_RDE;
+      ACQ_DD: cmd_o.adapt_mode = ADAPT_DD;
+      ACQ_FRAME: cmd_o.adapt_mode = modulation_i == MOD_QAM16 ? ADAPT_RDE : ADAPT_CMA;
+      ACQ_LOCKED: begin
+        if (dd_used) begin
+          cmd_o.adapt_mode = ADAPT_DD;
+        end else begin
+          cmd_o.adapt_mode = modulation_i == MOD_QAM16 ? ADAPT_RDE : ADAPT_CMA;
+        end
+      end
+      default: cmd_o.adapt_mode = ADAPT_CMA;
+    endcase
+  end
+
+  assign status_o.state = state_q;
+  assign status_o.lock_lost = lock_lost_q;
+  assign status_o.relock = relock_q;
+  assign status_o.timeout = timeout_q;
+
+  logic unused_status;
+  assign unused_status = ^{adapt_status_i, foe_status_i, cpr_status_i, frame_status_i.preamble_miss,
+                           frame_status_i.sf_boundary, frame_status_i.quadrant,
+                           slip_status_i.slip_event, slip_status_i.pilot_seen[1],
+                           ingress_status_i.power_x, ingress_status_i.power_y,
+                           ted_status_i.freq_word};
+
+  `MKB_ASSERT_KNOWN(state_known, state_q, clk_i, rst_ni)
+  `MKB_ASSERT(joint_only_locked, cmd_o.cpr_joint_allowed |-> state_q == ACQ_LOCKED, clk_i, rst_ni)
+  `MKB_ASSERT_NEVER(joint_with_reseed, cmd_o.cpr_joint_allowed && (reseed_q || swap_q), clk_i,
+                    rst_ni)
+  `MKB_ASSERT_NEVER(reseed_twice, reseed_q && reseed_d && !srst_i, clk_i, rst_ni)
+  `MKB_ASSERT(los_freezes, ingress_status_i.los && !cfg_i.manual |-> state_d == ACQ_LOS, clk_i,
+              rst_ni)
+  `MKB_ASSERT(swap_in_frame, swap_d |-> state_q == ACQ_FRAME && !cfg_i.manual, clk_i, rst_ni)
+  `MKB_ASSERT(relock_enters_locked, relock_d |-> state_d == ACQ_LOCKED, clk_i, rst_ni)
 
 endmodule

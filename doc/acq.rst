@@ -1,0 +1,158 @@
+Acquisition control
+===================
+
+Acquisition control (``mkb_acq``) sequences the loops from loss of signal to
+lock. It is one state register with a clock timer and a block counter, and
+every command is decoded from the state register, so a command changes in
+the clock after the state does. The pulse commands (``adapt_reseed``,
+``adapt_swap_rows``) and the status pulses (``lock_lost``, ``relock``,
+``timeout``) are registered and last one clock.
+
+States
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - State
+     - Commands
+     - Leaves when
+   * - LOS
+     - ``ted_enable`` low, DC, I/Q, AGC, adaptation and FOE frozen
+     - ``los`` is low: TIMING with a reseed pulse
+   * - TIMING
+     - TED enabled, adaptation and FOE frozen
+     - ``ted_status.locked``: CMA
+   * - CMA
+     - adaptation in CMA, FOE frozen
+     - ``cma_blocks`` block ticks: FOE
+   * - FOE
+     - FOE running, adaptation in CMA
+     - ``foe_settle_blocks`` ticks: RDE in 16-QAM, else FRAME
+   * - RDE
+     - adaptation in RDE
+     - ``rde_blocks`` ticks: FRAME
+   * - FRAME
+     - ``frame_search`` high, adaptation in RDE (16-QAM) or CMA
+     - frame locked: DD, or LOCKED when ``dd_blocks`` is 0
+   * - DD
+     - adaptation in DD, ``frame_search`` high
+     - ``dd_blocks`` ticks with the frame locked: LOCKED. Frame lock lost:
+       FRAME
+   * - LOCKED
+     - ``locked`` and ``cpr_joint_allowed`` high, adaptation in DD when
+       ``dd_blocks`` is not 0, else as in FRAME
+     - frame lock lost or pilot errors over the limit: FRAME with a
+       ``lock_lost`` pulse
+
+The block tick ``block_i`` is the equalizer's bank swap, one per 64-symbol
+block while the taps load. The block counter and the timer restart at every
+state change. The adaptation unit does not build decision-directed
+adaptation yet and treats ``ADAPT_DD`` as CMA, so the default ``dd_blocks``
+of 0 leaves DD out and LOCKED keeps the acquisition mode. The adaptation does
+build RDE, so the RDE state is used in 16-QAM.
+
+Rules that apply in every state, in this order of priority:
+
+#. ``srst_i`` sends the unit to LOS and clears every register.
+#. With ``cfg_i.manual`` set the state is ``cfg_i.manual_state`` from the next
+   clock. Timeouts, transitions, swap handling and status pulses are off,
+   and the commands are those of the forced state.
+#. ``ingress_status.los`` sends the unit to LOS from any state. Leaving
+   LOCKED this way gives a ``lock_lost`` pulse.
+#. A state with a nonzero timeout (TIMING to DD) that stays for that many
+   clocks goes to TIMING with a reseed pulse and a ``timeout`` pulse. The TED
+   keeps its lock, so TIMING passes in one clock when it still holds.
+
+``cpr_joint_allowed`` is high only in LOCKED. It is withdrawn on loss of lock,
+on a reseed and on a row swap, all of which leave LOCKED first, so joint mode
+never starts before the relative phase of a settled lock exists.
+
+Swap and relock
+---------------
+
+In FRAME a high ``swap_detected`` gives one ``adapt_swap_rows`` pulse and lowers
+``frame_search`` until ``swap_detected`` falls, after which the search starts
+again. When LOCKED is lost on pilot errors while the frame unit still reports
+lock, ``frame_search`` is held low for three clocks so that the frame unit
+drops its lock and searches afresh (its status follows ``search_i`` two clocks
+later). A relock runs from FRAME without a reseed. The first entry to LOCKED
+after a lock loss gives a ``relock`` pulse.
+
+Pilot error rate
+----------------
+
+In DD and LOCKED the unit counts beats with ``pilot_seen[0]`` and sums
+``pilot_bit_errors`` of both polarizations over windows of
+2\ :sup:`pilot_window_log2` pilot beats. In the clock after a window closes
+the sum is compared with ``pilot_error_limit``, and a larger sum is a loss of
+lock. The window restarts at every state change. At 64 lanes a beat can
+hold two pilots and the window still counts beats.
+
+Budgets
+-------
+
+The budget of a state is its expected duration in symbols. The timing loop
+closes in a fixed number of beats, so its cost grows with ``LANES``. The TIMING
+budget is the TED pull-in of its chapter (1,600 beats in the test build, 950
+in the small and large builds) plus one lock window. CMA and RDE take 64
+blocks each, the FOE average settles in one time constant (16,384 symbols),
+and frame lock needs three superframes at most. The default timeouts are
+about twice the budgets, counted in clocks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Test (4 lanes)
+     - Small (16 lanes)
+     - Large (64 lanes)
+   * - TIMING
+     - 10,496
+     - 23,392
+     - 77,184
+   * - CMA
+     - 4,096
+     - 4,096
+     - 4,096
+   * - FOE
+     - 16,384
+     - 16,384
+     - 16,384
+   * - RDE (16-QAM)
+     - 4,096
+     - 4,096
+     - 4,096
+   * - FRAME
+     - 12,480
+     - 12,480
+     - 12,480
+   * - DD
+     - 0
+     - 0
+     - 0
+   * - Sum
+     - 47,552
+     - 60,448
+     - 114,240
+
+Every sum is under the lock target of 2\ :sup:`17` (131,072) symbols. The
+large build has 16,832 symbols of margin, which is the tightest. The default
+register values of each build are in the register map chapter.
+
+Assertions
+----------
+
+The unit checks that joint mode is allowed only in LOCKED and never with a
+reseed or row swap, that a reseed is never two clocks long, that loss of
+signal always leads to LOS outside manual mode, that a row swap happens only
+in FRAME, and that a relock enters LOCKED.
+
+Test
+----
+
+``make test-acq`` drives scripted status into the unit and checks each state,
+the reseed on leaving LOS, the swap handling, relock from FRAME, loss of lock
+on pilot errors, a FRAME timeout, loss of signal, the DD path, manual mode and
+the joint rule in every clock. It passed with 53 checks.

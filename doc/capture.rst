@@ -1,0 +1,70 @@
+Capture buffer
+==============
+
+The capture buffer (``mkb_capture``) stores 4,096 consecutive symbol times
+from one tap, the equalizer output or the carrier recovery output
+(``source_cpr``), in a single-port RAM behind the RAM wrapper. A RAM word
+holds one beat, ``LANES`` symbol times of 32 bits, so the RAM is
+32·\ ``LANES`` bits wide and 4,096/``LANES`` words deep.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - RAM words
+     - Word width
+   * - test
+     - 1,024
+     - 128
+   * - small
+     - 256
+     - 512
+   * - large
+     - 64
+     - 2,048
+
+Symbol format
+-------------
+
+Symbol time *s* is lane *s* mod ``LANES`` of word ⌊\ *s*/``LANES``\ ⌋, at
+bits [32j+31:32j] of the word for lane *j*. Its 32 bits are X I in [7:0],
+X Q in [15:8], Y I in [23:16] and Y Q in [31:24]. Each 12-bit component *c*
+becomes
+
+   sat\ :sub:`8`\ (⌊(*c* + 2) / 4⌋)
+
+in two's complement, so 1.0 is 64 and the range is about ±2.
+
+Operation
+---------
+
+Capture is one-shot. An ARM pulse while ``cfg_i.arm`` (the enable bit of
+``CAPTURE_CTRL``) is set and no fill runs sets ``armed`` and clears ``done``.
+While armed, a trigger whose enable bit is set (software, slip or loss of
+lock) starts a fill and clears ``armed``. Triggers while not armed are
+ignored. Clearing the enable bit disarms but lets a running fill finish.
+
+A trigger accepted in clock *t* stores the valid beats presented at the tap
+from clock *t* + 1 on, 4,096/``LANES`` of them, each written one clock
+after it was presented. Beats marked invalid are skipped, so a gap leaves no
+hole in the buffer. ``filling`` is high from *t* + 1 until the last write,
+and ``done`` rises with the last write and stays until the next arm.
+
+Read-back
+---------
+
+The register file issues a RAM read in the setup phase of a ``CAPTURE_DATA``
+read and the word is presented in the access phase, so reads need no wait
+state. The register file never reads while ``filling`` is high, and the
+fill's first write comes two clocks after the trigger, so a read issued in
+the clock of a trigger is finished before any write. The RAM never has two
+users in one clock, which an assertion checks. The lane of a read is
+registered and selects the 32-bit slot from the RAM word.
+
+``srst_i`` clears ``armed``, ``filling``, ``done`` and the fill. The RAM and
+the read path are not reset, so captured data stays readable during and after
+a software reset.
+
+The capture unit is tested with the register file in ``make test-regs``:
+a capture of a known stream checked against this format, a trigger while
+not armed, and a slip trigger during read-back.

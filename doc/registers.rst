@@ -1,0 +1,567 @@
+Register map
+============
+
+The register file (``mkb_regs``) is an APB4 slave with 32-bit data and a
+4 KB window (``paddr_i[11:0]``). Registers are word aligned. ``pprot_i`` is
+ignored. The APB logic is behind the hardware reset only, so it answers while
+the datapath is held in software reset. The C header ``sw/mkb_regs.h`` gives
+every offset and field below.
+
+Transfers
+---------
+
+A transfer is decoded in its setup phase and answered in the first cycle of
+its access phase, so ``pready_o`` is high in every access phase and there are
+no wait states. Read data is the value of the register at the end of the
+setup phase. A write takes effect at the edge that ends the access phase.
+``pready_o`` is low during reset. A transfer whose setup phase falls in reset
+gets one wait state, because its decode happens in the first cycle of its
+access phase.
+
+Byte strobes are honoured. A byte whose ``pstrb_i`` bit is 0 keeps its old
+value, and the legality check applies to the merged word. A write with no
+strobe bit set changes nothing and gets no error unless its address is
+unmapped or read-only. Bits outside a register's fields read as 0 and ignore
+writes.
+
+PSLVERR
+-------
+
+A transfer gets PSLVERR and leaves every register unchanged when:
+
+* its address is unmapped or not word aligned,
+* it writes a read-only register (``ID``, ``STATE``, the status and monitor
+  words, ``CAPTURE_STATUS`` and ``CAPTURE_DATA``),
+* the merged value is illegal: a field of ``INGRESS_DELAY`` above 16, ``CPR_ALPHA``
+  below 0x2000 or above 0x8000, ``CPR_WINDOW`` L of 0 or above 32, an
+  ``ACQ_CTRL`` manual state above 7, or ``MONITOR_WINDOW`` below
+  log2(``LANES``),
+* it reads ``CAPTURE_DATA`` while the capture buffer is filling.
+
+A refused read returns 0.
+
+Identification and control
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 10 64
+
+   * - Register
+     - Offset
+     - Access
+     - Content
+   * - ``ID``
+     - 0x000
+     - RO
+     - [7:0] version (1), [15:8] ``LANES``, [23:16] ``NTAPS``, [31:24]
+       ``GRAD_LANES``. The test build reads 0x040F0401.
+   * - ``CTRL``
+     - 0x004
+     - RW
+     - [0] SRST, the software datapath reset, reset value 0.
+   * - ``STATUS``
+     - 0x008
+     - W1C
+     - Sticky status bits, see below. Reset value 0.
+   * - ``IRQ_ENABLE``
+     - 0x00C
+     - RW
+     - One enable per ``STATUS`` bit, reset value 0.
+   * - ``STATE``
+     - 0x010
+     - RO
+     - [3:0] acquisition state, [4] TED locked, [5] frame locked, [6] loss
+       of signal, [7] CPR α/L pending, [8] CPR joint active, [9] CPR floor
+       hold, [10] swap detected, [11] shadow pending, [12] capture armed,
+       [13] capture filling, [14] capture done.
+   * - ``TED_FREQ``
+     - 0x014
+     - RO
+     - TED frequency word, sign-extended.
+   * - ``FOE_STEP_STATUS``
+     - 0x018
+     - RO
+     - NCO step in force, sign-extended.
+   * - ``INGRESS_POWER``
+     - 0x01C
+     - RO
+     - [15:0] ``power_x``, [31:16] ``power_y``.
+   * - ``ADAPT_ERROR``
+     - 0x020
+     - RO
+     - [15:0] ``error_power`` of the last block.
+
+SRST is a level. While it is 1 ``srst_o`` is high and every datapath unit,
+acquisition control, the monitor and the capture control are held in reset,
+and the output stage closes an open superframe as the output chapter
+describes. Software clears the bit to end the reset. The register file keeps
+every setting, status bit and counter, and the capture RAM keeps its
+contents and can be read.
+
+Status and interrupt
+--------------------
+
+Each ``STATUS`` bit is set by its event and cleared by writing 1 to it
+(the byte strobe of its byte must be set). An event that arrives in the clock
+of a clear wins, so the bit stays set. Events are registered once, so an event
+present at the inputs in clock *c* sets its bit at the edge that ends clock
+*c* + 1. ``irq_o`` is the OR of the set bits whose ``IRQ_ENABLE`` bit is 1,
+from flops without further delay.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - Bit
+     - Name
+     - Set by
+   * - 0
+     - OVERFLOW
+     - An output overflow event.
+   * - 1
+     - ABORT
+     - A closing beat with the abort flag.
+   * - 2, 3
+     - SLIP_X, SLIP_Y
+     - A confirmed slip on X or Y.
+   * - 4
+     - PREAMBLE_MISS
+     - A missed preamble check.
+   * - 5
+     - LOCK_LOST
+     - The acquisition control's ``lock_lost`` pulse.
+   * - 6
+     - RELOCK
+     - The acquisition control's ``relock`` pulse.
+   * - 7
+     - SINGULAR
+     - A singularity-guard event of the adaptation.
+   * - 8
+     - ACQ_TIMEOUT
+     - An acquisition state timed out.
+   * - 9
+     - CAPTURE_DONE
+     - The capture buffer finished filling.
+   * - 10
+     - LOS
+     - Loss of signal, in every clock it persists.
+   * - 11
+     - LOCKED
+     - Acquisition entered LOCKED.
+   * - 12
+     - MONITOR_UPDATE
+     - A monitor update pulse.
+   * - 13
+     - SF_DROPPED
+     - A superframe was dropped by the output stage.
+
+Counters
+--------
+
+The counters are 32 bits wide and saturate at 0xFFFFFFFF. They count the
+same registered events as ``STATUS``. A write with at least one byte strobe
+set clears a counter, whatever the data, and the counter then holds the
+increment of the clock of the write, so no event is lost. A pilot error
+counter adds the ``pilot_bit_errors`` of each beat that holds a pilot.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 10 62
+
+   * - Register
+     - Offset
+     - Counts
+   * - ``CNT_SLIP_X``, ``CNT_SLIP_Y``
+     - 0x040, 0x044
+     - Slips per polarization.
+   * - ``CNT_PILOT_ERRORS_X``, ``CNT_PILOT_ERRORS_Y``
+     - 0x048, 0x04C
+     - Pilot sign-bit errors per polarization.
+   * - ``CNT_DROPPED_SF``
+     - 0x050
+     - Dropped superframes.
+   * - ``CNT_ABORTS``
+     - 0x054
+     - Aborted superframes.
+   * - ``CNT_OVERFLOWS``
+     - 0x058
+     - Overflow events.
+   * - ``CNT_PREAMBLE_MISSES``
+     - 0x05C
+     - Missed preamble checks.
+   * - ``CNT_LOCK_LOSSES``
+     - 0x060
+     - Losses of lock.
+   * - ``CNT_RELOCKS``
+     - 0x064
+     - Relocks.
+   * - ``CNT_TIMEOUTS``
+     - 0x068
+     - Acquisition timeouts.
+   * - ``CNT_SINGULAR``
+     - 0x06C
+     - Singularity-guard events.
+
+Monitor results
+---------------
+
+The monitor words are read-only and hold the fields of the monitor status
+with X in [15:0] and Y in [31:16]: ``MON_EVM`` (0x080), ``MON_SNR`` (0x084),
+``MON_NOISE_VAR`` (0x088), ``MON_PHASE_VAR`` (0x08C), ``MON_OFFSET`` (0x090,
+the residual offset sign-extended) and ``MON_LLR_SCALE`` (0x094).
+
+Settings
+--------
+
+Each setting drives the field of the same name in the unit's settings, whose
+meaning and units are in the unit chapter. The defaults acquire a QPSK signal
+in every build. Where three reset values are given they are those of the
+test, small and large builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 30 14 6 22
+
+   * - Register
+     - Offset
+     - Fields
+     - Reset (test / small / large)
+     - Shadow
+     - Notes
+   * - ``CTRL``
+     - 0x004
+     - [0] SRST
+     - 0
+     - no
+     - Software datapath reset, level. See below.
+   * - ``IRQ_ENABLE``
+     - 0x00C
+     - [13:0]
+     - 0
+     - no
+     - Interrupt enable per STATUS bit.
+   * - ``MODULATION``
+     - 0x100
+     - [0] QAM16
+     - 0
+     - yes
+     - 0 is QPSK, 1 is 16-QAM.
+   * - ``INGRESS_DELAY``
+     - 0x110
+     - [4:0] XI, [12:8] XQ, [20:16] YI, [28:24] YQ
+     - 0
+     - no
+     - Integer delay in samples. A field above 16 gets PSLVERR.
+   * - ``INGRESS_FRAC``
+     - 0x114
+     - [7:0] XI, [15:8] XQ, [23:16] YI, [31:24] YQ
+     - 0
+     - no
+     - Fractional delay, unsigned Q0.8.
+   * - ``INGRESS_LOOP``
+     - 0x118
+     - [3:0] dc_leak_shift, [11:8] iq_step_shift, [19:16] agc_step_shift
+     - 0x00060406
+     - no
+     - 
+   * - ``INGRESS_AGC_TARGET``
+     - 0x11C
+     - [15:0]
+     - 32768
+     - no
+     - 
+   * - ``INGRESS_LOS_THRESHOLD``
+     - 0x120
+     - [15:0]
+     - 64
+     - no
+     - 
+   * - ``TED_GAIN``
+     - 0x130
+     - [3:0] kp_shift, [12:8] ki_shift
+     - 0x0D04 / 0x0F07 / 0x130B
+     - no
+     - 
+   * - ``TED_LOCK_ERROR``
+     - 0x134
+     - [15:0]
+     - 2048
+     - no
+     - 
+   * - ``TED_LOCK_DRIFT``
+     - 0x138
+     - [15:0]
+     - 16384 / 8192 / 2048
+     - no
+     - 
+   * - ``TED_LOCK_WINDOW``
+     - 0x13C
+     - [15:0]
+     - 1024 / 512 / 256
+     - no
+     - 
+   * - ``ADAPT_MU``
+     - 0x140
+     - [15:0]
+     - 1024
+     - yes
+     - 
+   * - ``ADAPT_LEAK``
+     - 0x144
+     - [4:0] leak_shift
+     - 0
+     - yes
+     - 
+   * - ``ADAPT_BYPASS``
+     - 0x148
+     - [0]
+     - 0
+     - no
+     - 
+   * - ``ADAPT_CMA_RADIUS``
+     - 0x14C
+     - [15:0]
+     - 256
+     - no
+     - 338 is the 16-QAM value.
+   * - ``ADAPT_RDE_INNER``
+     - 0x150
+     - [15:0]
+     - 51
+     - no
+     - 
+   * - ``ADAPT_RDE_MIDDLE``
+     - 0x154
+     - [15:0]
+     - 256
+     - no
+     - 
+   * - ``ADAPT_RDE_OUTER``
+     - 0x158
+     - [15:0]
+     - 461
+     - no
+     - 
+   * - ``ADAPT_SINGULAR``
+     - 0x15C
+     - [15:0] singular_threshold
+     - 0
+     - no
+     - 
+   * - ``FOE_LEAK``
+     - 0x160
+     - [3:0]
+     - 12 / 10 / 8
+     - no
+     - 
+   * - ``FOE_RING_INNER``
+     - 0x164
+     - [15:0] low, [31:16] high
+     - 0x08610000
+     - no
+     - 
+   * - ``FOE_RING_OUTER``
+     - 0x168
+     - [15:0] low, [31:16] high
+     - 0xFFFF15EF
+     - no
+     - 
+   * - ``FOE_STEP``
+     - 0x16C
+     - [19:0] step_value, [31] step_override
+     - 0
+     - no
+     - 
+   * - ``CPR_ALPHA``
+     - 0x180
+     - [15:0]
+     - 0x7333
+     - yes
+     - α in Q1.15. Below 0x2000 or above 0x8000 gets PSLVERR.
+   * - ``CPR_WINDOW``
+     - 0x184
+     - [5:0] window, [8] joint
+     - 10
+     - yes
+     - L of 0 or above 32 gets PSLVERR.
+   * - ``CPR_FLOOR``
+     - 0x188
+     - [15:0] magnitude_floor
+     - 0
+     - no
+     - 
+   * - ``CPR_RELATIVE_LEAK``
+     - 0x18C
+     - [3:0]
+     - 4
+     - no
+     - 
+   * - ``FRAME_THRESHOLD``
+     - 0x1A0
+     - [6:0] detect, [14:8] check, [19:16] miss_limit
+     - 0x00022830
+     - yes
+     - 
+   * - ``SLIP_ENABLE``
+     - 0x1B0
+     - [0]
+     - 1
+     - no
+     - 
+   * - ``DEMAP_CTRL``
+     - 0x1C0
+     - [0] scale_override
+     - 1
+     - yes
+     - Set at reset because the monitor scales are not built yet.
+   * - ``DEMAP_SCALE``
+     - 0x1C4
+     - [15:0] scale_x, [31:16] scale_y
+     - 0x0A000A00
+     - yes
+     - Q8.8 of 1/σ².
+   * - ``MONITOR_WINDOW``
+     - 0x1D0
+     - [3:0] window_log2
+     - 12
+     - no
+     - Below log2(LANES) gets PSLVERR.
+   * - ``ACQ_CTRL``
+     - 0x200
+     - [0] manual, [11:8] manual_state
+     - 0
+     - no
+     - A state above 7 gets PSLVERR.
+   * - ``ACQ_TIMEOUT_TIMING``
+     - 0x204
+     - [19:0] clocks
+     - 8192 / 4096 / 2048
+     - no
+     - 0 turns the timeout off.
+   * - ``ACQ_TIMEOUT_CMA``
+     - 0x208
+     - [19:0] clocks
+     - 2048 / 512 / 128
+     - no
+     - 
+   * - ``ACQ_TIMEOUT_FOE``
+     - 0x20C
+     - [19:0] clocks
+     - 8192 / 2048 / 512
+     - no
+     - 
+   * - ``ACQ_TIMEOUT_RDE``
+     - 0x210
+     - [19:0] clocks
+     - 2048 / 512 / 128
+     - no
+     - 
+   * - ``ACQ_TIMEOUT_FRAME``
+     - 0x214
+     - [19:0] clocks
+     - 6240 / 1560 / 390
+     - no
+     - 
+   * - ``ACQ_TIMEOUT_DD``
+     - 0x218
+     - [19:0] clocks
+     - 2048 / 512 / 128
+     - no
+     - 
+   * - ``ACQ_CMA_BLOCKS``
+     - 0x220
+     - [15:0]
+     - 64
+     - no
+     - 
+   * - ``ACQ_FOE_BLOCKS``
+     - 0x224
+     - [15:0]
+     - 256
+     - no
+     - 
+   * - ``ACQ_RDE_BLOCKS``
+     - 0x228
+     - [15:0]
+     - 64
+     - no
+     - 
+   * - ``ACQ_DD_BLOCKS``
+     - 0x22C
+     - [15:0]
+     - 0
+     - no
+     - 0 leaves DD out.
+   * - ``ACQ_PILOT_LIMIT``
+     - 0x230
+     - [15:0]
+     - 100
+     - no
+     - 
+   * - ``ACQ_PILOT_WINDOW``
+     - 0x234
+     - [3:0] pilot_window_log2
+     - 8
+     - no
+     - 
+   * - ``CAPTURE_CTRL``
+     - 0x300
+     - [0] enable, [4] source_cpr, [8] trigger_software, [9] trigger_slip, [10] trigger_lock_loss
+     - 0x101
+     - no
+     - 
+
+Shadowed settings
+-----------------
+
+A write to a shadowed register goes to its software copy, which is what a
+read returns. Every pending copy moves to the units together, in the clock
+after the first of these events:
+
+* a superframe boundary (``sf_boundary`` of the frame status) while the frame
+  unit is locked,
+* a block tick (the adaptation's ``bank_swap``, one per 64-symbol block when
+  the taps load) while the frame unit is not locked,
+* any clock while SRST is set or acquisition is in LOS or TIMING, where no
+  datapath result depends on the settings.
+
+``STATE`` bit 11 shows that a copy is pending. A shadowed write in the clock
+of an application stays pending for the next event. The carrier recovery then
+applies α, L and the joint setting at its own switch point after its table
+recompute.
+
+Capture access
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 10 62
+
+   * - Register
+     - Offset
+     - Access
+     - Content
+   * - ``CAPTURE_CMD``
+     - 0x304
+     - W
+     - [0] ARM, [1] TRIGGER. Writing 1 gives one pulse. Reads 0.
+   * - ``CAPTURE_STATUS``
+     - 0x308
+     - RO
+     - [0] armed, [1] filling, [2] done.
+   * - ``CAPTURE_ADDR``
+     - 0x30C
+     - RW
+     - [11:0] symbol time to read, reset value 0.
+   * - ``CAPTURE_DATA``
+     - 0x310
+     - RO
+     - The 32-bit word of the symbol time at ``CAPTURE_ADDR``.
+
+A read of ``CAPTURE_DATA`` reads the RAM in its setup phase and returns the
+word in its access phase, then adds 1 to ``CAPTURE_ADDR`` modulo 4,096, so a
+block reads out with consecutive transfers. A read while the buffer fills
+gets PSLVERR and leaves ``CAPTURE_ADDR`` unchanged. A command reaches the
+capture buffer in the clock after the access phase, so ``CAPTURE_STATUS``
+shows it from the second transfer after the write.

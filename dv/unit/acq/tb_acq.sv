@@ -1,0 +1,277 @@
+module tb_acq;
+
+  import mkb_pkg::*;
+
+  logic clk;
+  logic rst_n;
+  logic srst;
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  acq_cfg_t cfg;
+  modulation_e modulation;
+  logic block;
+  ingress_status_t ingress_status;
+  ted_status_t ted_status;
+  frame_status_t frame_status;
+  slip_status_t slip_status;
+  acq_cmd_t cmd;
+  acq_status_t status;
+
+  mkb_acq u_acq (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .srst_i          (srst),
+      .cfg_i           (cfg),
+      .modulation_i    (modulation),
+      .block_i         (block),
+      .ingress_status_i(ingress_status),
+      .ted_status_i    (ted_status),
+      .adapt_status_i  ('0),
+      .foe_status_i    ('0),
+      .cpr_status_i    ('0),
+      .frame_status_i  (frame_status),
+      .slip_status_i   (slip_status),
+      .cmd_o           (cmd),
+      .status_o        (status)
+  );
+
+  int errors = 0;
+  int checks = 0;
+  int reseeds = 0;
+  int swaps = 0;
+  int timeouts = 0;
+  int lock_losses = 0;
+  int relocks = 0;
+
+  task automatic check(bit condition, string what);
+    checks++;
+    if (!condition) begin
+      errors++;
+      $display("error at %0t: %s (state %s)", $time, what, status.state.name());
+    end
+  endtask
+
+  task automatic step(int cycles = 1);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  task automatic blocks(int count);
+    repeat (count) begin
+      block = 1'b1;
+      step();
+      block = 1'b0;
+      step(3);
+    end
+  endtask
+
+  // pulse counters and the joint rule, checked every cycle
+  always @(posedge clk) begin
+    if (rst_n) begin
+      reseeds <= reseeds + int'(cmd.adapt_reseed);
+      swaps <= swaps + int'(cmd.adapt_swap_rows);
+      timeouts <= timeouts + int'(status.timeout);
+      lock_losses <= lock_losses + int'(status.lock_lost);
+      relocks <= relocks + int'(status.relock);
+      if (cmd.cpr_joint_allowed && (status.state != ACQ_LOCKED || cmd.adapt_reseed ||
+                                    cmd.adapt_swap_rows)) begin
+        errors++;
+        $display("error at %0t: joint allowed outside LOCKED", $time);
+      end
+    end
+  end
+
+  task automatic expect_state(acq_state_e state, string what);
+    check(status.state == state, $sformatf("%s: expected %s", what, state.name()));
+  endtask
+
+  initial begin
+    int reseeds_before;
+
+    cfg = '0;
+    cfg.timeout_timing = 20'd200;
+    cfg.timeout_cma = 20'd200;
+    cfg.timeout_foe = 20'd200;
+    cfg.timeout_rde = 20'd200;
+    cfg.timeout_frame = 20'd100;
+    cfg.timeout_dd = 20'd200;
+    cfg.cma_blocks = 16'd3;
+    cfg.foe_settle_blocks = 16'd2;
+    cfg.rde_blocks = 16'd2;
+    cfg.dd_blocks = 16'd0;
+    cfg.pilot_error_limit = 16'd5;
+    cfg.pilot_window_log2 = 4'd2;
+    modulation = MOD_QAM16;
+    block = 1'b0;
+    ingress_status = '0;
+    ingress_status.los = 1'b1;
+    ted_status = '0;
+    frame_status = '0;
+    slip_status = '0;
+    srst = 1'b0;
+    rst_n = 1'b0;
+    step(3);
+    rst_n = 1'b1;
+    step(3);
+
+    // loss of signal after reset
+    expect_state(ACQ_LOS, "after reset");
+    check(
+        !cmd.ted_enable && cmd.dc_freeze && cmd.iq_freeze && cmd.agc_freeze &&
+          cmd.adapt_freeze && cmd.foe_freeze && !cmd.frame_search,
+        "LOS freezes every loop");
+
+    // signal returns
+    ingress_status.los = 1'b0;
+    step(2);
+    expect_state(ACQ_TIMING, "signal present");
+    check(reseeds == 1, "taps reseeded on leaving LOS");
+    check(cmd.ted_enable && !cmd.dc_freeze && cmd.adapt_freeze && cmd.foe_freeze,
+          "TIMING commands");
+
+    ted_status.locked = 1'b1;
+    step(2);
+    expect_state(ACQ_CMA, "timing locked");
+    check(!cmd.adapt_freeze && cmd.foe_freeze && cmd.adapt_mode == ADAPT_CMA, "CMA commands");
+    blocks(2);
+    expect_state(ACQ_CMA, "two of three CMA blocks");
+    blocks(1);
+    expect_state(ACQ_FOE, "CMA blocks done");
+    check(!cmd.foe_freeze && cmd.adapt_mode == ADAPT_CMA, "FOE commands");
+    blocks(2);
+    expect_state(ACQ_RDE, "FOE settled in 16-QAM");
+    check(cmd.adapt_mode == ADAPT_RDE, "RDE mode");
+    blocks(2);
+    expect_state(ACQ_FRAME, "RDE blocks done");
+    check(cmd.frame_search && !cmd.locked, "frame search");
+
+    // swap: rows swapped, search lowered until the swap flag clears
+    frame_status.swap_detected = 1'b1;
+    step(2);
+    check(swaps == 1, "rows swapped once");
+    check(!cmd.frame_search, "search lowered after a swap");
+    step(3);
+    check(swaps == 1, "one swap per detection");
+    frame_status.swap_detected = 1'b0;
+    step(2);
+    check(cmd.frame_search, "search raised again");
+    expect_state(ACQ_FRAME, "still searching");
+
+    // frame lock with no DD stage
+    frame_status.locked = 1'b1;
+    step(2);
+    expect_state(ACQ_LOCKED, "frame locked");
+    check(cmd.locked && cmd.cpr_joint_allowed && cmd.frame_search, "LOCKED commands");
+    check(cmd.adapt_mode == ADAPT_RDE, "16-QAM keeps RDE without DD");
+
+    // frame lock lost, relock from FRAME
+    frame_status.locked = 1'b0;
+    step(2);
+    expect_state(ACQ_FRAME, "frame lock lost");
+    check(lock_losses == 1 && !cmd.cpr_joint_allowed, "lock lost reported, joint withdrawn");
+    reseeds_before = reseeds;
+    frame_status.locked = 1'b1;
+    step(2);
+    expect_state(ACQ_LOCKED, "relocked");
+    check(relocks == 1 && reseeds == reseeds_before, "relock counted without reseed");
+
+    // pilot errors: window of four pilot beats, limit 5
+    repeat (4) begin
+      slip_status.pilot_seen = 2'b11;
+      slip_status.pilot_bit_errors[0] = 3'd1;
+      slip_status.pilot_bit_errors[1] = 3'd0;
+      step();
+      slip_status = '0;
+      step();
+    end
+    step(2);
+    expect_state(ACQ_LOCKED, "4 errors are within the limit");
+    repeat (4) begin
+      slip_status.pilot_seen = 2'b11;
+      slip_status.pilot_bit_errors[0] = 3'd1;
+      slip_status.pilot_bit_errors[1] = 3'd1;
+      step();
+      slip_status = '0;
+      step();
+    end
+    step(2);
+    expect_state(ACQ_FRAME, "8 pilot errors in the window");
+    check(lock_losses == 2, "pilot error rate loses lock");
+    check(!cmd.frame_search, "frame search restarted");
+    step(3);
+    expect_state(ACQ_LOCKED, "relocked on the new search");
+    check(relocks == 2, "second relock");
+
+    // timeout in FRAME restarts from TIMING with reseeded taps
+    frame_status.locked = 1'b0;
+    reseeds_before = reseeds;
+    step(95);
+    expect_state(ACQ_FRAME, "before the timeout");
+    step(10);
+    expect_state(ACQ_CMA, "timeout passed TIMING with the TED locked");
+    check(timeouts == 1 && reseeds == reseeds_before + 1, "timeout with reseed");
+
+    // loss of signal in CMA
+    ingress_status.los = 1'b1;
+    step(2);
+    expect_state(ACQ_LOS, "loss of signal");
+    check(cmd.adapt_freeze && cmd.foe_freeze && cmd.dc_freeze && cmd.agc_freeze, "LOS freezes");
+    step(20);
+    expect_state(ACQ_LOS, "LOS held");
+    ingress_status.los = 1'b0;
+    step(2);
+    check(reseeds == reseeds_before + 2, "reseed before relock");
+
+    // DD stage and QPSK path
+    modulation = MOD_QPSK;
+    cfg.dd_blocks = 16'd2;
+    step(2);
+    blocks(3);
+    expect_state(ACQ_FOE, "second run in FOE");
+    blocks(2);
+    expect_state(ACQ_FRAME, "QPSK skips RDE");
+    check(cmd.adapt_mode == ADAPT_CMA, "QPSK frame search on CMA");
+    frame_status.locked = 1'b1;
+    step(2);
+    expect_state(ACQ_DD, "DD after frame lock");
+    check(cmd.adapt_mode == ADAPT_DD && !cmd.cpr_joint_allowed, "DD commands");
+    blocks(2);
+    expect_state(ACQ_LOCKED, "DD blocks done");
+    check(cmd.adapt_mode == ADAPT_DD, "locked in DD");
+
+    // manual mode
+    cfg.manual = 1'b1;
+    cfg.manual_state = ACQ_FOE;
+    step(2);
+    expect_state(ACQ_FOE, "manual FOE");
+    check(!cmd.cpr_joint_allowed && !cmd.foe_freeze, "manual FOE commands");
+    ingress_status.los = 1'b1;
+    step(2);
+    expect_state(ACQ_FOE, "manual ignores LOS");
+    ingress_status.los = 1'b0;
+    step(400);
+    expect_state(ACQ_FOE, "manual has no timeout");
+    cfg.manual_state = ACQ_LOCKED;
+    step(2);
+    check(cmd.cpr_joint_allowed, "manual LOCKED allows joint");
+    cfg.manual = 1'b0;
+    step(2);
+    expect_state(ACQ_LOCKED, "automatic again from LOCKED");
+
+    // software reset
+    srst = 1'b1;
+    step(2);
+    srst = 1'b0;
+    step(1);
+    check(status.state inside {ACQ_LOS, ACQ_TIMING}, "software reset restarts");
+
+    if (errors == 0) begin
+      $display("PASS tb_acq: %0d checks", checks);
+      $finish;
+    end else begin
+      $display("FAIL tb_acq: %0d errors in %0d checks", errors, checks);
+      $fatal(1);
+    end
+  end
+
+endmodule

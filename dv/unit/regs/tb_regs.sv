@@ -1,0 +1,567 @@
+module tb_regs;
+
+  import mkb_pkg::*;
+
+  // register table of the test build, typed from the register map chapter
+  typedef struct {
+    string name;
+    int unsigned addr;
+    int unsigned reset;
+    int unsigned mask;
+    bit shadowed;
+  } reg_entry_t;
+
+  localparam int unsigned SETTING_COUNT = 47;
+  reg_entry_t settings[SETTING_COUNT] = '{
+      '{"CTRL", 'h004, 'h0, 'h1, 0},
+      '{"IRQ_ENABLE", 'h00C, 'h0, 'h3FFF, 0},
+      '{"MODULATION", 'h100, 'h0, 'h1, 1},
+      '{"INGRESS_DELAY", 'h110, 'h0, 'h1F1F1F1F, 0},
+      '{"INGRESS_FRAC", 'h114, 'h0, 'hFFFFFFFF, 0},
+      '{"INGRESS_LOOP", 'h118, 'h00060406, 'h000F0F0F, 0},
+      '{"INGRESS_AGC_TARGET", 'h11C, 32768, 'hFFFF, 0},
+      '{"INGRESS_LOS_THRESHOLD", 'h120, 64, 'hFFFF, 0},
+      '{"TED_GAIN", 'h130, 'h0D04, 'h1F0F, 0},
+      '{"TED_LOCK_ERROR", 'h134, 2048, 'hFFFF, 0},
+      '{"TED_LOCK_DRIFT", 'h138, 16384, 'hFFFF, 0},
+      '{"TED_LOCK_WINDOW", 'h13C, 1024, 'hFFFF, 0},
+      '{"ADAPT_MU", 'h140, 1024, 'hFFFF, 1},
+      '{"ADAPT_LEAK", 'h144, 0, 'h1F, 1},
+      '{"ADAPT_BYPASS", 'h148, 0, 'h1, 0},
+      '{"ADAPT_CMA_RADIUS", 'h14C, 256, 'hFFFF, 0},
+      '{"ADAPT_RDE_INNER", 'h150, 51, 'hFFFF, 0},
+      '{"ADAPT_RDE_MIDDLE", 'h154, 256, 'hFFFF, 0},
+      '{"ADAPT_RDE_OUTER", 'h158, 461, 'hFFFF, 0},
+      '{"ADAPT_SINGULAR", 'h15C, 0, 'hFFFF, 0},
+      '{"FOE_LEAK", 'h160, 12, 'hF, 0},
+      '{"FOE_RING_INNER", 'h164, 'h08610000, 'hFFFFFFFF, 0},
+      '{"FOE_RING_OUTER", 'h168, 'hFFFF15EF, 'hFFFFFFFF, 0},
+      '{"FOE_STEP", 'h16C, 0, 'h800FFFFF, 0},
+      '{"CPR_ALPHA", 'h180, 'h7333, 'hFFFF, 1},
+      '{"CPR_WINDOW", 'h184, 10, 'h13F, 1},
+      '{"CPR_FLOOR", 'h188, 0, 'hFFFF, 0},
+      '{"CPR_RELATIVE_LEAK", 'h18C, 4, 'hF, 0},
+      '{"FRAME_THRESHOLD", 'h1A0, 'h00022830, 'h000F7F7F, 1},
+      '{"SLIP_ENABLE", 'h1B0, 1, 'h1, 0},
+      '{"DEMAP_CTRL", 'h1C0, 1, 'h1, 1},
+      '{"DEMAP_SCALE", 'h1C4, 'h0A000A00, 'hFFFFFFFF, 1},
+      '{"MONITOR_WINDOW", 'h1D0, 12, 'hF, 0},
+      '{"ACQ_CTRL", 'h200, 0, 'hF01, 0},
+      '{"ACQ_TIMEOUT_TIMING", 'h204, 8192, 'hFFFFF, 0},
+      '{"ACQ_TIMEOUT_CMA", 'h208, 2048, 'hFFFFF, 0},
+      '{"ACQ_TIMEOUT_FOE", 'h20C, 8192, 'hFFFFF, 0},
+      '{"ACQ_TIMEOUT_RDE", 'h210, 2048, 'hFFFFF, 0},
+      '{"ACQ_TIMEOUT_FRAME", 'h214, 6240, 'hFFFFF, 0},
+      '{"ACQ_TIMEOUT_DD", 'h218, 2048, 'hFFFFF, 0},
+      '{"ACQ_CMA_BLOCKS", 'h220, 64, 'hFFFF, 0},
+      '{"ACQ_FOE_BLOCKS", 'h224, 256, 'hFFFF, 0},
+      '{"ACQ_RDE_BLOCKS", 'h228, 64, 'hFFFF, 0},
+      '{"ACQ_DD_BLOCKS", 'h22C, 0, 'hFFFF, 0},
+      '{"ACQ_PILOT_LIMIT", 'h230, 100, 'hFFFF, 0},
+      '{"ACQ_PILOT_WINDOW", 'h234, 8, 'hF, 0},
+      '{"CAPTURE_CTRL", 'h300, 'h101, 'h711, 0}
+  };
+
+  localparam int unsigned ADDR_ID = 'h000;
+  localparam int unsigned ADDR_STATUS = 'h008;
+  localparam int unsigned ADDR_STATE = 'h010;
+  localparam int unsigned ADDR_SLIP_X = 'h040;
+  localparam int unsigned ADDR_SLIP_Y = 'h044;
+  localparam int unsigned ADDR_PILOT_X = 'h048;
+  localparam int unsigned ADDR_CAPTURE_CMD = 'h304;
+  localparam int unsigned ADDR_CAPTURE_STATUS = 'h308;
+  localparam int unsigned ADDR_CAPTURE_ADDR = 'h30C;
+  localparam int unsigned ADDR_CAPTURE_DATA = 'h310;
+  localparam int unsigned ID_TEST_BUILD = 'h040F_0401;
+  localparam int unsigned STATE_PENDING = 11;
+  localparam int unsigned BIT_SLIP_X = 2;
+  localparam int unsigned BIT_LOCK_LOST = 5;
+  localparam int unsigned BIT_CAPTURE_DONE = 9;
+  localparam int unsigned CAPTURE_SYMBOLS = 4096;
+
+  logic clk;
+  initial clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = !clk;
+
+  // apb
+  logic psel = 1'b0;
+  logic penable = 1'b0;
+  logic pwrite = 1'b0;
+  logic [11:0] paddr = '0;
+  logic [31:0] pwdata = '0;
+  logic [3:0] pstrb = '0;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic irq;
+  logic srst;
+
+  // status inputs
+  logic boundary = 1'b0;
+  ingress_status_t ingress_status = '0;
+  ted_status_t ted_status = '0;
+  adapt_status_t adapt_status = '0;
+  foe_status_t foe_status = '0;
+  cpr_status_t cpr_status = '0;
+  frame_status_t frame_status = '0;
+  slip_status_t slip_status = '0;
+  output_status_t output_status = '0;
+  monitor_status_t monitor_status = '0;
+  acq_status_t acq_status = '0;
+
+  cfg_t cfg;
+  capture_cfg_t capture_cfg;
+  logic capture_arm;
+  logic capture_trigger;
+  logic capture_read;
+  logic [11:0] capture_read_addr;
+  logic [31:0] capture_read_data;
+  logic capture_armed;
+  logic capture_filling;
+  logic capture_done;
+  logic trigger_slip = 1'b0;
+
+  meta_t eq_meta = '0;
+  sym_beat_t eq_sym = '0;
+
+  mkb_regs u_regs (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .psel_i             (psel),
+      .penable_i          (penable),
+      .pwrite_i           (pwrite),
+      .paddr_i            (paddr),
+      .pwdata_i           (pwdata),
+      .pstrb_i            (pstrb),
+      .pprot_i            (3'b000),
+      .prdata_o           (prdata),
+      .pready_o           (pready),
+      .pslverr_o          (pslverr),
+      .irq_o              (irq),
+      .srst_o             (srst),
+      .boundary_i         (boundary),
+      .cfg_o              (cfg),
+      .capture_cfg_o      (capture_cfg),
+      .capture_arm_o      (capture_arm),
+      .capture_trigger_o  (capture_trigger),
+      .capture_read_o     (capture_read),
+      .capture_read_addr_o(capture_read_addr),
+      .capture_read_data_i(capture_read_data),
+      .capture_armed_i    (capture_armed),
+      .capture_filling_i  (capture_filling),
+      .capture_done_i     (capture_done),
+      .ingress_status_i   (ingress_status),
+      .ted_status_i       (ted_status),
+      .adapt_status_i     (adapt_status),
+      .foe_status_i       (foe_status),
+      .cpr_status_i       (cpr_status),
+      .frame_status_i     (frame_status),
+      .slip_status_i      (slip_status),
+      .output_status_i    (output_status),
+      .monitor_status_i   (monitor_status),
+      .acq_status_i       (acq_status)
+  );
+
+  mkb_capture u_capture (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .srst_i             (srst),
+      .cfg_i              (capture_cfg),
+      .arm_i              (capture_arm),
+      .trigger_software_i (capture_trigger),
+      .trigger_slip_i     (trigger_slip),
+      .trigger_lock_loss_i(1'b0),
+      .eq_meta_i          (eq_meta),
+      .eq_sym_i           (eq_sym),
+      .cpr_meta_i         (META_IDLE),
+      .cpr_z_i            ('0),
+      .read_i             (capture_read),
+      .read_addr_i        (capture_read_addr),
+      .read_data_o        (capture_read_data),
+      .armed_o            (capture_armed),
+      .filling_o          (capture_filling),
+      .done_o             (capture_done)
+  );
+
+  int errors = 0;
+  int checks = 0;
+  int waits;
+
+  task automatic check(bit condition, string what);
+    checks++;
+    if (!condition) begin
+      errors++;
+      $display("error: %s", what);
+    end
+  endtask
+
+  // one transfer, driven at the falling edge and sampled in the access phase
+  task automatic apb(input bit write, input int unsigned addr, input int unsigned data,
+                     input logic [3:0] strobe, output int unsigned rdata, output bit error);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = 12'(addr);
+    pwdata = data;
+    pstrb = write ? strobe : 4'b0000;
+    @(negedge clk);
+    penable = 1'b1;
+    waits   = 0;
+    #1;
+    while (!pready) begin
+      waits++;
+      @(negedge clk);
+      #1;
+    end
+    rdata = prdata;
+    error = pslverr;
+    @(posedge clk);
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic write_reg(int unsigned addr, int unsigned data, logic [3:0] strobe = 4'hF,
+                           bit expect_error = 0);
+    int unsigned rdata;
+    bit error;
+    apb(1, addr, data, strobe, rdata, error);
+    check(error == expect_error, $sformatf("write 0x%03x = 0x%08x pslverr %0d", addr, data, error));
+  endtask
+
+  task automatic read_reg(int unsigned addr, output int unsigned data, input bit expect_error = 0);
+    bit error;
+    apb(0, addr, 0, 4'h0, data, error);
+    check(error == expect_error, $sformatf("read 0x%03x pslverr %0d", addr, error));
+  endtask
+
+  task automatic expect_reg(int unsigned addr, int unsigned expected, string what);
+    int unsigned data;
+    read_reg(addr, data);
+    check(data == expected, $sformatf(
+          "%s at 0x%03x reads 0x%08x, expected 0x%08x", what, addr, data, expected));
+  endtask
+
+  // capture stimulus: component c of symbol time s
+  function automatic logic signed [SYM_W-1:0] component(int unsigned s, int unsigned c);
+    return SYM_W'(((s * 37 + c * 1013) % 4096) - 2048);
+  endfunction
+
+  function automatic int unsigned sliced(logic signed [SYM_W-1:0] value);
+    int rounded;
+    rounded = (int'(value) + 2) >>> 2;
+    if (rounded > 127) rounded = 127;
+    if (rounded < -128) rounded = -128;
+    return 32'(rounded) & 'hFF;
+  endfunction
+
+  function automatic int unsigned expected_slot(int unsigned s, int unsigned offset);
+    int unsigned word = 0;
+    for (int c = 0; c < 4; c++) word |= sliced(component(s + offset, c)) << (8 * c);
+    return word;
+  endfunction
+
+  int unsigned beat_count;
+  initial beat_count = 0;
+  bit stream_on = 1'b0;
+  int unsigned stream_offset = 0;
+
+  // continuous beats at the equalizer tap
+  always @(negedge clk) begin
+    if (stream_on) begin
+      eq_meta.valid <= 1'b1;
+      for (int lane = 0; lane < LANES; lane++) begin
+        eq_sym[0][lane].re <= component(beat_count * LANES + lane + stream_offset, 0);
+        eq_sym[0][lane].im <= component(beat_count * LANES + lane + stream_offset, 1);
+        eq_sym[1][lane].re <= component(beat_count * LANES + lane + stream_offset, 2);
+        eq_sym[1][lane].im <= component(beat_count * LANES + lane + stream_offset, 3);
+      end
+      beat_count <= beat_count + 1;
+    end else begin
+      eq_meta.valid <= 1'b0;
+    end
+  end
+
+  initial begin
+    int unsigned data;
+    int unsigned value;
+    int unsigned first_symbol;
+
+    // an access whose setup phase is the first cycle after reset
+    repeat (4) @(negedge clk);
+    rst_n  = 1'b1;
+    psel   = 1'b1;
+    pwrite = 1'b0;
+    paddr  = 12'(ADDR_ID);
+    pstrb  = '0;
+    @(negedge clk);
+    penable = 1'b1;
+    #1;
+    check(pready == 1'b1, "first access after reset has no wait state");
+    check(prdata == ID_TEST_BUILD, $sformatf("ID reads 0x%08x", prdata));
+    @(posedge clk);
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+
+    // reset values
+    foreach (settings[index]) begin
+      expect_reg(settings[index].addr, settings[index].reset, settings[index].name);
+    end
+    expect_reg(ADDR_STATUS, 0, "STATUS");
+    expect_reg(ADDR_STATE, 0, "STATE");
+    for (int counter = 0; counter < 12; counter++) expect_reg('h040 + 4 * counter, 0, "counter");
+    expect_reg(ADDR_CAPTURE_ADDR, 0, "CAPTURE_ADDR");
+    expect_reg(ADDR_CAPTURE_STATUS, 0, "CAPTURE_STATUS");
+    check(
+        cfg.cpr.alpha == 16'h7333 && cfg.cpr.window == 10 && cfg.ted.ki_shift == 13 &&
+          cfg.frame.detect_threshold == 48 && cfg.slip.enable,
+        "cfg_o reset values");
+    check(waits == 0, "no wait states");
+
+    // read and write every field, outside LOS so shadowed settings wait
+    acq_status.state = ACQ_CMA;
+    foreach (settings[index]) begin
+      if (settings[index].name == "CTRL") continue;
+      case (settings[index].name)
+        "INGRESS_DELAY": value = 'h10_0F_01_10;
+        "CPR_ALPHA": value = 'h4000;
+        "CPR_WINDOW": value = 'h120;
+        "ACQ_CTRL": value = 'h0000_0701;
+        "MONITOR_WINDOW": value = 'h5;
+        default: value = $urandom();
+      endcase
+      write_reg(settings[index].addr, value);
+      expect_reg(settings[index].addr, value & settings[index].mask, settings[index].name);
+    end
+    read_reg('h130, data);
+    check(cfg.ted.kp_shift == data[3:0] && cfg.ted.ki_shift == data[12:8], "ted gain reaches cfg");
+    check(cfg.cpr.alpha == 16'h7333 && cfg.cpr.window == 10, "shadowed cpr waits");
+    read_reg(ADDR_STATE, data);
+    check(data[STATE_PENDING] == 1'b1, "shadow pending shown");
+
+    // shadow: frame-locked units wait for the superframe boundary
+    frame_status.locked = 1'b1;
+    @(negedge clk);
+    adapt_status.bank_swap = 1'b1;
+    @(negedge clk);
+    adapt_status.bank_swap = 1'b0;
+    check(cfg.cpr.alpha == 16'h7333, "block tick ignored while frame-locked");
+    boundary = 1'b1;
+    @(negedge clk);
+    boundary = 1'b0;
+    check(cfg.cpr.alpha == 16'h4000 && cfg.cpr.window == 32 && cfg.cpr.joint == 1'b1,
+          "cpr applied at the boundary");
+    read_reg(ADDR_STATE, data);
+    check(data[STATE_PENDING] == 1'b0, "shadow no longer pending");
+
+    // not frame-locked: the block tick applies
+    frame_status.locked = 1'b0;
+    write_reg('h180, 'h8000);
+    boundary = 1'b1;
+    @(negedge clk);
+    boundary = 1'b0;
+    check(cfg.cpr.alpha == 16'h4000, "boundary ignored while not frame-locked");
+    adapt_status.bank_swap = 1'b1;
+    @(negedge clk);
+    adapt_status.bank_swap = 1'b0;
+    check(cfg.cpr.alpha == 16'h8000, "applied at the block tick");
+
+    // in LOS a shadowed write applies at once
+    acq_status.state = ACQ_LOS;
+    write_reg('h180, 'h2000);
+    @(negedge clk);
+    @(negedge clk);
+    check(cfg.cpr.alpha == 16'h2000, "applied at once in LOS");
+    acq_status.state = ACQ_CMA;
+
+    // byte strobes
+    write_reg('h114, 'h1122_3344);
+    write_reg('h114, 'hAABB_CCDD, 4'b0010);
+    expect_reg('h114, 'h1122_CC44, "strobed INGRESS_FRAC");
+    write_reg('h114, 'hFFFF_FFFF, 4'b0000);
+    expect_reg('h114, 'h1122_CC44, "INGRESS_FRAC without strobes");
+
+    // error responses leave the register unchanged
+    write_reg('h180, 'h1FFF, 4'hF, 1);
+    write_reg('h180, 'h8001, 4'hF, 1);
+    expect_reg('h180, 'h2000, "CPR_ALPHA after illegal writes");
+    write_reg('h184, 'h000, 4'hF, 1);
+    write_reg('h184, 'h021, 4'hF, 1);
+    write_reg('h184, 'h001);
+    write_reg('h184, 'h020);
+    expect_reg('h184, 'h020, "CPR_WINDOW");
+    write_reg('h110, 'h0000_1100, 4'hF, 1);
+    write_reg('h110, 'h0000_1000, 4'b1101);
+    expect_reg('h110, 'h0000_0100, "INGRESS_DELAY keeps its unstrobed byte");
+    write_reg('h200, 'h0000_0800, 4'hF, 1);
+    write_reg('h200, 'h0000_0800, 4'b0001);
+    expect_reg('h1D0, 'h5, "MONITOR_WINDOW");
+    write_reg('h1D0, 'h1, 4'hF, 1);
+    write_reg(ADDR_ID, 0, 4'hF, 1);
+    write_reg(ADDR_STATE, 0, 4'hF, 1);
+    write_reg(ADDR_CAPTURE_DATA, 0, 4'hF, 1);
+    read_reg('h024, data, 1);
+    read_reg('hFFC, data, 1);
+    read_reg('h104, data, 1);
+    read_reg('h101, data, 1);
+    write_reg('h3FC, 0, 4'hF, 1);
+    expect_reg(ADDR_ID, ID_TEST_BUILD, "ID");
+
+    // sticky status, W1C and the interrupt
+    write_reg('h00C, 0);
+    @(negedge clk);
+    slip_status.slip_event = 2'b01;
+    acq_status.lock_lost   = 1'b1;
+    @(negedge clk);
+    slip_status.slip_event = 2'b00;
+    acq_status.lock_lost   = 1'b0;
+    repeat (2) @(negedge clk);
+    read_reg(ADDR_STATUS, data);
+    check(data == (1 << BIT_SLIP_X | 1 << BIT_LOCK_LOST), $sformatf("STATUS 0x%08x", data));
+    check(!irq, "irq low with nothing enabled");
+    write_reg('h00C, 1 << BIT_LOCK_LOST);
+    @(negedge clk);
+    check(irq, "irq follows an enabled bit");
+    write_reg(ADDR_STATUS, 1 << BIT_LOCK_LOST | 1 << 12);
+    expect_reg(ADDR_STATUS, 1 << BIT_SLIP_X, "STATUS after W1C");
+    check(!irq, "irq falls after W1C");
+    write_reg(ADDR_STATUS, 1 << BIT_SLIP_X, 4'b0010);
+    expect_reg(ADDR_STATUS, 1 << BIT_SLIP_X, "W1C without the byte strobe");
+
+    // W1C in the cycle the event sets the bit: the event wins
+    fork
+      write_reg(ADDR_STATUS, 1 << BIT_LOCK_LOST);
+      begin
+        @(negedge clk);
+        acq_status.lock_lost = 1'b1;
+        @(negedge clk);
+        acq_status.lock_lost = 1'b0;
+      end
+    join
+    expect_reg(ADDR_STATUS, 1 << BIT_SLIP_X | 1 << BIT_LOCK_LOST, "set wins over W1C");
+    write_reg(ADDR_STATUS, 'h3FFF);
+    expect_reg(ADDR_STATUS, 0, "STATUS cleared");
+
+    // counters
+    for (int event_index = 0; event_index < 5; event_index++) begin
+      @(negedge clk);
+      slip_status.slip_event = 2'b11;
+      slip_status.pilot_seen = 2'b11;
+      slip_status.pilot_bit_errors[0] = 3'd3;
+      @(negedge clk);
+      slip_status = '0;
+    end
+    repeat (2) @(negedge clk);
+    expect_reg(ADDR_SLIP_X, 6, "SLIP_X");
+    expect_reg(ADDR_SLIP_Y, 5, "SLIP_Y");
+    expect_reg(ADDR_PILOT_X, 15, "PILOT_ERRORS_X");
+    write_reg(ADDR_SLIP_X, 0, 4'b0000);
+    expect_reg(ADDR_SLIP_X, 6, "SLIP_X after a write without strobes");
+    write_reg(ADDR_SLIP_X, 'hFFFF_FFFF, 4'b0001);
+    expect_reg(ADDR_SLIP_X, 0, "SLIP_X cleared");
+    expect_reg(ADDR_SLIP_Y, 5, "SLIP_Y untouched");
+
+    // software reset: the register file keeps answering
+    write_reg('h004, 1);
+    check(srst, "srst_o follows CTRL");
+    expect_reg('h184, 'h020, "register during software reset");
+    write_reg('h004, 0);
+    check(!srst, "srst_o released");
+
+    // capture: arm, software trigger, fill, read back
+    write_reg('h300, 'h101);
+    write_reg(ADDR_CAPTURE_CMD, 1 << 1);
+    expect_reg(ADDR_CAPTURE_STATUS, 0, "trigger ignored while not armed");
+    stream_on = 1'b1;
+    write_reg(ADDR_CAPTURE_CMD, 1 << 0);
+    @(negedge clk);
+    expect_reg(ADDR_CAPTURE_STATUS, 1, "armed");
+    fork
+      write_reg(ADDR_CAPTURE_CMD, 1 << 1);
+      begin
+        // the capture sees the trigger two edges after the access phase
+        @(posedge clk);
+        @(posedge clk);
+        @(posedge clk);
+        #1;
+        first_symbol = beat_count * LANES;
+      end
+    join
+    read_reg(ADDR_CAPTURE_DATA, data, 1);
+    wait (capture_done);
+    @(negedge clk);
+    expect_reg(ADDR_CAPTURE_STATUS, 4, "done");
+    read_reg(ADDR_STATUS, data);
+    check(data[BIT_CAPTURE_DONE], "capture done status");
+    write_reg(ADDR_CAPTURE_ADDR, 0);
+    for (int s = 0; s < 40; s++) begin
+      expect_reg(ADDR_CAPTURE_DATA, expected_slot(first_symbol, s), $sformatf("capture %0d", s));
+    end
+    write_reg(ADDR_CAPTURE_ADDR, CAPTURE_SYMBOLS - 3);
+    for (int s = CAPTURE_SYMBOLS - 3; s < CAPTURE_SYMBOLS; s++) begin
+      expect_reg(ADDR_CAPTURE_DATA, expected_slot(first_symbol, s), $sformatf("capture %0d", s));
+    end
+    expect_reg(ADDR_CAPTURE_ADDR, 0, "CAPTURE_ADDR wraps");
+
+    // a slip trigger arriving during read-back
+    write_reg('h300, 'h301);
+    write_reg(ADDR_CAPTURE_CMD, 1 << 0);
+    write_reg(ADDR_CAPTURE_ADDR, 100);
+    expect_reg(ADDR_CAPTURE_DATA, expected_slot(first_symbol, 100), "read-back before the trigger");
+    @(negedge clk);
+    trigger_slip = 1'b1;
+    @(posedge clk);
+    #1;
+    first_symbol = beat_count * LANES;
+    @(negedge clk);
+    trigger_slip = 1'b0;
+    read_reg(ADDR_CAPTURE_DATA, data, 1);
+    read_reg(ADDR_CAPTURE_ADDR, data);
+    check(data == 101, "refused read leaves CAPTURE_ADDR");
+    wait (!capture_filling);
+    write_reg(ADDR_CAPTURE_ADDR, 0);
+    for (int s = 0; s < 8; s++) begin
+      expect_reg(ADDR_CAPTURE_DATA, expected_slot(first_symbol, s), $sformatf(
+                 "second capture %0d", s));
+    end
+    stream_on = 1'b0;
+
+    // a setup phase during reset gets one wait state
+    @(negedge clk);
+    rst_n  = 1'b0;
+    psel   = 1'b1;
+    paddr  = 12'(ADDR_ID);
+    pwrite = 1'b0;
+    @(negedge clk);
+    rst_n   = 1'b1;
+    penable = 1'b1;
+    #1;
+    check(!pready, "transfer set up in reset waits");
+    @(negedge clk);
+    #1;
+    check(pready && prdata == ID_TEST_BUILD && !pslverr, "transfer set up in reset completes");
+    @(posedge clk);
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+    expect_reg('h180, 'h7333, "reset restores CPR_ALPHA");
+
+    if (errors == 0) begin
+      $display("PASS tb_regs: %0d checks", checks);
+      $finish;
+    end else begin
+      $display("FAIL tb_regs: %0d of %0d checks failed", errors, checks);
+      $fatal(1);
+    end
+  end
+
+  initial begin
+    #2000000;
+    $display("FAIL tb_regs: timeout");
+    $fatal(1);
+  end
+
+endmodule
