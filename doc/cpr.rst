@@ -428,7 +428,9 @@ modes. The relative phase is tracked all the time:
    entry at ψ.
 
 A beat takes the ψ held in the register when it enters, and keeps it for all
-its uses. For a joint lane
+its uses. The register is 0 after either reset and takes its first angle 18
+cycles later, when the angle pipeline has filled, so beats entering in the
+first 18 cycles after a reset use ψ = 0. For a joint lane
 
   V_J = (V_X.re + rnd\ :sub:`10`\ (V_Y·ê).re, V_X.im + rnd\ :sub:`10`\ (V_Y·ê).im)
 

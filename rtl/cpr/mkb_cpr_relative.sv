@@ -160,12 +160,26 @@ module mkb_cpr_relative
 
   assign rounded = PHASE_W'((angle + PHASE_HALF) >> PHASE_SHIFT);
 
+  // Angles already in the CORDIC when the unit is cleared belong to the old
+  // average, so they are dropped until the pipeline has refilled.
+  logic [CORDIC_LATENCY-1:0] fill_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_q <= '0;
+    end else if (clear_i) begin
+      fill_q <= '0;
+    end else begin
+      fill_q <= {fill_q[CORDIC_LATENCY-2:0], 1'b1};
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       relative_q <= '0;
     end else if (clear_i) begin
       relative_q <= '0;
-    end else if (angle_valid) begin
+    end else if (angle_valid && fill_q[CORDIC_LATENCY-1]) begin
       relative_q <= rounded;
     end
   end
