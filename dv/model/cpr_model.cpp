@@ -10,11 +10,24 @@ constexpr int kHistory = 32;
 constexpr int kCountLimit = 63;
 constexpr int64_t kOne = 1 << 15;
 constexpr int64_t kRingInnerBelow = 34340;
-constexpr int64_t kRingOuterAbove = 89950;
+constexpr int64_t kRingOuterAbove = 98304;
 constexpr int kWindowBefore = 6;
 constexpr int kWindowAfter = 9;
 constexpr int kSubBlock = 4;
 constexpr int kQuarterTurn = 1 << 14;
+constexpr int kBlock = 64;
+constexpr int kRelativeSlots = 256;
+constexpr int kRelativeFraction = 16;
+constexpr uint64_t kRelativeFill = 18;
+constexpr int kRelativeShift = 12;
+constexpr int kPhaseMask = 0xfff;
+
+// cycles from a switch to the next recompute, and from an update of the
+// relative average to the beat that takes its phase
+int switch_guard(int lanes) { return lanes <= 4 ? 53 : (lanes <= 16 ? 60 : 68); }
+int relative_delay(int lanes) { return lanes <= 4 ? 87 : (lanes <= 16 ? 94 : 102); }
+
+int64_t phase12(int64_t angle) { return ((angle + 8) >> 4) & kPhaseMask; }
 
 int64_t negate12(int64_t value) { return sat(-value, 12); }
 
@@ -38,25 +51,81 @@ Complex64 round_each(Complex64 v, int n) { return {rnd(v.re, n), rnd(v.im, n)}; 
 CprModel::CprModel(int lanes) : lanes_(lanes), look_((kWindowBefore + lanes - 1) / lanes) { reset(); }
 
 void CprModel::reset() {
+  cycle_ = 0;
+  applied_ = make_bank(kOne, kHistory, false);
+  target_ = applied_;
+  busy_ = false;
+  ready_at_ = 0;
+  guard_end_ = 0;
+  block_ = 0;
+  pending_ = false;
+  relative_ = {};
+  relative_history_.assign(kRelativeSlots, Complex64{});
+
   beats_.clear();
-  for (int i = 0; i < look_; ++i) beats_.push_back(prepare(CprInput{}));
+  for (int i = 0; i < look_; ++i) {
+    Beat idle = prepare(CprInput{});
+    idle.before = applied_;
+    idle.after = applied_;
+    beats_.push_back(std::move(idle));
+  }
   processed_ = static_cast<size_t>(look_);
   previous_valid_ = false;
   chain_ = {};
-  table_loaded_ = false;
-  load_table(kOne, kHistory);
-
-  // a reset brings back the reset bank and restarts any recompute
-  settled_cycles_ = 0;
 }
 
-void CprModel::load_table(uint32_t alpha, int window) {
-  alpha_ = alpha;
-  window_ = window;
+std::shared_ptr<const CprModel::Bank> CprModel::make_bank(uint32_t alpha, int window, bool joint) const {
+  auto bank = std::make_shared<Bank>();
+  bank->alpha = alpha;
+  bank->window = window;
+  bank->joint = joint;
   const int last = std::max(2 * lanes_, window + 1);
-  power_.assign(static_cast<size_t>(last) + 1, kOne);
-  power_[1] = alpha;
-  for (int n = 2; n <= last; ++n) power_[n] = (power_[n - 1] * alpha + (1 << 14)) >> 15;
+  bank->power.assign(static_cast<size_t>(last) + 1, kOne);
+  bank->power[1] = alpha;
+  for (int n = 2; n <= last; ++n) bank->power[n] = (bank->power[n - 1] * alpha + (1 << 14)) >> 15;
+  return bank;
+}
+
+// recompute and switch of the input beat of this cycle; returns the switch lane or -1
+int CprModel::step_switch(const CprInput& input, bool restart) {
+  const uint32_t alpha = std::clamp<uint32_t>(input.alpha, 0x2000, kOne);
+  const int window = std::clamp(input.window, 1, kHistory);
+  const bool joint = input.joint;
+  const uint64_t recompute = 2 * static_cast<uint64_t>(std::max(2 * lanes_, kHistory + 1)) - 1;
+
+  const bool ready = busy_ && cycle_ >= ready_at_ && target_->same(alpha, window, joint);
+  const int position = restart ? 0 : block_;
+  int lane = -1;
+  if (input.valid && ready) {
+    if (input.framed) {
+      for (int i = 0; i < lanes_ && lane < 0; ++i)
+        if ((input.sf_start >> i) & 1) lane = i;
+    } else if (position == 0) {
+      lane = 0;
+    }
+  }
+  if (input.valid) block_ = (position + 1) % std::max(1, kBlock / lanes_);
+
+  if (lane >= 0) {
+    applied_ = target_;
+    busy_ = false;
+    guard_end_ = cycle_ + 1 + static_cast<uint64_t>(switch_guard(lanes_));
+  } else if (!busy_) {
+    if (!applied_->same(alpha, window, joint) && cycle_ >= guard_end_) {
+      busy_ = true;
+      target_ = make_bank(alpha, window, joint);
+      ready_at_ = cycle_ + recompute;
+    }
+  } else if (!target_->same(alpha, window, joint)) {
+    if (cycle_ >= ready_at_ && applied_->same(alpha, window, joint)) {
+      busy_ = false;
+    } else {
+      target_ = make_bank(alpha, window, joint);
+      ready_at_ = cycle_ + recompute;
+    }
+  }
+  pending_ = busy_ || !applied_->same(alpha, window, joint);
+  return lane;
 }
 
 unsigned CprModel::slice(int64_t re, int64_t im, bool qam16, Complex64* point) {
@@ -97,21 +166,14 @@ CprModel::Beat CprModel::prepare(const CprInput& input) {
 }
 
 std::vector<CprOutput> CprModel::push(const CprInput& input) {
-  // alpha, L and joint as the table will hold them
-  const uint32_t alpha = std::clamp<uint32_t>(input.alpha, 0x2000, 0x8000);
-  const int window = std::clamp(input.window, 1, kHistory);
-  if (alpha == settled_alpha_ && window == settled_window_ && input.joint == settled_joint_) {
-    ++settled_cycles_;
-  } else {
-    settled_alpha_ = alpha;
-    settled_window_ = window;
-    settled_joint_ = input.joint;
-    settled_cycles_ = 0;
-  }
-
   Beat beat = prepare(input);
+  beat.cycle = cycle_;
   beat.restart = input.valid && (input.restart || !previous_valid_);
+  beat.before = applied_;
+  beat.switch_lane = step_switch(input, beat.restart);
+  beat.after = applied_;
   previous_valid_ = input.valid;
+  ++cycle_;
   beats_.push_back(std::move(beat));
 
   std::vector<CprOutput> outputs;
@@ -148,6 +210,10 @@ Complex64 CprModel::window_sum(size_t index, int pol, int sub_block) const {
   return sum;
 }
 
+bool CprModel::holds(Complex64 v, uint32_t floor) const {
+  return (v.re == 0 && v.im == 0) || v.re * v.re + v.im * v.im < static_cast<int64_t>(floor) * (1 << 14);
+}
+
 Complex64 CprModel::normalize(Complex64 v) const {
   const uint64_t magnitude = static_cast<uint64_t>(v.re < 0 ? -v.re : v.re) | static_cast<uint64_t>(v.im < 0 ? -v.im : v.im);
   int top = 0;
@@ -164,6 +230,7 @@ Complex64 CprModel::normalize(Complex64 v) const {
   return {rnd(n.re * root.g, 20 - root.k), rnd(n.im * root.g, 20 - root.k)};
 }
 
+
 CprOutput CprModel::process(size_t index) {
   const Beat& beat = beats_[index];
   const CprInput& in = beat.input;
@@ -171,6 +238,7 @@ CprOutput CprModel::process(size_t index) {
 
   CprOutput out;
   out.valid = in.valid;
+  out.restart = in.valid && in.restart;
   out.tag = in.tag;
   out.quadrant = {in.quadrant[0] & 3, in.quadrant[1] & 3};
   for (int pol = 0; pol < 2; ++pol) {
@@ -180,31 +248,51 @@ CprOutput CprModel::process(size_t index) {
     out.phasor[pol].assign(n, Complex64{});
     out.estimate[pol].assign(n, Complex64{});
   }
-  if (!in.valid) return out;
+  out.joint_estimate.assign(n, Complex64{});
+  out.window_restart.assign(n, false);
+  out.joint_lane.assign(n, false);
 
-  // table in force
-  if (!table_loaded_) {
-    const bool reset_values = settled_alpha_ == kOne && settled_window_ == kHistory && !settled_joint_;
-    const uint64_t settle = 4 * static_cast<uint64_t>(std::max(2 * n, kHistory + 1)) + 64;
-    if (!reset_values && settled_cycles_ < settle && unsupported_.empty())
-      unsupported_ = "alpha, L or joint written shortly before the first beat; the switch point is not modelled";
-    load_table(settled_alpha_, settled_window_);
-    table_loaded_ = true;
-  } else if ((settled_alpha_ != alpha_ || settled_window_ != window_) && unsupported_.empty()) {
-    unsupported_ = "alpha or L changed under traffic; table switches are not modelled";
+  // relative phase the beat took at the input
+  const int delay = relative_delay(n);
+  Complex64 average;
+  if (beat.cycle >= static_cast<uint64_t>(delay)) average = relative_history_[(beat.cycle - delay) % kRelativeSlots];
+  // the relative phase register holds 0 until the angle pipeline has filled after a reset
+  const int64_t psi = beat.cycle < kRelativeFill
+                          ? 0
+                          : phase12(cordic_angle(average.re >> kRelativeShift, average.im >> kRelativeShift, 18, 16));
+  const Complex64 e_hat = phasor(psi, 12);
+  const Complex64 e_hat4 = phasor((4 * psi) & kPhaseMask, 12);
+
+  if (!in.valid) {
+    relative_history_[beat.cycle % kRelativeSlots] = relative_;
+    return out;
   }
-  if (settled_joint_ && in.joint_allowed && unsupported_.empty()) unsupported_ = "joint mode is not modelled";
 
-  for (int pol = 0; pol < 2; ++pol) {
-    Chain& chain = chain_[pol];
-    const auto& r = beat.r[pol];
+  // window restart and joint lanes
+  for (int lane = 0; lane < n; ++lane) {
+    out.window_restart[lane] = (lane == 0 && beat.restart) || lane == beat.switch_lane;
+    out.joint_lane[lane] = beat.bank(lane).joint && in.joint_allowed;
+  }
 
-    // tentative pass
-    std::vector<Complex64> point(n);
-    if (beat.restart) chain.count = 0;
-    for (int s = 0; s < n / kSubBlock; ++s) {
-      const Complex64 sum = window_sum(index, pol, s);
-      const int64_t angle = cordic_angle(sum.re, sum.im, 24, 16);
+  // tentative pass, X on the joint sum in joint sub-blocks
+  std::array<std::vector<Complex64>, 2> point;
+  point[0].assign(n, Complex64{});
+  point[1].assign(n, Complex64{});
+  if (beat.restart) {
+    chain_[0].count = 0;
+    chain_[1].count = 0;
+  }
+  for (int s = 0; s < n / kSubBlock; ++s) {
+    const bool joint = out.joint_lane[kSubBlock * s];
+    std::array<Complex64, 2> sum = {window_sum(index, 0, s), window_sum(index, 1, s)};
+    if (joint) {
+      const Complex64 turned = multiply(sum[1], e_hat4);
+      sum[0] = {sat(sum[0].re + rnd(turned.re, 10), 24), sat(sum[0].im + rnd(turned.im, 10), 24)};
+    }
+    std::array<int64_t, 2> phase{};
+    for (int pol = 0; pol < 2; ++pol) {
+      Chain& chain = chain_[pol];
+      const int64_t angle = cordic_angle(sum[pol].re, sum[pol].im, 24, 16);
       const int64_t theta = ((angle + (1 << 15)) & 0xffff) >> 2;
       int step = 0;
       if (!(s == 0 && beat.restart)) {
@@ -214,68 +302,69 @@ CprOutput CprModel::process(size_t index) {
       }
       chain.count = (chain.count + step + 4) & 3;
       chain.theta_last = theta;
-      const int64_t phase = chain.count * kQuarterTurn + theta;
-      const Complex64 reference = phasor(((phase + 8) >> 4) & 0xfff, 12);
+      phase[pol] = ((chain.count * kQuarterTurn + theta + 8) >> 4) & kPhaseMask;
+    }
+    if (joint) phase[1] = (phase[0] - psi) & kPhaseMask;
+    for (int pol = 0; pol < 2; ++pol) {
+      const Complex64 reference = phasor(phase[pol], 12);
       for (int lane = kSubBlock * s; lane < kSubBlock * (s + 1); ++lane) {
-        const Complex64 y = round_each(multiply_conj(r[lane], reference), 10);
-        out.tentative[pol][lane] = slice(y.re, y.im, in.qam16, &point[lane]);
+        const Complex64 y = round_each(multiply_conj(beat.r[pol][lane], reference), 10);
+        out.tentative[pol][lane] = slice(y.re, y.im, in.qam16, &point[pol][lane]);
       }
     }
+  }
+
+  int levels = 0;
+  while ((1 << levels) < n) ++levels;
+  for (int pol = 0; pol < 2; ++pol) {
+    Chain& chain = chain_[pol];
+    const auto& r = beat.r[pol];
 
     // terms and scan inputs
-    std::vector<Complex64> x(n);
-    std::vector<bool> segment(n, false);
+    std::vector<Complex64> y(n);
+    std::vector<char> flag(n, 0);
     bool any_restart = false;
     for (int lane = 0; lane < n; ++lane) {
-      const bool window_restart = lane == 0 && beat.restart;
-      if (window_restart) {
+      const Bank& bank = beat.bank(lane);
+      const int window = bank.window;
+      if (lane == 0 && beat.restart) chain.terms.clear();
+      if (out.window_restart[lane])
         chain.since_restart = 0;
-        chain.terms.clear();
-      } else {
+      else
         chain.since_restart = std::min(chain.since_restart + 1, kCountLimit);
-      }
-      segment[lane] = window_restart;
-      any_restart = any_restart || window_restart;
+      flag[lane] = out.window_restart[lane];
+      any_restart = any_restart || out.window_restart[lane];
 
-      const Complex64 term = round_each(multiply_conj(r[lane], point[lane]), 6);
+      const Complex64 term = round_each(multiply_conj(r[lane], point[pol][lane]), 6);
       Complex64 leaving;
-      if (chain.since_restart >= window_ && static_cast<int>(chain.terms.size()) >= window_)
-        leaving = chain.terms[chain.terms.size() - window_];
-      x[lane] = {rnd(power_[1] * term.re - power_[window_ + 1] * leaving.re, 13),
-                 rnd(power_[1] * term.im - power_[window_ + 1] * leaving.im, 13)};
+      if (chain.since_restart >= window && static_cast<int>(chain.terms.size()) >= window)
+        leaving = chain.terms[chain.terms.size() - window];
+      y[lane] = {rnd(bank.power[1] * term.re - bank.power[window + 1] * leaving.re, 13),
+                 rnd(bank.power[1] * term.im - bank.power[window + 1] * leaving.im, 13)};
       chain.terms.push_back(term);
       if (static_cast<int>(chain.terms.size()) > kHistory) chain.terms.pop_front();
     }
+    const std::vector<char> segment = flag;
 
-    // segmented Brent-Kung prefix
-    std::vector<Complex64> y = x;
-    std::vector<bool> flag = segment;
-    auto combine = [&](int lane, int distance, std::vector<Complex64>& ny, std::vector<bool>& nf) {
-      const int left = lane - distance;
-      if (!flag[lane]) {
-        ny[lane] = {y[lane].re + rnd(power_[distance] * y[left].re, 15),
-                    y[lane].im + rnd(power_[distance] * y[left].im, 15)};
+    // segmented Brent-Kung prefix, every level from the values of the level before
+    auto level = [&](int s, bool up) {
+      const int distance = 1 << s;
+      const std::vector<Complex64> before = y;
+      const std::vector<char> flag_before = flag;
+      for (int lane = 0; lane < n; ++lane) {
+        const int position = (lane + 1) % (2 * distance);
+        if (up ? position != 0 : (position != distance || lane <= distance)) continue;
+        const int left = lane - distance;
+        if (!flag_before[lane]) {
+          const int64_t power = beat.bank(lane).power[distance];
+          y[lane] = {before[lane].re + rnd(power * before[left].re, 15),
+                     before[lane].im + rnd(power * before[left].im, 15)};
+        }
+        flag[lane] = flag_before[left] || flag_before[lane];
       }
-      nf[lane] = flag[left] || flag[lane];
     };
-    int levels = 0;
-    while ((1 << levels) < n) ++levels;
-    for (int s = 0; s < levels; ++s) {
-      auto ny = y;
-      auto nf = flag;
-      for (int lane = 0; lane < n; ++lane)
-        if ((lane + 1) % (1 << (s + 1)) == 0) combine(lane, 1 << s, ny, nf);
-      y = ny;
-      flag = nf;
-    }
-    for (int s = levels - 2; s >= 0; --s) {
-      auto ny = y;
-      auto nf = flag;
-      for (int lane = 0; lane < n; ++lane)
-        if ((lane + 1) % (1 << (s + 1)) == (1 << s) && lane > (1 << s)) combine(lane, 1 << s, ny, nf);
-      y = ny;
-      flag = nf;
-    }
+    for (int s = 0; s < levels; ++s) level(s, true);
+    for (int s = levels - 2; s >= 0; --s) level(s, false);
 
     // join with the carried state
     bool restart_seen = false;
@@ -284,43 +373,72 @@ CprOutput CprModel::process(size_t index) {
       Complex64 v;
       if (!segment[lane] && lane > 0) v = y[lane - 1];
       if (!restart_seen) {
-        v.re += rnd(power_[lane] * chain.carried.re, 15);
-        v.im += rnd(power_[lane] * chain.carried.im, 15);
+        const int64_t power = beat.bank(lane).power[lane];
+        v.re += rnd(power * chain.carried.re, 15);
+        v.im += rnd(power * chain.carried.im, 15);
       }
       out.estimate[pol][lane] = v;
     }
+    const Bank& first = beat.bank(0);
     Complex64 next = y[n - 1];
     if (!any_restart) {
-      next.re += rnd(power_[n] * chain.scan_last_previous.re, 15);
-      next.im += rnd(power_[n] * chain.scan_last_previous.im, 15);
+      next.re += rnd(first.power[n] * chain.scan_last_previous.re, 15);
+      next.im += rnd(first.power[n] * chain.scan_last_previous.im, 15);
     }
     if (!any_restart && !chain.restart_previous) {
-      next.re += rnd(power_[2 * n] * chain.carried_previous.re, 15);
-      next.im += rnd(power_[2 * n] * chain.carried_previous.im, 15);
+      next.re += rnd(first.power[2 * n] * chain.carried_previous.re, 15);
+      next.im += rnd(first.power[2 * n] * chain.carried_previous.im, 15);
     }
     chain.carried_previous = chain.carried;
     chain.carried = next;
     chain.scan_last_previous = y[n - 1];
     chain.restart_previous = any_restart;
+  }
 
-    // normalization, floor hold and final decision
-    for (int lane = 0; lane < n; ++lane) {
-      const Complex64 v = out.estimate[pol][lane];
-      const int64_t power = v.re * v.re + v.im * v.im;
-      const bool hold = (v.re == 0 && v.im == 0) || power < static_cast<int64_t>(in.magnitude_floor) * (1 << 14);
+  // joint sum, normalization and floor hold
+  for (int lane = 0; lane < n; ++lane) {
+    const Complex64 vx = out.estimate[0][lane];
+    const Complex64 turned = multiply(out.estimate[1][lane], e_hat);
+    out.joint_estimate[lane] = {vx.re + rnd(turned.re, 10), vx.im + rnd(turned.im, 10)};
+  }
+  for (int lane = 0; lane < n; ++lane) {
+    const bool joint = out.joint_lane[lane];
+    const bool first_held = lane == 0 && beat.restart;
+    for (int pol = 0; pol < 2; ++pol) {
+      Chain& chain = chain_[pol];
       Complex64 unit;
-      if (hold)
-        unit = lane == 0 && beat.restart ? Complex64{1024, 0} : chain.held;
-      else
-        unit = normalize(v);
+      if (pol == 1 && joint) {
+        unit = round_each(multiply_conj(out.phasor[0][lane], e_hat), 10);
+      } else {
+        const Complex64 v = pol == 0 && joint ? out.joint_estimate[lane] : out.estimate[pol][lane];
+        if (holds(v, in.magnitude_floor)) {
+          unit = first_held ? Complex64{1024, 0} : chain.held;
+          out.floor_hold = true;
+        } else {
+          unit = normalize(v);
+        }
+      }
       chain.held = unit;
       out.phasor[pol][lane] = unit;
-      const Complex64 product = round_each(multiply_conj(r[lane], unit), 10);
+      const Complex64 product = round_each(multiply_conj(beat.r[pol][lane], unit), 10);
       const Complex64 z{sat(product.re, 12), sat(product.im, 12)};
       out.z[pol][lane] = z;
       out.decision[pol][lane] = slice(z.re, z.im, in.qam16, nullptr);
     }
   }
+
+  // relative phase average from lane 0
+  const Complex64 vx = out.estimate[0][0];
+  const Complex64 vy = out.estimate[1][0];
+  if (beat.restart) {
+    relative_ = {};
+  } else if (!holds(vx, in.magnitude_floor) && !holds(vy, in.magnitude_floor)) {
+    const Complex64 c = round_each(multiply_conj(normalize(vx), normalize(vy)), 10);
+    const int shift = static_cast<int>(in.relative_leak_shift & 15);
+    relative_.re = relative_.re - (relative_.re >> shift) + ((c.re << kRelativeFraction) >> shift);
+    relative_.im = relative_.im - (relative_.im >> shift) + ((c.im << kRelativeFraction) >> shift);
+  }
+  relative_history_[beat.cycle % kRelativeSlots] = relative_;
   return out;
 }
 

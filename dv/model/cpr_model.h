@@ -3,6 +3,7 @@
 #include <array>
 #include <cstdint>
 #include <deque>
+#include <memory>
 #include <string>
 #include <vector>
 
@@ -25,6 +26,7 @@ struct CprInput {
   int window = 32;
   bool joint = false;
   uint32_t magnitude_floor = 0;
+  uint32_t relative_leak_shift = 0;
 };
 
 // one output beat; decisions are Gray bit words, b0 in bit 0
@@ -37,10 +39,15 @@ struct CprOutput {
   std::array<std::vector<unsigned>, 2> tentative;
   std::array<std::vector<Complex64>, 2> phasor;
   std::array<std::vector<Complex64>, 2> estimate;  // V(k) before normalization
+  std::vector<Complex64> joint_estimate;            // V_J(k), formed in every mode
+  std::vector<bool> window_restart;
+  std::vector<bool> joint_lane;
+  bool restart = false;  // meta restart as it came in
+  bool floor_hold = false;
 };
 
-// bit-exact model of the carrier recovery in per-polarization mode with the
-// alpha, L and joint setting in force from the first beat after a reset.
+// bit-exact model of the carrier recovery, joint mode and table switches
+// included. push() takes one input cycle, reset() stands for rst_ni or srst_i.
 class CprModel {
  public:
   explicit CprModel(int lanes);
@@ -54,12 +61,28 @@ class CprModel {
   // set when the input used something the model does not cover
   const std::string& unsupported() const { return unsupported_; }
 
+  // status_o.pending after the last push
+  bool pending() const { return pending_; }
+
   static unsigned slice(int64_t re, int64_t im, bool qam16, Complex64* point);
 
  private:
+  struct Bank {
+    uint32_t alpha = 0x8000;
+    int window = 32;
+    bool joint = false;
+    std::vector<int64_t> power;  // A_0 .. A_max
+    bool same(uint32_t a, int w, bool j) const { return a == alpha && w == window && j == joint; }
+  };
+
   struct Beat {
     CprInput input;
+    uint64_t cycle = 0;
     bool restart = false;
+    int switch_lane = -1;
+    std::shared_ptr<const Bank> before;  // lanes below the switch lane
+    std::shared_ptr<const Bank> after;
+    const Bank& bank(int lane) const { return switch_lane >= 0 && lane < switch_lane ? *before : *after; }
     std::array<std::vector<Complex64>, 2> r;       // after the quadrant rotation
     std::array<std::vector<Complex64>, 2> fourth;  // f of every lane
   };
@@ -79,7 +102,9 @@ class CprModel {
   Beat prepare(const CprInput& input);
   CprOutput process(size_t index);
   Complex64 window_sum(size_t index, int pol, int sub_block) const;
-  void load_table(uint32_t alpha, int window);
+  std::shared_ptr<const Bank> make_bank(uint32_t alpha, int window, bool joint) const;
+  int step_switch(const CprInput& input, bool restart);
+  bool holds(Complex64 v, uint32_t floor) const;
   Complex64 normalize(Complex64 v) const;
 
   int lanes_;
@@ -89,15 +114,19 @@ class CprModel {
   bool previous_valid_ = false;
   std::array<Chain, 2> chain_;
 
-  // applied table
-  bool table_loaded_ = false;
-  uint32_t alpha_ = 0x8000;
-  int window_ = 32;
-  std::vector<int64_t> power_;  // A_0 .. A_max
-  uint32_t settled_alpha_ = 0x8000;
-  int settled_window_ = 32;
-  bool settled_joint_ = false;
-  uint64_t settled_cycles_ = 0;
+  // applied bank and recompute
+  uint64_t cycle_ = 0;
+  std::shared_ptr<const Bank> applied_;
+  std::shared_ptr<const Bank> target_;
+  bool busy_ = false;
+  uint64_t ready_at_ = 0;
+  uint64_t guard_end_ = 0;
+  int block_ = 0;
+  bool pending_ = false;
+
+  // relative phase average, and its value after every input cycle
+  Complex64 relative_;
+  std::vector<Complex64> relative_history_;
   std::string unsupported_;
 };
 

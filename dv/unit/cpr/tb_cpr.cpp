@@ -5,6 +5,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <map>
 #include <memory>
 #include <random>
 #include <string>
@@ -13,6 +14,7 @@
 
 #include "Vtb_cpr.h"
 #include "verilated.h"
+#include "cpr_model.h"
 
 #ifndef MKB_LANES
 #define MKB_LANES 4
@@ -286,6 +288,11 @@ class Bench {
   void sample_outputs();
   void check_invariant(Result& result);
   void check_switches(Result& result);
+  void compare_output(const mkb::CprOutput& expected);
+  void compare_tap(const mkb::CprOutput& expected);
+  void model_mismatch(const std::string& signal, long tag, int pol, int lane, const std::string& expected,
+                      const std::string& actual);
+  void check_model(Result& result);
   void measure(Result& result);
 
   Config cfg_;
@@ -298,6 +305,18 @@ class Bench {
   long restart_without_hold_ = 0;
   long floor_hold_beats_ = 0;
   bool final_joint_ = false;
+
+  // bit-exact comparison with the transaction-level model
+  mkb::CprModel reference_{kLanes};
+  std::map<uint32_t, mkb::CprOutput> expected_;
+  long model_beats_ = 0;
+  long outputs_compared_ = 0;
+  long taps_compared_ = 0;
+  long values_compared_ = 0;
+  long model_mismatches_ = 0;
+  long idle_nonzero_ = 0;
+  std::map<std::string, long> mismatch_signals_;
+  std::vector<std::string> mismatch_text_;
   long stops_in_ = 0;
   long stops_out_ = 0;
 };
@@ -416,6 +435,21 @@ Result Bench::run() {
     if (soft_reset) {
       model.reset();
     }
+
+    mkb::CprInput input;
+    input.valid = valid;
+    input.restart = valid && forced_restart;
+    input.tag = static_cast<uint32_t>(symbol);
+    input.quadrant = {quadrant[0], quadrant[1]};
+    input.sf_start = static_cast<uint32_t>(sf_mask);
+    input.framed = cfg_.framed;
+    input.qam16 = cfg_.qam16;
+    input.joint_allowed = cfg_.joint_allowed;
+    input.alpha = static_cast<uint32_t>(requested.alpha);
+    input.window = requested.window;
+    input.joint = requested.joint;
+    input.magnitude_floor = static_cast<uint32_t>(cfg_.floor);
+    input.relative_leak_shift = static_cast<uint32_t>(cfg_.leak_shift);
     const Setting before = model.applied;
     const int switch_lane = soft_reset ? -1
         : model.step(cycle, requested, valid, restart, cfg_.framed, sf_mask);
@@ -430,6 +464,7 @@ Result Bench::run() {
           put_bits(top_->sym_i, (pol * kLanes + lane) * 2 * kSymW, kSymW,
                    static_cast<uint64_t>(rec.r[pol].im));
           rec.quadrant[pol] = quadrant[pol];
+          input.symbol[pol].push_back({rec.r[pol].re, rec.r[pol].im});
           // the rotated input the unit works on
           rec.r[pol] = rotate_quadrant(rec.r[pol], quadrant[pol]);
         }
@@ -443,10 +478,26 @@ Result Bench::run() {
     previous_valid = valid;
 
     const bool pending_expected = model.pending(requested);
+    if (soft_reset) {
+      reference_.reset();
+      expected_.clear();
+    } else {
+      if (!valid)
+        for (int pol = 0; pol < kPols; ++pol) input.symbol[pol].assign(kLanes, mkb::Complex64{});
+      for (mkb::CprOutput& out : reference_.push(input)) {
+        if (!out.valid) continue;
+        ++model_beats_;
+        expected_[out.tag] = std::move(out);
+      }
+    }
     tick();
     if (!soft_reset && static_cast<bool>(top_->status_o & 4) != pending_expected) {
       result.fail("pending status " + std::to_string((top_->status_o >> 2) & 1) +
                   " differs from the documented rule at cycle " + std::to_string(cycle));
+    }
+    if (!soft_reset && static_cast<bool>(top_->status_o & 4) != reference_.pending()) {
+      model_mismatch("status_o.pending", -1, -1, -1, std::to_string(reference_.pending()),
+                     std::to_string((top_->status_o >> 2) & 1) + " at cycle " + std::to_string(cycle));
     }
     sample_outputs();
   }
@@ -461,12 +512,21 @@ Result Bench::run() {
                    "; ";
   check_invariant(result);
   check_switches(result);
+  check_model(result);
   measure(result);
   return result;
 }
 
 void Bench::sample_outputs() {
   stops_out_ += top_->stop_o;
+  if (!top_->valid_o) {
+    bool nonzero = false;
+    for (int lane = 0; lane < kPols * kLanes; ++lane) {
+      nonzero = nonzero || get_bits(top_->z_o, lane * 24, 24) || get_bits(top_->phasor_o, lane * 24, 24)
+                || get_bits(top_->decision_o, lane * 4, 4) || get_bits(top_->tentative_o, lane * 4, 4);
+    }
+    idle_nonzero_ += nonzero;
+  }
   if (top_->valid_o) {
     const bool floor_hold = top_->status_o & 1;
     if (top_->restart_o && !floor_hold) ++restart_without_hold_;
@@ -493,6 +553,13 @@ void Bench::sample_outputs() {
         }
       }
     }
+    const auto found = expected_.find(static_cast<uint32_t>(first));
+    if (found == expected_.end()) {
+      model_mismatch("meta_o.tag", first, -1, -1, "a model beat", "none with this tag");
+    } else {
+      compare_output(found->second);
+      expected_.erase(found);
+    }
   }
   if (top_->tap_valid_o) {
     const long first = top_->tap_tag_o;
@@ -508,7 +575,125 @@ void Bench::sample_outputs() {
       rec.tap_restart = (top_->tap_restart_o >> lane) & 1;
       rec.tap_joint = (top_->tap_joint_o >> lane) & 1;
     }
+    const auto found = expected_.find(static_cast<uint32_t>(first));
+    if (found == expected_.end())
+      model_mismatch("v_tap_tag", first, -1, -1, "a model beat", "none with this tag");
+    else
+      compare_tap(found->second);
   }
+}
+
+std::string pair_text(int64_t re, int64_t im) {
+  return "(" + std::to_string(re) + ", " + std::to_string(im) + ")";
+}
+
+void Bench::model_mismatch(const std::string& signal, long tag, int pol, int lane, const std::string& expected,
+                           const std::string& actual) {
+  ++model_mismatches_;
+  // the first three of every signal, so that one early difference hides no other
+  if (++mismatch_signals_[signal] <= 3) {
+    char text[400];
+    std::snprintf(text, sizeof text, "model: %s, %d lanes, seed %llu, beat tag %ld, pol %d, lane %d, %s: model %s, RTL %s",
+                  cfg_.name.c_str(), kLanes, static_cast<unsigned long long>(cfg_.seed), tag, pol, lane,
+                  signal.c_str(), expected.c_str(), actual.c_str());
+    mismatch_text_.push_back(text);
+  }
+}
+
+void Bench::compare_output(const mkb::CprOutput& expected) {
+  ++outputs_compared_;
+  const long tag = top_->tag_o;
+  if (static_cast<bool>(top_->restart_o) != expected.restart)
+    model_mismatch("meta_o.restart", tag, -1, -1, std::to_string(expected.restart), std::to_string(top_->restart_o));
+  if (static_cast<bool>(top_->status_o & 1) != expected.floor_hold)
+    model_mismatch("status_o.floor_hold", tag, -1, -1, std::to_string(expected.floor_hold),
+                   std::to_string(top_->status_o & 1));
+  for (int pol = 0; pol < kPols; ++pol) {
+    const int quadrant = static_cast<int>((top_->quadrant_o >> (2 * pol)) & 3);
+    if (quadrant != expected.quadrant[pol])
+      model_mismatch("meta_o.quadrant", tag, pol, -1, std::to_string(expected.quadrant[pol]), std::to_string(quadrant));
+    for (int lane = 0; lane < kLanes; ++lane) {
+      const int index = pol * kLanes + lane;
+      const auto tentative = static_cast<unsigned>(get_bits(top_->tentative_o, index * 4, 4));
+      const auto decision = static_cast<unsigned>(get_bits(top_->decision_o, index * 4, 4));
+      const int64_t z_re = sign_extend(get_bits(top_->z_o, index * 24 + 12, 12), 12);
+      const int64_t z_im = sign_extend(get_bits(top_->z_o, index * 24, 12), 12);
+      const int64_t p_re = sign_extend(get_bits(top_->phasor_o, index * 24 + 12, 12), 12);
+      const int64_t p_im = sign_extend(get_bits(top_->phasor_o, index * 24, 12), 12);
+      values_compared_ += 4;
+      if (tentative != expected.tentative[pol][lane])
+        model_mismatch("tentative_o", tag, pol, lane, std::to_string(expected.tentative[pol][lane]),
+                       std::to_string(tentative));
+      if (decision != expected.decision[pol][lane])
+        model_mismatch("decision_o", tag, pol, lane, std::to_string(expected.decision[pol][lane]),
+                       std::to_string(decision));
+      const mkb::Complex64 z = expected.z[pol][lane];
+      if (z_re != z.re || z_im != z.im)
+        model_mismatch("z_o", tag, pol, lane, pair_text(z.re, z.im), pair_text(z_re, z_im));
+      const mkb::Complex64 p = expected.phasor[pol][lane];
+      if (p_re != p.re || p_im != p.im)
+        model_mismatch("phasor_o", tag, pol, lane, pair_text(p.re, p.im), pair_text(p_re, p_im));
+    }
+  }
+}
+
+void Bench::compare_tap(const mkb::CprOutput& expected) {
+  ++taps_compared_;
+  const long tag = top_->tap_tag_o;
+  // the taps are 24 bits wide, the model is not
+  auto wrap = [](int64_t value) { return sign_extend(static_cast<uint64_t>(value) & ((1ull << kVW) - 1), kVW); };
+  for (int lane = 0; lane < kLanes; ++lane) {
+    const bool restart = (top_->tap_restart_o >> lane) & 1;
+    const bool joint = (top_->tap_joint_o >> lane) & 1;
+    if (restart != expected.window_restart[lane])
+      model_mismatch("v_tap_restart", tag, -1, lane, std::to_string(expected.window_restart[lane]),
+                     std::to_string(restart));
+    if (joint != expected.joint_lane[lane])
+      model_mismatch("v_tap_joint_lanes", tag, -1, lane, std::to_string(expected.joint_lane[lane]),
+                     std::to_string(joint));
+    const mkb::Complex64 model_values[3] = {expected.estimate[0][lane], expected.estimate[1][lane],
+                                            expected.joint_estimate[lane]};
+    const char* names[3] = {"v_tap_x", "v_tap_y", "v_tap_joint"};
+    for (int which = 0; which < 3; ++which) {
+      const auto& source = which == 0 ? top_->tap_x_o : (which == 1 ? top_->tap_y_o : top_->tap_v_joint_o);
+      const int64_t re = sign_extend(get_bits(source, lane * 2 * kVW + kVW, kVW), kVW);
+      const int64_t im = sign_extend(get_bits(source, lane * 2 * kVW, kVW), kVW);
+      const int64_t want_re = wrap(model_values[which].re);
+      const int64_t want_im = wrap(model_values[which].im);
+      ++values_compared_;
+      if (re != want_re || im != want_im) {
+        // V_X + V_Y is V_J with psi = 0
+        const mkb::Complex64 sum{expected.estimate[0][lane].re + expected.estimate[1][lane].re,
+                                 expected.estimate[0][lane].im + expected.estimate[1][lane].im};
+        const std::string note = which == 2 ? " (model V_X + V_Y " + pair_text(sum.re, sum.im) + ")" : "";
+        model_mismatch(names[which], tag, which == 2 ? -1 : which, lane, pair_text(want_re, want_im),
+                       pair_text(re, im) + note);
+      }
+    }
+  }
+}
+
+void Bench::check_model(Result& result) {
+  if (!expected_.empty())
+    model_mismatch("meta_o.valid", static_cast<long>(expected_.begin()->first), -1, -1,
+                   std::to_string(expected_.size()) + " more beats", "none");
+  if (idle_nonzero_ > 0)
+    model_mismatch("idle outputs", -1, -1, -1, "zero data", std::to_string(idle_nonzero_) + " nonzero beats");
+  if (outputs_compared_ == 0 || taps_compared_ == 0)
+    model_mismatch("comparison", -1, -1, -1, "compared beats", "none");
+  if (cfg_.soft_resets.empty() && taps_compared_ != outputs_compared_)
+    model_mismatch("v_tap_valid", -1, -1, -1, std::to_string(outputs_compared_) + " taps",
+                   std::to_string(taps_compared_));
+  for (const std::string& text : mismatch_text_) result.fail(text);
+  if (model_mismatches_ > 0) {
+    std::string summary = "model mismatches " + std::to_string(model_mismatches_) + " by signal:";
+    for (const auto& [signal, count] : mismatch_signals_) summary += " " + signal + " " + std::to_string(count);
+    result.fail(summary);
+  }
+  result.detail += "; model: " + std::to_string(outputs_compared_) + " output beats and " +
+                   std::to_string(taps_compared_) + " tap beats compared bit for bit, " +
+                   std::to_string(values_compared_) + " lane values, " + std::to_string(model_mismatches_) +
+                   " differ";
 }
 
 // Every V(k) against the finite-window sum of Eq. 2 over the tentative
@@ -809,6 +994,25 @@ int main(int argc, char** argv) {
     c.restarts = {1111};
     c.soft_resets = {2400};
     c.random_quadrant = true;
+    runs.push_back(c);
+  }
+
+  // joint setting and window rewritten together, switch in the last lane of a beat
+  {
+    Config c;
+    c.name = "rewrite framed with joint, superframe at lane " + std::to_string(kLanes - 1);
+    c.framed = true;
+    c.sf_offset = kLanes - 1 + 5 * kLanes;
+    c.alpha = 0x7333;
+    c.window = 10;
+    c.joint_allowed = true;
+    c.relative_deg = 45.0;
+    c.beats = 3 * kSuperframe / kLanes + 600;
+    c.seed = 505;
+    c.rewrites = {{kSuperframe / kLanes / 2, 0x7333, 10, true},
+                  {kSuperframe / kLanes + 100, 0x599a, 24, true},
+                  {2 * kSuperframe / kLanes - 10, 0x8000, 7, false},
+                  {2 * kSuperframe / kLanes + 300, 0x6000, 16, true}};
     runs.push_back(c);
   }
 
