@@ -9,6 +9,10 @@
 #include "channel.h"
 #include "cpr_model.h"
 #include "demap_model.h"
+#include "frame.h"
+#include "frame_model.h"
+#include "gearbox_model.h"
+#include "slip_model.h"
 #include "pll.h"
 #include "rng.h"
 #include "transmitter.h"
@@ -331,10 +335,308 @@ void demap_llrs() {
   report("demapper LLRs", wrong_sign == 0 && off == 0, text);
 }
 
+
+// decision word of a quadrant index, inner points
+unsigned decision_of(int quadrant) {
+  static constexpr unsigned kWord[4] = {0x0, 0x1, 0x5, 0x4};
+  return kWord[quadrant & 3];
+}
+
+// superframes of random payload decisions with the preambles and pilots
+// turned by j^k per polarization, as they leave the carrier recovery with Q 0
+struct FrameStream {
+  int lanes;
+  int64_t start;  // tag of the first superframe start
+  std::array<int, 2> turn;
+  bool swapped = false;
+  bool known = true;
+  Rng rng{11};
+  std::array<std::array<int, kPreamble>, 2> preamble{};
+  std::array<std::array<int, kPilots>, 2> pilot{};
+
+  FrameStream(int lanes_in, int64_t start_in, std::array<int, 2> turn_in) : lanes(lanes_in), start(start_in), turn(turn_in) {
+    for (int pol = 0; pol < 2; ++pol) {
+      const auto known = known_symbols(pol);
+      for (int n = 0; n < kPreamble; ++n) preamble[pol][n] = quadrant_index(known.preamble[n][0], known.preamble[n][1]);
+      for (int j = 0; j < kPilots; ++j) pilot[pol][j] = quadrant_index(known.pilot[j][0], known.pilot[j][1]);
+    }
+  }
+
+  SymbolBeat beat(uint32_t tag) {
+    SymbolBeat out;
+    out.meta.valid = true;
+    out.meta.tag = tag;
+    for (int pol = 0; pol < 2; ++pol) {
+      const int source = swapped ? 1 - pol : pol;
+      out.z[pol].assign(lanes, Complex64{});
+      out.decision[pol].assign(lanes, 0);
+      for (int lane = 0; lane < lanes; ++lane) {
+        const int64_t symbol = static_cast<int64_t>(tag) + lane - start;
+        const int position = static_cast<int>(((symbol % kSuperframe) + kSuperframe) % kSuperframe);
+        int quadrant = static_cast<int>(rng.below(4));
+        if (known && symbol >= 0 && position < kPreamble) quadrant = preamble[source][position];
+        if (known && symbol >= 0 && kind_at(position) == SymbolKind::pilot) quadrant = pilot[source][(position - kPreamble) / kPilotPeriod];
+        out.decision[pol][lane] = decision_of(quadrant + turn[pol]);
+      }
+    }
+    return out;
+  }
+};
+
+void frame_lock(int lanes, int start_lane, std::array<int, 2> turn) {
+  const uint32_t first_tag = 1000 * lanes;
+  const int64_t start = first_tag + 37 * lanes + start_lane;
+  FrameStream stream(lanes, start, turn);
+  FrameModel model(lanes);
+  constexpr int kCprLead = 9;  // beats the carrier recovery input runs ahead
+  const int beats = 4 * kSuperframe / lanes + 200;
+  int boundaries = 0;
+  int wrong = 0;
+  int64_t lock_tag = -1;
+  int cpr_marks = 0;
+  int cpr_wrong = 0;
+  std::array<int, 2> quadrant{-1, -1};
+  for (int b = 0; b < beats; ++b) {
+    FrameInput input;
+    const uint32_t tag = first_tag + b * lanes;
+    input.beat = stream.beat(tag);
+    input.search = true;
+    input.cpr_in_valid = true;
+    input.cpr_in_tag = tag + kCprLead * lanes;
+    const FrameOutput out = model.step(input);
+    const BeatMeta& meta = out.beat.meta;
+    if (out.cpr_sf_start) {
+      ++cpr_marks;
+      const int lane = __builtin_ctzll(out.cpr_sf_start);
+      if ((static_cast<int64_t>(input.cpr_in_tag) + lane - start) % kSuperframe != 0) ++cpr_wrong;
+    }
+    if (!meta.valid) continue;
+    if (out.quadrant_valid) quadrant = out.quadrant;
+    if (out.status.sf_boundary) {
+      ++boundaries;
+      if (lock_tag < 0) lock_tag = meta.tag + __builtin_ctzll(meta.sf_start);
+      if (__builtin_popcountll(meta.sf_start) != 1 || (meta.tag + __builtin_ctzll(meta.sf_start) - start) % kSuperframe != 0) ++wrong;
+    }
+    if (meta.framed)
+      for (int lane = 0; lane < lanes; ++lane) {
+        const int position = static_cast<int>((meta.tag + lane - start) % kSuperframe);
+        const bool pilot = kind_at(position) == SymbolKind::pilot;
+        if (((meta.pilot >> lane) & 1) != pilot || ((meta.preamble >> lane) & 1) != (position < kPreamble)) ++wrong;
+      }
+  }
+  // the lock comes with the second preamble, and the carrier recovery input is
+  // marked from the superframe after it
+  const bool ok = lock_tag == start + kSuperframe && boundaries >= 3 && wrong == 0 && quadrant == turn && cpr_wrong == 0 &&
+                  cpr_marks >= boundaries - 1;
+  char text[200];
+  std::snprintf(text, sizeof text, "lanes %d lane %d turn %d/%d: lock at %+lld, %d starts, %d wrong marks, Q %d/%d, %d cpr marks (%d wrong)",
+                lanes, start_lane, turn[0], turn[1], static_cast<long long>(lock_tag - start), boundaries, wrong,
+                quadrant[0], quadrant[1], cpr_marks, cpr_wrong);
+  report("frame lock", ok, text);
+}
+
+void frame_swap_and_noise() {
+  constexpr int lanes = 4;
+  for (int variant = 0; variant < 2; ++variant) {
+    FrameStream stream(lanes, 4000 + 2, {0, 0});
+    stream.swapped = variant == 0;
+    stream.known = variant == 0;
+    FrameModel model(lanes);
+    bool swap = false;
+    bool locked = false;
+    for (int b = 0; b < 3 * kSuperframe / lanes; ++b) {
+      FrameInput input;
+      input.beat = stream.beat(4000 + b * lanes);
+      input.search = true;
+      const FrameOutput out = model.step(input);
+      swap |= out.status.swap_detected;
+      locked |= out.status.locked;
+    }
+    if (variant == 0)
+      report("frame swap", swap && !locked, swap ? "swap detected, no lock" : "no swap detected");
+    else
+      report("frame payload only", !swap && !locked, locked ? "locked on random data" : "no lock on random data");
+  }
+}
+
+// a beat of the frame unit's output with pilot marks for one polarization pair
+SymbolBeat pilot_beat(int lanes, int position, const std::array<int, 2>& error, const std::array<std::array<int, kPilots>, 2>& ref) {
+  SymbolBeat beat;
+  beat.meta.valid = true;
+  beat.meta.framed = true;
+  beat.meta.sf_pos = position;
+  for (int pol = 0; pol < 2; ++pol) {
+    beat.z[pol].assign(lanes, Complex64{100, 50});
+    beat.decision[pol].assign(lanes, 0);
+    for (int lane = 0; lane < lanes; ++lane) {
+      const int x = (position + lane) % kSuperframe;
+      if (kind_at(x) != SymbolKind::pilot) continue;
+      beat.meta.pilot |= uint64_t{1} << lane;
+      beat.decision[pol][lane] = decision_of(ref[pol][(x - kPreamble) / kPilotPeriod] + error[pol]);
+    }
+  }
+  return beat;
+}
+
+void slip_confirm() {
+  constexpr int lanes = 4;
+  std::array<std::array<int, kPilots>, 2> ref{};
+  for (int pol = 0; pol < 2; ++pol) {
+    const auto known = known_symbols(pol);
+    for (int j = 0; j < kPilots; ++j) ref[pol][j] = quadrant_index(known.pilot[j][0], known.pilot[j][1]);
+  }
+  SlipModel model(lanes);
+  int events = 0;
+  int event_pilot = -1;
+  int errors_before = 0;
+  std::array<int, 2> q{};
+  for (int b = 0; b < 2 * kSuperframe / lanes; ++b) {
+    const int position = (b * lanes) % kSuperframe;
+    // X turns by j from pilot 10 on, Y stays
+    const int pilot = position >= kPreamble ? (position - kPreamble) / kPilotPeriod : -1;
+    const std::array<int, 2> error = {b * lanes >= kPreamble + 10 * kPilotPeriod ? 1 : 0, 0};
+    SlipInput input;
+    input.beat = pilot_beat(lanes, position, error, ref);
+    const SlipOutput out = model.step(input);
+    if (out.status.slip_event[0] || out.status.slip_event[1]) {
+      ++events;
+      event_pilot = pilot;
+    }
+    if (out.beat.meta.valid && out.status.pilot_seen[0]) errors_before += out.status.pilot_bit_errors[0];
+    q = out.quadrant;
+  }
+  // model output lags three beats, so the event shows with pilot 11's beat
+  const bool ok = events == 1 && q[0] == 1 && q[1] == 0 && errors_before == 1;
+  char text[160];
+  std::snprintf(text, sizeof text, "%d slip events (at pilot ~%d), Q %d/%d, %d pilot bit errors", events, event_pilot, q[0], q[1],
+                errors_before);
+  report("slip confirmed at the second pilot", ok, text);
+}
+
+void slip_turns() {
+  Rng rng(21);
+  int wrong = 0;
+  for (int i = 0; i < 100000; ++i) {
+    const bool qam16 = rng.bit();
+    Complex64 z{rng.range(-2047, 2047), rng.range(-2047, 2047)};
+    if (z.re == 0 || z.im == 0) continue;
+    const int t = static_cast<int>(rng.below(4));
+    const Complex64 turned = SlipModel::turn(z, t);
+    std::complex<double> exact(static_cast<double>(z.re), static_cast<double>(z.im));
+    for (int k = 0; k < t; ++k) exact *= std::complex<double>(0, -1);
+    if (turned.re != std::lround(exact.real()) || turned.im != std::lround(exact.imag())) ++wrong;
+    const unsigned decision = CprModel::slice(z.re, z.im, qam16, nullptr);
+    if (SlipModel::turn_decision(decision, t) != CprModel::slice(turned.re, turned.im, qam16, nullptr)) ++wrong;
+  }
+  const Complex64 edge = SlipModel::turn({-2048, 5}, 2);
+  if (edge.re != 2047 || edge.im != -5) ++wrong;
+  report("slip turns against j^-t and a new slice", wrong == 0, std::to_string(wrong) + " wrong");
+}
+
+
+// framed beats from superframe position 0 at lane 0; LLR value 1 + 4·pol + bit
+// marks each LLR's place in its symbol
+GearboxInput gearbox_beat(int lanes, int64_t symbol, bool qam16) {
+  GearboxInput input;
+  input.qam16 = qam16;
+  input.locked = true;
+  input.meta.valid = true;
+  input.meta.framed = true;
+  input.meta.tag = static_cast<uint32_t>(symbol);
+  input.meta.sf_pos = static_cast<int>(symbol % kSuperframe);
+  for (int lane = 0; lane < lanes; ++lane) {
+    const int x = input.meta.sf_pos + lane;
+    if (x == 0) input.meta.sf_start |= uint64_t{1} << lane;
+    if (x < kPreamble) input.meta.preamble |= uint64_t{1} << lane;
+    else if (x % kPilotPeriod == 0) input.meta.pilot |= uint64_t{1} << lane;
+  }
+  for (int pol = 0; pol < 2; ++pol)
+    for (int i = 0; i < 4 * lanes; ++i) input.llr[pol].push_back(1 + 4 * pol + i % 4);
+  return input;
+}
+
+void gearbox_rate(int lanes, bool qam16) {
+  GearboxModel model(lanes);
+  const int frames = 3;
+  const int inputs = frames * kSuperframe / lanes + 40;
+  int pushes = 0, lasts = 0, wrong = 0, stream_beats = 0;
+  int in_frame = 0;
+  int64_t expected_symbol = -1;
+  std::vector<int> per_frame;
+  for (int b = 0; b < inputs; ++b) {
+    GearboxInput input = gearbox_beat(lanes, static_cast<int64_t>(b) * lanes, qam16);
+    if (b >= frames * kSuperframe / lanes) input.meta = BeatMeta{};
+    bool tvalid = false;
+    StreamBeat presented;
+    const GearboxOutput out = model.step(input, true, &tvalid, &presented);
+    stream_beats += tvalid;
+    if (!out.push) continue;
+    ++pushes;
+    ++in_frame;
+    if (out.beat.abort) ++wrong;
+    // LLRs in symbol order, beat tags rising over payload positions
+    for (int unit = 0; unit < 2 * lanes; ++unit) {
+      for (int k = 0; k < 4; ++k) {
+        const int value = out.beat.llr[4 * unit + k];
+        const int want = qam16 ? 1 + 4 * (unit % 2) + k : 1 + 4 * (k / 2) + k % 2;
+        if (value != want) ++wrong;
+      }
+    }
+    if (expected_symbol >= 0 && out.beat.tag <= expected_symbol) ++wrong;
+    if (payload_index(static_cast<int>(out.beat.tag % kSuperframe)) < 0) ++wrong;
+    expected_symbol = out.beat.tag;
+    if (out.beat.last) {
+      ++lasts;
+      per_frame.push_back(in_frame);
+      in_frame = 0;
+    }
+  }
+  const int beats = (qam16 ? 2 * kPayload : kPayload) / (2 * lanes);
+  bool counts = lasts == frames;
+  for (int count : per_frame) counts = counts && count == beats;
+  char text[160];
+  std::snprintf(text, sizeof text, "lanes %d %s: %d beats, %d tlast, %d per superframe expected, %d wrong, %d presented",
+                lanes, qam16 ? "16-QAM" : "QPSK", pushes, lasts, beats, wrong, stream_beats);
+  report("gearbox beats per superframe", counts && wrong == 0 && stream_beats == pushes, text);
+}
+
+// a stall longer than the buffer in mid-superframe ends it with one closing
+// beat, and the next superframe goes out whole
+void gearbox_overflow() {
+  constexpr int lanes = 4;
+  GearboxModel model(lanes);
+  int closes = 0, lasts = 0, overflows = 0, after = 0;
+  const int inputs = 3 * kSuperframe / lanes + 40;
+  for (int b = 0; b < inputs; ++b) {
+    const GearboxInput input = gearbox_beat(lanes, static_cast<int64_t>(b) * lanes, true);
+    const bool tready = b < 300 || b > 700;
+    bool tvalid = false;
+    StreamBeat presented;
+    const GearboxOutput out = model.step(input, tready, &tvalid, &presented);
+    overflows += out.status.overflow_event;
+    if (out.push && out.beat.close) ++closes;
+    if (out.push && out.beat.last && !out.beat.abort) ++lasts;
+    if (out.push && !out.beat.close && out.beat.tag >= kSuperframe && out.beat.tag < 3 * kSuperframe) ++after;
+  }
+  const bool ok = closes == 1 && lasts == 2 && overflows > 0 && after == 2 * 992;
+  char text[160];
+  std::snprintf(text, sizeof text, "%d closing beats, %d whole superframes, %d dropped beats, %d beats after", closes, lasts,
+                overflows, after);
+  report("gearbox overflow", ok, text);
+}
+
 }  // namespace
 
 int main() {
   demap_llrs();
+  for (int lanes : {4, 16, 64})
+    for (int lane : {0, 1, lanes - 1}) frame_lock(lanes, lane, {lane & 3, (lane + 2) & 3});
+  frame_swap_and_noise();
+  slip_confirm();
+  for (int lanes : {4, 16, 64})
+    for (bool qam16 : {false, true}) gearbox_rate(lanes, qam16);
+  gearbox_overflow();
+  slip_turns();
   channel_snr("plain", 0.0, 0, 0.0, Rotation::identity);
   channel_snr("rotated, 100 ppm tracked by the PLL word", 100.0, static_cast<int32_t>(std::lround(100e-6 * 4294967296.0)), 0.0,
               Rotation::random);

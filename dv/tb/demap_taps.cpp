@@ -39,9 +39,12 @@ class DemapTap {
     ++cycles_;
     const Expected expected = pipeline_.front();
     pipeline_.pop_front();
-    compare(expected, out_valid, out_tag, out_llr);
+    // the reset is asynchronous, so the output is already cleared in the
+    // first clock that samples it
     if (reset)
       for (auto& stage : pipeline_) stage.valid = false;
+    else
+      compare(expected, out_valid, out_tag, out_llr);
     pipeline_.push_back(reset ? Expected{} : input);
   }
 

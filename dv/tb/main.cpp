@@ -10,6 +10,8 @@
 namespace mkb {
 void report_taps();
 void report_demap_tap();
+void report_back_taps();
+void report_gearbox_tap();
 }
 
 namespace {
@@ -60,6 +62,8 @@ int main(int argc, char** argv) {
   entry->function(options);
   mkb::report_taps();
   mkb::report_demap_tap();
+  mkb::report_back_taps();
+  mkb::report_gearbox_tap();
   const double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
 
   const int errors = mkb::checks().errors();

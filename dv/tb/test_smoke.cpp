@@ -1,5 +1,6 @@
 #include "check.h"
 #include "ports.h"
+#include "regmap.h"
 #include "tests.h"
 
 namespace mkb {
@@ -7,7 +8,8 @@ namespace mkb {
 namespace {
 
 constexpr uint64_t kIdleCycles = 2000;
-constexpr uint32_t kProbeAddresses[] = {0x000, 0x004, 0x008, 0x00c, 0x010, 0xffc};
+constexpr uint32_t kUnmapped = 0xffc;
+constexpr uint32_t kProbeAddresses[] = {0x000, 0x004, 0x008, 0x00c, 0x010, kUnmapped};
 
 // outputs that must not depend on the initial state of the flops
 struct KnownPorts {
@@ -111,6 +113,14 @@ void test_smoke(const RunOptions& options) {
     }
     checks().info(format("read 0x%03x: prdata 0x%08x pslverr %d, %llu cycles", a->address, a->read_data,
                          a->error ? 1 : 0, static_cast<unsigned long long>(a->end_cycle - a->setup_cycle)));
+    bool known = false;
+    for (const RegisterValue& entry : reset_values())
+      if (entry.address == a->address) {
+        check_read(*a, entry, "after rst_ni");
+        known = true;
+      }
+    if (!known && a->address == kUnmapped && (!a->error || a->read_data != 0))
+      checks().fail(a->end_cycle, "smoke", "a read of an unmapped address must give PSLVERR and 0");
   }
 }
 

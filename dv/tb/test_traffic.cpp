@@ -1,7 +1,9 @@
 #include <chrono>
 #include <cmath>
+#include <map>
 
 #include "check.h"
+#include "../../sw/mkb_regs.h"
 #include "regmap.h"
 #include "tests.h"
 
@@ -105,13 +107,32 @@ void check_clean_stream(Bench& bench) {
 
 void traffic(const RunOptions& options, Modulation modulation, const ReadyPolicy& ready) {
   constexpr uint64_t kFrames = 8;
+  constexpr int kBurstErrors = 16;
   const ChannelConfig channel = traffic_channel(modulation, options.seed);
   Bench bench(options, channel, kFirstBeatCycles + (kFrames + 3) * kFrameCycles);
   bench.sink.set_policy(ready);
+
+  // errors per pilot period, to tell bursts from a uniform loss
+  std::map<int64_t, int> period_errors;
+  bench.score.on_symbol([&](int64_t symbol, int errors) {
+    if (errors) period_errors[symbol / kPilotPeriod] += errors;
+  });
   if (!start_traffic(bench, modulation) || !await_first_beat(bench)) return;
   checks().info(format("first beat after %llu cycles", static_cast<unsigned long long>(bench.dut.cycle())));
   if (!await_frames(bench, kFrames)) return;
+  const auto snr = bench.apb.read(MKB_MON_SNR);
+  const auto evm = bench.apb.read(MKB_MON_EVM);
+  if (bench.complete(evm))
+    checks().info(format("monitor SNR x/y 0x%04x/0x%04x, EVM x/y 0x%04x/0x%04x", snr->read_data & 0xffff,
+                         snr->read_data >> 16, evm->read_data & 0xffff, evm->read_data >> 16));
   check_clean_stream(bench);
+  int burst_errors = 0;
+  int total_errors = 0;
+  for (const auto& [period, errors] : period_errors) {
+    total_errors += errors;
+    if (errors >= kBurstErrors) burst_errors += errors;
+  }
+  checks().info(format("%d of %d bit errors in pilot periods with %d or more", burst_errors, total_errors, kBurstErrors));
   check_ber(bench, modulation, channel.snr_db, (kFrames - 1) * frame_bits(modulation));
 }
 
@@ -160,7 +181,8 @@ void discontinuity(const RunOptions& options, const std::vector<uint64_t>& lengt
       checks().fail(bench.dut.cycle(), "axi",
                     format("tag %u after the discontinuity, %u before it", bench.sink.last_tag(), tag_before));
     if (!await_frames(bench, 2)) return;
-    check_ber(bench, modulation, channel.snr_db, 2 * frame_bits(modulation));
+    // the superframe's first beat was scored before the counts restarted
+    check_ber(bench, modulation, channel.snr_db, 2 * frame_bits(modulation) - kLlrsPerBeat);
   }
 }
 
@@ -209,10 +231,11 @@ void test_overflow(const RunOptions& options) {
   check_ber(bench, modulation, channel.snr_db, 2 * frame_bits(modulation));
 }
 
-// rst_ni in mid-superframe, with an APB read in the first cycle after it
+// rst_ni in mid-superframe with 16-QAM programmed. The first read starts in
+// the first cycle after the reset and must see MODULATION back at QPSK, and
+// every register then reads its reset value.
 void test_hw_reset(const RunOptions& options) {
   constexpr int kPulse = 5;
-  constexpr uint32_t kProbe = 0x000;
   const Modulation modulation = Modulation::qam16;
   const ChannelConfig channel = traffic_channel(modulation, options.seed);
   Bench bench(options, channel, 2 * kFirstBeatCycles + 6 * kFrameCycles);
@@ -221,17 +244,16 @@ void test_hw_reset(const RunOptions& options) {
 
   bench.reset.pulse(kPulse);
   bench.step();
-  const auto first = bench.apb.read(kProbe);
-  if (!bench.complete(first)) return;
+  const RegisterValue probe = reset_value("MODULATION");
+  const auto first = bench.apb.read(probe.address);
+  const bool answered = bench.complete(first);
+  checks().info(format("rst_ni pulse of %d cycles released at cycle %llu", kPulse,
+                       static_cast<unsigned long long>(bench.reset.released_at())));
+  if (!answered) return;
   if (first->setup_cycle != bench.reset.released_at())
     checks().fail(first->setup_cycle, "apb", "the read after reset did not start in the first cycle");
-  bench.run(64);
-  const auto later = bench.apb.read(kProbe);
-  if (!bench.complete(later)) return;
-  if (first->read_data != later->read_data || first->error != later->error)
-    checks().fail(later->end_cycle, "apb",
-                  format("read of 0x%03x in the first cycle after reset gave 0x%08x/%d, 64 cycles later 0x%08x/%d",
-                         kProbe, first->read_data, first->error, later->read_data, later->error));
+  check_read(*first, probe, "in the first cycle after rst_ni");
+  if (!check_registers(bench, reset_values(), "after rst_ni")) return;
 
   // settings are lost with rst_ni
   const auto setting = program_modulation(bench, modulation);
@@ -240,11 +262,23 @@ void test_hw_reset(const RunOptions& options) {
   check_ber(bench, modulation, channel.snr_db, 2 * frame_bits(modulation));
 }
 
+// settings after the software reset: all kept, 16-QAM programmed and SRST
+// clear. Status bits and counters are kept as they were and are not checked.
+std::vector<RegisterValue> settings_after_sw_reset() {
+  std::vector<RegisterValue> kept;
+  for (RegisterValue entry : reset_values()) {
+    const std::string name = entry.name;
+    if (name == "STATUS" || name.rfind("CNT_", 0) == 0) continue;
+    if (name == "MODULATION") entry.value = MKB_MODULATION_QAM16;
+    kept.push_back(entry);
+  }
+  return kept;
+}
+
 // software datapath reset in mid-superframe, with an APB read in the first
 // cycle after it ends
 void test_sw_reset(const RunOptions& options) {
   constexpr int kHold = 16;
-  constexpr uint32_t kProbe = 0x000;
   const Modulation modulation = Modulation::qam16;
   const ChannelConfig channel = traffic_channel(modulation, options.seed);
   Bench bench(options, channel, 2 * kFirstBeatCycles + 6 * kFrameCycles);
@@ -259,19 +293,16 @@ void test_sw_reset(const RunOptions& options) {
   // the read follows the releasing write back to back
   const auto leave = set_datapath_reset(bench, false);
   if (!leave) return;
-  const auto first = bench.apb.read(kProbe);
+  RegisterValue probe = reset_value("MODULATION");
+  probe.value = MKB_MODULATION_QAM16;
+  const auto first = bench.apb.read(probe.address);
   if (!bench.complete(first)) return;
   if (first->setup_cycle != leave->end_cycle + 1)
     checks().fail(first->setup_cycle, "apb", "the read after the software reset did not follow it directly");
+  check_read(*first, probe, "in the first cycle after the software reset");
   bench.adc.restart_tags();
   bench.sink.expect_discontinuity();
-  bench.run(64);
-  const auto later = bench.apb.read(kProbe);
-  if (!bench.complete(later)) return;
-  if (first->read_data != later->read_data || first->error != later->error)
-    checks().fail(later->end_cycle, "apb",
-                  format("read of 0x%03x right after the software reset gave 0x%08x/%d, 64 cycles later 0x%08x/%d",
-                         kProbe, first->read_data, first->error, later->read_data, later->error));
+  if (!check_registers(bench, settings_after_sw_reset(), "after the software reset")) return;
 
   if (!bench.run_until([&] { return bench.sink.aborted_frames() > aborted; }, kFrameCycles,
                        "no closing beat for the superframe open at the software reset"))

@@ -4,7 +4,8 @@ BUILD_DIR ?= build
 SEED ?= 1
 JOBS ?= 4
 VERILATOR ?= verilator
-VERILATOR_TEST_FLAGS ?= -Wall -Wno-fatal --assert --x-assign unique --x-initial unique -CFLAGS -O2 -j $(JOBS)
+# split output so the model compiles in parallel
+VERILATOR_TEST_FLAGS ?= -Wall -Wno-fatal --assert --x-assign unique --x-initial unique --output-split 20000 -CFLAGS -O2 -j $(JOBS)
 VERILATOR_RUN_FLAGS ?= +verilator+rand+reset+2
 
 TOP_BUILD ?= $(BUILD_DIR)/top

@@ -1,0 +1,99 @@
+#pragma once
+
+#include <array>
+#include <cstddef>
+#include <cstdint>
+#include <deque>
+
+#include "back_beat.h"
+
+namespace mkb {
+
+struct FrameSettings {
+  int detect_threshold = 48;
+  int check_threshold = 33;
+  int miss_limit = 2;
+};
+
+// inputs of one clock of the frame unit
+struct FrameInput {
+  SymbolBeat beat;
+  bool cpr_in_valid = false;
+  uint32_t cpr_in_tag = 0;
+  FrameSettings settings;
+  bool search = false;
+};
+
+struct FrameStatus {
+  bool locked = false;
+  bool swap_detected = false;
+  bool preamble_miss = false;
+  bool sf_boundary = false;
+  std::array<int, 2> quadrant{};
+};
+
+// outputs of the same clock
+struct FrameOutput {
+  SymbolBeat beat;
+  uint64_t cpr_sf_start = 0;
+  bool cpr_framed = false;
+  bool quadrant_valid = false;
+  std::array<int, 2> quadrant{};
+  FrameStatus status;
+};
+
+// cycle-accurate model of the frame unit: step() takes the inputs of one
+// clock and returns the outputs seen in that clock
+class FrameModel {
+ public:
+  explicit FrameModel(int lanes);
+
+  int window_beats() const { return window_beats_; }
+  int latency() const { return window_beats_ + 7; }
+
+  void reset();
+  FrameOutput step(const FrameInput& input);
+
+  // best count and hypothesis of polarization pol against preamble ref for
+  // the candidate at lane of the oldest beat in beats[0..window_beats)
+  struct Match {
+    int best = 0;
+    int k = 0;
+  };
+  struct LaneResult {
+    bool continuous = false;
+    bool direct = false;
+    bool swap = false;
+    bool check = false;
+    std::array<int, 2> quadrant{};  // k(X/PX), k(Y/PY)
+  };
+  LaneResult evaluate(size_t oldest, int lane, const FrameSettings& settings) const;
+
+ private:
+  enum class State { idle, search, confirm, locked, swapped };
+
+  void search_beat(size_t index, const FrameSettings& settings);
+  void annotate(FrameOutput& out, int position) const;
+
+  int lanes_;
+  int window_beats_;
+  std::array<std::array<int, 64>, 2> reference_{};  // P_X(n), P_Y(n)
+
+  std::deque<SymbolBeat> history_;  // newest last, at least latency() + 1 beats
+  std::deque<FrameOutput> pipe_;    // controller results, two cycles to the output
+
+  State state_ = State::idle;
+  int candidate_lane_ = 0;
+  uint32_t candidate_tag_ = 0;
+  int position_ = 0;
+  int misses_ = 0;
+  std::array<int, 2> quadrant_{};
+
+  // superframe start at the carrier recovery input
+  bool tracking_ = false;
+  bool cpr_framed_ = false;
+  uint64_t cpr_pending_ = 0;
+  uint32_t next_start_ = 0;
+};
+
+}  // namespace mkb

@@ -1,0 +1,171 @@
+#include <deque>
+#include <string>
+
+#include "../model/gearbox_model.h"
+#include "check.h"
+#include "tap_bits.h"
+
+namespace mkb {
+
+namespace {
+
+constexpr int kTagBits = 32;
+
+struct GearboxRecord {
+  bool reset = false;
+  GearboxInput input;
+  bool full = false;
+  bool reserve_free = false;
+  GearboxOutput observed;
+};
+
+struct StreamRecord {
+  bool tvalid = false;
+  bool tready = false;
+  StreamBeat beat;
+};
+
+StreamBeat decode_beat(const svBitVecVal* data, bool last, const svBitVecVal* user) {
+  StreamBeat beat;
+  for (int i = 0; i < 8 * kLanes; ++i) beat.llr.push_back(static_cast<int>(tap_signed(data, kLlrBits * i, kLlrBits)));
+  beat.last = last;
+  beat.tag = static_cast<uint32_t>(tap_bits(user, 0, kTagBits));
+  beat.abort = tap_bits(user, kTagBits, 1);
+  beat.lock_lost = tap_bits(user, kTagBits + 1, 1);
+  return beat;
+}
+
+std::string compare_beat(const StreamBeat& e, const StreamBeat& g) {
+  if (e.last != g.last || e.abort != g.abort || e.lock_lost != g.lock_lost)
+    return format("tlast/abort/lock_lost %d/%d/%d, model %d/%d/%d", g.last, g.abort, g.lock_lost, e.last, e.abort,
+                  e.lock_lost);
+  if (e.tag != g.tag) return format("tag %u, model %u", g.tag, e.tag);
+  for (size_t i = 0; i < e.llr.size(); ++i)
+    if (e.llr[i] != g.llr[i]) return format("LLR %zu is %d, model %d", i, g.llr[i], e.llr[i]);
+  return "";
+}
+
+// The gearbox and the stream port are sampled by two taps in the same clock,
+// in either order, so records are paired oldest first.
+class StreamCheck {
+ public:
+  void add(const GearboxRecord& record) {
+    gearbox_.push_back(record);
+    drain();
+  }
+  void add(const StreamRecord& record) {
+    stream_.push_back(record);
+    drain();
+  }
+
+  void summary() const {
+    if (cycles_ > 0)
+      checks().info(format("gearbox and stream: %llu cycles compared, %llu pushes, %llu handshakes, %llu differ",
+                           static_cast<unsigned long long>(cycles_), static_cast<unsigned long long>(pushes_),
+                           static_cast<unsigned long long>(handshakes_), static_cast<unsigned long long>(differ_)));
+  }
+
+ private:
+  void drain() {
+    while (!gearbox_.empty() && !stream_.empty()) {
+      cycle(gearbox_.front(), stream_.front());
+      gearbox_.pop_front();
+      stream_.pop_front();
+    }
+  }
+
+  void cycle(const GearboxRecord& record, const StreamRecord& stream) {
+    ++cycles_;
+    if (record.reset) {
+      model_.reset();
+      return;
+    }
+    std::string what;
+    if (record.full != model_.full() || record.reserve_free != model_.reserve_free())
+      what = format("skid full/reserve_free %d/%d, model %d/%d", record.full, record.reserve_free, model_.full(),
+                    model_.reserve_free());
+
+    bool tvalid = false;
+    StreamBeat presented;
+    const GearboxOutput expected = model_.step(record.input, stream.tready, &tvalid, &presented);
+    const GearboxOutput& got = record.observed;
+    pushes_ += got.push;
+    handshakes_ += stream.tvalid && stream.tready;
+
+    if (what.empty() && (got.push != expected.push || (got.push && got.beat.close != expected.beat.close)))
+      what = format("push %d close %d, model %d close %d", got.push, got.beat.close, expected.push, expected.beat.close);
+    if (what.empty() && got.push) what = compare_beat(expected.beat, got.beat);
+    if (what.empty() && (got.status.overflow_event != expected.status.overflow_event ||
+                         got.status.abort_event != expected.status.abort_event ||
+                         got.status.sf_dropped != expected.status.sf_dropped))
+      what = format("status overflow/abort/dropped %d/%d/%d, model %d/%d/%d", got.status.overflow_event,
+                    got.status.abort_event, got.status.sf_dropped, expected.status.overflow_event,
+                    expected.status.abort_event, expected.status.sf_dropped);
+    if (what.empty() && stream.tvalid != tvalid) what = format("tvalid %d, model %d", stream.tvalid, tvalid);
+    if (what.empty() && tvalid) {
+      what = compare_beat(presented, stream.beat);
+      if (!what.empty()) what = "stream " + what;
+    }
+    if (what.empty()) return;
+    if (differ_ == 0)
+      checks().fail(cycles_, "gearbox tap", format("input tag %u: ", record.input.meta.tag) + what);
+    else if (differ_ < kShown)
+      checks().info(format("gearbox tap cycle %llu, input tag %u: ", static_cast<unsigned long long>(cycles_),
+                           record.input.meta.tag) + what);
+    ++differ_;
+  }
+
+  static constexpr uint64_t kShown = 6;
+  GearboxModel model_{kLanes};
+  std::deque<GearboxRecord> gearbox_;
+  std::deque<StreamRecord> stream_;
+  uint64_t cycles_ = 0;
+  uint64_t pushes_ = 0;
+  uint64_t handshakes_ = 0;
+  uint64_t differ_ = 0;
+};
+
+StreamCheck& stream_check() {
+  static StreamCheck instance;
+  return instance;
+}
+
+}  // namespace
+
+void report_gearbox_tap() { stream_check().summary(); }
+
+}  // namespace mkb
+
+extern "C" void mkb_gearbox_tap(svBit in_reset, svBit in_srst, const svBitVecVal* in_meta, const svBitVecVal* in_llr,
+                                svBit in_qam16, svBit in_locked, svBit skid_full, svBit skid_reserve_free, svBit push,
+                                const svBitVecVal* push_data, svBit push_last, const svBitVecVal* push_user,
+                                svBit push_close, svBit overflow_event, svBit abort_event, svBit sf_dropped) {
+  using namespace mkb;
+  GearboxRecord record;
+  record.reset = in_reset;
+  record.input.meta = tap_meta(in_meta);
+  for (int pol = 0; pol < 2; ++pol)
+    for (int i = 0; i < 4 * kLanes; ++i)
+      record.input.llr[pol].push_back(static_cast<int>(tap_signed(in_llr, kLlrBits * (pol * 4 * kLanes + i), kLlrBits)));
+  record.input.qam16 = in_qam16;
+  record.input.locked = in_locked;
+  record.input.software_reset = in_srst;
+  record.full = skid_full;
+  record.reserve_free = skid_reserve_free;
+  record.observed.push = push;
+  record.observed.beat = decode_beat(push_data, push_last, push_user);
+  record.observed.beat.close = push_close;
+  record.observed.status = {static_cast<bool>(overflow_event), static_cast<bool>(abort_event),
+                            static_cast<bool>(sf_dropped)};
+  stream_check().add(record);
+}
+
+extern "C" void mkb_stream_tap(svBit tvalid, svBit tready, const svBitVecVal* tdata, svBit tlast,
+                               const svBitVecVal* tuser) {
+  using namespace mkb;
+  StreamRecord record;
+  record.tvalid = tvalid;
+  record.tready = tready;
+  record.beat = decode_beat(tdata, tlast, tuser);
+  stream_check().add(record);
+}
