@@ -3,9 +3,9 @@
 module mkb_monitor
   import mkb_pkg::*;
 (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
-    input  logic                     srst_i,
+    input  logic            clk_i,
+    input  logic            rst_ni,
+    input  logic            srst_i,
     input  monitor_cfg_t    cfg_i,
     input  modulation_e     modulation_i,
     input  meta_t           cpr_meta_i,
@@ -19,6 +19,290 @@ module mkb_monitor
     output monitor_status_t status_o
 );
 
-  assign status_o = '0;
+  localparam int unsigned ACC_W = 40;
+  localparam int unsigned OPERAND_W = 48;
+  localparam int unsigned RATIO_W = 32;
+  localparam int unsigned RESULT_W = 16;
+  localparam int unsigned BITS_W = $clog2(RATIO_W + 1);
+  localparam int unsigned SCALE_SHIFT = 8;
+  localparam int unsigned WINDOW_LOG2_W = $bits(cfg_i.window_log2);
+  localparam int unsigned BEATS_W = 16;
+  localparam logic [RESULT_W-1:0] LLR_SCALE_RESET = 16'h0A00;
+  localparam logic [RESULT_W-1:0] LLR_SCALE_MIN = 16'h0001;
+
+  // window of 2^K symbols, K not below log2(LANES)
+  logic [WINDOW_LOG2_W-1:0] window_log2;
+  logic [BEATS_W-1:0] window_beats;
+  logic [BEATS_W-1:0] beat_count_q;
+  logic [BEATS_W-1:0] beat_count_d;
+  logic [BEATS_W-1:0] beat_next;
+  logic window_first;
+  logic window_last;
+
+  assign window_log2 = (cfg_i.window_log2 < WINDOW_LOG2_W'(LANE_W)) ? WINDOW_LOG2_W'(LANE_W) :
+      cfg_i.window_log2;
+  assign window_beats = BEATS_W'(1) << (window_log2 - WINDOW_LOG2_W'(LANE_W));
+
+  always_comb begin
+    window_first = cpr_meta_i.restart || beat_count_q == '0;
+    beat_next    = (window_first ? '0 : beat_count_q) + 1'b1;
+    window_last  = beat_next >= window_beats;
+    beat_count_d = beat_count_q;
+    if (cpr_meta_i.valid) begin
+      beat_count_d = window_last ? '0 : beat_next;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_count_q <= '0;
+    end else if (srst_i) begin
+      beat_count_q <= '0;
+    end else begin
+      beat_count_q <= beat_count_d;
+    end
+  end
+
+  // error and reference power per polarization
+  logic [POLS-1:0] window_done;
+  logic [POLS-1:0][ACC_W-1:0] error_sum;
+  logic [POLS-1:0][ACC_W-1:0] reference_sum;
+
+  for (genvar pol = 0; pol < POLS; pol++) begin : g_pol
+    mkb_monitor_accum #(
+        .ACC_W(ACC_W)
+    ) u_accum (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .srst_i         (srst_i),
+        .valid_i        (cpr_meta_i.valid),
+        .first_i        (window_first),
+        .last_i         (window_last),
+        .modulation_i   (modulation_i),
+        .z_i            (cpr_z_i[pol]),
+        .decision_i     (cpr_decision_i[pol]),
+        .done_o         (window_done[pol]),
+        .error_sum_o    (error_sum[pol]),
+        .reference_sum_o(reference_sum[pol])
+    );
+  end
+
+  // result sequence, X then Y
+  typedef enum logic [2:0] {
+    SEQ_IDLE,
+    SEQ_NOISE,
+    SEQ_EVM,
+    SEQ_SCALE,
+    SEQ_WRITE
+  } sequence_e;
+
+  sequence_e step_q;
+  sequence_e step_d;
+  logic pol_q;
+  logic pol_d;
+  logic issued_q;
+  logic issued_d;
+  logic update_q;
+  logic update_d;
+  logic [POLS-1:0][ACC_W-1:0] error_hold_q;
+  logic [POLS-1:0][ACC_W-1:0] reference_hold_q;
+  logic [POLS-1:0][RATIO_W-1:0] ratio_q;
+  logic [POLS-1:0][RATIO_W-1:0] ratio_d;
+  logic [POLS-1:0][RESULT_W-1:0] evm_next_q;
+  logic [POLS-1:0][RESULT_W-1:0] evm_next_d;
+  logic [POLS-1:0][RESULT_W-1:0] snr_next_q;
+  logic [POLS-1:0][RESULT_W-1:0] snr_next_d;
+  logic [POLS-1:0][RESULT_W-1:0] evm_q;
+  logic [POLS-1:0][RESULT_W-1:0] snr_q;
+  logic [POLS-1:0][RESULT_W-1:0] noise_q;
+  logic [POLS-1:0][RESULT_W-1:0] scale_q;
+  logic load_window;
+
+  // serial unit
+  logic divide_start;
+  logic divide_sqrt;
+  logic [BITS_W-1:0] divide_bits;
+  logic [OPERAND_W-1:0] divide_dividend;
+  logic [OPERAND_W-1:0] divide_divisor;
+  logic divide_busy;
+  logic divide_done;
+  logic [RATIO_W-1:0] divide_result;
+
+  assign load_window = window_done[0] && step_q == SEQ_IDLE;
+
+  always_comb begin
+    divide_sqrt     = 1'b0;
+    divide_bits     = BITS_W'(RATIO_W);
+    divide_dividend = OPERAND_W'(error_hold_q[pol_q]);
+    divide_divisor  = OPERAND_W'(reference_hold_q[pol_q]);
+    case (step_q)
+      SEQ_EVM: begin
+        divide_sqrt     = 1'b1;
+        divide_dividend = OPERAND_W'(ratio_q[pol_q]);
+      end
+      SEQ_SCALE: begin
+        divide_bits     = BITS_W'(RESULT_W);
+        divide_dividend = OPERAND_W'(reference_hold_q[pol_q]);
+        divide_divisor  = OPERAND_W'(error_hold_q[pol_q]) << SCALE_SHIFT;
+      end
+      default: ;
+    endcase
+  end
+
+  always_comb begin
+    step_d       = step_q;
+    pol_d        = pol_q;
+    issued_d     = issued_q;
+    update_d     = 1'b0;
+    ratio_d      = ratio_q;
+    evm_next_d   = evm_next_q;
+    snr_next_d   = snr_next_q;
+    divide_start = 1'b0;
+
+    case (step_q)
+      SEQ_IDLE: begin
+        if (load_window) begin
+          step_d   = SEQ_NOISE;
+          pol_d    = 1'b0;
+          issued_d = 1'b0;
+        end
+      end
+
+      SEQ_WRITE: begin
+        update_d = 1'b1;
+        step_d   = SEQ_IDLE;
+      end
+
+      default: begin
+        if (!issued_q) begin
+          divide_start = 1'b1;
+          issued_d     = 1'b1;
+        end else if (divide_done) begin
+          issued_d = 1'b0;
+          case (step_q)
+            SEQ_NOISE: begin
+              ratio_d[pol_q] = divide_result;
+              step_d = SEQ_EVM;
+            end
+            SEQ_EVM: begin
+              evm_next_d[pol_q] = RESULT_W'(divide_result);
+              step_d = SEQ_SCALE;
+            end
+            default: begin
+              snr_next_d[pol_q] = RESULT_W'(divide_result);
+              step_d = pol_q ? SEQ_WRITE : SEQ_NOISE;
+              pol_d = 1'b1;
+            end
+          endcase
+        end
+      end
+    endcase
+
+    if (srst_i) begin
+      step_d       = SEQ_IDLE;
+      update_d     = 1'b0;
+      divide_start = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q   <= SEQ_IDLE;
+      pol_q    <= 1'b0;
+      issued_q <= 1'b0;
+      update_q <= 1'b0;
+    end else begin
+      step_q   <= step_d;
+      pol_q    <= pol_d;
+      issued_q <= issued_d;
+      update_q <= update_d;
+    end
+  end
+
+  // operands and pending results, read only inside a sequence
+  always_ff @(posedge clk_i) begin
+    if (load_window) begin
+      error_hold_q     <= error_sum;
+      reference_hold_q <= reference_sum;
+    end
+    ratio_q    <= ratio_d;
+    evm_next_q <= evm_next_d;
+    snr_next_q <= snr_next_d;
+  end
+
+  // published results, kept over a software reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evm_q   <= '0;
+      snr_q   <= '0;
+      noise_q <= '0;
+      scale_q <= {POLS{LLR_SCALE_RESET}};
+    end else if (update_d) begin
+      for (int pol = 0; pol < POLS; pol++) begin
+        evm_q[pol]   <= evm_next_q[pol];
+        snr_q[pol]   <= snr_next_q[pol];
+        noise_q[pol] <= ratio_q[pol][RATIO_W-1-:RESULT_W];
+        scale_q[pol] <= (snr_next_q[pol] < LLR_SCALE_MIN) ? LLR_SCALE_MIN : snr_next_q[pol];
+      end
+    end
+  end
+
+  mkb_serial_divide #(
+      .OPERAND_W(OPERAND_W),
+      .RESULT_W (RATIO_W)
+  ) u_divide (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .abort_i   (srst_i),
+      .start_i   (divide_start),
+      .sqrt_i    (divide_sqrt),
+      .bits_i    (divide_bits),
+      .dividend_i(divide_dividend),
+      .divisor_i (divide_divisor),
+      .busy_o    (divide_busy),
+      .done_o    (divide_done),
+      .result_o  (divide_result)
+  );
+
+  always_comb begin
+    status_o                 = '0;
+    status_o.evm_x           = evm_q[0];
+    status_o.evm_y           = evm_q[1];
+    status_o.snr_x           = snr_q[0];
+    status_o.snr_y           = snr_q[1];
+    status_o.noise_var_x     = noise_q[0];
+    status_o.noise_var_y     = noise_q[1];
+    status_o.phase_var_x     = '0;
+    status_o.phase_var_y     = '0;
+    status_o.residual_offset = '0;
+    status_o.llr_scale_x     = scale_q[0];
+    status_o.llr_scale_y     = scale_q[1];
+    status_o.update          = update_q;
+  end
+
+  // phase statistics are not measured, slip inputs are used by the register file
+  logic unused_inputs;
+  assign unused_inputs = ^{cpr_phasor_i, slip_meta_i, slip_z_i, slip_decision_i, slip_status_i,
+                           cpr_meta_i.stop, cpr_meta_i.tag, cpr_meta_i.nco_phase,
+                           cpr_meta_i.nco_step, cpr_meta_i.quadrant, cpr_meta_i.framed,
+                           cpr_meta_i.lock_lost, cpr_meta_i.sf_pos, cpr_meta_i.sf_start,
+                           cpr_meta_i.preamble, cpr_meta_i.pilot, divide_busy};
+
+  `MKB_ASSERT(a_windows_aligned, window_done[0] == window_done[1], clk_i, rst_ni)
+  `MKB_ASSERT(a_start_when_idle, divide_start |-> !divide_busy, clk_i, rst_ni)
+  `MKB_ASSERT(a_done_when_issued,
+              divide_done |-> issued_q && step_q inside {SEQ_NOISE, SEQ_EVM, SEQ_SCALE}, clk_i,
+              rst_ni)
+  `MKB_ASSERT(a_start_in_step, divide_start |-> step_q inside {SEQ_NOISE, SEQ_EVM, SEQ_SCALE},
+              clk_i, rst_ni)
+  `MKB_ASSERT(a_update_after_write, update_q |-> $past(step_q) == SEQ_WRITE, clk_i, rst_ni)
+  `MKB_ASSERT(a_step_order,
+              step_q != $past(step_q) && !$past(srst_i) |-> (step_q == SEQ_NOISE && $past(step_q)
+              inside {SEQ_IDLE, SEQ_SCALE}) || (step_q == SEQ_EVM && $past(step_q)
+              == SEQ_NOISE) || (step_q == SEQ_SCALE && $past(step_q)
+              == SEQ_EVM) || (step_q == SEQ_WRITE && $past(step_q) == SEQ_SCALE && $past(pol_q)
+              ) || (step_q == SEQ_IDLE && $past(step_q) == SEQ_WRITE), clk_i, rst_ni)
+  `MKB_ASSERT_NEVER(a_scale_zero, scale_q[0] == '0 || scale_q[1] == '0, clk_i, rst_ni)
+  `MKB_COVER(c_window_dropped, window_done[0] && step_q != SEQ_IDLE, clk_i, rst_ni)
 
 endmodule
