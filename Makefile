@@ -7,15 +7,18 @@ BUILD_DIR := build
 PYTHON ?= python3
 SEED ?= 1
 JOBS ?= 4
-TEST_JOBS ?= 1
+TEST_JOBS ?= 4
 
 include tools/tools.mk
+include dv/tb/top.mk
 include dv/tests.mk
 include dv/verilator.mk
-include dv/tb/top.mk
+include dv/formal/formal.mk
 
 VERILATOR_LINT := verilator --lint-only --quiet-stats -Wall --top-module $(TOP) rtl/mkb_lint.vlt
-SLANG_LINT := slang -q -Wextra -Werror --top $(TOP)
+# A width cast is kept where another build or parameter can make the width
+# differ, so a cast that is the identity at one build is not an error.
+SLANG_LINT := slang -q -Wextra -Werror -Wno-useless-cast --top $(TOP)
 
 .PHONY: all ci check-tools lint elab test synth clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
@@ -26,6 +29,7 @@ all: ci
 ci:
 	$(MAKE) --no-print-directory -j3 --output-sync=target lint
 	$(MAKE) --no-print-directory test
+	$(MAKE) --no-print-directory formal
 	$(MAKE) --no-print-directory -j3 --output-sync=target elab
 
 check-tools:
@@ -48,7 +52,7 @@ elab: $(addprefix elab-,$(BUILDS))
 $(addprefix elab-,$(BUILDS)): elab-%:
 	$(call synth_elab,$*)
 
-test:
+test: top-build
 	$(PYTHON) dv/run_tests.py --jobs $(TEST_JOBS) $(TESTS)
 
 # full-size synthesis to the slow corner, outside CI

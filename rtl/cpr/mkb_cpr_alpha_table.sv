@@ -163,7 +163,7 @@ module mkb_cpr_alpha_table
         guard_q <= guard_q - 1'b1;
       end
 
-      unique case (state_q)
+      case (state_q)
         TABLE_IDLE: begin
           if (differs_applied && guard_q == '0) begin
             state_q <= TABLE_COMPUTE;

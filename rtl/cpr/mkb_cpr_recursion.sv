@@ -152,15 +152,18 @@ module mkb_cpr_recursion
       vsum_t before_q;
       sum_t sum_re;
       sum_t sum_im;
-      weight_t weight;
+      weight_t weight_q;
 
-      assign weight = weight_of(
-          tables_i[lane_bank(ctrl_stage[2].switch_at, ctrl_stage[2].bank, lane)].power[lane-1]
-      );
+      // pick the weight one stage ahead to keep the table select out of the
+      // multiply; the guard on table writes keeps the entry stable meanwhile
+      always_ff @(posedge clk_i) begin
+        weight_q <= weight_of(
+            tables_i[lane_bank(ctrl_stage[1].switch_at, ctrl_stage[1].bank, lane)].power[lane-1]);
+      end
 
       always_ff @(posedge clk_i) begin
-        carried_re_q <= weight * product_t'(state_q.re);
-        carried_im_q <= weight * product_t'(state_q.im);
+        carried_re_q <= weight_q * product_t'(state_q.re);
+        carried_im_q <= weight_q * product_t'(state_q.im);
         carry_q <= !restart_upto[lane];
         before_q <= restart_lane[lane] ? '0 : y_2_q[lane-1];
       end

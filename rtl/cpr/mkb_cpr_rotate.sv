@@ -16,7 +16,7 @@ module mkb_cpr_rotate
   // multiply by j^-Q
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     always_comb begin
-      unique case (quadrant_i)
+      case (quadrant_i)
         2'd0: begin
           sym_o[lane].re = sym_i[lane].re;
           sym_o[lane].im = sym_i[lane].im;

@@ -41,6 +41,8 @@ module mkb_cpr_tentative
   typedef logic signed [ROTATE_SUM_W-1:0] rotate_sum_t;
   typedef winsum_t [SUBS-1:0] winsum_subs_t;
 
+  localparam joint_sum_t JOINT_ROUND = joint_sum_t'(1 << (PHASOR_SHIFT_W - 1));
+
   `MKB_ASSERT_INIT(phasor_unit_shift, (1 << PHASOR_SHIFT_W) == PHASOR_ONE)
   `MKB_ASSERT_INIT(lanes_in_sub_blocks, LANES % SUB_LEN == 0)
 
@@ -206,9 +208,11 @@ module mkb_cpr_tentative
   // joint sum: X plus Y turned by the relative phase, four times over
   winsum_subs_t window_x_q;
   winsum_subs_t window_y_q;
-  winsum_subs_t channel_q  [POLS];
-  joint_sum_t   joint_re_q [SUBS];
-  joint_sum_t   joint_im_q [SUBS];
+  winsum_subs_t channel_q[POLS];
+  joint_sum_t joint_re_re_q[SUBS];
+  joint_sum_t joint_im_im_q[SUBS];
+  joint_sum_t joint_re_im_q[SUBS];
+  joint_sum_t joint_im_re_q[SUBS];
 
   always_ff @(posedge clk_i) begin
     window_x_q <= window_q[0];
@@ -230,17 +234,20 @@ module mkb_cpr_tentative
     joint_sum_t joint_im;
 
     always_ff @(posedge clk_i) begin
-      joint_re_q[sub] <= joint_sum_t'(window_q[1][sub].re * relative4_joint.re)
-          - joint_sum_t'(window_q[1][sub].im * relative4_joint.im);
-      joint_im_q[sub] <= joint_sum_t'(window_q[1][sub].re * relative4_joint.im)
-          + joint_sum_t'(window_q[1][sub].im * relative4_joint.re);
+      joint_re_re_q[sub] <= joint_sum_t'(window_q[1][sub].re * relative4_joint.re);
+      joint_im_im_q[sub] <= joint_sum_t'(window_q[1][sub].im * relative4_joint.im);
+      joint_re_im_q[sub] <= joint_sum_t'(window_q[1][sub].re * relative4_joint.im);
+      joint_im_re_q[sub] <= joint_sum_t'(window_q[1][sub].im * relative4_joint.re);
     end
 
+    // X goes in above the rounding point, so the products, the rounding
+    // constant and X make one sum in this stage; the result is the same as
+    // adding X after the shift
     assign joint = ctrl_stage[STAGE_JOINT+1].joint[SUB_LEN*sub];
-    assign joint_re = joint_sum_t'(window_x_q[sub].re)
-        + ((joint_re_q[sub] + joint_sum_t'(1 << (PHASOR_SHIFT_W - 1))) >>> PHASOR_SHIFT_W);
-    assign joint_im = joint_sum_t'(window_x_q[sub].im)
-        + ((joint_im_q[sub] + joint_sum_t'(1 << (PHASOR_SHIFT_W - 1))) >>> PHASOR_SHIFT_W);
+    assign joint_re = ((joint_sum_t'(window_x_q[sub].re) <<< PHASOR_SHIFT_W)
+        + joint_re_re_q[sub] - joint_im_im_q[sub] + JOINT_ROUND) >>> PHASOR_SHIFT_W;
+    assign joint_im = ((joint_sum_t'(window_x_q[sub].im) <<< PHASOR_SHIFT_W)
+        + joint_re_im_q[sub] + joint_im_re_q[sub] + JOINT_ROUND) >>> PHASOR_SHIFT_W;
 
     always_ff @(posedge clk_i) begin
       if (joint) begin

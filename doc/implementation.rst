@@ -1,0 +1,196 @@
+Implementation
+==============
+
+The design is synthesized to the ASAP7 slow corner (regular threshold cells)
+at 575 MHz, a period of 1,739 ps, against ``syn/mkb.sdc``. Inputs and outputs
+have a maximum delay of 30 % of the period, so a path from a port has 70 % of
+the cycle. ``make synth`` runs one build and one top; the results, with the
+flow that produced them, are described in ``tools/README.rst``.
+
+Each run gives two slack figures. The worst slack by ideal clocks is taken
+before any buffering or sizing, with wires estimated by fan-out alone, so a
+net of high fan-out shows a large negative slack that buffering removes. The
+layout estimate adds wires, the clock tree and port buffers after repair, and
+it is the figure that predicts whether the clock is met.
+
+Results
+-------
+
+Cells include registers. Area is in µm². Slack is in ps. Every figure comes
+from a run of the target in the last column on the RTL as it stands after the
+changes described below, except where noted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit, build
+     - Cells
+     - Registers
+     - Area
+     - Worst slack, ideal clocks
+     - Slack, layout estimate
+     - Target
+   * - ``mkb_cpr``, test
+     - 222,690
+     - 37,700
+     - 34,696
+     - −187
+     - +10
+     - ``make synth SYNTH_BUILD=test SYNTH_TOP=mkb_cpr``
+   * - ``mkb_cpr``, small
+     - 840,247
+     - 128,162
+     - 128,843
+     - −845
+     - −32
+     - ``make synth SYNTH_BUILD=small SYNTH_TOP=mkb_cpr``
+   * - ``mkb_cpr``, large
+     - not measured
+     - not measured
+     - not measured
+     - not measured
+     - not measured
+     - ``make synth SYNTH_BUILD=large SYNTH_TOP=mkb_cpr``
+   * - ``mkb_foe``, large
+     - 726,485
+     - 90,810
+     - 104,795
+     - −325
+     - −140
+     - ``make synth SYNTH_BUILD=large SYNTH_TOP=mkb_foe``
+   * - ``mkb_top``, test (1)
+     - 1,414,060
+     - 203,691
+     - 219,680
+     - −467
+     - −98
+     - ``make synth SYNTH_BUILD=test SYNTH_TOP=mkb_top``
+
+(1) The other units were synthesized as they stood during their completion,
+so the whole block is given for information only.
+
+The large carrier recovery did not finish. The run was stopped after
+25 minutes, still in technology mapping, so the small build stands in for
+it. On a shared machine with four threads, a run took 1 to 2 minutes for the
+carrier recovery at the test build, 3 to 9 minutes at the small build, 4 to
+6 minutes for the large frequency-offset unit and 12 to 16 minutes for the
+whole block at the test build.
+
+Registers of the whole block at the test build, by unit, are listed below.
+The netlist is flat, so cells other than registers cannot be given per unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Registers
+   * - ``u_eq_adapt``
+     - 82,962
+   * - ``u_mimo_eq``
+     - 43,871
+   * - ``u_cpr``
+     - 36,000
+   * - ``u_ingress``
+     - 16,387
+   * - ``u_frame``
+     - 7,437
+   * - ``u_foe``
+     - 6,421
+   * - ``u_demap``
+     - 2,312
+   * - ``u_skid``
+     - 2,065
+   * - ``u_monitor``
+     - 1,854
+   * - ``u_ted``
+     - 1,343
+   * - ``u_regs``
+     - 1,265
+   * - ``u_slip``
+     - 838
+   * - ``u_gearbox``
+     - 692
+   * - ``u_capture``
+     - 156
+   * - ``u_acq``
+     - 86
+   * - ``u_rst_sync``
+     - 2
+
+Changes for timing
+------------------
+
+Two carrier recovery paths broke the rule of one multiply or one add per
+stage. Neither change alters a result or a latency, and the unit test passes
+with both.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Path
+     - Change
+   * - ``mkb_cpr_tentative``
+     - The joint combination formed S_Y·ê⁴ as a complex multiply with its
+       sum in one stage, and the next stage added the rounding constant and
+       S_X in two carry chains.
+     - The four products are registered. The next stage adds S_X shifted
+       left by 10 to the products and the rounding constant in one sum and
+       shifts the result, which equals the former value exactly.
+   * - ``mkb_cpr_recursion``
+     - The weight α\ :sup:`j` of each joined lane was selected from the
+       table bank in the same stage as its 24 × 17 bit multiply.
+     - The weight is selected and registered one stage earlier.
+
+The early selection is safe because a table bank is never written while a
+beat that uses it is in flight (the guard of ``TABLE_GUARD`` cycles). Before
+the changes the layout estimate was +9 ps at the test build and −61 ps at the
+small build, and the worst slack by ideal clocks −220 ps and −452 ps.
+
+Failing paths
+-------------
+
+The paths below still fail at least one figure.
+
+``mkb_cpr`` worst paths by ideal clocks.
+   At the small build the worst path runs from the write address of a delay
+   line in RAM to the address pins of its macros. Synthesis merges the equal
+   address counters of two delay lines, and one register drives every
+   macro address pin without buffers. The layout estimate buffers it. At the
+   test build the worst paths are multiplies of 24 × 16 bits, V(k) and the
+   window terms by an α power. They are wider than the 16 × 16 bit budget
+   because V(k) has 24 bits. In ``mkb_cpr_terms`` the weight is also selected
+   from the table bank in the multiply stage. Selecting it one stage earlier
+   moved the small build's estimate from −32 ps to −77 ps, because synthesis
+   merged the equal weight registers of the two polarizations and the
+   multiply then started from one register of high fan-out, so that change
+   was not kept.
+
+``mkb_cpr`` layout estimate at the small build.
+   The latest path runs from ``cfg_i.relative_leak_shift`` to the
+   relative-phase average A. The setting drives two variable shifts and a
+   three-operand add in one stage and has only 70 % of the cycle after the
+   port delay. A register on the setting would remove the path, but it
+   delays the setting by one cycle against its description ("act at once"),
+   so it was not changed.
+
+``mkb_cpr_phasor`` joint sum V_J.
+   The relative phasor from its table feeds the 24 × 12 bit multiplies of
+   every lane from one register. The multiply fits the budget, and the
+   failure by ideal clocks comes from the fan-out.
+
+``mkb_foe`` estimator terms.
+   The products of the first stage of ``mkb_foe_term`` are 12 × 12 bits and
+   fit the budget. Each bit of the input symbol register feeds about nine
+   multipliers, and the layout estimate misses the clock by 140 ps on this
+   path in the whole unit, although every module meets it alone. A register
+   per term would cut the fan-out but adds one clock to the estimator
+   (29 + ``K`` becomes 30 + ``K``), so it was not changed.
+
+``mkb_top`` at the test build.
+   By the layout estimate the latest path lies in the equalizer adaptation,
+   from the leak shift register to the tap registers of
+   ``mkb_eq_adapt_update`` (−98 ps), and no other unit misses the clock. By
+   ideal clocks the worst paths are a CORDIC iteration in the tentative
+   carrier recovery (−467 ps, one add of 28 bits) and the products of the
+   equalizer FIR (−429 ps), both before buffering.
