@@ -3,18 +3,140 @@
 module mkb_ted
   import mkb_pkg::*;
 (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  logic                              srst_i,
-    input  meta_t                    meta_i,
-    input  sample_beat_t             sample_i,
-    input  ted_cfg_t                 cfg_i,
-    input  logic                              enable_i,
-    output logic signed [FREQ_W-1:0] freq_word_o,
-    output ted_status_t              status_o
+    input  logic                      clk_i,
+    // the assertions sample the reset synchronously
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                      rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                      srst_i,
+    input  meta_t                     meta_i,
+    input  sample_beat_t              sample_i,
+    input  ted_cfg_t                  cfg_i,
+    input  logic                      enable_i,
+    output logic signed  [FREQ_W-1:0] freq_word_o,
+    output ted_status_t               status_o
 );
 
-  assign freq_word_o = '0;
-  assign status_o = '0;
+  localparam int unsigned LEVELS = $clog2(SAMPLES);
+  localparam int unsigned TERMS = POLS * LANES;
+  localparam int unsigned DIFF_W = SAMPLE_W + 1;
+  localparam int unsigned PROD_W = SAMPLE_W + DIFF_W;
+  localparam int unsigned TERM_W = PROD_W + 1;
+  localparam int unsigned ERROR_W = TERM_W + LEVELS;
+  localparam int unsigned HISTORY = 2;
+
+  logic signed [SAMPLE_W-1:0] mid_i_q[POLS][LANES];
+  logic signed [SAMPLE_W-1:0] mid_q_q[POLS][LANES];
+  logic signed [DIFF_W-1:0] diff_i_q[POLS][LANES];
+  logic signed [DIFF_W-1:0] diff_q_q[POLS][LANES];
+  logic signed [PROD_W-1:0] prod_i_q[POLS][LANES];
+  logic signed [PROD_W-1:0] prod_q_q[POLS][LANES];
+  logic [TERMS-1:0][TERM_W-1:0] term_q;
+  logic signed [ERROR_W-1:0] beat_error;
+
+  sample_t [POLS-1:0][HISTORY-1:0] history_q;
+  sample_t [POLS-1:0][SAMPLES+HISTORY-1:0] extended;
+
+  logic [LEVELS+2:0] valid_q;
+  logic [LEVELS+2:0] restart_q;
+  logic unused_meta;
+
+  assign unused_meta = ^meta_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q   <= '0;
+      restart_q <= '0;
+    end else if (srst_i) begin
+      valid_q   <= '0;
+      restart_q <= '0;
+    end else begin
+      valid_q   <= {valid_q[LEVELS+1:0], meta_i.valid};
+      restart_q <= {restart_q[LEVELS+1:0], meta_i.valid && meta_i.restart};
+    end
+  end
+
+  // last two samples of the previous beat, zero for a restart beat
+  always_comb begin
+    for (int p = 0; p < POLS; p++) begin
+      for (int k = 0; k < HISTORY; k++) begin
+        extended[p][k] = meta_i.restart ? '0 : history_q[p][k];
+      end
+      for (int j = 0; j < SAMPLES; j++) begin
+        extended[p][HISTORY+j] = sample_i[p][j];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (meta_i.valid) begin
+      for (int p = 0; p < POLS; p++) begin
+        for (int k = 0; k < HISTORY; k++) begin
+          history_q[p][k] <= sample_i[p][SAMPLES-HISTORY+k];
+        end
+      end
+    end
+  end
+
+  // differences across each strobe pair and the sample between them
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < POLS; p++) begin
+      for (int j = 0; j < LANES; j++) begin
+        mid_i_q[p][j]  <= extended[p][2*j+1].re;
+        mid_q_q[p][j]  <= extended[p][2*j+1].im;
+        diff_i_q[p][j] <= DIFF_W'(extended[p][2*j+2].re) - DIFF_W'(extended[p][2*j].re);
+        diff_q_q[p][j] <= DIFF_W'(extended[p][2*j+2].im) - DIFF_W'(extended[p][2*j].im);
+      end
+    end
+  end
+
+  // products
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < POLS; p++) begin
+      for (int j = 0; j < LANES; j++) begin
+        prod_i_q[p][j] <= PROD_W'(mid_i_q[p][j]) * PROD_W'(diff_i_q[p][j]);
+        prod_q_q[p][j] <= PROD_W'(mid_q_q[p][j]) * PROD_W'(diff_q_q[p][j]);
+      end
+    end
+  end
+
+  // gardner term per lane
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < POLS; p++) begin
+      for (int j = 0; j < LANES; j++) begin
+        term_q[p*LANES+j] <= TERM_W'(prod_i_q[p][j]) + TERM_W'(prod_q_q[p][j]);
+      end
+    end
+  end
+
+  mkb_sum_tree #(
+      .N   (TERMS),
+      .IN_W(TERM_W)
+  ) u_sum (
+      .clk_i (clk_i),
+      .data_i(term_q),
+      .sum_o (beat_error)
+  );
+
+  // loop filter and lock
+  mkb_ted_loop u_loop (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .srst_i     (srst_i),
+      .enable_i   (enable_i),
+      .valid_i    (valid_q[LEVELS+2]),
+      .restart_i  (restart_q[LEVELS+2]),
+      .error_i    (beat_error),
+      .cfg_i      (cfg_i),
+      .freq_word_o(freq_word_o),
+      .locked_o   (status_o.locked)
+  );
+
+  assign status_o.freq_word = freq_word_o;
+
+  `MKB_ASSERT_NEVER(a_restart_without_valid, meta_i.restart && !meta_i.valid, clk_i, rst_ni)
+  `MKB_ASSERT_KNOWN(a_sample_known, meta_i.valid ? sample_i : '0, clk_i, rst_ni)
+  `MKB_ASSERT(a_disabled_word, !enable_i |=> freq_word_o == '0 && !status_o.locked, clk_i, rst_ni)
+  `MKB_ASSERT_KNOWN(a_word_known, freq_word_o, clk_i, rst_ni)
 
 endmodule

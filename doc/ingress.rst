@@ -1,0 +1,416 @@
+Ingress
+=======
+
+The ingress (``mkb_ingress``) turns the four 8-bit ADC rails into two
+polarizations of 10-bit complex samples for the equalizer and the timing error
+detector. Each rail passes an integer delay and a cubic Farrow interpolator
+that remove the skew between rails, then a leaky DC mean is subtracted. Per
+polarization, an adaptive Gram-Schmidt stage removes the correlation between
+I and Q and balances their power, and an automatic gain control (AGC) scales
+both rails toward a programmed power. The input power of every beat is also
+measured for loss-of-signal detection.
+
+All arithmetic is two's complement. ``S`` = 2·``LANES`` is the number of
+samples per rail in a beat and ``n`` = log2(``S``), so ``n`` is 3, 5 and 7 in
+the test, small and large builds. Two rounding and clamping operators are used
+throughout.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Operator
+     - Definition
+   * - rnd(v, s)
+     - (v + 2\ :sup:`s−1`) >> s with an arithmetic shift, so halves round
+       toward plus infinity.
+   * - clamp(v, lo, hi)
+     - lo if v < lo, hi if v > hi, else v. Every clamp below is applied to the
+       exact result of the expression inside it.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 8 44
+
+   * - Port
+     - Type
+     - Dir
+     - Description
+   * - ``clk_i``, ``rst_ni``
+     - logic
+     - in
+     - Clock and asynchronous active-low reset.
+   * - ``srst_i``
+     - logic
+     - in
+     - Software datapath reset, synchronous.
+   * - ``adc_valid_i``
+     - logic
+     - in
+     - A beat is present on the rails.
+   * - ``adc_xi_i`` ... ``adc_yq_i``
+     - ``adc_rail_t``
+     - in
+     - ``S`` samples per rail, sample 0 the oldest.
+   * - ``cfg_i``
+     - ``ingress_cfg_t``
+     - in
+     - Settings, see `Settings`_.
+   * - ``cmd_i``
+     - ``acq_cmd_t``
+     - in
+     - ``dc_freeze``, ``iq_freeze`` and ``agc_freeze`` are used.
+   * - ``meta_o``
+     - ``meta_t``
+     - out
+     - Beat metadata. Only ``valid``, ``restart``, ``stop`` and ``tag`` are
+       set, every other field is 0.
+   * - ``sample_o``
+     - ``sample_beat_t``
+     - out
+     - ``sample_o[0]`` is X and ``sample_o[1]`` is Y. The real part comes from
+       the I rail and the imaginary part from the Q rail.
+   * - ``status_o``
+     - ``ingress_status_t``
+     - out
+     - Loss of signal and input power, see `Status`_.
+
+Beats, tags and gaps
+--------------------
+
+A beat is accepted in a cycle where ``adc_valid_i`` is high and neither
+``rst_ni`` nor ``srst_i`` is active. The tag counter is cleared by either
+reset. An accepted beat takes the counter value as its tag and the counter
+then advances by ``LANES`` (modulo 2\ :sup:`32`). A gap does not touch the
+counter.
+
+An accepted beat carries ``restart`` = 1 when no beat was accepted in the
+previous cycle, so the first beat after a reset and the first beat after a
+gap are both restarts. The first cycle without an accepted beat after a cycle
+with one produces an idle beat with ``valid`` = 0 and ``stop`` = 1. Every
+other cycle without an accepted beat produces an all-zero metadata word. While
+``srst_i`` is high the metadata of every pipeline stage is cleared at each
+clock edge and the DC means, loop registers and status return to their reset
+values, so a software reset removes the beats and stop marks in flight and
+creates no stop mark of its own.
+
+Metadata moves through the pipeline every cycle, invalid beats included, and
+leaves after ``LATENCY`` = 14 clocks. A beat presented in cycle *c* appears on
+``meta_o`` and ``sample_o`` in cycle *c* + 14. ``sample_o`` is defined only
+in cycles where ``meta_o.valid`` is high.
+
+A restart clears the deskew history of every rail (see below). The DC mean,
+the Gram-Schmidt coefficients and the AGC gain keep their values across a
+gap.
+
+Deskew
+------
+
+The samples of one rail form a stream *x*\ [*j*], where *j* counts samples
+across beats. Samples before the most recent restart, and before the first
+beat after a reset, are taken as 0. For each output sample *j* the integer
+delay ``D`` = min(``int_delay``, 16) picks four input samples
+
+   x\ :sub:`k` = x[j − D − k],  k = 0 … 3,
+
+and the Farrow interpolator evaluates the cubic Lagrange polynomial through
+them at a delay of 1 + μ samples behind x\ :sub:`0`, with μ = ``frac``/256.
+A rail therefore delays its samples by D + 1 + μ samples. The one sample that
+every rail has in common lets the interpolator use its middle interval without
+looking ahead. With μ = 0 the output is exactly x\ :sub:`1`, scaled by 16.
+
+The Farrow sub-filters are integers (the Lagrange matrix times 6).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Term
+     - Definition
+   * - V3
+     - −x\ :sub:`0` + 3·x\ :sub:`1` − 3·x\ :sub:`2` + x\ :sub:`3`
+   * - V2
+     - 3·x\ :sub:`0` − 6·x\ :sub:`1` + 3·x\ :sub:`2`
+   * - V1
+     - −2·x\ :sub:`0` − 3·x\ :sub:`1` + 6·x\ :sub:`2` − x\ :sub:`3`
+
+With m = ``frac`` (0 to 255) the Horner evaluation is, in this order,
+
+   | t3 = 16·V3
+   | t2 = 16·V2 + rnd(m·t3, 8)
+   | t1 = 16·V1 + rnd(m·t2, 8)
+   | y = 16·x\ :sub:`1` + rnd(m6·t1, 17),  m6 = rnd(2731·m, 5).
+
+m6 is μ/6 in unsigned Q0.17 (2731 is 2\ :sup:`14`/6 rounded). t3, t2 and t1
+fit 16-bit signed, m6 fits 15-bit unsigned and the result *y* is a 13-bit
+signed value in units of 1/16 ADC LSB (\|y\| stays below 2,600).
+
+DC removal
+----------
+
+Each rail keeps a 32-bit signed mean register M, in units of 2\ :sup:`−16` of
+*y*, cleared by either reset. For each accepted beat with sum
+Y = Σ y\ :sub:`j` over its ``S`` samples, u = Y·2\ :sup:`16−n` is the beat
+mean at the scale of M, and with k = ``dc_leak_shift``
+
+   M ← M − (M >> k) + (u >> k)
+
+using arithmetic shifts. A beat makes no update when ``cmd_i.dc_freeze`` is
+high in the cycle of the update or when the beat itself is below the
+loss-of-signal threshold (see `Loss of signal`_). The corrected sample is
+
+   d = y − rnd(M, 16),
+
+a 14-bit signed value in 1/16 ADC LSB. The mean subtracted from a beat
+accepted in cycle *c* contains the updates of every beat accepted in cycle
+*c* − (n + 1) or earlier and of no later beat.
+
+Gram-Schmidt and AGC
+--------------------
+
+Per polarization, with I = d of the I rail and Q = d of the Q rail, the
+correction is
+
+   | Q' = Q − rnd(c·I, 14)
+   | I\ :sub:`out` = clamp(rnd(a·I, 14), −512, 511)
+   | Q\ :sub:`out` = clamp(rnd(q·Q', 14), −512, 511)
+   | q = min(rnd(a·g, 14), 32767)
+
+where c is signed Q2.14 (16 bits), g is unsigned Q2.14 (16 bits) and a and q
+are unsigned Q5.10 (15 bits).
+I\ :sub:`out` and Q\ :sub:`out` form the ``sample_t`` output. With a = 1.0
+one ADC LSB becomes one output LSB.
+
+The three coefficients are the upper 16 bits of 32-bit loop registers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 18 22 30
+
+   * - Coefficient
+     - Register
+     - Value
+     - Reset value
+     - Range of the register
+   * - c
+     - C\ :sub:`acc`, signed
+     - C\ :sub:`acc` >> 16
+     - 0
+     - −2\ :sup:`31` to 2\ :sup:`31` − 1
+   * - g
+     - G\ :sub:`acc`, unsigned
+     - G\ :sub:`acc` >> 16
+     - 2\ :sup:`30` (g = 1.0)
+     - 0 to 2\ :sup:`32` − 1
+   * - a
+     - A\ :sub:`acc`, unsigned
+     - A\ :sub:`acc` >> 17
+     - 2\ :sup:`27` (a = 1.0)
+     - 2\ :sup:`17` to 2\ :sup:`32` − 1
+
+The loops measure the output samples of each accepted beat. Over the ``S``
+sample pairs (I\ :sub:`out`, Q\ :sub:`out`) of one polarization the beat
+forms
+
+   | Csum = Σ (I\ :sub:`out` ≥ 0 ? Q\ :sub:`out` : −Q\ :sub:`out`)
+   | Bsum = Σ (\|I\ :sub:`out`\| − \|Q\ :sub:`out`\|)
+   | Psum = Σ (I\ :sub:`out`\ :sup:`2` + Q\ :sub:`out`\ :sup:`2`)
+
+and, with s\ :sub:`iq` = ``iq_step_shift``, s\ :sub:`agc` =
+``agc_step_shift``, T = ``agc_target`` and a\ :sub:`beat` the value of a that
+scaled this beat's I rail,
+
+   | C\ :sub:`acc` ← clamp(C\ :sub:`acc` + ((Csum·2\ :sup:`21−n`) >> s\ :sub:`iq`), range)
+   | G\ :sub:`acc` ← clamp(G\ :sub:`acc` + ((Bsum·2\ :sup:`21−n`) >> s\ :sub:`iq`), range)
+   | A\ :sub:`acc` ← clamp(A\ :sub:`acc` + ((2·a\ :sub:`beat`·err) >> s\ :sub:`agc`), range)
+
+with err = −T when (Psum >> n) > 2T and err = T − (Psum >> n) otherwise,
+arithmetic shifts and the ranges of the table. The clamp of err makes an
+overloaded output slew the gain down by at most 2\ :sup:`−s_agc`·T/2\ :sup:`16`
+of its value per beat, so the loop delay cannot drive the gain far below its
+target. ``cmd_i.iq_freeze`` blocks the C and G updates and
+``cmd_i.agc_freeze`` the A update in the cycle the update would happen. A
+beat below the loss-of-signal threshold updates none of the three.
+
+The correlation loop uses the sign of I, so it
+drives the output correlation E[sign(I)·Q] to zero, which for a signal whose
+quadrature part is symmetric and independent of I is the Gram-Schmidt
+solution. The balance loop equalizes the mean magnitudes of I and Q, and the
+AGC update is proportional to the gain, so its loop gain is T·2\ :sup:`−(15 +
+s_agc)` per beat whatever the input level.
+
+Loop timing
+-----------
+
+All three registers update from a beat accepted in cycle *c* at the clock edge
+that ends cycle *c* + 19 + n. A beat accepted in cycle *c* is corrected with
+the value of c that contains the updates of every beat accepted in cycle
+*c* − (11 + n) or earlier and of no later beat, and with the values of g and
+a that contain those of every beat accepted in cycle *c* − (10 + n) or
+earlier, q being formed from those values of a and g. The value a\ :sub:`beat` used in an update is the a
+that scaled the same beat.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Loop delay in beats
+     - test
+     - small
+     - large
+   * - DC mean (n + 1)
+     - 4
+     - 6
+     - 8
+   * - c (11 + n)
+     - 14
+     - 16
+     - 18
+   * - g and a (10 + n)
+     - 13
+     - 15
+     - 17
+
+For small steps the correlation and balance loops have a gain of about
+E\|I\ :sub:`out`\|·2\ :sup:`−(9 + s_iq)` per beat (0.2·2\ :sup:`−s_iq` at the
+default target). A first-order loop with a delay of *D* beats stays stable
+below a gain of about π/(2\ *D* + 1), so ``iq_step_shift`` should not be set
+below 3 and ``agc_step_shift`` not below 4 (5 for a target above 32,768).
+
+Loss of signal
+--------------
+
+The input power is measured on the raw ADC samples of each accepted beat. For
+polarization X
+
+   power_x = (Σ (xi\ :sub:`j`\ :sup:`2` + xq\ :sub:`j`\ :sup:`2`)) >> n,
+
+the mean of XI² + XQ² per sample in ADC LSB² (0 to 32,768), and likewise for
+Y. A beat accepted in cycle *c* updates ``status_o`` in cycle *c* + 4 + n.
+``los`` is then set when power_x or power_y is below ``los_threshold`` and
+cleared otherwise. In every cycle where no accepted beat reaches that point,
+after a reset, during a software reset and in a gap, ``los`` is 1 and the two
+powers keep their last values (0 after a reset). All-zero input therefore
+gives loss of signal for any threshold above 0.
+
+A beat that sets ``los`` makes no update of the DC means, the Gram-Schmidt
+coefficients or the gain, so they hold through an all-zero span and the
+output level is right as soon as the signal returns.
+
+Settings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 12 48
+
+   * - Field of ``ingress_cfg_t``
+     - Bits
+     - Default
+     - Meaning
+   * - ``int_delay_xi`` ... ``int_delay_yq``
+     - 5
+     - 0
+     - Integer delay in samples, values above 16 act as 16.
+   * - ``frac_xi`` ... ``frac_yq``
+     - 8
+     - 0
+     - Fractional delay μ, unsigned Q0.8 of a sample.
+   * - ``dc_leak_shift``
+     - 4
+     - 10, 8, 6
+     - Leak of the DC mean, 2\ :sup:`−k` per beat.
+   * - ``iq_step_shift``
+     - 4
+     - 4
+     - Step of the correlation and balance loops.
+   * - ``agc_step_shift``
+     - 4
+     - 6
+     - Step of the AGC loop.
+   * - ``agc_target``
+     - 16
+     - 32768
+     - Mean of I² + Q² per output sample in LSB² (0.5 at ``SAMPLE_ONE``).
+   * - ``los_threshold``
+     - 16
+     - 64
+     - Loss of signal below this mean input power in ADC LSB².
+
+The defaults of ``dc_leak_shift`` are for the test, small and large builds,
+so the mean spans about 8,192 samples in each, and the other defaults are the
+same in every build. The settings are registered at the input of the unit and
+act one clock after they change. The deskew settings are taken as static, and
+the beats in flight when they change may mix old and new values.
+
+The DC estimate is itself a mean over a finite span of the signal, so it
+carries a random offset of about σ/√(2\ :sup:`k`·``S``/2) for a rail of
+standard deviation σ at two samples per symbol. A smaller shift follows a
+changing offset faster at the cost of that noise.
+
+Status
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 10 65
+
+   * - Field of ``ingress_status_t``
+     - Bits
+     - Meaning
+   * - ``los``
+     - 1
+     - Loss of signal, see above.
+   * - ``power_x``, ``power_y``
+     - 16
+     - Mean input power per sample of the last measured beat, ADC LSB².
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Stage
+     - Operation (a beat accepted in cycle *c* is registered by stage *k* at
+       the edge that ends cycle *c* + *k*)
+   * - 0
+     - Input register, metadata and tag.
+   * - 1
+     - Integer delay from the 19-sample history and the beat.
+   * - 2
+     - Sub-filters V1, V2, V3.
+   * - 3, 4
+     - m·t3, then t2.
+   * - 5, 6
+     - m·t2, then t1.
+   * - 7, 8
+     - m6·t1, then y. The DC beat sum starts here.
+   * - 9
+     - DC subtraction.
+   * - 10, 11
+     - c·I, then Q'.
+   * - 12, 13
+     - a·I and q·Q', then rounding and clamping into the output register.
+
+Every multiply and every wide add has a stage of its own. The loop registers
+update with one shift and one add. The beat sums use one adder level per
+stage.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/ingress/run_ingress.py``, one build per run
+with ``--lanes``) drives the ingress and the timing error detector together
+and compares every output beat, status word and frequency word, cycle by
+cycle, with a Python model written from this chapter and the timing error
+detector chapter. It runs random settings, data, gaps, software resets,
+freezes and enables, and directed cases: rail skews of 0 to 16.25 samples
+removed by the settings, DC offsets with I/Q imbalance of 12° and 2 dB,
+all-zero input between two spans of signal, a one-beat and a 100-beat gap and
+a software reset under traffic. A second bench closes the timing loop
+through a model of the sampling PLL.

@@ -1,0 +1,287 @@
+Timing error detector
+=====================
+
+The timing error detector (``mkb_ted``) closes the sampling-clock loop. It
+forms the Gardner error of every symbol of the ingress output on both
+polarizations, sums it over the beat, filters the sum with a proportional and
+integral (PI) loop filter and drives the signed 24-bit frequency word of the
+sampling PLL. A lock flag reports when the error and the integrator have
+settled.
+
+``S`` = 2·``LANES`` and ``n`` = log2(``S``) as in the ingress chapter, and
+rnd and clamp are defined there. All arithmetic is two's complement and every
+right shift is arithmetic.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 8 44
+
+   * - Port
+     - Type
+     - Dir
+     - Description
+   * - ``clk_i``, ``rst_ni``
+     - logic
+     - in
+     - Clock and asynchronous active-low reset.
+   * - ``srst_i``
+     - logic
+     - in
+     - Software datapath reset, clears every register below.
+   * - ``meta_i``, ``sample_i``
+     - ``meta_t``, ``sample_beat_t``
+     - in
+     - Ingress output.
+   * - ``cfg_i``
+     - ``ted_cfg_t``
+     - in
+     - Settings, see `Settings`_.
+   * - ``enable_i``
+     - logic
+     - in
+     - Loop enable from acquisition control.
+   * - ``freq_word_o``
+     - signed [23:0]
+     - out
+     - Frequency word to the sampling PLL.
+   * - ``status_o``
+     - ``ted_status_t``
+     - out
+     - ``locked`` and a copy of the frequency word.
+
+Detector
+--------
+
+Even samples of the ingress output are the symbol strobes and odd samples lie
+between them, so lane *j* of a beat owns samples 2\ *j* and 2\ *j* + 1. The
+ingress delays every rail by at least one sample, so with zero deskew settings
+the strobes are the odd ADC samples. For polarization *p*
+and lane *j* the Gardner term is
+
+   g(p, j) = I(2j−1)·(I(2j) − I(2j−2)) + Q(2j−1)·(Q(2j) − Q(2j−2)),
+
+where I and Q are the real and imaginary parts of ``sample_i[p]`` and the
+indices −1 and −2 refer to the last two samples of the previous valid beat.
+For a restart beat those two samples are 0, so its lane 0 term is 0. The
+beat error is the sum of all 2·``LANES`` terms,
+
+   e = Σ\ :sub:`p` Σ\ :sub:`j` g(p, j),
+
+a signed value of 22 + n bits. e is positive when the strobes are late, that
+is when they lie after the symbol centres.
+
+For small offsets the expected term is κ·P·τ, where τ is the strobe offset in
+symbol periods and P is the mean of I² + Q² per sample (``agc_target`` of the
+ingress once its AGC has settled). κ depends on the pulse. It is about 1.6
+for a root-raised-cosine pulse with roll-off 0.2 and no receive filter, the
+design point below, and 3.7 with roll-off 0.5. A raised-cosine pulse gives
+about 0.6 with roll-off 0.2 and 1.7 with roll-off 0.5.
+
+Loop filter
+-----------
+
+With e the error of a valid beat, k\ :sub:`p` = ``kp_shift`` and k\ :sub:`i`
+= ``ki_shift``,
+
+   | prop = (e·2\ :sup:`8`) >> k\ :sub:`p`
+   | inc = (e·2\ :sup:`16`) >> k\ :sub:`i`
+   | R ← clamp(R' + inc, −2\ :sup:`31`, 2\ :sup:`31` − 1)
+   | w ← clamp(prop + (R >> 8), −2\ :sup:`23`, 2\ :sup:`23` − 1)
+
+where R is the 32-bit integrator in units of 2\ :sup:`−8` of a word step and
+w drives ``freq_word_o``. R' is 0 for a restart beat and the current R
+otherwise, so a restart clears the integrator before the beat's own
+increment. The word of the restart beat is its own proportional and integral
+terms. In a gap R and w keep their values.
+
+While ``enable_i`` is low, R, w and the lock state of the next section are
+cleared at every clock edge, and an update happens at an edge only when
+``enable_i`` is high in the cycle it ends. ``srst_i`` and ``rst_ni``
+clear them as well. The word is held at 0 until acquisition control raises
+``enable_i``.
+
+A positive word raises the sampling frequency, which moves later strobes
+earlier, so a late strobe (e > 0) gives a positive proportional term.
+
+Lock detection
+--------------
+
+A filtered error F (32-bit signed) is updated by every valid beat,
+
+   F ← F' − (F' >> f) + (e >> n),  f = 11 − n,
+
+with F' = 0 for a restart beat and the current F otherwise, so F is 2\ :sup:`f`
+times a leaky mean of the per-term error over about 2,048 Gardner terms in
+every build (f is 8, 6 and 4). F is cleared with R. Lock is judged on windows
+of W = max(``lock_window``, 1) valid beats. A window starts with the first
+beat after a reset or a software reset, with a restart beat, with the first
+beat while ``enable_i`` is high after it was low, and with the beat after the
+end of the previous window. Its start value R\ :sub:`start` is the integrator
+before its first beat (0 for a window that starts at a restart, a reset or
+after enable) and its end value R\ :sub:`end` is the integrator after its last
+beat.
+
+A beat is out of limits if \|F\| ≥ 2\ :sup:`f`·``lock_error_limit`` after its update. At
+the end of each window ``locked`` is set if no beat of the window was out of
+limits and \|R\ :sub:`end` − R\ :sub:`start`\| < 2\ :sup:`12`·``lock_drift_limit``
+(the limit is in units of 16 word steps), and cleared otherwise. A restart
+beat clears ``locked`` when it reaches the lock stage, unless it also ends a
+window, and a low ``enable_i``, ``srst_i`` and ``rst_ni`` clear it at once.
+
+While the loop slips cycles the filtered error swings with the S-curve, whose
+peak is about κ·P/(2π) per term (3,100 LSB² for κ = 0.6 and P = 32,768), and
+the integrator wanders. A slow slip therefore drops the flag, but a slip much
+faster than the error filter can pass unnoticed (see below).
+
+Pipeline and loop timing
+------------------------
+
+A beat is on ``sample_i`` in cycle *c*. Its error is complete after three
+stages (differences, products, sum of I and Q) and n adder levels, prop and
+inc take one stage, R and F one, and the word register is written at the edge
+that ends cycle *c* + 5 + n, so ``freq_word_o`` changes in cycle *c* + 6 + n.
+The lock decision of a window whose last beat was on the input in cycle *c*
+shows on ``status_o.locked`` in cycle *c* + 9 + n.
+
+The ingress adds 14 clocks, and the PLL model applies the word sampled at a
+rising edge to the ADC beats presented from eight clocks later. The error of
+a beat presented to the ADC in cycle *c* therefore sets the sample rate of
+the beats presented from cycle *c* + 28 + n on. With one beat per clock the
+total loop delay is D = 28 + n beats (31, 33 and 35).
+
+A beat sampled at a relative rate offset ε moves the strobes of every later
+beat by −``LANES``·ε symbol periods, and one word step is ε = 2\ :sup:`−32`.
+Linearized around lock, with τ\ :sub:`b` the strobe offset of beat *b*,
+
+   | τ\ :sub:`b+1` = τ\ :sub:`b` − ``LANES``·2\ :sup:`−32`·w\ :sub:`b−D`
+   | e\ :sub:`b` = 2·``LANES``·κ·P·τ\ :sub:`b`
+
+and the open-loop gain is
+
+   L(z) = G\ :sub:`p`·(1 + 2\ :sup:`k_p − k_i`/(1 − z\ :sup:`−1`))·z\ :sup:`−D`/(z − 1),
+   G\ :sub:`p` = 2·``LANES``\ :sup:`2`·κ·P·2\ :sup:`−24 − k_p`.
+
+The detector sum and the phase step both grow with ``LANES``. The small and
+large builds use the same loop per beat, the widest that keeps a phase margin
+above 45° with their delay. The test build has four times fewer symbols per
+beat, so it takes half that gain per beat, which lowers its jitter and still
+pulls in a wider clock offset in ppm. The margins below are for the design
+point κ = 1.6 and P = 32,768, computed from L(z) on the unit circle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Build
+     - test (4 lanes)
+     - small (16 lanes)
+     - large (64 lanes)
+   * - Loop delay D
+     - 31 beats
+     - 33 beats
+     - 35 beats
+   * - ``kp_shift``, ``ki_shift``
+     - 4, 13
+     - 7, 15
+     - 11, 19
+   * - G\ :sub:`p`
+     - 0.0063
+     - 0.0125
+     - 0.0125
+   * - Crossover
+     - 0.0065 rad/beat
+     - 0.013 rad/beat
+     - 0.013 rad/beat
+   * - Phase margin
+     - 62°
+     - 48°
+     - 47°
+   * - Gain margin
+     - 17.8 dB
+     - 10.9 dB
+     - 10.4 dB
+
+The small and large builds stay stable for a detector gain up to about 3.3
+times the design point, which covers the pulses listed above. One step of
+``kp_shift`` changes the loop gain by 6 dB.
+
+The frequency range that the loop pulls in is set by the loop delay in
+symbols, because a clock offset turns the strobe phase by ``LANES``·ε symbol
+periods per beat. The loop was simulated closed through the PLL model, with
+the RTL of both units and the default settings, on raised-cosine QPSK with
+roll-off 0.2 and 0.5, white noise down to 13 dB SNR per rail, initial phases
+from −0.45 to 0.3 symbol and clock offsets up to ±20 ppm. Every build locked.
+Without noise the strobe offset stayed within 0.05 symbol after 1,600 beats
+(test), 950 (small) and 950 (large). With noise the residual jitter stayed
+below 0.04 symbol RMS (0.016, 0.031 and 0.018 in the unit testbench case). An
+offset of 300 ppm was pulled in by the test build only. The small and large
+builds slip cycles there, and the large build slips so fast that the
+filtered error stays below the default limit, so ``locked`` does not reject
+that case.
+
+Settings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 14 14 14 26
+
+   * - Field of ``ted_cfg_t``
+     - Bits
+     - test
+     - small
+     - large
+     - Meaning
+   * - ``kp_shift``
+     - 4
+     - 4
+     - 7
+     - 11
+     - Proportional gain 2\ :sup:`8−kp` word steps per unit of e.
+   * - ``ki_shift``
+     - 5
+     - 13
+     - 15
+     - 19
+     - Integral gain 2\ :sup:`8−ki` word steps per unit of e.
+   * - ``lock_error_limit``
+     - 16
+     - 2048
+     - 2048
+     - 2048
+     - Limit of \|F\|/2\ :sup:`f`, per-term error in LSB².
+   * - ``lock_drift_limit``
+     - 16
+     - 16384
+     - 8192
+     - 2048
+     - Limit of the integrator movement in a window, units of 16 word
+       steps.
+   * - ``lock_window``
+     - 16
+     - 1024
+     - 512
+     - 256
+     - Window length in beats.
+
+The settings are read in the cycle where they are used.
+
+Status
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 10 65
+
+   * - Field of ``ted_status_t``
+     - Bits
+     - Meaning
+   * - ``locked``
+     - 1
+     - Timing lock, see `Lock detection`_.
+   * - ``freq_word``
+     - 24
+     - Equal to ``freq_word_o``.

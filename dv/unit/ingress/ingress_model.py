@@ -1,0 +1,226 @@
+"""Cycle model of the ingress and the timing error detector, from their chapters of the specification."""
+import math
+
+def rnd(v, s):
+    return (v + (1 << (s - 1))) >> s
+
+def clamp(v, lo, hi):
+    return lo if v < lo else hi if v > hi else v
+
+class Cfg:
+    def __init__(self, vals):
+        (self.int_delay, self.frac) = (vals[0:4], vals[4:8])
+        (self.dc_leak, self.iq_step, self.agc_step, self.agc_target, self.los_thr,
+         self.kp, self.ki, self.err_lim, self.drift_lim, self.window) = vals[8:18]
+
+LATENCY = 14
+HISTORY = 19
+
+class Ingress:
+    def __init__(self, lanes, cfg):
+        self.L = lanes; self.S = 2 * lanes; self.n = int(math.log2(self.S)); self.cfg = cfg
+        self.reset()
+        self.out = {}       # cycle -> (valid, restart, stop, tag, samples[2][S] of (re, im))
+        self.status = {}    # cycle -> (los, px, py)
+        self.status_state = (1, 0, 0)
+
+    def reset(self):
+        self.accepted_prev = 0; self.tag = 0
+        self.hist = [[0] * HISTORY for _ in range(4)]
+        self.M = [0] * 4
+        self.Cacc = [0, 0]; self.Gacc = [1 << 30] * 2; self.Aacc = [1 << 27] * 2
+        self.beats = {}     # accept cycle -> dict
+        self.dc_updates = {}    # edge -> list of (rail, u, weak)
+        self.loop_updates = {}  # edge -> list of (pol, C, B, P, a, weak)
+        self.los_events = {}    # edge -> (px, py)
+        self.acc_hist = {}
+
+    def deskew(self, r, rail, restart):
+        hist = [0] * HISTORY if restart else self.hist[r]
+        ext = hist + list(rail)
+        self.hist[r] = ext[-HISTORY:]
+        D = min(self.cfg.int_delay[r], 16); m = self.cfg.frac[r]
+        m6 = rnd(2731 * m, 5)
+        y = []
+        for j in range(self.S):
+            e = HISTORY + j
+            x0, x1, x2, x3 = ext[e - D], ext[e - D - 1], ext[e - D - 2], ext[e - D - 3]
+            V3 = -x0 + 3 * x1 - 3 * x2 + x3
+            V2 = 3 * x0 - 6 * x1 + 3 * x2
+            V1 = -2 * x0 - 3 * x1 + 6 * x2 - x3
+            t3 = 16 * V3
+            t2 = 16 * V2 + rnd(m * t3, 8)
+            t1 = 16 * V1 + rnd(m * t2, 8)
+            yy = 16 * x1 + rnd(m6 * t1, 17)
+            assert -32768 <= t2 < 32768 and -32768 <= t1 < 32768 and -4096 <= yy < 4096
+            y.append(yy)
+        return y
+
+    def step(self, t, srst, valid, cmd, rails):
+        """cmd = (dc_freeze, iq_freeze, agc_freeze); rails = 4 lists of S ints"""
+        n, S = self.n, self.S
+        # reads in cycle t: dc subtraction of the beat accepted at t-9
+        b = self.beats.get(t - 9)
+        if b is not None:
+            b['d'] = [[yy - rnd(self.M[r], 16) for yy in b['y'][r]] for r in range(4)]
+        # loop registers as seen in cycle t, kept for the read of c one clock later
+        self.acc_hist[t] = (list(self.Cacc), list(self.Gacc), list(self.Aacc))
+        self.acc_hist.pop(t - 3, None)
+        # gram-schmidt and agc of the beat accepted at t-10: c from cycle t-1, a and g from t
+        b = self.beats.get(t - 10)
+        if b is not None:
+            samples = []
+            for p in range(2):
+                c1 = self.acc_hist[t - 1][0]; g2 = self.acc_hist[t][1]; a2 = self.acc_hist[t][2]
+                c = c1[p] >> 16; g = g2[p] >> 16; a = a2[p] >> 17
+                q = min(rnd(a * g, 14), 32767)
+                I = b['d'][2 * p]; Q = b['d'][2 * p + 1]
+                lane = []
+                for j in range(S):
+                    qp = Q[j] - rnd(c * I[j], 14)
+                    io = clamp(rnd(a * I[j], 14), -512, 511)
+                    qo = clamp(rnd(q * qp, 14), -512, 511)
+                    lane.append((io, qo))
+                samples.append(lane)
+                Cs = sum(qo if io >= 0 else -qo for io, qo in lane)
+                Bs = sum(abs(io) - abs(qo) for io, qo in lane)
+                Ps = sum(io * io + qo * qo for io, qo in lane)
+                self.loop_updates.setdefault(t - 10 + 19 + n, []).append((p, Cs, Bs, Ps, a, b['weak']))
+            self.out[t - 10 + LATENCY] = (1, b['restart'], 0, b['tag'], samples)
+            del self.beats[t - 10]
+        # updates at the edge ending t
+        if not srst:
+            for r, u, weak in self.dc_updates.pop(t, []):
+                if not cmd[0] and not weak:
+                    k = self.cfg.dc_leak
+                    self.M[r] = self.M[r] - (self.M[r] >> k) + (u >> k)
+            for p, Cs, Bs, Ps, a, weak in self.loop_updates.pop(t, []):
+                if weak:
+                    continue
+                if not cmd[1]:
+                    s = self.cfg.iq_step
+                    self.Cacc[p] = clamp(self.Cacc[p] + ((Cs << (21 - n)) >> s), -(1 << 31), (1 << 31) - 1)
+                    self.Gacc[p] = clamp(self.Gacc[p] + ((Bs << (21 - n)) >> s), 0, (1 << 32) - 1)
+                if not cmd[2]:
+                    T = self.cfg.agc_target
+                    e = -T if (Ps >> n) > 2 * T else T - (Ps >> n)
+                    self.Aacc[p] = clamp(self.Aacc[p] + ((2 * a * e) >> self.cfg.agc_step), 1 << 17, (1 << 32) - 1)
+            ev = self.los_events.pop(t, None)
+            if ev is not None:
+                px, py = ev
+                los = 1 if (px < self.cfg.los_thr or py < self.cfg.los_thr) else 0
+                self.status_state = (los, px, py)
+            else:
+                self.status_state = (1,) + self.status_state[1:]
+        accept = valid and not srst
+        if srst:
+            out_keep = {k: v for k, v in self.out.items() if k <= t}
+            status_state = (1, 0, 0)
+            self.reset()
+            self.out = out_keep
+            self.status_state = status_state
+        self.status[t + 1] = self.status_state
+        if accept:
+            restart = 0 if self.accepted_prev else 1
+            y = [self.deskew(r, rails[r], restart) for r in range(4)]
+            px = sum(rails[0][j] ** 2 + rails[1][j] ** 2 for j in range(S)) >> n
+            py = sum(rails[2][j] ** 2 + rails[3][j] ** 2 for j in range(S)) >> n
+            weak = px < self.cfg.los_thr or py < self.cfg.los_thr
+            self.beats[t] = {'y': y, 'restart': restart, 'tag': self.tag, 'weak': weak}
+            for r in range(4):
+                u = sum(y[r]) << (16 - n)
+                self.dc_updates.setdefault(t + 9 + n, []).append((r, u, weak))
+            self.los_events[t + 3 + n] = (px, py)
+            self.tag = (self.tag + self.L) & 0xffffffff
+        elif self.accepted_prev and not srst:
+            self.out[t + LATENCY] = (0, 0, 1, 0, None)
+        self.accepted_prev = 1 if accept else 0
+
+
+class Ted:
+    def __init__(self, lanes, cfg):
+        self.L = lanes; self.S = 2 * lanes; self.n = int(math.log2(self.S)); self.cfg = cfg
+        self.hist = [[(0, 0), (0, 0)] for _ in range(2)]
+        self.errors = {}   # edge of p1 -> (e, restart)
+        self.reset_state()
+        self.word = {}; self.locked = {}
+
+    def reset_state(self):
+        self.R = 0; self.F = 0; self.w = 0
+        self.count = 0; self.bad = 0; self.start = 0
+        self.p1 = None; self.p2 = None; self.p3 = None; self.tok4 = None; self.res5 = None
+        self.lock = 0
+
+    def step(self, t, srst, enable, out):
+        n = self.n
+        # pipeline registers visible during t: p1 (prop, inc, en, restart), p2 (prop), p3 (over, R, restart)
+        new = {}
+        # input beat on the TED input in cycle t: error reaches p1 at edge t+3+n
+        if out is not None and out[0]:
+            restart = out[1]; samples = out[4]
+            e = 0
+            for p in range(2):
+                ext = ([(0, 0), (0, 0)] if restart else self.hist[p]) + samples[p]
+                self.hist[p] = samples[p][-2:]
+                for j in range(self.L):
+                    mid = ext[2 * j + 1]; a = ext[2 * j + 2]; b = ext[2 * j]
+                    e += mid[0] * (a[0] - b[0]) + mid[1] * (a[1] - b[1])
+            self.errors[t + 3 + n] = (e, restart)
+        # edge ending t
+        ev = self.errors.pop(t, None)
+        new_p1 = None
+        if ev is not None:
+            e, restart = ev
+            prop = clamp((e << 8) >> self.cfg.kp, -(1 << 25), 1 << 25)
+            inc = clamp((e << 16) >> self.cfg.ki, -(1 << 32), 1 << 32)
+            new_p1 = (prop, inc, e >> n, restart)
+        new_p2 = None; new_p3 = None; new_tok4 = None; new_res5 = None
+        R, F, w = self.R, self.F, self.w
+        count, bad, start, lock = self.count, self.bad, self.start, self.lock
+        if self.p1 is not None:
+            prop, inc, en, restart = self.p1
+            base = 0 if restart else self.R
+            R = clamp(base + inc, -(1 << 31), (1 << 31) - 1)
+            fb = 0 if restart else self.F
+            F = fb - (fb >> (11 - n)) + en
+            new_p2 = (prop, restart)
+        if self.p2 is not None:
+            prop, restart = self.p2
+            w = clamp(prop + (self.R >> 8), -(1 << 23), (1 << 23) - 1)
+            lim = self.cfg.err_lim << (11 - n)
+            over = 1 if (self.F >= lim or self.F <= -lim) else 0
+            new_p3 = (over, self.R, restart)
+        if self.p3 is not None:
+            over, Rb, restart = self.p3
+            first = restart or self.count == 0
+            beats = 1 if first else self.count + 1
+            W = max(self.cfg.window, 1)
+            sv = 0 if restart else self.start
+            bv = (0 if first else self.bad) | over
+            drift = Rb - sv
+            if beats >= W:
+                new_tok4 = (restart, 1, bv, drift); count, bad, start = 0, 0, Rb
+            else:
+                new_tok4 = (restart, 0, bv, drift); count, bad, start = beats, bv, sv
+        if self.tok4 is not None:
+            restart, end, bv, drift = self.tok4
+            dl = self.cfg.drift_lim << 12
+            new_res5 = (restart, end, bv, 1 if (drift >= dl or drift <= -dl) else 0)
+        if self.res5 is not None:
+            restart, end, bv, dov = self.res5
+            if end:
+                lock = 1 if (not bv and not dov) else 0
+            elif restart:
+                lock = 0
+        # registers without enable clear: p1 and the stage carries
+        self.p1 = new_p1; self.p2 = new_p2; self.p3 = new_p3
+        if srst:
+            self.reset_state(); self.p1 = self.p2 = self.p3 = None; self.errors = {}
+        elif not enable:
+            self.R = self.F = self.w = 0; self.count = self.bad = self.start = 0
+            self.tok4 = self.res5 = None; self.lock = 0
+        else:
+            self.R, self.F, self.w = R, F, w
+            self.count, self.bad, self.start, self.lock = count, bad, start, lock
+            self.tok4 = new_tok4; self.res5 = new_res5
+        self.word[t + 1] = self.w; self.locked[t + 1] = self.lock

@@ -1,0 +1,270 @@
+`include "mkb_assert.svh"
+
+module mkb_ted_loop
+  import mkb_pkg::*;
+#(
+    localparam int unsigned LEVELS   = $clog2(SAMPLES),
+    localparam int unsigned ERROR_W  = 2 * SAMPLE_W + 2 + LEVELS,
+    localparam int unsigned INTEG_W  = 32,
+    localparam int unsigned INTEG_FRAC = 8,
+    localparam int unsigned PROP_SHIFT = 8,
+    localparam int unsigned INC_SHIFT  = 16,
+    localparam int unsigned PROP_W   = FREQ_W + 3,
+    localparam int unsigned INC_W    = INTEG_W + 2,
+    localparam int unsigned FILTER_W = 32,
+    localparam int unsigned FILTER_LEAK = 11 - LEVELS,
+    localparam int unsigned DRIFT_UNIT = 12,
+    localparam int unsigned WINDOW_COUNT_W  = 16
+) (
+    input  logic                      clk_i,
+    // the assertions sample the reset synchronously
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                      rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                      srst_i,
+    input  logic                      enable_i,
+    input  logic                      valid_i,
+    input  logic                      restart_i,
+    input  logic signed [ERROR_W-1:0] error_i,
+    input  ted_cfg_t                  cfg_i,
+    output logic signed [ FREQ_W-1:0] freq_word_o,
+    output logic                      locked_o
+);
+
+  localparam int unsigned PROP_FULL_W = ERROR_W + PROP_SHIFT;
+  localparam int unsigned INC_FULL_W = ERROR_W + INC_SHIFT;
+  localparam logic signed [PROP_FULL_W-1:0] PROP_LIMIT = PROP_FULL_W'(64'sd1 <<< (FREQ_W + 1));
+  localparam logic signed [INC_FULL_W-1:0] INC_LIMIT = INC_FULL_W'(64'sd1 <<< INTEG_W);
+  localparam logic signed [INTEG_W-1:0] INTEG_MAX = {1'b0, {(INTEG_W - 1) {1'b1}}};
+  localparam logic signed [INTEG_W-1:0] INTEG_MIN = {1'b1, {(INTEG_W - 1) {1'b0}}};
+  localparam logic signed [FREQ_W-1:0] WORD_MAX = {1'b0, {(FREQ_W - 1) {1'b1}}};
+  localparam logic signed [FREQ_W-1:0] WORD_MIN = {1'b1, {(FREQ_W - 1) {1'b0}}};
+
+  localparam logic signed [FILTER_W-1:0] TERM_LIMIT = 1 <<< (2 * SAMPLE_W + 1);
+
+  typedef struct packed {
+    logic valid;
+    logic restart;
+    logic window_end;
+    logic bad;
+    logic signed [INTEG_W:0] drift;
+  } window_token_t;
+
+  typedef struct packed {
+    logic valid;
+    logic restart;
+    logic window_end;
+    logic bad;
+    logic drift_over;
+  } window_result_t;
+
+  // stage valid and restart, p1 to p3
+  logic           [               3:1] valid_q;
+  logic           [               3:1] restart_q;
+
+  // p1
+  logic signed    [   PROP_FULL_W-1:0] prop_full;
+  logic signed    [    INC_FULL_W-1:0] inc_full;
+  logic signed    [        PROP_W-1:0] prop_q;
+  logic signed    [         INC_W-1:0] inc_q;
+  logic signed    [      FILTER_W-1:0] term_mean_q;
+
+  // p2
+  logic signed    [        PROP_W-1:0] prop_s2;
+  logic signed    [       INTEG_W-1:0] integ_q;
+  logic signed    [       INTEG_W-1:0] integ_base;
+  logic signed    [       INTEG_W+2:0] integ_next;
+  logic signed    [      FILTER_W-1:0] filter_q;
+  logic signed    [      FILTER_W-1:0] filter_base;
+
+  // p3
+  logic signed    [          PROP_W:0] word_next;
+  logic signed    [       INTEG_W-1:0] integ_s3;
+  logic                                over_s3;
+  logic signed    [      FILTER_W-1:0] error_limit;
+
+  // p4 window state
+  logic           [WINDOW_COUNT_W-1:0] count_q;
+  logic                                bad_q;
+  logic signed    [       INTEG_W-1:0] start_q;
+  logic                                first;
+  logic           [  WINDOW_COUNT_W:0] beats;
+  logic           [  WINDOW_COUNT_W:0] window_len;
+  logic signed    [       INTEG_W-1:0] start_value;
+  logic                                bad_value;
+  window_token_t                       token_s4;
+
+  // p5
+  window_result_t                      result_s5;
+  logic signed    [         INTEG_W:0] drift_limit;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q   <= '0;
+      restart_q <= '0;
+    end else if (srst_i) begin
+      valid_q   <= '0;
+      restart_q <= '0;
+    end else begin
+      valid_q   <= {valid_q[2:1], valid_i};
+      restart_q <= {restart_q[2:1], restart_i};
+    end
+  end
+
+  // the error filter averages about 2,048 gardner terms in every build
+  // p1: proportional term, integrator step and per-term error
+  assign prop_full = (PROP_FULL_W'(error_i) <<< PROP_SHIFT) >>> cfg_i.kp_shift;
+  assign inc_full  = (INC_FULL_W'(error_i) <<< INC_SHIFT) >>> cfg_i.ki_shift;
+
+  always_ff @(posedge clk_i) begin
+    if (prop_full > PROP_LIMIT) begin
+      prop_q <= PROP_W'(PROP_LIMIT);
+    end else if (prop_full < -PROP_LIMIT) begin
+      prop_q <= -PROP_W'(PROP_LIMIT);
+    end else begin
+      prop_q <= PROP_W'(prop_full);
+    end
+    if (inc_full > INC_LIMIT) begin
+      inc_q <= INC_W'(INC_LIMIT);
+    end else if (inc_full < -INC_LIMIT) begin
+      inc_q <= -INC_W'(INC_LIMIT);
+    end else begin
+      inc_q <= INC_W'(inc_full);
+    end
+    term_mean_q <= FILTER_W'(error_i >>> LEVELS);
+  end
+
+  // p2: integrator and filtered error
+  assign integ_base  = restart_q[1] ? '0 : integ_q;
+  assign integ_next  = (INTEG_W + 3)'(integ_base) + (INTEG_W + 3)'(inc_q);
+  assign filter_base = restart_q[1] ? '0 : filter_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      integ_q  <= '0;
+      filter_q <= '0;
+    end else if (srst_i || !enable_i) begin
+      integ_q  <= '0;
+      filter_q <= '0;
+    end else if (valid_q[1]) begin
+      if (integ_next > (INTEG_W + 3)'(INTEG_MAX)) begin
+        integ_q <= INTEG_MAX;
+      end else if (integ_next < (INTEG_W + 3)'(INTEG_MIN)) begin
+        integ_q <= INTEG_MIN;
+      end else begin
+        integ_q <= INTEG_W'(integ_next);
+      end
+      filter_q <= filter_base - (filter_base >>> FILTER_LEAK) + term_mean_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    prop_s2 <= prop_q;
+  end
+
+  // p3: frequency word and error limit check
+  assign word_next   = (PROP_W + 1)'(prop_s2) + (PROP_W + 1)'(integ_q >>> INTEG_FRAC);
+  assign error_limit = FILTER_W'({cfg_i.lock_error_limit, {FILTER_LEAK{1'b0}}});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      freq_word_o <= '0;
+    end else if (srst_i || !enable_i) begin
+      freq_word_o <= '0;
+    end else if (valid_q[2]) begin
+      if (word_next > (PROP_W + 1)'(WORD_MAX)) begin
+        freq_word_o <= WORD_MAX;
+      end else if (word_next < (PROP_W + 1)'(WORD_MIN)) begin
+        freq_word_o <= WORD_MIN;
+      end else begin
+        freq_word_o <= FREQ_W'(word_next);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    over_s3  <= filter_q >= error_limit || filter_q <= -error_limit;
+    integ_s3 <= integ_q;
+  end
+
+  // p4: lock windows
+  assign first = restart_q[3] || count_q == '0;
+  assign beats = first ? (WINDOW_COUNT_W + 1)'(1) : (WINDOW_COUNT_W + 1)'(count_q) + 1'b1;
+  assign window_len = cfg_i.lock_window == '0 ? (WINDOW_COUNT_W + 1)'(1) : (WINDOW_COUNT_W + 1)'(cfg_i.lock_window);
+  assign start_value = restart_q[3] ? '0 : start_q;
+  assign bad_value = (!first && bad_q) || over_s3;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q  <= '0;
+      bad_q    <= 1'b0;
+      start_q  <= '0;
+      token_s4 <= '0;
+    end else if (srst_i || !enable_i) begin
+      count_q  <= '0;
+      bad_q    <= 1'b0;
+      start_q  <= '0;
+      token_s4 <= '0;
+    end else begin
+      token_s4 <= '0;
+      if (valid_q[3]) begin
+        token_s4.valid   <= 1'b1;
+        token_s4.restart <= restart_q[3];
+        token_s4.bad     <= bad_value;
+        token_s4.drift   <= (INTEG_W + 1)'(integ_s3) - (INTEG_W + 1)'(start_value);
+        if (beats >= window_len) begin
+          token_s4.window_end <= 1'b1;
+          count_q <= '0;
+          bad_q <= 1'b0;
+          start_q <= integ_s3;
+        end else begin
+          count_q <= WINDOW_COUNT_W'(beats);
+          bad_q   <= bad_value;
+          start_q <= start_value;
+        end
+      end
+    end
+  end
+
+  // p5: drift check
+  assign drift_limit = (INTEG_W + 1)'({cfg_i.lock_drift_limit, {DRIFT_UNIT{1'b0}}});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_s5 <= '0;
+    end else if (srst_i || !enable_i) begin
+      result_s5 <= '0;
+    end else begin
+      result_s5.valid      <= token_s4.valid;
+      result_s5.restart    <= token_s4.restart;
+      result_s5.window_end <= token_s4.window_end;
+      result_s5.bad        <= token_s4.bad;
+      result_s5.drift_over <= token_s4.drift >= drift_limit || token_s4.drift <= -drift_limit;
+    end
+  end
+
+  // p6: lock flag
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      locked_o <= 1'b0;
+    end else if (srst_i || !enable_i) begin
+      locked_o <= 1'b0;
+    end else if (result_s5.valid) begin
+      if (result_s5.window_end) begin
+        locked_o <= !result_s5.bad && !result_s5.drift_over;
+      end else if (result_s5.restart) begin
+        locked_o <= 1'b0;
+      end
+    end
+  end
+
+  `MKB_ASSERT(a_count_below_window, count_q == '0 || (WINDOW_COUNT_W + 1)'(count_q) < window_len,
+              clk_i, rst_ni)
+  `MKB_ASSERT(a_disabled_clear, !enable_i |=> integ_q == '0 && freq_word_o == '0 && !locked_o,
+              clk_i, rst_ni)
+  `MKB_ASSERT(a_filter_range, !valid_q[1] || term_mean_q < TERM_LIMIT && term_mean_q > -TERM_LIMIT,
+              clk_i, rst_ni)
+  `MKB_COVER(c_window_end, result_s5.valid && result_s5.window_end, clk_i, rst_ni)
+  `MKB_COVER(c_locked, locked_o, clk_i, rst_ni)
+
+endmodule
