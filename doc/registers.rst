@@ -262,7 +262,7 @@ test, small and large builds.
    * - ``INGRESS_LOOP``
      - 0x118
      - [3:0] dc_leak_shift, [11:8] iq_step_shift, [19:16] agc_step_shift
-     - 0x00060406
+     - 0x0006040A / 0x00060408 / 0x00060406
      - no
      - 
    * - ``INGRESS_AGC_TARGET``

@@ -20,6 +20,8 @@ uint32_t per_build(uint32_t test, uint32_t small, uint32_t large) {
 }  // namespace
 
 std::shared_ptr<ApbTransfer> program_modulation(Bench& bench, Modulation modulation) {
+  // the register chapter gives 338 as the 16-QAM constant-modulus radius
+  if (modulation == Modulation::qam16) bench.apb.write(MKB_ADAPT_CMA_RADIUS, 338);
   return bench.apb.write(MKB_MODULATION, modulation == Modulation::qam16 ? MKB_MODULATION_QAM16 : 0);
 }
 
@@ -52,7 +54,7 @@ std::vector<RegisterValue> reset_values() {
       {"MODULATION", MKB_MODULATION, 0},
       {"INGRESS_DELAY", MKB_INGRESS_DELAY, 0},
       {"INGRESS_FRAC", MKB_INGRESS_FRAC, 0},
-      {"INGRESS_LOOP", MKB_INGRESS_LOOP, 0x00060406},
+      {"INGRESS_LOOP", MKB_INGRESS_LOOP, per_build(0x0006040a, 0x00060408, 0x00060406)},
       {"INGRESS_AGC_TARGET", MKB_INGRESS_AGC_TARGET, 32768},
       {"INGRESS_LOS_THRESHOLD", MKB_INGRESS_LOS_THRESHOLD, 64},
       {"TED_GAIN", MKB_TED_GAIN, per_build(0x0d04, 0x0f07, 0x130b)},

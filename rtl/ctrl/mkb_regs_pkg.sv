@@ -203,7 +203,7 @@ package mkb_regs_pkg;
 
   function automatic word_t setting_reset(int unsigned index);
     case (index)
-      SET_INGRESS_LOOP: return 32'h0006_0406;
+      SET_INGRESS_LOOP: return by_build(32'h0006_040A, 32'h0006_0408, 32'h0006_0406);
       SET_INGRESS_AGC: return 32'd32768;
       SET_INGRESS_LOS: return 32'd64;
       SET_TED_GAIN: return by_build(32'h0D04, 32'h0F07, 32'h130B);

@@ -18,7 +18,7 @@ module tb_regs;
       '{"MODULATION", 'h100, 'h0, 'h1, 1},
       '{"INGRESS_DELAY", 'h110, 'h0, 'h1F1F1F1F, 0},
       '{"INGRESS_FRAC", 'h114, 'h0, 'hFFFFFFFF, 0},
-      '{"INGRESS_LOOP", 'h118, 'h00060406, 'h000F0F0F, 0},
+      '{"INGRESS_LOOP", 'h118, 'h0006040A, 'h000F0F0F, 0},
       '{"INGRESS_AGC_TARGET", 'h11C, 32768, 'hFFFF, 0},
       '{"INGRESS_LOS_THRESHOLD", 'h120, 64, 'hFFFF, 0},
       '{"TED_GAIN", 'h130, 'h0D04, 'h1F0F, 0},
