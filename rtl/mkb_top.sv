@@ -408,6 +408,10 @@ module mkb_top
   );
 
   `MKB_ASSERT_KNOWN(tvalid_known, m_axis_tvalid_o, clk_i, rst_sync_n)
+  `MKB_ASSERT(abort_only_on_last, m_axis_tvalid_o && m_axis_tuser_o[TUSER_ABORT] |-> m_axis_tlast_o,
+              clk_i, rst_sync_n)
+  `MKB_ASSERT_KNOWN(flags_known, m_axis_tvalid_o ? m_axis_tuser_o[TUSER_LOCK_LOST:TUSER_ABORT] : '0,
+                    clk_i, rst_sync_n)
   `MKB_ASSERT_KNOWN(pready_known, pready_o, clk_i, rst_sync_n)
   `MKB_ASSERT_KNOWN(irq_known, irq_o, clk_i, rst_sync_n)
 

@@ -28,13 +28,13 @@ package mkb_pkg;
   localparam int unsigned BITS_PER_SYM = 4;
   localparam int unsigned TAG_W = 32;
   localparam int unsigned NCO_W = 20;
+  localparam int unsigned NCO_PHASOR_W = 10;
   localparam int unsigned FREQ_W = 24;
   localparam int unsigned ALPHA_W = 16;
   localparam int unsigned WINDOW_W = 6;
   localparam int unsigned COUNT_W = 32;
 
   // fixed-point units
-  localparam int SAMPLE_ONE = 256;
   localparam int SYM_ONE = 256;
   localparam int COEF_ONE = 256;
   localparam int PHASOR_ONE = 1024;
