@@ -2,29 +2,379 @@
 
 module mkb_eq_adapt
   import mkb_pkg::*;
+  import mkb_eq_adapt_pkg::*;
 (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
-    input  logic                    srst_i,
+    input  logic           clk_i,
+    // the assertions sample the reset synchronously
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic           rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic           srst_i,
+    // only some fields of the metadata are needed here
+    /* verilator lint_off UNUSEDSIGNAL */
     input  meta_t          eq_in_meta_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  sample_beat_t   eq_in_sample_i,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  meta_t          eq_out_meta_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  sym_beat_t      eq_out_sym_i,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  meta_t          cpr_meta_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  sym_beat_t      cpr_z_i,
     input  decision_beat_t cpr_decision_i,
     input  phasor_beat_t   cpr_phasor_i,
-    input  logic                    bank_swap_i,
+    input  logic           bank_swap_i,
+    // singular_threshold is for the singularity guard, not built yet
+    /* verilator lint_off UNUSEDSIGNAL */
     input  adapt_cfg_t     cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  modulation_e    modulation_i,
+    // the command word also carries the commands of other units
+    /* verilator lint_off UNUSEDSIGNAL */
     input  acq_cmd_t       cmd_i,
-    output logic                    coef_load_o,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic           coef_load_o,
     output coef_bank_t     coef_o,
     output adapt_status_t  status_o
 );
 
-  assign coef_load_o = '0;
-  assign coef_o = '0;
-  assign status_o = '0;
+  // stages in clocks after the beat is on eq_out_meta_i or cpr_meta_i
+  localparam int unsigned CMA_ERROR_LATENCY = 7;
+  localparam int unsigned DD_ERROR_LATENCY = 9;
+  localparam int unsigned CMA_MERGE_STAGE = CMA_ERROR_LATENCY - 1;
+  localparam int unsigned DD_MERGE_STAGE = DD_ERROR_LATENCY - 1;
+  localparam int unsigned GRAD_TREE_LEVELS = (GRAD_LANES > 1) ? $clog2(GRAD_LANES) : 0;
+
+  // stages in clocks after the merge
+  localparam int unsigned ERROR_STAGE = 2;
+  localparam int unsigned UPDATE_STAGE = ERROR_STAGE + GRAD_TREE_LEVELS + 3;
+  localparam int unsigned DEPTH = 128;
+  localparam int unsigned PRIME_BEATS = (HISTORY + SAMPLES - 1) / SAMPLES;
+  localparam int unsigned PRIME_W = $clog2(PRIME_BEATS + 1);
+
+  typedef logic [POSITION_W-1:0] position_t;
+
+  typedef struct packed {
+    logic valid;
+    logic restart;
+    logic first;
+    logic last;
+    tag_t tag;
+    logic freeze;
+    logic [MU_W-1:0] mu;
+    logic [LEAK_W-1:0] leak_shift;
+  } beat_ctl_t;
+
+  function automatic beat_ctl_t beat_ctl(logic valid, logic restart, tag_t tag, position_t position,
+                                         logic freeze, logic [MU_W-1:0] mu,
+                                         logic [LEAK_W-1:0] leak_shift);
+    beat_ctl_t ctl;
+    ctl = '0;
+    ctl.valid = valid;
+    ctl.restart = restart;
+    ctl.first = valid && (restart || position == '0);
+    ctl.last = valid && ((restart ? '0 : position) == position_t'(BLOCK_BEATS - 1));
+    ctl.tag = tag;
+    ctl.freeze = freeze;
+    ctl.mu = mu;
+    ctl.leak_shift = leak_shift;
+    return ctl;
+  endfunction
+
+  position_t cma_position_q;
+  position_t dd_position_q;
+  beat_ctl_t [CMA_MERGE_STAGE:1] cma_ctl_q;
+  beat_ctl_t [DD_MERGE_STAGE:1] dd_ctl_q;
+  logic dd_select_q;
+  logic dd_select_prev_q;
+  logic dd_selected_q;
+  logic [PRIME_W-1:0] prime_q;
+  logic priming;
+  beat_ctl_t read;
+  beat_ctl_t merged;
+  beat_ctl_t [UPDATE_STAGE:1] merged_q;
+  grad_sym_t sym_q;
+  radii_t radii;
+  radii_t radii_q;
+  error_beat_t cma_error;
+  error_beat_t dd_error;
+  error_beat_t error_q;
+  window_beat_t window;
+  logic gradient_done;
+  gradient_bank_t gradient;
+  logic reseed_q;
+  logic swap_rows_q;
+  logic reseed_prev_q;
+  logic swap_rows_prev_q;
+  logic bypass_q;
+  logic bypass_prev_q;
+  logic seed;
+  logic swap_rows;
+  logic [POWER_OUT_W-1:0] error_power;
+  logic bank_swap_q;
+
+  // block positions of the two error streams
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cma_position_q <= '0;
+      dd_position_q  <= '0;
+    end else if (srst_i) begin
+      cma_position_q <= '0;
+      dd_position_q  <= '0;
+    end else begin
+      if (eq_out_meta_i.valid) begin
+        if (BLOCK_BEATS == 1) begin
+          cma_position_q <= '0;
+        end else begin
+          cma_position_q <= (eq_out_meta_i.restart ? '0 : cma_position_q) + 1'b1;
+        end
+      end
+      if (cpr_meta_i.valid) begin
+        if (BLOCK_BEATS == 1) begin
+          dd_position_q <= '0;
+        end else begin
+          dd_position_q <= (cpr_meta_i.restart ? '0 : dd_position_q) + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cma_ctl_q <= '0;
+      dd_ctl_q  <= '0;
+    end else if (srst_i) begin
+      cma_ctl_q <= '0;
+      dd_ctl_q  <= '0;
+    end else begin
+      cma_ctl_q <= {
+        cma_ctl_q[CMA_MERGE_STAGE-1:1],
+        beat_ctl(
+            eq_out_meta_i.valid,
+            eq_out_meta_i.restart,
+            eq_out_meta_i.tag,
+            cma_position_q,
+            cmd_i.adapt_freeze,
+            cfg_i.mu,
+            cfg_i.leak_shift
+        )
+      };
+      dd_ctl_q <= {
+        dd_ctl_q[DD_MERGE_STAGE-1:1],
+        beat_ctl(
+            cpr_meta_i.valid,
+            cpr_meta_i.restart,
+            cpr_meta_i.tag,
+            dd_position_q,
+            cmd_i.adapt_freeze,
+            cfg_i.mu,
+            cfg_i.leak_shift
+        )
+      };
+    end
+  end
+
+  // constant-modulus and radius-directed errors
+  always_comb begin
+    radii = '0;
+    radii.radius_directed = cmd_i.adapt_mode == ADAPT_RDE && modulation_i == MOD_QAM16;
+    radii.cma = cfg_i.cma_radius;
+    radii.inner = cfg_i.rde_radius_inner;
+    radii.middle = cfg_i.rde_radius_middle;
+    radii.outer = cfg_i.rde_radius_outer;
+    radii.inner_threshold =
+        radius_t'(({1'b0, cfg_i.rde_radius_inner} + {1'b0, cfg_i.rde_radius_middle}) >> 1);
+    radii.outer_threshold =
+        radius_t'(({1'b0, cfg_i.rde_radius_middle} + {1'b0, cfg_i.rde_radius_outer}) >> 1);
+  end
+
+  always_ff @(posedge clk_i) begin
+    radii_q <= radii;
+    for (int lane = 0; lane < GRAD_LANES; lane++) begin
+      for (int pol = 0; pol < POLS; pol++) begin
+        sym_q[lane][pol] <= eq_out_sym_i[pol][GRAD_STRIDE*lane];
+      end
+    end
+  end
+
+  mkb_eq_adapt_error u_error (
+      .clk_i  (clk_i),
+      .sym_i  (sym_q),
+      .radii_i(radii_q),
+      .error_o(cma_error)
+  );
+
+  // decision-directed error
+  mkb_eq_adapt_dd u_dd (
+      .clk_i       (clk_i),
+      .z_i         (cpr_z_i),
+      .decision_i  (cpr_decision_i),
+      .phasor_i    (cpr_phasor_i),
+      .quadrant_i  (cpr_meta_i.quadrant),
+      .nco_phase_i (cpr_meta_i.nco_phase),
+      .nco_step_i  (cpr_meta_i.nco_step),
+      .modulation_i(modulation_i),
+      .error_o     (dd_error)
+  );
+
+  // one stream enters the gradient
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dd_select_q <= 1'b0;
+      dd_select_prev_q <= 1'b0;
+      dd_selected_q <= 1'b0;
+      prime_q <= '0;
+      merged_q <= '0;
+    end else if (srst_i) begin
+      dd_select_q <= 1'b0;
+      dd_select_prev_q <= 1'b0;
+      dd_selected_q <= 1'b0;
+      prime_q <= '0;
+      merged_q <= '0;
+    end else begin
+      dd_select_q <= cmd_i.adapt_mode == ADAPT_DD;
+      dd_select_prev_q <= dd_select_q;
+      if (dd_select_q != dd_select_prev_q) begin
+        prime_q <= PRIME_W'(PRIME_BEATS - 1);
+      end else if (prime_q != '0) begin
+        prime_q <= prime_q - 1'b1;
+      end
+      dd_selected_q <= dd_select_q;
+      merged_q <= {merged_q[UPDATE_STAGE-1:1], merged};
+    end
+  end
+
+  // After a switch the delay line reads the new stream's first beats only to
+  // rebuild its history, because the history it holds belongs to the other
+  // stream.
+  assign priming = dd_select_q != dd_select_prev_q || prime_q != '0;
+
+  always_comb begin
+    read   = dd_select_q ? dd_ctl_q[DD_MERGE_STAGE] : cma_ctl_q[CMA_MERGE_STAGE];
+    merged = read;
+    if (priming) begin
+      merged.valid = 1'b0;
+      merged.first = 1'b0;
+      merged.last  = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    error_q <= dd_selected_q ? dd_error : cma_error;
+  end
+
+  // equalizer input kept until its errors are known
+  mkb_eq_delay_line #(
+      .DEPTH(DEPTH)
+  ) u_delay_line (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .srst_i        (srst_i),
+      .write_valid_i (eq_in_meta_i.valid),
+      .write_tag_i   (eq_in_meta_i.tag),
+      .write_sample_i(eq_in_sample_i),
+      .read_valid_i  (read.valid),
+      .read_restart_i(read.restart),
+      .read_tag_i    (read.tag),
+      .window_o      (window)
+  );
+
+  mkb_eq_adapt_grad u_grad (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .srst_i    (srst_i),
+      .valid_i   (merged_q[ERROR_STAGE].valid),
+      .first_i   (merged_q[ERROR_STAGE].first),
+      .last_i    (merged_q[ERROR_STAGE].last),
+      .error_i   (error_q),
+      .window_i  (window),
+      .done_o    (gradient_done),
+      .gradient_o(gradient)
+  );
+
+  // commands act on their rising edge
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reseed_q <= 1'b0;
+      swap_rows_q <= 1'b0;
+      reseed_prev_q <= 1'b0;
+      swap_rows_prev_q <= 1'b0;
+      bypass_q <= 1'b0;
+      bypass_prev_q <= 1'b0;
+    end else if (srst_i) begin
+      reseed_q <= 1'b0;
+      swap_rows_q <= 1'b0;
+      reseed_prev_q <= 1'b0;
+      swap_rows_prev_q <= 1'b0;
+      bypass_q <= 1'b0;
+      bypass_prev_q <= 1'b0;
+    end else begin
+      reseed_q <= cmd_i.adapt_reseed;
+      swap_rows_q <= cmd_i.adapt_swap_rows;
+      reseed_prev_q <= reseed_q;
+      swap_rows_prev_q <= swap_rows_q;
+      bypass_q <= cfg_i.bypass;
+      bypass_prev_q <= bypass_q;
+    end
+  end
+
+  assign seed = (bypass_q && !bypass_prev_q) || (reseed_q && !reseed_prev_q);
+  assign swap_rows = swap_rows_q && !swap_rows_prev_q;
+
+  mkb_eq_adapt_update u_update (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .srst_i      (srst_i),
+      .done_i      (gradient_done),
+      .gradient_i  (gradient),
+      .mu_i        (merged_q[UPDATE_STAGE].mu),
+      .leak_shift_i(merged_q[UPDATE_STAGE].leak_shift),
+      .freeze_i    (merged_q[UPDATE_STAGE].freeze),
+      .seed_i      (seed),
+      .swap_rows_i (swap_rows),
+      .hold_i      (bypass_q),
+      .coef_load_o (coef_load_o),
+      .coef_o      (coef_o)
+  );
+
+  // status
+  mkb_eq_adapt_power u_power (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .srst_i (srst_i),
+      .valid_i(merged_q[ERROR_STAGE].valid),
+      .first_i(merged_q[ERROR_STAGE].first),
+      .last_i (merged_q[ERROR_STAGE].last),
+      .error_i(error_q),
+      .power_o(error_power)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_swap_q <= 1'b0;
+    end else if (srst_i) begin
+      bank_swap_q <= 1'b0;
+    end else begin
+      bank_swap_q <= bank_swap_i;
+    end
+  end
+
+  assign status_o = '{singular_event: 1'b0, bank_swap: bank_swap_q, error_power: error_power};
+
+  `MKB_ASSERT_INIT(lanes_divide, LANES % GRAD_LANES == 0)
+  `MKB_ASSERT(gradient_done_aligned, gradient_done |-> merged_q[UPDATE_STAGE].last, clk_i, rst_ni)
+  `MKB_ASSERT(first_out_beat_restarts, eq_out_meta_i.valid && !$past(eq_out_meta_i.valid)
+                                       |-> eq_out_meta_i.restart, clk_i, rst_ni)
+  `MKB_ASSERT(first_cpr_beat_restarts, cpr_meta_i.valid && !$past(cpr_meta_i.valid)
+                                       |-> cpr_meta_i.restart, clk_i, rst_ni)
+  `MKB_ASSERT(cpr_tag_steps_by_lanes,
+              cpr_meta_i.valid && !cpr_meta_i.restart |-> cpr_meta_i.tag == $past(cpr_meta_i.tag)
+              + LANES, clk_i, rst_ni)
+  `MKB_ASSERT_NEVER(gradient_while_priming, priming && merged.valid, clk_i, rst_ni)
+  `MKB_ASSERT_KNOWN(out_valid_known, eq_out_meta_i.valid, clk_i, rst_ni)
+  `MKB_ASSERT_KNOWN(cpr_valid_known, cpr_meta_i.valid, clk_i, rst_ni)
+  `MKB_ASSERT_KNOWN(command_known, cmd_i, clk_i, rst_ni)
 
 endmodule

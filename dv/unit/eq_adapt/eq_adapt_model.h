@@ -1,0 +1,496 @@
+#ifndef EQ_ADAPT_MODEL_H
+#define EQ_ADAPT_MODEL_H
+
+#include <array>
+#include <cmath>
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <vector>
+
+#include "layout.h"
+
+// Reference model of the equalizer adaptation, written from its chapter of
+// the specification. It is clocked once per cycle with the inputs of that
+// cycle and tells what the outputs must be in each cycle.
+
+struct Cplx {
+  int64_t re = 0;
+  int64_t im = 0;
+};
+
+using Bank = std::array<std::array<Cplx, kNtaps>, 4>;
+
+struct InBeat {
+  bool valid = false;
+  bool restart = false;
+  uint32_t tag = 0;
+  Cplx sample[kPols][kSamples];
+};
+
+struct OutBeat {
+  bool valid = false;
+  bool restart = false;
+  uint32_t tag = 0;
+  Cplx sym[kPols][kLanes];
+};
+
+// carrier recovery output: z, decision bits, phasor and the beat's fields
+struct CprBeat {
+  bool valid = false;
+  bool restart = false;
+  uint32_t tag = 0;
+  Cplx z[kPols][kLanes];
+  int decision[kPols][kLanes] = {};
+  Cplx phasor[kPols][kLanes];
+  int quadrant[kPols] = {};
+  uint32_t nco_phase = 0;
+  uint32_t nco_step = 0;
+};
+
+// decision_t bits: q_outer, q_neg, i_outer, i_neg from bit 3 down
+constexpr int kDecisionINeg = 1;
+constexpr int kDecisionIOuter = 2;
+constexpr int kDecisionQNeg = 4;
+constexpr int kDecisionQOuter = 8;
+
+// phasor table of the Shared arithmetic chapter
+inline Cplx table_phasor(uint32_t phase, int phase_w) {
+  const double angle = 2.0 * 3.14159265358979323846 * phase / static_cast<double>(1u << phase_w);
+  Cplx p;
+  p.re = std::lround(1024.0 * std::cos(angle));
+  p.im = std::lround(1024.0 * std::sin(angle));
+  return p;
+}
+
+struct Controls {
+  int mode = kModeCma;
+  bool qam16 = false;
+  int64_t cma_radius = 256;
+  int64_t inner = 51;
+  int64_t middle = 256;
+  int64_t outer = 461;
+  int64_t mu = 0;
+  int leak_shift = 0;
+  bool freeze = false;
+  bool reseed = false;
+  bool swap_rows = false;
+  bool bypass = false;
+};
+
+inline int64_t sat(int64_t value, int width) {
+  const int64_t max = (int64_t{1} << (width - 1)) - 1;
+  const int64_t min = -(int64_t{1} << (width - 1));
+  return value > max ? max : (value < min ? min : value);
+}
+
+inline int64_t floor_shift(int64_t value, int shift) { return value >> shift; }
+
+class EqAdaptModel {
+ public:
+  static constexpr int kTapW = 32;
+  static constexpr int kTapFrac = 22;
+  static constexpr int64_t kTapOne = int64_t{256} << kTapFrac;
+  // clocks from a stream's port to the merge, and from the merge on
+  static constexpr int kTakeEq = 6;
+  static constexpr int kTakeCpr = 8;
+  static constexpr int kUpdateWrite = 8 + kLogGradLanes;
+  static constexpr int kPowerDelay = 5 + kLog4GradLanes;
+  static constexpr int kLoadDelay = 2;
+  static constexpr int kPrimeBeats = (kNtaps - 1 - kCentreOffset + kSamples - 1) / kSamples;
+
+  EqAdaptModel() { reset(); }
+
+  // outputs expected in the current cycle
+  bool load() const { return load_now_; }
+  const Bank& coef() const { return coef_now_; }
+  int64_t power() const { return power_now_; }
+  int64_t cycle_count() const { return cycle_; }
+  int64_t blocks_done() const { return blocks_; }
+  int64_t dd_blocks_done() const { return dd_blocks_; }
+  int64_t writes_done() const { return writes_; }
+
+  // advance over the clock edge that ends the current cycle
+  void clock(const InBeat& in, const OutBeat& out, const CprBeat& cpr, const Controls& ctl,
+             bool srst) {
+    store_input(in);
+    merge();
+    queue_beats(out, cpr, ctl);
+    write_taps(ctl);
+    if (srst) soft_reset();
+    ++cycle_;
+    publish();
+  }
+
+ private:
+  struct StoredBeat {
+    uint32_t run_start = 0;
+    Cplx sample[kPols][kSamples];
+  };
+
+  // a beat of either stream with its errors, on its way to the merge
+  struct Pending {
+    int64_t take = 0;
+    bool from_cpr = false;
+    bool valid = false;
+    bool restart = false;
+    bool first = false;
+    bool last = false;
+    uint32_t tag = 0;
+    Cplx error[kGradLanes][kPols];
+    int64_t mu = 0;
+    int leak_shift = 0;
+    bool freeze = false;
+  };
+
+  struct Update {
+    Bank gradient;
+    int64_t mu = 0;
+    int leak_shift = 0;
+    bool freeze = false;
+  };
+
+  static Bank spike_taps() {
+    Bank bank{};
+    bank[0][kCentreTap].re = kTapOne;
+    bank[3][kCentreTap].re = kTapOne;
+    return bank;
+  }
+
+  static Bank round_bank(const Bank& taps) {
+    Bank bank{};
+    for (int filter = 0; filter < 4; ++filter) {
+      for (int tap = 0; tap < kNtaps; ++tap) {
+        bank[filter][tap].re = round_tap(taps[filter][tap].re);
+        bank[filter][tap].im = round_tap(taps[filter][tap].im);
+      }
+    }
+    return bank;
+  }
+
+  static int64_t round_tap(int64_t tap) {
+    const int64_t value = floor_shift(tap + (int64_t{1} << (kTapFrac - 1)), kTapFrac);
+    return value > 511 ? 511 : value;
+  }
+
+  void reset() {
+    taps_ = spike_taps();
+    coef_now_ = round_bank(taps_);
+    load_now_ = false;
+    power_now_ = 0;
+    clear_pipeline();
+  }
+
+  void clear_pipeline() {
+    open_ = false;
+    block_gradient_ = Bank{};
+    block_power_ = 0;
+    updates_.clear();
+    loads_.clear();
+    powers_.clear();
+    reseed_q_ = swap_q_ = bypass_q_ = false;
+    reseed_prev_q_ = swap_prev_q_ = bypass_prev_q_ = false;
+    eq_position_ = cpr_position_ = 0;
+    eq_queue_.clear();
+    cpr_queue_.clear();
+    select_dd_q_ = select_dd_prev_q_ = false;
+    prime_left_ = 0;
+  }
+
+  void soft_reset() {
+    taps_ = spike_taps();
+    coef_next_override_ = true;
+    clear_pipeline();
+  }
+
+  void store_input(const InBeat& in) {
+    if (!in.valid) return;
+    if (in.restart) run_start_ = in.tag;
+    StoredBeat& beat = inputs_[in.tag];
+    beat.run_start = run_start_;
+    for (int pol = 0; pol < kPols; ++pol)
+      for (int s = 0; s < kSamples; ++s) beat.sample[pol][s] = in.sample[pol][s];
+    // keep the map short
+    while (!inputs_.empty() && in.tag - inputs_.begin()->first > 256u * kLanes) {
+      inputs_.erase(inputs_.begin());
+    }
+  }
+
+  // sample i of polarization pol as the filter saw it for a beat of run_start
+  Cplx sample_at(int pol, int64_t index, uint32_t run_start) const {
+    if (index < 2 * static_cast<int64_t>(run_start)) return Cplx{};
+    const uint32_t tag = static_cast<uint32_t>((index / kSamples) * kLanes);
+    auto found = inputs_.find(tag);
+    if (found == inputs_.end()) {
+      missing_input_ = true;
+      return Cplx{};
+    }
+    return found->second.sample[pol][index % kSamples];
+  }
+
+  Cplx error_of(const Cplx& y, const Controls& ctl) const {
+    const int64_t modulus = floor_shift(y.re * y.re + y.im * y.im, 8);
+    int64_t radius = ctl.cma_radius;
+    if (ctl.mode == kModeRde && ctl.qam16) {
+      const int64_t t1 = floor_shift(ctl.inner + ctl.middle, 1);
+      const int64_t t2 = floor_shift(ctl.middle + ctl.outer, 1);
+      radius = modulus < t1 ? ctl.inner : (modulus < t2 ? ctl.middle : ctl.outer);
+    }
+    const int64_t deviation = modulus - radius;
+    Cplx error;
+    error.re = sat(floor_shift(y.re * deviation, 6), 16);
+    error.im = sat(floor_shift(y.im * deviation, 6), 16);
+    return error;
+  }
+
+  Cplx dd_error_of(const CprBeat& cpr, int pol, int lane, bool qam16) const {
+    const int bits = cpr.decision[pol][lane];
+    auto level = [&](bool negative, bool outer) -> int64_t {
+      const int64_t magnitude = qam16 ? (outer ? 243 : 81) : 181;
+      return negative ? -magnitude : magnitude;
+    };
+    const Cplx point{level(bits & kDecisionINeg, bits & kDecisionIOuter),
+                     level(bits & kDecisionQNeg, bits & kDecisionQOuter)};
+    const Cplx diff{cpr.z[pol][lane].re - point.re, cpr.z[pol][lane].im - point.im};
+    const Cplx& v = cpr.phasor[pol][lane];
+    Cplx back{floor_shift(diff.re * v.re - diff.im * v.im + 128, 8),
+              floor_shift(diff.re * v.im + diff.im * v.re + 128, 8)};
+    Cplx turned = back;
+    switch (cpr.quadrant[pol]) {
+      case 1: turned = Cplx{-back.im, back.re}; break;
+      case 2: turned = Cplx{-back.re, -back.im}; break;
+      case 3: turned = Cplx{back.im, -back.re}; break;
+      default: break;
+    }
+    const uint32_t phase = (cpr.nco_phase + static_cast<uint32_t>(lane) * cpr.nco_step) & 0xFFFFFu;
+    const Cplx p = table_phasor(phase >> 10, 10);
+    Cplx error;
+    error.re = sat(floor_shift(turned.re * p.re - turned.im * p.im, 10), 16);
+    error.im = sat(floor_shift(turned.re * p.im + turned.im * p.re, 10), 16);
+    return error;
+  }
+
+  // positions and errors at each stream's port
+  void queue_beats(const OutBeat& out, const CprBeat& cpr, const Controls& ctl) {
+    Pending eq;
+    eq.take = cycle_ + kTakeEq;
+    if (out.valid) {
+      const int position = out.restart ? 0 : eq_position_;
+      eq_position_ = (position + 1) % kBlockBeats;
+      eq.valid = true;
+      eq.restart = out.restart;
+      eq.first = position == 0;
+      eq.last = position == kBlockBeats - 1;
+      eq.tag = out.tag;
+      for (int index = 0; index < kGradLanes; ++index)
+        for (int pol = 0; pol < kPols; ++pol)
+          eq.error[index][pol] = error_of(out.sym[pol][index * kGradStride], ctl);
+    }
+    eq.mu = ctl.mu;
+    eq.leak_shift = ctl.leak_shift;
+    eq.freeze = ctl.freeze;
+    eq_queue_.push_back(eq);
+
+    Pending dd;
+    dd.take = cycle_ + kTakeCpr;
+    dd.from_cpr = true;
+    if (cpr.valid) {
+      const int position = cpr.restart ? 0 : cpr_position_;
+      cpr_position_ = (position + 1) % kBlockBeats;
+      dd.valid = true;
+      dd.restart = cpr.restart;
+      dd.first = position == 0;
+      dd.last = position == kBlockBeats - 1;
+      dd.tag = cpr.tag;
+      for (int index = 0; index < kGradLanes; ++index)
+        for (int pol = 0; pol < kPols; ++pol)
+          dd.error[index][pol] = dd_error_of(cpr, pol, index * kGradStride, ctl.qam16);
+    }
+    dd.mu = ctl.mu;
+    dd.leak_shift = ctl.leak_shift;
+    dd.freeze = ctl.freeze;
+    cpr_queue_.push_back(dd);
+
+    select_dd_prev_q_ = select_dd_q_;
+    select_dd_q_ = ctl.mode == kModeDd;
+  }
+
+  // the stream chosen in this clock enters the gradient
+  void merge() {
+    Pending eq, dd;
+    if (!eq_queue_.empty() && eq_queue_.front().take == cycle_) {
+      eq = eq_queue_.front();
+      eq_queue_.pop_front();
+    }
+    if (!cpr_queue_.empty() && cpr_queue_.front().take == cycle_) {
+      dd = cpr_queue_.front();
+      cpr_queue_.pop_front();
+    }
+    Pending taken = select_dd_q_ ? dd : eq;
+    if (select_dd_q_ != select_dd_prev_q_) {
+      prime_left_ = kPrimeBeats - 1;
+      taken.valid = false;
+    } else if (prime_left_ > 0) {
+      --prime_left_;
+      taken.valid = false;
+    }
+    take(taken);
+  }
+
+  void take(const Pending& beat) {
+    if (!beat.valid) {
+      open_ = false;
+      return;
+    }
+    if (beat.first) {
+      block_gradient_ = Bank{};
+      block_power_ = 0;
+    }
+    const bool counted = beat.first || open_;
+
+    auto found = inputs_.find(beat.tag);
+    const uint32_t run_start = found == inputs_.end() ? beat.tag : found->second.run_start;
+    if (found == inputs_.end()) missing_input_ = true;
+
+    for (int lane_index = 0; lane_index < kGradLanes; ++lane_index) {
+      const int lane = lane_index * kGradStride;
+      const int64_t symbol = static_cast<int64_t>(beat.tag) + lane;
+      for (int pol = 0; pol < kPols; ++pol) {
+        const int64_t short_re = floor_shift(beat.error[lane_index][pol].re, 4);
+        const int64_t short_im = floor_shift(beat.error[lane_index][pol].im, 4);
+        block_power_ += short_re * short_re + short_im * short_im;
+      }
+      for (int a = 0; a < kPols; ++a) {
+        const Cplx& e = beat.error[lane_index][a];
+        for (int b = 0; b < kPols; ++b) {
+          for (int tap = 0; tap < kNtaps; ++tap) {
+            const Cplx x = sample_at(b, 2 * symbol + kCentreOffset - tap, run_start);
+            Cplx& g = block_gradient_[kPols * a + b][tap];
+            g.re += e.re * x.re + e.im * x.im;
+            g.im += e.im * x.re - e.re * x.im;
+          }
+        }
+      }
+    }
+
+    open_ = counted && !beat.last;
+    if (beat.last && counted) {
+      Update update;
+      update.gradient = block_gradient_;
+      update.mu = beat.mu;
+      update.leak_shift = beat.leak_shift;
+      update.freeze = beat.freeze;
+      updates_[cycle_ + kUpdateWrite] = update;
+      const int64_t mean = block_power_ / (2 * kGradPerBlock);
+      powers_[cycle_ + kPowerDelay] = mean > 65535 ? 65535 : mean;
+      ++blocks_;
+      if (beat.from_cpr) ++dd_blocks_;
+    }
+  }
+
+  void apply_update(const Update& update) {
+    for (int filter = 0; filter < 4; ++filter) {
+      for (int tap = 0; tap < kNtaps; ++tap) {
+        const int64_t grads[2] = {update.gradient[filter][tap].re, update.gradient[filter][tap].im};
+        int64_t* accs[2] = {&taps_[filter][tap].re, &taps_[filter][tap].im};
+        for (int part = 0; part < 2; ++part) {
+          const int64_t step = sat(floor_shift(update.mu * grads[part], 8), kTapW);
+          const int64_t leak = update.leak_shift ? floor_shift(*accs[part], update.leak_shift) : 0;
+          *accs[part] = sat(*accs[part] - step - leak, kTapW);
+        }
+      }
+    }
+  }
+
+  void write_taps(const Controls& ctl) {
+    const bool bypass_rise = bypass_q_ && !bypass_prev_q_;
+    const bool reseed_rise = reseed_q_ && !reseed_prev_q_;
+    const bool swap_rise = swap_q_ && !swap_prev_q_;
+    auto due = updates_.find(cycle_);
+    bool written = false;
+    if (bypass_q_) {
+      if (bypass_rise || reseed_rise) {
+        taps_ = spike_taps();
+        written = true;
+      }
+    } else if (reseed_rise) {
+      taps_ = spike_taps();
+      written = true;
+    } else if (swap_rise) {
+      const Bank old = taps_;
+      taps_[0] = old[2];
+      taps_[2] = old[0];
+      taps_[1] = old[3];
+      taps_[3] = old[1];
+      written = true;
+    } else if (due != updates_.end() && !due->second.freeze) {
+      apply_update(due->second);
+      written = true;
+    }
+    if (due != updates_.end()) updates_.erase(due);
+    if (written) {
+      loads_[cycle_ + kLoadDelay] = round_bank(taps_);
+      ++writes_;
+    }
+    reseed_prev_q_ = reseed_q_;
+    swap_prev_q_ = swap_q_;
+    bypass_prev_q_ = bypass_q_;
+    reseed_q_ = ctl.reseed;
+    swap_q_ = ctl.swap_rows;
+    bypass_q_ = ctl.bypass;
+  }
+
+  void publish() {
+    load_now_ = false;
+    if (coef_next_override_) {
+      coef_now_ = round_bank(spike_taps());
+      power_now_ = 0;
+      coef_next_override_ = false;
+    }
+    auto load = loads_.find(cycle_);
+    if (load != loads_.end()) {
+      coef_now_ = load->second;
+      load_now_ = true;
+      loads_.erase(load);
+    }
+    auto power = powers_.find(cycle_);
+    if (power != powers_.end()) {
+      power_now_ = power->second;
+      powers_.erase(power);
+    }
+  }
+
+ public:
+  mutable bool missing_input_ = false;
+
+ private:
+  int64_t cycle_ = 0;
+  int64_t blocks_ = 0;
+  int64_t dd_blocks_ = 0;
+  int64_t writes_ = 0;
+  Bank taps_{};
+  Bank coef_now_{};
+  bool load_now_ = false;
+  int64_t power_now_ = 0;
+  bool coef_next_override_ = false;
+
+  std::map<uint32_t, StoredBeat> inputs_;
+  uint32_t run_start_ = 0;
+  int eq_position_ = 0;
+  int cpr_position_ = 0;
+  std::deque<Pending> eq_queue_;
+  std::deque<Pending> cpr_queue_;
+  bool select_dd_q_ = false;
+  bool select_dd_prev_q_ = false;
+  int prime_left_ = 0;
+  bool open_ = false;
+  Bank block_gradient_{};
+  int64_t block_power_ = 0;
+  std::map<int64_t, Update> updates_;
+  std::map<int64_t, Bank> loads_;
+  std::map<int64_t, int64_t> powers_;
+  bool reseed_q_ = false, swap_q_ = false, bypass_q_ = false;
+  bool reseed_prev_q_ = false, swap_prev_q_ = false, bypass_prev_q_ = false;
+};
+
+#endif

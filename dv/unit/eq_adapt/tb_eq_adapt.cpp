@@ -1,0 +1,375 @@
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <memory>
+#include <random>
+#include <string>
+
+#include "Vmkb_eq_adapt.h"
+#include "bits.h"
+#include "eq_adapt_model.h"
+#include "verilated.h"
+
+// Bit-exact check of mkb_eq_adapt against the reference model: random
+// equalizer input, equalizer output and carrier recovery beats, gaps,
+// commands, modes, settings and software resets in mid-traffic. Every cycle
+// the shadow bank, its load strobe, the error power and the swap status are
+// compared.
+
+namespace {
+
+struct Stimulus {
+  std::mt19937_64 rng;
+  explicit Stimulus(uint64_t seed) : rng(seed) {}
+
+  int64_t uniform(int64_t low, int64_t high) {
+    return std::uniform_int_distribution<int64_t>(low, high)(rng);
+  }
+  bool chance(double probability) { return std::bernoulli_distribution(probability)(rng); }
+
+  int64_t sample() {
+    if (chance(0.03)) return chance(0.5) ? 511 : -512;
+    return uniform(-300, 300);
+  }
+
+  Cplx phasor() {
+    if (chance(0.05)) return Cplx{uniform(-2048, 2047), uniform(-2048, 2047)};
+    const double angle = std::uniform_real_distribution<double>(0, 6.283185307179586)(rng);
+    return Cplx{std::lround(1024 * std::cos(angle)) + uniform(-30, 30),
+                std::lround(1024 * std::sin(angle)) + uniform(-30, 30)};
+  }
+
+  Cplx symbol(bool qam16) {
+    Cplx y;
+    const double kind = std::uniform_real_distribution<double>(0, 1)(rng);
+    if (kind < 0.8) {
+      const int64_t level = qam16 ? (chance(0.5) ? 81 : 243) : 181;
+      const int64_t level_im = qam16 ? (chance(0.5) ? 81 : 243) : 181;
+      y.re = (chance(0.5) ? level : -level) + uniform(-40, 40);
+      y.im = (chance(0.5) ? level_im : -level_im) + uniform(-40, 40);
+    } else if (kind < 0.97) {
+      y.re = uniform(-600, 600);
+      y.im = uniform(-600, 600);
+    } else {
+      y.re = chance(0.5) ? 2047 : -2048;
+      y.im = uniform(-2048, 2047);
+    }
+    return y;
+  }
+};
+
+void pack_meta(Packed& packed, bool valid, bool restart, bool stop, uint32_t tag) {
+  packed.clear();
+  packed.set(meta::kValid, 1, valid);
+  packed.set(meta::kRestart, 1, restart);
+  packed.set(meta::kStop, 1, stop);
+  packed.set(meta::kTag, 32, tag);
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  int64_t cycles = 120000;
+  uint64_t seed = 1;
+  int out_delay = kEqLatency;
+  int cpr_delay = kEqLatency + 7 + 75;
+  for (int index = 1; index < argc; ++index) {
+    const std::string arg = argv[index];
+    if (arg.rfind("+cycles=", 0) == 0) cycles = std::stoll(arg.substr(8));
+    if (arg.rfind("+seed=", 0) == 0) seed = std::stoull(arg.substr(6));
+    if (arg.rfind("+delay=", 0) == 0) out_delay = std::stoi(arg.substr(7));
+    if (arg.rfind("+cpr_delay=", 0) == 0) cpr_delay = std::stoi(arg.substr(11));
+  }
+
+  auto dut = std::make_unique<Vmkb_eq_adapt>();
+  EqAdaptModel model;
+  Stimulus stim(seed);
+
+  Packed in_meta(meta::kWidth), out_meta(meta::kWidth), cpr_meta(meta::kWidth);
+  Packed in_sample(kSampleBeatW), out_sym(kSymBeatW);
+  Packed cfg_bits(cfg::kWidth), cmd_bits(cmd::kWidth);
+  Packed coef_bits(kCoefBankW), status_bits(status::kWidth);
+  Packed cpr_z(kSymBeatW), cpr_decision(kDecisionBeatW), cpr_phasor(kPhasorBeatW);
+
+  // equalizer output as the input delayed by out_delay clocks
+  struct Delayed {
+    bool valid = false, restart = false;
+    uint32_t tag = 0;
+  };
+  std::deque<Delayed> eq_pipe(out_delay);
+  std::deque<Delayed> cpr_pipe(cpr_delay);
+
+  Controls ctl;
+  uint32_t next_tag = 0;
+  bool in_valid_prev = false;
+  int run_left = 0, gap_left = 3;
+  bool need_restart = true;
+  int srst_left = 0;
+  bool bank_swap_prev = false;
+  bool reseed_hold = false;
+  int bypass_left = 0;
+
+  int64_t errors = 0, loads_seen = 0, nontrivial_loads = 0, saturated = 0;
+  auto report = [&](const char* what, int64_t cycle, int64_t got, int64_t want) {
+    if (errors < 20) {
+      std::printf("mismatch %s at cycle %lld: got %lld, expected %lld\n", what,
+                  static_cast<long long>(cycle), static_cast<long long>(got),
+                  static_cast<long long>(want));
+    }
+    ++errors;
+  };
+
+  dut->clk_i = 0;
+  dut->rst_ni = 0;
+  dut->srst_i = 0;
+  dut->eval();
+  dut->clk_i = 1;
+  dut->eval();
+  dut->clk_i = 0;
+  dut->rst_ni = 1;
+  dut->eval();
+
+  const Bank spike = model.coef();
+
+  for (int64_t cycle = 0; cycle < cycles; ++cycle) {
+    // settings and commands
+    if (stim.chance(0.002)) ctl.mode = static_cast<int>(stim.uniform(0, 2));
+    if (stim.chance(0.001)) ctl.qam16 = !ctl.qam16;
+    if (stim.chance(0.003)) {
+      static const int64_t kMus[] = {0, 1, 37, 300, 1200, 5000, 65535};
+      ctl.mu = kMus[stim.uniform(0, 6)];
+    }
+    if (stim.chance(0.003)) ctl.leak_shift = stim.chance(0.4) ? 0 : static_cast<int>(stim.uniform(1, 31));
+    if (stim.chance(0.002)) ctl.cma_radius = stim.chance(0.5) ? 256 : stim.uniform(0, 65535);
+    if (stim.chance(0.002)) {
+      ctl.inner = stim.uniform(0, 300);
+      ctl.middle = ctl.inner + stim.uniform(0, 400);
+      ctl.outer = ctl.middle + stim.uniform(0, 65535 - ctl.middle);
+    }
+    if (stim.chance(0.004)) ctl.freeze = !ctl.freeze;
+    if (reseed_hold) {
+      if (stim.chance(0.05)) reseed_hold = false;
+    } else if (stim.chance(0.0008)) {
+      reseed_hold = true;
+    }
+    ctl.reseed = reseed_hold || stim.chance(0.0005);
+    ctl.swap_rows = stim.chance(0.001);
+    if (bypass_left > 0) {
+      --bypass_left;
+    } else if (stim.chance(0.0004)) {
+      bypass_left = static_cast<int>(stim.uniform(1, 300));
+    }
+    ctl.bypass = bypass_left > 0;
+
+    // software reset now and then
+    bool srst = false;
+    if (srst_left > 0) {
+      --srst_left;
+      srst = true;
+    } else if (cycle > 1000 && stim.chance(0.00005)) {
+      srst_left = static_cast<int>(stim.uniform(0, 3));
+      srst = true;
+    }
+
+    // input beats in runs with gaps
+    InBeat in;
+    if (srst) {
+      run_left = 0;
+      gap_left = 2;
+      need_restart = true;
+    } else if (run_left > 0) {
+      --run_left;
+      in.valid = true;
+    } else if (gap_left > 0) {
+      --gap_left;
+      if (gap_left == 0) {
+        run_left = static_cast<int>(stim.uniform(20, 600));
+        need_restart = true;
+      }
+    } else {
+      gap_left = static_cast<int>(stim.chance(0.2) ? stim.uniform(10, 80) : stim.uniform(1, 6));
+    }
+    if (in.valid) {
+      in.restart = need_restart;
+      need_restart = false;
+      in.tag = next_tag;
+      next_tag += kLanes;
+      for (int pol = 0; pol < kPols; ++pol) {
+        for (int s = 0; s < kSamples; ++s) {
+          in.sample[pol][s].re = stim.sample();
+          in.sample[pol][s].im = stim.sample();
+        }
+      }
+    }
+    const bool in_stop = !in.valid && in_valid_prev;
+    if (std::getenv("TB_TRACE"))
+      std::printf("cycle %lld in %d/%d tag %u srst %d\n", static_cast<long long>(cycle), in.valid,
+                  in.restart, in.tag, srst);
+    in_valid_prev = in.valid;
+
+    OutBeat out;
+    const Delayed head = eq_pipe.front();
+    eq_pipe.pop_front();
+    eq_pipe.push_back(Delayed{in.valid, in.restart, in.tag});
+    const Delayed cpr_head = cpr_pipe.front();
+    cpr_pipe.pop_front();
+    cpr_pipe.push_back(Delayed{in.valid, in.restart, in.tag});
+    if (srst) {
+      for (auto& entry : eq_pipe) entry = Delayed{};
+      for (auto& entry : cpr_pipe) entry = Delayed{};
+    }
+    out.valid = head.valid;
+    out.restart = head.restart;
+    out.tag = head.tag;
+    for (int pol = 0; pol < kPols; ++pol)
+      for (int lane = 0; lane < kLanes; ++lane) out.sym[pol][lane] = stim.symbol(ctl.qam16);
+
+    CprBeat cpr;
+    cpr.valid = cpr_head.valid;
+    cpr.restart = cpr_head.restart;
+    cpr.tag = cpr_head.tag;
+    for (int pol = 0; pol < kPols; ++pol) {
+      cpr.quadrant[pol] = static_cast<int>(stim.uniform(0, 3));
+      for (int lane = 0; lane < kLanes; ++lane) {
+        cpr.z[pol][lane] = stim.symbol(ctl.qam16);
+        cpr.decision[pol][lane] = static_cast<int>(stim.uniform(0, 15));
+        cpr.phasor[pol][lane] = stim.phasor();
+      }
+    }
+    cpr.nco_phase = static_cast<uint32_t>(stim.uniform(0, (1 << 20) - 1));
+    cpr.nco_step = static_cast<uint32_t>(stim.uniform(0, (1 << 20) - 1));
+
+    const bool bank_swap = stim.chance(0.05);
+
+    // drive the ports
+    pack_meta(in_meta, in.valid, in.restart, in_stop, in.tag);
+    to_port(dut->eq_in_meta_i, in_meta);
+    in_sample.clear();
+    for (int pol = 0; pol < kPols; ++pol) {
+      for (int s = 0; s < kSamples; ++s) {
+        in_sample.set(sample_lsb(pol, s) + kSampleW, kSampleW, in.sample[pol][s].re);
+        in_sample.set(sample_lsb(pol, s), kSampleW, in.sample[pol][s].im);
+      }
+    }
+    to_port(dut->eq_in_sample_i, in_sample);
+    pack_meta(out_meta, out.valid, out.restart, false, out.tag);
+    to_port(dut->eq_out_meta_i, out_meta);
+    out_sym.clear();
+    for (int pol = 0; pol < kPols; ++pol) {
+      for (int lane = 0; lane < kLanes; ++lane) {
+        out_sym.set(sym_lsb(pol, lane) + kSymW, kSymW, out.sym[pol][lane].re);
+        out_sym.set(sym_lsb(pol, lane), kSymW, out.sym[pol][lane].im);
+      }
+    }
+    to_port(dut->eq_out_sym_i, out_sym);
+    pack_meta(cpr_meta, cpr.valid, cpr.restart, false, cpr.tag);
+    cpr_meta.set(meta::kQuadrant, 2, cpr.quadrant[0]);
+    cpr_meta.set(meta::kQuadrant + 2, 2, cpr.quadrant[1]);
+    cpr_meta.set(meta::kNcoPhase, 20, cpr.nco_phase);
+    cpr_meta.set(meta::kNcoStep, 20, cpr.nco_step);
+    to_port(dut->cpr_meta_i, cpr_meta);
+    cpr_z.clear();
+    cpr_decision.clear();
+    cpr_phasor.clear();
+    for (int pol = 0; pol < kPols; ++pol) {
+      for (int lane = 0; lane < kLanes; ++lane) {
+        cpr_z.set(sym_lsb(pol, lane) + kSymW, kSymW, cpr.z[pol][lane].re);
+        cpr_z.set(sym_lsb(pol, lane), kSymW, cpr.z[pol][lane].im);
+        cpr_decision.set(decision_lsb(pol, lane), 4, cpr.decision[pol][lane]);
+        cpr_phasor.set(phasor_lsb(pol, lane) + kPhasorW, kPhasorW, cpr.phasor[pol][lane].re);
+        cpr_phasor.set(phasor_lsb(pol, lane), kPhasorW, cpr.phasor[pol][lane].im);
+      }
+    }
+    to_port(dut->cpr_z_i, cpr_z);
+    to_port(dut->cpr_decision_i, cpr_decision);
+    to_port(dut->cpr_phasor_i, cpr_phasor);
+
+    cfg_bits.clear();
+    cfg_bits.set(cfg::kBypass, 1, ctl.bypass);
+    cfg_bits.set(cfg::kSingularThreshold, 16, 0);
+    cfg_bits.set(cfg::kOuter, 16, ctl.outer);
+    cfg_bits.set(cfg::kMiddle, 16, ctl.middle);
+    cfg_bits.set(cfg::kInner, 16, ctl.inner);
+    cfg_bits.set(cfg::kCma, 16, ctl.cma_radius);
+    cfg_bits.set(cfg::kLeakShift, 5, ctl.leak_shift);
+    cfg_bits.set(cfg::kMu, 16, ctl.mu);
+    to_port(dut->cfg_i, cfg_bits);
+    cmd_bits.clear();
+    cmd_bits.set(cmd::kSwapRows, 1, ctl.swap_rows);
+    cmd_bits.set(cmd::kReseed, 1, ctl.reseed);
+    cmd_bits.set(cmd::kMode, 2, ctl.mode);
+    cmd_bits.set(cmd::kFreeze, 1, ctl.freeze);
+    to_port(dut->cmd_i, cmd_bits);
+    dut->modulation_i = ctl.qam16;
+    dut->bank_swap_i = bank_swap;
+    dut->srst_i = srst;
+    dut->eval();
+
+    // compare this cycle's outputs
+    if (dut->coef_load_o != model.load()) report("coef_load_o", cycle, dut->coef_load_o, model.load());
+    from_port(dut->coef_o, coef_bits);
+    bool coef_ok = true;
+    for (int filter = 0; filter < 4 && coef_ok; ++filter) {
+      for (int tap = 0; tap < kNtaps && coef_ok; ++tap) {
+        const int64_t re = coef_bits.get_signed(coef_lsb(filter, tap) + kCoefW, kCoefW);
+        const int64_t im = coef_bits.get_signed(coef_lsb(filter, tap), kCoefW);
+        if (re != model.coef()[filter][tap].re || im != model.coef()[filter][tap].im) {
+          report("coef_o", cycle, filter * 1000 + tap, 0);
+          if (errors < 20)
+            std::printf("  filter %d tap %d: got %lld%+lldj expected %lld%+lldj\n", filter, tap,
+                        static_cast<long long>(re), static_cast<long long>(im),
+                        static_cast<long long>(model.coef()[filter][tap].re),
+                        static_cast<long long>(model.coef()[filter][tap].im));
+          coef_ok = false;
+        }
+      }
+    }
+    if (model.load()) {
+      ++loads_seen;
+      bool differs = false;
+      for (int filter = 0; filter < 4; ++filter)
+        for (int tap = 0; tap < kNtaps; ++tap) {
+          differs |= model.coef()[filter][tap].re != spike[filter][tap].re;
+          differs |= model.coef()[filter][tap].im != spike[filter][tap].im;
+          saturated += model.coef()[filter][tap].re == 511 || model.coef()[filter][tap].re == -512;
+        }
+      nontrivial_loads += differs;
+    }
+    from_port(dut->status_o, status_bits);
+    const int64_t power = static_cast<int64_t>(status_bits.get(status::kErrorPower, 16));
+    if (power != model.power()) report("error_power", cycle, power, model.power());
+    if (status_bits.get(status::kBankSwap, 1) != bank_swap_prev)
+      report("bank_swap", cycle, static_cast<int64_t>(status_bits.get(status::kBankSwap, 1)), bank_swap_prev);
+    if (status_bits.get(status::kSingular, 1) != 0) report("singular_event", cycle, 1, 0);
+    bank_swap_prev = srst ? false : bank_swap;
+
+    // clock edge
+    model.clock(in, out, cpr, ctl, srst);
+    Verilated::threadContextp()->time(cycle + 1);
+    dut->clk_i = 1;
+    dut->eval();
+    dut->clk_i = 0;
+    dut->eval();
+  }
+
+  if (model.missing_input_) {
+    std::printf("model found an output beat without its input beat\n");
+    ++errors;
+  }
+  std::printf("cycles %lld, blocks %lld (%lld decision-directed), accumulator writes %lld, "
+              "loads %lld (%lld not the spike), saturated coefficients %lld\n",
+              static_cast<long long>(cycles), static_cast<long long>(model.blocks_done()),
+              static_cast<long long>(model.dd_blocks_done()),
+              static_cast<long long>(model.writes_done()), static_cast<long long>(loads_seen),
+              static_cast<long long>(nontrivial_loads), static_cast<long long>(saturated));
+  const bool exercised =
+      model.blocks_done() > 100 && model.dd_blocks_done() > 30 && nontrivial_loads > 100;
+  if (!exercised) std::printf("stimulus did not exercise the update\n");
+  const bool pass = errors == 0 && exercised;
+  std::printf("%s: eq_adapt bit-exact, %lld mismatches\n", pass ? "PASS" : "FAIL",
+              static_cast<long long>(errors));
+  dut->final();
+  return pass ? 0 : 1;
+}

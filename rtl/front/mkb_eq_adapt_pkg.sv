@@ -1,0 +1,81 @@
+package mkb_eq_adapt_pkg;
+
+  import mkb_pkg::*;
+
+  // beats and blocks
+  localparam int unsigned BLOCK_BEATS = BLOCK_LEN / LANES;
+  localparam int unsigned POSITION_W = (BLOCK_BEATS > 1) ? $clog2(BLOCK_BEATS) : 1;
+  localparam int unsigned GRAD_STRIDE = LANES / GRAD_LANES;
+  localparam int unsigned GRAD_PER_BLOCK = GRAD_LANES * BLOCK_BEATS;
+
+  // equalizer window, as in the filter
+  localparam int unsigned CENTRE_OFFSET = ((NTAPS - 1) / 2) % 2;
+  localparam int unsigned CENTRE_TAP = (NTAPS - 1) / 2;
+  localparam int unsigned HISTORY = NTAPS - 1 - CENTRE_OFFSET;
+
+  // error
+  localparam int unsigned ERROR_W = 16;
+  localparam int unsigned ERROR_ONE = 1024;
+  localparam int unsigned RADIUS_W = 16;
+
+  // gradient
+  localparam int unsigned GRAD_PRODUCT_W = ERROR_W + SAMPLE_W;
+  localparam int unsigned GRAD_TERM_W = GRAD_PRODUCT_W + 1;
+  localparam int unsigned GRAD_W = GRAD_TERM_W + $clog2(GRAD_PER_BLOCK);
+
+  // tap accumulators
+  localparam int unsigned TAP_W = 32;
+  localparam int unsigned TAP_FRAC = 22;
+  localparam int unsigned MU_W = 16;
+  localparam int unsigned MU_SHIFT = 8;
+  localparam int unsigned LEAK_W = 5;
+
+  // error power
+  localparam int unsigned POWER_DROP = 4;
+  localparam int unsigned POWER_W = 32;
+  localparam int unsigned POWER_OUT_W = 16;
+
+  typedef struct packed {
+    logic signed [ERROR_W-1:0] re;
+    logic signed [ERROR_W-1:0] im;
+  } error_t;
+
+  typedef error_t [POLS-1:0] error_pair_t;
+  typedef error_pair_t [GRAD_LANES-1:0] error_beat_t;
+
+  typedef sym_t [POLS-1:0] sym_pair_t;
+  typedef sym_pair_t [GRAD_LANES-1:0] grad_sym_t;
+
+  typedef sample_t [NTAPS-1:0] window_row_t;
+  typedef window_row_t [POLS-1:0] window_t;
+  typedef window_t [GRAD_LANES-1:0] window_beat_t;
+
+  typedef struct packed {
+    logic signed [GRAD_W-1:0] re;
+    logic signed [GRAD_W-1:0] im;
+  } gradient_t;
+
+  typedef gradient_t [NTAPS-1:0] gradient_row_t;
+  typedef gradient_row_t [3:0] gradient_bank_t;
+
+  typedef struct packed {
+    logic signed [TAP_W-1:0] re;
+    logic signed [TAP_W-1:0] im;
+  } tap_t;
+
+  typedef tap_t [NTAPS-1:0] tap_row_t;
+  typedef tap_row_t [3:0] tap_bank_t;
+
+  typedef logic [RADIUS_W-1:0] radius_t;
+
+  typedef struct packed {
+    logic    radius_directed;
+    radius_t cma;
+    radius_t inner;
+    radius_t middle;
+    radius_t outer;
+    radius_t inner_threshold;
+    radius_t outer_threshold;
+  } radii_t;
+
+endpackage
