@@ -14,6 +14,7 @@ include dv/tb/top.mk
 include dv/tests.mk
 include dv/verilator.mk
 include dv/formal/formal.mk
+include dv/mutants/mutants.mk
 
 VERILATOR_LINT := verilator --lint-only --quiet-stats -Wall --top-module $(TOP) rtl/mkb_lint.vlt
 # A width cast is kept where another build or parameter can make the width

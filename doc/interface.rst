@@ -153,3 +153,5 @@ step is a relative sampling-frequency change of 2\ :sup:`−32`, so the full
 range is about ±1,950 ppm. The word sampled at a rising edge sets the sample
 rate of the ADC beats presented from eight clocks later on. The timing loop
 is designed for this gain and latency.
+
+.. include:: registers.rst

@@ -1,1 +1,42 @@
+include dv/unit/cpr/cpr.mk
+
 TESTS :=
+
+include dv/unit/arith/arith.mk
+include dv/unit/gearbox/gearbox.mk
+include dv/unit/eq_adapt/eq_adapt.mk
+include dv/unit/frame/frame.mk
+
+# models and float reference
+TESTS += test-model
+TESTS += test-float
+
+# unit testbenches
+TESTS += test-cpr
+test-cpr: cpr-unit
+
+TESTS += test-ingress
+.PHONY: test-ingress
+test-ingress:
+	$(PYTHON) dv/unit/ingress/run_ingress.py --lanes 4 --build $(BUILD_DIR)/unit_ingress
+
+# top level, one shared model built ahead of the run
+TESTS += $(addprefix test-top-,$(TOP_TESTS))
+
+TESTS += test-regs
+test-regs_TOP := tb_regs
+test-regs_F := rtl/mkb_test.f
+test-regs_SRC := dv/unit/regs/tb_regs.sv
+test-regs_FLAGS := --timing
+
+TESTS += test-acq
+test-acq_TOP := tb_acq
+test-acq_F := rtl/mkb_test.f
+test-acq_SRC := dv/unit/acq/tb_acq.sv
+test-acq_FLAGS := --timing
+
+TESTS += test-monitor
+test-monitor_TOP := tb_monitor
+test-monitor_F := rtl/mkb_test.f
+test-monitor_SRC := dv/unit/monitor/tb_monitor.sv
+test-monitor_FLAGS := --timing

@@ -10,7 +10,7 @@ VERILATOR_TEST_FLAGS += --coverage-line
 endif
 
 # test entry
-# A test names NAME_TOP, NAME_F (file lists) and NAME_SRC, and may add
+# A test that names NAME_TOP, NAME_F (file lists) and NAME_SRC, and may add
 # NAME_DEFINES, NAME_FLAGS, NAME_ARGS, NAME_SEED and NAME_DEPS. C++ sources
 # make a harness with its own main, else the testbench gets a generated one.
 # A test that sets NAME_BUILD to another test runs that test's program with
@@ -22,6 +22,7 @@ $(1)_PROGRAM := $$(or $$($(1)_BUILD),$(1))
 
 .PHONY: $(1) $(1)-build
 $(1)-build: $$($(1)_DEPS)
+	@mkdir -p $$($(1)_DIR)
 	$(VERILATOR) $(VERILATOR_TEST_FLAGS) \
 	  $$(if $$($(1)_CPP),--cc --exe --build,--binary) \
 	  --top-module $$($(1)_TOP) --Mdir $$($(1)_DIR) -o $(1) \
@@ -35,4 +36,4 @@ $(1): $$($(1)_PROGRAM)-build
 	  $$(if $(COVERAGE),+verilator+coverage+file+$$($(1)_DIR)/coverage.dat) $$($(1)_ARGS)
 endef
 
-$(foreach test,$(TESTS),$(eval $(call verilator_test,$(test))))
+$(foreach test,$(TESTS) $(TESTS_FULL),$(if $($(test)_TOP),$(eval $(call verilator_test,$(test)))))

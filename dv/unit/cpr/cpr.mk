@@ -13,6 +13,7 @@ CPR_MODEL_CFLAGS := -CFLAGS "-I$(abspath dv/model)"
 
 $(CPR_BUILD)/Vtb_cpr: $(CPR_TB_DIR)/tb_cpr.sv $(CPR_TB_DIR)/tb_cpr.cpp $(CPR_SOURCES) \
 		$(CPR_MODEL_SOURCES) dv/model/cpr_model.h dv/model/arith.h
+	mkdir -p $(CPR_BUILD)
 	verilator $(CPR_VERILATOR_FLAGS) --Mdir $(CPR_BUILD) $(CPR_SOURCES) \
 		$(CPR_MODEL_CFLAGS) $(CPR_TB_DIR)/tb_cpr.sv $(CPR_TB_DIR)/tb_cpr.cpp \
 		$(abspath $(CPR_MODEL_SOURCES))

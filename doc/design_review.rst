@@ -1,0 +1,163 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through it and reported
+faults they could show. A second reading of the plan later added cases R1 to
+R4. Each row gives the failing case, its severity, the fix now in the design
+(or the reason for none) and the test or run that covers it. The last column
+says whether that test exists and what it showed at the last run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 27 18 14
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+     - State
+   * - 1
+     - The decision-directed error was rotated back by the carrier phasor and
+       the NCO only. After the preamble sets Q = 2 the gradient is negated and
+       the taps diverge, and with Q = 1 or 3 it is turned by 90 degrees. Every
+       slip correction does the same.
+     - high
+     - The rotate-back also removes the quadrant recorded in the beat.
+     - Top-level DD acquisition for each of the four preamble quadrants, and a
+       slip during DD, with taps and error power checked.
+     - Not built. DD-LMS is not in the adaptation unit yet.
+   * - 2
+     - The singularity guard re-seeded Y as the time-reversed conjugate of
+       the X row. For a real rotation that equals the X row, so the
+       determinant stays zero and the guard fires every block.
+     - high
+     - h_yx[n] = −conj(h_xy[NTAPS−1−n]) and h_yy[n] = conj(h_xx[NTAPS−1−n]),
+       whose determinant is the X row's DC energy.
+     - Unit test of the determinant after a re-seed, and a top-level test
+       with both outputs on one polarization that reaches lock.
+     - Not built. The guard is not in the adaptation unit yet.
+   * - 3
+     - Joint carrier recovery summed X and Y terms whose phases differ by the
+       equalizer's arbitrary output phase and by independent quarter-turn
+       counts. At 90 degrees decisions fail, at 180 degrees the sum cancels,
+       and a one-sided unwrap slip cannot be fixed by Q.
+     - high
+     - One joint tentative reference and count, a relative phasor ê from the
+       average of V_X·conj(V_Y), V_J = V_X + ê·V_Y, and Y decided with
+       V̂_J·conj(ê).
+     - CPR unit testbench in joint mode at relative phases of 0, 45, 90 and
+       180 degrees, and a slip in joint mode at the top level.
+     - See the CPR chapter for the last run.
+   * - 4
+     - A software reset forced tvalid low with a beat presented, and an
+       overflow could drop the only tlast beat, merging two superframes at
+       the FEC.
+     - high
+     - The output stage and skid buffer are outside the software reset. The
+       first drop or a software reset aborts the superframe with a closing
+       tlast-and-abort beat from a reserved entry, and tvalid is held until
+       its handshake.
+     - Gearbox and skid unit testbench (software reset, long stalls across a
+       superframe end, AXI assertions, tlast count) and the formal harness.
+     - See the gearbox chapter for the last run.
+   * - 5
+     - α and L could take effect before the α-power table was recomputed, so
+       V(k) matched Eq. 2 for neither α.
+     - high
+     - The table is double-buffered, and α, L, the joint choice and the table
+       switch together at the first superframe start after the recompute,
+       with a pending bit and a stated worst-case delay.
+     - CPR unit testbench with α and L rewritten at several superframe
+       positions and every V(k) checked.
+     - See the CPR chapter for the last run.
+   * - 6
+     - The tap update h ← h − μg − λh runs every clock at 64 lanes, and λ·h
+       plus the add sits in a one-cycle loop. The DC mean and the FOE average
+       have the same form.
+     - high
+     - Leakage and leaks are powers of two, so each loop is one shift and one
+       add. μ·g is formed ahead of the loop.
+     - Synthesis and timing of the large build with these loops reported.
+     - Not run.
+   * - 7
+     - The skid buffer and the packing register exceed the 4,096-bit macro
+       rule but need one-cycle push and pop and writes at any offset.
+     - medium
+     - Flops in every build, a stated exception, one structure at every
+       size.
+     - Formal proof of gearbox and skid at four lanes, and the large-build
+       synthesis report.
+     - Formal proof, see the gearbox chapter. Synthesis not run.
+   * - 8
+     - The single-port capture SRAM had two users, because a slip trigger
+       could start a capture during read-back.
+     - medium
+     - One-shot capture armed by software, indirect read-back, and a data
+       read during a capture gets PSLVERR.
+     - Register test with a trigger arriving during read-back.
+     - Not built.
+   * - 9
+     - Top-level tests on the test build do not bound the large build, where
+       loops cost sixteen times more symbols and the lock target is tightest.
+     - medium
+     - A make target outside CI runs the bit-exact test and the targets on
+       the small and large builds. Per-state symbol budgets per build are in
+       the acquisition chapter.
+     - That make target, run before release.
+     - Not run.
+   * - 10
+     - A gap in adc_valid_i broke the look-ahead recursion and every
+       cross-beat window.
+     - medium
+     - A gap is a discontinuity. The next beat carries the restart mark,
+       every cross-beat structure restarts from it, and acquisition control
+       treats the gap as loss of signal.
+     - Top-level tests with a one-beat and a long gap in mid-traffic.
+     - Not run.
+   * - R1
+     - One reserved closing entry cannot end two aborted superframes. A
+       superframe that overflows while the entry still holds the previous
+       superframe's closing beat would lose its own tlast, and the FEC would
+       join two superframes. A software reset in that state does the same.
+     - high
+     - After an abort, output restarts only at a superframe start that finds
+       the reserved entry empty. Whole superframes before it are dropped and
+       counted, without closing beats.
+     - Gearbox and skid unit testbench, double-abort case.
+     - See the gearbox chapter for the last run.
+   * - R2
+     - Joint carrier recovery programmed before acquisition cannot start.
+       With Y 45 degrees from X after CMA, the joint fourth-power reference
+       cancels and ê never converges, and a row swap flips the learned
+       relative phase.
+     - high
+     - Joint mode is only allowed by acquisition control once frame lock is
+       reached and ê has settled, and is withdrawn on loss of lock, re-seed
+       and row swap. Until then each polarization uses its own reference.
+     - CPR unit testbench at 45 degrees with joint mode requested before it
+       is allowed, and top-level 16-QAM acquisition with joint mode
+       programmed from reset.
+     - CPR part, see the CPR chapter. Top-level part not run.
+   * - R3
+     - A lasting ADC gap leaves the FEC with an open superframe, because no
+       further beat reaches the output stage to close it.
+     - high
+     - The ingress sends a stop mark behind the last valid beat before a gap.
+       Every unit forwards it with its fixed latency, and the output stage
+       closes any open superframe with tlast and abort and discards data
+       until a superframe that starts while locked.
+     - Gearbox and skid unit testbench with a stop mark in mid-superframe,
+       and a top-level long-gap test.
+     - Unit part, see the gearbox chapter. Top-level part not run.
+   * - R4
+     - A quadrant correction that emerges inside the preamble splits the
+       preamble between two quadrants, so the correlator's coherent sum lies
+       between them and the preamble can set a wrong Q.
+     - medium
+     - The correlator removes each beat's recorded Q from the decisions
+       before correlation, so the sum gives the absolute quadrant whatever
+       tags the preamble carries.
+     - Frame test with a Q change inside the preamble.
+     - See the frame chapter for the last run.
