@@ -26,11 +26,15 @@ SLANG_LINT := slang -q -Wextra -Werror -Wno-useless-cast --top $(TOP)
 
 all: ci
 
+# units whose mutant share runs in CI
+CI_MUTANT_UNITS := arith acq frame regs cpr
+
 # per-landing checks, in order
 ci:
 	$(MAKE) --no-print-directory -j3 --output-sync=target lint
 	$(MAKE) --no-print-directory test
 	$(MAKE) --no-print-directory formal
+	$(MAKE) --no-print-directory mutants MUTANT_UNITS="$(CI_MUTANT_UNITS)" MUTANT_JOBS=3
 	$(MAKE) --no-print-directory -j3 --output-sync=target elab
 
 check-tools:

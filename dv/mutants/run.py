@@ -16,7 +16,8 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
 TABLE = pathlib.Path(__file__).resolve().parent / "mutants.csv"
-COUNTED = {"killed"}
+EQUIVALENT = pathlib.Path(__file__).resolve().parent / "equivalent.csv"
+COUNTED = {"killed", "equivalent"}
 
 # build step of a test where it is not TEST-build
 BUILD_STEPS = [
@@ -112,13 +113,21 @@ def run(mutant, args):
             if code is None:
                 verdict = "time-out"
             elif code == 0 and "PASS" in verdicts and "FAIL" not in verdicts:
-                verdict = "survived"
+                verdict = "equivalent" if mutant["id"] in proved_equivalent() else "survived"
             else:
                 verdict = "killed"
 
     if not args.keep:
         shutil.rmtree(copy, ignore_errors=True)
     return mutant, verdict + moved, time.monotonic() - start, log
+
+
+def proved_equivalent():
+    """Survivors that the equivalence check proved equal to the design."""
+    if not EQUIVALENT.exists():
+        return set()
+    with EQUIVALENT.open() as table:
+        return {row["id"] for row in csv.DictReader(line for line in table if not line.startswith("#"))}
 
 
 def main():
