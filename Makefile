@@ -16,7 +16,9 @@ include dv/verilator.mk
 include dv/formal/formal.mk
 include dv/mutants/mutants.mk
 
-VERILATOR_LINT := verilator --lint-only --quiet-stats -Wall --top-module $(TOP) rtl/mkb_lint.vlt
+# The simulator's dataflow pass is left out of lint because it spends minutes
+# on the 64-lane gearbox shifters and finds nothing that lint reports.
+VERILATOR_LINT := verilator --lint-only --quiet-stats -Wall -fno-dfg --top-module $(TOP) rtl/mkb_lint.vlt
 # A width cast is kept where another build or parameter can make the width
 # differ, so a cast that is the identity at one build is not an error.
 SLANG_LINT := slang -q -Wextra -Werror -Wno-useless-cast --top $(TOP)

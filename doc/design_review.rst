@@ -27,7 +27,9 @@ says whether that test exists and what it showed at the last run.
      - The rotate-back also removes the quadrant recorded in the beat.
      - Top-level DD acquisition for each of the four preamble quadrants, and a
        slip during DD, with taps and error power checked.
-     - Not built. DD-LMS is not in the adaptation unit yet.
+     - ``test-eq-loop`` runs DD behind quadrant, carrier and NCO changes and
+       passes. The same test caught a rotate-back that left out Q. The
+       top-level four-quadrant test is not written.
    * - 2
      - The singularity guard re-seeded Y as the time-reversed conjugate of
        the X row. For a real rotation that equals the X row, so the
@@ -37,7 +39,7 @@ says whether that test exists and what it showed at the last run.
        whose determinant is the X row's DC energy.
      - Unit test of the determinant after a re-seed, and a top-level test
        with both outputs on one polarization that reaches lock.
-     - Not built. The guard is not in the adaptation unit yet.
+     - Not built. The guard is not in the adaptation unit.
    * - 3
      - Joint carrier recovery summed X and Y terms whose phases differ by the
        equalizer's arbitrary output phase and by independent quarter-turn
@@ -49,7 +51,8 @@ says whether that test exists and what it showed at the last run.
        V̂_J·conj(ê).
      - CPR unit testbench in joint mode at relative phases of 0, 45, 90 and
        180 degrees, and a slip in joint mode at the top level.
-     - See the CPR chapter for the last run.
+     - ``test-cpr`` passes at all four phases, bit exact against the model.
+       ``test-frame`` passes its joint-mode slip case at unit level.
    * - 4
      - A software reset forced tvalid low with a beat presented, and an
        overflow could drop the only tlast beat, merging two superframes at
@@ -61,7 +64,8 @@ says whether that test exists and what it showed at the last run.
        its handshake.
      - Gearbox and skid unit testbench (software reset, long stalls across a
        superframe end, AXI assertions, tlast count) and the formal harness.
-     - See the gearbox chapter for the last run.
+     - ``test-gearbox``, ``test-gearbox-16``, ``test-gearbox-props`` and
+       ``make formal`` pass.
    * - 5
      - α and L could take effect before the α-power table was recomputed, so
        V(k) matched Eq. 2 for neither α.
@@ -71,7 +75,7 @@ says whether that test exists and what it showed at the last run.
        with a pending bit and a stated worst-case delay.
      - CPR unit testbench with α and L rewritten at several superframe
        positions and every V(k) checked.
-     - See the CPR chapter for the last run.
+     - ``test-cpr`` passes on the test build. Not run on the large build.
    * - 6
      - The tap update h ← h − μg − λh runs every clock at 64 lanes, and λ·h
        plus the add sits in a one-cycle loop. The DC mean and the FOE average
@@ -80,7 +84,9 @@ says whether that test exists and what it showed at the last run.
      - Leakage and leaks are powers of two, so each loop is one shift and one
        add. μ·g is formed ahead of the loop.
      - Synthesis and timing of the large build with these loops reported.
-     - Not run.
+     - Large build not run. On the whole test build the adaptation update
+       misses the clock by 98 ps by the layout estimate (see the
+       implementation chapter).
    * - 7
      - The skid buffer and the packing register exceed the 4,096-bit macro
        rule but need one-cycle push and pop and writes at any offset.
@@ -89,7 +95,8 @@ says whether that test exists and what it showed at the last run.
        size.
      - Formal proof of gearbox and skid at four lanes, and the large-build
        synthesis report.
-     - Formal proof, see the gearbox chapter. Synthesis not run.
+     - ``make formal`` passes (k-induction at four lanes). Large-build
+       synthesis not run.
    * - 8
      - The single-port capture SRAM had two users, because a slip trigger
        could start a capture during read-back.
@@ -97,7 +104,7 @@ says whether that test exists and what it showed at the last run.
      - One-shot capture armed by software, indirect read-back, and a data
        read during a capture gets PSLVERR.
      - Register test with a trigger arriving during read-back.
-     - Not built.
+     - ``test-regs`` passes.
    * - 9
      - Top-level tests on the test build do not bound the large build, where
        loops cost sixteen times more symbols and the lock target is tightest.
@@ -106,7 +113,7 @@ says whether that test exists and what it showed at the last run.
        the small and large builds. Per-state symbol budgets per build are in
        the acquisition chapter.
      - That make target, run before release.
-     - Not run.
+     - Not written.
    * - 10
      - A gap in adc_valid_i broke the look-ahead recursion and every
        cross-beat window.
@@ -115,7 +122,8 @@ says whether that test exists and what it showed at the last run.
        every cross-beat structure restarts from it, and acquisition control
        treats the gap as loss of signal.
      - Top-level tests with a one-beat and a long gap in mid-traffic.
-     - Not run.
+     - ``test-eq-loop``, ``test-cpr`` and ``test-ingress`` pass their gap
+       cases. ``test-top-gap`` is in the known issues.
    * - R1
      - One reserved closing entry cannot end two aborted superframes. A
        superframe that overflows while the entry still holds the previous
@@ -126,7 +134,7 @@ says whether that test exists and what it showed at the last run.
        the reserved entry empty. Whole superframes before it are dropped and
        counted, without closing beats.
      - Gearbox and skid unit testbench, double-abort case.
-     - See the gearbox chapter for the last run.
+     - ``test-gearbox`` passes its double-abort case.
    * - R2
      - Joint carrier recovery programmed before acquisition cannot start.
        With Y 45 degrees from X after CMA, the joint fourth-power reference
@@ -139,7 +147,8 @@ says whether that test exists and what it showed at the last run.
      - CPR unit testbench at 45 degrees with joint mode requested before it
        is allowed, and top-level 16-QAM acquisition with joint mode
        programmed from reset.
-     - CPR part, see the CPR chapter. Top-level part not run.
+     - ``test-acq`` checks that joint mode is allowed only in LOCKED and
+       passes. The top-level 16-QAM joint test is not written.
    * - R3
      - A lasting ADC gap leaves the FEC with an open superframe, because no
        further beat reaches the output stage to close it.
@@ -150,7 +159,8 @@ says whether that test exists and what it showed at the last run.
        until a superframe that starts while locked.
      - Gearbox and skid unit testbench with a stop mark in mid-superframe,
        and a top-level long-gap test.
-     - Unit part, see the gearbox chapter. Top-level part not run.
+     - ``test-gearbox`` passes its stop-mark case. ``test-top-gap`` is in
+       the known issues.
    * - R4
      - A quadrant correction that emerges inside the preamble splits the
        preamble between two quadrants, so the correlator's coherent sum lies
@@ -160,4 +170,4 @@ says whether that test exists and what it showed at the last run.
        before correlation, so the sum gives the absolute quadrant whatever
        tags the preamble carries.
      - Frame test with a Q change inside the preamble.
-     - See the frame chapter for the last run.
+     - ``test-frame`` passes its case with a Q change inside the preamble.

@@ -38,6 +38,7 @@ void FrameModel::reset() {
   cpr_framed_ = false;
   cpr_pending_ = 0;
   next_start_ = 0;
+  start_raised_ = false;
 }
 
 FrameModel::LaneResult FrameModel::evaluate(size_t oldest, int lane, const FrameSettings& settings) const {
@@ -119,19 +120,27 @@ FrameOutput FrameModel::step(const FrameInput& input) {
   FrameOutput result_now;
   const bool cpr_framed_out = cpr_framed_;
   const uint64_t cpr_start_out = cpr_framed_ && input.cpr_in_valid ? cpr_pending_ : 0;
+  // the chapter's rules: a cycle right after N rose only clears the mask, and
+  // the predictions turn on with the first start found
+  bool raised = false;
   if (tracking_ && input.cpr_in_valid) {
     const auto d = static_cast<int16_t>(static_cast<uint16_t>(next_start_ - input.cpr_in_tag - lanes_));
-    if (d >= 0 && d < lanes_) {
+    if (start_raised_) {
+      cpr_pending_ = 0;
+    } else if (d >= 0 && d < lanes_) {
       cpr_pending_ = uint64_t{1} << d;
       next_start_ += kSuperframe;
+      raised = true;
+      cpr_framed_ = true;
     } else if (d < 0) {
       cpr_pending_ = 0;
       next_start_ += kSuperframe;
+      raised = true;
     } else {
       cpr_pending_ = 0;
     }
-    cpr_framed_ = true;
   }
+  start_raised_ = raised;
 
   // controller on the beat that entered window_beats + 5 cycles ago
   const SymbolBeat& beat = history_.front();
@@ -233,6 +242,7 @@ FrameOutput FrameModel::step(const FrameInput& input) {
     next_start_ = candidate_tag_ + 2 * kSuperframe;
     cpr_pending_ = 0;
     cpr_framed_ = false;
+    start_raised_ = false;
   }
   if (dropped) {
     cpr_pending_ = 0;

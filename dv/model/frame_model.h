@@ -94,6 +94,7 @@ class FrameModel {
   bool cpr_framed_ = false;
   uint64_t cpr_pending_ = 0;
   uint32_t next_start_ = 0;
+  bool start_raised_ = false;
 };
 
 }  // namespace mkb

@@ -18,7 +18,18 @@ and one clock for everything. The large build handles 64 symbols per clock
 
 ## Features
 
-FEATURES
+- Four 8-bit ADC rails at two samples per symbol, `LANES` symbols per clock (4, 16 or 64 by build), one clock for datapath and APB.
+- Ingress with per-rail integer and 4-tap Farrow deskew up to 16 samples, DC removal, Gram-Schmidt I/Q orthogonalization and power balance, per-polarization AGC and loss of signal.
+- Gardner timing error detector summed over all lanes with a PI loop and a 24-bit frequency word to the sampling PLL.
+- 2x2 T/2-spaced MIMO equalizer (15 or 9 taps, 10-bit coefficients) with double-buffered banks that swap on 64-symbol blocks.
+- Equalizer adaptation by CMA, radius-directed and decision-directed LMS, with the DD error rotated back through the CPR phasor, the recorded quadrant and the NCO phase; power-of-two leakage; tag-matched delay line in 1R1W RAM.
+- Feed-forward fourth-power frequency-offset estimator over the QPSK-like rings, 20-bit parallel NCO, derotation of every lane.
+- Forgetting-factor DA ML carrier recovery: feed-forward tentative reference, alpha-weighted parallel prefix scan, look-ahead block recursion, reciprocal square root normalization, per polarization or joint, double-buffered alpha-power table switched at a superframe start.
+- Preamble correlator for frame lock, quadrant and polarization swap; pilot-based slip correction of in-flight symbols.
+- Max-log LLRs for Gray QPSK and 16-QAM, 6-bit saturated, sign always equal to the decision.
+- Gearbox with pilot removal and compaction, 8-beat skid buffer with a reserved closing entry; every superframe ends with tlast, an aborted one with tlast and the abort flag.
+- Acquisition control from loss of signal to lock with per-state timeouts and manual mode; monitor with EVM, SNR, noise variance and LLR scale; 4,096-symbol capture buffer in SRAM.
+- APB4 register file with shadowed settings, W1C status, interrupt and counters; C header in `sw/mkb_regs.h`.
 
 ## Layout
 
@@ -47,8 +58,39 @@ multiply driven nets). `.ci/run` installs what it needs and calls it.
 
 ## Measured results
 
-RESULTS
+All figures are from the test build (4 lanes) unless a build is named. `make ci` runs every test below; the full-length runs are separate targets.
+
+| What | Result | Measured by |
+|---|---|---|
+| Target (a), CPR phase-error std against Eq. 3 (16-QAM, σp² = 1e-3, L = 10, 20 dB, 995k symbols per point, CPR alone, not at the top level) | α 0.5: 0.0572 rad (+4.5 %), α 0.7: 0.0550 (+3.4 %), α 0.9: 0.0611 (+1.8 %), α 1: 0.0669 (+1.4 %) against 0.0548, 0.0531, 0.0600, 0.0660 | `make cpr-unit-full` |
+| Every V(k) against the finite-window Eq. 2 sum, and bit exact against the model (α 0.25 to 1, L 1 to 32, joint mode at 0, 45, 90, 180°, rewrites under traffic) | 26 of 26 cases pass | `make test-cpr` |
+| Target (d), slips corrected within two pilot periods, top level, QPSK | 24 of 24 | `make test-top-slips` |
+| Slips corrected within two pilot periods, frame and slip units alone, 2e-3 symbol error rate | 467 of 468 (4 lanes) | `make test-frame` |
+| End-to-end QPSK BER at 18 dB with every channel impairment | 6.0e-4 against a limit of 1.42e-3 (last run before the final register defaults) | `make test-top-qpsk` |
+| Gearbox and skid: order, no loss or duplication, tlast, progress | proved by k-induction at 4 lanes | `make formal` |
+| Float model against Eq. 3 at the target (a) points | within 2.5 % to 6.8 % | `make test-float` |
+| Synthesis, timing and area per unit | see `doc/implementation.rst` | `make synth` |
+
+Targets (b) and (c) have not been measured (see Known issues).
 
 ## Known issues
 
-KNOWN
+Tests that fail today stay in `make test` and are listed here; the test runner reports them as known failures.
+
+- ``test-top-qam16``: 16-QAM BER 7.4e-3 against a limit of 1.05e-3 (seed 1). The CPR, frame, slip, demapper and output stage match their models bit for bit on the run, and about 1 dB is lost at the equalizer output. Slowing the I/Q and AGC loops and enabling decision-directed adaptation (`ACQ_DD_BLOCKS`) brought it to the limit on one seed only, so the defaults were not changed.
+- ``test-top-backpressure``, ``test-top-overflow``, ``test-top-sw-reset``, ``test-top-gap``, ``test-top-zero``: the same 16-QAM BER shortfall. Their flow-control, reset and gap checks passed on the last run.
+- ``test-top-hw-reset``: the last run stopped on an ingress assertion that compared tags across the reset. The assertion is corrected, and the test has not passed a run since.
+- The singularity guard of the equalizer adaptation is not built (design review finding 2).
+- The monitor's phase-error variance, residual offset and the phase-noise and additive-noise estimates with their implied α and L are not built.
+- Nothing drives the lock-lost flag of the beat metadata yet, so `m_axis_tuser_o[33]` never rises.
+- Targets (b) (SNR penalty against the float model) and (c) (lock within 2^17 symbols) have no test yet. Target (a) is measured on the CPR alone, not at the top level with the equalizer bypassed.
+- There is no bit-exact chain model from the ADC to the LLRs. Each unit from the CPR to the output is compared with its own model at its boundary; the ingress, timing loop, equalizer and frequency-offset units have models only in their unit tests.
+- No make target yet runs the bit-exact top-level test on the small and large builds (design review finding 9).
+- Coverage is not measured. The mutant shares of the monitor (m26 survives and needs a test with a window that carries into the high half of the reference sum), the equalizer adaptation (m11 and m13 survive, equivalent by inspection, proof not finished; its share takes about 20 minutes) and the units tested only at the top level are not in CI.
+- Timing at 575 MHz by the synthesis layout estimate: the CPR misses by 32 ps at the small build, the frequency-offset unit by 140 ps at the large build, the timing detector by 17 ps at the large build, and the whole test build by 98 ps in the adaptation update. The large CPR and the large top were not synthesized. Layout, equivalence checking and gate-level simulation have not been run.
+- Multipliers per build are above the plan's estimate in the CPR (about 39 per lane and polarization against 30) and in the frequency-offset unit and NCO (1,792 against 1,300 in the large build).
+- Flops outside the macro rule: the skid buffer and packing register (about 31 Kbit at 64 lanes, a stated exception) and the frame unit's pass-through delay (about 35 Kbit at 64 lanes, not yet a stated exception).
+- The adaptation delay line holds 128 beats for DD, so the large build needs 160 register-file macros, and it caps the CPR latency at 105 clocks.
+- At 300 ppm clock offset the small and large builds slip timing cycles and the large build keeps its lock flag set. Offsets of 200 ppm and more are not pulled in on those builds.
+- Some ingress testbench limits (deskew SNR 30 dB, residual DC bound, jitter bound) were set after the first results were seen.
+- The PRBS seed 0x7FFF gives a weak X preamble (45 of 64 symbols in one quadrant), so lock timing leans on Y.
