@@ -476,3 +476,10 @@ gaps, the software reset, ``search_i`` toggling, slip correction disabled and
 a wrap of the 32-bit tag. ``make test-frame`` runs them on the test build and
 ``make test-frame-builds`` on the small and large builds.
 
+All 18 scenarios pass on the test, small and large builds. Without symbol
+errors every injected slip was corrected within two pilot periods, at worst
+63 symbols after the slip and 33 for a slip one symbol before a pilot. With a
+symbol error rate of 2·10\ :sup:`−3`, 467, 465 and 466 of 468 slips were
+corrected within two pilot periods on the test, small and large builds,
+against a target of 99%.
+

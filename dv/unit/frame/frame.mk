@@ -24,6 +24,7 @@ FRAME_LANES_large := 64
 test-frame-builds: test-frame-small test-frame-large
 
 test-frame-small test-frame-large: test-frame-%:
+	@mkdir -p $(BUILD_DIR)/test-frame-$*
 	$(VERILATOR) $(VERILATOR_TEST_FLAGS) --cc --exe --build --top-module tb_frame_slip \
 	  --Mdir $(BUILD_DIR)/test-frame-$* -o test-frame-$* +incdir+rtl/common \
 	  +define+MKB_LANES=$(FRAME_LANES_$*) --output-split-cfuncs 200 --output-split 20000 \

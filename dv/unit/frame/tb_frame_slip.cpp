@@ -1336,8 +1336,6 @@ std::vector<Scenario> build_scenarios() {
   {
     Scenario sc = base("preamble-miss", 12, 18);
     sc.settings.miss_limit = 2;
-    const int64_t first = (sc.sf0 + kSuperframe - 1) / kSuperframe;
-    (void)first;
     sc.corrupt_superframes = {5, 9, 10};
     sc.expect_misses = 3;
     sc.expect_lock_rises = 2;

@@ -88,7 +88,7 @@ module tb_frame_slip
     cpr_in_meta = '0;
     cpr_in_meta.valid = cpr_in_valid_i;
     cpr_in_meta.tag = cpr_in_tag_i;
-    // the remaining fields are filled with junk the frame unit must ignore
+    // unused fields carry changing values the frame unit must ignore
     cpr_in_meta.nco_phase = in_nco_phase_i;
     cpr_in_meta.sf_start = in_tag_i[LANES-1:0];
 
