@@ -113,7 +113,7 @@ says whether that test exists and what it showed at the last run.
        the small and large builds. Per-state symbol budgets per build are in
        the acquisition chapter.
      - That make target, run before release.
-     - Not written.
+     - ``make test-top-builds`` exists and has not been run.
    * - 10
      - A gap in adc_valid_i broke the look-ahead recursion and every
        cross-beat window.

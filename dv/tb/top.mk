@@ -56,3 +56,9 @@ test-float:
 
 float-eq3:
 	cd dv/float && python3 eq3_points.py
+
+# the same top-level tests on the small and large builds, outside CI
+.PHONY: test-top-builds
+test-top-builds:
+	$(MAKE) --no-print-directory test-top-qpsk test-top-slips TOP_FILELIST=rtl/mkb_small.f TOP_BUILD=$(BUILD_DIR)/top-small
+	$(MAKE) --no-print-directory test-top-qpsk test-top-slips TOP_FILELIST=rtl/mkb_large.f TOP_BUILD=$(BUILD_DIR)/top-large

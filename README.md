@@ -85,7 +85,7 @@ Tests that fail today stay in `make test` and are listed here; the test runner r
 - Nothing drives the lock-lost flag of the beat metadata yet, so `m_axis_tuser_o[33]` never rises.
 - Targets (b) (SNR penalty against the float model) and (c) (lock within 2^17 symbols) have no test yet. Target (a) is measured on the CPR alone, not at the top level with the equalizer bypassed.
 - There is no bit-exact chain model from the ADC to the LLRs. Each unit from the CPR to the output is compared with its own model at its boundary; the ingress, timing loop, equalizer and frequency-offset units have models only in their unit tests.
-- No make target yet runs the bit-exact top-level test on the small and large builds (design review finding 9).
+- `make test-top-builds` runs the top-level QPSK and slip tests, with their bit-exact taps, on the small and large builds (design review finding 9). It has not been run yet.
 - Coverage is not measured. The mutant shares of the monitor (m26 survives and needs a test with a window that carries into the high half of the reference sum), the equalizer adaptation (m11 and m13 survive, equivalent by inspection, proof not finished; its share takes about 20 minutes) and the units tested only at the top level are not in CI.
 - Timing at 575 MHz by the synthesis layout estimate: the CPR misses by 32 ps at the small build, the frequency-offset unit by 140 ps at the large build, the timing detector by 17 ps at the large build, and the whole test build by 98 ps in the adaptation update. The large CPR and the large top were not synthesized. Layout, equivalence checking and gate-level simulation have not been run.
 - Multipliers per build are above the plan's estimate in the CPR (about 39 per lane and polarization against 30) and in the frequency-offset unit and NCO (1,792 against 1,300 in the large build).
