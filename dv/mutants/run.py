@@ -177,7 +177,7 @@ def main():
     for unit, total in sorted(seconds.items()):
         print(f"time {unit:<9} {total:7.1f} s")
     others = ", ".join(f"{count} {name}" for name, count in sorted(tally.items())
-                       if name not in ("killed", "survived"))
+                       if name not in ("killed", "survived", "equivalent"))
     if others:
         print(f"not killed and not run to a verdict: {others}")
     if args.baseline:

@@ -262,14 +262,15 @@ void test_hw_reset(const RunOptions& options) {
   check_ber(bench, modulation, channel.snr_db, 2 * frame_bits(modulation));
 }
 
-// settings after the software reset: all kept, 16-QAM programmed and SRST
-// clear. Status bits and counters are kept as they were and are not checked.
+// settings after the software reset: all kept, 16-QAM and its radius
+// programmed and SRST clear. Status bits and counters are kept as they were and are not checked.
 std::vector<RegisterValue> settings_after_sw_reset() {
   std::vector<RegisterValue> kept;
   for (RegisterValue entry : reset_values()) {
     const std::string name = entry.name;
     if (name == "STATUS" || name.rfind("CNT_", 0) == 0) continue;
     if (name == "MODULATION") entry.value = MKB_MODULATION_QAM16;
+    if (name == "ADAPT_CMA_RADIUS") entry.value = 338;
     kept.push_back(entry);
   }
   return kept;

@@ -66,7 +66,8 @@ All figures are from the test build (4 lanes) unless a build is named. `make ci`
 | Every V(k) against the finite-window Eq. 2 sum, and bit exact against the model (α 0.25 to 1, L 1 to 32, joint mode at 0, 45, 90, 180°, rewrites under traffic) | 26 of 26 cases pass | `make test-cpr` |
 | Target (d), slips corrected within two pilot periods, top level, QPSK | 24 of 24 | `make test-top-slips` |
 | Slips corrected within two pilot periods, frame and slip units alone, 2e-3 symbol error rate | 467 of 468 (4 lanes) | `make test-frame` |
-| End-to-end QPSK BER at 18 dB with every channel impairment | 6.0e-4 against a limit of 1.42e-3 (last run before the final register defaults) | `make test-top-qpsk` |
+| End-to-end QPSK BER at 11 dB with every channel impairment (seed 1) | 5.5e-4 against a limit of 1.42e-3 (erfc curve 1.9e-4) | `make test-top-qpsk` |
+| End-to-end 16-QAM BER at 18 dB (seed 1) | 3.0e-3 against a limit of 1.05e-3, failing (see Known issues) | `make test-top-qam16` |
 | Gearbox and skid: order, no loss or duplication, tlast, progress | proved by k-induction at 4 lanes | `make formal` |
 | Float model against Eq. 3 at the target (a) points | within 2.5 % to 6.8 % | `make test-float` |
 | Synthesis, timing and area per unit | see `doc/implementation.rst` | `make synth` |
@@ -77,9 +78,8 @@ Targets (b) and (c) have not been measured (see Known issues).
 
 Tests that fail today stay in `make test` and are listed here; the test runner reports them as known failures.
 
-- ``test-top-qam16``: 16-QAM BER 7.4e-3 against a limit of 1.05e-3 (seed 1). The CPR, frame, slip, demapper and output stage match their models bit for bit on the run, and about 1 dB is lost at the equalizer output. Slowing the I/Q and AGC loops and enabling decision-directed adaptation (`ACQ_DD_BLOCKS`) brought it to the limit on one seed only, so the defaults were not changed.
-- ``test-top-backpressure``, ``test-top-overflow``, ``test-top-sw-reset``, ``test-top-gap``, ``test-top-zero``: the same 16-QAM BER shortfall. Their flow-control, reset and gap checks passed on the last run.
-- ``test-top-hw-reset``: the last run stopped on an ingress assertion that compared tags across the reset. The assertion is corrected, and the test has not passed a run since.
+- ``test-top-qam16``: 16-QAM BER 3.0e-3 against a limit of 1.05e-3 at 18 dB (seed 1). The CPR, frame, slip, demapper and output stage match their models bit for bit on the run, and the loss arises at the equalizer output. On one seed, slowing the I/Q and AGC loops and enabling decision-directed adaptation (`ACQ_DD_BLOCKS`) brought it to the limit, so the defaults were not changed on that evidence alone.
+- ``test-top-backpressure``, ``test-top-overflow``, ``test-top-hw-reset``, ``test-top-sw-reset``, ``test-top-gap``, ``test-top-zero``: the same 16-QAM BER shortfall (3.0e-3 to 7.5e-3). Their flow-control, reset, register and gap checks pass.
 - The singularity guard of the equalizer adaptation is not built (design review finding 2).
 - The monitor's phase-error variance, residual offset and the phase-noise and additive-noise estimates with their implied α and L are not built.
 - Nothing drives the lock-lost flag of the beat metadata yet, so `m_axis_tuser_o[33]` never rises.
