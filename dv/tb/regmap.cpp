@@ -20,8 +20,7 @@ uint32_t per_build(uint32_t test, uint32_t small, uint32_t large) {
 }  // namespace
 
 std::shared_ptr<ApbTransfer> program_modulation(Bench& bench, Modulation modulation) {
-  // the register chapter gives 338 as the 16-QAM constant-modulus radius
-  if (modulation == Modulation::qam16) bench.apb.write(MKB_ADAPT_CMA_RADIUS, 338);
+  if (modulation == Modulation::qam16) bench.apb.write(MKB_ADAPT_CMA_RADIUS, kQam16CmaRadius);
   return bench.apb.write(MKB_MODULATION, modulation == Modulation::qam16 ? MKB_MODULATION_QAM16 : 0);
 }
 

@@ -9,6 +9,9 @@
 
 namespace mkb {
 
+// constant-modulus radius for 16-QAM, as the register chapter gives it
+constexpr uint32_t kQam16CmaRadius = 338;
+
 // settings the top-level tests make through the register file. Each queues
 // its transfers and returns the last.
 std::shared_ptr<ApbTransfer> program_modulation(Bench& bench, Modulation modulation);

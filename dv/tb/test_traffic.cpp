@@ -270,7 +270,7 @@ std::vector<RegisterValue> settings_after_sw_reset() {
     const std::string name = entry.name;
     if (name == "STATUS" || name.rfind("CNT_", 0) == 0) continue;
     if (name == "MODULATION") entry.value = MKB_MODULATION_QAM16;
-    if (name == "ADAPT_CMA_RADIUS") entry.value = 338;
+    if (name == "ADAPT_CMA_RADIUS") entry.value = kQam16CmaRadius;
     kept.push_back(entry);
   }
   return kept;
