@@ -23,7 +23,7 @@ VERILATOR_LINT := verilator --lint-only --quiet-stats -Wall -fno-dfg --top-modul
 # differ, so a cast that is the identity at one build is not an error.
 SLANG_LINT := slang -q -Wextra -Werror -Wno-useless-cast --top $(TOP)
 
-.PHONY: all ci check-tools lint elab test synth clean
+.PHONY: all ci check-tools lint elab test coverage synth clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: ci
@@ -60,7 +60,15 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	$(call synth_elab,$*)
 
 test: top-build
-	$(PYTHON) dv/run_tests.py --jobs $(TEST_JOBS) $(TESTS)
+	$(PYTHON) dv/run_tests.py --jobs $(TEST_JOBS) --build $(BUILD_DIR) $(TESTS)
+
+# the test suite again with line, branch and cover-point counting, in its
+# own build folder so the plain test models are left alone
+COVERAGE_DIR := $(BUILD_DIR)/coverage
+
+coverage:
+	$(MAKE) --no-print-directory test COVERAGE=1 BUILD_DIR=$(COVERAGE_DIR)
+	$(PYTHON) dv/coverage.py --exclude dv/coverage.exclude $(COVERAGE_DIR)
 
 # full-size synthesis to the slow corner, outside CI
 SYNTH_BUILD ?= large

@@ -15,7 +15,7 @@ HEADING_UNDERLINE = re.compile(r"^([=\-~^\"'`#*+])\1{2,}\s*$")
 
 
 def known_issues():
-    """Test names in double backquotes on bullet lines of the README's Known issues section."""
+    """Names in double backquotes on bullet lines of the README's Known issues section."""
     names = set()
     for readme in (ROOT / "README.rst", ROOT / "README.md"):
         if not readme.exists():
@@ -29,12 +29,12 @@ def known_issues():
             if is_heading:
                 inside = title.lower() == "known issues"
             elif inside and re.match(r"\s*[-*+]\s", line):
-                names.update(re.findall(r"``(test-[\w.-]+)``", line))
+                names.update(re.findall(r"``([\w.-]+)``", line))
     return names
 
 
-def run(test, timeout):
-    log = BUILD / test / "run.log"
+def run(test, timeout, build):
+    log = build / test / "run.log"
     log.parent.mkdir(parents=True, exist_ok=True)
     start = time.monotonic()
     with log.open("w") as out:
@@ -56,13 +56,14 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--build", type=pathlib.Path, default=BUILD)
     parser.add_argument("tests", nargs="*")
     args = parser.parse_args()
 
     known = known_issues()
     passed = failed = known_failed = 0
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        for test, ok, code, seconds, log in pool.map(lambda t: run(t, args.timeout), args.tests):
+        for test, ok, code, seconds, log in pool.map(lambda t: run(t, args.timeout, ROOT / args.build), args.tests):
             where = f"{test:<28} {seconds:7.1f} s  {log.relative_to(ROOT)}"
             if ok:
                 passed += 1

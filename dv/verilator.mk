@@ -6,7 +6,7 @@ VERILATOR_TEST_FLAGS := -Wall -Wno-fatal --assert --x-assign unique --x-initial 
 VERILATOR_RUN_FLAGS := +verilator+rand+reset+2
 
 ifneq ($(COVERAGE),)
-VERILATOR_TEST_FLAGS += --coverage-line
+VERILATOR_TEST_FLAGS += --coverage-line --coverage-user
 endif
 
 # test entry

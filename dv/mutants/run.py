@@ -17,7 +17,10 @@ import time
 ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
 TABLE = pathlib.Path(__file__).resolve().parent / "mutants.csv"
 EQUIVALENT = pathlib.Path(__file__).resolve().parent / "equivalent.csv"
-COUNTED = {"killed", "equivalent"}
+WAIVED = pathlib.Path(__file__).resolve().parent / "waived.csv"
+COUNTED = {"killed", "equivalent", "waived"}
+# the requirements allow at most two waived survivors
+WAIVER_LIMIT = 2
 
 # build step of a test where it is not TEST-build
 BUILD_STEPS = [
@@ -113,7 +116,11 @@ def run(mutant, args):
             if code is None:
                 verdict = "time-out"
             elif code == 0 and "PASS" in verdicts and "FAIL" not in verdicts:
-                verdict = "equivalent" if mutant["id"] in proved_equivalent() else "survived"
+                verdict = "survived"
+                if mutant["id"] in proved_equivalent():
+                    verdict = "equivalent"
+                elif mutant["id"] in waived():
+                    verdict = "waived"
             else:
                 verdict = "killed"
 
@@ -122,12 +129,21 @@ def run(mutant, args):
     return mutant, verdict + moved, time.monotonic() - start, log
 
 
+def ids_in(table):
+    if not table.exists():
+        return set()
+    with table.open() as rows:
+        return {row["id"] for row in csv.DictReader(line for line in rows if not line.startswith("#"))}
+
+
 def proved_equivalent():
     """Survivors that the equivalence check proved equal to the design."""
-    if not EQUIVALENT.exists():
-        return set()
-    with EQUIVALENT.open() as table:
-        return {row["id"] for row in csv.DictReader(line for line in table if not line.startswith("#"))}
+    return ids_in(EQUIVALENT)
+
+
+def waived():
+    """Survivors waived with a written reason."""
+    return ids_in(WAIVED)
 
 
 def main():
@@ -146,6 +162,9 @@ def main():
     args = parser.parse_args()
 
     mutants = load(args.table)
+    if len(waived()) > WAIVER_LIMIT:
+        print(f"error: {len(waived())} waived mutants, at most {WAIVER_LIMIT} are allowed")
+        return 1
     known = {m["unit"] for m in mutants}
     unknown = set(args.unit) - known
     if unknown:
@@ -177,7 +196,7 @@ def main():
     for unit, total in sorted(seconds.items()):
         print(f"time {unit:<9} {total:7.1f} s")
     others = ", ".join(f"{count} {name}" for name, count in sorted(tally.items())
-                       if name not in ("killed", "survived", "equivalent"))
+                       if name not in ("killed", "survived", "equivalent", "waived"))
     if others:
         print(f"not killed and not run to a verdict: {others}")
     if args.baseline:

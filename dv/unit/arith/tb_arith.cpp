@@ -14,6 +14,9 @@
 
 #include "Vtb_arith.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace {
 
@@ -272,6 +275,9 @@ int main(int argc, char** argv) {
                 kInWidth[c], kAngleWidth[c], worst_error[c]);
   }
   top->final();
+#if VM_COVERAGE
+  context->coveragep()->write();
+#endif
   std::printf("%ld checks\n", checks);
   std::printf("%ld passed, %ld failed\n", checks - failures, failures);
   std::printf("%s test-arith\n", failures == 0 ? "PASS" : "FAIL");

@@ -18,6 +18,9 @@
 
 #include "Vtb_frame_slip.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 #ifndef MKB_LANES
 #define MKB_LANES 4
@@ -808,6 +811,9 @@ class Harness {
       if (Verilated::gotFinish()) fail("simulation finished early");
     }
     top_->final();
+#if VM_COVERAGE
+    Verilated::threadContextp()->coveragep()->write();
+#endif
 
     // every restart of the search is followed by a lock within the budget
     const int64_t budget =
