@@ -7,6 +7,12 @@ namespace mkb {
 
 namespace {
 
+std::array<std::array<cplx, kPols>, kPols> rotation_matrix(double angle, double phase) {
+  const double c = std::cos(angle);
+  const double s = std::sin(angle);
+  return {{{cplx(c, 0), -std::polar(s, -phase)}, {std::polar(s, phase), cplx(c, 0)}}};
+}
+
 double root_raised_cosine(double t, double beta) {
   if (std::fabs(t) < 1e-9) return 1.0 - beta + 4.0 * beta / M_PI;
   if (beta > 0.0 && std::fabs(std::fabs(t) - 1.0 / (4.0 * beta)) < 1e-9) {
@@ -54,9 +60,29 @@ Channel::Channel(const ChannelConfig& config, Transmitter& transmitter)
     const cplx b(v[2] / norm, v[3] / norm);
     const cplx common = std::polar(1.0, rng.uniform(-M_PI, M_PI));
     jones_ = {{{common * a, -common * std::conj(b)}, {common * b, common * std::conj(a)}}};
+  } else if (config_.rotation == Rotation::fixed) {
+    jones_ = rotation_matrix(config_.rotation_angle, config_.rotation_phase);
   }
+
+  // loss on the second transmitted polarization, ahead of the rotation
+  if (config_.pdl_db != 0.0) {
+    jones_[0][1] *= pdl_loss();
+    jones_[1][1] *= pdl_loss();
+  }
+  const std::vector<PolarizationJump> jumps = config_.jumps;
+  config_.jumps.clear();
+  for (const PolarizationJump& jump : jumps) add_jump(jump);
   phase_ = config_.initial_phase;
 }
+
+void Channel::add_jump(const PolarizationJump& jump) {
+  config_.jumps.push_back(jump);
+  jump_jones_.push_back(rotation_matrix(jump.angle, jump.phase));
+  jump_jones_.back()[0][1] *= pdl_loss();
+  jump_jones_.back()[1][1] *= pdl_loss();
+}
+
+double Channel::pdl_loss() const { return std::pow(10.0, -config_.pdl_db / 20.0); }
 
 double Channel::pulse(double u) const {
   const double position = (u + config_.pulse_span) * table_resolution_;
@@ -72,10 +98,23 @@ const std::array<cplx, kPols>& Channel::impaired_symbol(int64_t n) {
     if (index > 0 && config_.phase_noise_var > 0.0)
       phase_ += std::sqrt(config_.phase_noise_var) * phase_rng_.normal();
     for (const Slip& slip : config_.slips)
-      if (slip.symbol == index) phase_ += slip.quarter_turns * M_PI / 2.0;
+      if (slip.symbol == index && slip.pol < 0) phase_ += slip.quarter_turns * M_PI / 2.0;
     auto clean = transmitter_.symbol(index);
+    if (index % kSuperframe < kPreamble)
+      for (const SymbolSpan& span : config_.false_preambles)
+        if (index >= span.from && index < span.to) {
+          const uint64_t bits = Rng(static_cast<uint64_t>(index) * 0x9e3779b97f4a7c15ULL + 41).next();
+          for (int pol = 0; pol < kPols; ++pol)
+            clean[pol] = map_known(config_.modulation, {static_cast<uint8_t>((bits >> (2 * pol)) & 1),
+                                                        static_cast<uint8_t>((bits >> (2 * pol + 1)) & 1)});
+        }
     const cplx rotation = std::polar(1.0, phase_);
-    symbols_.push_back({clean[0] * rotation, clean[1] * rotation});
+    std::array<cplx, kPols> impaired = {clean[0] * rotation, clean[1] * rotation};
+
+    // one-polarization slips stay in force from their symbol on
+    for (const Slip& slip : config_.slips)
+      if (slip.pol >= 0 && index >= slip.symbol) impaired[slip.pol] *= std::polar(1.0, slip.quarter_turns * M_PI / 2.0);
+    symbols_.push_back(impaired);
   }
   return symbols_[static_cast<size_t>(n - first_symbol_)];
 }
@@ -92,7 +131,23 @@ cplx Channel::field(int pol, double t) {
     sum[1] += weight * symbol[1];
   }
   const cplx carrier = std::polar(1.0, 2.0 * M_PI * config_.freq_offset * t);
-  return (jones_[pol][0] * sum[0] + jones_[pol][1] * sum[1]) * carrier;
+  const Jones* jones = &jones_;
+  for (size_t i = 0; i < config_.jumps.size(); ++i)
+    if (u >= config_.jumps[i].symbol) jones = &jump_jones_[i];
+  return ((*jones)[pol][0] * sum[0] + (*jones)[pol][1] * sum[1]) * carrier;
+}
+
+double Channel::noise_sigma_at(double symbol) const {
+  double sigma = noise_sigma_;
+  for (const SnrStep& step : config_.snr_steps)
+    if (symbol >= step.symbol) sigma = std::sqrt(std::pow(10.0, -step.snr_db / 10.0));
+  return sigma;
+}
+
+bool Channel::zero_at(double symbol) const {
+  for (const SymbolSpan& span : config_.zero_spans)
+    if (symbol >= span.from && symbol < span.to) return true;
+  return false;
 }
 
 int8_t Channel::quantize(double value) {
@@ -112,11 +167,13 @@ AdcBeat Channel::next_beat(double sample_period, bool zero) {
   if (!zero) {
     for (int m = 0; m < count; ++m) {
       const double t = time_ + m * step;
+      const double sigma = config_.snr_steps.empty() ? noise_sigma_ : noise_sigma_at(t / tx_period_);
+      const bool zeroed = !config_.zero_spans.empty() && zero_at(t / tx_period_);
       for (int r = 0; r < kRails; ++r) {
         const int pol = r / 2;
         const double instant = t - 0.5 * config_.skew[r];
         cplx value = field(pol, instant);
-        value += cplx(noise_sigma_ * noise_rng_.normal(), noise_sigma_ * noise_rng_.normal());
+        value += cplx(sigma * noise_rng_.normal(), sigma * noise_rng_.normal());
         double out;
         if (r % 2 == 0) {
           out = value.real();
@@ -124,7 +181,7 @@ AdcBeat Channel::next_beat(double sample_period, bool zero) {
           const double phase = config_.iq_phase[pol];
           out = config_.iq_gain[pol] * (value.imag() * std::cos(phase) - value.real() * std::sin(phase));
         }
-        beat.rail[r][m] = quantize(out + config_.dc[r]);
+        beat.rail[r][m] = zeroed ? 0 : quantize(out + config_.dc[r]);
       }
     }
   }

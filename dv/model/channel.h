@@ -13,11 +13,31 @@ namespace mkb {
 
 enum Rail { rail_xi, rail_xq, rail_yi, rail_yq, kRails };
 
-enum class Rotation { identity, swap, random };
+enum class Rotation { identity, swap, random, fixed };
 
 struct Slip {
   int64_t symbol;     // transmitted symbol from which the jump applies
   int quarter_turns;  // +1 or -1
+  int pol = -1;       // transmitted polarization, -1 for both
+};
+
+// Jones matrix [[cos t, -e^-jp sin t], [e^jp sin t, cos t]] in force from a
+// transmitted symbol on
+struct PolarizationJump {
+  double symbol;
+  double angle;  // t, rad
+  double phase;  // p, rad
+};
+
+struct SnrStep {
+  double symbol;
+  double snr_db;
+};
+
+// transmitted-symbol times [from, to)
+struct SymbolSpan {
+  double from;
+  double to;
 };
 
 struct ChannelConfig {
@@ -37,7 +57,14 @@ struct ChannelConfig {
   double freq_offset = 0.0;        // carrier offset as a fraction of the symbol rate
   double initial_phase = 0.0;
   Rotation rotation = Rotation::identity;
+  double rotation_angle = 0.0;  // Rotation::fixed, as PolarizationJump
+  double rotation_phase = 0.0;
+  double pdl_db = 0.0;          // loss of the second transmitted polarization
   std::vector<Slip> slips;
+  std::vector<PolarizationJump> jumps;
+  std::vector<SnrStep> snr_steps;
+  std::vector<SymbolSpan> zero_spans;       // all-zero ADC codes
+  std::vector<SymbolSpan> false_preambles;  // preambles sent with random signs
   std::array<double, kRails> skew{};  // rail delay in samples, integer and fraction
   std::array<double, kPols> iq_gain{1.0, 1.0};
   std::array<double, kPols> iq_phase{};  // rad
@@ -62,12 +89,25 @@ class Channel {
   AdcBeat next_beat(double sample_period, bool zero = false);
 
   const ChannelConfig& config() const { return config_; }
+
+  // transmitted-symbol time of the next sample
+  double symbol_time() const { return time_ / tx_period_; }
+
+  // changes from a later symbol on; earlier symbols may already be impaired
+  void add_slip(const Slip& slip) { config_.slips.push_back(slip); }
+  void add_jump(const PolarizationJump& jump);
+  void add_snr_step(const SnrStep& step) { config_.snr_steps.push_back(step); }
+  void add_zero_span(const SymbolSpan& span) { config_.zero_spans.push_back(span); }
+  void add_false_preambles(const SymbolSpan& span) { config_.false_preambles.push_back(span); }
   uint64_t saturated() const { return saturated_; }
   uint64_t samples() const { return samples_; }
   double time() const { return time_; }
 
  private:
   cplx field(int pol, double t);
+  double noise_sigma_at(double symbol) const;
+  double pdl_loss() const;
+  bool zero_at(double symbol) const;
   const std::array<cplx, kPols>& impaired_symbol(int64_t n);
   double pulse(double u) const;
   int8_t quantize(double value);
@@ -79,7 +119,9 @@ class Channel {
   double noise_sigma_;
   double tx_period_;
   double time_;  // nominal symbol periods
-  std::array<std::array<cplx, kPols>, kPols> jones_;
+  using Jones = std::array<std::array<cplx, kPols>, kPols>;
+  Jones jones_;
+  std::vector<Jones> jump_jones_;
 
   // pulse table
   int table_resolution_ = 512;

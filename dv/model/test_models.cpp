@@ -1,3 +1,4 @@
+#include <array>
 #include <cmath>
 #include <complex>
 #include <cstdio>
@@ -600,6 +601,109 @@ void gearbox_rate(int lanes, bool qam16) {
   report("gearbox beats per superframe", counts && wrong == 0 && stream_beats == pushes, text);
 }
 
+// Mid-run changes against the same channel without them, sample by sample at
+// the nominal rate. Nothing may change before an event reaches the pulse
+// span, a one-polarization slip turns that polarization alone, an SNR step
+// scales the noise, and a zero span gives zero codes.
+void channel_events() {
+  constexpr int kLanesHere = 4;
+  constexpr int kBeats = 3000;
+  constexpr double kEvent = 6000.0;
+  ChannelConfig base;
+  base.modulation = Modulation::qpsk;
+  base.seed = 5;
+  base.lanes = kLanesHere;
+  base.start_symbol = 100.0;
+
+  const auto samples = [&](const ChannelConfig& config) {
+    Transmitter transmitter(config.modulation, config.seed);
+    Channel channel(config, transmitter);
+    std::vector<std::pair<double, std::array<int, kRails>>> out;
+    for (int b = 0; b < kBeats; ++b) {
+      const AdcBeat beat = channel.next_beat(1.0);
+      for (int m = 0; m < 2 * kLanesHere; ++m)
+        out.push_back({beat.first_symbol + 0.5 * m, {beat.rail[0][m], beat.rail[1][m], beat.rail[2][m], beat.rail[3][m]}});
+    }
+    return out;
+  };
+  const double guard = base.pulse_span + 1.0;
+
+  // slip of a quarter turn on X: (i, q) becomes (-q, i)
+  ChannelConfig slipped = base;
+  slipped.slips.push_back({static_cast<int64_t>(kEvent), 1, 0});
+  const auto clean = samples(base);
+  const auto turned = samples(slipped);
+  int early = 0;
+  int wrong = 0;
+  for (size_t i = 0; i < clean.size(); ++i) {
+    const auto& a = clean[i].second;
+    const auto& b = turned[i].second;
+    if (clean[i].first < kEvent - guard && a != b) ++early;
+    if (clean[i].first > kEvent + guard &&
+        (std::abs(b[0] + a[1]) > 1 || std::abs(b[1] - a[0]) > 1 || b[2] != a[2] || b[3] != a[3]))
+      ++wrong;
+  }
+  report("channel slip on X", early == 0 && wrong == 0,
+         std::to_string(early) + " samples changed early, " + std::to_string(wrong) + " wrong after it");
+
+  // SNR step from 20 to 10 dB: the noise rms grows by sqrt(10)
+  ChannelConfig noisy = base;
+  noisy.snr_db = 20.0;
+  ChannelConfig stepped = noisy;
+  stepped.snr_steps.push_back({kEvent, 10.0});
+  const auto before = samples(noisy);
+  const auto after = samples(stepped);
+  double noise_before = 0.0;
+  double noise_after = 0.0;
+  int count_after = 0;
+  early = 0;
+  for (size_t i = 0; i < clean.size(); ++i) {
+    if (before[i].first < kEvent && before[i].second != after[i].second) ++early;
+    if (before[i].first < kEvent + 1.0) continue;
+    for (int r = 0; r < kRails; ++r) {
+      noise_before += std::pow(before[i].second[r] - clean[i].second[r], 2);
+      noise_after += std::pow(after[i].second[r] - clean[i].second[r], 2);
+    }
+    ++count_after;
+  }
+  const double ratio = std::sqrt(noise_after / noise_before);
+  char text[160];
+  std::snprintf(text, sizeof text, "%d samples changed early, noise rms ratio %.3f over %d samples", early, ratio,
+                count_after);
+  report("channel SNR step", early == 0 && std::fabs(ratio - std::sqrt(10.0)) < 0.1, text);
+
+  // zero span of 200 symbols
+  ChannelConfig zeroed = base;
+  zeroed.zero_spans.push_back({kEvent, kEvent + 200.0});
+  const auto gapped = samples(zeroed);
+  int nonzero_inside = 0;
+  int changed_outside = 0;
+  for (size_t i = 0; i < clean.size(); ++i) {
+    const bool inside = gapped[i].first >= kEvent && gapped[i].first < kEvent + 200.0;
+    if (inside && gapped[i].second != std::array<int, kRails>{}) ++nonzero_inside;
+    if (!inside && gapped[i].second != clean[i].second) ++changed_outside;
+  }
+  report("channel zero span", nonzero_inside == 0 && changed_outside == 0,
+         std::to_string(nonzero_inside) + " nonzero samples inside, " + std::to_string(changed_outside) + " changed outside");
+
+  // a jump to a swap exchanges the polarizations after it
+  ChannelConfig jumped = base;
+  jumped.jumps.push_back({kEvent, M_PI / 2.0, 0.0});
+  const auto swapped = samples(jumped);
+  early = 0;
+  wrong = 0;
+  for (size_t i = 0; i < clean.size(); ++i) {
+    const auto& a = clean[i].second;
+    const auto& b = swapped[i].second;
+    if (clean[i].first < kEvent - guard && a != b) ++early;
+    if (clean[i].first > kEvent + guard &&
+        (std::abs(b[0] + a[2]) > 1 || std::abs(b[1] + a[3]) > 1 || std::abs(b[2] - a[0]) > 1 || std::abs(b[3] - a[1]) > 1))
+      ++wrong;
+  }
+  report("channel polarization jump", early == 0 && wrong == 0,
+         std::to_string(early) + " samples changed early, " + std::to_string(wrong) + " wrong after it");
+}
+
 // a stall longer than the buffer in mid-superframe ends it with one closing
 // beat, and the next superframe goes out whole
 void gearbox_overflow() {
@@ -641,6 +745,7 @@ int main() {
   channel_snr("rotated, 100 ppm tracked by the PLL word", 100.0, static_cast<int32_t>(std::lround(100e-6 * 4294967296.0)), 0.0,
               Rotation::random);
   channel_snr("with carrier offset", 0.0, 0, 0.01, Rotation::swap);
+  channel_events();
   cordic_accuracy();
   rsqrt_accuracy();
   for (int lanes : {4, 16}) {

@@ -4,6 +4,7 @@
 #include "../model/frame_model.h"
 #include "../model/slip_model.h"
 #include "check.h"
+#include "frame_watch.h"
 #include "tap_bits.h"
 
 namespace mkb {
@@ -76,6 +77,7 @@ struct FrameTap {
   uint64_t framed = 0;
   uint64_t locks = 0;
   bool was_framed = false;
+  FrameWatch watch;
 };
 
 struct SlipTap {
@@ -102,6 +104,8 @@ FrameTap& frame_tap() { return frame_taps()[nullptr]; }
 SlipTap& slip_tap() { return slip_taps()[nullptr]; }
 
 }  // namespace
+
+const FrameWatch& frame_watch() { return frame_tap().watch; }
 
 void report_back_taps() {
   for (const auto& [scope, tap] : frame_taps())
@@ -150,6 +154,9 @@ extern "C" void mkb_frame_tap(svBit in_reset, unsigned meta_bits, const svBitVec
   tap.framed += got.meta.framed;
   tap.locks += got.meta.framed && !tap.was_framed;
   tap.was_framed = got.meta.framed;
+  tap.watch.swaps += status_swap && !tap.watch.swap_detected;
+  tap.watch.swap_detected = status_swap;
+  tap.watch.quadrant = status_q;
   std::string what = compare_meta(expected.beat.meta, got.meta);
   if (what.empty() && expected.beat.meta.valid) what = compare_symbols(expected.beat, got);
   if (what.empty() && out_cpr_framed != expected.cpr_framed)

@@ -27,6 +27,14 @@ const mkb::TestEntry kTests[] = {
     {"gap", mkb::test_gap},
     {"zero", mkb::test_zero},
     {"slips", mkb::test_slips},
+    {"frontend_qpsk", mkb::test_frontend_qpsk},
+    {"frontend_qam16", mkb::test_frontend_qam16},
+    {"backend", mkb::test_backend},
+    {"relock", mkb::test_relock},
+    {"dd_quadrants", mkb::test_dd_quadrants},
+    {"singular", mkb::test_singular},
+    {"lock_time", mkb::test_lock_time},
+    {"lock_rotation", mkb::test_lock_rotation},
 };
 
 const char* plusarg(int argc, char** argv, const char* name) {

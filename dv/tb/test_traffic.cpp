@@ -6,27 +6,16 @@
 #include "../../sw/mkb_regs.h"
 #include "regmap.h"
 #include "tests.h"
+#include "traffic.h"
 
 namespace mkb {
 
 namespace {
 
-// acquisition must lock within 2^17 symbols, and output starts with the next
-// superframe, so the first beat is due one superframe and the pipeline later.
-constexpr uint64_t kLockCycles = (1u << 17) / kLanes;
-constexpr uint64_t kFrameCycles = kSuperframe / kLanes;
-constexpr uint64_t kFirstBeatCycles = kLockCycles + 2 * kFrameCycles;
-
-// settings take effect through the carrier recovery's table recompute, so the
-// ADC starts after it has certainly finished.
-constexpr uint64_t kSettleCycles = 512;
-
-// end-to-end allowance over the erfc curve, not the SNR-penalty target
-constexpr double kMarginDb = 1.5;
-
 double q_function(double x) { return 0.5 * std::erfc(x / std::sqrt(2.0)); }
 
-// Gray-coded BER over AWGN at symbol SNR Es/N0
+}  // namespace
+
 double ber_theory(Modulation modulation, double snr_db) {
   const double snr = std::pow(10.0, snr_db / 10.0);
   if (modulation == Modulation::qpsk) return q_function(std::sqrt(snr));
@@ -105,6 +94,8 @@ void check_clean_stream(Bench& bench) {
                   format("%llu beats flagged lock lost", static_cast<unsigned long long>(bench.sink.lock_lost_beats())));
 }
 
+namespace {
+
 void traffic(const RunOptions& options, Modulation modulation, const ReadyPolicy& ready) {
   constexpr uint64_t kFrames = 8;
   constexpr int kBurstErrors = 16;
@@ -136,8 +127,8 @@ void traffic(const RunOptions& options, Modulation modulation, const ReadyPolicy
   check_ber(bench, modulation, channel.snr_db, (kFrames - 1) * frame_bits(modulation));
 }
 
-// runs until a superframe that starts after the given tag has begun, then
-// counts bits from there.
+}  // namespace
+
 bool await_frame_after(Bench& bench, uint64_t tag, const std::string& what) {
   if (!bench.run_until([&] { return bench.sink.frame_open() && bench.sink.frame_tag() > static_cast<int64_t>(tag); },
                        kFirstBeatCycles, what))
@@ -149,8 +140,7 @@ bool await_frame_after(Bench& bench, uint64_t tag, const std::string& what) {
 // A gap in mid-superframe must close the open superframe with a closing
 // beat. After a gap or an all-zero span acquisition starts again and the
 // output resumes with tags that keep increasing.
-void discontinuity(const RunOptions& options, const std::vector<uint64_t>& lengths, bool zero) {
-  const Modulation modulation = Modulation::qam16;
+void discontinuity(const RunOptions& options, const std::vector<uint64_t>& lengths, bool zero, Modulation modulation) {
   const ChannelConfig channel = traffic_channel(modulation, options.seed);
   uint64_t limit = kFirstBeatCycles + kFrameCycles;
   for (uint64_t length : lengths) limit += kFirstBeatCycles + 4 * kFrameCycles + length;
@@ -185,8 +175,6 @@ void discontinuity(const RunOptions& options, const std::vector<uint64_t>& lengt
     check_ber(bench, modulation, channel.snr_db, 2 * frame_bits(modulation) - kLlrsPerBeat);
   }
 }
-
-}  // namespace
 
 void test_qpsk(const RunOptions& options) { traffic(options, Modulation::qpsk, ReadyPolicy{}); }
 

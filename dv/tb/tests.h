@@ -23,5 +23,13 @@ void test_sw_reset(const RunOptions& options);
 void test_gap(const RunOptions& options);
 void test_zero(const RunOptions& options);
 void test_slips(const RunOptions& options);
+void test_frontend_qpsk(const RunOptions& options);
+void test_frontend_qam16(const RunOptions& options);
+void test_backend(const RunOptions& options);
+void test_relock(const RunOptions& options);
+void test_dd_quadrants(const RunOptions& options);
+void test_singular(const RunOptions& options);
+void test_lock_time(const RunOptions& options);
+void test_lock_rotation(const RunOptions& options);
 
 }  // namespace mkb

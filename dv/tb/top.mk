@@ -12,6 +12,7 @@ TOP_BUILD ?= $(BUILD_DIR)/top
 TOP_FILELIST ?= rtl/mkb_test.f
 TOP_LANES ?= $(shell sed -n 's/^+define+MKB_LANES=//p' $(TOP_FILELIST))
 TOP_TESTS := smoke qpsk qam16 backpressure overflow hw-reset sw-reset gap zero slips
+TOP_TESTS += frontend-qpsk frontend-qam16 backend relock dd-quadrants singular lock-time lock-rotation
 
 TOP_CXX := $(wildcard dv/tb/*.cpp) $(filter-out dv/model/test_%,$(wildcard dv/model/*.cpp))
 TOP_TAPS := $(wildcard dv/tb/*_taps.sv)

@@ -1,0 +1,234 @@
+#include <cmath>
+#include <set>
+
+#include "../../sw/mkb_regs.h"
+#include "acquisition.h"
+#include "check.h"
+#include "frame_watch.h"
+#include "tests.h"
+#include "traffic.h"
+
+namespace mkb {
+
+namespace {
+
+constexpr uint64_t kCaseFrames = 4;
+
+struct FrontEndCase {
+  const char* name;
+  std::array<double, kRails> skew;
+  bool strong_imbalance;
+  double offset;  // fraction of the symbol rate
+};
+
+// the estimator's range is 1/8 of the symbol rate, so the edge cases sit 2 %
+// inside it
+constexpr double kEdgeOffset = 0.98 / 8.0;
+
+const FrontEndCase kFrontEndCases[] = {
+    {"no skew, no offset", {0.0, 0.0, 0.0, 0.0}, false, 0.0},
+    {"skew up to 16.25 samples", {0.0, 16.25, 3.5, 9.75}, false, 5e-3},
+    {"strong I/Q imbalance", {0.0, 0.0, 0.0, 0.0}, true, 5e-3},
+    {"offset +1/10", {0.0, 0.0, 0.0, 0.0}, false, 0.1},
+    {"offset -1/10", {0.0, 0.0, 0.0, 0.0}, false, -0.1},
+    {"offset just inside +1/8", {0.0, 0.0, 0.0, 0.0}, false, kEdgeOffset},
+    {"offset just inside -1/8", {0.0, 0.0, 0.0, 0.0}, false, -kEdgeOffset},
+};
+
+// lock, the first superframe, then the BER over the next ones
+void locked_traffic(const RunOptions& options, const ChannelConfig& channel, const CaseSettings& settings) {
+  Bench bench(options, channel, kFirstBeatCycles + (kCaseFrames + 3) * kFrameCycles);
+  StatusWatch watch(bench);
+  if (!start_case(bench, channel, settings)) return;
+  const int64_t lock = await_lock(bench, watch, kLockCycles);
+  if (lock < 0) return;
+  checks().info(format("locked after %lld symbols", static_cast<long long>(lock)));
+  if (!await_first_beat(bench) || !await_frames(bench, 1)) return;
+  bench.score.restart_counts();
+  if (!await_frames(bench, kCaseFrames - 1)) return;
+  check_clean_stream(bench);
+  check_ber(bench, settings.modulation, channel.snr_db, (kCaseFrames - 2) * frame_bits(settings.modulation));
+}
+
+void front_end(const RunOptions& options, Modulation modulation) {
+  for (const FrontEndCase& entry : kFrontEndCases) {
+    ChannelConfig channel = traffic_channel(modulation, options.seed);
+    channel.skew = entry.skew;
+    channel.freq_offset = entry.offset;
+    if (entry.strong_imbalance) {
+      channel.iq_gain = {1.12, 0.90};
+      channel.iq_phase = {0.12, -0.10};
+    }
+    checks().info(format("case %s, %s", name_of(modulation), entry.name));
+    CaseSettings settings;
+    settings.modulation = modulation;
+    locked_traffic(options, channel, settings);
+  }
+}
+
+// payload errors from two pilot periods after each slip, over eight periods
+class SlipWindows {
+ public:
+  static constexpr int64_t kSettle = 2 * kPilotPeriod;
+  static constexpr int64_t kCheck = 8 * kPilotPeriod;
+
+  void attach(Bench& bench, Modulation modulation) {
+    bench.score.on_symbol([this, modulation](int64_t symbol, int errors) {
+      for (size_t i = 0; i < at_.size(); ++i)
+        if (symbol >= at_[i] + kSettle && symbol < at_[i] + kSettle + kCheck) {
+          windows_[i].first += errors;
+          windows_[i].second += kPols * bits_per_symbol(modulation);
+        }
+    });
+  }
+
+  void add(int64_t symbol) {
+    at_.push_back(symbol);
+    windows_.emplace_back(0, 0);
+  }
+
+  int64_t last() const { return at_.empty() ? 0 : at_.back(); }
+
+  // a slip counts as corrected when at most 5 % of the bits of its window are
+  // wrong, far above the payload error rate at 11 dB and far below the half
+  // of a slip left in place
+  void check(Bench& bench, const std::string& what) const {
+    constexpr double kCorrectedErrorRate = 0.05;
+    int corrected = 0;
+    int seen = 0;
+    for (const auto& [errors, bits] : windows_) {
+      if (bits == 0) continue;
+      ++seen;
+      if (static_cast<double>(errors) / bits <= kCorrectedErrorRate) ++corrected;
+    }
+    const int count = static_cast<int>(windows_.size());
+    checks().info(format("%s: %d of %d slips corrected within two pilot periods (%d in the output)", what.c_str(),
+                         corrected, count, seen));
+    if (corrected < count)
+      checks().fail(bench.dut.cycle(), "slips", format("%s: %d of %d slips corrected", what.c_str(), corrected, count));
+  }
+
+ private:
+  std::vector<int64_t> at_;
+  std::vector<std::pair<int, int>> windows_;
+};
+
+struct BackEndCase {
+  const char* name;
+  int pol;             // slipped transmitted polarization, -1 for both
+  bool joint;
+  bool before_pilot;   // every slip one symbol before a pilot
+};
+
+const BackEndCase kBackEndCases[] = {
+    {"X slips one symbol before a pilot", 0, false, true},
+    {"Y slips one symbol before a pilot", 1, false, true},
+    {"common slips in joint mode", -1, true, false},
+    {"common slips, half one symbol before a pilot", -1, false, false},
+};
+
+// Runs with the ADC start moved by one symbol each, so the superframe (and
+// with it every pilot, 32 being a multiple of the lanes) starts in every lane.
+void back_end_slips(const RunOptions& options, std::set<int>& lanes) {
+  constexpr int kSlips = 4;
+  constexpr int64_t kSpacing = 20 * kPilotPeriod;
+  const Modulation modulation = Modulation::qpsk;
+
+  for (int run = 0; run < 4; ++run) {
+    const BackEndCase& entry = kBackEndCases[run];
+    ChannelConfig channel = traffic_channel(modulation, options.seed);
+    channel.start_symbol = 1000.0 + run;
+    checks().info(format("case %s, ADC start at symbol %.0f", entry.name, channel.start_symbol));
+    CaseSettings settings;
+    settings.modulation = modulation;
+    settings.joint = entry.joint;
+
+    Bench bench(options, channel, kFirstBeatCycles + 8 * kFrameCycles);
+    FrameLog log(bench);
+    SlipWindows slips;
+    slips.attach(bench, modulation);
+    StatusWatch watch(bench);
+    if (!start_case(bench, channel, settings)) continue;
+    if (await_lock(bench, watch, kLockCycles) < 0 || !await_first_beat(bench)) continue;
+
+    // slips from a superframe ahead of the channel's present symbol
+    Rng rng(options.seed * 0x94d049bb133111ebULL + 11 + run);
+    int64_t symbol = static_cast<int64_t>(bench.adc.channel().symbol_time()) + kSuperframe;
+    for (int i = 0; i < kSlips; ++i) {
+      symbol += kSpacing + rng.range(0, kSpacing / 2);
+      const int64_t position = symbol % kSuperframe;
+      if ((entry.before_pilot || i % 2 == 0) && position > kPreamble)
+        symbol += kPilotPeriod - 1 - (position - kPreamble) % kPilotPeriod;
+      const int turns = rng.bit() ? 1 : -1;
+      bench.adc.channel().add_slip({symbol, turns, entry.pol});
+      slips.add(symbol);
+      checks().info(format("slip of %+d quarter turns at transmitted symbol %lld", turns, static_cast<long long>(symbol)));
+    }
+
+    const int64_t end = slips.last() + SlipWindows::kSettle + SlipWindows::kCheck + kSuperframe;
+    if (!bench.run_until([&] { return bench.score.last_superframe() * kSuperframe > end; }, 4 * kFrameCycles + 4096,
+                         "output did not reach the last slip"))
+      continue;
+    slips.check(bench, entry.name);
+    check_clean_stream(bench);
+
+    // slip counters against the channel
+    uint32_t count_x = 0;
+    uint32_t count_y = 0;
+    if (!read_register(bench, MKB_CNT_SLIP_X, count_x) || !read_register(bench, MKB_CNT_SLIP_Y, count_y)) continue;
+    checks().info(format("CNT_SLIP_X %u, CNT_SLIP_Y %u", count_x, count_y));
+    if (!entry.joint) {
+      const uint32_t want_x = entry.pol == 1 ? 0 : kSlips;
+      const uint32_t want_y = entry.pol == 0 ? 0 : kSlips;
+      if (count_x != want_x || count_y != want_y)
+        checks().fail(bench.dut.cycle(), "slips",
+                      format("%s: slip counters X %u and Y %u, the channel slipped X %u and Y %u times", entry.name,
+                             count_x, count_y, want_x, want_y));
+    }
+    if (!log.frames().empty()) {
+      const int lane = static_cast<int>(((log.frames().front().tag % kLanes) + kLanes) % kLanes);
+      checks().info(format("superframe and pilots in lane %d", lane));
+      lanes.insert(lane);
+    }
+  }
+}
+
+// transmitted X arrives on the Y rails and the reverse. The frame unit must
+// report the swap and the equalizer rows change places before lock.
+void back_end_swap(const RunOptions& options) {
+  const Modulation modulation = Modulation::qpsk;
+  ChannelConfig channel = traffic_channel(modulation, options.seed);
+  channel.rotation = Rotation::swap;
+  checks().info("case polarization swap");
+  const uint64_t swaps = frame_watch().swaps;
+  CaseSettings settings;
+  settings.modulation = modulation;
+  locked_traffic(options, channel, settings);
+  const uint64_t seen = frame_watch().swaps - swaps;
+  checks().info(format("%llu swap detections", static_cast<unsigned long long>(seen)));
+  if (seen == 0) checks().fail(0, "frame", "the frame unit never reported the polarization swap");
+}
+
+}  // namespace
+
+// the 16-QAM gap and zero cases are test_gap and test_zero
+void test_frontend_qpsk(const RunOptions& options) {
+  front_end(options, Modulation::qpsk);
+  checks().info("case one-beat and 3,000-cycle gaps");
+  discontinuity(options, {1, 3000}, false, Modulation::qpsk);
+  checks().info("case all-zero input for one and a half superframes, then relock");
+  discontinuity(options, {3 * kFrameCycles / 2}, true, Modulation::qpsk);
+}
+
+void test_frontend_qam16(const RunOptions& options) { front_end(options, Modulation::qam16); }
+
+void test_backend(const RunOptions& options) {
+  std::set<int> lanes;
+  back_end_slips(options, lanes);
+  if (!lanes.count(0) || !lanes.count(kLanes - 1))
+    checks().fail(0, "lanes", format("superframes did not start in both the first and the last lane (%zu lanes seen)",
+                                     lanes.size()));
+  back_end_swap(options);
+}
+
+}  // namespace mkb
