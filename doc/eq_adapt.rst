@@ -504,6 +504,9 @@ Verification
 
 Two testbenches in ``dv/unit/eq_adapt`` run under Verilator with C++
 harnesses and assertions on. Their make targets are in ``eq_adapt.mk`` there.
+The models of the equalizer and the adaptation are in ``dv/model`` and are
+shared with the top-level testbench, which runs them beside the RTL in every
+top-level test (see the design overview).
 
 ``test-eq-adapt`` drives the unit alone and compares it every clock with a
 C++ model written from this chapter: ``coef_load_o``, every coefficient of

@@ -319,3 +319,18 @@ d⁴) and four of 12 × 12 bits for the derotation, 28 · ``LANES`` in all (112,
 448 and 1,792 in the test, small and large builds). The lane offsets
 j · step are multiplications by constants. One CORDIC of 19 stages serves the
 whole unit, and each lane has its own phasor table.
+
+Verification
+------------
+
+The unit has no testbench of its own. A C++ model written from this chapter
+(``dv/model/foe_model.cpp``) runs clock for clock beside the unit in every
+top-level test, fed with the unit's input beat, settings, modulation,
+``freeze_i`` and ``srst_i``. On every clock the valid, restart and stop marks
+and ``status_o.step`` must match the model, and on every valid output beat
+the tag, the derotated symbols, ``nco_phase`` and ``nco_step`` as well.
+
+``make test-model`` checks the model alone. With noiseless QPSK at offsets of
+0.01, 0.1 and −0.124 of the symbol rate and the recommended leak, the step
+must settle within 10\ :sup:`−3` of the symbol rate in 3,000 beats in all
+three builds.

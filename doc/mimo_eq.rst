@@ -201,6 +201,10 @@ its metadata and ``bank_swap_o`` are compared with a C++ model written from
 this chapter, through a software reset and a gap in mid-traffic and several
 hundred bank swaps. The test runs on the test build only.
 
+Every top-level test also compares the equalizer with the same model, in a
+closed loop with the adaptation model, as the Verification section of the
+design overview describes.
+
 Assertions
 ----------
 

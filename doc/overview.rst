@@ -77,3 +77,55 @@ buffer running. While either reset is active the ADC samples are discarded.
 The output stage treats a software reset like an overflow and closes an open
 superframe with a tlast-and-abort beat, and ``m_axis_tvalid_o`` is never
 withdrawn before its handshake.
+
+Verification
+------------
+
+The top-level testbench drives the four ADC rails from a seeded C++ channel
+model and checks the sign of every LLR against the transmitted payload. Each
+unit from the equalizer to the output stage is also compared bit for bit with
+a C++ model written from its own chapter, on every beat of every top-level
+test. The comparison is bound into the unit and feeds the model with that
+unit's observed inputs, so a difference is reported at the unit that made it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Model inputs taken from the unit
+     - Compared
+   * - MIMO equalizer and adaptation
+     - Equalizer input, carrier recovery output, adaptation settings,
+       modulation and acquisition commands
+     - Every output beat and ``bank_swap_o``, every coefficient load,
+       ``error_power``
+   * - Frequency offset
+     - Equalizer output, settings, modulation, ``freeze_i``
+     - Derotated symbols, ``nco_phase`` and ``nco_step``, the step register
+   * - Carrier recovery
+     - Input beat, quadrant, settings, superframe marks
+     - z, decisions, tentative decisions, phasors
+   * - Frame and slip
+     - Input beat and settings
+     - Symbols, decisions, metadata, quadrant and status
+   * - Demapper
+     - Input beat and settings
+     - LLRs
+   * - Gearbox, skid buffer and stream
+     - Input beat and ``m_axis_tready_i``
+     - Every push and every handshake
+
+The equalizer and adaptation models run as a closed loop. The model equalizer
+takes its coefficient loads from the model adaptation, which in turn sees the
+model equalizer's output, so a fault in either unit shows at the equalizer
+output and at the coefficient port. Only the carrier recovery output that the
+decision-directed error uses is taken from the RTL, and that output is itself
+compared with its model.
+
+Together these comparisons make the chain bit exact from the equalizer input
+to the LLRs. The ingress and the timing loop are not modelled at the top
+level. Their cycle model is written in Python for the ingress testbench and
+has not been carried over to the C++ harness, and the timing loop closes
+through the sampling instants of the channel model. They are checked at the
+top level only through the lock and the end-to-end bit error rate, and the
+equalizer input is taken as the ingress delivers it.

@@ -226,3 +226,66 @@ Verification
 
 The frame and slip units are tested together, as the Verification section of
 the frame chapter describes.
+
+Target (d) is measured at the top level by ``test-top-slip-target-qpsk`` and
+``test-top-slip-target-qam16``, with the impairments of target (b) (laser
+linewidth 6.35·10\ :sup:`−5` and carrier offset 5·10\ :sup:`−3` of the symbol
+rate) at the SNR where the erfc curve of the modulation gives a BER of
+10\ :sup:`−3`. Each run injects 1,000 quarter-turn slips of the carrier phase,
+each way at random. A carrier slip turns both polarizations, and each
+polarization of each slip counts as one event.
+
+One slip falls in every segment of 12 pilot periods, at a random offset that
+keeps its check window inside the segment. A slip costs one pilot bit error
+per polarization, so a window of 256 pilots collects about 43 bits from the
+slips, below the lock-loss limit of 100. An event is corrected within two pilot periods when at
+most 5 % of the payload bits of its polarization are wrong over the four
+pilot periods that start two pilot periods after the slip. An uncorrected
+quarter turn leaves about half of the bits wrong in either format, and at a
+BER of 10\ :sup:`−2` a corrected window reaches 5 % with a probability below
+10\ :sup:`−5`. A confirmation that comes late by fewer than about 12 symbols
+is not seen by this rule. Every miss is listed with the errors of each pilot
+period of its window.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Modulation
+     - SNR
+     - Seed
+     - Events corrected
+     - Misses, errors from the first period
+     - Misses, errors after a correction
+     - Misses, not in the output
+   * - QPSK
+     - 9.80 dB
+     - 1
+     - 1,992 of 2,000 (99.6 %)
+     - 8
+     - 0
+     - 0
+   * - 16-QAM
+     - 16.54 dB
+     - 1
+     - 1,982 of 2,000 (99.1 %)
+     - 7
+     - 11
+     - 0
+   * - QPSK
+     - 9.80 dB
+     - 2
+     - 1,944 of 2,000 (97.2 %)
+     - 12
+     - 0
+     - 44
+
+These figures are from the test build. A miss of the first kind is a
+confirmation that came one pilot late, after a pilot decision error. In a miss
+of the second kind the slip was corrected and the window was later hit by an
+error burst, and in 16-QAM the slip unit confirmed 2,020 slips against 2,000
+injected events. Eight of the 18 misses in 16-QAM with seed 1 lay within 90
+symbols of a superframe start. With seed 2, slips at positions 35 and 28 of
+two consecutive preambles were followed by five preamble misses and a lock
+loss, and the output of the next 22 slips was dropped while the receiver
+locked again. 16-QAM with seed 2 gave 1,935 of 2,000 (96.8 %) with the same
+lock loss.

@@ -1,4 +1,4 @@
-"""Floating-point model of the carrier phase recovery and its accuracy references.
+"""Floating-point model of the receiver chain and its accuracy references.
 
 The phase-error expressions are Eq. 1 and Eq. 3 of *Study on the Performance
 of Decision-Aided Maximum Likelihood Phase Estimation with a Forgetting
@@ -173,3 +173,212 @@ def bit_errors(modulation, words, decisions):
         errors = int(sum(((difference >> b) & 1).sum() for b in range(bits_per_symbol(modulation))))
         best = errors if best is None else min(best, errors)
     return best, count * bits_per_symbol(modulation)
+
+
+# whole chain from the ADC samples, in floating point
+
+TAPS = 15
+BLOCK = 64
+CMA_RADIUS = {QPSK: 1.0, QAM16: 1.32}
+QAM16_RINGS = np.array([0.2, 1.0, 1.8])
+FOE_TIME_CONSTANT = 16384
+SUPERFRAME = 4160
+PREAMBLE = 64
+PILOT_PERIOD = 32
+
+
+def constellation(modulation):
+    words = np.arange(1 << bits_per_symbol(modulation))
+    return words, map_symbols(modulation, words)
+
+
+def ingress(rails):
+    """DC removal, Gram-Schmidt orthogonalization of Q against I and unit
+    mean power per polarization. rails is (4, samples) as XI, XQ, YI, YQ."""
+    rails = rails.astype(float)
+    rails -= rails.mean(axis=1, keepdims=True)
+    out = []
+    for i, q in (rails[0:2], rails[2:4]):
+        q = q - (np.dot(i, q) / np.dot(i, i)) * i
+        q *= math.sqrt(np.dot(i, i) / np.dot(q, q))
+        x = i + 1j * q
+        out.append(x / math.sqrt(np.mean(np.abs(x) ** 2)))
+    return np.array(out)
+
+
+def tap_matrix(x, first, count):
+    """Samples under the taps for symbols first .. first+count-1: symbol k
+    takes samples 2k + TAPS - 1 - n for tap n, so the centre tap is on 2k + 7."""
+    k = np.arange(first, first + count)[:, None]
+    return x[:, 2 * k + TAPS - 1 - np.arange(TAPS)]
+
+
+def equalize(x, modulation, mu, mode_at, taps=None, phase=None):
+    """2x2 T/2-spaced butterfly, updated once per 64-symbol block with the
+    block's average gradient. mode_at(block) gives "cma", "rde" or "dd"; DD
+    needs the carrier phase of every symbol (phase) from an earlier pass."""
+    symbols = (x.shape[1] - TAPS) // 2
+    if taps is None:
+        taps = np.zeros((2, 2, TAPS), complex)
+        taps[0, 0, TAPS // 2] = taps[1, 1, TAPS // 2] = 1.0
+    _, points = constellation(modulation)
+    y = np.zeros((2, symbols), complex)
+    for block in range(symbols // BLOCK):
+        first = block * BLOCK
+        window = tap_matrix(x, first, BLOCK)
+        out = np.einsum("abn,bkn->ak", taps, window)
+        y[:, first : first + BLOCK] = out
+        mode = mode_at(block)
+        power = np.abs(out) ** 2
+        if mode == "cma":
+            error = out * (power - CMA_RADIUS[modulation])
+        elif mode == "rde":
+            rings = QAM16_RINGS if modulation == QAM16 else np.array([1.0])
+            nearest = rings[np.argmin(np.abs(power[..., None] - rings), axis=-1)]
+            error = out * (power - nearest)
+        else:
+            turn = np.exp(1j * phase[:, first : first + BLOCK])
+            z = out * np.conj(turn)
+            decided = points[np.argmin(np.abs(z[..., None] - points), axis=-1)]
+            error = (z - decided) * turn
+        taps -= mu * np.einsum("ak,bkn->abn", error, np.conj(window)) / BLOCK
+    return y[:, : symbols - symbols % BLOCK], taps
+
+
+def leaky_sum(terms, time_constant, chunk=2048):
+    """A(k) = (1 - 1/T) A(k-1) + t(k), in chunks so the powers stay bounded."""
+    keep = 1.0 - 1.0 / time_constant
+    out = np.empty_like(terms)
+    carried = 0.0
+    for start in range(0, terms.size, chunk):
+        part = terms[start : start + chunk]
+        n = np.arange(part.size)
+        out[start : start + part.size] = keep**n * (keep * carried + np.cumsum(part * keep ** (-n)))
+        carried = out[start + part.size - 1]
+    return out
+
+
+def frequency_offset(y, modulation):
+    """Differential fourth power over ring pairs of both polarizations, a
+    leaky average, and the NCO phase that its angle steps. Returns the
+    derotated symbols and the NCO phase in rad."""
+    power = np.abs(y) ** 2
+    ring = np.ones(y.shape, bool)
+    if modulation == QAM16:
+        ring = (power < RING_INNER_BELOW) | (power > RING_OUTER_ABOVE)
+    pairs = ring[:, 1:] & ring[:, :-1]
+    terms = np.where(pairs, (y[:, 1:] * np.conj(y[:, :-1])) ** 4, 0).sum(axis=0)
+    average = leaky_sum(np.concatenate(([0], terms)), FOE_TIME_CONSTANT)
+    step = np.angle(average) / 4
+    phase = np.concatenate(([0.0], np.cumsum(step[:-1])))
+    return y * np.exp(-1j * phase), phase
+
+
+def recover(modulation, r, alpha, window):
+    """Carrier recovery of both polarizations. Returns z and the carrier phase
+    of every symbol."""
+    z, phase = [], []
+    for pol in range(2):
+        estimate, _, corrected = carrier_recovery(modulation, r[pol], alpha, window)
+        z.append(corrected)
+        phase.append(np.angle(estimate))
+    return np.array(z), np.array(phase)
+
+
+def align(z, reference, positions, expected):
+    """Symbol offset and polarization order that match z to the preamble of
+    the transmitted symbols, from the first superframes only. Every superframe
+    has the same preamble, so the offset is taken within half a superframe of
+    the expected one."""
+    preamble = np.where(positions < PREAMBLE, reference, 0)
+    span = min(z.shape[1], 3 * SUPERFRAME)
+    best = (0.0, 0, 0)
+    for pol in range(2):
+        for tx_pol in range(2):
+            a = preamble[tx_pol]
+            b = z[pol, :span]
+            size = 1 << int(math.ceil(math.log2(a.size + b.size)))
+            correlation = np.fft.ifft(np.fft.fft(a, size) * np.conj(np.fft.fft(b, size)))
+            low = max(expected - SUPERFRAME // 2, 0)
+            lag = low + int(np.argmax(np.abs(correlation[low : expected + SUPERFRAME // 2])))
+            peak = abs(correlation[lag])
+            if peak > best[0]:
+                best = (peak, lag, pol ^ tx_pol)
+    return best[1], best[2]
+
+
+def correct_quadrants(modulation, z, reference, positions):
+    """Preamble sets the quadrant Q of each polarization, and two consecutive
+    pilots with the same non-zero quadrant error move Q from the second one on."""
+    out = np.empty_like(z)
+    for pol in range(2):
+        quadrant = 0
+        previous = 0
+        turns = np.zeros(z.shape[1], int)
+        starts = np.flatnonzero(positions[pol] == 0)
+        for start in starts:
+            span = slice(start, start + PREAMBLE)
+            quadrant = int(np.round(np.angle(np.sum(z[pol, span] * np.conj(reference[pol, span]))) / (math.pi / 2))) % 4
+            turns[start:] = quadrant
+            previous = 0
+            pilots = start + PREAMBLE + PILOT_PERIOD * np.arange((SUPERFRAME - PREAMBLE) // PILOT_PERIOD)
+            for pilot in pilots[pilots < z.shape[1]]:
+                error = int(np.round(np.angle(z[pol, pilot] * 1j ** (-quadrant) * np.conj(reference[pol, pilot])) / (math.pi / 2))) % 4
+                if error and error == previous:
+                    quadrant = (quadrant + error) % 4
+                    turns[pilot:] = quadrant
+                    previous = 0
+                else:
+                    previous = error
+        out[pol] = z[pol] * 1j ** (-turns)
+    return out
+
+
+def max_log_llrs(modulation, z):
+    """Max-log LLRs, positive for bit 0, shape (..., bits)."""
+    words, points = constellation(modulation)
+    distance = np.abs(z[..., None] - points) ** 2
+    llrs = []
+    for b in range(bits_per_symbol(modulation)):
+        one = ((words >> b) & 1).astype(bool)
+        llrs.append(distance[..., one].min(axis=-1) - distance[..., ~one].min(axis=-1))
+    return np.stack(llrs, axis=-1)
+
+
+def chain(modulation, rails, first_time, alpha, window, mu=0.02, cma_blocks=300):
+    """ADC rails to phase-corrected symbols: a CMA and RDE pass, then a DD pass
+    that starts from its taps and uses its carrier phase. first_time is the
+    symbol time of the first sample, which stands in for timing recovery."""
+    parity = int(round(2 * (first_time % 1.0))) % 2
+    x = ingress(rails)[:, 1 - parity :]
+    y, taps = equalize(x, modulation, mu, lambda block: "cma" if block < cma_blocks or modulation == QPSK else "rde")
+    r, nco = frequency_offset(y, modulation)
+    _, carrier = recover(modulation, r, alpha, window)
+    count = carrier.shape[1]
+    y, _ = equalize(x, modulation, mu, lambda block: "dd", taps, carrier + nco[None, :count])
+    r, _ = frequency_offset(y, modulation)
+    z, _ = recover(modulation, r, alpha, window)
+    return z
+
+
+def chain_bit_errors(modulation, z, symbols, expected, skip=2 * SUPERFRAME):
+    """Aligns z to the transmitted symbols (re, im, word, position per
+    polarization), corrects quadrants and counts payload bit errors after
+    skip symbols. expected is the transmitted symbol of z[0] to within a
+    few symbols, counted from the first row of symbols."""
+    reference = symbols[:, :, 0] + 1j * symbols[:, :, 1]
+    words = symbols[:, :, 2].astype(int)
+    positions = symbols[:, :, 3].astype(int)
+    lag, swap = align(z, reference.T, positions.T, expected)
+    count = min(z.shape[1], reference.shape[0] - lag)
+    z = z[::-1] if swap else z
+    reference = reference[lag : lag + count].T
+    words = words[lag : lag + count].T
+    positions = positions[lag : lag + count].T
+    z = correct_quadrants(modulation, z[:, :count], reference, positions)
+    llrs = max_log_llrs(modulation, z)
+    decided = ((llrs < 0) * (1 << np.arange(bits_per_symbol(modulation)))).sum(axis=-1)
+    payload = (words >= 0) & (np.arange(count) >= skip)
+    difference = np.where(payload, decided ^ np.maximum(words, 0), 0)
+    errors = sum(int(((difference >> b) & 1).sum()) for b in range(bits_per_symbol(modulation)))
+    return errors, int(payload.sum()) * bits_per_symbol(modulation)

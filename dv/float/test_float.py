@@ -4,6 +4,8 @@
 import math
 import sys
 
+import numpy as np
+
 import menkib_float as mf
 
 PHASE_VAR = 1e-3
@@ -63,11 +65,66 @@ def ber_curves():
               f"{measured:.4e} against erfc {theory:.4e}")
 
 
+def pulse_shaped(modulation, count, snr_db, phase_var, offset, seed):
+    """Dual-polarization signal at two samples per symbol through root-raised-
+    cosine pulses (roll-off 0.15), with noise sized for Es/N0 after a matched
+    filter, as rails XI, XQ, YI, YQ and the transmitted symbols."""
+    rng = np.random.default_rng(seed)
+    words = rng.integers(0, 1 << mf.bits_per_symbol(modulation), (2, count))
+    symbols = mf.map_symbols(modulation, words)
+    theta = rng.uniform(-math.pi, math.pi) + np.cumsum(rng.normal(0.0, math.sqrt(phase_var), count))
+    carrier = np.exp(1j * (theta + 2 * math.pi * offset * np.arange(count)))
+    t = np.arange(-32, 33) / 2
+    beta = 0.15
+    with np.errstate(divide="ignore", invalid="ignore"):
+        pulse = (np.sin(math.pi * t * (1 - beta)) + 4 * beta * t * np.cos(math.pi * t * (1 + beta))) / (
+            math.pi * t * (1 - (4 * beta * t) ** 2))
+    pulse[t == 0] = 1 - beta + 4 * beta / math.pi
+    edge = np.isclose(np.abs(t), 1 / (4 * beta))
+    pulse[edge] = beta / math.sqrt(2) * ((1 + 2 / math.pi) * math.sin(math.pi / (4 * beta)) +
+                                         (1 - 2 / math.pi) * math.cos(math.pi / (4 * beta)))
+    upsampled = np.zeros((2, 2 * count), complex)
+    upsampled[:, ::2] = symbols * carrier
+    sigma = math.sqrt(10 ** (-snr_db / 10))
+    x = np.array([np.convolve(row, pulse, "same") for row in upsampled])
+    x += sigma * (rng.standard_normal(x.shape) + 1j * rng.standard_normal(x.shape))
+    rails = np.array([x[0].real, x[0].imag, x[1].real, x[1].imag])
+    return rails, words, symbols
+
+
+def chain_ber():
+    """The whole float chain in QPSK, on a pulse-shaped signal with target
+    (b)'s linewidth and offset, stays within 1 dB of the erfc curve."""
+    snr_db, count = 9.0, 200_000
+    rails, words, _ = pulse_shaped(mf.QPSK, count, snr_db, 2 * math.pi * 6.35e-5, 5e-3, seed=3)
+    z = mf.chain(mf.QPSK, rails, 0.0, 0x7333 / 32768, 10)
+    start, end = 4 * mf.SUPERFRAME, z.shape[1] - 16
+    # There are no pilots here, so the quarter turn is taken from the data per
+    # two pilot periods, the time within which the design corrects a slip.
+    segment = 64
+    end = start + (end - start) // segment * segment
+    errors = 0
+    for pol in range(2):
+        best = None
+        for lag in range(-4, 8):
+            difference = np.array([mf.slice_words(mf.QPSK, z[pol, start:end] * 1j**turn) ^ words[pol, start + lag:end + lag]
+                                   for turn in range(4)])
+            counts = sum(((difference >> b) & 1) for b in range(2)).reshape(4, -1, segment).sum(axis=2)
+            total = int(counts.min(axis=0).sum())
+            best = total if best is None else min(best, total)
+        errors += best
+    measured = errors / (2 * 2 * (end - start))
+    limit = mf.ber_awgn(mf.QPSK, snr_db - 1.0)
+    check(f"chain ber qpsk {snr_db:g} dB", measured <= limit,
+          f"{measured:.3e} against erfc {mf.ber_awgn(mf.QPSK, snr_db):.3e}, limit {limit:.3e}")
+
+
 def main():
     closed_forms()
     plan_values()
     model_against_eq3()
     ber_curves()
+    chain_ber()
     passed = sum(results)
     failed = len(results) - passed
     print(f"{passed} passed, {failed} failed")

@@ -25,6 +25,13 @@ double root_raised_cosine(double t, double beta) {
   return numerator / denominator;
 }
 
+double raised_cosine(double t, double beta) {
+  const double sinc = std::fabs(t) < 1e-9 ? 1.0 : std::sin(M_PI * t) / (M_PI * t);
+  const double edge = 2.0 * beta * t;
+  if (beta > 0.0 && std::fabs(std::fabs(edge) - 1.0) < 1e-9) return M_PI / 4.0 * sinc;
+  return sinc * std::cos(M_PI * beta * t) / (1.0 - edge * edge);
+}
+
 }  // namespace
 
 Channel::Channel(const ChannelConfig& config, Transmitter& transmitter)
@@ -40,7 +47,7 @@ Channel::Channel(const ChannelConfig& config, Transmitter& transmitter)
   table_.resize(points);
   for (int i = 0; i < points; ++i) {
     const double u = static_cast<double>(i) / table_resolution_ - config_.pulse_span;
-    table_[i] = root_raised_cosine(u, config_.rolloff);
+    table_[i] = config_.raised_cosine ? raised_cosine(u, config_.rolloff) : root_raised_cosine(u, config_.rolloff);
   }
 
   // jones matrix
@@ -72,6 +79,8 @@ Channel::Channel(const ChannelConfig& config, Transmitter& transmitter)
   const std::vector<PolarizationJump> jumps = config_.jumps;
   config_.jumps.clear();
   for (const PolarizationJump& jump : jumps) add_jump(jump);
+  const cplx y_turn = std::polar(1.0, config_.y_phase);
+  for (cplx& entry : jones_[1]) entry *= y_turn;
   phase_ = config_.initial_phase;
 }
 
@@ -99,6 +108,7 @@ const std::array<cplx, kPols>& Channel::impaired_symbol(int64_t n) {
       phase_ += std::sqrt(config_.phase_noise_var) * phase_rng_.normal();
     for (const Slip& slip : config_.slips)
       if (slip.symbol == index && slip.pol < 0) phase_ += slip.quarter_turns * M_PI / 2.0;
+    if (phase_listener_) phase_listener_(index, phase_);
     auto clean = transmitter_.symbol(index);
     if (index % kSuperframe < kPreamble)
       for (const SymbolSpan& span : config_.false_preambles)

@@ -3,6 +3,7 @@
 #include <array>
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <vector>
 
 #include "frame.h"
@@ -50,6 +51,7 @@ struct ChannelConfig {
   int pulse_span = 16;        // root-raised-cosine half length in symbols
   double tx_clock_ppm = 0.0;  // transmitter symbol rate above nominal
   double start_symbol = 1000.0;
+  bool raised_cosine = false;  // Nyquist pulse at the symbol instants instead of the root
 
   // optical channel and front end
   double snr_db = 200.0;           // symbol SNR Es/N0
@@ -66,6 +68,7 @@ struct ChannelConfig {
   std::vector<SymbolSpan> zero_spans;       // all-zero ADC codes
   std::vector<SymbolSpan> false_preambles;  // preambles sent with random signs
   std::array<double, kRails> skew{};  // rail delay in samples, integer and fraction
+  double y_phase = 0.0;  // phase of Y against X after the rotation, rad
   std::array<double, kPols> iq_gain{1.0, 1.0};
   std::array<double, kPols> iq_phase{};  // rad
   std::array<double, kRails> dc{};       // in units of the unit-power signal
@@ -103,6 +106,10 @@ class Channel {
   uint64_t samples() const { return samples_; }
   double time() const { return time_; }
 
+  // carrier phase of every transmitted symbol as it is drawn, slips included
+  using PhaseListener = std::function<void(int64_t symbol, double phase)>;
+  void on_phase(PhaseListener listener) { phase_listener_ = std::move(listener); }
+
  private:
   cplx field(int pol, double t);
   double noise_sigma_at(double symbol) const;
@@ -135,6 +142,7 @@ class Channel {
 
   uint64_t saturated_ = 0;
   uint64_t samples_ = 0;
+  PhaseListener phase_listener_;
 };
 
 }  // namespace mkb

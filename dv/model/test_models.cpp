@@ -10,6 +10,7 @@
 #include "channel.h"
 #include "cpr_model.h"
 #include "demap_model.h"
+#include "foe_model.h"
 #include "frame.h"
 #include "frame_model.h"
 #include "gearbox_model.h"
@@ -731,6 +732,40 @@ void gearbox_overflow() {
 
 }  // namespace
 
+// noiseless QPSK with a constant carrier offset: the step settles at f·2^20
+// within the settling band of the frequency-offset chapter, 1e-3 of the
+// symbol rate
+void foe_offset(int lanes, double offset) {
+  int log_lanes = 0;
+  while ((1 << log_lanes) < lanes) ++log_lanes;
+  FoeModel model(lanes);
+  Rng rng(5);
+  FoeInput input;
+  input.settings.leak_shift = 14 - log_lanes;
+  const int beats = 3000;
+  int64_t symbol = 0;
+  for (int beat = 0; beat < beats; ++beat) {
+    input.valid = true;
+    input.restart = beat == 0;
+    input.tag = static_cast<uint32_t>(beat * lanes);
+    for (auto& pol : input.symbol) pol.assign(lanes, Complex64{});
+    for (int lane = 0; lane < lanes; ++lane, ++symbol) {
+      const std::complex<double> point(rng.bit() ? 181.0 : -181.0, rng.bit() ? 181.0 : -181.0);
+      const auto r = point * std::polar(1.0, 2.0 * M_PI * offset * static_cast<double>(symbol));
+      for (auto& pol : input.symbol) pol[lane] = {std::lround(r.real()), std::lround(r.imag())};
+    }
+    model.clock(input);
+  }
+  const double expected = offset * 1048576.0;
+  const double error = std::fabs(static_cast<double>(model.step()) - expected);
+  char text[128];
+  std::snprintf(text, sizeof text, "step %lld for %.1f after %d estimates", static_cast<long long>(model.step()),
+                expected, static_cast<int>(model.estimates()));
+  char name[64];
+  std::snprintf(name, sizeof name, "foe offset %g at %d lanes", offset, lanes);
+  report(name, error <= 1e-3 * 1048576.0 && model.estimates() > 0, text);
+}
+
 int main() {
   demap_llrs();
   for (int lanes : {4, 16, 64})
@@ -748,6 +783,8 @@ int main() {
   channel_events();
   cordic_accuracy();
   rsqrt_accuracy();
+  for (int lanes : {4, 16, 64})
+    for (double offset : {0.01, 0.1, -0.124}) foe_offset(lanes, offset);
   for (int lanes : {4, 16}) {
     window_sums({1.0, 10, true, 3000, 0.01}, lanes);
     window_sums({1.0, 32, false, 3000, 0.01}, lanes);

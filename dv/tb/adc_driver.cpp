@@ -30,6 +30,7 @@ void AdcDriver::sample(uint64_t) {
   if (presenting_ && top.rst_ni) {
     beat_times_.push_back(presented_time_);
     ++presented_;
+    if (beat_listener_) beat_listener_(presented_beat_);
   }
 }
 
@@ -46,6 +47,7 @@ void AdcDriver::drive(uint64_t cycle) {
   // the ADC runs through gaps, only the beat is withheld
   const AdcBeat beat = channel_->next_beat(pll_.sample_period(), inside(zeros_, edge));
   presented_time_ = beat.first_symbol;
+  if (beat_listener_) presented_beat_ = beat;
   top.adc_valid_i = presenting_;
   for (int i = 0; i < kSamples; ++i) {
     set_field(top.adc_xi_i, 8 * i, 8, static_cast<uint8_t>(beat.rail[rail_xi][i]));

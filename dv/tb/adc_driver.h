@@ -1,6 +1,7 @@
 #pragma once
 
 #include <cstdint>
+#include <functional>
 #include <memory>
 #include <utility>
 #include <vector>
@@ -35,6 +36,10 @@ class AdcDriver : public Agent {
 
   uint64_t beats_presented() const { return presented_; }
 
+  // every beat the DUT takes, in order
+  using BeatListener = std::function<void(const AdcBeat&)>;
+  void on_beat(BeatListener listener) { beat_listener_ = std::move(listener); }
+
   // tag the next accepted beat will get
   uint64_t next_tag() const { return beat_times_.size() * kLanes; }
   int32_t word() const { return pll_.word_in_force(); }
@@ -56,6 +61,8 @@ class AdcDriver : public Agent {
   std::vector<Window> zeros_;
   std::vector<double> beat_times_;
   uint64_t presented_ = 0;
+  BeatListener beat_listener_;
+  AdcBeat presented_beat_;
 };
 
 }  // namespace mkb

@@ -1,8 +1,10 @@
 #include <deque>
+#include <functional>
 #include <memory>
 
 #include "../model/cpr_model.h"
 #include "check.h"
+#include "cpr_vtap.h"
 #include "dut.h"
 #include "svdpi.h"
 
@@ -13,6 +15,8 @@ namespace {
 constexpr int kSymbolBits = 12;
 constexpr int kPhasorBits = 12;
 constexpr int kDecisionBits = 4;
+constexpr int kVsumBits = 24;
+constexpr int kNcoBits = 20;
 
 uint64_t bits(const svBitVecVal* vector, int lsb, int width) {
   uint64_t value = 0;
@@ -45,13 +49,17 @@ class CprTap {
       model_.reset();
       expected_.clear();
       observed_.clear();
+      estimates_.clear();
       return;
     }
     if (input.valid)
       for (const auto& lanes : input.symbol)
         for (const Complex64& symbol : lanes) nonzero_ += symbol.re != 0 || symbol.im != 0;
-    for (CprOutput& out : model_.push(input))
-      if (out.valid) expected_.push_back(std::move(out));
+    for (CprOutput& out : model_.push(input)) {
+      if (!out.valid) continue;
+      estimates_.push_back({out.tag, out.estimate, out.joint_estimate, out.window_restart, out.joint_lane});
+      expected_.push_back(std::move(out));
+    }
     if (observed.valid) observed_.push_back(observed);
 
     if (!model_.unsupported().empty() && !stopped_) {
@@ -65,11 +73,63 @@ class CprTap {
     }
   }
 
+  // V(k) at the normalization input against the model's estimates, in order
+  void estimate(const VTap& got) {
+    while (!estimates_.empty() && estimates_.front().tag != got.tag) {
+      estimates_.pop_front();
+      ++v_missed_;
+    }
+    if (estimates_.empty()) {
+      ++v_missed_;
+      return;
+    }
+    const Estimate expected = std::move(estimates_.front());
+    estimates_.pop_front();
+    if (stopped_) return;
+    ++v_beats_;
+    std::string what;
+    for (int lane = 0; lane < kLanes && what.empty(); ++lane) {
+      for (int pol = 0; pol < 2 && what.empty(); ++pol)
+        if (expected.v[pol][lane] != got.v[pol][lane])
+          what = format("V pol %d lane %d is (%lld, %lld), model (%lld, %lld)", pol, lane,
+                        static_cast<long long>(got.v[pol][lane].re), static_cast<long long>(got.v[pol][lane].im),
+                        static_cast<long long>(expected.v[pol][lane].re),
+                        static_cast<long long>(expected.v[pol][lane].im));
+      const bool joint = ((got.joint_lanes >> lane) & 1) != 0;
+      if (what.empty() && expected.joint[lane] != got.joint[lane]) {
+        const auto text = format("V_J lane %d is (%lld, %lld), model (%lld, %lld)", lane,
+                                 static_cast<long long>(got.joint[lane].re), static_cast<long long>(got.joint[lane].im),
+                                 static_cast<long long>(expected.joint[lane].re),
+                                 static_cast<long long>(expected.joint[lane].im));
+        // V_J of a lane in per-polarization mode sets no phasor, so its
+        // differences are counted and shown but do not fail the run
+        if (joint)
+          what = text;
+        else if (idle_joint_mismatches_++ == 0)
+          idle_joint_first_ = format("beat at tag %u: ", got.tag) + text;
+      }
+      if (what.empty() && expected.restart[lane] != (((got.restart >> lane) & 1) != 0))
+        what = format("window restart of lane %d differs from the model", lane);
+      if (what.empty() && expected.joint_lane[lane] != (((got.joint_lanes >> lane) & 1) != 0))
+        what = format("joint mode of lane %d differs from the model", lane);
+    }
+    if (what.empty()) return;
+    if (v_mismatches_ == 0) checks().fail(cycles_, "cpr V tap", format("beat at tag %u: ", got.tag) + what);
+    ++v_mismatches_;
+  }
+
   void summary() const {
     if (beats_ > 0 || mismatches_ > 0)
       checks().info(format("cpr tap: %llu beats compared, %llu differ, %llu nonzero input symbols",
                            static_cast<unsigned long long>(beats_), static_cast<unsigned long long>(mismatches_),
                            static_cast<unsigned long long>(nonzero_)));
+    if (v_beats_ > 0 || v_mismatches_ > 0)
+      checks().info(format("cpr V tap: %llu beats compared, %llu differ, %llu without a model beat",
+                           static_cast<unsigned long long>(v_beats_), static_cast<unsigned long long>(v_mismatches_),
+                           static_cast<unsigned long long>(v_missed_)));
+    if (idle_joint_mismatches_ > 0)
+      checks().info(format("cpr V tap: V_J differs from the model in %llu lanes outside joint mode, first at %s",
+                           static_cast<unsigned long long>(idle_joint_mismatches_), idle_joint_first_.c_str()));
   }
 
  private:
@@ -104,7 +164,21 @@ class CprTap {
     ++mismatches_;
   }
 
+  struct Estimate {
+    uint32_t tag;
+    std::array<std::vector<Complex64>, 2> v;
+    std::vector<Complex64> joint;
+    std::vector<bool> restart;
+    std::vector<bool> joint_lane;
+  };
+
   CprModel model_{kLanes};
+  std::deque<Estimate> estimates_;
+  uint64_t v_beats_ = 0;
+  uint64_t v_mismatches_ = 0;
+  uint64_t v_missed_ = 0;
+  uint64_t idle_joint_mismatches_ = 0;
+  std::string idle_joint_first_;
   std::deque<CprOutput> expected_;
   std::deque<CprOutput> observed_;
   uint64_t cycles_ = 0;
@@ -119,9 +193,23 @@ CprTap& tap() {
   return instance;
 }
 
+std::function<void(const CprEntry&)>& entry_listener() {
+  static std::function<void(const CprEntry&)> listener;
+  return listener;
+}
+
+std::function<void(const VTap&)>& vtap_listener() {
+  static std::function<void(const VTap&)> listener;
+  return listener;
+}
+
 }  // namespace
 
 void report_taps() { tap().summary(); }
+
+void on_cpr_entry(std::function<void(const CprEntry&)> listener) { entry_listener() = std::move(listener); }
+
+void on_vtap(std::function<void(const VTap&)> listener) { vtap_listener() = std::move(listener); }
 
 }  // namespace mkb
 
@@ -169,4 +257,36 @@ extern "C" void mkb_cpr_tap(svBit in_reset, svBit in_valid, svBit in_restart, un
     }
   }
   tap().cycle(in_reset, input, observed);
+}
+
+extern "C" void mkb_cpr_vtap(svBit in_reset, svBit in_valid, unsigned in_tag, unsigned in_nco_phase,
+                             unsigned in_nco_step, svBit in_framed, uint64_t in_sf_start, svBit v_valid,
+                             unsigned v_tag, uint64_t v_restart, uint64_t v_joint_lanes, const svBitVecVal* v_x,
+                             const svBitVecVal* v_y, const svBitVecVal* v_joint) {
+  using namespace mkb;
+  if (in_reset) return;
+  if (in_valid && entry_listener()) {
+    CprEntry entry;
+    entry.tag = in_tag;
+    entry.nco_phase = in_nco_phase;
+    const uint32_t sign = 1u << (kNcoBits - 1);
+    entry.nco_step = static_cast<int32_t>((in_nco_step ^ sign) - sign);
+    entry.framed = in_framed;
+    entry.sf_start = in_sf_start;
+    entry_listener()(entry);
+  }
+  if (!v_valid) return;
+  VTap beat;
+  beat.tag = v_tag;
+  beat.restart = v_restart;
+  beat.joint_lanes = v_joint_lanes;
+  for (int pol = 0; pol < 2; ++pol) beat.v[pol].resize(kLanes);
+  beat.joint.resize(kLanes);
+  for (int lane = 0; lane < kLanes; ++lane) {
+    beat.v[0][lane] = complex_at(v_x, 0, lane, kVsumBits);
+    beat.v[1][lane] = complex_at(v_y, 0, lane, kVsumBits);
+    beat.joint[lane] = complex_at(v_joint, 0, lane, kVsumBits);
+  }
+  tap().estimate(beat);
+  if (vtap_listener()) vtap_listener()(beat);
 }

@@ -12,6 +12,8 @@ void report_taps();
 void report_demap_tap();
 void report_back_taps();
 void report_gearbox_tap();
+void report_eq_tap();
+void report_foe_tap();
 }
 
 namespace {
@@ -35,6 +37,12 @@ const mkb::TestEntry kTests[] = {
     {"singular", mkb::test_singular},
     {"lock_time", mkb::test_lock_time},
     {"lock_rotation", mkb::test_lock_rotation},
+    {"slip_target_qpsk", mkb::test_slip_target_qpsk},
+    {"slip_target_qam16", mkb::test_slip_target_qam16},
+    {"target_cpr", mkb::test_target_cpr},
+    {"cpr_rewrite", mkb::test_cpr_rewrite},
+    {"joint_r2", mkb::test_joint_r2},
+    {"target_ber", mkb::test_target_ber},
 };
 
 const char* plusarg(int argc, char** argv, const char* name) {
@@ -68,6 +76,8 @@ int main(int argc, char** argv) {
 
   const auto start = std::chrono::steady_clock::now();
   entry->function(options);
+  mkb::report_eq_tap();
+  mkb::report_foe_tap();
   mkb::report_taps();
   mkb::report_demap_tap();
   mkb::report_back_taps();

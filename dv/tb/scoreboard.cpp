@@ -37,9 +37,11 @@ void Scoreboard::add(const OutputBeat& beat) {
       checks().fail(beat.cycle, "scoreboard", format("payload symbol %d beyond the superframe", j));
       return;
     }
+    const int64_t symbol = cached_superframe_ * kSuperframe + payload_position(j);
     int symbol_errors = 0;
     for (int pol = 0; pol < kPols; ++pol) {
       const unsigned word = adc_.transmitter().payload_word(cached_superframe_, pol, j);
+      int pol_errors = 0;
       for (int b = 0; b < bps; ++b) {
         const int llr = beat.llr[(s * kPols + pol) * bps + b];
         if (llr == 0 && zero_llrs_++ == 0)
@@ -48,11 +50,13 @@ void Scoreboard::add(const OutputBeat& beat) {
         ++bits_;
         if (decided != ((word >> b) & 1)) {
           ++errors_;
-          ++symbol_errors;
+          ++pol_errors;
         }
       }
+      symbol_errors += pol_errors;
+      if (polarization_listener_) polarization_listener_(symbol, pol, pol_errors);
     }
-    if (symbol_listener_) symbol_listener_(cached_superframe_ * kSuperframe + payload_position(j), symbol_errors);
+    if (symbol_listener_) symbol_listener_(symbol, symbol_errors);
   }
   if (reference_) {
     std::vector<int> expected;

@@ -22,6 +22,10 @@ class Scoreboard {
   using SymbolListener = std::function<void(int64_t symbol, int errors)>;
   void on_symbol(SymbolListener listener) { symbol_listener_ = std::move(listener); }
 
+  // errors of one polarization of every payload symbol
+  using PolarizationListener = std::function<void(int64_t symbol, int pol, int errors)>;
+  void on_polarization_symbol(PolarizationListener listener) { polarization_listener_ = std::move(listener); }
+
   // bit-exact reference for whole output beats, from the transaction-level model
   using Reference = std::function<bool(const OutputBeat&, std::vector<int>&)>;
   void set_reference(Reference reference) { reference_ = std::move(reference); }
@@ -46,6 +50,7 @@ class Scoreboard {
   Modulation modulation_;
   Reference reference_;
   SymbolListener symbol_listener_;
+  PolarizationListener polarization_listener_;
 
   uint64_t bits_ = 0;
   uint64_t errors_ = 0;

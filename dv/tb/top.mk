@@ -11,8 +11,11 @@ VERILATOR_RUN_FLAGS ?= +verilator+rand+reset+2
 TOP_BUILD ?= $(BUILD_DIR)/top
 TOP_FILELIST ?= rtl/mkb_test.f
 TOP_LANES ?= $(shell sed -n 's/^+define+MKB_LANES=//p' $(TOP_FILELIST))
-TOP_TESTS := smoke qpsk qam16 backpressure overflow hw-reset sw-reset gap zero slips
+TOP_NTAPS ?= $(shell sed -n 's/^+define+MKB_NTAPS=//p' $(TOP_FILELIST))
+TOP_GRAD_LANES ?= $(shell sed -n 's/^+define+MKB_GRAD_LANES=//p' $(TOP_FILELIST))
+TOP_TESTS := smoke qpsk qam16 backpressure overflow hw-reset sw-reset gap zero slips slip-target-qpsk slip-target-qam16
 TOP_TESTS += frontend-qpsk frontend-qam16 backend relock dd-quadrants singular lock-time lock-rotation
+TOP_TESTS += target-cpr cpr-rewrite joint-r2 target-ber
 
 TOP_CXX := $(wildcard dv/tb/*.cpp) $(filter-out dv/model/test_%,$(wildcard dv/model/*.cpp))
 TOP_TAPS := $(wildcard dv/tb/*_taps.sv)
@@ -20,7 +23,8 @@ TOP_DEPS := $(TOP_CXX) $(TOP_TAPS) $(wildcard dv/tb/*.h dv/model/*.h rtl/*.f rtl
 TOP_BIN := $(TOP_BUILD)/Vmkb_top
 
 # -ffp-contract=off keeps the channel bit-identical on hosts with fused multiply-add
-TOP_CFLAGS := -std=c++17 -O2 -ffp-contract=off -DMKB_LANES=$(TOP_LANES)
+TOP_CFLAGS := -std=c++17 -O2 -ffp-contract=off -DMKB_LANES=$(TOP_LANES) -DMKB_NTAPS=$(TOP_NTAPS) \
+  -DMKB_GRAD_LANES=$(TOP_GRAD_LANES)
 
 $(TOP_BIN): $(TOP_DEPS)
 	@mkdir -p $(TOP_BUILD)
@@ -32,11 +36,28 @@ $(TOP_BIN): $(TOP_DEPS)
 .PHONY: top-build test-top $(addprefix test-top-,$(TOP_TESTS))
 top-build: $(TOP_BIN)
 
-$(addprefix test-top-,$(TOP_TESTS)): test-top-%: $(TOP_BIN)
+$(addprefix test-top-,$(filter-out target-ber,$(TOP_TESTS))): test-top-%: $(TOP_BIN)
 	$(TOP_BIN) $(VERILATOR_RUN_FLAGS) +verilator+seed+$(SEED) +seed=$(SEED) +test=$(subst -,_,$*) \
 	  $(if $(COVERAGE),+verilator+coverage+file+$(TOP_BUILD)/coverage-$*.dat)
 
 test-top: $(addprefix test-top-,$(TOP_TESTS))
+
+# target (b): one run of the block per SNR, then the float model on the same
+# ADC samples and the penalty at BER 1e-3
+TARGET_B_DIR ?= $(TOP_BUILD)/target-b
+TARGET_B_SNRS ?= 16 17 18 19 20 21
+TARGET_B_FRAMES ?= 34
+TARGET_B_ARGS ?=
+
+test-top-target-ber: $(TOP_BIN)
+	rm -rf $(TARGET_B_DIR)
+	mkdir -p $(TARGET_B_DIR)
+	for snr in $(TARGET_B_SNRS); do \
+	  $(TOP_BIN) $(VERILATOR_RUN_FLAGS) +verilator+seed+$(SEED) +seed=$(SEED) +test=target_ber \
+	    +snr=$$snr +frames=$(TARGET_B_FRAMES) +dump=$(TARGET_B_DIR) $(TARGET_B_ARGS) \
+	    $(if $(COVERAGE),+verilator+coverage+file+$(TOP_BUILD)/coverage-target-ber-$$snr.dat) || exit 1; \
+	done
+	$(PYTHON) dv/float/target_ber.py $(TARGET_B_DIR)
 
 # models on their own
 MODEL_TEST := $(TOP_BUILD)/test_models

@@ -17,11 +17,11 @@ EQ_ADAPT_RTL := \
 	rtl/front/mkb_eq_adapt_power.sv \
 	rtl/front/mkb_eq_adapt_dd.sv \
 	rtl/front/mkb_eq_adapt.sv
-EQ_ADAPT_HEADERS := $(wildcard $(EQ_ADAPT_DIR)/*.h)
+EQ_ADAPT_HEADERS := $(wildcard $(EQ_ADAPT_DIR)/*.h) dv/model/eq_params.h dv/model/eq_adapt_model.h dv/model/mimo_eq_model.h
 
 # build parameters for the harness, matching the defines of each build
 eq_adapt_cflags = -CFLAGS "-DMKB_LANES=$(1) -DMKB_NTAPS=$(2) -DMKB_GRAD_LANES=$(3) \
-	-I$(abspath $(EQ_ADAPT_DIR))"
+	-I$(abspath $(EQ_ADAPT_DIR)) -I$(abspath dv/model)"
 
 # bit-exact against the reference model, test build
 TESTS += test-eq-adapt

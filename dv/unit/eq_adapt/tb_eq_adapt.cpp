@@ -9,7 +9,10 @@
 #include "Vmkb_eq_adapt.h"
 #include "bits.h"
 #include "eq_adapt_model.h"
+#include "layout.h"
 #include "verilated.h"
+
+using namespace mkb::eq;
 
 // Bit-exact check of mkb_eq_adapt against the reference model: random
 // equalizer input, equalizer output and carrier recovery beats, gaps,

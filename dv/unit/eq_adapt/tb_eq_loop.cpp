@@ -15,6 +15,8 @@
 #include "mimo_eq_model.h"
 #include "verilated.h"
 
+using namespace mkb::eq;
+
 // The equalizer and the adaptation in a loop on a dual-polarization QPSK
 // signal with a polarization rotation and a short T/2-spaced ISI channel.
 // A software reset and a gap fall while CMA converges. Checks that every

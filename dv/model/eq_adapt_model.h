@@ -1,5 +1,4 @@
-#ifndef EQ_ADAPT_MODEL_H
-#define EQ_ADAPT_MODEL_H
+#pragma once
 
 #include <array>
 #include <cmath>
@@ -8,7 +7,9 @@
 #include <map>
 #include <vector>
 
-#include "layout.h"
+#include "eq_params.h"
+
+namespace mkb::eq {
 
 // Reference model of the equalizer adaptation, written from its chapter of
 // the specification. It is clocked once per cycle with the inputs of that
@@ -493,4 +494,4 @@ class EqAdaptModel {
   bool reseed_prev_q_ = false, swap_prev_q_ = false, bypass_prev_q_ = false;
 };
 
-#endif
+}  // namespace mkb::eq

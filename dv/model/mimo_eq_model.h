@@ -1,5 +1,4 @@
-#ifndef MIMO_EQ_MODEL_H
-#define MIMO_EQ_MODEL_H
+#pragma once
 
 #include <array>
 #include <cstdint>
@@ -7,7 +6,9 @@
 #include <vector>
 
 #include "eq_adapt_model.h"
-#include "layout.h"
+#include "eq_params.h"
+
+namespace mkb::eq {
 
 // Reference model of the MIMO equalizer, written from its chapter of the
 // specification: filter, history, banks and swap rule, fixed latency.
@@ -99,4 +100,4 @@ class MimoEqModel {
   std::deque<EqOutput> pipe_;
 };
 
-#endif
+}  // namespace mkb::eq

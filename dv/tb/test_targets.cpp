@@ -1,0 +1,577 @@
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <fstream>
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "check.h"
+#include "cpr_vtap.h"
+#include "../../sw/mkb_regs.h"
+#include "regmap.h"
+#include "tests.h"
+
+namespace mkb {
+
+namespace {
+
+constexpr uint64_t kLockCycles = (1u << 17) / kLanes;
+constexpr uint64_t kFrameCycles = kSuperframe / kLanes;
+constexpr uint64_t kSettleCycles = 512;
+
+// longer than the carrier recovery's latency on every build, so the V(k) taps
+// hold only beats that entered after a table switch
+constexpr uint64_t kSwitchMargin = 256;
+
+constexpr uint32_t kAlphaOne = MKB_CPR_ALPHA_ONE;
+
+double q_function(double x) { return 0.5 * std::erfc(x / std::sqrt(2.0)); }
+
+double ber_theory(double snr_db) {
+  const double x = std::sqrt(std::pow(10.0, snr_db / 10.0) / 5.0);
+  return (3.0 * q_function(x) + 2.0 * q_function(3.0 * x) - q_function(5.0 * x)) / 4.0;
+}
+
+// phase-error variance of the forgetting-factor estimator (Eq. 3 of the
+// forgetting-factor paper, section 2, and Eq. 1 at alpha = 1). The window
+// ends at k - 1, so the decision delay of the extended form is zero.
+double eq3_variance(double alpha, int window, double phase_var, double noise_var) {
+  const double length = window;
+  if (alpha >= 1.0)
+    return (length + 1) * (2 * length + 1) / (6 * length) * phase_var + noise_var / (2 * length);
+  const double power = std::pow(alpha, length);
+  const double walk = ((1 - power * power) / (1 - alpha * alpha) + length * power * power -
+                       2 * power * (1 - power) / (1 - alpha)) /
+                      ((1 - power) * (1 - power));
+  const double noise = 0.5 * (1 - alpha) * (1 + power) / ((1 - power) * (1 + alpha));
+  return walk * phase_var + noise * noise_var;
+}
+
+const char* plusarg_text(const RunOptions& options, const char* name) {
+  const size_t length = std::strlen(name);
+  for (int i = 1; i < options.argc; ++i) {
+    const char* arg = options.argv[i];
+    if (arg[0] == '+' && std::strncmp(arg + 1, name, length) == 0 && arg[1 + length] == '=') return arg + 2 + length;
+  }
+  return nullptr;
+}
+
+uint64_t plusarg_number(const RunOptions& options, const char* name, uint64_t fallback) {
+  const char* text = plusarg_text(options, name);
+  return text ? std::strtoull(text, nullptr, 0) : fallback;
+}
+
+int lowest_lane(uint64_t mask) {
+  for (int lane = 0; lane < 64; ++lane)
+    if ((mask >> lane) & 1) return lane;
+  return -1;
+}
+
+// Carrier phase error of every V(k) against the channel's own phase. A tag is
+// tied to a transmitted symbol at each superframe start the frame unit marks
+// at the carrier recovery's input, and the NCO phase of the beat is taken out
+// of the channel phase. Errors are folded into a quarter turn because the
+// tentative reference has the fourfold ambiguity that the pilots resolve.
+class PhaseMeter {
+ public:
+  struct Result {
+    uint64_t count = 0;
+    double mean = 0.0;
+    double std = 0.0;
+  };
+
+  explicit PhaseMeter(AdcDriver& adc) : adc_(adc) {
+    adc_.channel().on_phase([this](int64_t symbol, double phase) {
+      if (phases_.empty()) first_ = symbol;
+      phases_.push_back(phase);
+      if (phases_.size() > kHistory) {
+        phases_.pop_front();
+        ++first_;
+      }
+    });
+    on_cpr_entry([this](const CprEntry& entry) { enter(entry); });
+    on_vtap([this](const VTap& beat) { measure(beat); });
+  }
+
+  ~PhaseMeter() {
+    adc_.channel().on_phase(nullptr);
+    on_cpr_entry(nullptr);
+    on_vtap(nullptr);
+  }
+
+  bool anchored() const { return anchored_; }
+  uint64_t reanchors() const { return reanchors_; }
+  uint64_t unmatched() const { return unmatched_; }
+
+  void start() {
+    measuring_ = true;
+    for (auto& sum : sums_) sum = {};
+  }
+
+  void stop() { measuring_ = false; }
+
+  uint64_t measured() const { return std::min(sums_[0].count, sums_[1].count); }
+
+  // The mean is taken on the quarter-turn circle and the errors are folded
+  // again around it, so an offset near the fold does not split them.
+  Result result(int pol) const {
+    const Sums& sum = sums_[pol];
+    Result out;
+    out.count = sum.count;
+    if (sum.count == 0) return out;
+    double re = 0.0;
+    double im = 0.0;
+    for (double error : sum.errors) {
+      re += std::cos(4.0 * error);
+      im += std::sin(4.0 * error);
+    }
+    out.mean = std::atan2(im, re) / 4.0;
+    double squares = 0.0;
+    for (double error : sum.errors) {
+      const double centred = std::remainder(error - out.mean, M_PI / 2.0);
+      squares += centred * centred;
+    }
+    out.std = std::sqrt(squares / sum.count);
+    return out;
+  }
+
+ private:
+  static constexpr size_t kHistory = 1 << 16;
+  static constexpr double kNcoTurn = 1 << 20;
+
+  struct Entry {
+    CprEntry beat;
+    bool anchored;
+    int64_t offset;  // transmitted symbol minus tag
+  };
+
+  struct Sums {
+    uint64_t count = 0;
+    std::vector<double> errors;
+  };
+
+  void enter(const CprEntry& beat) {
+    if (beat.framed && beat.sf_start != 0) {
+      const uint32_t start_tag = beat.tag + static_cast<uint32_t>(lowest_lane(beat.sf_start));
+      double time = 0.0;
+      if (adc_.tx_time(start_tag, time)) {
+        const int64_t offset = std::llround(time / kSuperframe) * kSuperframe - static_cast<int64_t>(start_tag);
+        if (anchored_ && offset != offset_) ++reanchors_;
+        offset_ = offset;
+        anchored_ = true;
+      }
+    }
+    entries_.push_back({beat, anchored_, offset_});
+  }
+
+  void measure(const VTap& beat) {
+    while (!entries_.empty() && entries_.front().beat.tag != beat.tag) entries_.pop_front();
+    if (entries_.empty()) {
+      unmatched_ += measuring_ ? kLanes * kPols : 0;
+      return;
+    }
+    const Entry entry = entries_.front();
+    entries_.pop_front();
+    if (!measuring_) return;
+    if (!entry.anchored) {
+      unmatched_ += kLanes * kPols;
+      return;
+    }
+
+    for (int lane = 0; lane < kLanes; ++lane) {
+      const int64_t symbol = static_cast<int64_t>(beat.tag) + lane + entry.offset;
+      if (symbol < first_ || symbol >= first_ + static_cast<int64_t>(phases_.size())) {
+        unmatched_ += kPols;
+        continue;
+      }
+      const uint32_t nco = (entry.beat.nco_phase + static_cast<uint32_t>(lane * entry.beat.nco_step)) & 0xfffff;
+      const double truth = phases_[static_cast<size_t>(symbol - first_)] - 2.0 * M_PI * nco / kNcoTurn;
+      for (int pol = 0; pol < kPols; ++pol) {
+        const Complex64 v = beat.v[pol][lane];
+        if (v.re == 0 && v.im == 0) {
+          ++unmatched_;
+          continue;
+        }
+        const double error = std::remainder(std::atan2(static_cast<double>(v.im), static_cast<double>(v.re)) - truth,
+                                            M_PI / 2.0);
+        Sums& sum = sums_[pol];
+        ++sum.count;
+        sum.errors.push_back(error);
+      }
+    }
+  }
+
+  AdcDriver& adc_;
+  std::deque<double> phases_;
+  int64_t first_ = 0;
+  std::deque<Entry> entries_;
+  bool anchored_ = false;
+  int64_t offset_ = 0;
+  uint64_t reanchors_ = 0;
+  uint64_t unmatched_ = 0;
+  bool measuring_ = false;
+  std::array<Sums, kPols> sums_{};
+};
+
+// waits until no shadowed setting and no carrier-recovery table is pending
+bool await_settings(Bench& bench, uint64_t budget) {
+  const uint64_t end = bench.dut.cycle() + budget;
+  while (bench.running() && bench.dut.cycle() < end) {
+    const auto state = bench.apb.read(MKB_STATE);
+    if (!bench.complete(state)) return false;
+    if ((state->read_data & (MKB_STATE_CPR_PENDING | MKB_STATE_SHADOW_PENDING)) == 0) return true;
+    bench.run(32);
+  }
+  bench.stop("the carrier-recovery settings were still pending after the allowance");
+  return false;
+}
+
+// runs until done() within the lock allowance, reading STATE on the way so a
+// failure can name the acquisition state it stopped in
+bool await_lock(Bench& bench, const std::function<bool()>& done, const std::string& what) {
+  constexpr uint64_t kPoll = 1024;
+  const uint64_t end = bench.dut.cycle() + kLockCycles + 2 * kFrameCycles;
+  uint32_t state = 0;
+  while (bench.running() && !done()) {
+    if (bench.dut.cycle() >= end) {
+      bench.stop(format("%s (STATE 0x%04x)", what.c_str(), state));
+      return false;
+    }
+    const auto read = bench.apb.read(MKB_STATE);
+    if (!bench.complete(read)) return false;
+    state = read->read_data;
+    for (uint64_t i = 0; i < kPoll && bench.running() && !done(); ++i) bench.step();
+  }
+  return bench.running();
+}
+
+bool write_and_wait(Bench& bench, uint32_t address, uint32_t value) {
+  return bench.complete(bench.apb.write(address, value));
+}
+
+// mean power per sample of unit-power symbols through raised-cosine pulses at
+// two samples per symbol, with the channel's noise of the given symbol SNR
+double raised_cosine_sample_power(double beta, double symbol_snr_db) {
+  double between = 0.0;
+  for (int n = -64; n < 64; ++n) {
+    const double t = n + 0.5;
+    const double edge = 2.0 * beta * t;
+    const double sinc = std::sin(M_PI * t) / (M_PI * t);
+    const double value = std::fabs(std::fabs(edge) - 1.0) < 1e-9 ? M_PI / 4.0 * sinc
+                                                                   : sinc * std::cos(M_PI * beta * t) / (1.0 - edge * edge);
+    between += value * value;
+  }
+  return (1.0 + between) / 2.0 + std::pow(10.0, -symbol_snr_db / 10.0);
+}
+
+// The equalizer keeps its centre-spike taps through a zero step size rather
+// than ADAPT_BYPASS. Block ticks come from tap loads, which bypass stops, and
+// acquisition would then never leave CMA. Without the equalizer's gain the
+// AGC target sets the symbol scale, so it is set for unit symbol power at the
+// carrier recovery, where the 16-QAM slicer expects it.
+bool start_bypassed(Bench& bench, const ChannelConfig& channel, double symbol_snr_db, uint32_t alpha,
+                    uint32_t window, uint32_t loop = 0) {
+  constexpr double kSampleOneSquared = 65536.0;
+  bench.run_until([&] { return !bench.reset.active(); }, 4 * Bench::kResetCycles, "rst_ni never released");
+  program_modulation(bench, Modulation::qam16);
+  if (loop) bench.apb.write(MKB_INGRESS_LOOP, loop);
+  const double power = raised_cosine_sample_power(channel.rolloff, symbol_snr_db);
+  bench.apb.write(MKB_INGRESS_AGC_TARGET, static_cast<uint32_t>(std::lround(kSampleOneSquared * power)));
+  bench.apb.write(MKB_ADAPT_MU, 0);
+  bench.apb.write(MKB_CPR_WINDOW, window);
+  if (!write_and_wait(bench, MKB_CPR_ALPHA, alpha)) return false;
+  bench.run(kSettleCycles);
+  bench.adc.enable(true);
+  return true;
+}
+
+// The channel adds noise to every sample at two samples per symbol, sized
+// for Es/N0 after a matched filter. With the equalizer bypassed there is no
+// matched filter, so the symbol samples keep twice that noise. The channel is
+// set 3 dB higher and sends raised-cosine pulses, which have no intersymbol
+// interference at the symbol instants, so the carrier recovery sees the
+// stated symbol SNR.
+ChannelConfig bypass_channel(uint64_t seed, double symbol_snr_db, double phase_noise_var) {
+  Rng rng(seed * 0x7fb5d329728ea185ULL + 11);
+  ChannelConfig channel;
+  channel.modulation = Modulation::qam16;
+  channel.seed = seed;
+  channel.lanes = kLanes;
+  channel.raised_cosine = true;
+  channel.snr_db = symbol_snr_db + 10.0 * std::log10(2.0);
+  channel.phase_noise_var = phase_noise_var;
+  channel.initial_phase = rng.uniform(-M_PI, M_PI);
+  channel.start_symbol = rng.uniform(500.0, 4000.0);
+  return channel;
+}
+
+// DP-16QAM with the linewidth-symbol product 6.35e-5 and offset-symbol product
+// 5e-3 of target (b), and no other impairment
+ChannelConfig ber_channel(uint64_t seed, double snr_db) {
+  Rng rng(seed * 0x2545f4914f6cdd1dULL + 29);
+  ChannelConfig channel;
+  channel.modulation = Modulation::qam16;
+  channel.seed = seed;
+  channel.lanes = kLanes;
+  channel.snr_db = snr_db;
+  channel.phase_noise_var = 2.0 * M_PI * 6.35e-5;
+  channel.freq_offset = 5e-3;
+  channel.initial_phase = rng.uniform(-M_PI, M_PI);
+  channel.start_symbol = rng.uniform(500.0, 4000.0);
+  return channel;
+}
+
+}  // namespace
+
+// Target (a): phase-error standard deviation of every V(k) within 10 % of
+// Eq. 3 at alpha 0.5, 0.7, 0.9 and 1 (16-QAM, phase-noise variance 1e-3,
+// L = 10, 20 dB, equalizer bypassed). alpha is rewritten under traffic
+// between the points, so the V(k) and output taps also check the switches.
+// +symbols= shortens the run from the requirement's 10^6 symbols per point.
+// +ingress_loop= replaces the INGRESS_LOOP setting, which otherwise keeps its
+// reset value.
+void test_target_cpr(const RunOptions& options) {
+  constexpr double kPhaseVar = 1e-3;
+  constexpr double kSnrDb = 20.0;
+  constexpr int kWindow = 10;
+  constexpr double kTolerance = 0.10;
+  const uint32_t alphas[] = {0x4000, 0x599a, 0x7333, kAlphaOne};
+
+  const uint64_t symbols = plusarg_number(options, "symbols", 1000000);
+  const auto loop = static_cast<uint32_t>(plusarg_number(options, "ingress_loop", 0));
+  const uint64_t point_cycles = symbols / kLanes + 4 * kFrameCycles;
+  const ChannelConfig channel = bypass_channel(options.seed, kSnrDb, kPhaseVar);
+  Bench bench(options, channel, kLockCycles + 4 * kFrameCycles + 4 * point_cycles);
+  PhaseMeter meter(bench.adc);
+  if (!start_bypassed(bench, channel, kSnrDb, alphas[0], kWindow, loop)) return;
+  if (!await_lock(bench, [&] { return meter.anchored(); }, "no superframe start reached the carrier recovery")) return;
+  checks().info(format("first superframe start at the carrier recovery after %llu cycles",
+                       static_cast<unsigned long long>(bench.dut.cycle())));
+
+  const double noise_var = std::pow(10.0, -kSnrDb / 10.0);
+  for (uint32_t alpha : alphas) {
+    if (alpha != alphas[0] && !write_and_wait(bench, MKB_CPR_ALPHA, alpha)) return;
+    bench.run(64);
+    if (!await_settings(bench, 4 * kFrameCycles)) return;
+    bench.run(kSwitchMargin);
+    meter.start();
+    if (!bench.run_until([&] { return meter.measured() >= symbols; }, point_cycles,
+                         format("fewer than %llu V(k) measured at alpha 0x%04x",
+                                static_cast<unsigned long long>(symbols), alpha)))
+      return;
+    meter.stop();
+
+    const double value = alpha / 32768.0;
+    const double theory = std::sqrt(eq3_variance(value, kWindow, kPhaseVar, noise_var));
+    for (int pol = 0; pol < kPols; ++pol) {
+      const auto result = meter.result(pol);
+      const double deviation = result.std / theory - 1.0;
+      checks().info(format("alpha %.4f pol %c: %llu V(k), std %.4f rad against Eq. 3 %.4f (%+.1f %%), mean %+.4f rad",
+                           value, pol ? 'Y' : 'X', static_cast<unsigned long long>(result.count), result.std, theory,
+                           100.0 * deviation, result.mean));
+      if (std::fabs(deviation) > kTolerance)
+        checks().fail(bench.dut.cycle(), "target a",
+                      format("alpha %.4f pol %c: std %.4f rad is %+.1f %% from Eq. 3", value, pol ? 'Y' : 'X',
+                             result.std, 100.0 * deviation));
+    }
+  }
+  if (meter.unmatched() > 0)
+    checks().fail(bench.dut.cycle(), "target a",
+                  format("%llu V(k) in the measured spans had no transmitted symbol or were zero",
+                         static_cast<unsigned long long>(meter.unmatched())));
+  if (meter.reanchors() > 0)
+    checks().fail(bench.dut.cycle(), "target a",
+                  format("%llu superframe starts moved against the transmitted symbols",
+                         static_cast<unsigned long long>(meter.reanchors())));
+  if (bench.adc.channel().saturated() > bench.adc.channel().samples() / 10000)
+    checks().fail(bench.dut.cycle(), "target a",
+                  format("%llu of %llu ADC samples clipped", static_cast<unsigned long long>(bench.adc.channel().saturated()),
+                         static_cast<unsigned long long>(bench.adc.channel().samples())));
+}
+
+// alpha and L rewritten under traffic, some writes landing while a table is
+// still pending. Every V(k), phasor and decision is compared with the model by
+// the taps; the test also requires that every setting that settles is
+// switched in and seen as window restarts at the V(k) taps.
+void test_cpr_rewrite(const RunOptions& options) {
+  struct Setting {
+    uint32_t alpha;
+    uint32_t window;
+    bool wait;  // let it switch before the next write
+  };
+  const Setting settings[] = {
+      {0x6000, 4, true},  {0x2000, 32, true},  {kAlphaOne, 1, false}, {0x7fff, 17, true},
+      {0x4000, 10, false}, {0x5555, 3, false}, {kAlphaOne, 32, true}, {0x7333, 10, true},
+  };
+
+  const ChannelConfig channel = bypass_channel(options.seed, 20.0, 1e-3);
+  Bench bench(options, channel, kLockCycles + 40 * kFrameCycles);
+  uint64_t switch_beats = 0;
+  uint64_t joint_beats = 0;
+  on_vtap([&](const VTap& beat) {
+    if (beat.restart) ++switch_beats;
+    if (beat.joint_lanes) ++joint_beats;
+  });
+  if (!start_bypassed(bench, channel, 20.0, 0x7333, 10)) return;
+  if (!bench.run_until([&] { return bench.sink.frames() > 0; }, kLockCycles + 3 * kFrameCycles, "no superframe delivered"))
+    return;
+
+  Rng rng(options.seed * 0x5851f42d4c957f2dULL + 3);
+  int settled = 0;
+  for (const Setting& setting : settings) {
+    bench.run(rng.range(1, 3 * kFrameCycles / 2));
+    const uint64_t before = switch_beats;
+    bench.apb.write(MKB_CPR_WINDOW, setting.window);
+    if (!write_and_wait(bench, MKB_CPR_ALPHA, setting.alpha)) return;
+    if (!setting.wait) continue;
+    if (!await_settings(bench, 4 * kFrameCycles)) return;
+    bench.run(kSwitchMargin);
+    ++settled;
+    if (switch_beats == before)
+      checks().fail(bench.dut.cycle(), "rewrite",
+                    format("alpha 0x%04x L %u settled without a window restart at the V(k) taps", setting.alpha,
+                           setting.window));
+  }
+  const uint64_t frames = bench.sink.frames() + 2;
+  if (!bench.run_until([&] { return bench.sink.frames() >= frames; }, 3 * kFrameCycles + 512,
+                       "output stopped after the rewrites"))
+    return;
+  on_vtap(nullptr);
+  checks().info(format("%d settled rewrites, %llu V(k) beats with a window restart", settled,
+                       static_cast<unsigned long long>(switch_beats)));
+  if (joint_beats) checks().fail(bench.dut.cycle(), "rewrite", "joint lanes without the joint setting");
+}
+
+// Design review R2: joint carrier recovery programmed from reset in 16-QAM,
+// with Y 45 degrees from X, where a joint fourth-power reference would cancel.
+// Joint mode must stay off until acquisition is LOCKED, must then come on, and
+// the output must meet the end-to-end 16-QAM limit of the traffic tests.
+void test_joint_r2(const RunOptions& options) {
+  constexpr uint64_t kFrames = 8;
+  constexpr uint64_t kPoll = 256;
+  constexpr double kMarginDb = 1.5;
+
+  ChannelConfig channel = ber_channel(options.seed, 18.0);
+  channel.y_phase = M_PI / 4.0;
+  Bench bench(options, channel, kLockCycles + (kFrames + 4) * kFrameCycles);
+  uint64_t joint_beats = 0;
+  on_vtap([&](const VTap& beat) { joint_beats += beat.joint_lanes != 0; });
+
+  bench.run_until([&] { return !bench.reset.active(); }, 4 * Bench::kResetCycles, "rst_ni never released");
+  program_modulation(bench, Modulation::qam16);
+  if (!write_and_wait(bench, MKB_CPR_WINDOW, 10 | MKB_CPR_JOINT)) return;
+  bench.run(kSettleCycles);
+  bench.adc.enable(true);
+
+  uint64_t early = 0;
+  uint64_t active = 0;
+  uint64_t reads = 0;
+  while (bench.running() && bench.sink.frames() < kFrames) {
+    const auto state = bench.apb.read(MKB_STATE);
+    if (!bench.complete(state)) break;
+    ++reads;
+    const bool locked = MKB_STATE_ACQ(state->read_data) == MKB_ACQ_LOCKED;
+    const bool joint = (state->read_data & MKB_STATE_JOINT_ACTIVE) != 0;
+    if (joint && !locked && early++ == 0)
+      checks().fail(bench.dut.cycle(), "joint", format("joint mode active in acquisition state %u", MKB_STATE_ACQ(state->read_data)));
+    active += joint && locked;
+    bench.run(kPoll);
+  }
+  on_vtap(nullptr);
+  if (!bench.running()) return;
+
+  checks().info(format("%llu STATE reads, joint active in %llu, %llu V(k) beats with joint lanes",
+                       static_cast<unsigned long long>(reads), static_cast<unsigned long long>(active),
+                       static_cast<unsigned long long>(joint_beats)));
+  if (active == 0 || joint_beats == 0) checks().fail(bench.dut.cycle(), "joint", "joint mode never came on after lock");
+  const double limit = ber_theory(channel.snr_db - kMarginDb);
+  checks().info(format("16-QAM at %.1f dB: %llu bits, %llu errors, BER %.3g (limit %.3g)", channel.snr_db,
+                       static_cast<unsigned long long>(bench.score.bits()),
+                       static_cast<unsigned long long>(bench.score.bit_errors()), bench.score.ber(), limit));
+  if (bench.score.bits() < (kFrames - 1) * kPayload * kPols * 4)
+    checks().fail(bench.dut.cycle(), "scoreboard", "too few payload bits checked");
+  else if (bench.score.ber() > limit)
+    checks().fail(bench.dut.cycle(), "scoreboard", format("BER %.3g > %.3g", bench.score.ber(), limit));
+}
+
+// Target (b), the block's half: BER at one SNR (+snr=) over +frames=
+// superframes of output. The ADC samples, the transmitted symbols and the BER
+// go to the folder given by +dump=, where the float model reads them.
+// +ingress_loop= replaces the INGRESS_LOOP setting.
+void test_target_ber(const RunOptions& options) {
+  const char* folder = plusarg_text(options, "dump");
+  const char* snr_text = plusarg_text(options, "snr");
+  const uint64_t frames = plusarg_number(options, "frames", 34);
+  if (!folder || !snr_text) {
+    checks().fail(0, "target b", "needs +dump=FOLDER and +snr=DB");
+    return;
+  }
+  const double snr_db = std::strtod(snr_text, nullptr);
+  const std::string stem = format("%s/snr%.2f", folder, snr_db);
+  std::ofstream samples(stem + ".adc", std::ios::binary);
+  if (!samples) {
+    checks().fail(0, "target b", "cannot write " + stem + ".adc");
+    return;
+  }
+
+  const ChannelConfig channel = ber_channel(options.seed, snr_db);
+  Bench bench(options, channel, kLockCycles + (frames + 4) * kFrameCycles);
+  std::vector<double> times;
+  bench.adc.on_beat([&](const AdcBeat& beat) {
+    times.push_back(beat.first_symbol);
+    for (const auto& rail : beat.rail) samples.write(reinterpret_cast<const char*>(rail.data()), rail.size());
+  });
+
+  bench.run_until([&] { return !bench.reset.active(); }, 4 * Bench::kResetCycles, "rst_ni never released");
+  const auto loop = static_cast<uint32_t>(plusarg_number(options, "ingress_loop", 0));
+  if (loop) bench.apb.write(MKB_INGRESS_LOOP, loop);
+  if (!write_and_wait(bench, MKB_MODULATION, MKB_MODULATION_QAM16) ||
+      !write_and_wait(bench, MKB_ADAPT_CMA_RADIUS, kQam16CmaRadius))
+    return;
+  bench.run(kSettleCycles);
+  bench.adc.enable(true);
+  if (!bench.run_until([&] { return bench.sink.frames() > 0; }, kLockCycles + 3 * kFrameCycles, "no superframe delivered"))
+    return;
+  const size_t locked_beat = times.size();
+  bench.score.restart_counts();
+  const uint64_t target = bench.sink.frames() + frames;
+  if (!bench.run_until([&] { return bench.sink.frames() >= target; }, (frames + 1) * kFrameCycles + 512,
+                       "fewer superframes delivered than asked"))
+    return;
+  bench.adc.on_beat(nullptr);
+  samples.close();
+
+  // transmitted symbols over the sampled span with a margin for the pulse
+  const uint64_t beats = times.size();
+  const int64_t first_symbol = static_cast<int64_t>(std::floor(times.front())) - 64;
+  const int64_t last_symbol = static_cast<int64_t>(std::ceil(times.back())) + kLanes + 64;
+  std::ofstream symbols(stem + ".tx", std::ios::binary);
+  for (int64_t n = std::max<int64_t>(first_symbol, 0); n < last_symbol; ++n) {
+    const auto clean = bench.adc.transmitter().symbol(n);
+    const int position = static_cast<int>(n % kSuperframe);
+    const int payload = payload_index(position);
+    for (int pol = 0; pol < kPols; ++pol) {
+      const float word = payload < 0 ? -1.0f : static_cast<float>(
+                                                  bench.adc.transmitter().payload_word(n / kSuperframe, pol, payload));
+      const float values[4] = {static_cast<float>(clean[pol].real()), static_cast<float>(clean[pol].imag()), word,
+                               static_cast<float>(position)};
+      symbols.write(reinterpret_cast<const char*>(values), sizeof values);
+    }
+  }
+
+  std::ofstream info(stem + ".txt");
+  info.precision(17);
+  info << "snr_db " << snr_db << "\nlanes " << kLanes << "\nbeats " << beats << "\nlocked_beat " << locked_beat
+       << "\nlocked_time " << times[locked_beat] << "\nfirst_symbol " << std::max<int64_t>(first_symbol, 0) << "\nblock_bits " << bench.score.bits()
+       << "\nblock_errors " << bench.score.bit_errors() << "\n";
+  checks().info(format("16-QAM at %.2f dB: %llu bits, %llu errors, BER %.3g, %llu ADC beats written", snr_db,
+                       static_cast<unsigned long long>(bench.score.bits()),
+                       static_cast<unsigned long long>(bench.score.bit_errors()), bench.score.ber(),
+                       static_cast<unsigned long long>(beats)));
+  if (!info) checks().fail(bench.dut.cycle(), "target b", "cannot write " + stem + ".txt");
+}
+
+}  // namespace mkb

@@ -64,8 +64,10 @@ All figures are from the test build (4 lanes) unless a build is named. `make ci`
 |---|---|---|
 | Target (a), CPR phase-error std against Eq. 3 (16-QAM, σp² = 1e-3, L = 10, 20 dB, 995k symbols per point, CPR alone, not at the top level) | α 0.5: 0.0572 rad (+4.5 %), α 0.7: 0.0550 (+3.4 %), α 0.9: 0.0611 (+1.8 %), α 1: 0.0669 (+1.4 %) against 0.0548, 0.0531, 0.0600, 0.0660 | `make cpr-unit-full` |
 | Every V(k) against the finite-window Eq. 2 sum, and bit exact against the model (α 0.25 to 1, L 1 to 32, joint mode at 0, 45, 90, 180°, rewrites under traffic) | 26 of 26 cases pass | `make test-cpr` |
-| Target (d), slips corrected within two pilot periods, top level, QPSK | 24 of 24 | `make test-top-slips` |
+| Target (d), slips corrected within two pilot periods, top level, 1,000 slips of both polarizations per run at the SNR of BER 1e-3 with the impairments of target (b) (seed 1) | QPSK at 9.80 dB: 1,992 of 2,000 slip events (99.6 %), 16-QAM at 16.54 dB: 1,982 of 2,000 (99.1 %), against 99 %. Seed 2 fails both (1,944 and 1,935) after a lock loss that follows slips inside two consecutive preambles | `make test-top-slip-target-qpsk`, `make test-top-slip-target-qam16` |
+| Slips corrected within two pilot periods, top level, 16-QAM at 18 dB | 24 of 24 | `make test-top-slips` |
 | Slips corrected within two pilot periods, frame and slip units alone, 2e-3 symbol error rate | 467 of 468 (4 lanes) | `make test-frame` |
+| Equalizer with its adaptation, and the frequency-offset unit, bit exact against their models at the top level | no differing beat, coefficient load or step in any top-level test (seed 1) | every `make test-top-*` |
 | End-to-end QPSK BER at 11 dB with every channel impairment (seed 1) | 5.5e-4 against a limit of 1.42e-3 (erfc curve 1.9e-4) | `make test-top-qpsk` |
 | End-to-end 16-QAM BER at 18 dB (seed 1) | 3.0e-3 against a limit of 1.05e-3, failing (see Known issues) | `make test-top-qam16` |
 | Gearbox and skid: order, no loss or duplication, tlast, progress | proved by k-induction at 4 lanes | `make formal` |
@@ -85,12 +87,17 @@ Tests that fail today stay in `make test` and are listed here; the test runner r
 - ``test-top-backend``: in joint mode the CPR tap differs from its model from tag 49320 on (seed 1, before the first slip), and the slip counters read 3 and 3 for four common slips. The per-polarization slip, pilot-lane and swap cases pass.
 - ``test-top-relock``: the lock-lost flag is never set on the superframe during which lock was lost. Relock without reset works after a polarization jump, an SNR drop, false preambles and all-zero input.
 - ``test-top-dd-quadrants``: DD acquisition after each of the four preamble quadrants passes its BER checks, but after a slip behind quadrant 3 the adaptation error power reads 148 against a limit of 145.
+- Target (d) is met on seed 1 but missed on seed 2 (QPSK 1,944 and 16-QAM 1,935 of 2,000 slip events corrected, against 99 %): slips inside two consecutive preambles were followed by five preamble misses and a lock loss, and the output of the next 22 slips was dropped until relock. The cause is not diagnosed.
+- ``test-top-target-cpr``: target (a) at the top level (equalizer held at its centre spike, 16-QAM, σp² = 1e-3, L = 10, 20 dB, 10^6 symbols per point) misses with the default ingress loops, at 28 % to 63 % above Eq. 3. With the I/Q and AGC step shifts at 10 (``INGRESS_LOOP`` 0x000A0A0A) every point is within 5.5 %. The noise at the carrier recovery's input is 1.6 to 1.8 times the channel's and grows with the symbol amplitude, which points at jitter of the ingress loops.
+- ``test-top-target-ber``: target (b) misses with the default settings. BER 1e-3 falls at 19.10 dB for the block and 18.25 dB for the float model, a penalty of 0.85 dB against 0.3 dB. With the slower ingress loops above the penalty is −0.19 dB.
+- ``test-top-joint-r2``: joint mode from reset in 16-QAM with Y at 45 degrees (design review case R2). V_J differs from the model from tag 42724 (seed 1) and the BER is 2.11e-3 against 1.05e-3. Outside joint mode V_J also differs from the model from tag 360 in every top-level test, which drives no phasor there.
+- Setting ``ADAPT_BYPASS`` leaves acquisition in CMA, because its block ticks come from the equalizer's tap loads. Target (a) is therefore run with the taps held at the centre spike by ``ADAPT_MU`` = 0.
 - ``test-top-singular``: a channel with a 0.6 rad rotation and 6 dB loss on Y drives both outputs to one polarization (correlation 0.996), and the guard does not act because it is not built.
 - ``test-top-lock-rotation``: QPSK at 16 dB with a 45 degree polarization rotation and phase 0 or 90 degrees does not lock within 2^17 symbols. Acquisition falls back from FOE or FRAME to TIMING when the timing lock drops.
 - The monitor's phase-error variance, residual offset and the phase-noise and additive-noise estimates with their implied α and L are not built.
 - Nothing drives the lock-lost flag of the beat metadata yet, so `m_axis_tuser_o[33]` never rises.
 - Targets (b) (SNR penalty against the float model) and (c) (lock within 2^17 symbols) have no test yet. Target (a) is measured on the CPR alone, not at the top level with the equalizer bypassed.
-- There is no bit-exact chain model from the ADC to the LLRs. Each unit from the CPR to the output is compared with its own model at its boundary; the ingress, timing loop, equalizer and frequency-offset units have models only in their unit tests.
+- The top-level chain is bit exact from the equalizer input to the LLRs, not from the ADC. The ingress and the timing loop have a cycle model only in Python, in the ingress testbench, and are checked at the top level through lock and BER alone.
 - `make test-top-builds` runs the top-level QPSK and slip tests, with their bit-exact taps, on the small and large builds (design review finding 9). It has not been run yet.
 - Coverage is not measured. The mutant shares of the monitor (m26 survives and needs a test with a window that carries into the high half of the reference sum), the equalizer adaptation (m11 and m13 survive, equivalent by inspection, proof not finished; its share takes about 20 minutes) and the units tested only at the top level are not in CI.
 - Timing at 575 MHz by the synthesis layout estimate: the CPR misses by 32 ps at the small build, the frequency-offset unit by 140 ps at the large build, the timing detector by 17 ps at the large build, and the whole test build by 98 ps in the adaptation update. The large CPR and the large top were not synthesized. Layout, equivalence checking and gate-level simulation have not been run.
