@@ -60,7 +60,10 @@ Rules that apply in every state, in this order of priority:
    clock. Timeouts, transitions, swap handling and status pulses are off,
    and the commands are those of the forced state.
 #. ``ingress_status.los`` sends the unit to LOS from any state. Leaving
-   LOCKED this way gives a ``lock_lost`` pulse.
+   LOCKED this way gives a ``lock_lost`` pulse. A single flagged beat is
+   enough. The unit stays in LOS for at least one clock and then restarts
+   from TIMING with a reseed, and the TED, which is disabled in LOS, starts
+   its loop again.
 #. A state with a nonzero timeout (TIMING to DD) that stays for that many
    clocks goes to TIMING with a reseed pulse and a ``timeout`` pulse. The TED
    keeps its lock, so TIMING passes in one clock when it still holds.

@@ -290,11 +290,15 @@ polarization X
 
 the mean of XI² + XQ² per sample in ADC LSB² (0 to 32,768), and likewise for
 Y. A beat accepted in cycle *c* updates ``status_o`` in cycle *c* + 4 + n.
-``los`` is then set when power_x or power_y is below ``los_threshold`` and
-cleared otherwise. In every cycle where no accepted beat reaches that point,
-after a reset, during a software reset and in a gap, ``los`` is 1 and the two
-powers keep their last values (0 after a reset). All-zero input therefore
-gives loss of signal for any threshold above 0.
+``los`` is then set when the mean of the two, (power_x + power_y)/2, is below
+``los_threshold`` and cleared otherwise. The sum is compared because a
+polarization rotation moves power between X and Y but keeps their sum. Near
+45 degrees one polarization can cancel to the noise floor over a whole beat
+(eight samples at 4 lanes), and a per-polarization test would then restart
+acquisition on a healthy signal. In every cycle where no accepted beat
+reaches that point, after a reset, during a software reset and in a gap,
+``los`` is 1 and the two powers keep their last values (0 after a reset).
+All-zero input therefore gives loss of signal for any threshold above 0.
 
 A beat that sets ``los`` makes no update of the DC means, the Gram-Schmidt
 coefficients or the gain, so they hold through an all-zero span and the
@@ -338,7 +342,8 @@ Settings
    * - ``los_threshold``
      - 16
      - 64
-     - Loss of signal below this mean input power in ADC LSB².
+     - Loss of signal below this mean input power of both polarizations, in
+       ADC LSB² per sample.
 
 The defaults of ``dc_leak_shift`` are for the test, small and large builds,
 so the mean spans about 8,192 samples in each, and the other defaults are the
@@ -411,6 +416,7 @@ cycle, with a Python model written from this chapter and the timing error
 detector chapter. It runs random settings, data, gaps, software resets,
 freezes and enables, and directed cases: rail skews of 0 to 16.25 samples
 removed by the settings, DC offsets with I/Q imbalance of 12° and 2 dB,
-all-zero input between two spans of signal, a one-beat and a 100-beat gap and
-a software reset under traffic. A second bench closes the timing loop
+all-zero input between two spans of signal, a span with Y silent and X
+carrying the signal (no loss of signal), a one-beat and a 100-beat gap and a
+software reset under traffic. A second bench closes the timing loop
 through a model of the sampling PLL.

@@ -216,10 +216,10 @@ void on_vtap(std::function<void(const VTap&)> listener) { vtap_listener() = std:
 extern "C" void mkb_cpr_tap(svBit in_reset, svBit in_valid, svBit in_restart, unsigned in_tag,
                             const svBitVecVal* in_quadrant, const svBitVecVal* in_symbols, svBit in_qam16,
                             svBit in_joint_allowed, unsigned in_alpha, unsigned in_window, svBit in_joint,
-                            unsigned in_floor, svBit in_framed, unsigned in_sf_start, svBit out_valid,
-                            unsigned out_tag, const svBitVecVal* out_quadrant, const svBitVecVal* out_z,
-                            const svBitVecVal* out_decision, const svBitVecVal* out_tentative,
-                            const svBitVecVal* out_phasor) {
+                            unsigned in_floor, unsigned in_leak_shift, svBit in_framed, unsigned in_sf_start,
+                            svBit out_valid, unsigned out_tag, const svBitVecVal* out_quadrant,
+                            const svBitVecVal* out_z, const svBitVecVal* out_decision,
+                            const svBitVecVal* out_tentative, const svBitVecVal* out_phasor) {
   using namespace mkb;
   CprInput input;
   input.valid = in_valid;
@@ -231,6 +231,7 @@ extern "C" void mkb_cpr_tap(svBit in_reset, svBit in_valid, svBit in_restart, un
   input.window = static_cast<int>(in_window);
   input.joint = in_joint;
   input.magnitude_floor = in_floor;
+  input.relative_leak_shift = in_leak_shift;
   input.framed = in_framed;
   input.sf_start = in_sf_start;
   for (int pol = 0; pol < 2; ++pol) {

@@ -1,3 +1,4 @@
+#include <array>
 #include <cmath>
 #include <set>
 
@@ -113,6 +114,31 @@ class SlipWindows {
   std::vector<std::pair<int, int>> windows_;
 };
 
+// The pilot after a slip sees it and the next pilot confirms it, so a slip is
+// counted when both pilots lie in its superframe. Otherwise the next preamble
+// sets the quadrant, which the slip counters do not count. A slip inside a
+// preamble is taken by that preamble or by the pilots after it, as the frame
+// unit's check threshold decides, so it may count once or not at all.
+struct SlipCount {
+  uint32_t low = 0;
+  uint32_t high = 0;
+
+  void add(int64_t symbol) {
+    const int64_t position = symbol % kSuperframe;
+    if (position < kPreamble) {
+      ++high;
+      return;
+    }
+    const int64_t seen = kPreamble + (position - kPreamble + kPilotPeriod - 1) / kPilotPeriod * kPilotPeriod;
+    if (seen + kPilotPeriod < kSuperframe) {
+      ++low;
+      ++high;
+    }
+  }
+
+  bool holds(uint32_t count) const { return count >= low && count <= high; }
+};
+
 struct BackEndCase {
   const char* name;
   int pol;             // slipped transmitted polarization, -1 for both
@@ -147,6 +173,7 @@ void back_end_slips(const RunOptions& options, std::set<int>& lanes) {
     FrameLog log(bench);
     SlipWindows slips;
     slips.attach(bench, modulation);
+    std::array<SlipCount, kPols> expected;
     StatusWatch watch(bench);
     if (!start_case(bench, channel, settings)) continue;
     if (await_lock(bench, watch, kLockCycles) < 0 || !await_first_beat(bench)) continue;
@@ -162,6 +189,8 @@ void back_end_slips(const RunOptions& options, std::set<int>& lanes) {
       const int turns = rng.bit() ? 1 : -1;
       bench.adc.channel().add_slip({symbol, turns, entry.pol});
       slips.add(symbol);
+      for (int pol = 0; pol < kPols; ++pol)
+        if (entry.pol < 0 || entry.pol == pol) expected[pol].add(symbol);
       checks().info(format("slip of %+d quarter turns at transmitted symbol %lld", turns, static_cast<long long>(symbol)));
     }
 
@@ -177,14 +206,10 @@ void back_end_slips(const RunOptions& options, std::set<int>& lanes) {
     uint32_t count_y = 0;
     if (!read_register(bench, MKB_CNT_SLIP_X, count_x) || !read_register(bench, MKB_CNT_SLIP_Y, count_y)) continue;
     checks().info(format("CNT_SLIP_X %u, CNT_SLIP_Y %u", count_x, count_y));
-    if (!entry.joint) {
-      const uint32_t want_x = entry.pol == 1 ? 0 : kSlips;
-      const uint32_t want_y = entry.pol == 0 ? 0 : kSlips;
-      if (count_x != want_x || count_y != want_y)
-        checks().fail(bench.dut.cycle(), "slips",
-                      format("%s: slip counters X %u and Y %u, the channel slipped X %u and Y %u times", entry.name,
-                             count_x, count_y, want_x, want_y));
-    }
+    if (!expected[0].holds(count_x) || !expected[1].holds(count_y))
+      checks().fail(bench.dut.cycle(), "slips",
+                    format("%s: slip counters X %u and Y %u, expected X %u to %u and Y %u to %u", entry.name, count_x,
+                           count_y, expected[0].low, expected[0].high, expected[1].low, expected[1].high));
     if (!log.frames().empty()) {
       const int lane = static_cast<int>(((log.frames().front().tag % kLanes) + kLanes) % kLanes);
       checks().info(format("superframe and pilots in lane %d", lane));

@@ -21,11 +21,14 @@ module mkb_ingress_los
     output ingress_status_t        status_o
 );
 
+  localparam int unsigned BOTH_W = 17;
+
   logic [STAGES-1:0] valid_q;
   logic [SQ_W-1:0] square_q[POLS][2][SAMPLES];
   logic [POLS-1:0][SAMPLES-1:0][POWER_W-1:0] pair_q;
   logic signed [SUM_W-1:0] power_sum[POLS];
   logic [POLS-1:0][15:0] power;
+  logic below_threshold;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -68,6 +71,11 @@ module mkb_ingress_los
     assign power[p] = 16'(power_sum[p] >>> LEVELS);
   end
 
+  // the threshold is compared with the mean of both polarizations, because a
+  // rotation near 45 degrees can cancel one of them to the noise floor over a
+  // short beat while their sum stays
+  assign below_threshold = BOTH_W'(power[0]) + BOTH_W'(power[1]) < {threshold_i, 1'b0};
+
   // status: a cycle without a measured beat is loss of signal
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -75,7 +83,7 @@ module mkb_ingress_los
     end else if (srst_i) begin
       status_o <= '{los: 1'b1, power_x: '0, power_y: '0};
     end else if (valid_q[STAGES-1]) begin
-      status_o.los     <= power[0] < threshold_i || power[1] < threshold_i;
+      status_o.los     <= below_threshold;
       status_o.power_x <= power[0];
       status_o.power_y <= power[1];
     end else begin

@@ -108,7 +108,7 @@ class Ingress:
             ev = self.los_events.pop(t, None)
             if ev is not None:
                 px, py = ev
-                los = 1 if (px < self.cfg.los_thr or py < self.cfg.los_thr) else 0
+                los = 1 if px + py < 2 * self.cfg.los_thr else 0
                 self.status_state = (los, px, py)
             else:
                 self.status_state = (1,) + self.status_state[1:]
@@ -125,7 +125,7 @@ class Ingress:
             y = [self.deskew(r, rails[r], restart) for r in range(4)]
             px = sum(rails[0][j] ** 2 + rails[1][j] ** 2 for j in range(S)) >> n
             py = sum(rails[2][j] ** 2 + rails[3][j] ** 2 for j in range(S)) >> n
-            weak = px < self.cfg.los_thr or py < self.cfg.los_thr
+            weak = px + py < 2 * self.cfg.los_thr
             self.beats[t] = {'y': y, 'restart': restart, 'tag': self.tag, 'weak': weak}
             for r in range(4):
                 u = sum(y[r]) << (16 - n)

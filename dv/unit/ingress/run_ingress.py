@@ -270,6 +270,14 @@ def test_directed(binary, lanes, work):
     power = np.mean([s[0] ** 2 + s[1] ** 2 for o in tail for s in o[0]])
     check('output power back at the target', abs(power / 32768 - 1) < 0.1, f'{power:.0f}')
 
+    # Y silent while X carries the signal, which a rotation near 45 degrees
+    # can give over a short beat
+    silent = [[b[0], b[1], [0] * samples, [0] * samples] for b in signal[:300]]
+    outs = run_case(binary, 'silent', lanes, cfg_list(lanes), stim_of(signal[:300] + silent + signal[300:600]),
+                    work)
+    check('one silent polarization is not loss of signal',
+          all(outs[t][2] == 0 for t in range(1 + delay, len(outs) - 2)))
+
     # one-beat gap, long gap, software reset under traffic
     beats = rails_from(sig, 50.0, 600, lanes)
     valid = [1] * 600

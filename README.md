@@ -83,8 +83,7 @@ Tests that fail today stay in `make test` and are listed here; the test runner r
 - ``test-top-qam16``: 16-QAM BER 3.0e-3 against a limit of 1.05e-3 at 18 dB (seed 1). The CPR, frame, slip, demapper and output stage match their models bit for bit on the run, and the loss arises at the equalizer output. On one seed, slowing the I/Q and AGC loops and enabling decision-directed adaptation (`ACQ_DD_BLOCKS`) brought it to the limit, so the defaults were not changed on that evidence alone.
 - ``test-top-backpressure``, ``test-top-overflow``, ``test-top-hw-reset``, ``test-top-sw-reset``, ``test-top-gap``, ``test-top-zero``: the same 16-QAM BER shortfall (3.0e-3 to 7.5e-3). Their flow-control, reset, register and gap checks pass.
 - The singularity guard of the equalizer adaptation is not built (design review finding 2).
-- ``test-top-frontend-qam16``: the front-end cases (skew 0 and 16.25 samples, strong I/Q imbalance, offsets 0, ±1/10 and just inside ±1/8) all lock in 16-QAM but miss the BER limit (2.2e-3 to 4.7e-3 against 1.05e-3), the same 16-QAM shortfall. The QPSK cases (``test-top-frontend-qpsk``) pass.
-- ``test-top-backend``: in joint mode the CPR tap differs from its model from tag 49320 on (seed 1, before the first slip), and the slip counters read 3 and 3 for four common slips. The per-polarization slip, pilot-lane and swap cases pass.
+- ``test-top-frontend-qam16``: the front-end cases (skew 0 and 16.25 samples, strong I/Q imbalance, offsets 0, ±1/10 and just inside ±1/8) all lock in 16-QAM but miss the BER limit (2.2e-3 to 4.7e-3 against 1.05e-3), the same 16-QAM shortfall. The same cases pass in QPSK.
 - ``test-top-relock``: the lock-lost flag is never set on the superframe during which lock was lost. Relock without reset works after a polarization jump, an SNR drop, false preambles and all-zero input.
 - ``test-top-dd-quadrants``: DD acquisition after each of the four preamble quadrants passes its BER checks, but after a slip behind quadrant 3 the adaptation error power reads 148 against a limit of 145.
 - Target (d) is met on seed 1 but missed on seed 2 (QPSK 1,944 and 16-QAM 1,935 of 2,000 slip events corrected, against 99 %): slips inside two consecutive preambles were followed by five preamble misses and a lock loss, and the output of the next 22 slips was dropped until relock. The cause is not diagnosed.
@@ -93,7 +92,7 @@ Tests that fail today stay in `make test` and are listed here; the test runner r
 - ``test-top-joint-r2``: joint mode from reset in 16-QAM with Y at 45 degrees (design review case R2). V_J differs from the model from tag 42724 (seed 1) and the BER is 2.11e-3 against 1.05e-3. Outside joint mode V_J also differs from the model from tag 360 in every top-level test, which drives no phasor there.
 - Setting ``ADAPT_BYPASS`` leaves acquisition in CMA, because its block ticks come from the equalizer's tap loads. Target (a) is therefore run with the taps held at the centre spike by ``ADAPT_MU`` = 0.
 - ``test-top-singular``: a channel with a 0.6 rad rotation and 6 dB loss on Y drives both outputs to one polarization (correlation 0.996), and the guard does not act because it is not built.
-- ``test-top-lock-rotation``: QPSK at 16 dB with a 45 degree polarization rotation and phase 0 or 90 degrees does not lock within 2^17 symbols. Acquisition falls back from FOE or FRAME to TIMING when the timing lock drops.
+- ``test-top-lock-rotation``: QPSK at 16 dB with a 45 degree polarization rotation and phase 90 degrees does not lock within 2^17 symbols (seed 1, two timeouts), and phase 0 locks only on the third attempt, after 126,936 symbols. At exactly 45 degrees CMA from the centre spike can take both outputs to one polarization (output correlation 0.994 to 0.998 in FRAME, against 0.03 on an attempt that locks). The frame unit then finds no lock and the FRAME timeout reseeds. The singularity guard that would re-seed the Y row is not built. At 11 dB the same rotations lock on the second attempt, after 81,176 and 77,016 symbols.
 - The monitor's phase-error variance, residual offset and the phase-noise and additive-noise estimates with their implied α and L are not built.
 - Nothing drives the lock-lost flag of the beat metadata yet, so `m_axis_tuser_o[33]` never rises.
 - Targets (b) (SNR penalty against the float model) and (c) (lock within 2^17 symbols) have no test yet. Target (a) is measured on the CPR alone, not at the top level with the equalizer bypassed.
