@@ -33,3 +33,35 @@ $(SYNTH_EXE) --run-record $(BUILD_DIR)/synth/$(2)-$(1)/run.json tools/synth.tcl 
 @$(PYTHON) -c "$$synth_record_check" $(BUILD_DIR)/synth/$(2)-$(1)/run.json netlist_written
 @cat $(BUILD_DIR)/synth/$(2)-$(1)/results.txt
 endef
+
+# simulator
+SIM_EXE := poppy
+SIM_VERILATE := poppy verilate
+
+# The gearbox and skid buffer start from random flop values drawn from the
+# seed, so a state that only the reset clears is not taken for granted.
+SIM_RANDOM_START := --two-state=random:$(SEED) --two-state-module mkb_gearbox --two-state-module mkb_skid
+
+# a failed assertion or $error makes the simulator exit 1
+.PHONY: test-gearbox-props-poppy
+test-gearbox-props-poppy:
+	$(SIM_EXE) sim --top $(test-gearbox-props_TOP) --seed $(SEED) $(SIM_RANDOM_START) \
+	  $(addprefix +define+,$(test-gearbox-props_DEFINES)) $(test-gearbox-props_FLAGS) \
+	  $(test-gearbox-props_SRC) $(test-gearbox-props_ARGS)
+
+# the top-level harness built by the simulator's verilate mode, in its own folder
+SIM_TOP_BUILD := $(BUILD_DIR)/top-poppy
+SIM_TOP_TESTS := smoke qpsk
+
+.PHONY: test-top-poppy $(patsubst %,test-top-%-poppy,$(SIM_TOP_TESTS))
+$(patsubst %,test-top-%-poppy,$(SIM_TOP_TESTS)): test-top-%-poppy:
+	$(MAKE) --no-print-directory test-top-$* VERILATOR="$(SIM_VERILATE)" TOP_BUILD=$(SIM_TOP_BUILD)
+
+test-top-poppy:
+	$(MAKE) --no-print-directory $(addprefix test-top-,$(SIM_TOP_TESTS)) \
+	  VERILATOR="$(SIM_VERILATE)" TOP_BUILD=$(SIM_TOP_BUILD)
+
+# The simulator counts no coverage, so its runs stay out of the coverage pass.
+ifeq ($(COVERAGE),)
+test: TESTS += test-gearbox-props-poppy test-top-poppy
+endif
