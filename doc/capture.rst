@@ -68,3 +68,15 @@ a software reset.
 The capture unit is tested with the register file in ``make test-regs``:
 a capture of a known stream checked against this format, a trigger while
 not armed, and a slip trigger during read-back.
+
+``make test-top-capture`` captures the carrier recovery output at the top
+level while QPSK traffic runs and ``m_axis_tready_i`` stalls in bursts of one
+to six clocks. The first captured beat is the first valid beat at the tap two
+edges after the edge that completes the ``CAPTURE_CMD`` trigger write. Every
+word read back is compared with the beat that the harness saw at the carrier
+recovery output, which its own model checks bit for bit, converted as above.
+A ``CAPTURE_DATA`` read while ``CAPTURE_STATUS`` shows ``filling`` must get
+PSLVERR and read 0. The test captures once, re-arms and captures again, then
+asserts the software reset in mid-fill, checks that ``armed``, ``filling`` and
+``done`` are clear, and captures once more after the datapath has locked
+again.

@@ -6,8 +6,16 @@ polarization at the carrier recovery output. Over a window of 2\ :sup:`K`
 valid symbols it sums the squared error against the decided constellation
 points and the power of those points. When a window closes, one shared serial
 arithmetic unit turns the two sums of each polarization into the noise
-variance, the EVM, the SNR and the LLR scale used by the demapper. The new set
-is published at once with a one-cycle update pulse.
+variance, the EVM, the SNR and the LLR scale used by the demapper.
+
+Over the same window a phase unit per polarization (``mkb_monitor_phase``)
+measures the residual phase-error variance, the phase drift per symbol left
+by the frequency-offset unit, and estimates of the phase-noise variance
+σ\ :sub:`p`\ ² and the additive-noise variance σ\ :sub:`n`\ ². From these it
+derives the memory length L and the forgetting factor α that suit the
+channel. All results of a window are published together with a one-cycle
+update pulse. The monitor never changes the carrier recovery settings itself.
+Software reads the implied L and α and writes them if it chooses.
 
 Ports
 -----
@@ -28,15 +36,24 @@ Ports
    * - ``cfg_i.window_log2``
      - in
      - K, the window length as a power of two in symbols.
+   * - ``cfg_i.snr_low``, ``cfg_i.phase_var_high``
+     - in
+     - Thresholds of the two monitor events.
    * - ``modulation_i``
      - in
      - QPSK or 16-QAM, selects the constellation of the decided points.
+   * - ``cpr_window_i``
+     - in
+     - The programmed carrier recovery memory length L, which selects the
+       row of the α table.
    * - ``cpr_meta_i``, ``cpr_z_i``, ``cpr_decision_i``
      - in
      - Carrier recovery output. Only ``valid`` and ``restart`` of the
        metadata are used.
-   * - ``cpr_phasor_i``, ``slip_meta_i``, ``slip_z_i``, ``slip_decision_i``,
-       ``slip_status_i``
+   * - ``cpr_phasor_i``
+     - in
+     - The unit phasor V̂ of every symbol. Lanes 0 and 1 are used.
+   * - ``slip_meta_i``, ``slip_z_i``, ``slip_decision_i``, ``slip_status_i``
      - in
      - Not used.
    * - ``status_o``
@@ -119,13 +136,169 @@ by restoring square root with one result bit per clock.
      - Q8.8
      - *N*, replaced by 1 when *N* is 0. It is 1/σ² in the format the
        demapper expects.
-   * - ``phase_var``, ``residual_offset``
+   * - ``phase_var``, ``residual_offset``, ``sigma_p``, ``sigma_n``,
+       ``length``, ``alpha``
      - 
-     - Not measured, always 0.
+     - See the phase statistics below.
 
 The demapper therefore never sees a scale of 0. From reset until the first
 window completes, ``llr_scale_x`` and ``llr_scale_y`` read 0x0A00 (10.0) and
 the other results read 0.
+
+Phase statistics
+----------------
+
+Every valid beat gives each phase unit one set of samples from lanes 0 and 1
+of its polarization. With *z* the symbol, V̂ its phasor and *m* the decided
+point, the carrier phase of a symbol is ψ = arg(*z*·V̂·*m*\ :sup:`*`),
+which equals the phase of the carrier recovery input against the decision.
+The residual phase is φ = arg(*z*·*m*\ :sup:`*`). Angles come from a CORDIC
+in units of 2\ :sup:`−16` turn. The unit keeps ψ of lane 0 for the last
+256/``LANES`` beats, so it has the value of 256 symbols earlier. The four
+samples of a beat are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Sample
+     - Definition
+   * - φ
+     - φ of lane 0.
+   * - *a*
+     - The radial error of lane 0, (Re(*z*·*m*\ :sup:`*`) − \|\ *m*\ \|²) / 64,
+       in the units of *z* and of the decided points.
+   * - δ\ :sub:`1`
+     - ψ of lane 1 minus ψ of lane 0, wrapped to half a turn, a lag of one
+       symbol.
+   * - δ\ :sub:`257`
+     - ψ of lane 1 minus ψ of lane 0 from 256/``LANES`` beats earlier,
+       wrapped, a lag of 257 symbols.
+
+Each sample is clamped to ±3/8 turn (±24,576). For each of them the unit sums
+the sample and its square over the window. A window gives phase results only
+if the history was full for each of its beats. It is not full for the first
+256/``LANES`` valid beats after a reset, a software reset or a restart beat, so
+the window holding them is skipped and the previous phase results are kept.
+
+With *n* = 2\ :sup:`K` / ``LANES`` beats, the mean of a sample is
+*μ* = (*S* · 4) >> log2(*n*) (arithmetic shift, two fraction bits) and its
+variance is *v* = ((*Q* · 16) >> log2(*n*)) − *μ*\ ², limited to 0 and
+2\ :sup:`32` − 1, where *S* and *Q* are the sum and the sum of squares. The
+squares run on a serial multiplier with one bit per clock. The results are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 16 66
+
+   * - Result
+     - Format
+     - Definition
+   * - ``phase_var``
+     - 2\ :sup:`−20` rad²
+     - (*v*\ :sub:`φ` · 40,426) >> 26, the variance of φ. 40,426 is (2π)² in
+       Q6.10. Saturates at 0xFFFF.
+   * - ``sigma_p``
+     - 2\ :sup:`−24` rad²
+     - *d* = max(0, *v*\ :sub:`257` − *v*\ :sub:`1`) >> 8, then
+       (*d* · 40,426) >> 22. Saturates at 0xFFFF (3.9·10\ :sup:`−3` rad²).
+   * - ``sigma_n``
+     - Q0.16
+     - *v*\ :sub:`a` >> 7, relative to the mean power of the constellation.
+       Saturates at 0xFFFF.
+   * - ``drift``
+     - 2\ :sup:`−20` cycle per symbol
+     - (*μ*\ :sub:`257` − *μ*\ :sub:`1`) >> 6 (arithmetic), saturated to
+       16 bits. ``residual_offset`` is the mean of the X and Y drifts, rounded
+       toward −∞.
+
+A Wiener phase with increments of variance σ\ :sub:`p`\ ² and a drift ω per
+symbol gives δ\ :sub:`257` a variance of 257σ\ :sub:`p`\ ² and δ\ :sub:`1`
+one of σ\ :sub:`p`\ ², plus the same white term from the additive noise and
+from decision errors in both. The difference therefore leaves 256σ\ :sub:`p`\ ²
+and the difference of the means 256ω. The radial error is free of phase to
+first order, and its variance is σ\ :sub:`n`\ ²·E[\|\ *m*\ \|²]/2. The drift
+unit matches the frequency word of the NCO (2\ :sup:`20` steps a turn).
+
+The drift is measured only while 257 symbols of drift plus four standard
+deviations of δ\ :sub:`257` stay within the clamp, that is while
+257·2π\|ω\| + 4·(257σ\ :sub:`p`\ ² + 2ε)\ :sup:`1/2` < 3π/4, where ε is
+the phase variance that the additive noise gives one symbol (below). Slips and
+quadrant changes during a window disturb its phase results.
+
+Implied memory length and forgetting factor
+-------------------------------------------
+
+The ratio *r* = σ\ :sub:`n`\ ²/σ\ :sub:`p`\ ² is formed as
+*R* = *Q*\ (``sigma_n``, ``sigma_p`` · 2\ :sup:`16`, 32), which is
+⌊256\ *r*⌋ and 2\ :sup:`32` − 1 when ``sigma_p`` is 0.
+
+L is the optimum memory length of *Performance of Decision-Aided
+Maximum-Likelihood Carrier Phase Estimation with Frequency Offset*
+(section 2), ⌈0.25·(1 + 24\ *r*)\ :sup:`1/2` − 0.75⌉, limited to 1 to 32.
+The bracket rounds up, which makes L the integer minimum of Eq. 1. It is
+found by comparing *R* with the constants ⌊256·(*l* + 1)(2\ *l* + 1)/3⌋ for
+*l* = 1 to 31, one a clock, and L is one more than the number of constants
+that *R* exceeds.
+
+α minimizes Eq. 3 of *Study on the Performance of Decision-Aided Maximum
+Likelihood Phase Estimation with a Forgetting Factor* (section 2) at the
+programmed L. It is read from a constant table with one row per L and 64
+ratio cells. With *p* the position of the leading one of *R*, the cell is
+4(*p* − 6) plus the two bits of *R* below the leading one, so a cell spans a
+quarter of an octave of *r* from 1/4 to 2\ :sup:`14`. Ratios below 5/16 use
+cell 0 and ratios of 14,336 or more use cell 63. Each entry is the α on the
+grid *k*/256 (*k* = 64 to 256) that minimizes Eq. 3 at the middle of its cell,
+the larger α on a tie, and ``alpha`` is that value in Q1.15 (0x8000 is 1.0).
+The table is generated by ``rtl/ctrl/gen_monitor_tables.py``.
+
+Accuracy
+--------
+
+For Gaussian samples the estimates scatter about the channel values with the
+standard deviations below, over one window of *n* beats. Here
+ε = σ\ :sub:`n`\ ²/2 for QPSK and (17/18)·σ\ :sub:`n`\ ² for 16-QAM, the mean
+of σ\ :sub:`n`\ ²/(2\|\ *m*\ \|²), and
+ρ\ :sub:`j` = σ\ :sub:`p`\ ²·max(0, 257 − *j*·``LANES``) for *j* ≥ 1 is the
+covariance of δ\ :sub:`257` in beats *j* apart.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Estimate
+     - Standard deviation
+   * - σ\ :sub:`p`\ ²
+     - (2/*n*)\ :sup:`1/2`·(ρ\ :sub:`0`\ ² + 2Σρ\ :sub:`j`\ ² +
+       (σ\ :sub:`p`\ ² + 2ε)²)\ :sup:`1/2` / 256, with
+       ρ\ :sub:`0` = 257σ\ :sub:`p`\ ² + 2ε
+   * - σ\ :sub:`n`\ ²
+     - σ\ :sub:`n`\ ²·(2/*n*)\ :sup:`1/2`
+   * - drift, rad per symbol
+     - ((ρ\ :sub:`0` + 2Σρ\ :sub:`j` + σ\ :sub:`p`\ ² + 2ε)/*n*)\ :sup:`1/2` / 256
+
+The tests accept an estimate within four of these deviations, divided by the
+square root of the number of independent windows and polarizations averaged,
+plus one LSB. With K = 15 at four lanes, σ\ :sub:`p`\ ² = 10\ :sup:`−3` and
+20 dB in QPSK the deviation of σ\ :sub:`p`\ ² is about 10 % of its value,
+because increments 257 symbols long overlap. Decision errors, the clamp and
+the second-order terms of the angle are left out, and the expressions hold
+only while they are small.
+
+A quarter-turn slip of the carrier recovery reference turns the decisions, and
+with them ψ, by a quarter turn, so every δ\ :sub:`257` that spans the slip is
+off by a quarter turn. σ\ :sub:`p`\ ² and the drift are therefore only valid
+for windows without slips. The float model of the carrier recovery slips
+hundreds of times in 2\ :sup:`17` symbols of 16-QAM at 15 dB, and its
+σ\ :sub:`p`\ ² estimate there is 1.5 to 6 times the channel value.
+
+Threshold events
+----------------
+
+One clock after each update, ``status_o.snr_low`` is set if ``snr_x`` or
+``snr_y`` is below ``cfg_i.snr_low``, and ``status_o.phase_var_high`` if
+``phase_var_x`` or ``phase_var_y`` is above ``cfg_i.phase_var_high``. Each is
+a one-clock pulse.
 
 Sequence and timing
 -------------------
@@ -140,17 +313,28 @@ the upper bits one cycle later, so the window sums are ready
 The serial unit then works through X and then Y, in the order ``noise_var``
 division, square root, ``snr`` division. A division takes *s* + *W* + 4
 cycles, or *s* + 4 when it saturates in step 2, and the square root 18
-cycles. One cycle after the last step the results of both polarizations are
-written together, and ``update`` is set for one cycle with the new values. A
-window that closes while the sequence runs is dropped, and its successor is
-measured as usual. With K at its minimum the sequence is longer than a window,
-so only some windows are reported.
+cycles. When the last step is done the sequence waits until neither phase unit is
+busy, then the results of both polarizations are written together, and
+``update`` is set for one cycle with the new values. A window that closes while
+the sequence runs is dropped, and its successor is measured as usual. With K
+at its minimum the sequence is longer than a window, so only some windows are
+reported.
+
+A phase unit sees a beat 22 cycles after it enters, four for the products,
+17 for the CORDIC and one for the differences, and its sums are complete two
+cycles after the window's last beat. It then works through the four mean
+squares (26 cycles each), the σ\ :sub:`p`\ ² and ``phase_var`` scalings (26
+cycles each), the ratio division and the L search (up to 32 cycles). A window
+that closes while its unit is busy is skipped by that unit. The whole phase sequence
+takes under 300 cycles, so the published phase results are those of the same
+window whenever a window holds at least 512 beats. That takes K of at least
+11, 13 and 15 on the test, small and large builds.
 
 Software reset
 --------------
 
-``srst_i`` clears the open window, the beats already in the pipeline and any
-sequence in progress without writing its results. The published results,
+``srst_i`` clears the open window, the beats already in the pipeline, the
+phase history and any sequence in progress without writing its results. The published results,
 including the LLR scales, keep their last values, so the demapper keeps
 working with the last measurement. The first valid beat after the reset opens
 a new window.
@@ -159,8 +343,10 @@ Register view
 -------------
 
 The register file shows the results in ``MON_EVM``, ``MON_SNR``,
-``MON_NOISE_VAR``, ``MON_PHASE_VAR``, ``MON_OFFSET`` and ``MON_LLR_SCALE``,
-sets ``MONITOR_UPDATE`` on every update pulse and drives K from
-``MONITOR_WINDOW``. Pilot bit errors are counted by the register file from the
+``MON_NOISE_VAR``, ``MON_PHASE_VAR``, ``MON_OFFSET``, ``MON_LLR_SCALE``,
+``MON_SIGMA_P``, ``MON_SIGMA_N``, ``MON_IMPLIED_L`` and ``MON_IMPLIED_ALPHA``,
+sets ``MONITOR_UPDATE`` on every update pulse and ``SNR_LOW`` and
+``PHASE_VAR_HIGH`` on the two events, and drives K from ``MONITOR_WINDOW`` and
+the thresholds from ``MONITOR_LIMITS``. Pilot bit errors are counted by the register file from the
 slip status (``CNT_PILOT_ERRORS_X`` and ``CNT_PILOT_ERRORS_Y``), so the
 monitor does not count them.

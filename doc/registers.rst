@@ -155,6 +155,14 @@ from flops without further delay.
    * - 13
      - SF_DROPPED
      - A superframe was dropped by the output stage.
+   * - 14
+     - SNR_LOW
+     - A monitor update with ``snr_x`` or ``snr_y`` below ``MONITOR_LIMITS``
+       [15:0].
+   * - 15
+     - PHASE_VAR_HIGH
+     - A monitor update with ``phase_var_x`` or ``phase_var_y`` above
+       ``MONITOR_LIMITS`` [31:16].
 
 Counters
 --------
@@ -206,10 +214,46 @@ counter adds the ``pilot_bit_errors`` of each beat that holds a pilot.
 Monitor results
 ---------------
 
-The monitor words are read-only and hold the fields of the monitor status
-with X in [15:0] and Y in [31:16]: ``MON_EVM`` (0x080), ``MON_SNR`` (0x084),
-``MON_NOISE_VAR`` (0x088), ``MON_PHASE_VAR`` (0x08C), ``MON_OFFSET`` (0x090,
-the residual offset sign-extended) and ``MON_LLR_SCALE`` (0x094).
+The monitor words are read-only. Their formats are given in the monitor
+chapter.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 64
+
+   * - Register
+     - Offset
+     - Fields
+   * - ``MON_EVM``
+     - 0x080
+     - [15:0] evm_x, [31:16] evm_y
+   * - ``MON_SNR``
+     - 0x084
+     - [15:0] snr_x, [31:16] snr_y
+   * - ``MON_NOISE_VAR``
+     - 0x088
+     - [15:0] noise_var_x, [31:16] noise_var_y
+   * - ``MON_PHASE_VAR``
+     - 0x08C
+     - [15:0] phase_var_x, [31:16] phase_var_y
+   * - ``MON_OFFSET``
+     - 0x090
+     - [31:0] residual_offset, sign-extended from 16 bits
+   * - ``MON_LLR_SCALE``
+     - 0x094
+     - [15:0] llr_scale_x, [31:16] llr_scale_y
+   * - ``MON_SIGMA_P``
+     - 0x098
+     - [15:0] sigma_p_x, [31:16] sigma_p_y
+   * - ``MON_SIGMA_N``
+     - 0x09C
+     - [15:0] sigma_n_x, [31:16] sigma_n_y
+   * - ``MON_IMPLIED_L``
+     - 0x0A0
+     - [5:0] length_x, [21:16] length_y, other bits 0
+   * - ``MON_IMPLIED_ALPHA``
+     - 0x0A4
+     - [15:0] alpha_x, [31:16] alpha_y
 
 Settings
 --------
@@ -237,7 +281,7 @@ test, small and large builds.
      - Software datapath reset, level. See below.
    * - ``IRQ_ENABLE``
      - 0x00C
-     - [13:0]
+     - [15:0]
      - 0
      - no
      - Interrupt enable per STATUS bit.
@@ -427,6 +471,12 @@ test, small and large builds.
      - 12
      - no
      - Below log2(LANES) gets PSLVERR.
+   * - ``MONITOR_LIMITS``
+     - 0x1D4
+     - [15:0] snr_low, [31:16] phase_var_high
+     - 0xFFFF0000
+     - no
+     - Thresholds of SNR_LOW and PHASE_VAR_HIGH. The reset value never fires.
    * - ``ACQ_CTRL``
      - 0x200
      - [0] manual, [11:8] manual_state

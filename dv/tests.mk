@@ -10,6 +10,7 @@ include dv/unit/frame/frame.mk
 # models and float reference
 TESTS += test-model
 TESTS += test-float
+TESTS += test-float-monitor
 
 # unit testbenches
 TESTS += test-cpr

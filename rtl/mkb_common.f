@@ -62,6 +62,11 @@ rtl/ctrl/mkb_regs_pkg.sv
 rtl/ctrl/mkb_acq.sv
 rtl/ctrl/mkb_serial_divide.sv
 rtl/ctrl/mkb_monitor_accum.sv
+rtl/ctrl/mkb_monitor_table_pkg.sv
+rtl/ctrl/mkb_monitor_multiply.sv
+rtl/ctrl/mkb_monitor_moment.sv
+rtl/ctrl/mkb_monitor_angles.sv
+rtl/ctrl/mkb_monitor_phase.sv
 rtl/ctrl/mkb_monitor.sv
 rtl/ctrl/mkb_capture.sv
 rtl/ctrl/mkb_regs_status.sv

@@ -374,6 +374,7 @@ module mkb_top
       .srst_i         (srst),
       .cfg_i          (cfg.monitor),
       .modulation_i   (cfg.modulation),
+      .cpr_window_i   (cfg.cpr.window),
       .cpr_meta_i     (cpr_meta),
       .cpr_z_i        (cpr_z),
       .cpr_decision_i (cpr_decision),

@@ -36,6 +36,10 @@
 #define MKB_MON_PHASE_VAR         0x08Cu
 #define MKB_MON_OFFSET            0x090u
 #define MKB_MON_LLR_SCALE         0x094u
+#define MKB_MON_SIGMA_P           0x098u
+#define MKB_MON_SIGMA_N           0x09Cu
+#define MKB_MON_IMPLIED_L         0x0A0u
+#define MKB_MON_IMPLIED_ALPHA     0x0A4u
 
 /* settings */
 #define MKB_MODULATION            0x100u
@@ -69,6 +73,7 @@
 #define MKB_DEMAP_CTRL            0x1C0u
 #define MKB_DEMAP_SCALE           0x1C4u
 #define MKB_MONITOR_WINDOW        0x1D0u
+#define MKB_MONITOR_LIMITS        0x1D4u
 #define MKB_ACQ_CTRL              0x200u
 #define MKB_ACQ_TIMEOUT_TIMING    0x204u
 #define MKB_ACQ_TIMEOUT_CMA       0x208u
@@ -115,7 +120,9 @@
 #define MKB_ST_LOCKED             (1u << 11)
 #define MKB_ST_MONITOR_UPDATE     (1u << 12)
 #define MKB_ST_SF_DROPPED         (1u << 13)
-#define MKB_ST_ALL                0x3FFFu
+#define MKB_ST_SNR_LOW            (1u << 14)
+#define MKB_ST_PHASE_VAR_HIGH     (1u << 15)
+#define MKB_ST_ALL                0xFFFFu
 
 /* STATE */
 #define MKB_STATE_ACQ(v)          ((v) & 0xFu)
@@ -155,6 +162,12 @@
 #define MKB_FRAME_DETECT(v)       ((v) & 0x7Fu)
 #define MKB_FRAME_CHECK(v)        (((v) & 0x7Fu) << 8)
 #define MKB_FRAME_MISS_LIMIT(v)   (((v) & 0xFu) << 16)
+#define MKB_MONITOR_SNR_LOW(v)    ((v) & 0xFFFFu)
+#define MKB_MONITOR_PHASE_HIGH(v) (((v) & 0xFFFFu) << 16)
+#define MKB_MON_LOW(v)            ((v) & 0xFFFFu)
+#define MKB_MON_HIGH(v)           (((v) >> 16) & 0xFFFFu)
+#define MKB_MON_L_X(v)            ((v) & 0x3Fu)
+#define MKB_MON_L_Y(v)            (((v) >> 16) & 0x3Fu)
 
 /* CAPTURE_CTRL, CAPTURE_CMD and CAPTURE_STATUS */
 #define MKB_CAPTURE_ENABLE        (1u << 0)

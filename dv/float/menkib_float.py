@@ -382,3 +382,51 @@ def chain_bit_errors(modulation, z, symbols, expected, skip=2 * SUPERFRAME):
     difference = np.where(payload, decided ^ np.maximum(words, 0), 0)
     errors = sum(int(((difference >> b) & 1).sum()) for b in range(bits_per_symbol(modulation)))
     return errors, int(payload.sum()) * bits_per_symbol(modulation)
+def optimum_length(phase_var, noise_var):
+    """Optimum memory length of the frequency-offset paper (section 2), rounded
+    up and limited to 1 .. 32."""
+    if phase_var <= 0:
+        return 32
+    value = 0.25 * math.sqrt(1 + 24 * noise_var / phase_var) - 0.75
+    return min(32, max(1, math.ceil(value)))
+
+
+def optimum_alpha(window, phase_var, noise_var):
+    """Forgetting factor in 0.25 .. 1 that minimizes Eq. 3 at the given L."""
+    grid = np.linspace(0.25, 1.0, 3001)
+    values = [eq3(float(a), window, phase_var, noise_var) for a in grid]
+    best = int(np.argmin(values))
+    low = float(grid[max(best - 1, 0)])
+    high = float(grid[min(best + 1, grid.size - 1)])
+    golden = (math.sqrt(5) - 1) / 2
+    for _ in range(60):
+        left = high - golden * (high - low)
+        right = low + golden * (high - low)
+        if eq3(left, window, phase_var, noise_var) <= eq3(right, window, phase_var, noise_var):
+            high = right
+        else:
+            low = left
+    return (low + high) / 2
+
+
+MONITOR_LAG = 257
+
+
+def monitor_estimates(modulation, r, alpha, window, lanes=4):
+    """Phase statistics of the monitor on the carrier recovery output: lanes 0
+    and 1 of every beat, a lag of one and of 257 symbols, and the radial error.
+    Returns sigma_p^2, sigma_n^2 and the drift in rad per symbol."""
+    estimate, decisions, z = carrier_recovery(modulation, r, alpha, window)
+    points = map_symbols(modulation, decisions)
+    phasor = np.exp(1j * np.angle(estimate))
+    psi = np.angle(z * phasor * np.conj(points))
+    radial = np.real(z * np.conj(points)) - np.abs(points) ** 2
+    history = (MONITOR_LAG - 1) // lanes
+    beats = np.arange(history, z.size // lanes)
+    wrap = lambda x: np.mod(x + math.pi, 2 * math.pi) - math.pi
+    lag_one = wrap(psi[beats * lanes + 1] - psi[beats * lanes])
+    lag_long = wrap(psi[beats * lanes + 1] - psi[(beats - history) * lanes])
+    phase_var = (np.var(lag_long) - np.var(lag_one)) / (MONITOR_LAG - 1)
+    noise_var = 2 * np.var(radial[beats * lanes]) / np.mean(np.abs(points) ** 2)
+    drift = (np.mean(lag_long) - np.mean(lag_one)) / (MONITOR_LAG - 1)
+    return float(phase_var), float(noise_var), float(drift), beats.size

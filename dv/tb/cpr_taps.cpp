@@ -1,6 +1,9 @@
 #include <deque>
 #include <functional>
 #include <memory>
+#include <vector>
+
+#include "cpr_record.h"
 
 #include "../model/cpr_model.h"
 #include "check.h"
@@ -45,6 +48,7 @@ class CprTap {
  public:
   void cycle(bool reset, const CprInput& input, const CprOutput& observed) {
     ++cycles_;
+    if (recording_ && observed.valid) recorded_.push_back({cycles_, observed.z});
     if (reset) {
       model_.reset();
       expected_.clear();
@@ -117,6 +121,12 @@ class CprTap {
     if (v_mismatches_ == 0) checks().fail(cycles_, "cpr V tap", format("beat at tag %u: ", got.tag) + what);
     ++v_mismatches_;
   }
+  uint64_t calls() const { return cycles_; }
+  void record(bool on) {
+    recording_ = on;
+    if (on) recorded_.clear();
+  }
+  const std::vector<CprTapBeat>& recorded() const { return recorded_; }
 
   void summary() const {
     if (beats_ > 0 || mismatches_ > 0)
@@ -186,6 +196,8 @@ class CprTap {
   uint64_t mismatches_ = 0;
   uint64_t nonzero_ = 0;
   bool stopped_ = false;
+  bool recording_ = false;
+  std::vector<CprTapBeat> recorded_;
 };
 
 CprTap& tap() {
@@ -210,6 +222,9 @@ void report_taps() { tap().summary(); }
 void on_cpr_entry(std::function<void(const CprEntry&)> listener) { entry_listener() = std::move(listener); }
 
 void on_vtap(std::function<void(const VTap&)> listener) { vtap_listener() = std::move(listener); }
+uint64_t cpr_tap_calls() { return tap().calls(); }
+void cpr_tap_record(bool on) { tap().record(on); }
+const std::vector<CprTapBeat>& cpr_tap_recorded() { return tap().recorded(); }
 
 }  // namespace mkb
 

@@ -43,6 +43,10 @@ const mkb::TestEntry kTests[] = {
     {"cpr_rewrite", mkb::test_cpr_rewrite},
     {"joint_r2", mkb::test_joint_r2},
     {"target_ber", mkb::test_target_ber},
+    {"monitor_qpsk", mkb::test_monitor_qpsk},
+    {"monitor_qam16", mkb::test_monitor_qam16},
+    {"monitor_offset", mkb::test_monitor_offset},
+    {"capture", mkb::test_capture},
 };
 
 const char* plusarg(int argc, char** argv, const char* name) {

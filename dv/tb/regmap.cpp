@@ -81,6 +81,7 @@ std::vector<RegisterValue> reset_values() {
       {"DEMAP_CTRL", MKB_DEMAP_CTRL, 1},
       {"DEMAP_SCALE", MKB_DEMAP_SCALE, 0x0a000a00},
       {"MONITOR_WINDOW", MKB_MONITOR_WINDOW, 12},
+      {"MONITOR_LIMITS", MKB_MONITOR_LIMITS, 0xffff0000},
       {"ACQ_CTRL", MKB_ACQ_CTRL, 0},
       {"ACQ_TIMEOUT_TIMING", MKB_ACQ_TIMEOUT_TIMING, per_build(8192, 4096, 2048)},
       {"ACQ_TIMEOUT_CMA", MKB_ACQ_TIMEOUT_CMA, per_build(2048, 512, 128)},

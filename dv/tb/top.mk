@@ -16,6 +16,7 @@ TOP_GRAD_LANES ?= $(shell sed -n 's/^+define+MKB_GRAD_LANES=//p' $(TOP_FILELIST)
 TOP_TESTS := smoke qpsk qam16 backpressure overflow hw-reset sw-reset gap zero slips slip-target-qpsk slip-target-qam16
 TOP_TESTS += frontend-qpsk frontend-qam16 backend relock dd-quadrants singular lock-time lock-rotation
 TOP_TESTS += target-cpr cpr-rewrite joint-r2 target-ber
+TOP_TESTS += monitor-qpsk monitor-qam16 monitor-offset capture
 
 TOP_CXX := $(wildcard dv/tb/*.cpp) $(filter-out dv/model/test_%,$(wildcard dv/model/*.cpp))
 TOP_TAPS := $(wildcard dv/tb/*_taps.sv)
@@ -72,9 +73,12 @@ test-model: $(MODEL_TEST)
 	$(MODEL_TEST)
 
 # float model
-.PHONY: test-float float-eq3
+.PHONY: test-float test-float-monitor float-eq3
 test-float:
 	cd dv/float && python3 test_float.py
+
+test-float-monitor:
+	cd dv/float && python3 test_monitor_float.py
 
 float-eq3:
 	cd dv/float && python3 eq3_points.py

@@ -3,20 +3,21 @@
 module mkb_monitor
   import mkb_pkg::*;
 (
-    input  logic            clk_i,
-    input  logic            rst_ni,
-    input  logic            srst_i,
-    input  monitor_cfg_t    cfg_i,
-    input  modulation_e     modulation_i,
-    input  meta_t           cpr_meta_i,
-    input  sym_beat_t       cpr_z_i,
-    input  decision_beat_t  cpr_decision_i,
-    input  phasor_beat_t    cpr_phasor_i,
-    input  meta_t           slip_meta_i,
-    input  sym_beat_t       slip_z_i,
-    input  decision_beat_t  slip_decision_i,
-    input  slip_status_t    slip_status_i,
-    output monitor_status_t status_o
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           srst_i,
+    input  monitor_cfg_t                   cfg_i,
+    input  modulation_e                    modulation_i,
+    input  logic            [WINDOW_W-1:0] cpr_window_i,
+    input  meta_t                          cpr_meta_i,
+    input  sym_beat_t                      cpr_z_i,
+    input  decision_beat_t                 cpr_decision_i,
+    input  phasor_beat_t                   cpr_phasor_i,
+    input  meta_t                          slip_meta_i,
+    input  sym_beat_t                      slip_z_i,
+    input  decision_beat_t                 slip_decision_i,
+    input  slip_status_t                   slip_status_i,
+    output monitor_status_t                status_o
 );
 
   localparam int unsigned ACC_W = 40;
@@ -84,6 +85,42 @@ module mkb_monitor
         .done_o         (window_done[pol]),
         .error_sum_o    (error_sum[pol]),
         .reference_sum_o(reference_sum[pol])
+    );
+  end
+
+  // phase statistics per polarization
+  logic [POLS-1:0] phase_busy;
+  logic [POLS-1:0] phase_update;
+  logic [POLS-1:0][RESULT_W-1:0] phase_var;
+  logic [POLS-1:0][RESULT_W-1:0] sigma_p;
+  logic [POLS-1:0][RESULT_W-1:0] sigma_n;
+  logic signed [POLS-1:0][RESULT_W-1:0] drift;
+  logic [POLS-1:0][5:0] implied_length;
+  logic [POLS-1:0][ALPHA_W-1:0] implied_alpha;
+
+  for (genvar pol = 0; pol < POLS; pol++) begin : g_phase
+    mkb_monitor_phase u_phase (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .srst_i        (srst_i),
+        .valid_i       (cpr_meta_i.valid),
+        .restart_i     (cpr_meta_i.restart),
+        .first_i       (window_first),
+        .last_i        (window_last),
+        .modulation_i  (modulation_i),
+        .window_shift_i(4'(window_log2 - WINDOW_LOG2_W'(LANE_W))),
+        .length_i      (cpr_window_i),
+        .z_i           (cpr_z_i[pol][1:0]),
+        .decision_i    (cpr_decision_i[pol][1:0]),
+        .phasor_i      (cpr_phasor_i[pol][1:0]),
+        .busy_o        (phase_busy[pol]),
+        .update_o      (phase_update[pol]),
+        .phase_var_o   (phase_var[pol]),
+        .sigma_p_o     (sigma_p[pol]),
+        .sigma_n_o     (sigma_n[pol]),
+        .drift_o       (drift[pol]),
+        .length_o      (implied_length[pol]),
+        .alpha_o       (implied_alpha[pol])
     );
   end
 
@@ -168,9 +205,12 @@ module mkb_monitor
         end
       end
 
+      // the phase results of the same window are published with these
       SEQ_WRITE: begin
-        update_d = 1'b1;
-        step_d   = SEQ_IDLE;
+        if (phase_busy == '0) begin
+          update_d = 1'b1;
+          step_d   = SEQ_IDLE;
+        end
       end
 
       default: begin
@@ -231,12 +271,28 @@ module mkb_monitor
   end
 
   // published results, kept over a software reset
+  logic [POLS-1:0][RESULT_W-1:0] phase_var_q;
+  logic [POLS-1:0][RESULT_W-1:0] sigma_p_q;
+  logic [POLS-1:0][RESULT_W-1:0] sigma_n_q;
+  logic [POLS-1:0][5:0] length_q;
+  logic [POLS-1:0][ALPHA_W-1:0] alpha_q;
+  logic signed [RESULT_W-1:0] offset_q;
+  logic signed [RESULT_W:0] drift_sum;
+
+  assign drift_sum = (RESULT_W + 1)'(drift[0]) + (RESULT_W + 1)'(drift[1]);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      evm_q   <= '0;
-      snr_q   <= '0;
-      noise_q <= '0;
-      scale_q <= {POLS{LLR_SCALE_RESET}};
+      evm_q       <= '0;
+      snr_q       <= '0;
+      noise_q     <= '0;
+      scale_q     <= {POLS{LLR_SCALE_RESET}};
+      phase_var_q <= '0;
+      sigma_p_q   <= '0;
+      sigma_n_q   <= '0;
+      length_q    <= '0;
+      alpha_q     <= '0;
+      offset_q    <= '0;
     end else if (update_d) begin
       for (int pol = 0; pol < POLS; pol++) begin
         evm_q[pol]   <= evm_next_q[pol];
@@ -244,6 +300,27 @@ module mkb_monitor
         noise_q[pol] <= ratio_q[pol][RATIO_W-1-:RESULT_W];
         scale_q[pol] <= (snr_next_q[pol] < LLR_SCALE_MIN) ? LLR_SCALE_MIN : snr_next_q[pol];
       end
+      phase_var_q <= phase_var;
+      sigma_p_q   <= sigma_p;
+      sigma_n_q   <= sigma_n;
+      length_q    <= implied_length;
+      alpha_q     <= implied_alpha;
+      offset_q    <= RESULT_W'(drift_sum >>> 1);
+    end
+  end
+
+  // threshold events, one per update
+  logic snr_low_q;
+  logic phase_var_high_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snr_low_q        <= 1'b0;
+      phase_var_high_q <= 1'b0;
+    end else begin
+      snr_low_q <= update_q && (snr_q[0] < cfg_i.snr_low || snr_q[1] < cfg_i.snr_low);
+      phase_var_high_q <= update_q && (phase_var_q[0] > cfg_i.phase_var_high ||
+                                       phase_var_q[1] > cfg_i.phase_var_high);
     end
   end
 
@@ -272,17 +349,27 @@ module mkb_monitor
     status_o.snr_y           = snr_q[1];
     status_o.noise_var_x     = noise_q[0];
     status_o.noise_var_y     = noise_q[1];
-    status_o.phase_var_x     = '0;
-    status_o.phase_var_y     = '0;
-    status_o.residual_offset = '0;
+    status_o.phase_var_x     = phase_var_q[0];
+    status_o.phase_var_y     = phase_var_q[1];
+    status_o.residual_offset = offset_q;
     status_o.llr_scale_x     = scale_q[0];
     status_o.llr_scale_y     = scale_q[1];
+    status_o.sigma_p_x       = sigma_p_q[0];
+    status_o.sigma_p_y       = sigma_p_q[1];
+    status_o.sigma_n_x       = sigma_n_q[0];
+    status_o.sigma_n_y       = sigma_n_q[1];
+    status_o.length_x        = length_q[0];
+    status_o.length_y        = length_q[1];
+    status_o.alpha_x         = alpha_q[0];
+    status_o.alpha_y         = alpha_q[1];
     status_o.update          = update_q;
+    status_o.snr_low         = snr_low_q;
+    status_o.phase_var_high  = phase_var_high_q;
   end
 
-  // phase statistics are not measured, slip inputs are used by the register file
+  // slip inputs are used by the register file
   logic unused_inputs;
-  assign unused_inputs = ^{cpr_phasor_i, slip_meta_i, slip_z_i, slip_decision_i, slip_status_i,
+  assign unused_inputs = ^{cpr_phasor_i, slip_meta_i, slip_z_i, slip_decision_i, slip_status_i, phase_update,
                            cpr_meta_i.stop, cpr_meta_i.tag, cpr_meta_i.nco_phase,
                            cpr_meta_i.nco_step, cpr_meta_i.quadrant, cpr_meta_i.framed,
                            cpr_meta_i.lock_lost, cpr_meta_i.sf_pos, cpr_meta_i.sf_start,
@@ -304,5 +391,6 @@ module mkb_monitor
               ) || (step_q == SEQ_IDLE && $past(step_q) == SEQ_WRITE), clk_i, rst_ni)
   `MKB_ASSERT_NEVER(a_scale_zero, scale_q[0] == '0 || scale_q[1] == '0, clk_i, rst_ni)
   `MKB_COVER(c_window_dropped, window_done[0] && step_q != SEQ_IDLE, clk_i, rst_ni)
+  `MKB_COVER(c_write_waits, step_q == SEQ_WRITE && phase_busy != '0, clk_i, rst_ni)
 
 endmodule

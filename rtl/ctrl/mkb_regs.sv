@@ -113,7 +113,8 @@ module mkb_regs
     case (paddr_i)
       ADDR_ID, ADDR_STATE, ADDR_TED_FREQ, ADDR_FOE_STEP_STATUS, ADDR_INGRESS_POWER,
       ADDR_ADAPT_ERROR, ADDR_MON_EVM, ADDR_MON_SNR, ADDR_MON_NOISE_VAR, ADDR_MON_PHASE_VAR,
-      ADDR_MON_OFFSET, ADDR_MON_LLR_SCALE, ADDR_CAPTURE_STATUS, ADDR_CAPTURE_DATA:
+      ADDR_MON_OFFSET, ADDR_MON_LLR_SCALE, ADDR_MON_SIGMA_P, ADDR_MON_SIGMA_N, ADDR_MON_IMPLIED_L,
+      ADDR_MON_IMPLIED_ALPHA, ADDR_CAPTURE_STATUS, ADDR_CAPTURE_DATA:
       readonly_hit = 1'b1;
       default: readonly_hit = 1'b0;
     endcase
@@ -150,6 +151,13 @@ module mkb_regs
       ADDR_MON_PHASE_VAR: read_word = {monitor_status_i.phase_var_y, monitor_status_i.phase_var_x};
       ADDR_MON_OFFSET: read_word = word_t'(monitor_status_i.residual_offset);
       ADDR_MON_LLR_SCALE: read_word = {monitor_status_i.llr_scale_y, monitor_status_i.llr_scale_x};
+      ADDR_MON_SIGMA_P: read_word = {monitor_status_i.sigma_p_y, monitor_status_i.sigma_p_x};
+      ADDR_MON_SIGMA_N: read_word = {monitor_status_i.sigma_n_y, monitor_status_i.sigma_n_x};
+      ADDR_MON_IMPLIED_L: begin
+        read_word[5:0]   = monitor_status_i.length_x;
+        read_word[21:16] = monitor_status_i.length_y;
+      end
+      ADDR_MON_IMPLIED_ALPHA: read_word = {monitor_status_i.alpha_y, monitor_status_i.alpha_x};
       ADDR_CAPTURE_CMD: read_word = '0;
       ADDR_CAPTURE_STATUS: read_word = {29'b0, capture_done_i, capture_filling_i, capture_armed_i};
       ADDR_CAPTURE_ADDR: read_word = word_t'(capture_addr_q);
@@ -334,6 +342,8 @@ module mkb_regs
     event_d[ST_LOCKED] = locked && !locked_q;
     event_d[ST_MONITOR] = monitor_status_i.update;
     event_d[ST_SF_DROPPED] = output_status_i.sf_dropped;
+    event_d[ST_SNR_LOW] = monitor_status_i.snr_low;
+    event_d[ST_PHASE_VAR_HIGH] = monitor_status_i.phase_var_high;
 
     step_d = '0;
     step_d[CNT_SLIP_X] = COUNT_STEP_W'(slip_status_i.slip_event[0]);
@@ -438,6 +448,8 @@ module mkb_regs
     cfg_o.demap.scale_y = active_q[SET_DEMAP_SCALE][31:16];
 
     cfg_o.monitor.window_log2 = active_q[SET_MONITOR_WINDOW][3:0];
+    cfg_o.monitor.snr_low = active_q[SET_MONITOR_LIMITS][15:0];
+    cfg_o.monitor.phase_var_high = active_q[SET_MONITOR_LIMITS][31:16];
 
     cfg_o.acq.manual = active_q[SET_ACQ_CTRL][0];
     cfg_o.acq.manual_state = acq_state_e'(active_q[SET_ACQ_CTRL][ACQ_STATE_LSB+:ACQ_STATE_W]);

@@ -42,6 +42,10 @@ package mkb_regs_pkg;
   localparam addr_t ADDR_MON_PHASE_VAR = 12'h08C;
   localparam addr_t ADDR_MON_OFFSET = 12'h090;
   localparam addr_t ADDR_MON_LLR_SCALE = 12'h094;
+  localparam addr_t ADDR_MON_SIGMA_P = 12'h098;
+  localparam addr_t ADDR_MON_SIGMA_N = 12'h09C;
+  localparam addr_t ADDR_MON_IMPLIED_L = 12'h0A0;
+  localparam addr_t ADDR_MON_IMPLIED_ALPHA = 12'h0A4;
 
   // capture
   localparam addr_t ADDR_CAPTURE_CMD = 12'h304;
@@ -53,7 +57,7 @@ package mkb_regs_pkg;
   localparam int unsigned CMD_TRIGGER = 1;
 
   // sticky status bits
-  localparam int unsigned STATUS_BITS = 14;
+  localparam int unsigned STATUS_BITS = 16;
   localparam int unsigned ST_OVERFLOW = 0;
   localparam int unsigned ST_ABORT = 1;
   localparam int unsigned ST_SLIP_X = 2;
@@ -68,9 +72,11 @@ package mkb_regs_pkg;
   localparam int unsigned ST_LOCKED = 11;
   localparam int unsigned ST_MONITOR = 12;
   localparam int unsigned ST_SF_DROPPED = 13;
+  localparam int unsigned ST_SNR_LOW = 14;
+  localparam int unsigned ST_PHASE_VAR_HIGH = 15;
 
   // settings, stored in one table of words
-  localparam int unsigned SETTINGS = 47;
+  localparam int unsigned SETTINGS = 48;
   localparam int unsigned SET_MODULATION = 0;
   localparam int unsigned SET_INGRESS_DELAY = 1;
   localparam int unsigned SET_INGRESS_FRAC = 2;
@@ -118,6 +124,7 @@ package mkb_regs_pkg;
   localparam int unsigned SET_CAPTURE_CTRL = 44;
   localparam int unsigned SET_IRQ_ENABLE = 45;
   localparam int unsigned SET_CTRL = 46;
+  localparam int unsigned SET_MONITOR_LIMITS = 47;
 
   // field positions
   localparam int unsigned CTRL_SRST = 0;
@@ -171,6 +178,7 @@ package mkb_regs_pkg;
       SET_DEMAP_CTRL: return '{12'h1C0, 32'h0000_0001, 1'b1};
       SET_DEMAP_SCALE: return '{12'h1C4, 32'hFFFF_FFFF, 1'b1};
       SET_MONITOR_WINDOW: return '{12'h1D0, 32'h0000_000F, 1'b0};
+      SET_MONITOR_LIMITS: return '{12'h1D4, 32'hFFFF_FFFF, 1'b0};
       SET_ACQ_CTRL: return '{12'h200, 32'h0000_0F01, 1'b0};
       SET_ACQ_TIMEOUT_TIMING: return '{12'h204, 32'h000F_FFFF, 1'b0};
       SET_ACQ_TIMEOUT_CMA: return '{12'h208, 32'h000F_FFFF, 1'b0};
@@ -226,6 +234,7 @@ package mkb_regs_pkg;
       SET_DEMAP_CTRL: return 32'd1;
       SET_DEMAP_SCALE: return 32'h0A00_0A00;
       SET_MONITOR_WINDOW: return 32'd12;
+      SET_MONITOR_LIMITS: return 32'hFFFF_0000;
       SET_ACQ_TIMEOUT_TIMING: return by_build(32'd8192, 32'd4096, 32'd2048);
       SET_ACQ_TIMEOUT_CMA: return by_build(32'd2048, 32'd512, 32'd128);
       SET_ACQ_TIMEOUT_FOE: return by_build(32'd8192, 32'd2048, 32'd512);

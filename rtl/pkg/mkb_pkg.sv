@@ -266,6 +266,8 @@ package mkb_pkg;
 
   typedef struct packed {
     logic [3:0] window_log2;
+    logic [15:0] snr_low;
+    logic [15:0] phase_var_high;
   } monitor_cfg_t;
 
   typedef struct packed {
@@ -367,7 +369,17 @@ package mkb_pkg;
     logic signed [15:0] residual_offset;
     logic [15:0] llr_scale_x;
     logic [15:0] llr_scale_y;
+    logic [15:0] sigma_p_x;
+    logic [15:0] sigma_p_y;
+    logic [15:0] sigma_n_x;
+    logic [15:0] sigma_n_y;
+    logic [5:0] length_x;
+    logic [5:0] length_y;
+    alpha_t alpha_x;
+    alpha_t alpha_y;
     logic update;
+    logic snr_low;
+    logic phase_var_high;
   } monitor_status_t;
 
   typedef struct packed {

@@ -17,6 +17,8 @@ module tb_monitor;
   meta_t meta;
   sym_beat_t z;
   decision_beat_t decision;
+  phasor_beat_t phasor;
+  logic [WINDOW_W-1:0] cpr_window;
   monitor_status_t status;
 
   mkb_monitor u_monitor (
@@ -25,15 +27,41 @@ module tb_monitor;
       .srst_i         (srst),
       .cfg_i          (cfg),
       .modulation_i   (modulation),
+      .cpr_window_i   (cpr_window),
       .cpr_meta_i     (meta),
       .cpr_z_i        (z),
       .cpr_decision_i (decision),
-      .cpr_phasor_i   ('0),
+      .cpr_phasor_i   (phasor),
       .slip_meta_i    ('0),
       .slip_z_i       ('0),
       .slip_decision_i('0),
       .slip_status_i  ('0),
       .status_o       (status)
+  );
+
+  // the accumulator alone, for windows longer than the monitor allows
+  logic accum_valid;
+  logic accum_first;
+  logic accum_last;
+  logic accum_done;
+  logic [39:0] accum_error_sum;
+  logic [39:0] accum_reference_sum;
+
+  mkb_monitor_accum #(
+      .ACC_W(40)
+  ) u_accum (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .srst_i         (srst),
+      .valid_i        (accum_valid),
+      .first_i        (accum_first),
+      .last_i         (accum_last),
+      .modulation_i   (modulation),
+      .z_i            (z[0]),
+      .decision_i     (decision[0]),
+      .done_o         (accum_done),
+      .error_sum_o    (accum_error_sum),
+      .reference_sum_o(accum_reference_sum)
   );
 
   int errors = 0;
@@ -349,6 +377,334 @@ module tb_monitor;
     expected.delete();
   endtask
 
+  // phase results of every update
+  typedef struct {
+    int sigma_p[POLS];
+    int sigma_n[POLS];
+    int phase_var[POLS];
+    int length[POLS];
+    int alpha[POLS];
+    int offset;
+  } phase_result_t;
+
+  phase_result_t phase_results[$];
+  int snr_low_events = 0;
+  int phase_high_events = 0;
+
+  always begin
+    @(negedge clk);
+    if (rst_n && status.update) begin
+      phase_result_t result;
+      result.sigma_p[0] = int'(status.sigma_p_x);
+      result.sigma_p[1] = int'(status.sigma_p_y);
+      result.sigma_n[0] = int'(status.sigma_n_x);
+      result.sigma_n[1] = int'(status.sigma_n_y);
+      result.phase_var[0] = int'(status.phase_var_x);
+      result.phase_var[1] = int'(status.phase_var_y);
+      result.length[0] = int'(status.length_x);
+      result.length[1] = int'(status.length_y);
+      result.alpha[0] = int'(status.alpha_x);
+      result.alpha[1] = int'(status.alpha_y);
+      result.offset = int'(status.residual_offset);
+      phase_results.push_back(result);
+    end
+    if (rst_n && status.snr_low) snr_low_events++;
+    if (rst_n && status.phase_var_high) phase_high_events++;
+  end
+
+  localparam real PI = 3.14159265358979323846;
+  localparam int LAG = 257;
+
+  // Eq. 3 of the forgetting-factor paper with sigma_p^2 = 1, Eq. 1 at alpha = 1
+  function automatic real eq3(real alpha, int length, real ratio);
+    real a_l;
+    real walk;
+    real noise;
+    if (alpha >= 1.0)
+      return real'((length + 1) * (2 * length + 1)) / real'(6 * length) + ratio / real'(2 * length);
+    a_l = alpha ** length;
+    walk = ((1.0 - alpha ** (2 * length)) / (1.0 - alpha * alpha) + real'(length) * a_l * a_l -
+            2.0 * a_l * (1.0 - a_l) / (1.0 - alpha)) / ((1.0 - a_l) * (1.0 - a_l));
+    noise = 0.5 * (1.0 - alpha) * (1.0 + a_l) / ((1.0 - a_l) * (1.0 + alpha));
+    return walk + noise * ratio;
+  endfunction
+
+  // golden-section search over 0.25 .. 1, the end points included
+  function automatic real best_alpha(int length, real ratio);
+    real low;
+    real high;
+    real left;
+    real right;
+    real golden;
+    real best;
+    golden = ($sqrt(5.0) - 1.0) / 2.0;
+    low = 0.25;
+    high = 1.0;
+    repeat (60) begin
+      left  = high - golden * (high - low);
+      right = low + golden * (high - low);
+      if (eq3(left, length, ratio) <= eq3(right, length, ratio)) high = right;
+      else low = left;
+    end
+    best = (low + high) / 2.0;
+    if (eq3(1.0, length, ratio) <= eq3(best, length, ratio)) best = 1.0;
+    if (eq3(0.25, length, ratio) < eq3(best, length, ratio)) best = 0.25;
+    return best;
+  endfunction
+
+  // ratio cell edges as the monitor chapter gives them, from floor(256 r)
+  function automatic void cell_edges(longint unsigned ratio256, output real low, output real high);
+    int leading;
+    int quarter;
+    leading = 0;
+    for (int bit_index = 0; bit_index < 32; bit_index++)
+    if (ratio256[bit_index]) leading = bit_index;
+    if (leading < 6) begin
+      low  = 0.0;
+      high = 0.3125;
+    end else if (leading > 21) begin
+      low  = 2.0 ** 13 * 1.75;
+      high = 1.0e12;
+    end else begin
+      quarter = int'((ratio256 >> (leading - 2)) & 3);
+      low = 2.0 ** (leading - 8) * (1.0 + real'(quarter) / 4.0);
+      high = 2.0 ** (leading - 8) * (1.0 + real'(quarter + 1) / 4.0);
+    end
+  endfunction
+
+  task automatic check_implied(phase_result_t result, int pol, int length);
+    longint unsigned ratio256;
+    real ratio;
+    real exact;
+    int closed_length;
+    real low;
+    real high;
+    real alpha_low;
+    real alpha_high;
+    real alpha;
+    ratio256 = divide(longint'(result.sigma_n[pol]), longint'(result.sigma_p[pol]) << 16, 32);
+    ratio = real'(ratio256) / 256.0;
+    exact = 0.25 * $sqrt(1.0 + 24.0 * ratio) - 0.75;
+    closed_length = int'($ceil(exact));
+    if (closed_length < 1) closed_length = 1;
+    if (closed_length > 32) closed_length = 32;
+    check(result.length[pol] >= closed_length - 1 && result.length[pol] <= closed_length + 1,
+          $sformatf(
+          "pol %0d implied L %0d against %0d at ratio %f",
+          pol,
+          result.length[pol],
+          closed_length,
+          ratio
+          ));
+    cell_edges(ratio256, low, high);
+    alpha_low = best_alpha(length, low);
+    alpha_high = best_alpha(length, high);
+    alpha = real'(result.alpha[pol]) / 32768.0;
+    check(alpha >= alpha_low - 1.0 / 256.0 && alpha <= alpha_high + 1.0 / 256.0, $sformatf(
+          "pol %0d implied alpha %f outside %f .. %f (ratio %f, L %0d)",
+          pol,
+          alpha,
+          alpha_low,
+          alpha_high,
+          ratio,
+          length
+          ));
+  endtask
+
+  // standard deviations of the estimates over one window of beats
+  function automatic real noise_phase(real sigma_n2);
+    return (modulation == MOD_QAM16) ? sigma_n2 * 17.0 / 18.0 : sigma_n2 / 2.0;
+  endfunction
+
+  function automatic real sigma_p_deviation(real sigma_p2, real sigma_n2, int beats);
+    real white;
+    real lag_sum;
+    real lag_one;
+    white   = 2.0 * noise_phase(sigma_n2);
+    lag_sum = (real'(LAG) * sigma_p2 + white) ** 2;
+    for (int m = 1; m * LANES < LAG; m++) lag_sum += 2.0 * (sigma_p2 * real'(LAG - m * LANES)) ** 2;
+    lag_one = (sigma_p2 + white) ** 2;
+    return $sqrt(2.0 / real'(beats) * (lag_sum + lag_one)) / real'(LAG - 1);
+  endfunction
+
+  function automatic real drift_deviation(real sigma_p2, real sigma_n2, int beats);
+    real white;
+    real lag_sum;
+    white   = 2.0 * noise_phase(sigma_n2);
+    lag_sum = real'(LAG) * sigma_p2 + white;
+    for (int m = 1; m * LANES < LAG; m++) lag_sum += 2.0 * sigma_p2 * real'(LAG - m * LANES);
+    return $sqrt((lag_sum + sigma_p2 + white) / real'(beats)) / real'(LAG - 1);
+  endfunction
+
+  // channel: Wiener phase with drift and AWGN per polarization; the phasor is the
+  // phase one symbol earlier, so z keeps one phase step and the noise
+  real channel_phase[POLS];
+
+  task automatic send_channel_beat(real sigma_p2, real sigma_n2, real drift, bit restart);
+    @(negedge clk);
+    meta = META_IDLE;
+    meta.valid = 1'b1;
+    meta.restart = restart;
+    for (int pol = 0; pol < POLS; pol++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        decision_t sent;
+        real previous;
+        real sent_re;
+        real sent_im;
+        real r_re;
+        real r_im;
+        real z_re;
+        real z_im;
+        sent = random_point();
+        previous = channel_phase[pol];
+        channel_phase[pol] += drift + $sqrt(sigma_p2) * gaussian();
+        sent_re = real'(point_re(sent)) / real'(SYM_ONE);
+        sent_im = real'(point_im(sent)) / real'(SYM_ONE);
+        r_re = sent_re * $cos(channel_phase[pol]) - sent_im * $sin(channel_phase[pol]) +
+            $sqrt(sigma_n2 / 2.0) * gaussian();
+        r_im = sent_re * $sin(channel_phase[pol]) + sent_im * $cos(channel_phase[pol]) +
+            $sqrt(sigma_n2 / 2.0) * gaussian();
+        z_re = r_re * $cos(previous) + r_im * $sin(previous);
+        z_im = r_im * $cos(previous) - r_re * $sin(previous);
+        z[pol][lane].re = clip(z_re * real'(SYM_ONE));
+        z[pol][lane].im = clip(z_im * real'(SYM_ONE));
+        phasor[pol][lane].re = PHASOR_W'($rtoi($floor(real'(PHASOR_ONE) * $cos(previous) + 0.5)));
+        phasor[pol][lane].im = PHASOR_W'($rtoi($floor(real'(PHASOR_ONE) * $sin(previous) + 0.5)));
+        decision[pol][lane] = slice(z[pol][lane]);
+      end
+    end
+    model_beat(restart);
+  endtask
+
+  // Estimates against the channel, each within four standard deviations of
+  // its average over both polarizations and the measured windows.
+  task automatic phase_case(modulation_e format, real snr_db, real sigma_p2, real offset);
+    localparam int Windows = 2;
+    localparam int WindowLog2 = 15;
+    real sigma_n2;
+    real drift;
+    int  beats;
+    int  first_result;
+    real sum_p;
+    real sum_n;
+    real sum_offset;
+    real tolerance;
+    real estimate;
+    modulation = format;
+    sigma_n2 = 10.0 ** (-snr_db / 10.0);
+    drift = 2.0 * PI * offset;
+    window_log2 = WindowLog2;
+    cfg.window_log2 = 4'(window_log2);
+    beats = (1 << window_log2) / LANES;
+    for (int pol = 0; pol < POLS; pol++) channel_phase[pol] = 0.3 + pol;
+
+    // the window after a restart has no full history and gives no phase results
+    first_result = phase_results.size() + 2;
+    send_channel_beat(sigma_p2, sigma_n2, drift, 1'b1);
+    repeat ((Windows + 1) * beats - 1) send_channel_beat(sigma_p2, sigma_n2, drift, 1'b0);
+    send_idle(IDLE_GAP);
+    expect_drained($sformatf("phase %s %0.1f dB", format.name(), snr_db));
+    check(phase_results.size() == first_result + Windows - 1, $sformatf(
+          "%0d updates in the phase case", phase_results.size() - first_result + 2));
+    if (phase_results.size() < first_result + Windows - 1) return;
+    for (int index = first_result; index < first_result + Windows; index++) begin
+      $display(
+          "  window: sigma_p %0d/%0d sigma_n %0d/%0d phase %0d/%0d L %0d/%0d alpha %0d/%0d offset %0d",
+          phase_results[index-1].sigma_p[0], phase_results[index-1].sigma_p[1],
+          phase_results[index-1].sigma_n[0], phase_results[index-1].sigma_n[1],
+          phase_results[index-1].phase_var[0], phase_results[index-1].phase_var[1],
+          phase_results[index-1].length[0], phase_results[index-1].length[1],
+          phase_results[index-1].alpha[0], phase_results[index-1].alpha[1],
+          phase_results[index-1].offset);
+    end
+
+    sum_p = 0.0;
+    sum_n = 0.0;
+    sum_offset = 0.0;
+    for (int index = first_result; index < first_result + Windows; index++) begin
+      for (int pol = 0; pol < POLS; pol++) begin
+        sum_p += real'(phase_results[index-1].sigma_p[pol]) / 2.0 ** 24;
+        sum_n += real'(phase_results[index-1].sigma_n[pol]) / 2.0 ** 16;
+        check_implied(phase_results[index-1], pol, int'(cpr_window));
+      end
+      sum_offset += real'(phase_results[index-1].offset);
+    end
+
+    estimate = sum_p / real'(POLS * Windows);
+    tolerance = 4.0 * sigma_p_deviation(sigma_p2, sigma_n2, beats) / $sqrt(real'(POLS * Windows)) +
+        2.0 ** -24;
+    $display("%s %0.1f dB: sigma_p^2 %g estimated %g, tolerance %g", format.name(), snr_db,
+             sigma_p2, estimate, tolerance);
+    check(magnitude(estimate - sigma_p2) <= tolerance, $sformatf(
+          "sigma_p^2 %g against %g +- %g", estimate, sigma_p2, tolerance));
+
+    estimate = sum_n / real'(POLS * Windows);
+    tolerance = 4.0 * sigma_n2 * $sqrt(2.0 / real'(beats)) / $sqrt(real'(POLS * Windows)) +
+        2.0 ** -16;
+    $display("%s %0.1f dB: sigma_n^2 %g estimated %g, tolerance %g", format.name(), snr_db,
+             sigma_n2, estimate, tolerance);
+    check(magnitude(estimate - sigma_n2) <= tolerance, $sformatf(
+          "sigma_n^2 %g against %g +- %g", estimate, sigma_n2, tolerance));
+
+    // offset in steps of 2^-20 cycles per symbol, averaged over the polarizations in the design
+    estimate = sum_offset / real'(Windows);
+    tolerance = (4.0 * drift_deviation(sigma_p2, sigma_n2, beats) / $sqrt(real'(POLS * Windows))) /
+        (2.0 * PI) * 2.0 ** 20 + 1.0;
+    $display("%s %0.1f dB: offset %f steps estimated %f, tolerance %f", format.name(), snr_db,
+             offset * 2.0 ** 20, estimate, tolerance);
+    check(magnitude(estimate - offset * 2.0 ** 20) <= tolerance, $sformatf(
+          "offset %f against %f +- %f", estimate, offset * 2.0 ** 20, tolerance));
+  endtask
+
+  // The reference sum of a window longer than the monitor allows carries into
+  // its high half, which the monitor's own windows never reach.
+  task automatic long_window_case();
+    localparam int Beats = 9500;
+    longint unsigned error_total;
+    longint unsigned reference_total;
+    bit seen;
+    modulation = MOD_QAM16;
+    error_total = 0;
+    reference_total = 0;
+    for (int beat = 0; beat < Beats; beat++) begin
+      @(negedge clk);
+      meta = META_IDLE;
+      accum_valid = 1'b1;
+      accum_first = beat == 0;
+      accum_last = beat == Beats - 1;
+      for (int lane = 0; lane < LANES; lane++) begin
+        decision_t corner;
+        longint er;
+        longint ei;
+        corner = decision_t'(4'b1010 | 4'($urandom_range(0, 1)) | (4'($urandom_range(0, 1)) << 2));
+        decision[0][lane] = corner;
+        z[0][lane].re = clip(real'(point_re(corner) + $urandom_range(0, 60) - 30));
+        z[0][lane].im = clip(real'(point_im(corner) + $urandom_range(0, 60) - 30));
+        er = longint'(z[0][lane].re) - longint'(point_re(corner));
+        ei = longint'(z[0][lane].im) - longint'(point_im(corner));
+        error_total += $unsigned(er * er + ei * ei);
+        reference_total += 2 * QAM16_OUTER * QAM16_OUTER;
+      end
+    end
+    @(negedge clk);
+    accum_valid = 1'b0;
+    accum_first = 1'b0;
+    accum_last = 1'b0;
+    seen = 1'b0;
+    repeat (20) begin
+      @(negedge clk);
+      if (accum_done) begin
+        seen = 1'b1;
+        check(accum_reference_sum == 40'(reference_total), $sformatf(
+              "long window reference sum %0d, expected %0d", accum_reference_sum, reference_total));
+        check(accum_error_sum == 40'(error_total), $sformatf(
+              "long window error sum %0d, expected %0d", accum_error_sum, error_total));
+      end
+    end
+    check(seen, "long window never closed");
+    check(reference_total >= 64'd1 << 32, "long window stayed below 2^32");
+  endtask
+
   task automatic noise_case(modulation_e format, real snr_db, bit check_estimate);
     real sigma2;
     real estimate;
@@ -378,6 +734,18 @@ module tb_monitor;
     meta = META_IDLE;
     z = '0;
     decision = '0;
+    for (int pol = 0; pol < POLS; pol++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        phasor[pol][lane].re = PHASOR_W'(PHASOR_ONE);
+        phasor[pol][lane].im = '0;
+      end
+    end
+    cpr_window = WINDOW_W'(10);
+    cfg.snr_low = '0;
+    cfg.phase_var_high = 16'hFFFF;
+    accum_valid = 1'b0;
+    accum_first = 1'b0;
+    accum_last = 1'b0;
     pattern = 1;
     noise_sd = 0.0;
     repeat (4) @(negedge clk);
@@ -454,6 +822,34 @@ module tb_monitor;
     noise_case(MOD_QPSK, 8.0, 1'b0);
     noise_case(MOD_QPSK, 14.0, 1'b1);
     noise_case(MOD_QPSK, 22.0, 1'b1);
+
+    // phase statistics against the channel, both signs of offset
+    phase_case(MOD_QPSK, 20.0, 1.0e-3, 1.0e-4);
+    cpr_window = WINDOW_W'(20);
+    phase_case(MOD_QAM16, 15.0, 1.0e-4, -2.0e-4);
+    cpr_window = WINDOW_W'(10);
+
+    // threshold events, one of each per update
+    snr_low_events = 0;
+    phase_high_events = 0;
+    cfg.snr_low = 16'hFFFF;
+    cfg.phase_var_high = '0;
+    pattern = 2;
+    noise_sd = 20.0;
+    window_log2 = 8;
+    cfg.window_log2 = 4'(window_log2);
+    send_window();
+    expect_drained("threshold window");
+    check(snr_low_events == 1 && phase_high_events == 1, $sformatf(
+          "threshold events %0d snr low, %0d phase high", snr_low_events, phase_high_events));
+    cfg.snr_low = '0;
+    cfg.phase_var_high = 16'hFFFF;
+    send_window();
+    expect_drained("threshold window off");
+    check(snr_low_events == 1 && phase_high_events == 1, "threshold events with limits off");
+
+    // accumulator past 2^32
+    long_window_case();
 
     // windows faster than the sequence, later windows are skipped
     pattern = 2;

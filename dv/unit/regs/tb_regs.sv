@@ -11,10 +11,10 @@ module tb_regs;
     bit shadowed;
   } reg_entry_t;
 
-  localparam int unsigned SETTING_COUNT = 47;
+  localparam int unsigned SETTING_COUNT = 48;
   reg_entry_t settings[SETTING_COUNT] = '{
       '{"CTRL", 'h004, 'h0, 'h1, 0},
-      '{"IRQ_ENABLE", 'h00C, 'h0, 'h3FFF, 0},
+      '{"IRQ_ENABLE", 'h00C, 'h0, 'hFFFF, 0},
       '{"MODULATION", 'h100, 'h0, 'h1, 1},
       '{"INGRESS_DELAY", 'h110, 'h0, 'h1F1F1F1F, 0},
       '{"INGRESS_FRAC", 'h114, 'h0, 'hFFFFFFFF, 0},
@@ -46,6 +46,7 @@ module tb_regs;
       '{"DEMAP_CTRL", 'h1C0, 1, 'h1, 1},
       '{"DEMAP_SCALE", 'h1C4, 'h0A000A00, 'hFFFFFFFF, 1},
       '{"MONITOR_WINDOW", 'h1D0, 12, 'hF, 0},
+      '{"MONITOR_LIMITS", 'h1D4, 'hFFFF0000, 'hFFFFFFFF, 0},
       '{"ACQ_CTRL", 'h200, 0, 'hF01, 0},
       '{"ACQ_TIMEOUT_TIMING", 'h204, 8192, 'hFFFFF, 0},
       '{"ACQ_TIMEOUT_CMA", 'h208, 2048, 'hFFFFF, 0},
@@ -442,8 +443,35 @@ module tb_regs;
       end
     join
     expect_reg(ADDR_STATUS, 1 << BIT_SLIP_X | 1 << BIT_LOCK_LOST, "set wins over W1C");
-    write_reg(ADDR_STATUS, 'h3FFF);
+    write_reg(ADDR_STATUS, 'hFFFF);
     expect_reg(ADDR_STATUS, 0, "STATUS cleared");
+
+    // monitor estimates and their threshold events
+    monitor_status.sigma_p_x = 16'h1234;
+    monitor_status.sigma_p_y = 16'h5678;
+    monitor_status.sigma_n_x = 16'h0F0E;
+    monitor_status.sigma_n_y = 16'h0D0C;
+    monitor_status.length_x = 6'd7;
+    monitor_status.length_y = 6'd32;
+    monitor_status.alpha_x = 16'h5A00;
+    monitor_status.alpha_y = 16'h8000;
+    monitor_status.residual_offset = -16'sd300;
+    expect_reg('h098, 'h5678_1234, "MON_SIGMA_P");
+    expect_reg('h09C, 'h0D0C_0F0E, "MON_SIGMA_N");
+    expect_reg('h0A0, 'h0020_0007, "MON_IMPLIED_L");
+    expect_reg('h0A4, 'h8000_5A00, "MON_IMPLIED_ALPHA");
+    expect_reg('h090, 'hFFFF_FED4, "MON_OFFSET sign extended");
+    @(negedge clk);
+    monitor_status.snr_low = 1'b1;
+    @(negedge clk);
+    monitor_status.snr_low = 1'b0;
+    monitor_status.phase_var_high = 1'b1;
+    @(negedge clk);
+    monitor_status = '0;
+    repeat (2) @(negedge clk);
+    expect_reg(ADDR_STATUS, 'hC000, "SNR_LOW and PHASE_VAR_HIGH");
+    write_reg(ADDR_STATUS, 'hC000);
+    expect_reg(ADDR_STATUS, 0, "monitor events cleared");
 
     // counters
     for (int event_index = 0; event_index < 5; event_index++) begin

@@ -1,0 +1,435 @@
+#include <algorithm>
+#include <cmath>
+#include <vector>
+
+#include "check.h"
+#include "cpr_record.h"
+#include "../../sw/mkb_regs.h"
+#include "regmap.h"
+#include "tests.h"
+
+namespace mkb {
+
+namespace {
+
+constexpr int kWindowLog2 = 15;
+constexpr int kWindowBeats = (1 << kWindowLog2) / kLanes;
+constexpr int kLag = 257;
+constexpr int kMeasuredWindows = 2;
+constexpr uint64_t kLockCycles = (1u << 17) / kLanes;
+constexpr uint64_t kSettleCycles = 512;
+constexpr uint64_t kPollCycles = 256;
+constexpr double kSigmaPLsb = 1.0 / (1 << 24);
+constexpr double kSigmaNLsb = 1.0 / (1 << 16);
+constexpr double kOffsetLsb = 1.0 / (1 << 20);
+constexpr double kDeviations = 4.0;
+
+struct MonitorCase {
+  Modulation modulation;
+  double snr_db;
+  double phase_var;
+  double offset;  // cycles per symbol
+};
+
+const char* name_of(Modulation modulation) { return modulation == Modulation::qam16 ? "16-QAM" : "QPSK"; }
+
+// Eq. 3 of the forgetting-factor paper with sigma_p^2 = 1, Eq. 1 at alpha = 1
+double eq3(double alpha, int length, double ratio) {
+  const double L = length;
+  if (alpha >= 1.0) return (L + 1) * (2 * L + 1) / (6 * L) + ratio / (2 * L);
+  const double a_l = std::pow(alpha, L);
+  const double walk = ((1 - a_l * a_l) / (1 - alpha * alpha) + L * a_l * a_l - 2 * a_l * (1 - a_l) / (1 - alpha)) /
+                      ((1 - a_l) * (1 - a_l));
+  const double noise = 0.5 * (1 - alpha) * (1 + a_l) / ((1 - a_l) * (1 + alpha));
+  return walk + noise * ratio;
+}
+
+// golden-section search over 0.25 .. 1, end points included
+double best_alpha(int length, double ratio) {
+  const double golden = (std::sqrt(5.0) - 1.0) / 2.0;
+  double low = 0.25;
+  double high = 1.0;
+  for (int i = 0; i < 60; ++i) {
+    const double left = high - golden * (high - low);
+    const double right = low + golden * (high - low);
+    if (eq3(left, length, ratio) <= eq3(right, length, ratio))
+      high = right;
+    else
+      low = left;
+  }
+  double best = 0.5 * (low + high);
+  if (eq3(1.0, length, ratio) <= eq3(best, length, ratio)) best = 1.0;
+  if (eq3(0.25, length, ratio) < eq3(best, length, ratio)) best = 0.25;
+  return best;
+}
+
+// the serial unit's quotient, floor(a 2^bits / b) after the common shift
+uint64_t divide(uint64_t a, uint64_t b, int bits) {
+  while (b >= (uint64_t{1} << 31)) {
+    a >>= 1;
+    b >>= 1;
+  }
+  if (b == 0 || a >= b) return (uint64_t{1} << bits) - 1;
+  return (a << bits) / b;
+}
+
+// ratio cell of floor(256 r) as the monitor chapter defines it
+void cell_edges(uint64_t ratio256, double& low, double& high) {
+  int leading = 0;
+  for (int bit = 0; bit < 32; ++bit)
+    if ((ratio256 >> bit) & 1) leading = bit;
+  if (leading < 6) {
+    low = 0.0;
+    high = 0.3125;
+  } else if (leading > 21) {
+    low = std::ldexp(1.75, 13);
+    high = 1e12;
+  } else {
+    const int quarter = static_cast<int>((ratio256 >> (leading - 2)) & 3);
+    low = std::ldexp(1.0 + quarter / 4.0, leading - 8);
+    high = std::ldexp(1.0 + (quarter + 1) / 4.0, leading - 8);
+  }
+}
+
+// phase variance that the additive noise gives one decided symbol, first order
+double noise_phase(Modulation modulation, double sigma_n2) {
+  return modulation == Modulation::qam16 ? sigma_n2 * 17.0 / 18.0 : sigma_n2 / 2.0;
+}
+
+// standard deviations of one window's estimates, from the chapter's expressions
+double sigma_p_deviation(Modulation modulation, double sigma_p2, double sigma_n2) {
+  const double white = 2.0 * noise_phase(modulation, sigma_n2);
+  double lag_sum = std::pow(kLag * sigma_p2 + white, 2);
+  for (int m = 1; m * kLanes < kLag; ++m) lag_sum += 2.0 * std::pow(sigma_p2 * (kLag - m * kLanes), 2);
+  const double lag_one = std::pow(sigma_p2 + white, 2);
+  return std::sqrt(2.0 / kWindowBeats * (lag_sum + lag_one)) / (kLag - 1);
+}
+
+double drift_deviation(Modulation modulation, double sigma_p2, double sigma_n2) {
+  const double white = 2.0 * noise_phase(modulation, sigma_n2);
+  double lag_sum = kLag * sigma_p2 + white;
+  for (int m = 1; m * kLanes < kLag; ++m) lag_sum += 2.0 * sigma_p2 * (kLag - m * kLanes);
+  return std::sqrt((lag_sum + sigma_p2 + white) / kWindowBeats) / (kLag - 1);
+}
+
+ChannelConfig monitor_channel(const MonitorCase& test, uint64_t seed) {
+  Rng rng(seed * 0x9e3779b97f4a7c15ULL + 11);
+  ChannelConfig channel;
+  channel.modulation = test.modulation;
+  channel.seed = seed;
+  channel.lanes = kLanes;
+  channel.snr_db = test.snr_db;
+  channel.phase_noise_var = test.phase_var;
+  channel.freq_offset = test.offset;
+  channel.initial_phase = rng.uniform(-M_PI, M_PI);
+  channel.start_symbol = rng.uniform(500.0, 4000.0);
+  return channel;
+}
+
+uint32_t read_word(Bench& bench, uint32_t address) {
+  const auto read = bench.apb.read(address);
+  if (!bench.complete(read) || read->error) {
+    checks().fail(bench.dut.cycle(), "apb", format("read of 0x%03x failed", address));
+    return 0;
+  }
+  return read->read_data;
+}
+
+bool await_update(Bench& bench, uint64_t budget) {
+  const uint64_t end = bench.dut.cycle() + budget;
+  while (bench.running() && bench.dut.cycle() < end) {
+    if (read_word(bench, MKB_STATUS) & MKB_ST_MONITOR_UPDATE) {
+      bench.complete(bench.apb.write(MKB_STATUS, MKB_ST_MONITOR_UPDATE));
+      return true;
+    }
+    bench.run(kPollCycles);
+  }
+  checks().fail(bench.dut.cycle(), "monitor", "no monitor update in time");
+  return false;
+}
+
+struct WindowResult {
+  double sigma_p[kPols];
+  double sigma_n[kPols];
+  uint32_t sigma_p_code[kPols];
+  uint32_t sigma_n_code[kPols];
+  int length[kPols];
+  double alpha[kPols];
+  double offset;
+};
+
+WindowResult read_results(Bench& bench) {
+  WindowResult result{};
+  const uint32_t sigma_p = read_word(bench, MKB_MON_SIGMA_P);
+  const uint32_t sigma_n = read_word(bench, MKB_MON_SIGMA_N);
+  const uint32_t length = read_word(bench, MKB_MON_IMPLIED_L);
+  const uint32_t alpha = read_word(bench, MKB_MON_IMPLIED_ALPHA);
+  const uint32_t offset = read_word(bench, MKB_MON_OFFSET);
+  const uint32_t noise_var = read_word(bench, MKB_MON_NOISE_VAR);
+  const uint32_t phase_var = read_word(bench, MKB_MON_PHASE_VAR);
+  result.sigma_p_code[0] = MKB_MON_LOW(sigma_p);
+  result.sigma_p_code[1] = MKB_MON_HIGH(sigma_p);
+  result.sigma_n_code[0] = MKB_MON_LOW(sigma_n);
+  result.sigma_n_code[1] = MKB_MON_HIGH(sigma_n);
+  result.length[0] = static_cast<int>(MKB_MON_L_X(length));
+  result.length[1] = static_cast<int>(MKB_MON_L_Y(length));
+  result.alpha[0] = MKB_MON_LOW(alpha) / 32768.0;
+  result.alpha[1] = MKB_MON_HIGH(alpha) / 32768.0;
+  for (int pol = 0; pol < kPols; ++pol) {
+    result.sigma_p[pol] = result.sigma_p_code[pol] * kSigmaPLsb;
+    result.sigma_n[pol] = result.sigma_n_code[pol] * kSigmaNLsb;
+  }
+  result.offset = static_cast<int32_t>(offset) * kOffsetLsb;
+  checks().info(format("window: sigma_p^2 %.3g/%.3g sigma_n^2 %.4g/%.4g L %d/%d alpha %.4f/%.4f offset %.3g, "
+                       "error power %.4g/%.4g, phase variance %.3g/%.3g",
+                       result.sigma_p[0], result.sigma_p[1], result.sigma_n[0], result.sigma_n[1], result.length[0],
+                       result.length[1], result.alpha[0], result.alpha[1], result.offset,
+                       MKB_MON_LOW(noise_var) * kSigmaNLsb, MKB_MON_HIGH(noise_var) * kSigmaNLsb,
+                       std::ldexp(MKB_MON_LOW(phase_var), -20), std::ldexp(MKB_MON_HIGH(phase_var), -20)));
+  return result;
+}
+
+// implied L and alpha against the closed forms at the reported ratio, within one table step
+void check_implied(Bench& bench, const WindowResult& result, int pol, int length) {
+  const uint64_t ratio256 = divide(result.sigma_n_code[pol], uint64_t{result.sigma_p_code[pol]} << 16, 32);
+  const double ratio = ratio256 / 256.0;
+  const int closed = std::clamp(static_cast<int>(std::ceil(0.25 * std::sqrt(1.0 + 24.0 * ratio) - 0.75)), 1, 32);
+  if (std::abs(result.length[pol] - closed) > 1)
+    checks().fail(bench.dut.cycle(), "monitor",
+                  format("pol %d implied L %d against %d at ratio %.2f", pol, result.length[pol], closed, ratio));
+  double low = 0.0;
+  double high = 0.0;
+  cell_edges(ratio256, low, high);
+  const double alpha_low = best_alpha(length, low) - 1.0 / 256;
+  const double alpha_high = best_alpha(length, high) + 1.0 / 256;
+  if (result.alpha[pol] < alpha_low || result.alpha[pol] > alpha_high)
+    checks().fail(bench.dut.cycle(), "monitor",
+                  format("pol %d implied alpha %.4f outside %.4f .. %.4f at ratio %.2f, L %d", pol, result.alpha[pol],
+                         alpha_low, alpha_high, ratio, length));
+}
+
+bool within(Bench& bench, const char* what, double estimate, double expected, double tolerance) {
+  checks().info(format("%s %.4g against %.4g, tolerance %.3g", what, estimate, expected, tolerance));
+  if (std::abs(estimate - expected) <= tolerance) return true;
+  checks().fail(bench.dut.cycle(), "monitor",
+                format("%s %.4g against %.4g +- %.3g", what, estimate, expected, tolerance));
+  return false;
+}
+
+// Locks on the channel with the frequency-offset unit held at a zero step, so
+// the phase at the carrier recovery input is the channel's own, and averages
+// the estimates of the windows after the first complete one. Both
+// polarizations see the same laser, so only the windows count as independent.
+void run_case(const RunOptions& options, const MonitorCase& test, bool check_estimates, bool check_offset) {
+  constexpr int kCprLength = 10;
+  const ChannelConfig channel = monitor_channel(test, options.seed);
+  const uint64_t budget = kLockCycles + (kMeasuredWindows + 3) * kWindowBeats + 4096;
+  Bench bench(options, channel, budget + kSettleCycles);
+  checks().info(format("%s at %.1f dB, sigma_p^2 %.1e, offset %.1e", name_of(test.modulation), test.snr_db,
+                       test.phase_var, test.offset));
+
+  bench.run_until([&] { return !bench.reset.active(); }, 4 * Bench::kResetCycles, "rst_ni never released");
+  program_modulation(bench, test.modulation);
+  bench.apb.write(MKB_FOE_STEP, MKB_FOE_STEP_OVERRIDE);
+  if (!bench.complete(bench.apb.write(MKB_MONITOR_WINDOW, kWindowLog2))) return;
+  bench.run(kSettleCycles);
+  bench.adc.enable(true);
+
+  const uint64_t lock_end = bench.dut.cycle() + kLockCycles;
+  while (MKB_STATE_ACQ(read_word(bench, MKB_STATE)) != MKB_ACQ_LOCKED) {
+    if (!bench.running()) return;
+    if (bench.dut.cycle() >= lock_end) {
+      checks().fail(bench.dut.cycle(), "monitor", "no lock within 2^17 symbols");
+      return;
+    }
+    bench.run(kPollCycles);
+  }
+  checks().info(format("locked after %llu cycles", static_cast<unsigned long long>(bench.dut.cycle())));
+
+  // the window open at lock may hold acquisition, so it is dropped
+  bench.complete(bench.apb.write(MKB_STATUS, MKB_ST_MONITOR_UPDATE));
+  if (!await_update(bench, 2 * kWindowBeats + 2048)) return;
+
+  std::vector<WindowResult> results;
+  for (int window = 0; window < kMeasuredWindows; ++window) {
+    if (!await_update(bench, kWindowBeats + 2048)) return;
+    results.push_back(read_results(bench));
+  }
+
+  // additive noise of the channel and of the 8-bit ADC, referred to one symbol
+  const double sigma_n2 = std::pow(10.0, -test.snr_db / 10.0) + 1.0 / (12.0 * channel.adc_gain * channel.adc_gain);
+  double sigma_p = 0.0;
+  double sigma_n = 0.0;
+  double offset = 0.0;
+  for (const WindowResult& result : results) {
+    for (int pol = 0; pol < kPols; ++pol) {
+      sigma_p += result.sigma_p[pol];
+      sigma_n += result.sigma_n[pol];
+      check_implied(bench, result, pol, kCprLength);
+    }
+    offset += result.offset;
+  }
+  const double count = kPols * results.size();
+  const double windows = std::sqrt(static_cast<double>(results.size()));
+  if (check_estimates)
+    within(bench, "sigma_p^2", sigma_p / count, test.phase_var,
+           kDeviations * sigma_p_deviation(test.modulation, test.phase_var, sigma_n2) / windows + kSigmaPLsb);
+  if (check_estimates)
+    within(bench, "sigma_n^2", sigma_n / count, sigma_n2,
+           kDeviations * sigma_n2 * std::sqrt(2.0 / (kPols * kWindowBeats)) / windows + kSigmaNLsb);
+  if (check_offset)
+    within(bench, "offset", offset / results.size(), test.offset,
+           kDeviations * drift_deviation(test.modulation, test.phase_var, sigma_n2) / (2.0 * M_PI) / windows +
+               kOffsetLsb);
+}
+
+void run_grid(const RunOptions& options, Modulation modulation) {
+  for (const double phase_var : {1e-3, 1e-4})
+    for (const double snr_db : {15.0, 20.0}) run_case(options, {modulation, snr_db, phase_var, 0.0}, true, true);
+}
+
+// capture slot of one 12-bit component, as the capture chapter gives it
+uint32_t capture_component(int64_t value) {
+  const int64_t scaled = static_cast<int64_t>(std::floor((value + 2) / 4.0));
+  return static_cast<uint32_t>(std::clamp<int64_t>(scaled, -128, 127)) & 0xff;
+}
+
+uint32_t capture_word(const CprTapBeat& beat, int lane) {
+  return capture_component(beat.z[0][lane].re) | capture_component(beat.z[0][lane].im) << 8 |
+         capture_component(beat.z[1][lane].re) << 16 | capture_component(beat.z[1][lane].im) << 24;
+}
+
+bool await_lock(Bench& bench, uint64_t budget) {
+  const uint64_t end = bench.dut.cycle() + budget;
+  while (MKB_STATE_ACQ(read_word(bench, MKB_STATE)) != MKB_ACQ_LOCKED) {
+    if (!bench.running()) return false;
+    if (bench.dut.cycle() >= end) {
+      checks().fail(bench.dut.cycle(), "capture", "no lock within 2^17 symbols");
+      return false;
+    }
+    bench.run(kPollCycles);
+  }
+  return true;
+}
+
+// Arms, triggers and checks that a data read during the fill gets PSLVERR.
+// Returns the edge at which the trigger write completed.
+uint64_t start_capture(Bench& bench) {
+  bench.apb.write(MKB_CAPTURE_CMD, MKB_CAPTURE_CMD_ARM);
+  const auto trigger = bench.apb.write(MKB_CAPTURE_CMD, MKB_CAPTURE_CMD_TRIGGER);
+  if (!bench.complete(trigger)) return 0;
+  bench.run(4);
+  const auto status = bench.apb.read(MKB_CAPTURE_STATUS);
+  const auto during = bench.apb.read(MKB_CAPTURE_DATA);
+  if (!bench.complete(during)) return 0;
+  if (!(status->read_data & MKB_CAPTURE_FILLING))
+    checks().fail(status->end_cycle, "capture", format("CAPTURE_STATUS 0x%x after the trigger", status->read_data));
+  else if (!during->error || during->read_data != 0)
+    checks().fail(during->end_cycle, "capture",
+                  format("data read during the fill returned 0x%08x%s", during->read_data,
+                         during->error ? "" : " without PSLVERR"));
+  return trigger->end_cycle;
+}
+
+// Reads the whole buffer and compares it with the carrier recovery output
+// beats that the tap saw from two edges after the trigger write on.
+void check_capture(Bench& bench, uint64_t trigger_edge, const char* which) {
+  constexpr int kSymbols = 4096;
+  constexpr int kBeats = kSymbols / kLanes;
+  const uint64_t end = bench.dut.cycle() + 4 * kBeats + 4096;
+  while ((read_word(bench, MKB_CAPTURE_STATUS) & MKB_CAPTURE_DONE) == 0) {
+    if (!bench.running()) return;
+    if (bench.dut.cycle() >= end) {
+      checks().fail(bench.dut.cycle(), "capture", format("%s capture never done", which));
+      return;
+    }
+    bench.run(kPollCycles);
+  }
+  bench.complete(bench.apb.write(MKB_CAPTURE_ADDR, 0));
+  std::vector<std::shared_ptr<ApbTransfer>> reads;
+  for (int symbol = 0; symbol < kSymbols; ++symbol) {
+    reads.push_back(bench.apb.read(MKB_CAPTURE_DATA));
+    if (symbol % 32 == 31 && !bench.complete(reads.back())) return;
+  }
+
+  // tap calls of this bench run one per edge, after those of earlier benches
+  const uint64_t base = cpr_tap_calls() - bench.dut.cycle();
+  const auto& beats = cpr_tap_recorded();
+  size_t first = 0;
+  while (first < beats.size() && beats[first].call - base - 1 < trigger_edge + 2) ++first;
+  if (beats.size() < first + kBeats) {
+    checks().fail(bench.dut.cycle(), "capture", format("%s capture: only %zu tap beats after the trigger", which,
+                                                       beats.size() - first));
+    return;
+  }
+  int differ = 0;
+  for (int symbol = 0; symbol < kSymbols; ++symbol) {
+    const uint32_t expected = capture_word(beats[first + symbol / kLanes], symbol % kLanes);
+    const auto& read = *reads[symbol];
+    if (read.error || read.read_data != expected) {
+      if (differ == 0)
+        checks().fail(read.end_cycle, "capture",
+                      format("%s capture symbol %d reads 0x%08x%s, tap gives 0x%08x", which, symbol, read.read_data,
+                             read.error ? " with PSLVERR" : "", expected));
+      ++differ;
+    }
+  }
+  checks().info(format("%s capture: %d symbols read, %d differ from the tap", which, kSymbols, differ));
+}
+
+}  // namespace
+
+// Design review finding 8: captures while traffic runs and the output stalls,
+// a read during each fill, a re-arm, and a software reset during a fill.
+void test_capture(const RunOptions& options) {
+  const MonitorCase traffic{Modulation::qpsk, 20.0, 1e-4, 0.0};
+  const ChannelConfig channel = monitor_channel(traffic, options.seed);
+  Bench bench(options, channel, 3 * kLockCycles);
+  ReadyPolicy ready;
+  ready.burst_min = 1;
+  ready.burst_max = 6;
+  ready.gap_min = 20;
+  ready.gap_max = 60;
+  bench.sink.set_policy(ready);
+
+  bench.run_until([&] { return !bench.reset.active(); }, 4 * Bench::kResetCycles, "rst_ni never released");
+  program_modulation(bench, traffic.modulation);
+  if (!bench.complete(bench.apb.write(MKB_CAPTURE_CTRL, MKB_CAPTURE_ENABLE | MKB_CAPTURE_SOURCE_CPR |
+                                                            MKB_CAPTURE_TRIG_SOFTWARE)))
+    return;
+  bench.run(kSettleCycles);
+  bench.adc.enable(true);
+  if (!await_lock(bench, kLockCycles)) return;
+
+  cpr_tap_record(true);
+  check_capture(bench, start_capture(bench), "first");
+  cpr_tap_record(true);
+  check_capture(bench, start_capture(bench), "re-armed");
+
+  // a software reset in mid-fill ends it, and the datapath locks again
+  start_capture(bench);
+  bench.run(64);
+  bench.complete(set_datapath_reset(bench, true));
+  bench.run(16);
+  const uint32_t status = read_word(bench, MKB_CAPTURE_STATUS);
+  if (status & (MKB_CAPTURE_ARMED | MKB_CAPTURE_FILLING | MKB_CAPTURE_DONE))
+    checks().fail(bench.dut.cycle(), "capture", format("CAPTURE_STATUS 0x%x during the software reset", status));
+  bench.complete(set_datapath_reset(bench, false));
+  bench.sink.expect_discontinuity();
+  if (!await_lock(bench, kLockCycles)) return;
+  cpr_tap_record(true);
+  check_capture(bench, start_capture(bench), "after reset");
+  cpr_tap_record(false);
+}
+
+void test_monitor_qpsk(const RunOptions& options) { run_grid(options, Modulation::qpsk); }
+
+void test_monitor_qam16(const RunOptions& options) { run_grid(options, Modulation::qam16); }
+
+// The offset stays inside the estimator's range, where 257 steps of drift and
+// four deviations of the lag-257 increment stay within 3/8 of a turn.
+void test_monitor_offset(const RunOptions& options) {
+  for (const double offset : {3e-4, -3e-4}) run_case(options, {Modulation::qpsk, 20.0, 1e-4, offset}, false, true);
+}
+
+}  // namespace mkb

@@ -1,0 +1,278 @@
+`include "mkb_assert.svh"
+
+module mkb_monitor_angles
+  import mkb_pkg::*;
+#(
+    parameter int unsigned ANGLE_W  = 16,
+    parameter int unsigned RADIAL_W = 16
+) (
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    input  logic                                    srst_i,
+    input  logic                                    valid_i,
+    input  logic                                    restart_i,
+    input  logic                                    first_i,
+    input  logic                                    last_i,
+    input  modulation_e                             modulation_i,
+    input  sym_t        [         1:0]              z_i,
+    input  decision_t   [         1:0]              decision_i,
+    input  phasor_t     [         1:0]              phasor_i,
+    output logic                                    valid_o,
+    output logic                                    restart_o,
+    output logic                                    first_o,
+    output logic                                    last_o,
+    output logic        [         1:0][ANGLE_W-1:0] carrier_angle_o,
+    output logic        [ ANGLE_W-1:0]              residual_angle_o,
+    output logic signed [RADIAL_W-1:0]              radial_o
+);
+
+  localparam int unsigned POINT_W = 10;
+  localparam int unsigned POWER_W = 18;
+  localparam int unsigned ROTATED_W = 14;
+  localparam int unsigned VECTOR_W = 24;
+  localparam int unsigned DELAY = ANGLE_W + 1;
+  localparam int unsigned RADIAL_SHIFT = 6;
+  localparam logic signed [RADIAL_W-1:0] RADIAL_MAX = RADIAL_W'(3 * 2 ** (RADIAL_W - 3));
+
+  typedef logic signed [POINT_W-1:0] point_t;
+  typedef logic signed [RADIAL_W-1:0] sample_t;
+
+  function automatic sample_t clamp_sample(logic signed [VECTOR_W-1:0] value);
+    if (value > VECTOR_W'(RADIAL_MAX)) return RADIAL_MAX;
+    if (value < -VECTOR_W'(RADIAL_MAX)) return -RADIAL_MAX;
+    return RADIAL_W'(value);
+  endfunction
+
+  // decided points
+  point_t point_re[2];
+  point_t point_im[2];
+  logic [POWER_W-1:0] point_power;
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_point
+    always_comb begin
+      if (modulation_i == MOD_QAM16) begin
+        point_re[lane] = point_t'(decision_i[lane].i_outer ? QAM16_OUTER : QAM16_INNER);
+        point_im[lane] = point_t'(decision_i[lane].q_outer ? QAM16_OUTER : QAM16_INNER);
+      end else begin
+        point_re[lane] = point_t'(QPSK_LEVEL);
+        point_im[lane] = point_t'(QPSK_LEVEL);
+      end
+      if (decision_i[lane].i_neg) begin
+        point_re[lane] = -point_re[lane];
+      end
+      if (decision_i[lane].q_neg) begin
+        point_im[lane] = -point_im[lane];
+      end
+    end
+  end
+
+  always_comb begin
+    if (modulation_i == MOD_QAM16) begin
+      case ({
+        decision_i[0].i_outer, decision_i[0].q_outer
+      })
+        2'b00:   point_power = POWER_W'(2 * QAM16_INNER * QAM16_INNER);
+        2'b11:   point_power = POWER_W'(2 * QAM16_OUTER * QAM16_OUTER);
+        default: point_power = POWER_W'(QAM16_INNER * QAM16_INNER + QAM16_OUTER * QAM16_OUTER);
+      endcase
+    end else begin
+      point_power = POWER_W'(2 * QPSK_LEVEL * QPSK_LEVEL);
+    end
+  end
+
+  // flags through the front stages
+  localparam int unsigned FRONT = 4;
+  logic [FRONT-1:0] front_valid_q;
+  logic [FRONT-1:0] front_restart_q;
+  logic [FRONT-1:0] front_first_q;
+  logic [FRONT-1:0] front_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      front_valid_q   <= '0;
+      front_restart_q <= '0;
+      front_first_q   <= '0;
+      front_last_q    <= '0;
+    end else if (srst_i) begin
+      front_valid_q   <= '0;
+      front_restart_q <= '0;
+      front_first_q   <= '0;
+      front_last_q    <= '0;
+    end else begin
+      front_valid_q   <= {front_valid_q[FRONT-2:0], valid_i};
+      front_restart_q <= {front_restart_q[FRONT-2:0], valid_i && restart_i};
+      front_first_q   <= {front_first_q[FRONT-2:0], valid_i && first_i};
+      front_last_q    <= {front_last_q[FRONT-2:0], valid_i && last_i};
+    end
+  end
+
+  // undo the carrier phasor, r = z V
+  logic signed [2*SYM_W-1:0] rotate_rr_q[2];
+  logic signed [2*SYM_W-1:0] rotate_ii_q[2];
+  logic signed [2*SYM_W-1:0] rotate_ri_q[2];
+  logic signed [2*SYM_W-1:0] rotate_ir_q[2];
+  point_t point_re_q[2][2];
+  point_t point_im_q[2][2];
+  logic [POWER_W-1:0] power_q[2];
+  logic signed [VECTOR_W-1:0] residual_rr_q;
+  logic signed [VECTOR_W-1:0] residual_ii_q;
+  logic signed [VECTOR_W-1:0] residual_ri_q;
+  logic signed [VECTOR_W-1:0] residual_ir_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int lane = 0; lane < 2; lane++) begin
+      rotate_rr_q[lane]   <= z_i[lane].re * phasor_i[lane].re;
+      rotate_ii_q[lane]   <= z_i[lane].im * phasor_i[lane].im;
+      rotate_ri_q[lane]   <= z_i[lane].re * phasor_i[lane].im;
+      rotate_ir_q[lane]   <= z_i[lane].im * phasor_i[lane].re;
+      point_re_q[0][lane] <= point_re[lane];
+      point_im_q[0][lane] <= point_im[lane];
+      point_re_q[1][lane] <= point_re_q[0][lane];
+      point_im_q[1][lane] <= point_im_q[0][lane];
+    end
+    power_q[0] <= point_power;
+    power_q[1] <= power_q[0];
+    residual_rr_q <= VECTOR_W'(z_i[0].re * point_re[0]);
+    residual_ii_q <= VECTOR_W'(z_i[0].im * point_im[0]);
+    residual_ri_q <= VECTOR_W'(z_i[0].re * point_im[0]);
+    residual_ir_q <= VECTOR_W'(z_i[0].im * point_re[0]);
+  end
+
+  logic signed [ROTATED_W-1:0] rotated_re_q [2];
+  logic signed [ROTATED_W-1:0] rotated_im_q [2];
+  logic signed [ VECTOR_W-1:0] residual_re_q[3];
+  logic signed [ VECTOR_W-1:0] residual_im_q[3];
+
+  always_ff @(posedge clk_i) begin
+    for (int lane = 0; lane < 2; lane++) begin
+      rotated_re_q[lane] <= ROTATED_W'((rotate_rr_q[lane] - rotate_ii_q[lane]) >>> $clog2(
+          PHASOR_ONE
+      ));
+      rotated_im_q[lane] <= ROTATED_W'((rotate_ri_q[lane] + rotate_ir_q[lane]) >>> $clog2(
+          PHASOR_ONE
+      ));
+    end
+    residual_re_q[0] <= residual_rr_q + residual_ii_q;
+    residual_im_q[0] <= residual_ir_q - residual_ri_q;
+    residual_re_q[1] <= residual_re_q[0];
+    residual_im_q[1] <= residual_im_q[0];
+    residual_re_q[2] <= residual_re_q[1];
+    residual_im_q[2] <= residual_im_q[1];
+  end
+
+  // against the decision, u = r m*
+  logic signed [VECTOR_W-1:0] decided_rr_q[2];
+  logic signed [VECTOR_W-1:0] decided_ii_q[2];
+  logic signed [VECTOR_W-1:0] decided_ri_q[2];
+  logic signed [VECTOR_W-1:0] decided_ir_q[2];
+  logic signed [VECTOR_W-1:0] decided_re_q[2];
+  logic signed [VECTOR_W-1:0] decided_im_q[2];
+  sample_t radial_q[2];
+
+  always_ff @(posedge clk_i) begin
+    for (int lane = 0; lane < 2; lane++) begin
+      decided_rr_q[lane] <= VECTOR_W'(rotated_re_q[lane] * point_re_q[1][lane]);
+      decided_ii_q[lane] <= VECTOR_W'(rotated_im_q[lane] * point_im_q[1][lane]);
+      decided_ri_q[lane] <= VECTOR_W'(rotated_re_q[lane] * point_im_q[1][lane]);
+      decided_ir_q[lane] <= VECTOR_W'(rotated_im_q[lane] * point_re_q[1][lane]);
+      decided_re_q[lane] <= decided_rr_q[lane] + decided_ii_q[lane];
+      decided_im_q[lane] <= decided_ir_q[lane] - decided_ri_q[lane];
+    end
+    radial_q[0] <= clamp_sample(
+        (residual_re_q[0] - signed'(VECTOR_W'(power_q[1]))) >>> RADIAL_SHIFT
+    );
+    radial_q[1] <= radial_q[0];
+  end
+
+  // angles in turns
+  logic [ANGLE_W-1:0] carrier_angle[2];
+  logic [ANGLE_W-1:0] residual_angle;
+  logic [1:0] carrier_angle_valid;
+  logic residual_angle_valid;
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_carrier_angle
+    mkb_cordic #(
+        .IN_W   (VECTOR_W),
+        .ANGLE_W(ANGLE_W)
+    ) u_cordic (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(front_valid_q[FRONT-1]),
+        .x_i    (decided_re_q[lane]),
+        .y_i    (decided_im_q[lane]),
+        .valid_o(carrier_angle_valid[lane]),
+        .angle_o(carrier_angle[lane])
+    );
+  end
+
+  mkb_cordic #(
+      .IN_W   (VECTOR_W),
+      .ANGLE_W(ANGLE_W)
+  ) u_residual_cordic (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(front_valid_q[FRONT-1]),
+      .x_i    (residual_re_q[2]),
+      .y_i    (residual_im_q[2]),
+      .valid_o(residual_angle_valid),
+      .angle_o(residual_angle)
+  );
+
+  // flags and radial error alongside the angles
+  logic [DELAY-1:0] angle_valid_q;
+  logic [DELAY-1:0] angle_restart_q;
+  logic [DELAY-1:0] angle_first_q;
+  logic [DELAY-1:0] angle_last_q;
+  sample_t radial_delay_q[DELAY];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      angle_valid_q   <= '0;
+      angle_restart_q <= '0;
+      angle_first_q   <= '0;
+      angle_last_q    <= '0;
+    end else if (srst_i) begin
+      angle_valid_q   <= '0;
+      angle_restart_q <= '0;
+      angle_first_q   <= '0;
+      angle_last_q    <= '0;
+    end else begin
+      angle_valid_q   <= {angle_valid_q[DELAY-2:0], front_valid_q[FRONT-1]};
+      angle_restart_q <= {angle_restart_q[DELAY-2:0], front_restart_q[FRONT-1]};
+      angle_first_q   <= {angle_first_q[DELAY-2:0], front_first_q[FRONT-1]};
+      angle_last_q    <= {angle_last_q[DELAY-2:0], front_last_q[FRONT-1]};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    radial_delay_q[0] <= radial_q[1];
+    for (int stage = 1; stage < DELAY; stage++) begin
+      radial_delay_q[stage] <= radial_delay_q[stage-1];
+    end
+  end
+
+  logic angle_valid;
+  logic angle_restart;
+  logic angle_first;
+  logic angle_last;
+
+  assign angle_valid      = angle_valid_q[DELAY-1];
+  assign angle_restart    = angle_restart_q[DELAY-1];
+  assign angle_first      = angle_first_q[DELAY-1];
+  assign angle_last       = angle_last_q[DELAY-1];
+
+  assign valid_o          = angle_valid;
+  assign restart_o        = angle_restart;
+  assign first_o          = angle_first;
+  assign last_o           = angle_last;
+  assign carrier_angle_o  = {carrier_angle[1], carrier_angle[0]};
+  assign residual_angle_o = residual_angle;
+  assign radial_o         = radial_delay_q[DELAY-1];
+
+  logic unused_valid;
+  assign unused_valid = ^{carrier_angle_valid[1], residual_angle_valid};
+
+  `MKB_ASSERT(a_angles_aligned, angle_valid |-> carrier_angle_valid[0], clk_i, rst_ni)
+  `MKB_ASSERT(a_residual_aligned, angle_valid |-> residual_angle_valid, clk_i, rst_ni)
+
+endmodule

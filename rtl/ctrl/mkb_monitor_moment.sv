@@ -1,0 +1,85 @@
+`include "mkb_assert.svh"
+
+module mkb_monitor_moment #(
+    parameter int unsigned MOMENT_W = 16,
+    parameter int unsigned SUM_W    = 32,
+    parameter int unsigned SQUARE_W = 44
+) (
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       srst_i,
+    input  logic                       valid_i,
+    input  logic                       first_i,
+    input  logic signed [MOMENT_W-1:0] sample_i,
+    output logic signed [   SUM_W-1:0] sum_o,
+    output logic        [SQUARE_W-1:0] square_sum_o
+);
+
+  localparam int unsigned LOW_W = 32;
+  localparam int unsigned HIGH_W = SQUARE_W - LOW_W;
+  localparam int unsigned PRODUCT_W = 2 * MOMENT_W - 1;
+
+  // square
+  logic valid_q;
+  logic first_q;
+  logic signed [MOMENT_W-1:0] sample_q;
+  logic [PRODUCT_W-1:0] square_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= 1'b0;
+      first_q <= 1'b0;
+    end else if (srst_i) begin
+      valid_q <= 1'b0;
+      first_q <= 1'b0;
+    end else begin
+      valid_q <= valid_i;
+      first_q <= valid_i && first_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    sample_q <= sample_i;
+    square_q <= PRODUCT_W'(sample_i * sample_i);
+  end
+
+  // sums, the square sum carries into its high part one cycle later
+  logic signed [SUM_W-1:0] sum_q;
+  logic [LOW_W-1:0] low_q;
+  logic carry_q;
+  logic [HIGH_W-1:0] high_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_q   <= '0;
+      low_q   <= '0;
+      carry_q <= 1'b0;
+      high_q  <= '0;
+    end else if (srst_i) begin
+      sum_q   <= '0;
+      low_q   <= '0;
+      carry_q <= 1'b0;
+      high_q  <= '0;
+    end else if (first_q) begin
+      sum_q   <= SUM_W'(sample_q);
+      low_q   <= LOW_W'(square_q);
+      carry_q <= 1'b0;
+      high_q  <= '0;
+    end else begin
+      if (valid_q) begin
+        sum_q <= sum_q + SUM_W'(sample_q);
+        {carry_q, low_q} <= (LOW_W + 1)'(low_q) + (LOW_W + 1)'(square_q);
+      end else begin
+        carry_q <= 1'b0;
+      end
+      high_q <= high_q + HIGH_W'(carry_q);
+    end
+  end
+
+  assign sum_o = sum_q;
+  assign square_sum_o = {high_q + HIGH_W'(carry_q), low_q};
+
+  `MKB_ASSERT_INIT(a_widths, PRODUCT_W < LOW_W && HIGH_W >= 1)
+  `MKB_ASSERT(a_first_valid, first_q |-> valid_q, clk_i, rst_ni)
+
+endmodule

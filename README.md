@@ -28,7 +28,7 @@ and one clock for everything. The large build handles 64 symbols per clock
 - Preamble correlator for frame lock, quadrant and polarization swap; pilot-based slip correction of in-flight symbols.
 - Max-log LLRs for Gray QPSK and 16-QAM, 6-bit saturated, sign always equal to the decision.
 - Gearbox with pilot removal and compaction, 8-beat skid buffer with a reserved closing entry; every superframe ends with tlast, an aborted one with tlast and the abort flag.
-- Acquisition control from loss of signal to lock with per-state timeouts and manual mode; monitor with EVM, SNR, noise variance and LLR scale; 4,096-symbol capture buffer in SRAM.
+- Acquisition control from loss of signal to lock with per-state timeouts and manual mode; monitor with EVM, SNR, noise variance, LLR scale, phase-error variance, residual offset, phase-noise and additive-noise estimates with the L and α they imply, and SNR and phase-variance interrupts; 4,096-symbol capture buffer in SRAM.
 - APB4 register file with shadowed settings, W1C status, interrupt and counters; C header in `sw/mkb_regs.h`.
 
 ## Layout
@@ -73,6 +73,11 @@ All figures are from the test build (4 lanes) unless a build is named. `make ci`
 | Gearbox and skid: order, no loss or duplication, tlast, progress | proved by k-induction at 4 lanes | `make formal` |
 | Float model against Eq. 3 at the target (a) points | within 2.5 % to 6.8 % | `make test-float` |
 | Synthesis, timing and area per unit | see `doc/implementation.rst` | `make synth` |
+| Monitor σp², σn² and drift against the channel, monitor alone (K = 15, two windows, both polarizations) | QPSK 20 dB, σp² 1e-3: 0.98e-3 (±0.21e-3), σn² 0.0099 (±0.0003), 98.5 against 104.9 steps (±60); 16-QAM 15 dB, σp² 1e-4: 1.06e-4 (±0.24e-4), σn² 0.0310 (±0.0010), −204 against −210 steps (±20) | `make test-monitor` |
+| Monitor at the top level, σp² of 1e-3 and 1e-4 by 15 and 20 dB, QPSK and 16-QAM (seed 1) | σp² within tolerance at 6 of 8 points (1.14 to 1.25 times the channel value), 16-QAM at 15 dB 2.5e-3 and 1.9e-3 against 1e-3 and 1e-4, failing; σn² 1.06 to 2.2 times the channel value at all 8, failing (see Known issues); implied L and α within one table step of the closed forms in all 32 readings | `make test-top-monitor-qpsk`, `make test-top-monitor-qam16` |
+| Residual offset at the top level, frequency-offset unit held at zero, ±3e-4 of the symbol rate | 3.04e-4 and −2.97e-4 (±2.6e-5) | `make test-top-monitor-offset` |
+| Capture under traffic and output stalls, re-armed, and after a software reset in mid-fill (design review finding 8) | 3 of 3 captures equal to the carrier recovery tap in all 4,096 symbols, PSLVERR on each read during a fill | `make test-top-capture` |
+| Monitor tables and estimators in floating point | table within 0.5 grid steps of the Eq. 3 minimum, L limits exact; estimators within tolerance at 21 of 24 checks, σp² and drift of 16-QAM at 15 dB failing (carrier recovery slips) | `make test-float-monitor` |
 
 Targets (b) and (c) have not been measured (see Known issues).
 
@@ -93,12 +98,13 @@ Tests that fail today stay in `make test` and are listed here; the test runner r
 - Setting ``ADAPT_BYPASS`` leaves acquisition in CMA, because its block ticks come from the equalizer's tap loads. Target (a) is therefore run with the taps held at the centre spike by ``ADAPT_MU`` = 0.
 - ``test-top-singular``: a channel with a 0.6 rad rotation and 6 dB loss on Y drives both outputs to one polarization (correlation 0.996), and the guard does not act because it is not built.
 - ``test-top-lock-rotation``: QPSK at 16 dB with a 45 degree polarization rotation and phase 90 degrees does not lock within 2^17 symbols (seed 1, two timeouts), and phase 0 locks only on the third attempt, after 126,936 symbols. At exactly 45 degrees CMA from the centre spike can take both outputs to one polarization (output correlation 0.994 to 0.998 in FRAME, against 0.03 on an attempt that locks). The frame unit then finds no lock and the FRAME timeout reseeds. The singularity guard that would re-seed the Y row is not built. At 11 dB the same rotations lock on the second attempt, after 81,176 and 77,016 symbols.
-- The monitor's phase-error variance, residual offset and the phase-noise and additive-noise estimates with their implied α and L are not built.
+- ``test-top-monitor-qpsk``, ``test-top-monitor-qam16``: the additive-noise estimate is 1.06 to 2.2 times the channel's σn² at every point, and the monitor's EVM path reads the same error power, so the chain adds noise ahead of the carrier recovery output. At the six other points the phase-noise estimate passes but reads 1.14 to 1.25 times the channel's σp², which points to phase jitter added in the chain as well.
+- ``test-top-monitor-qam16``, ``test-float-monitor``: at 15 dB in 16-QAM the carrier recovery slips by quarter turns, which adds to the lag-257 phase increments, so σp² reads 2.5e-3 and 1.9e-3 against 1e-3 and 1e-4 at the top level and 1.5 to 6 times the channel value in the float model.
 - Nothing drives the lock-lost flag of the beat metadata yet, so `m_axis_tuser_o[33]` never rises.
 - Targets (b) (SNR penalty against the float model) and (c) (lock within 2^17 symbols) have no test yet. Target (a) is measured on the CPR alone, not at the top level with the equalizer bypassed.
 - The top-level chain is bit exact from the equalizer input to the LLRs, not from the ADC. The ingress and the timing loop have a cycle model only in Python, in the ingress testbench, and are checked at the top level through lock and BER alone.
 - `make test-top-builds` runs the top-level QPSK and slip tests, with their bit-exact taps, on the small and large builds (design review finding 9). It has not been run yet.
-- Coverage is not measured. The mutant shares of the monitor (m26 survives and needs a test with a window that carries into the high half of the reference sum), the equalizer adaptation (m11 and m13 survive, equivalent by inspection, proof not finished; its share takes about 20 minutes) and the units tested only at the top level are not in CI.
+- Coverage is not measured. The mutant shares of the monitor (m26 is now killed by a test of the accumulator alone, because the monitor's own windows never carry into the high half of the reference sum), the equalizer adaptation (m11 and m13 survive, equivalent by inspection, proof not finished; its share takes about 20 minutes) and the units tested only at the top level are not in CI.
 - Timing at 575 MHz by the synthesis layout estimate: the CPR misses by 32 ps at the small build, the frequency-offset unit by 140 ps at the large build, the timing detector by 17 ps at the large build, and the whole test build by 98 ps in the adaptation update. The large CPR and the large top were not synthesized. Layout, equivalence checking and gate-level simulation have not been run.
 - Multipliers per build are above the plan's estimate in the CPR (about 39 per lane and polarization against 30) and in the frequency-offset unit and NCO (1,792 against 1,300 in the large build).
 - Flops outside the macro rule: the skid buffer and packing register (about 31 Kbit at 64 lanes, a stated exception) and the frame unit's pass-through delay (about 35 Kbit at 64 lanes, not yet a stated exception).
