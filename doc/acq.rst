@@ -48,10 +48,17 @@ States
 
 The block tick ``block_i`` is the equalizer's bank swap, one per 64-symbol
 block while the taps load. The block counter and the timer restart at every
-state change. The adaptation unit does not build decision-directed
-adaptation yet and treats ``ADAPT_DD`` as CMA, so the default ``dd_blocks``
-of 0 leaves DD out and LOCKED keeps the acquisition mode. The adaptation does
-build RDE, so the RDE state is used in 16-QAM.
+state change.
+
+The default sequence is the same for both modulations apart from RDE, which
+runs in 16-QAM only: CMA, FOE, RDE, FRAME, DD for ``dd_blocks`` (64) blocks,
+and LOCKED with the adaptation kept in DD. DD is entered only after the frame
+unit has set the quadrant, because the DD error is rotated back through the
+quadrant of the beat. The CMA and RDE errors of 16-QAM stay large at the best
+taps and keep the taps noisy, while the DD error shrinks with the noise, so DD
+stays on in LOCKED to track the channel.
+Setting ``dd_blocks`` to 0 leaves the DD state out, and LOCKED then keeps
+the acquisition mode (RDE in 16-QAM, CMA in QPSK).
 
 Rules that apply in every state, in this order of priority:
 
@@ -99,7 +106,7 @@ Budgets
 The budget of a state is its expected duration in symbols. The timing loop
 closes in a fixed number of beats, so its cost grows with ``LANES``. The TIMING
 budget is the TED pull-in of its chapter (1,600 beats in the test build, 950
-in the small and large builds) plus one lock window. CMA and RDE take 64
+in the small and large builds) plus one lock window. CMA, RDE and DD take 64
 blocks each, the FOE average settles in one time constant (16,384 symbols),
 and frame lock needs three superframes at most. The default timeouts are
 about twice the budgets, counted in clocks.
@@ -132,16 +139,16 @@ about twice the budgets, counted in clocks.
      - 12,480
      - 12,480
    * - DD
-     - 0
-     - 0
-     - 0
+     - 4,096
+     - 4,096
+     - 4,096
    * - Sum
-     - 47,552
-     - 60,448
-     - 114,240
+     - 51,648
+     - 64,544
+     - 118,336
 
 Every sum is under the lock target of 2\ :sup:`17` (131,072) symbols. The
-large build has 16,832 symbols of margin, which is the tightest. The default
+large build has 12,736 symbols of margin, which is the tightest. The default
 register values of each build are in the register map chapter.
 
 Assertions

@@ -28,8 +28,11 @@ says whether that test exists and what it showed at the last run.
      - Top-level DD acquisition for each of the four preamble quadrants, and a
        slip during DD, with taps and error power checked.
      - ``test-eq-loop`` runs DD behind quadrant, carrier and NCO changes and
-       passes. The same test caught a rotate-back that left out Q. The
-       top-level four-quadrant test is not written.
+       passes. The same test caught a rotate-back that left out Q. DD now
+       follows the frame lock in the default acquisition, and every top-level
+       16-QAM and QPSK traffic test passes with it on seeds 1 to 4.
+       ``test-top-slips`` corrects 24 of 24 slips with DD running, without a
+       check of the taps. The top-level four-quadrant test is not written.
    * - 2
      - The singularity guard re-seeded Y as the time-reversed conjugate of
        the X row. For a real rotation that equals the X row, so the

@@ -225,7 +225,7 @@ the accumulators at the end of clock *t* + 1.
    * - Command
      - Effect on the accumulators
    * - ``adapt_reseed`` rises
-     - Centre spike.
+     - Half-band seed.
    * - ``adapt_swap_rows`` rises
      - Rows X and Y exchange: h\ :sub:`xx` ↔ h\ :sub:`yx` and
        h\ :sub:`xy` ↔ h\ :sub:`yy`, every tap, real and imaginary parts.
@@ -242,9 +242,51 @@ block update that meets a reseed, a row swap or bypass is dropped:
 
 #. bypass rising, or a reseed rising while bypass is high, gives the centre
    spike, and bypass high otherwise holds the accumulators;
-#. a reseed rising gives the centre spike;
+#. a reseed rising gives the half-band seed;
 #. a row swap rising exchanges the rows;
 #. a block update applies if its freeze bit is clear.
+
+The half-band seed is a low-pass filter with its cutoff at half the symbol
+rate, placed in the real parts of h\ :sub:`xx` and h\ :sub:`yy`. At distance
+*d* from the centre tap the coefficient is
+
+.. list-table::
+   :header-rows: 1
+
+   * - *d*
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+   * - Coefficient
+     - 181
+     - 115
+     - 0
+     - −38
+     - 0
+     - 23
+     - 0
+     - −16
+
+which is 181 at the centre and round(362 / (π·\ *d*)) with the sign of
+(−1)\ :sup:`(d−1)/2` at odd *d*, and the accumulators hold these values
+times 2\ :sup:`22`. The small build uses distances up to 4. The seed's gain
+is √2 below half the symbol rate and falls to 0 at the sampling Nyquist
+frequency, so a unit-power equalizer input gives about unit output power.
+
+The reseed does not start from the centre spike because the spike passes the
+noise between the signal band and the sampling Nyquist frequency at full
+gain. The equalizer input has almost no signal power there, so the gradient
+moves those components of the taps at roughly the input SNR times more
+slowly than the in-band ones, and the delay of the update caps the step size
+by the in-band ones. From the spike the taps kept most of that noise through
+acquisition and the first superframes of lock, and 16-QAM at 18 dB came out of
+the carrier recovery 0.7 dB lower than from the half-band seed. The half-band seed starts with that band removed, and
+only the in-band response, which adapts quickly, is left to learn.
 
 Every write of the accumulators, whatever its source, is followed two clocks
 later by one clock of ``coef_load_o`` with ``coef_o`` holding the rounded
@@ -314,9 +356,14 @@ its current pipeline.
      - *j* + 129
      - 8,192
 
-The step size must respect this delay. In the large build 29 updates are in
-flight in CMA and 128 in DD, so μ' times the gradient's gain over that many
-blocks must stay well below one.
+The step size must respect this delay. A block update with *G* used symbols
+and *d* blocks in flight is stable only while *G*·μ'·λ < 2·sin(π / (4\ *d* + 2)),
+where μ' = μ·2\ :sup:`−20` and λ is the largest eigenvalue of the input
+correlation, about 0.9 at the ingress's power target. In DD, *d* is 7 in the
+test build, 30 in the small build and 128 in the large build (the table
+above), with *G* of 64, 64 and 16. The default μ of 1,024 in the test build
+and 512 in the small and large builds keeps every build below 0.6 of this
+limit. CMA and RDE have shorter delays and the same default.
 
 Error power
 -----------
@@ -549,8 +596,8 @@ to 639 both z reach 15 dB on the same sources with a DD ``error_power`` below
      - Last result
    * - ``test-eq-adapt``, 200,000 clocks, seeds 1 to 3
      - test
-     - pass, about 11,500 blocks (about 4,200 of them DD) and 5,900 loads
-       per seed, no mismatch
+     - pass, about 11,500 blocks (about 4,200 of them DD) and 5,800 to 6,200
+       loads per seed, no mismatch
    * - ``test-eq-adapt``, 100,000 clocks, CPR stream 98 clocks behind
      - small
      - pass, 23,774 blocks (6,732 DD) and 10,165 loads, no mismatch

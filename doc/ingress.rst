@@ -329,11 +329,11 @@ Settings
      - Leak of the DC mean, 2\ :sup:`−k` per beat.
    * - ``iq_step_shift``
      - 4
-     - 4
+     - 8, 6, 4
      - Step of the correlation and balance loops.
    * - ``agc_step_shift``
      - 4
-     - 6
+     - 10, 8, 6
      - Step of the AGC loop.
    * - ``agc_target``
      - 16
@@ -345,9 +345,17 @@ Settings
      - Loss of signal below this mean input power of both polarizations, in
        ADC LSB² per sample.
 
-The defaults of ``dc_leak_shift`` are for the test, small and large builds,
-so the mean spans about 8,192 samples in each, and the other defaults are the
-same in every build. The settings are registered at the input of the unit and
+Where three defaults are given they are for the test, small and large
+builds. Every loop updates once per beat, so a build with four times the
+lanes takes a shift two smaller to keep the same span in samples. The DC mean
+and the AGC span about 8,192 samples in each build, and the correlation and
+balance loops about 10,000 (see `Loop timing`_ for their gain).
+
+The loops run under the equalizer, which cannot follow them, so their jitter
+reaches the symbols as noise. The correlation loop is the largest part of it,
+because a sign-based correlation over one beat is a coarse estimate. In the
+test build, with the I/Q and AGC shifts of the large build (4 and 6), 16-QAM
+at 18 dB lost 0.5 dB at the carrier recovery output against these defaults. The settings are registered at the input of the unit and
 act one clock after they change. The deskew settings are taken as static, and
 the beats in flight when they change may mix old and new values.
 

@@ -306,9 +306,10 @@ test, small and large builds.
    * - ``INGRESS_LOOP``
      - 0x118
      - [3:0] dc_leak_shift, [11:8] iq_step_shift, [19:16] agc_step_shift
-     - 0x0006040A / 0x00060408 / 0x00060406
+     - 0x000A080A / 0x00080608 / 0x00060406
      - no
-     - 
+     - The same loop spans in samples in every build (see the ingress
+       chapter).
    * - ``INGRESS_AGC_TARGET``
      - 0x11C
      - [15:0]
@@ -348,9 +349,10 @@ test, small and large builds.
    * - ``ADAPT_MU``
      - 0x140
      - [15:0]
-     - 1024
+     - 1024 / 512 / 512
      - yes
-     - 
+     - Lower in the small and large builds because their DD update delay is
+       longer (see the equalizer adaptation chapter).
    * - ``ADAPT_LEAK``
      - 0x144
      - [4:0] leak_shift
@@ -540,9 +542,9 @@ test, small and large builds.
    * - ``ACQ_DD_BLOCKS``
      - 0x22C
      - [15:0]
-     - 0
+     - 64
      - no
-     - 0 leaves DD out.
+     - 0 leaves DD out, and LOCKED then keeps the acquisition mode.
    * - ``ACQ_PILOT_LIMIT``
      - 0x230
      - [15:0]

@@ -3,6 +3,7 @@
 #include <array>
 #include <cmath>
 #include <cstdint>
+#include <cstdlib>
 #include <deque>
 #include <map>
 #include <vector>
@@ -155,6 +156,25 @@ class EqAdaptModel {
     Bank bank{};
     bank[0][kCentreTap].re = kTapOne;
     bank[3][kCentreTap].re = kTapOne;
+    return bank;
+  }
+
+  // half-band seed: 181 at the centre tap, round(362 / (pi d)) at odd
+  // distances d with the sign alternating, zero at even distances
+  static Bank lowpass_taps() {
+    Bank bank{};
+    for (int tap = 0; tap < kNtaps; ++tap) {
+      const int distance = std::abs(tap - kCentreTap);
+      int64_t value = 0;
+      if (distance == 0) {
+        value = 181;
+      } else if (distance % 2 == 1) {
+        value = std::lround(362.0 / (M_PI * distance));
+        if (distance % 4 == 3) value = -value;
+      }
+      bank[0][tap].re = value * (int64_t{1} << kTapFrac);
+      bank[3][tap].re = value * (int64_t{1} << kTapFrac);
+    }
     return bank;
   }
 
@@ -415,7 +435,7 @@ class EqAdaptModel {
         written = true;
       }
     } else if (reseed_rise) {
-      taps_ = spike_taps();
+      taps_ = lowpass_taps();
       written = true;
     } else if (swap_rise) {
       const Bank old = taps_;

@@ -211,14 +211,14 @@ package mkb_regs_pkg;
 
   function automatic word_t setting_reset(int unsigned index);
     case (index)
-      SET_INGRESS_LOOP: return by_build(32'h0006_040A, 32'h0006_0408, 32'h0006_0406);
+      SET_INGRESS_LOOP: return by_build(32'h000A_080A, 32'h0008_0608, 32'h0006_0406);
       SET_INGRESS_AGC: return 32'd32768;
       SET_INGRESS_LOS: return 32'd64;
       SET_TED_GAIN: return by_build(32'h0D04, 32'h0F07, 32'h130B);
       SET_TED_LOCK_ERROR: return 32'd2048;
       SET_TED_LOCK_DRIFT: return by_build(32'd16384, 32'd8192, 32'd2048);
       SET_TED_LOCK_WINDOW: return by_build(32'd1024, 32'd512, 32'd256);
-      SET_ADAPT_MU: return 32'd1024;
+      SET_ADAPT_MU: return by_build(32'd1024, 32'd512, 32'd512);
       SET_ADAPT_CMA_RADIUS: return 32'd256;
       SET_ADAPT_RDE_INNER: return 32'd51;
       SET_ADAPT_RDE_MIDDLE: return 32'd256;
@@ -244,6 +244,7 @@ package mkb_regs_pkg;
       SET_ACQ_CMA_BLOCKS: return 32'd64;
       SET_ACQ_FOE_BLOCKS: return 32'd256;
       SET_ACQ_RDE_BLOCKS: return 32'd64;
+      SET_ACQ_DD_BLOCKS: return 32'd64;
       SET_ACQ_PILOT_LIMIT: return 32'd100;
       SET_ACQ_PILOT_WINDOW: return 32'd8;
       SET_CAPTURE_CTRL: return 32'h0000_0101;

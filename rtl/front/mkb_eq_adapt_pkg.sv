@@ -68,6 +68,25 @@ package mkb_eq_adapt_pkg;
 
   typedef logic [RADIUS_W-1:0] radius_t;
 
+  // half-band low-pass seed in coefficient units, by distance from the centre tap.
+  // A reseed starts here rather than from the spike, because the adaptation
+  // removes noise outside the signal band far more slowly than it learns the channel.
+  localparam int unsigned SEED_REACH = 8;
+  localparam int unsigned SEED_INDEX_W = $clog2(SEED_REACH);
+  localparam int signed SEED_TAPS[SEED_REACH] = '{181, 115, 0, -38, 0, 23, 0, -16};
+
+  function automatic tap_bank_t lowpass_seed();
+    tap_bank_t bank;
+    logic [SEED_INDEX_W-1:0] distance;
+    bank = '0;
+    for (int tap = 0; tap < NTAPS; tap++) begin
+      distance = SEED_INDEX_W'(tap > CENTRE_TAP ? tap - CENTRE_TAP : CENTRE_TAP - tap);
+      bank[FILT_XX][tap].re = TAP_W'(SEED_TAPS[distance]) <<< TAP_FRAC;
+      bank[FILT_YY][tap].re = TAP_W'(SEED_TAPS[distance]) <<< TAP_FRAC;
+    end
+    return bank;
+  endfunction
+
   typedef struct packed {
     logic    radius_directed;
     radius_t cma;

@@ -173,7 +173,7 @@ module mkb_eq_adapt_update
     tap_d = tap_q;
     case (write_select)
       WRITE_SEED: begin
-        tap_d = centre_spike();
+        tap_d = hold_i ? centre_spike() : lowpass_seed();
       end
       WRITE_SWAP_ROWS: begin
         for (int filter = 0; filter < 4; filter++) begin

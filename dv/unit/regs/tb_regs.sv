@@ -18,7 +18,7 @@ module tb_regs;
       '{"MODULATION", 'h100, 'h0, 'h1, 1},
       '{"INGRESS_DELAY", 'h110, 'h0, 'h1F1F1F1F, 0},
       '{"INGRESS_FRAC", 'h114, 'h0, 'hFFFFFFFF, 0},
-      '{"INGRESS_LOOP", 'h118, 'h0006040A, 'h000F0F0F, 0},
+      '{"INGRESS_LOOP", 'h118, 'h000A080A, 'h000F0F0F, 0},
       '{"INGRESS_AGC_TARGET", 'h11C, 32768, 'hFFFF, 0},
       '{"INGRESS_LOS_THRESHOLD", 'h120, 64, 'hFFFF, 0},
       '{"TED_GAIN", 'h130, 'h0D04, 'h1F0F, 0},
@@ -57,7 +57,7 @@ module tb_regs;
       '{"ACQ_CMA_BLOCKS", 'h220, 64, 'hFFFF, 0},
       '{"ACQ_FOE_BLOCKS", 'h224, 256, 'hFFFF, 0},
       '{"ACQ_RDE_BLOCKS", 'h228, 64, 'hFFFF, 0},
-      '{"ACQ_DD_BLOCKS", 'h22C, 0, 'hFFFF, 0},
+      '{"ACQ_DD_BLOCKS", 'h22C, 64, 'hFFFF, 0},
       '{"ACQ_PILOT_LIMIT", 'h230, 100, 'hFFFF, 0},
       '{"ACQ_PILOT_WINDOW", 'h234, 8, 'hF, 0},
       '{"CAPTURE_CTRL", 'h300, 'h101, 'h711, 0}
