@@ -84,11 +84,48 @@ Swap and relock
 
 In FRAME a high ``swap_detected`` gives one ``adapt_swap_rows`` pulse and lowers
 ``frame_search`` until ``swap_detected`` falls, after which the search starts
-again. When LOCKED is lost on pilot errors while the frame unit still reports
-lock, ``frame_search`` is held low for three clocks so that the frame unit
-drops its lock and searches afresh (its status follows ``search_i`` two clocks
-later). A relock runs from FRAME without a reseed. The first entry to LOCKED
-after a lock loss gives a ``relock`` pulse.
+again.
+
+Lock is lost only from LOCKED, in the three ways below. Each gives one
+``lock_lost`` pulse in the first clock outside LOCKED, and ``locked`` and
+``cpr_joint_allowed`` are low from that clock on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 36 40
+
+   * - Cause
+     - Condition in LOCKED
+     - Next state and relock path
+   * - Pilot error rate
+     - A closed pilot window whose error sum exceeds ``pilot_error_limit``
+       (see `Pilot error rate`_)
+     - FRAME. ``frame_search`` is held low for three clocks when the frame
+       unit still reports lock, so that it drops the lock and searches
+       afresh (its status follows ``search_i`` two clocks later).
+   * - Repeated preamble misses
+     - ``frame_status.locked`` low, which the frame unit gives after
+       ``miss_limit`` consecutive preamble misses
+     - FRAME. ``frame_search`` stays high and the frame unit searches on its
+       own.
+   * - Loss of signal
+     - ``ingress_status.los`` high (all-zero input, for example)
+     - LOS, where every loop is frozen. When ``los`` falls the unit passes
+       TIMING with a reseed and acquires again from the start.
+
+A polarization jump or an SNR drop in mid-traffic shows as the pilot error
+rate. An isolated preamble miss changes nothing in acquisition control. A
+relock from FRAME runs without a reseed, and a FRAME timeout sends the unit
+to TIMING with a reseed as in every other state. The first entry to LOCKED
+after a lock loss gives a ``relock`` pulse, however many states and timeouts
+lie between. The register file counts both pulses (``CNT_LOCK_LOSSES`` and
+``CNT_RELOCKS``). A software reset clears the pending relock, and manual mode
+gives no pulses.
+
+The output follows the ``locked`` command: a superframe is sent only when it
+starts while acquisition control is in LOCKED, and the beats that reach the
+output stage after lock was lost carry the lock-lost flag (see the interface
+chapter).
 
 Pilot error rate
 ----------------
@@ -165,4 +202,10 @@ Test
 ``make test-acq`` drives scripted status into the unit and checks each state,
 the reseed on leaving LOS, the swap handling, relock from FRAME, loss of lock
 on pilot errors, a FRAME timeout, loss of signal, the DD path, manual mode and
-the joint rule in every clock. It passed with 53 checks.
+the joint rule in every clock. It then takes each of the three lock losses
+from LOCKED (pilot errors at the rate of a polarization jump, four missed
+preambles, loss of signal) and checks the ``lock_lost`` pulse, that
+``locked`` is withdrawn with it and stays low until the relock, the relock
+path with or without a reseed, and the ``relock`` pulse and counts. In every
+clock it checks that ``lock_lost`` never comes while ``locked`` is commanded
+and ``relock`` never without it. It passed with 77 checks.

@@ -103,11 +103,46 @@ position:
      - Seed
      - Bits 127 to 0
    * - X
-     - 0x7FFF
-     - 0x40FF0154033004400F00140030004000
+     - 0x5F3E
+     - 0x223F87AA0A67E77574B34E44E8F16143
    * - Y
-     - 0x2B3C
-     - 0x0E63E88561F37D44ACF191423CF8515F
+     - 0x707D
+     - 0xF43AB059BF225478CF5EEB2964637084
+
+The seeds were chosen by ``rtl/back/gen_prbs_seeds.py``, which searches every
+seed of the generator. A seed qualifies when its preamble has 16 symbols in
+each quadrant and its pilots at most 36 in any quadrant. Among these the
+script takes the pair with the lowest off-peak count, for each preamble
+against its own superframe and for each preamble against the other
+polarization's superframe. An off-peak count here is the correlator's best
+count over the four hypotheses at a candidate start *d* symbols from the true
+start, for every *d* from −63 to 63 (0 only for the crossed pair). Preamble
+and pilot symbols that fall into the window are taken as sent, and each
+payload symbol is counted at its expected 1/4. ``make test-frame`` runs the
+script and fails if the package holds other seeds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - X
+     - Y
+   * - Preamble symbols per quadrant 0 to 3
+     - 16, 16, 16, 16
+     - 16, 16, 16, 16
+   * - Pilot symbols per quadrant 0 to 3
+     - 33, 29, 30, 36
+     - 27, 35, 33, 33
+   * - Highest off-peak count against its own preamble
+     - 22.75
+     - 21.50
+   * - Highest count against the other preamble, both assignments
+     - 23.75
+     - 23.75
+
+The peak is 64 and a window of random payload gives 16 on average, so every
+off-peak count stays far below a ``detect_threshold`` of 48. A constant input
+matches at most 16 symbols of either preamble.
 
 Quadrants
 ---------
@@ -199,10 +234,8 @@ its last lane (``WINDOW_BEATS`` beats in all) are valid, and none but the
 first has ``restart`` set. A candidate in a window that is not continuous
 gives no result of any kind and fails a check.
 
-The X preamble of the interface specification has 45 of its 64 symbols in
-quadrant 0, so X alone gives off-peak counts close to the peak. A direct or
-swap result therefore needs both polarizations above the threshold, and the
-timing of the lock comes from Y.
+A direct or swap result needs both polarizations above the threshold, so a
+correlation peak on one polarization alone is never taken.
 
 Search and lock
 ---------------
@@ -478,8 +511,8 @@ a wrap of the 32-bit tag. ``make test-frame`` runs them on the test build and
 
 All 18 scenarios pass on the test, small and large builds. Without symbol
 errors every injected slip was corrected within two pilot periods, at worst
-63 symbols after the slip and 33 for a slip one symbol before a pilot. With a
-symbol error rate of 2·10\ :sup:`−3`, 467, 465 and 466 of 468 slips were
-corrected within two pilot periods on the test, small and large builds,
-against a target of 99%.
+64 symbols after the slip (a slip inside a preamble with a tie) and 33 for a
+slip one symbol before a pilot. With a symbol error rate of 2·10\ :sup:`−3`,
+467, 465 and 466 of 468 slips were corrected within two pilot periods on the
+test, small and large builds, against a target of 99%.
 

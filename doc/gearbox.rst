@@ -67,7 +67,10 @@ upstream units provide and assertions check:
 * ``modulation_i`` changes only while the software reset is active.
 
 ``locked_i`` and ``modulation_i`` are sampled together with the beat at the
-gearbox input.
+gearbox input. At the top level ``locked_i`` is high while the frame unit
+reports lock and acquisition control is in LOCKED, and ``meta.lock_lost`` of
+every beat entering the gearbox is set while acquisition control is not in
+LOCKED.
 
 Pipeline
 --------

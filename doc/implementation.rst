@@ -58,6 +58,13 @@ changes described below, except where noted.
      - −325
      - −140
      - ``make synth SYNTH_BUILD=large SYNTH_TOP=mkb_foe``
+   * - ``mkb_ted``, large
+     - 204,485
+     - 34,204
+     - 30,567
+     - −104
+     - +21
+     - ``make synth SYNTH_BUILD=large SYNTH_TOP=mkb_ted``
    * - ``mkb_top``, test (1)
      - 1,414,060
      - 203,691

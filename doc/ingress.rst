@@ -428,3 +428,44 @@ all-zero input between two spans of signal, a span with Y silent and X
 carrying the signal (no loss of signal), a one-beat and a 100-beat gap and a
 software reset under traffic. A second bench closes the timing loop
 through a model of the sampling PLL.
+
+The limits of the directed cases are derived in the testbench, beside each
+check, from this chapter and the timing error detector chapter. The deskew
+limit is the SNR that the cubic Lagrange interpolator allows on the test
+signal (raised cosine with roll-off 0.2 at two samples per symbol), with the
+rounding of the ADC input and of the output, less three standard deviations
+of its estimate. The residual DC limit is the drift left of the applied
+offset plus four standard deviations of a mean over 2\ :sup:`k+1`·S samples
+of that signal. The jitter limit is the jitter of the linearized timing loop
+with the detector statistics of the test signal, plus three standard
+deviations of its estimate over half the run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test build (4 lanes)
+     - Expected
+     - Limit
+     - Measured
+   * - Deskew SNR
+     - 30.6 dB
+     - above 30.3 dB
+     - 30.7 dB
+   * - Residual DC, X (I, Q)
+     - 
+     - 6.33, 6.52 LSB
+     - −1.77, 1.68 LSB
+   * - Residual DC, Y (I, Q)
+     - 
+     - 6.11, 5.81 LSB
+     - −1.89, 2.36 LSB
+   * - Jitter at 13 dB SNR per rail
+     - 0.0092 symbol
+     - 0.0164 symbol
+     - 0.0163 symbol
+
+The measured jitter is close to its limit and nearly twice the expected
+value. On the small build it is 0.0305 symbol against an expected 0.0052 and
+a limit of 0.0085, and the check fails. The I/Q loop at ``iq_step_shift`` 4
+causes the excess, because with 9 the same cases measure 0.0082 and 0.0060
+symbol.

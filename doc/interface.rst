@@ -95,9 +95,32 @@ Preamble and pilot symbols are QPSK and come from a PRBS15 generator,
 polynomial x\ :sup:`15` + x\ :sup:`14` + 1, restarted from its seed at every
 superframe. With state *s* of 15 bits the output bit is
 *b* = s[14] xor s[13] and the next state is {s[13:0], *b*}. The seed is
-0x7FFF on X and 0x2B3C on Y. Output bits 0 to 127 form the preamble and bits
+0x5F3E on X and 0x707D on Y. Output bits 0 to 127 form the preamble and bits
 128 to 383 the pilots. Symbol *n* of a group takes bit 2n for I and bit 2n+1
 for Q, and a 0 bit gives a positive component.
+
+Output and lock
+---------------
+
+The unit is locked while acquisition control is in LOCKED. The output carries
+a superframe only when its first beat enters the gearbox while the unit is
+locked and the frame unit holds its frame lock. A superframe that starts
+otherwise sends nothing, not even a closing beat, so no output ever comes
+from a superframe that began unlocked. Without a DD stage the first
+superframe sent after a lock or relock is the one whose preamble took the
+frame lock, because its first beat reaches the gearbox several clocks after
+acquisition control has entered LOCKED. With a DD stage output starts with
+the first superframe whose first beat reaches the gearbox after DD has ended.
+
+When lock is lost, acquisition control leaves LOCKED and gives a
+``lock_lost`` pulse. Every beat of the open superframe that enters the gearbox
+from the clock of that pulse on has the lock-lost flag
+(``m_axis_tuser_o[33]``) set, and so does every beat of that superframe
+pushed to the output after the first such beat, its closing beat included.
+Beats pushed before it keep the flag clear. The flag is never set in a
+superframe during which lock was held. The superframe then ends with a
+closing beat when framing is lost, which follows every lock loss within a
+few clocks, or with its normal ``tlast`` beat if it completes first.
 
 Constellations
 --------------

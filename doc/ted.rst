@@ -6,7 +6,7 @@ forms the Gardner error of every symbol of the ingress output on both
 polarizations, sums it over the beat, filters the sum with a proportional and
 integral (PI) loop filter and drives the signed 24-bit frequency word of the
 sampling PLL. A lock flag reports when the error and the integrator have
-settled.
+settled and the strobes sit in the open eye.
 
 ``S`` = 2·``LANES`` and ``n`` = log2(``S``) as in the ingress chapter, and
 rnd and clamp are defined there. All arithmetic is two's complement and every
@@ -73,12 +73,25 @@ beat error is the sum of all 2·``LANES`` terms,
 a signed value of 22 + n bits. e is positive when the strobes are late, that
 is when they lie after the symbol centres.
 
+The eye contrast of the beat compares the power of each strobe with that of
+the sample after it,
+
+   c = Σ\ :sub:`p` Σ\ :sub:`j` (I(2j)\ :sup:`2` + Q(2j)\ :sup:`2` − I(2j+1)\ :sup:`2` − Q(2j+1)\ :sup:`2`),
+
+computed as (I(2j) + I(2j+1))·(I(2j) − I(2j+1)) plus the same for Q, a signed
+value of 23 + n bits that uses only samples of its own beat. Its expected
+term is proportional to cos(2πτ), so it is positive while the strobes lie
+within a quarter symbol of the centres and reaches its negative peak when
+they lie on the eye edge.
+
 For small offsets the expected term is κ·P·τ, where τ is the strobe offset in
 symbol periods and P is the mean of I² + Q² per sample (``agc_target`` of the
 ingress once its AGC has settled). κ depends on the pulse. It is about 1.6
 for a root-raised-cosine pulse with roll-off 0.2 and no receive filter, the
 design point below, and 3.7 with roll-off 0.5. A raised-cosine pulse gives
-about 0.6 with roll-off 0.2 and 1.7 with roll-off 0.5.
+about 0.6 with roll-off 0.2 and 1.7 with roll-off 0.5. The contrast term at
+τ = 0 is about 0.27·P for the root-raised-cosine pulse with roll-off 0.2, and
+0.105·P and 0.29·P for the raised-cosine pulse with roll-off 0.2 and 0.5.
 
 Loop filter
 -----------
@@ -115,7 +128,12 @@ A filtered error F (32-bit signed) is updated by every valid beat,
 
 with F' = 0 for a restart beat and the current F otherwise, so F is 2\ :sup:`f`
 times a leaky mean of the per-term error over about 2,048 Gardner terms in
-every build (f is 8, 6 and 4). F is cleared with R. Lock is judged on windows
+every build (f is 8, 6 and 4). A filtered contrast C is formed from c the same
+way,
+
+   C ← C' − (C' >> f) + (c >> n),
+
+with the same rule for C'. F and C are cleared with R. Lock is judged on windows
 of W = max(``lock_window``, 1) valid beats. A window starts with the first
 beat after a reset or a software reset, with a restart beat, with the first
 beat while ``enable_i`` is high after it was low, and with the beat after the
@@ -124,17 +142,28 @@ before its first beat (0 for a window that starts at a restart, a reset or
 after enable) and its end value R\ :sub:`end` is the integrator after its last
 beat.
 
-A beat is out of limits if \|F\| ≥ 2\ :sup:`f`·``lock_error_limit`` after its update. At
+A beat is out of limits if \|F\| ≥ 2\ :sup:`f`·``lock_error_limit`` or
+C ≤ −(2\ :sup:`f`·``lock_error_limit`` >> 2) after its update. At
 the end of each window ``locked`` is set if no beat of the window was out of
 limits and \|R\ :sub:`end` − R\ :sub:`start`\| < 2\ :sup:`12`·``lock_drift_limit``
 (the limit is in units of 16 word steps), and cleared otherwise. A restart
 beat clears ``locked`` when it reaches the lock stage, unless it also ends a
 window, and a low ``enable_i``, ``srst_i`` and ``rst_ni`` clear it at once.
 
-While the loop slips cycles the filtered error swings with the S-curve, whose
-peak is about κ·P/(2π) per term (3,100 LSB² for κ = 0.6 and P = 32,768), and
-the integrator wanders. A slow slip therefore drops the flag, but a slip much
-faster than the error filter can pass unnoticed (see below).
+While the loop slips cycles the strobes pass the eye edge once per slip, and
+C swings around zero with the slip rate. The filter attenuates a swing at
+ω rad/beat by 1/√(1 + (2\ :sup:`f`·ω)\ :sup:`2`), and a clock offset ε that
+is not pulled in slips at up to ω = 2π·``LANES``·ε, so the attenuation is the
+same in every build for the same offset in ppm (0.46 at 300 ppm). C then
+reaches about −0.46 times its locked value, −1,560 LSB² per term for the
+raised-cosine pulse with roll-off 0.2 at P = 32,768, which is below the floor
+of −512 at the default limit. A slower slip goes deeper. The error F alone
+misses fast slips, because its S-curve peak of about κ·P/(2π) per term
+(3,100 LSB² for κ = 0.6) is attenuated the same way and stays below the
+limit. The contrast floor sits below zero because C can dip slightly below
+zero in lock with noise on a fast I/Q loop (``iq_step_shift`` 4 at 13 dB SNR
+per rail). The contrast costs two 11 × 11 multipliers per lane and
+polarization and a second sum tree, as many as the Gardner terms.
 
 Pipeline and loop timing
 ------------------------
@@ -143,8 +172,9 @@ A beat is on ``sample_i`` in cycle *c*. Its error is complete after three
 stages (differences, products, sum of I and Q) and n adder levels, prop and
 inc take one stage, R and F one, and the word register is written at the edge
 that ends cycle *c* + 5 + n, so ``freq_word_o`` changes in cycle *c* + 6 + n.
-The lock decision of a window whose last beat was on the input in cycle *c*
-shows on ``status_o.locked`` in cycle *c* + 9 + n.
+The contrast follows the same stages as the error. The lock decision of a
+window whose last beat was on the input in cycle *c* shows on
+``status_o.locked`` in cycle *c* + 9 + n.
 
 The ingress adds 14 clocks, and the PLL model applies the word sampled at a
 rising edge to the ADC beats presented from eight clocks later. The error of
@@ -208,19 +238,96 @@ The small and large builds stay stable for a detector gain up to about 3.3
 times the design point, which covers the pulses listed above. One step of
 ``kp_shift`` changes the loop gain by 6 dB.
 
-The frequency range that the loop pulls in is set by the loop delay in
-symbols, because a clock offset turns the strobe phase by ``LANES``·ε symbol
-periods per beat. The loop was simulated closed through the PLL model, with
-the RTL of both units and the default settings, on raised-cosine QPSK with
-roll-off 0.2 and 0.5, white noise down to 13 dB SNR per rail, initial phases
-from −0.45 to 0.3 symbol and clock offsets up to ±20 ppm. Every build locked.
-Without noise the strobe offset stayed within 0.05 symbol after 1,600 beats
-(test), 950 (small) and 950 (large). With noise the residual jitter stayed
-below 0.04 symbol RMS (0.016, 0.031 and 0.018 in the unit testbench case). An
-offset of 300 ppm was pulled in by the test build only. The small and large
-builds slip cycles there, and the large build slips so fast that the
-filtered error stays below the default limit, so ``locked`` does not reject
-that case.
+The loop was simulated closed through the PLL model, with the RTL of both
+units and the default settings, on raised-cosine QPSK with roll-off 0.2 and
+0.5, white noise down to 13 dB SNR per rail, initial phases from −0.45 to 0.3
+symbol and clock offsets up to ±20 ppm. Every build locked. Without noise the
+strobe offset stayed within 0.05 symbol after 1,600 beats (test), 950 (small)
+and 950 (large). With noise of 6 LSB per rail (13 dB) the residual jitter was
+0.016, 0.031 and 0.018 symbol RMS. The linearized loop with the detector
+statistics of that signal predicts 0.009, 0.005 and 0.002 symbol. The excess
+comes from the I/Q loop of the ingress at ``iq_step_shift`` 4: with 9 the test
+build gives 0.008 symbol and no static offset, against 0.016 and 0.03 symbol.
+
+Pull-in
+-------
+
+A clock offset ε turns the strobe phase by ``LANES``·ε symbol per beat, while
+the proportional path corrects at most G\ :sub:`p`/(2π) symbol per beat at the
+peak of the S-curve. The loop therefore holds an offset of
+
+   ε\ :sub:`L` = G\ :sub:`p`/(2π·``LANES``)
+
+without a slip from the proportional path alone, and the integrator then
+takes over. Beyond ε\ :sub:`L` the loop slips while the integrator builds up
+the word, and it locks once the integrator has caught up. For the testbench
+pulse (raised cosine with roll-off 0.2, κ ≈ 0.6) G\ :sub:`p` is 0.375 times
+its design-point value, and ε\ :sub:`L` is 94 ppm in the test build, 47 ppm
+in the small build and 12 ppm in the large build.
+
+``make ted-pull-in`` measures the pull-in with the timing-loop testbench on
+every build: no noise, an initial strobe offset of 0.3 symbol, 8,000 beats in
+the test and small builds and 4,000 in the large build. An offset counts as
+pulled in when ``locked`` holds from the first three quarters of the run to
+its end. The table gives the slips and the beat from which ``locked`` held.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - test (4 lanes)
+     - small (16 lanes)
+     - large (64 lanes)
+   * - 10 ppm
+     - 
+     - 
+     - 0 slips, beat 970
+   * - 20 ppm
+     - 
+     - 
+     - 0 slips, beat 1,226
+   * - 25 ppm
+     - 
+     - 0 slips, beat 714
+     - 
+   * - 30 ppm
+     - 
+     - 
+     - 2 slips, beat 2,506
+   * - 50 ppm
+     - 
+     - 0 slips, beat 1,738
+     - 10 slips, not locked
+   * - 100 ppm
+     - 0 slips, beat 2,250
+     - 1 slip, beat 2,250
+     - 25 slips, not locked
+   * - 150 ppm
+     - 
+     - 7 slips, beat 4,298
+     - 
+   * - 200 ppm
+     - 0 slips, beat 3,274
+     - 10 slips, beat 6,346
+     - 
+   * - 300 ppm
+     - 2 slips, beat 5,322
+     - 33 slips, not locked
+     - 77 slips, not locked
+   * - 400 ppm
+     - 13 slips, not locked
+     - 
+     - 
+   * - 1,000 ppm
+     - 31 slips, not locked
+     - 
+     - 
+
+The test build pulls in 300 ppm, the small build 150 ppm (200 ppm locks only
+after 6,346 beats) and the large build 30 ppm. Every build is slip-free up to
+at least its ε\ :sub:`L`. In every run ``locked`` was low within one lock
+window and one filter time constant after each slip. ``make test-ingress``
+checks the same on the test build at 1,000 ppm.
 
 Settings
 --------
@@ -252,7 +359,8 @@ Settings
      - 2048
      - 2048
      - 2048
-     - Limit of \|F\|/2\ :sup:`f`, per-term error in LSB².
+     - Limit of \|F\|/2\ :sup:`f`, per-term error in LSB². A quarter of
+       it, negated, is the floor of C/2\ :sup:`f`.
    * - ``lock_drift_limit``
      - 16
      - 16384

@@ -21,6 +21,13 @@ TESTS += test-ingress
 test-ingress:
 	$(PYTHON) dv/unit/ingress/run_ingress.py --lanes 4 --build $(BUILD_DIR)/unit_ingress
 
+# clock offset sweep of the timing loop on every build, outside CI
+.PHONY: ted-pull-in
+ted-pull-in:
+	for lanes in 4 16 64; do \
+	  $(PYTHON) dv/unit/ingress/run_ingress.py --pull-in --lanes $$lanes --build $(BUILD_DIR)/unit_ingress; \
+	done
+
 # top level, one shared model built ahead of the run
 TESTS += $(addprefix test-top-,$(TOP_TESTS))
 

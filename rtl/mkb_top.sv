@@ -95,6 +95,10 @@ module mkb_top
   meta_t           demap_meta;
   llr_beat_t       demap_llr;
 
+  // gearbox input
+  meta_t           gearbox_meta;
+  logic            gearbox_locked;
+
   // gearbox to skid
   logic            push;
   logic [TDATA_W-1:0] push_data;
@@ -330,15 +334,23 @@ module mkb_top
       .llr_o       (demap_llr)
   );
 
+  // a beat that reaches the gearbox after acquisition has left LOCKED carries the lock-lost flag
+  always_comb begin
+    gearbox_meta = demap_meta;
+    gearbox_meta.lock_lost = !acq_cmd.locked;
+  end
+
+  assign gearbox_locked = frame_status.locked && acq_cmd.locked;
+
   // output packing
   mkb_gearbox u_gearbox (
       .clk_i              (clk_i),
       .rst_ni             (rst_sync_n),
       .srst_i             (srst),
-      .meta_i             (demap_meta),
+      .meta_i             (gearbox_meta),
       .llr_i              (demap_llr),
       .modulation_i       (cfg.modulation),
-      .locked_i           (frame_status.locked),
+      .locked_i           (gearbox_locked),
       .skid_full_i        (skid_full),
       .skid_reserve_free_i(skid_reserve_free),
       .push_o             (push),

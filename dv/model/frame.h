@@ -19,7 +19,7 @@ constexpr int kPilotPeriod = 32;
 constexpr int kPilots = 128;
 constexpr int kPayload = 3968;
 constexpr int kPrbsBits = 384;
-constexpr uint16_t kPrbsSeed[kPols] = {0x7fff, 0x2b3c};
+constexpr uint16_t kPrbsSeed[kPols] = {0x5f3e, 0x707d};
 
 inline int bits_per_symbol(Modulation modulation) {
   return modulation == Modulation::qam16 ? 4 : 2;

@@ -2,7 +2,9 @@ package mkb_frame_pkg;
 
   import mkb_pkg::*;
 
-  // reference sequences
+  // reference sequences, seeds chosen by gen_prbs_seeds.py
+  localparam logic [PRBS_W-1:0] PRBS_SEED_X = 15'h5f3e;
+  localparam logic [PRBS_W-1:0] PRBS_SEED_Y = 15'h707d;
   localparam int unsigned PREAMBLE_BITS = 2 * PREAMBLE_LEN;
   localparam int unsigned PRBS_BITS = 2 * (PREAMBLE_LEN + PILOTS_PER_SF);
   localparam int unsigned PILOT_INDEX_W = $clog2(PILOTS_PER_SF);

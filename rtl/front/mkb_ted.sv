@@ -23,6 +23,10 @@ module mkb_ted
   localparam int unsigned PROD_W = SAMPLE_W + DIFF_W;
   localparam int unsigned TERM_W = PROD_W + 1;
   localparam int unsigned ERROR_W = TERM_W + LEVELS;
+  localparam int unsigned PAIR_W = SAMPLE_W + 1;
+  localparam int unsigned CONTRAST_PROD_W = 2 * PAIR_W;
+  localparam int unsigned CONTRAST_TERM_W = CONTRAST_PROD_W + 1;
+  localparam int unsigned CONTRAST_W = CONTRAST_TERM_W + LEVELS;
   localparam int unsigned HISTORY = 2;
 
   logic signed [SAMPLE_W-1:0] mid_i_q[POLS][LANES];
@@ -33,6 +37,14 @@ module mkb_ted
   logic signed [PROD_W-1:0] prod_q_q[POLS][LANES];
   logic [TERMS-1:0][TERM_W-1:0] term_q;
   logic signed [ERROR_W-1:0] beat_error;
+  logic signed [PAIR_W-1:0] pair_sum_i_q[POLS][LANES];
+  logic signed [PAIR_W-1:0] pair_sum_q_q[POLS][LANES];
+  logic signed [PAIR_W-1:0] pair_diff_i_q[POLS][LANES];
+  logic signed [PAIR_W-1:0] pair_diff_q_q[POLS][LANES];
+  logic signed [CONTRAST_PROD_W-1:0] contrast_i_q[POLS][LANES];
+  logic signed [CONTRAST_PROD_W-1:0] contrast_q_q[POLS][LANES];
+  logic [TERMS-1:0][CONTRAST_TERM_W-1:0] contrast_term_q;
+  logic signed [CONTRAST_W-1:0] beat_contrast;
 
   sample_t [POLS-1:0][HISTORY-1:0] history_q;
   sample_t [POLS-1:0][SAMPLES+HISTORY-1:0] extended;
@@ -90,12 +102,28 @@ module mkb_ted
     end
   end
 
+  // strobe against the sample after it, for the eye contrast
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < POLS; p++) begin
+      for (int j = 0; j < LANES; j++) begin
+        pair_sum_i_q[p][j]  <= PAIR_W'(sample_i[p][2*j].re) + PAIR_W'(sample_i[p][2*j+1].re);
+        pair_sum_q_q[p][j]  <= PAIR_W'(sample_i[p][2*j].im) + PAIR_W'(sample_i[p][2*j+1].im);
+        pair_diff_i_q[p][j] <= PAIR_W'(sample_i[p][2*j].re) - PAIR_W'(sample_i[p][2*j+1].re);
+        pair_diff_q_q[p][j] <= PAIR_W'(sample_i[p][2*j].im) - PAIR_W'(sample_i[p][2*j+1].im);
+      end
+    end
+  end
+
   // products
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < POLS; p++) begin
       for (int j = 0; j < LANES; j++) begin
-        prod_i_q[p][j] <= PROD_W'(mid_i_q[p][j]) * PROD_W'(diff_i_q[p][j]);
-        prod_q_q[p][j] <= PROD_W'(mid_q_q[p][j]) * PROD_W'(diff_q_q[p][j]);
+        prod_i_q[p][j]   <= PROD_W'(mid_i_q[p][j]) * PROD_W'(diff_i_q[p][j]);
+        prod_q_q[p][j]   <= PROD_W'(mid_q_q[p][j]) * PROD_W'(diff_q_q[p][j]);
+        contrast_i_q[p][j] <= CONTRAST_PROD_W'(pair_sum_i_q[p][j]) *
+            CONTRAST_PROD_W'(pair_diff_i_q[p][j]);
+        contrast_q_q[p][j] <= CONTRAST_PROD_W'(pair_sum_q_q[p][j]) *
+            CONTRAST_PROD_W'(pair_diff_q_q[p][j]);
       end
     end
   end
@@ -105,6 +133,8 @@ module mkb_ted
     for (int p = 0; p < POLS; p++) begin
       for (int j = 0; j < LANES; j++) begin
         term_q[p*LANES+j] <= TERM_W'(prod_i_q[p][j]) + TERM_W'(prod_q_q[p][j]);
+        contrast_term_q[p*LANES+j] <= CONTRAST_TERM_W'(contrast_i_q[p][j]) +
+            CONTRAST_TERM_W'(contrast_q_q[p][j]);
       end
     end
   end
@@ -118,6 +148,15 @@ module mkb_ted
       .sum_o (beat_error)
   );
 
+  mkb_sum_tree #(
+      .N   (TERMS),
+      .IN_W(CONTRAST_TERM_W)
+  ) u_contrast_sum (
+      .clk_i (clk_i),
+      .data_i(contrast_term_q),
+      .sum_o (beat_contrast)
+  );
+
   // loop filter and lock
   mkb_ted_loop u_loop (
       .clk_i      (clk_i),
@@ -127,6 +166,7 @@ module mkb_ted
       .valid_i    (valid_q[LEVELS+2]),
       .restart_i  (restart_q[LEVELS+2]),
       .error_i    (beat_error),
+      .contrast_i (beat_contrast),
       .cfg_i      (cfg_i),
       .freq_word_o(freq_word_o),
       .locked_o   (status_o.locked)

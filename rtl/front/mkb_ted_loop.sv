@@ -5,6 +5,7 @@ module mkb_ted_loop
 #(
     localparam int unsigned LEVELS   = $clog2(SAMPLES),
     localparam int unsigned ERROR_W  = 2 * SAMPLE_W + 2 + LEVELS,
+    localparam int unsigned CONTRAST_W = 2 * SAMPLE_W + 3 + LEVELS,
     localparam int unsigned INTEG_W  = 32,
     localparam int unsigned INTEG_FRAC = 8,
     localparam int unsigned PROP_SHIFT = 8,
@@ -26,6 +27,7 @@ module mkb_ted_loop
     input  logic                      valid_i,
     input  logic                      restart_i,
     input  logic signed [ERROR_W-1:0] error_i,
+    input  logic signed [CONTRAST_W-1:0] contrast_i,
     input  ted_cfg_t                  cfg_i,
     output logic signed [ FREQ_W-1:0] freq_word_o,
     output logic                      locked_o
@@ -68,6 +70,7 @@ module mkb_ted_loop
   logic signed    [        PROP_W-1:0] prop_q;
   logic signed    [         INC_W-1:0] inc_q;
   logic signed    [      FILTER_W-1:0] term_mean_q;
+  logic signed    [      FILTER_W-1:0] contrast_mean_q;
 
   // p2
   logic signed    [        PROP_W-1:0] prop_s2;
@@ -76,12 +79,15 @@ module mkb_ted_loop
   logic signed    [       INTEG_W+2:0] integ_next;
   logic signed    [      FILTER_W-1:0] filter_q;
   logic signed    [      FILTER_W-1:0] filter_base;
+  logic signed    [      FILTER_W-1:0] contrast_q;
+  logic signed    [      FILTER_W-1:0] contrast_base;
 
   // p3
   logic signed    [          PROP_W:0] word_next;
   logic signed    [       INTEG_W-1:0] integ_s3;
   logic                                over_s3;
   logic signed    [      FILTER_W-1:0] error_limit;
+  logic signed    [      FILTER_W-1:0] contrast_floor;
 
   // p4 window state
   logic           [WINDOW_COUNT_W-1:0] count_q;
@@ -132,20 +138,24 @@ module mkb_ted_loop
       inc_q <= INC_W'(inc_full);
     end
     term_mean_q <= FILTER_W'(error_i >>> LEVELS);
+    contrast_mean_q <= FILTER_W'(contrast_i >>> LEVELS);
   end
 
   // p2: integrator and filtered error
   assign integ_base  = restart_q[1] ? '0 : integ_q;
   assign integ_next  = (INTEG_W + 3)'(integ_base) + (INTEG_W + 3)'(inc_q);
   assign filter_base = restart_q[1] ? '0 : filter_q;
+  assign contrast_base = restart_q[1] ? '0 : contrast_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      integ_q  <= '0;
-      filter_q <= '0;
+      integ_q    <= '0;
+      filter_q   <= '0;
+      contrast_q <= '0;
     end else if (srst_i || !enable_i) begin
-      integ_q  <= '0;
-      filter_q <= '0;
+      integ_q    <= '0;
+      filter_q   <= '0;
+      contrast_q <= '0;
     end else if (valid_q[1]) begin
       if (integ_next > (INTEG_W + 3)'(INTEG_MAX)) begin
         integ_q <= INTEG_MAX;
@@ -155,6 +165,7 @@ module mkb_ted_loop
         integ_q <= INTEG_W'(integ_next);
       end
       filter_q <= filter_base - (filter_base >>> FILTER_LEAK) + term_mean_q;
+      contrast_q <= contrast_base - (contrast_base >>> FILTER_LEAK) + contrast_mean_q;
     end
   end
 
@@ -165,6 +176,7 @@ module mkb_ted_loop
   // p3: frequency word and error limit check
   assign word_next   = (PROP_W + 1)'(prop_s2) + (PROP_W + 1)'(integ_q >>> INTEG_FRAC);
   assign error_limit = FILTER_W'({cfg_i.lock_error_limit, {FILTER_LEAK{1'b0}}});
+  assign contrast_floor = -(error_limit >>> 2);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -182,8 +194,10 @@ module mkb_ted_loop
     end
   end
 
+  // a slip drives the contrast towards its negative peak, while noise on a fast i/q loop can take
+  // it a little below zero in lock, so the floor sits at a quarter of the error limit
   always_ff @(posedge clk_i) begin
-    over_s3  <= filter_q >= error_limit || filter_q <= -error_limit;
+    over_s3  <= filter_q >= error_limit || filter_q <= -error_limit || contrast_q <= contrast_floor;
     integ_s3 <= integ_q;
   end
 
@@ -264,6 +278,9 @@ module mkb_ted_loop
               clk_i, rst_ni)
   `MKB_ASSERT(a_filter_range, !valid_q[1] || term_mean_q < TERM_LIMIT && term_mean_q > -TERM_LIMIT,
               clk_i, rst_ni)
+  `MKB_ASSERT(a_contrast_range,
+              !valid_q[1] || contrast_mean_q < TERM_LIMIT && contrast_mean_q > -TERM_LIMIT, clk_i,
+              rst_ni)
   `MKB_COVER(c_window_end, result_s5.valid && result_s5.window_end, clk_i, rst_ni)
   `MKB_COVER(c_locked, locked_o, clk_i, rst_ni)
 

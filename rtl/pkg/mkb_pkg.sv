@@ -56,8 +56,6 @@ package mkb_pkg;
   localparam int unsigned SF_POS_W = 13;
   localparam int unsigned BLOCK_LEN = 64;
   localparam int unsigned PRBS_W = 15;
-  localparam logic [PRBS_W-1:0] PRBS_SEED_X = 15'h7fff;
-  localparam logic [PRBS_W-1:0] PRBS_SEED_Y = 15'h2b3c;
 
   // output stream
   localparam int unsigned LLRS_PER_BEAT = 8 * LANES;

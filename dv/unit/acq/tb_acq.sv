@@ -43,6 +43,7 @@ module tb_acq;
   int timeouts = 0;
   int lock_losses = 0;
   int relocks = 0;
+  int unlocked_starts = 0;
 
   task automatic check(bit condition, string what);
     checks++;
@@ -73,6 +74,14 @@ module tb_acq;
       timeouts <= timeouts + int'(status.timeout);
       lock_losses <= lock_losses + int'(status.lock_lost);
       relocks <= relocks + int'(status.relock);
+      if (status.lock_lost && cmd.locked) begin
+        errors++;
+        $display("error at %0t: lock_lost pulse while locked is still commanded", $time);
+      end
+      if (status.relock && !cmd.locked) begin
+        errors++;
+        $display("error at %0t: relock pulse without the locked command", $time);
+      end
       if (cmd.cpr_joint_allowed && (status.state != ACQ_LOCKED || cmd.adapt_reseed ||
                                     cmd.adapt_swap_rows)) begin
         errors++;
@@ -85,8 +94,30 @@ module tb_acq;
     check(status.state == state, $sformatf("%s: expected %s", what, state.name()));
   endtask
 
+  // one superframe boundary with a failed preamble check
+  task automatic preamble_missed();
+    frame_status.sf_boundary = 1'b1;
+    frame_status.preamble_miss = 1'b1;
+    step();
+    frame_status.sf_boundary = 1'b0;
+    frame_status.preamble_miss = 1'b0;
+    step(3);
+  endtask
+
+  // acquisition from TIMING to LOCKED in QPSK without DD
+  task automatic acquire();
+    ted_status.locked = 1'b1;
+    step(2);
+    blocks(3);
+    blocks(2);
+    frame_status.locked = 1'b1;
+    step(2);
+  endtask
+
   initial begin
     int reseeds_before;
+    int losses_before;
+    int relocks_before;
 
     cfg = '0;
     cfg.timeout_timing = 20'd200;
@@ -257,6 +288,76 @@ module tb_acq;
     cfg.manual = 1'b0;
     step(2);
     expect_state(ACQ_LOCKED, "automatic again from LOCKED");
+
+    // loss case 1: pilot errors at the full error rate, as after a polarization jump
+    cfg.dd_blocks = 16'd0;
+    reseeds_before = reseeds;
+    losses_before = lock_losses;
+    relocks_before = relocks;
+    step(2);
+    expect_state(ACQ_LOCKED, "locked before the polarization jump");
+    repeat (4) begin
+      slip_status.pilot_seen = 2'b11;
+      slip_status.pilot_bit_errors[0] = 3'd2;
+      slip_status.pilot_bit_errors[1] = 3'd2;
+      step();
+      slip_status = '0;
+    end
+    step();
+    check(status.lock_lost && !cmd.locked, "pilot errors: lock_lost, locked withdrawn");
+    step();
+    check(lock_losses == losses_before + 1 && status.state == ACQ_FRAME,
+          "pilot errors: back to FRAME");
+    check(!cmd.frame_search, "pilot errors: frame search held low");
+    frame_status.locked = 1'b0;
+    step(2);
+    check(cmd.frame_search && !cmd.locked, "pilot errors: searching, not locked");
+    step(20);
+    check(!cmd.locked && relocks == relocks_before, "pilot errors: no lock without a frame");
+    frame_status.locked = 1'b1;
+    step(2);
+    expect_state(ACQ_LOCKED, "pilot errors: relocked");
+    check(relocks == relocks_before + 1 && reseeds == reseeds_before,
+          "pilot errors: relock counted without reseed");
+
+    // loss case 2: repeated preamble misses end the frame lock
+    repeat (3) preamble_missed();
+    expect_state(ACQ_LOCKED, "misses below the frame unit's limit keep the lock");
+    check(lock_losses == losses_before + 1, "no loss on misses alone");
+    preamble_missed();
+    frame_status.locked = 1'b0;
+    step();
+    check(status.lock_lost && !cmd.locked, "misses: lock_lost pulse");
+    step();
+    check(lock_losses == losses_before + 2 && status.state == ACQ_FRAME, "misses: back to FRAME");
+    check(cmd.frame_search, "misses: search stays up, the frame unit searches on its own");
+    step(10);
+    frame_status.locked = 1'b1;
+    step(2);
+    expect_state(ACQ_LOCKED, "misses: relocked");
+    check(relocks == relocks_before + 2 && reseeds == reseeds_before,
+          "misses: relock without reseed");
+
+    // loss case 3: all-zero input, loss of signal from LOCKED
+    ingress_status.los = 1'b1;
+    step();
+    check(status.lock_lost, "loss of signal: lock_lost pulse");
+    expect_state(ACQ_LOS, "loss of signal from LOCKED");
+    check(!cmd.locked && !cmd.frame_search && !cmd.ted_enable, "loss of signal: locked withdrawn");
+    frame_status.locked = 1'b0;
+    ted_status.locked = 1'b0;
+    step(50);
+    check(lock_losses == losses_before + 3 && relocks == relocks_before + 2,
+          "loss of signal counted once");
+    expect_state(ACQ_LOS, "LOS held while the input is zero");
+    ingress_status.los = 1'b0;
+    step(2);
+    expect_state(ACQ_TIMING, "signal back: TIMING");
+    check(reseeds == reseeds_before + 1, "signal back: reseeded");
+    acquire();
+    expect_state(ACQ_LOCKED, "signal back: relocked");
+    check(relocks == relocks_before + 3 && lock_losses == losses_before + 3,
+          "loss of signal: one relock");
 
     // software reset
     srst = 1'b1;

@@ -14,6 +14,12 @@ TESTS += test-frame
 test-frame_TOP := tb_frame_slip
 test-frame_SRC := $(FRAME_SRC)
 test-frame_FLAGS := +incdir+rtl/common
+test-frame_DEPS := prbs-seeds-check
+
+# the committed seeds must be the ones their generator chooses
+.PHONY: prbs-seeds-check
+prbs-seeds-check:
+	$(PYTHON) rtl/back/gen_prbs_seeds.py --check rtl/back/mkb_frame_pkg.sv
 
 # small and large builds, outside CI. At 64 lanes gcc needs split functions
 # and -O1 to finish in minutes.

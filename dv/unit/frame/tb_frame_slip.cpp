@@ -80,7 +80,7 @@ struct Reference {
   int preamble_quadrant[kPols][kPreamble];
   int pilot_quadrant[kPols][kPilots];
   Reference() {
-    const uint16_t seeds[kPols] = {0x7fff, 0x2b3c};
+    const uint16_t seeds[kPols] = {0x5f3e, 0x707d};
     for (int p = 0; p < kPols; ++p) {
       const auto bits = prbs(seeds[p]);
       for (int n = 0; n < kPreamble; ++n) {

@@ -146,7 +146,7 @@ class Ted:
         self.word = {}; self.locked = {}
 
     def reset_state(self):
-        self.R = 0; self.F = 0; self.w = 0
+        self.R = 0; self.F = 0; self.C = 0; self.w = 0
         self.count = 0; self.bad = 0; self.start = 0
         self.p1 = None; self.p2 = None; self.p3 = None; self.tok4 = None; self.res5 = None
         self.lock = 0
@@ -159,36 +159,41 @@ class Ted:
         if out is not None and out[0]:
             restart = out[1]; samples = out[4]
             e = 0
+            c = 0
             for p in range(2):
                 ext = ([(0, 0), (0, 0)] if restart else self.hist[p]) + samples[p]
                 self.hist[p] = samples[p][-2:]
                 for j in range(self.L):
                     mid = ext[2 * j + 1]; a = ext[2 * j + 2]; b = ext[2 * j]
                     e += mid[0] * (a[0] - b[0]) + mid[1] * (a[1] - b[1])
-            self.errors[t + 3 + n] = (e, restart)
+                    strobe = samples[p][2 * j]; after = samples[p][2 * j + 1]
+                    c += strobe[0] ** 2 - after[0] ** 2 + strobe[1] ** 2 - after[1] ** 2
+            self.errors[t + 3 + n] = (e, c, restart)
         # edge ending t
         ev = self.errors.pop(t, None)
         new_p1 = None
         if ev is not None:
-            e, restart = ev
+            e, c, restart = ev
             prop = clamp((e << 8) >> self.cfg.kp, -(1 << 25), 1 << 25)
             inc = clamp((e << 16) >> self.cfg.ki, -(1 << 32), 1 << 32)
-            new_p1 = (prop, inc, e >> n, restart)
+            new_p1 = (prop, inc, e >> n, c >> n, restart)
         new_p2 = None; new_p3 = None; new_tok4 = None; new_res5 = None
-        R, F, w = self.R, self.F, self.w
+        R, F, C, w = self.R, self.F, self.C, self.w
         count, bad, start, lock = self.count, self.bad, self.start, self.lock
         if self.p1 is not None:
-            prop, inc, en, restart = self.p1
+            prop, inc, en, cn, restart = self.p1
             base = 0 if restart else self.R
             R = clamp(base + inc, -(1 << 31), (1 << 31) - 1)
             fb = 0 if restart else self.F
             F = fb - (fb >> (11 - n)) + en
+            cb = 0 if restart else self.C
+            C = cb - (cb >> (11 - n)) + cn
             new_p2 = (prop, restart)
         if self.p2 is not None:
             prop, restart = self.p2
             w = clamp(prop + (self.R >> 8), -(1 << 23), (1 << 23) - 1)
             lim = self.cfg.err_lim << (11 - n)
-            over = 1 if (self.F >= lim or self.F <= -lim) else 0
+            over = 1 if (self.F >= lim or self.F <= -lim or self.C <= -(lim >> 2)) else 0
             new_p3 = (over, self.R, restart)
         if self.p3 is not None:
             over, Rb, restart = self.p3
@@ -217,10 +222,10 @@ class Ted:
         if srst:
             self.reset_state(); self.p1 = self.p2 = self.p3 = None; self.errors = {}
         elif not enable:
-            self.R = self.F = self.w = 0; self.count = self.bad = self.start = 0
+            self.R = self.F = self.C = self.w = 0; self.count = self.bad = self.start = 0
             self.tok4 = self.res5 = None; self.lock = 0
         else:
-            self.R, self.F, self.w = R, F, w
+            self.R, self.F, self.C, self.w = R, F, C, w
             self.count, self.bad, self.start, self.lock = count, bad, start, lock
             self.tok4 = new_tok4; self.res5 = new_res5
         self.word[t + 1] = self.w; self.locked[t + 1] = self.lock

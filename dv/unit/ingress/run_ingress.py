@@ -24,8 +24,15 @@ TED_DEFAULT = {4: (4, 13, 2048, 16384, 1024), 16: (7, 15, 2048, 8192, 512), 64: 
 DC_DEFAULT = {4: 10, 16: 8, 64: 6}
 # closed-loop figures stated in the specification
 SETTLE = {4: 1600, 16: 950, 64: 950}
-JITTER = {4: 0.04, 16: 0.04, 64: 0.04}
 LOOP_BEATS = {4: 6000, 16: 4000, 64: 3000}
+# beats from the adc input to the lock decision: ingress 14, detector and loop 9 + n, and rounding
+LOOP_DELAY = {4: 40, 16: 40, 64: 40}
+# an offset that each build does not pull in
+SLIPPING = {4: 1000, 16: 300, 64: 300}
+# clock offset sweep, slow to simulate at 64 lanes
+PULL_IN_PPM = {4: (100, 200, 300, 400, 600, 800, 1000), 16: (25, 50, 100, 150, 200, 300),
+               64: (10, 20, 30, 50, 100, 300)}
+PULL_IN_BEATS = {4: 8000, 16: 8000, 64: 4000}
 
 results = []
 
@@ -82,6 +89,42 @@ def rc(t, beta=0.2):
     sing = np.abs(den) < 1e-9
     out = np.sinc(t) * np.cos(np.pi * beta * t) / np.where(sing, 1, den)
     return np.where(sing, np.pi / 4 * np.sinc(1 / (2 * beta)), out)
+
+
+def rc_spectrum(f, beta=0.2):
+    """raised-cosine spectrum at f cycles per symbol, 1 at dc"""
+    f = np.abs(f)
+    edge = np.pi / beta * (f - (1 - beta) / 2)
+    return np.where(f <= (1 - beta) / 2, 1.0, np.where(f <= (1 + beta) / 2, 0.5 * (1 + np.cos(edge)), 0.0))
+
+
+def lagrange_taps(mu):
+    """cubic lagrange through x0 to x3 (delays 0 to 3 samples) at a delay of 1 + mu"""
+    delay = 1 + mu
+    return [np.prod([(delay - m) / (k - m) for m in range(4) if m != k]) for k in range(4)]
+
+
+def deskew_snr_expected(mus, rail_power, beta=0.2):
+    """Output SNR that the deskew section allows for the test signal, in dB.
+
+    Three errors add up per rail. The cubic lagrange interpolator departs from a
+    pure delay of 1 + mu samples by |H(f) - exp(-j 2 pi f (1 + mu))|, weighted
+    here with the signal spectrum (raised cosine, two samples per symbol). The
+    rounding of the adc input (1/12 LSB^2) passes through the interpolator with
+    the power gain sum(h^2), and the rounding of the output to whole LSB adds
+    1/12 LSB^2. The rounding of the Farrow terms is below 1/16 LSB and left out.
+    """
+    f = np.linspace(0.0, 0.5, 20001)
+    weight = rc_spectrum(2 * f, beta) ** 2
+    error = signal = 0.0
+    for mu, power in zip(mus, rail_power):
+        taps = lagrange_taps(mu)
+        response = sum(h * np.exp(-2j * np.pi * f * k) for k, h in enumerate(taps))
+        departure = np.abs(response - np.exp(-2j * np.pi * f * (1 + mu))) ** 2
+        ratio = np.trapezoid(weight * departure, f) / np.trapezoid(weight, f)
+        error += power * ratio + sum(h * h for h in taps) / 12 + 1 / 12
+        signal += power
+    return 10 * math.log10(signal / error)
 
 
 class Signal:
@@ -199,6 +242,36 @@ def test_random(binary, lanes, work, seed):
         run_case(binary, f'random{case}', lanes, cfgvals, stim, work)
 
 
+def dc_bounds(lanes, leak, imbalance, dc, noise, window, scales, rms=40.0):
+    """Limits of the residual dc of one polarization's I and Q output, in output LSB.
+
+    The dc mean is a leaky mean of the beat means with a time constant of 2^k
+    beats (k = dc_leak_shift), so it weighs like a plain mean over 2^(k+1) * S
+    samples. The test signal at two samples per symbol puts a variance of
+    2 * sigma^2 / N into a plain mean of N samples, sigma^2 being the power of
+    one rail's symbols (rms^2 / 2), so the mean misses by a standard deviation
+    of sigma / sqrt(2^k * S), and white noise adds noise^2 / (2^(k+1) * S). The
+    offset applied at the start decays by (1 - 2^-k) per beat, and what is
+    left of it over the measured window adds to the limit. The Gram-Schmidt
+    step takes c = g * sin(phi) times the I rail out of Q, which cancels the I
+    symbols' share of the Q mean and moves c times the I noise and offset into
+    Q, and Q is then measured against the symbols scaled by g * cos(phi). Four
+    standard deviations give a false failure on fewer than 3 in 10,000 rails.
+    """
+    samples = 2 * lanes
+    gain, phase = imbalance
+    weights = 2 ** leak * samples
+    c = gain * math.sin(phase)
+    symbols = (rms ** 2 / 2) / weights
+    white = noise ** 2 / (2 * weights)
+    sigma_i = math.sqrt(symbols + white)
+    sigma_q = math.sqrt(symbols + white * (1 + c ** 2) / (gain * math.cos(phase)) ** 2)
+    left = np.mean([(1 - 2.0 ** -leak) ** (t - LATENCY) for t in window])
+    drift_i = left * dc[0]
+    drift_q = left * (dc[1] - c * dc[0]) / (gain * math.cos(phase))
+    return (scales[0] * (abs(drift_i) + 4 * sigma_i), scales[1] * (abs(drift_q) + 4 * sigma_q))
+
+
 def test_directed(binary, lanes, work):
     samples = 2 * lanes
     n = int(math.log2(samples))
@@ -214,6 +287,7 @@ def test_directed(binary, lanes, work):
     def deskew_snr(name, cfgvals, shift):
         outs = run_case(binary, name, lanes, cfgvals, stim_of(beats, freeze=(1, 1, 1)), work)
         err = power = 0.0
+        count = 0
         for t, o in enumerate(outs):
             if o[0] and t - LATENCY >= 40:
                 k = np.arange((t - LATENCY) * samples, (t - LATENCY + 1) * samples)
@@ -222,18 +296,27 @@ def test_directed(binary, lanes, work):
                 for p in range(2):
                     err += ((np.array(o[1][p]) - ref) ** 2).sum()
                     power += (ref ** 2).sum()
-        return 10 * math.log10(power / err)
+                    count += ref.size
+        return 10 * math.log10(power / err), power / count, count
 
-    snr = deskew_snr('deskew', cfg_list(lanes, ints, fracs), 16.25 + 1)
-    check('skew removed to an SNR above 30 dB', snr > 30, f'{snr:.1f} dB')
-    snr = deskew_snr('skew', cfg_list(lanes), 1)
+    snr, rail_power, count = deskew_snr('deskew', cfg_list(lanes, ints, fracs), 16.25 + 1)
+    # The limit is the SNR the deskew section allows, less three standard deviations of the error
+    # power measured over count values, taken as half as many independent ones because the
+    # interpolation error of neighbouring samples is correlated.
+    expected = deskew_snr_expected([f / 256 for f in fracs], [rail_power] * 4)
+    limit = expected - 10 * math.log10(1 + 3 * math.sqrt(2 / (count / 2)))
+    check(f'skew removed to an SNR above {limit:.1f} dB (expected {expected:.1f} dB)', snr > limit,
+          f'{snr:.1f} dB')
+    snr, _, _ = deskew_snr('skew', cfg_list(lanes), 1)
     check('skew left in place gives an SNR below 10 dB', snr < 10, f'{snr:.1f} dB')
 
     # dc, i/q imbalance and agc
     rng = np.random.default_rng(2)
     nbeats = {4: 4000, 16: 2500, 64: 1500}[lanes]
-    beats = rails_from(sig, 50.0, nbeats, lanes, dc=(5, -7, 3, 0),
-                       iq=((1.25, math.radians(12)), (0.8, math.radians(-8))), noise=1.0, rng=rng)
+    dc = (5, -7, 3, 0)
+    iq = ((1.25, math.radians(12)), (0.8, math.radians(-8)))
+    noise = 1.0
+    beats = rails_from(sig, 50.0, nbeats, lanes, dc=dc, iq=iq, noise=noise, rng=rng)
     cfgvals = cfg_list(lanes, iq=3 if lanes == 4 else 4)
     outs = run_case(binary, 'iq', lanes, cfgvals, stim_of(beats), work)
     last = [(t, o[1]) for t, o in enumerate(outs[-300:], len(outs) - 300) if o[0]]
@@ -246,17 +329,17 @@ def test_directed(binary, lanes, work):
         check(f'pol {p} i/q correlation below 0.03', abs(rho) < 0.03, f'{rho:.4f}')
         check(f'pol {p} q/i power ratio within 5 %', abs(ratio - 1) < 0.05, f'{ratio:.4f}')
         check(f'pol {p} power within 5 % of the target', abs(power / 32768 - 1) < 0.05, f'{power:.0f}')
-        # the leaky mean over about 2^k * S samples leaves a random offset of
-        # about rms / sqrt(2^k * S / 2); allow twice that
         k = np.concatenate([np.arange((t - LATENCY) * samples, (t - LATENCY + 1) * samples) for t, _ in last])
         x = sig.at(50.0 + (k - 1) / 2.0)
         residual = []
+        scales = []
         for got, ref in ((i, x.real), (q, x.imag)):
             scale = (got * ref).sum() / (ref * ref).sum()
             residual.append(got.mean() - scale * ref.mean())
-        bound = 2 * math.sqrt(power / 2) / math.sqrt((1 << cfgvals[8]) * samples / 2)
-        check(f'pol {p} residual dc below {bound:.2f} LSB', max(abs(r) for r in residual) < bound,
-              f'{residual[0]:.2f} {residual[1]:.2f}')
+            scales.append(scale)
+        bounds = dc_bounds(lanes, cfgvals[8], iq[p], dc[2 * p:2 * p + 2], noise, [t for t, _ in last], scales)
+        check(f'pol {p} residual dc below {bounds[0]:.2f} and {bounds[1]:.2f} LSB',
+              all(abs(r) < b for r, b in zip(residual, bounds)), f'{residual[0]:.2f} {residual[1]:.2f}')
 
     # all-zero input, then the signal again
     signal = rails_from(sig, 50.0, 1000, lanes)
@@ -309,6 +392,100 @@ def test_directed(binary, lanes, work):
     run_case(binary, 'ted', lanes, cfg_list(lanes), stim_of(beats, enable=1), work)
 
 
+def loop_jitter(lanes, noise, beats, rms=40.0, seed=5, nsym=24000, step=0.01):
+    """Strobe jitter of the closed timing loop on the test signal, and its limit, in symbols.
+
+    The detector statistics come from the test signal itself: QPSK with a
+    raised-cosine pulse (roll-off 0.2), white noise of the given rms on every
+    rail, and rounding to whole adc LSB. The beat error at the strobe offset tau
+    is e = K * tau + nu, with the slope K taken from the mean Gardner sum at
+    tau = +-step and nu the spread of the sum at tau = 0, both scaled by the
+    AGC to 32,768 per sample. The loop equations of the timing chapter,
+    linearized, give the impulse response h from nu to tau, so the jitter is
+    std(nu) * sqrt(sum h^2). The test takes the standard deviation of tau over
+    half of the run, whose independent samples number about the half length
+    over the correlation time of tau (1 + 2 * sum of the normalized
+    autocorrelation of h). The limit adds three standard deviations of that
+    estimate.
+    """
+    kp, ki = TED_DEFAULT[lanes][:2]
+    delay = 28 + int(math.log2(2 * lanes))
+    rng = np.random.default_rng(seed)
+    signals = [Signal(seed + p, nsym + 64, rms) for p in range(2)]
+    beat_terms = nsym // lanes * lanes
+    k = np.arange(32, 32 + beat_terms, dtype=float)
+
+    def terms(signal, tau, rails):
+        def adc(t):
+            x = signal.at(t)
+            i = np.round(x.real + rails[0] * noise)
+            q = np.round(x.imag + rails[1] * noise)
+            return i, q
+        strobe = adc(k + tau)
+        mid = adc(k - 0.5 + tau)
+        before = adc(k - 1 + tau)
+        g = mid[0] * (strobe[0] - before[0]) + mid[1] * (strobe[1] - before[1])
+        power = (strobe[0] ** 2 + strobe[1] ** 2 + mid[0] ** 2 + mid[1] ** 2).mean() / 2
+        return g, power
+
+    slope = 0.0
+    spread = 0.0
+    power = 0.0
+    for signal in signals:
+        rails = [rng.standard_normal((3, 3, beat_terms)) for _ in range(2)]
+        late, _ = terms(signal, step, [rails[0][0], rails[1][0]])
+        early, _ = terms(signal, -step, [rails[0][1], rails[1][1]])
+        centre, p = terms(signal, 0.0, [rails[0][2], rails[1][2]])
+        slope += (late.mean() - early.mean()) / (2 * step) * lanes
+        spread += centre.reshape(-1, lanes).sum(1).var()
+        power += p / 2
+    scale = 32768 / power
+    gain = slope * scale
+    nu = math.sqrt(spread) * scale
+
+    length = 1 << 15
+    tau = np.zeros(length + 1)
+    word = np.zeros(length)
+    integral = 0.0
+    for b in range(length):
+        e = gain * tau[b] + (1.0 if b == 0 else 0.0)
+        integral += e * 2.0 ** (16 - ki)
+        word[b] = e * 2.0 ** (8 - kp) + integral / 256
+        tau[b + 1] = tau[b] - lanes * 2.0 ** -32 * (word[b - delay] if b >= delay else 0.0)
+    h = tau[1:]
+    energy = (h * h).sum()
+    sigma = nu * math.sqrt(energy)
+    spectrum = np.fft.rfft(h, 2 * length)
+    correlation = np.fft.irfft(np.abs(spectrum) ** 2)[:length] / energy
+    span = 1 + 2 * correlation[1:].sum()
+    independent = min(beats / 2, beats / 2 / max(span, 1.0))
+    return sigma, sigma * (1 + 3 / math.sqrt(2 * independent))
+
+
+def run_loop(binary, lanes, work, name, beats, args):
+    log = os.path.join(work, f'{name.replace(" ", "_")}_{lanes}.txt')
+    subprocess.run([binary, f'+beats={beats}', f'+log={log}'] + args, check=True, stdout=subprocess.DEVNULL)
+    return np.loadtxt(log)
+
+
+def slips_of(d):
+    """beats where the strobe offset, followed across beats, passes half a symbol from its lock point"""
+    offset = ((d[:, 1] - 0.5) + 0.5) % 1 - 0.5
+    phase = np.unwrap(offset * 2 * np.pi) / (2 * np.pi)
+    cycle = np.round(phase)
+    return np.nonzero(np.diff(cycle) != 0)[0] + 1
+
+
+def flag_after_slips(d, lanes):
+    """every slip must clear the lock flag before the window after the one that holds it has ended"""
+    window = TED_DEFAULT[lanes][4]
+    leak = 1 << (11 - int(math.log2(2 * lanes)))
+    reach = window + leak + LOOP_DELAY[lanes]
+    locked = d[:, 3]
+    missed = [b for b in slips_of(d) if locked[b:b + reach].min() == 1]
+    return missed
+
+
 def test_loop(binary, lanes, work):
     beats = LOOP_BEATS[lanes]
     half = beats // 2
@@ -322,7 +499,8 @@ def test_loop(binary, lanes, work):
         tau = ((d[:, 1] - 0.5) + 0.5) % 1 - 0.5
         locked = d[:, 3]
         if name == 'loop noise':
-            check(f'{name}: jitter below {JITTER[lanes]} symbol', tau[half:].std() < JITTER[lanes],
+            expected, limit = loop_jitter(lanes, 6.0, beats)
+            check(f'{name}: jitter below {limit:.4f} symbol (expected {expected:.4f})', tau[half:].std() < limit,
                   f'{tau[half:].std():.4f}')
             check(f'{name}: locked in the second half', locked[half:].mean() > 0.9, f'{locked[half:].mean():.2f}')
         else:
@@ -333,6 +511,40 @@ def test_loop(binary, lanes, work):
             ppm = d[half:, 2].mean() * 2.0 ** -32 * 1e6
             check(f'{name}: word settles at the clock offset', abs(ppm - 20) < 1, f'{ppm:.2f} ppm')
 
+    # beyond the pull-in range the loop slips, and every slip must drop the flag
+    name = f'loop {SLIPPING[lanes]} ppm'
+    d = run_loop(binary, lanes, work, name, beats, ['+tau=0.3', f'+ppm={SLIPPING[lanes]}'])
+    slips = slips_of(d)
+    missed = flag_after_slips(d, lanes)
+    check(f'{name}: the loop slips', len(slips) > 0, f'{len(slips)} slips')
+    check(f'{name}: the lock flag drops after every slip', not missed,
+          f'{len(missed)} of {len(slips)} slips missed, first at beat {missed[0]}' if missed else '')
+
+
+def test_pull_in(binary, lanes, work):
+    """clock offset sweep, reported per build and checked for the lock flag at every slip"""
+    beats = PULL_IN_BEATS[lanes]
+    pulled = []
+    for ppm in PULL_IN_PPM[lanes]:
+        name = f'pull-in {ppm} ppm'
+        d = run_loop(binary, lanes, work, name, beats, ['+tau=0.3', f'+ppm={ppm}'])
+        slips = slips_of(d)
+        missed = flag_after_slips(d, lanes)
+        unlocked = np.nonzero(d[:, 3] == 0)[0]
+        locked_from = unlocked[-1] + 1 if len(unlocked) else 0
+        pulled.append(locked_from <= beats * 3 // 4)
+        print(f'INFO {lanes} lanes {ppm} ppm: {len(slips)} slips, last at beat '
+              f'{slips[-1] if len(slips) else "-"}, locked from beat '
+              f'{locked_from if locked_from < beats else "-"}')
+        check(f'{name}: the lock flag drops after every slip', not missed,
+              f'{len(missed)} of {len(slips)} slips missed' if missed else f'{len(slips)} slips')
+    largest = 0
+    for ppm, ok in zip(PULL_IN_PPM[lanes], pulled):
+        if not ok:
+            break
+        largest = ppm
+    print(f'INFO {lanes} lanes: pulled in and locked up to {largest} ppm within {beats * 3 // 4} beats')
+
 
 def main():
     parser = argparse.ArgumentParser()
@@ -340,10 +552,16 @@ def main():
     parser.add_argument('--build', default=os.path.join(ROOT, 'build', 'unit_ingress'))
     parser.add_argument('--seed', type=int, default=1)
     parser.add_argument('--no-loop', action='store_true')
+    parser.add_argument('--pull-in', action='store_true', help='clock offset sweep of the timing loop only')
     args = parser.parse_args()
     os.makedirs(args.build, exist_ok=True)
     work = os.path.join(args.build, 'work')
     os.makedirs(work, exist_ok=True)
+    if args.pull_in:
+        test_pull_in(build('tb_timing_loop', args.lanes, args.build), args.lanes, work)
+        passed = sum(results)
+        print(f'{passed} passed, {len(results) - passed} failed')
+        return 0 if passed == len(results) else 1
     tb = build('tb_ingress', args.lanes, args.build)
     test_random(tb, args.lanes, work, args.seed)
     test_directed(tb, args.lanes, work)

@@ -144,8 +144,9 @@ module tb_timing_loop;
       valid  = 1;
       enable = b >= 200;
       // strobe offset of ADC sample 0 of this beat against the nearest symbol
-      $fwrite(fout, "%0d %f %0d %0d %0d %0d %0d\n", b, t_now - $floor(t_now + 0.5), word,
-              tstatus.locked, istatus.los, u_ted.u_loop.integ_q, u_ted.u_loop.filter_q);
+      $fwrite(fout, "%0d %f %0d %0d %0d %0d %0d %0d\n", b, t_now - $floor(t_now + 0.5), word,
+              tstatus.locked, istatus.los, u_ted.u_loop.integ_q, u_ted.u_loop.filter_q,
+              u_ted.u_loop.contrast_q);
       for (int j = 0; j < SAMPLES; j++) begin
         sample_at(t_now, re, im);
         xi[j] = ADC_W'(adc(rms * re[0] + noise * gauss()));

@@ -100,7 +100,6 @@ Tests that fail today stay in `make test` and are listed here; the test runner r
 - ``test-top-lock-rotation``: QPSK at 16 dB with a 45 degree polarization rotation and phase 90 degrees does not lock within 2^17 symbols (seed 1, two timeouts), and phase 0 locks only on the third attempt, after 126,936 symbols. At exactly 45 degrees CMA from the centre spike can take both outputs to one polarization (output correlation 0.994 to 0.998 in FRAME, against 0.03 on an attempt that locks). The frame unit then finds no lock and the FRAME timeout reseeds. The singularity guard that would re-seed the Y row is not built. At 11 dB the same rotations lock on the second attempt, after 81,176 and 77,016 symbols.
 - ``test-top-monitor-qpsk``, ``test-top-monitor-qam16``: the additive-noise estimate is 1.06 to 2.2 times the channel's σn² at every point, and the monitor's EVM path reads the same error power, so the chain adds noise ahead of the carrier recovery output. At the six other points the phase-noise estimate passes but reads 1.14 to 1.25 times the channel's σp², which points to phase jitter added in the chain as well.
 - ``test-top-monitor-qam16``, ``test-float-monitor``: at 15 dB in 16-QAM the carrier recovery slips by quarter turns, which adds to the lag-257 phase increments, so σp² reads 2.5e-3 and 1.9e-3 against 1e-3 and 1e-4 at the top level and 1.5 to 6 times the channel value in the float model.
-- Nothing drives the lock-lost flag of the beat metadata yet, so `m_axis_tuser_o[33]` never rises.
 - Targets (b) (SNR penalty against the float model) and (c) (lock within 2^17 symbols) have no test yet. Target (a) is measured on the CPR alone, not at the top level with the equalizer bypassed.
 - The top-level chain is bit exact from the equalizer input to the LLRs, not from the ADC. The ingress and the timing loop have a cycle model only in Python, in the ingress testbench, and are checked at the top level through lock and BER alone.
 - `make test-top-builds` runs the top-level QPSK and slip tests, with their bit-exact taps, on the small and large builds (design review finding 9). It has not been run yet.
@@ -109,6 +108,5 @@ Tests that fail today stay in `make test` and are listed here; the test runner r
 - Multipliers per build are above the plan's estimate in the CPR (about 39 per lane and polarization against 30) and in the frequency-offset unit and NCO (1,792 against 1,300 in the large build).
 - Flops outside the macro rule: the skid buffer and packing register (about 31 Kbit at 64 lanes, a stated exception) and the frame unit's pass-through delay (about 35 Kbit at 64 lanes, not yet a stated exception).
 - The adaptation delay line holds 128 beats for DD, so the large build needs 160 register-file macros, and it caps the CPR latency at 105 clocks.
-- At 300 ppm clock offset the small and large builds slip timing cycles and the large build keeps its lock flag set. Offsets of 200 ppm and more are not pulled in on those builds.
-- Some ingress testbench limits (deskew SNR 30 dB, residual DC bound, jitter bound) were set after the first results were seen.
-- The PRBS seed 0x7FFF gives a weak X preamble (45 of 64 symbols in one quadrant), so lock timing leans on Y.
+- The timing loop pulls in 300 ppm on the test build, 150 ppm on the small build and 30 ppm on the large build (`make ted-pull-in`, raised-cosine pulse with roll-off 0.2). Beyond that it slips, and its lock flag drops after every slip.
+- ``test-ingress``: the loop-noise jitter of the test build (0.0163 symbol) is within 0.0001 of its derived limit and nearly twice the expected 0.0092. On the small build (`run_ingress.py --lanes 16`) it is 0.0305 against a limit of 0.0085 and fails. The I/Q loop at `iq_step_shift` 4 causes the excess: with 9 the same cases measure 0.0082 and 0.0060. The large build measured 0.018 before, against a limit of 0.0040, and was not rerun.
