@@ -46,9 +46,16 @@ States
      - frame lock lost or pilot errors over the limit: FRAME with a
        ``lock_lost`` pulse
 
-The block tick ``block_i`` is the equalizer's bank swap, one per 64-symbol
-block while the taps load. The block counter and the timer restart at every
-state change.
+The block tick ``block_i`` is the equalizer's ``block_o``, one per 64-symbol
+block at the equalizer output whether the taps load or not. The block counter
+and the timer restart at every state change. Because the tick does not wait
+for the taps, the first CMA update reaches the equalizer a few blocks into the
+state (the update delay of the equalizer adaptation chapter), so
+``cma_blocks`` counts blocks of symbols and not tap updates.
+
+With ``ADAPT_BYPASS`` set the sequence is the same. The taps stay at the
+centre spike through CMA and RDE, which end on their block counts, and
+acquisition goes on through FOE and FRAME to LOCKED.
 
 The default sequence is the same for both modulations apart from RDE, which
 runs in 16-QAM only: CMA, FOE, RDE, FRAME, DD for ``dd_blocks`` (64) blocks,
@@ -208,4 +215,14 @@ preambles, loss of signal) and checks the ``lock_lost`` pulse, that
 ``locked`` is withdrawn with it and stays low until the relock, the relock
 path with or without a reseed, and the ``relock`` pulse and counts. In every
 clock it checks that ``lock_lost`` never comes while ``locked`` is commanded
-and ``relock`` never without it. It passed with 77 checks.
+and ``relock`` never without it. A second instance takes its block ticks from
+an equalizer that never loads taps, as with the adaptation bypassed, and must
+pass from CMA through FOE and FRAME to LOCKED on the equalizer's block marks
+alone, one mark per block of valid output beats and no bank swap.
+
+``make test-top-bypass`` sets ``ADAPT_BYPASS`` before the ADC starts and
+runs QPSK at a symbol SNR of 11 dB through a channel without polarization
+rotation and with raised-cosine pulses, so the centre-spike taps suffice. It
+checks that acquisition leaves CMA and FOE, locks within 2\ :sup:`17`
+symbols and delivers superframes within the BER limit of the top-level QPSK
+test.

@@ -415,7 +415,9 @@ Settings
    * - ``singular_threshold``
      - Not used yet.
    * - ``bypass``
-     - Identity taps and no adaptation while high.
+     - Identity taps and no adaptation while high. Acquisition control counts
+       its blocks at the equalizer output and not from loads, so it goes on
+       to lock in bypass.
 
 Pipeline
 --------

@@ -390,8 +390,12 @@ A slip at preamble position *x* leaves *x* preamble symbols at the old
 quadrant and 64 − *x* at the new one. With ``check_threshold`` at 33 or less,
 a slip at *x* ≤ 31 gives the new quadrant from the superframe start on, and
 a slip at *x* ≥ 32 is confirmed by pilots 0 and 1 at position 96, at most 64
-symbols later. A higher threshold turns a slip at 64 − ``check_threshold`` < *x* < 32 into
-a miss that the pilots confirm more than two pilot periods after the slip.
+symbols later. With a higher threshold *T*, a slip at 64 − *T* < *x* < *T*
+leaves both counts below *T*, and the check misses. The pilots still confirm
+the slip at position 96, which is more than two pilot periods after it when
+*x* < 32. The miss counts toward ``miss_limit``, so at the reset value of
+``FRAME_THRESHOLD`` (*T* = 40, ``miss_limit`` 2) slips at 25 ≤ *x* ≤ 39 in two
+consecutive preambles drop the lock.
 
 .. list-table::
    :header-rows: 1

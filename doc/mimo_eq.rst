@@ -123,6 +123,12 @@ together with that beat on ``meta_o``. A load that arrives during a gap waits
 for the restart beat, which always starts a block. The shadow bank keeps its
 contents after a swap.
 
+``block_o`` is high in clock *t* + ``LATENCY`` for every block-start beat on
+``meta_i`` in clock *t*, whether a swap happens or not. It is the block tick
+of acquisition control, which therefore counts 64-symbol blocks of the
+output even while the taps do not load (for example with the adaptation
+bypassed).
+
 Pipeline
 --------
 
@@ -187,6 +193,10 @@ Ports
      - logic
      - out
      - The beat on ``meta_o`` is the first filtered by a newly swapped bank.
+   * - ``block_o``
+     - logic
+     - out
+     - The beat on ``meta_o`` starts a block.
    * - ``meta_o``, ``sym_o``
      - ``meta_t``, ``sym_beat_t``
      - out
@@ -197,7 +207,7 @@ Verification
 
 The equalizer is checked in ``test-eq-loop`` (see the equalizer adaptation
 chapter), where it runs in a loop with the adaptation unit. Every output beat,
-its metadata and ``bank_swap_o`` are compared with a C++ model written from
+its metadata, ``bank_swap_o`` and ``block_o`` are compared with a C++ model written from
 this chapter, through a software reset and a gap in mid-traffic and several
 hundred bank swaps. The test runs on the test build only.
 
@@ -211,5 +221,6 @@ Assertions
 The module checks that a restart beat is valid, that the first valid beat
 after an invalid one carries the restart mark, that the tags of consecutive
 valid beats of a run step by ``LANES``, that a swap clears the pending mark,
-that ``bank_swap_o`` comes with a valid beat, and that the load and valid bits
+that ``bank_swap_o`` comes with a valid beat and a block start, that a
+restart beat at the output starts a block, and that the load and valid bits
 are never unknown.

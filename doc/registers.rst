@@ -446,7 +446,7 @@ test, small and large builds.
    * - ``FRAME_THRESHOLD``
      - 0x1A0
      - [6:0] detect, [14:8] check, [19:16] miss_limit
-     - 0x00022830
+     - 0x00022130
      - yes
      - 
    * - ``SLIP_ENABLE``

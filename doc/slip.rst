@@ -260,8 +260,8 @@ period of its window.
    * - QPSK
      - 9.80 dB
      - 1
-     - 1,992 of 2,000 (99.6 %)
-     - 8
+     - 1,994 of 2,000 (99.7 %)
+     - 6
      - 0
      - 0
    * - 16-QAM
@@ -274,18 +274,20 @@ period of its window.
    * - QPSK
      - 9.80 dB
      - 2
-     - 1,944 of 2,000 (97.2 %)
-     - 12
+     - 1,945 of 2,000 (97.2 %)
+     - 11
      - 0
      - 44
 
 These figures are from the test build. A miss of the first kind is a
 confirmation that came one pilot late, after a pilot decision error. In a miss
 of the second kind the slip was corrected and the window was later hit by an
-error burst, and in 16-QAM the slip unit confirmed 2,020 slips against 2,000
-injected events. Eight of the 18 misses in 16-QAM with seed 1 lay within 90
+error burst, and in 16-QAM the slip unit confirmed 2,011 slips against 2,000
+injected events. Seven of the 18 misses in 16-QAM with seed 1 lay within 90
 symbols of a superframe start. With seed 2, slips at positions 35 and 28 of
-two consecutive preambles were followed by five preamble misses and a lock
-loss, and the output of the next 22 slips was dropped while the receiver
-locked again. 16-QAM with seed 2 gave 1,935 of 2,000 (96.8 %) with the same
+two consecutive preambles split each preamble between two quadrants (35 and
+29 matches, then 36 and 28 on Y), below the reset check threshold of 40.
+Both checks missed, the reset ``miss_limit`` of 2 dropped the lock, and the
+output of the next 22 slips was lost while the receiver locked again two
+superframes later. The other three preamble misses of that run were single. 16-QAM with seed 2 gave 1,930 of 2,000 (96.5 %) with the same
 lock loss.

@@ -64,6 +64,7 @@ module mkb_top
   logic            coef_load;
   coef_bank_t      coef_bank;
   logic            bank_swap;
+  logic            eq_block;
 
   // frequency offset output
   meta_t           foe_meta;
@@ -164,7 +165,7 @@ module mkb_top
       .srst_i          (srst),
       .cfg_i           (cfg.acq),
       .modulation_i    (cfg.modulation),
-      .block_i         (bank_swap),
+      .block_i         (eq_block),
       .ingress_status_i(ingress_status),
       .ted_status_i    (ted_status),
       .adapt_status_i  (adapt_status),
@@ -216,6 +217,7 @@ module mkb_top
       .coef_load_i(coef_load),
       .coef_i     (coef_bank),
       .bank_swap_o(bank_swap),
+      .block_o    (eq_block),
       .meta_o     (eq_meta),
       .sym_o      (eq_sym)
   );

@@ -18,6 +18,7 @@ struct EqOutput {
   bool restart = false;
   uint32_t tag = 0;
   bool bank_swap = false;
+  bool block_start = false;
   Cplx sym[kPols][kLanes];
 };
 
@@ -44,9 +45,9 @@ class MimoEqModel {
   void clock(const InBeat& in, bool load, const Bank& coef, bool srst) {
     EqOutput out;
     if (in.valid) {
-      const bool block_start = in.restart || position_ == 0;
+      out.block_start = in.restart || position_ == 0;
       position_ = ((in.restart ? 0 : position_) + 1) % kBlockBeats;
-      if (block_start && pending_) {
+      if (out.block_start && pending_) {
         active_ = shadow_;
         pending_ = false;
         out.bank_swap = true;

@@ -55,6 +55,7 @@ struct EqualizerPorts {
   bool load = false;
   eq::Bank coef{};
   bool bank_swap = false;
+  bool block_start = false;
   BeatMeta out;
   eq::Cplx sym[eq::kPols][eq::kLanes];
 };
@@ -149,6 +150,8 @@ class EqTap {
       what = format("tag %u, model %u", got.tag, expected.tag);
     else if (equalizer_.bank_swap != expected.bank_swap)
       what = format("bank_swap_o %d, model %d", equalizer_.bank_swap, expected.bank_swap);
+    else if (equalizer_.block_start != expected.block_start)
+      what = format("block_o %d, model %d", equalizer_.block_start, expected.block_start);
     for (int pol = 0; pol < eq::kPols && what.empty() && got.valid; ++pol)
       for (int lane = 0; lane < eq::kLanes && what.empty(); ++lane) {
         const eq::Cplx& e = expected.sym[pol][lane];
@@ -235,8 +238,8 @@ void report_eq_tap() { tap().summary(); }
 }  // namespace mkb
 
 extern "C" void mkb_eq_tap(svBit in_reset, svBit in_srst, const svBitVecVal* in_meta, const svBitVecVal* in_sample,
-                           svBit coef_load, const svBitVecVal* coef, svBit bank_swap, const svBitVecVal* out_meta,
-                           const svBitVecVal* out_sym) {
+                           svBit coef_load, const svBitVecVal* coef, svBit bank_swap, svBit block_start,
+                           const svBitVecVal* out_meta, const svBitVecVal* out_sym) {
   namespace m = mkb;
   m::EqualizerPorts ports;
   ports.reset = in_reset;
@@ -245,6 +248,7 @@ extern "C" void mkb_eq_tap(svBit in_reset, svBit in_srst, const svBitVecVal* in_
   ports.load = coef_load;
   ports.coef = m::bank_of(coef);
   ports.bank_swap = bank_swap;
+  ports.block_start = block_start;
   ports.out = m::tap_meta(out_meta);
   for (int pol = 0; pol < m::eq::kPols; ++pol)
     for (int lane = 0; lane < m::eq::kLanes; ++lane)

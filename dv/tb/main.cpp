@@ -47,6 +47,7 @@ const mkb::TestEntry kTests[] = {
     {"monitor_qam16", mkb::test_monitor_qam16},
     {"monitor_offset", mkb::test_monitor_offset},
     {"capture", mkb::test_capture},
+    {"bypass", mkb::test_bypass},
 };
 
 const char* plusarg(int argc, char** argv, const char* name) {

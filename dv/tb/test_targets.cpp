@@ -267,9 +267,8 @@ double raised_cosine_sample_power(double beta, double symbol_snr_db) {
   return (1.0 + between) / 2.0 + std::pow(10.0, -symbol_snr_db / 10.0);
 }
 
-// The equalizer keeps its centre-spike taps through a zero step size rather
-// than ADAPT_BYPASS. Block ticks come from tap loads, which bypass stops, and
-// acquisition would then never leave CMA. Without the equalizer's gain the
+// The equalizer keeps its centre-spike taps through a zero step size, which
+// leaves the same taps as ADAPT_BYPASS. Without the equalizer's gain the
 // AGC target sets the symbol scale, so it is set for unit symbol power at the
 // carrier recovery, where the 16-QAM slicer expects it.
 bool start_bypassed(Bench& bench, const ChannelConfig& channel, double symbol_snr_db, uint32_t alpha,

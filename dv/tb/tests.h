@@ -41,5 +41,6 @@ void test_monitor_qpsk(const RunOptions& options);
 void test_monitor_qam16(const RunOptions& options);
 void test_monitor_offset(const RunOptions& options);
 void test_capture(const RunOptions& options);
+void test_bypass(const RunOptions& options);
 
 }  // namespace mkb

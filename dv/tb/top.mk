@@ -17,6 +17,7 @@ TOP_TESTS := smoke qpsk qam16 backpressure overflow hw-reset sw-reset gap zero s
 TOP_TESTS += frontend-qpsk frontend-qam16 backend relock dd-quadrants singular lock-time lock-rotation
 TOP_TESTS += target-cpr cpr-rewrite joint-r2 target-ber
 TOP_TESTS += monitor-qpsk monitor-qam16 monitor-offset capture
+TOP_TESTS += bypass
 
 TOP_CXX := $(wildcard dv/tb/*.cpp) $(filter-out dv/model/test_%,$(wildcard dv/model/*.cpp))
 TOP_TAPS := $(wildcard dv/tb/*_taps.sv)

@@ -229,7 +229,7 @@ package mkb_regs_pkg;
       SET_CPR_ALPHA: return 32'h7333;
       SET_CPR_WINDOW: return 32'd10;
       SET_CPR_RELATIVE_LEAK: return 32'd4;
-      SET_FRAME_THRESHOLD: return 32'h0002_2830;
+      SET_FRAME_THRESHOLD: return 32'h0002_2130;
       SET_SLIP_ENABLE: return 32'd1;
       SET_DEMAP_CTRL: return 32'd1;
       SET_DEMAP_SCALE: return 32'h0A00_0A00;

@@ -19,6 +19,7 @@ module mkb_mimo_eq
     input  logic         coef_load_i,
     input  coef_bank_t   coef_i,
     output logic         bank_swap_o,
+    output logic         block_o,
     output meta_t        meta_o,
     output sym_beat_t    sym_o
 );
@@ -48,6 +49,7 @@ module mkb_mimo_eq
   logic swap;
   meta_t [LATENCY-1:0] meta_q;
   logic [LATENCY-1:0] swap_q;
+  logic [LATENCY-1:0] block_q;
 
   // window of the current beat behind its history
   always_ff @(posedge clk_i) begin
@@ -124,19 +126,23 @@ module mkb_mimo_eq
   // metadata
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      meta_q <= {LATENCY{META_IDLE}};
-      swap_q <= '0;
+      meta_q  <= {LATENCY{META_IDLE}};
+      swap_q  <= '0;
+      block_q <= '0;
     end else if (srst_i) begin
-      meta_q <= {LATENCY{META_IDLE}};
-      swap_q <= '0;
+      meta_q  <= {LATENCY{META_IDLE}};
+      swap_q  <= '0;
+      block_q <= '0;
     end else begin
-      meta_q <= {meta_q[LATENCY-2:0], meta_i};
-      swap_q <= {swap_q[LATENCY-2:0], swap};
+      meta_q  <= {meta_q[LATENCY-2:0], meta_i};
+      swap_q  <= {swap_q[LATENCY-2:0], swap};
+      block_q <= {block_q[LATENCY-2:0], block_start};
     end
   end
 
   assign meta_o = meta_q[LATENCY-1];
   assign bank_swap_o = swap_q[LATENCY-1];
+  assign block_o = block_q[LATENCY-1];
 
   `MKB_ASSERT_INIT(odd_taps, NTAPS % 2 == 1)
   `MKB_ASSERT_INIT(whole_blocks, BLOCK_LEN % LANES == 0)
@@ -146,6 +152,8 @@ module mkb_mimo_eq
   `MKB_ASSERT(tag_steps_by_lanes, meta_i.valid && !meta_i.restart |-> meta_i.tag == $past
                                   (meta_i.tag) + LANES, clk_i, rst_ni)
   `MKB_ASSERT(swap_has_beat, bank_swap_o |-> meta_o.valid, clk_i, rst_ni)
+  `MKB_ASSERT(swap_starts_block, bank_swap_o |-> block_o, clk_i, rst_ni)
+  `MKB_ASSERT(restart_starts_block, meta_o.restart |-> block_o, clk_i, rst_ni)
   `MKB_ASSERT(swap_clears_pending, swap && !coef_load_i |=> !pending_q, clk_i, rst_ni)
   `MKB_ASSERT_KNOWN(load_known, coef_load_i, clk_i, rst_ni)
   `MKB_ASSERT_KNOWN(valid_known, meta_i.valid, clk_i, rst_ni)

@@ -36,6 +36,52 @@ module tb_acq;
       .status_o        (status)
   );
 
+  // second unit behind the equalizer's block mark, with no tap load at all
+  localparam int unsigned BLOCK_BEATS = BLOCK_LEN / LANES;
+
+  acq_cfg_t bypass_cfg;
+  ted_status_t bypass_ted_status;
+  frame_status_t bypass_frame_status;
+  acq_cmd_t bypass_cmd;
+  acq_status_t bypass_status;
+  meta_t eq_meta;
+  meta_t eq_meta_out;
+  sym_beat_t eq_sym;
+  logic eq_swap;
+  logic eq_block;
+
+  mkb_mimo_eq u_mimo_eq (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .srst_i     (1'b0),
+      .meta_i     (eq_meta),
+      .sample_i   ('0),
+      .coef_load_i(1'b0),
+      .coef_i     ('0),
+      .bank_swap_o(eq_swap),
+      .block_o    (eq_block),
+      .meta_o     (eq_meta_out),
+      .sym_o      (eq_sym)
+  );
+
+  mkb_acq u_acq_bypass (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .srst_i          (1'b0),
+      .cfg_i           (bypass_cfg),
+      .modulation_i    (MOD_QPSK),
+      .block_i         (eq_block),
+      .ingress_status_i('0),
+      .ted_status_i    (bypass_ted_status),
+      .adapt_status_i  ('0),
+      .foe_status_i    ('0),
+      .cpr_status_i    ('0),
+      .frame_status_i  (bypass_frame_status),
+      .slip_status_i   ('0),
+      .cmd_o           (bypass_cmd),
+      .status_o        (bypass_status)
+  );
+
   int errors = 0;
   int checks = 0;
   int reseeds = 0;
@@ -90,6 +136,36 @@ module tb_acq;
     end
   end
 
+  // one contiguous run of equalizer input beats, the first one a restart
+  logic eq_enable = 1'b0;
+  int unsigned eq_beats = 0;
+  int eq_swaps = 0;
+  int eq_ticks = 0;
+  int eq_out_beats = 0;
+  int tick_spacing_errors = 0;
+
+  always @(negedge clk) begin
+    eq_meta = META_IDLE;
+    if (eq_enable) begin
+      eq_meta.valid = 1'b1;
+      eq_meta.restart = eq_beats == 0;
+      eq_meta.tag = 32'(eq_beats * LANES);
+      eq_beats++;
+    end
+  end
+
+  // one tick per block of valid beats at the equalizer output
+  always @(posedge clk) begin
+    if (rst_n) begin
+      eq_swaps <= eq_swaps + int'(eq_swap);
+      eq_ticks <= eq_ticks + int'(eq_block);
+      if (eq_meta_out.valid) eq_out_beats <= eq_out_beats + 1;
+      if (eq_block && eq_out_beats != eq_ticks * int'(BLOCK_BEATS)) begin
+        tick_spacing_errors <= tick_spacing_errors + 1;
+      end
+    end
+  end
+
   task automatic expect_state(acq_state_e state, string what);
     check(status.state == state, $sformatf("%s: expected %s", what, state.name()));
   endtask
@@ -139,6 +215,13 @@ module tb_acq;
     ted_status = '0;
     frame_status = '0;
     slip_status = '0;
+    bypass_cfg = '0;
+    bypass_cfg.cma_blocks = 16'd3;
+    bypass_cfg.foe_settle_blocks = 16'd2;
+    bypass_ted_status = '0;
+    bypass_ted_status.locked = 1'b1;
+    bypass_frame_status = '0;
+    eq_meta = META_IDLE;
     srst = 1'b0;
     rst_n = 1'b0;
     step(3);
@@ -365,6 +448,32 @@ module tb_acq;
     srst = 1'b0;
     step(1);
     check(status.state inside {ACQ_LOS, ACQ_TIMING}, "software reset restarts");
+
+    // Block ticks are counted at the equalizer output whether or not the
+    // taps load, so the sequence goes on with the adaptation bypassed.
+    check(bypass_status.state == ACQ_CMA && eq_ticks == 0, "bypass: CMA waits for blocks");
+    eq_enable = 1'b1;
+    wait (eq_ticks == 2);
+    step(2);
+    check(bypass_status.state == ACQ_CMA, "bypass: two of three CMA blocks");
+    wait (eq_ticks == 3);
+    step(2);
+    check(bypass_status.state == ACQ_FOE, "bypass: third block ends CMA");
+    wait (eq_ticks == 4);
+    step(2);
+    check(bypass_status.state == ACQ_FOE, "bypass: one of two FOE blocks");
+    wait (eq_ticks == 5);
+    step(2);
+    check(bypass_status.state == ACQ_FRAME, "bypass: FOE settled, QPSK goes to FRAME");
+    bypass_frame_status.locked = 1'b1;
+    step(2);
+    check(bypass_status.state == ACQ_LOCKED && bypass_cmd.locked, "bypass: locked");
+    eq_enable = 1'b0;
+    step(20);
+    check(eq_ticks == int'((eq_beats + BLOCK_BEATS - 1) / BLOCK_BEATS),
+          $sformatf("bypass: %0d ticks for %0d beats", eq_ticks, eq_beats));
+    check(tick_spacing_errors == 0, "bypass: ticks one block apart at the equalizer output");
+    check(eq_swaps == 0, "bypass: no bank swap on the way");
 
     if (errors == 0) begin
       $display("PASS tb_acq: %0d checks", checks);

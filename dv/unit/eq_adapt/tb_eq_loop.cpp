@@ -353,8 +353,9 @@ int main(int argc, char** argv) {
     from_port(dut->sym_o, sym_bits);
     const bool valid = meta_bits.get(meta::kValid, 1);
     const bool tag_ok = !expected.valid || meta_bits.get(meta::kTag, 32) == expected.tag;
-    if (valid != expected.valid || !tag_ok || dut->bank_swap_o != expected.bank_swap) {
-      if (mismatches < 10) std::printf("meta or swap mismatch at cycle %lld\n", static_cast<long long>(cycle));
+    if (valid != expected.valid || !tag_ok || dut->bank_swap_o != expected.bank_swap ||
+        dut->block_o != expected.block_start) {
+      if (mismatches < 10) std::printf("meta, swap or block mismatch at cycle %lld\n", static_cast<long long>(cycle));
       ++mismatches;
     }
     if (valid && expected.valid) {

@@ -20,6 +20,7 @@ module tb_eq_loop
     output meta_t          meta_o,
     output sym_beat_t      sym_o,
     output logic           bank_swap_o,
+    output logic           block_o,
     output logic           coef_load_o,
     output coef_bank_t     coef_o,
     output adapt_status_t  status_o
@@ -34,6 +35,7 @@ module tb_eq_loop
       .coef_load_i(coef_load_o),
       .coef_i     (coef_o),
       .bank_swap_o(bank_swap_o),
+      .block_o    (block_o),
       .meta_o     (meta_o),
       .sym_o      (sym_o)
   );

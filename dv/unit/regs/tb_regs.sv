@@ -41,7 +41,7 @@ module tb_regs;
       '{"CPR_WINDOW", 'h184, 10, 'h13F, 1},
       '{"CPR_FLOOR", 'h188, 0, 'hFFFF, 0},
       '{"CPR_RELATIVE_LEAK", 'h18C, 4, 'hF, 0},
-      '{"FRAME_THRESHOLD", 'h1A0, 'h00022830, 'h000F7F7F, 1},
+      '{"FRAME_THRESHOLD", 'h1A0, 'h00022130, 'h000F7F7F, 1},
       '{"SLIP_ENABLE", 'h1B0, 1, 'h1, 0},
       '{"DEMAP_CTRL", 'h1C0, 1, 'h1, 1},
       '{"DEMAP_SCALE", 'h1C4, 'h0A000A00, 'hFFFFFFFF, 1},

@@ -64,11 +64,12 @@ All figures are from the test build (4 lanes) unless a build is named. `make ci`
 |---|---|---|
 | Target (a), CPR phase-error std against Eq. 3 (16-QAM, σp² = 1e-3, L = 10, 20 dB, 995k symbols per point, CPR alone, not at the top level) | α 0.5: 0.0572 rad (+4.5 %), α 0.7: 0.0550 (+3.4 %), α 0.9: 0.0611 (+1.8 %), α 1: 0.0669 (+1.4 %) against 0.0548, 0.0531, 0.0600, 0.0660 | `make cpr-unit-full` |
 | Every V(k) against the finite-window Eq. 2 sum, and bit exact against the model (α 0.25 to 1, L 1 to 32, joint mode at 0, 45, 90, 180°, rewrites under traffic) | 26 of 26 cases pass | `make test-cpr` |
-| Target (d), slips corrected within two pilot periods, top level, 1,000 slips of both polarizations per run at the SNR of BER 1e-3 with the impairments of target (b) (seed 1) | QPSK at 9.80 dB: 1,992 of 2,000 slip events (99.6 %), 16-QAM at 16.54 dB: 1,982 of 2,000 (99.1 %), against 99 %. Seed 2 fails both (1,944 and 1,935) after a lock loss that follows slips inside two consecutive preambles | `make test-top-slip-target-qpsk`, `make test-top-slip-target-qam16` |
+| Target (d), slips corrected within two pilot periods, top level, 1,000 slips of both polarizations per run at the SNR of BER 1e-3 with the impairments of target (b) (seed 1) | QPSK at 9.80 dB: 1,994 of 2,000 slip events (99.7 %), 16-QAM at 16.54 dB: 1,982 of 2,000 (99.1 %), against 99 %. Seed 2 fails both (1,945 and 1,930) after a lock loss that follows slips inside two consecutive preambles | `make test-top-slip-target-qpsk`, `make test-top-slip-target-qam16` |
 | Slips corrected within two pilot periods, top level, 16-QAM at 18 dB | 24 of 24 | `make test-top-slips` |
 | Slips corrected within two pilot periods, frame and slip units alone, 2e-3 symbol error rate | 467 of 468 (4 lanes) | `make test-frame` |
 | Equalizer with its adaptation, and the frequency-offset unit, bit exact against their models at the top level | no differing beat, coefficient load or step in any top-level test (seed 1) | every `make test-top-*` |
 | End-to-end QPSK BER at 11 dB with every channel impairment (seed 1) | 5.5e-4 against a limit of 1.42e-3 (erfc curve 1.9e-4) | `make test-top-qpsk` |
+| Acquisition and QPSK BER with ``ADAPT_BYPASS`` set, 11 dB symbol SNR, raised-cosine pulses, no polarization rotation (seed 1) | locked after 31,256 symbols, BER 4.6e-4 against a limit of 1.42e-3 | `make test-top-bypass` |
 | End-to-end 16-QAM BER at 18 dB (seed 1) | 3.0e-3 against a limit of 1.05e-3, failing (see Known issues) | `make test-top-qam16` |
 | Gearbox and skid: order, no loss or duplication, tlast, progress | proved by k-induction at 4 lanes | `make formal` |
 | Float model against Eq. 3 at the target (a) points | within 2.5 % to 6.8 % | `make test-float` |
@@ -91,11 +92,10 @@ Tests that fail today stay in `make test` and are listed here; the test runner r
 - ``test-top-frontend-qam16``: the front-end cases (skew 0 and 16.25 samples, strong I/Q imbalance, offsets 0, ±1/10 and just inside ±1/8) all lock in 16-QAM but miss the BER limit (2.2e-3 to 4.7e-3 against 1.05e-3), the same 16-QAM shortfall. The same cases pass in QPSK.
 - ``test-top-relock``: the lock-lost flag is never set on the superframe during which lock was lost. Relock without reset works after a polarization jump, an SNR drop, false preambles and all-zero input.
 - ``test-top-dd-quadrants``: DD acquisition after each of the four preamble quadrants passes its BER checks, but after a slip behind quadrant 3 the adaptation error power reads 148 against a limit of 145.
-- Target (d) is met on seed 1 but missed on seed 2 (QPSK 1,944 and 16-QAM 1,935 of 2,000 slip events corrected, against 99 %): slips inside two consecutive preambles were followed by five preamble misses and a lock loss, and the output of the next 22 slips was dropped until relock. The cause is not diagnosed.
+- Target (d) is met on seed 1 but missed on seed 2 (QPSK 1,945 and 16-QAM 1,930 of 2,000 slip events corrected, against 99 %): slips at positions 35 and 28 of two consecutive preambles left both checks below the reset check threshold of 40, and the reset ``miss_limit`` of 2 dropped the lock, so the output of the next 22 slips was lost until relock. With the check threshold at 33 (``FRAME_THRESHOLD`` 0x00022130) there was no preamble miss or lock loss on either seed, and QPSK gave 1,987 and 16-QAM 1,979 of 2,000 on seed 2 (1,992 and 1,982 on seed 1), measured before the block tick of acquisition was moved to the equalizer output. The reset value has not been changed.
 - ``test-top-target-cpr``: target (a) at the top level (equalizer held at its centre spike, 16-QAM, σp² = 1e-3, L = 10, 20 dB, 10^6 symbols per point) misses with the default ingress loops, at 28 % to 63 % above Eq. 3. With the I/Q and AGC step shifts at 10 (``INGRESS_LOOP`` 0x000A0A0A) every point is within 5.5 %. The noise at the carrier recovery's input is 1.6 to 1.8 times the channel's and grows with the symbol amplitude, which points at jitter of the ingress loops.
 - ``test-top-target-ber``: target (b) misses with the default settings. BER 1e-3 falls at 19.10 dB for the block and 18.25 dB for the float model, a penalty of 0.85 dB against 0.3 dB. With the slower ingress loops above the penalty is −0.19 dB.
 - ``test-top-joint-r2``: joint mode from reset in 16-QAM with Y at 45 degrees (design review case R2). V_J differs from the model from tag 42724 (seed 1) and the BER is 2.11e-3 against 1.05e-3. Outside joint mode V_J also differs from the model from tag 360 in every top-level test, which drives no phasor there.
-- Setting ``ADAPT_BYPASS`` leaves acquisition in CMA, because its block ticks come from the equalizer's tap loads. Target (a) is therefore run with the taps held at the centre spike by ``ADAPT_MU`` = 0.
 - ``test-top-singular``: a channel with a 0.6 rad rotation and 6 dB loss on Y drives both outputs to one polarization (correlation 0.996), and the guard does not act because it is not built.
 - ``test-top-lock-rotation``: QPSK at 16 dB with a 45 degree polarization rotation and phase 90 degrees does not lock within 2^17 symbols (seed 1, two timeouts), and phase 0 locks only on the third attempt, after 126,936 symbols. At exactly 45 degrees CMA from the centre spike can take both outputs to one polarization (output correlation 0.994 to 0.998 in FRAME, against 0.03 on an attempt that locks). The frame unit then finds no lock and the FRAME timeout reseeds. The singularity guard that would re-seed the Y row is not built. At 11 dB the same rotations lock on the second attempt, after 81,176 and 77,016 symbols.
 - ``test-top-monitor-qpsk``, ``test-top-monitor-qam16``: the additive-noise estimate is 1.06 to 2.2 times the channel's σn² at every point, and the monitor's EVM path reads the same error power, so the chain adds noise ahead of the carrier recovery output. At the six other points the phase-noise estimate passes but reads 1.14 to 1.25 times the channel's σp², which points to phase jitter added in the chain as well.
