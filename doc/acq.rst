@@ -81,6 +81,13 @@ Rules that apply in every state, in this order of priority:
 #. A state with a nonzero timeout (TIMING to DD) that stays for that many
    clocks goes to TIMING with a reseed pulse and a ``timeout`` pulse. The TED
    keeps its lock, so TIMING passes in one clock when it still holds.
+#. ``adapt_status.singular_event`` sends the unit to CMA and restarts the
+   timer and the block counter, also when it is in CMA already. No reseed
+   pulse goes out, because the adaptation has already re-seeded the Y row
+   from the X row, and CMA is the state that converges that row blind onto
+   the other polarization. Leaving LOCKED this way gives a ``lock_lost``
+   pulse. The event comes only from unfrozen blocks, so it does not arise in
+   LOS or TIMING.
 
 ``cpr_joint_allowed`` is high only in LOCKED. It is withdrawn on loss of lock,
 on a reseed and on a row swap, all of which leave LOCKED first, so joint mode
@@ -208,8 +215,9 @@ Test
 
 ``make test-acq`` drives scripted status into the unit and checks each state,
 the reseed on leaving LOS, the swap handling, relock from FRAME, loss of lock
-on pilot errors, a FRAME timeout, loss of signal, the DD path, manual mode and
-the joint rule in every clock. It then takes each of the three lock losses
+on pilot errors, a FRAME timeout, loss of signal, the DD path, manual mode,
+the return to CMA on a guard event from LOCKED and from CMA, and the joint
+rule in every clock. It then takes each of the three lock losses
 from LOCKED (pilot errors at the rate of a polarization jump, four missed
 preambles, loss of signal) and checks the ``lock_lost`` pulse, that
 ``locked`` is withdrawn with it and stays low until the relock, the relock

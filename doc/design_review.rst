@@ -42,7 +42,17 @@ says whether that test exists and what it showed at the last run.
        whose determinant is the X row's DC energy.
      - Unit test of the determinant after a re-seed, and a top-level test
        with both outputs on one polarization that reaches lock.
-     - Not built. The guard is not in the adaptation unit.
+     - Built as in the fix, with the negated parts written as −A − 1 so that
+       the loaded Y row is exact. ``test-eq-adapt`` checks the guard bit for
+       bit against the model and, at each re-seed, that the DC determinant
+       equals the X row's DC energy and that the re-seed replaced a block
+       update. It passed with 790 re-seeds, 537 determinants checked and 253
+       skipped at a clamp. ``test-eq-loop`` checks that the guard stays
+       quiet on a healthy signal, fires once X drives both inputs, and that
+       Y converges again afterwards. It passed with no event on the healthy
+       signal, three events with X on both inputs and one more while Y
+       converged, after which both outputs reached 23.0 dB on different
+       polarizations. The top-level test is not written.
    * - 3
      - Joint carrier recovery summed X and Y terms whose phases differ by the
        equalizer's arbitrary output phase and by independent quarter-turn

@@ -2,7 +2,7 @@ Equalizer adaptation
 ====================
 
 The adaptation unit (``mkb_eq_adapt``) computes the taps of the MIMO
-equalizer. For every beat it forms an error for ``GRAD_LANES`` evenly spaced
+equalizer. For every beat it forms an error for the last ``GRAD_LANES``
 symbols per polarization, multiplies each error by the conjugate of the
 equalizer input samples that produced the symbol, and sums these products over
 a 64-symbol block. Once per block the taps are
@@ -14,8 +14,8 @@ The error is the constant-modulus (CMA) error, the radius-directed (RDE)
 error in 16-QAM, or the decision-directed (DD) error. CMA and RDE are formed
 from the equalizer output. The DD error is formed from the carrier recovery
 output and turned back to the equalizer output through every rotation between
-the two. The singularity guard is not built yet, and ``singular_event`` stays
-low.
+the two. A singularity guard checks every loaded bank and re-seeds the Y row
+from the X row when both outputs have converged onto one polarization.
 
 Conventions
 -----------
@@ -65,9 +65,11 @@ Symbols and blocks
 
 The errors come in two streams of beats: the equalizer stream at
 ``eq_out_meta_i`` for CMA and RDE, and the CPR stream at ``cpr_meta_i`` for
-DD. Of the ``LANES`` symbols of a beat, lanes *j*·S for
-*j* = 0 … ``GRAD_LANES`` − 1 are used, S being ``LANES``/``GRAD_LANES`` (1 in
-the test and small builds, 4 in the large build). A block is 64/``LANES``
+DD. Of the ``LANES`` symbols of a beat, lanes ``LANES`` − ``GRAD_LANES`` + *j*
+for *j* = 0 … ``GRAD_LANES`` − 1 are used: every lane in the test and small
+builds, and lanes 48 to 63 in the large build. Taking adjacent lanes at the end
+of the beat keeps their sample windows inside the beat, which the delay line
+below relies on. A block is 64/``LANES``
 consecutive valid beats (16, 4 or 1). Positions are counted on the valid
 beats of each stream exactly as in the equalizer: a restart beat is at
 position 0 and each later valid beat advances the position modulo the block
@@ -169,11 +171,42 @@ samples follow the equalizer's history rule, so samples before the most recent
 restart beat are zero. The sum is exact and fits ``GRAD_W`` bits.
 
 The unit keeps the equalizer input in a delay line of 128 beats, two banks of
-64 beats behind the 1R1W RAM wrapper (20,480, 81,920 and 327,680 bits in the
-test, small and large builds). Every valid input beat at ``eq_in_meta_i`` is
+64 beats behind the 1R1W RAM wrapper. Only the samples that a window reads are
+kept. The windows of a beat start at sample F = 2·(``LANES`` − ``GRAD_LANES``)
++ *c* − (NTAPS − 1) of the beat. Where F ≥ 0, samples F to 2·``LANES`` − 1 are
+stored and no sample of an earlier beat is needed. Where F < 0, the whole beat
+is stored and the last −F samples of the beats before it are kept as history,
+which the restart rule clears. Every valid input beat at ``eq_in_meta_i`` is
 written at address (tag / ``LANES``) mod 128, and the samples for a beat of
 either stream are read at the address of that beat's tag, so errors and
-samples are matched by tag and not by a counted delay. The RAM is written two
+samples are matched by tag and not by a counted delay.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - F
+     - Samples kept per beat and polarization
+     - Word (bits)
+     - Register-file macros (64 × 64)
+   * - test
+     - −13
+     - 8
+     - 320
+     - 10
+   * - small
+     - −8
+     - 32
+     - 1,280
+     - 40
+   * - large
+     - 83
+     - 45
+     - 1,800
+     - 58
+
+Each bank holds one word per beat in ⌈word / 64⌉ macros side by side. The
+large build needed 160 macros while every sample of the beat was stored. The RAM is written two
 clocks after the beat is on ``eq_in_meta_i`` and read when the beat is taken
 by the gradient. The beat must be in the RAM by then and not yet overwritten,
 so with contiguous beats an input beat must reach ``eq_in_meta_i`` between 123 clocks before and
@@ -236,6 +269,8 @@ the accumulators at the end of clock *t* + 1.
        spike.
    * - ``adapt_freeze`` high with a block's last beat
      - That block does not update.
+   * - Guard request pending at a block update
+     - Y row re-seeded from the X row in place of that block's update.
 
 When several writes fall in one clock the first row of this list wins, and a
 block update that meets a reseed, a row swap or bypass is dropped:
@@ -244,7 +279,8 @@ block update that meets a reseed, a row swap or bypass is dropped:
    spike, and bypass high otherwise holds the accumulators;
 #. a reseed rising gives the half-band seed;
 #. a row swap rising exchanges the rows;
-#. a block update applies if its freeze bit is clear.
+#. a block update whose freeze bit is clear re-seeds the Y row if a guard
+   request is pending and applies the update otherwise.
 
 The half-band seed is a low-pass filter with its cutoff at half the symbol
 rate, placed in the real parts of h\ :sub:`xx` and h\ :sub:`yy`. At distance
@@ -291,6 +327,70 @@ only the in-band response, which adapts quickly, is left to learn.
 Every write of the accumulators, whatever its source, is followed two clocks
 later by one clock of ``coef_load_o`` with ``coef_o`` holding the rounded
 accumulators. ``coef_o`` holds its value between loads.
+
+Singularity guard
+-----------------
+
+When both outputs converge onto one polarization the rows of the tap matrix
+become proportional and its determinant collapses. The guard judges every bank
+loaded into the equalizer by the determinant of the DC response, normalized
+by the energies of the two rows, and requests a re-seed of the Y row when it
+is small. Nothing is divided: the ratio is compared with the threshold by
+cross-multiplication.
+
+For a bank loaded in clock *t* with ``cfg_i.singular_enable`` set in that
+clock, with the threshold T = ``cfg_i.singular_threshold`` of that clock:
+
+   H\ :sub:`ab` = Σ\ :sub:`n` h\ :sub:`ab`\ [*n*], real and imaginary parts
+   summed separately over the 10-bit coefficients
+
+   M = the bitwise OR over the eight parts v of v, or of −v − 1 where v < 0
+
+   k = max(0, *b* − 6), *b* being the bit length of M
+
+   G\ :sub:`ab` = ⌊H\ :sub:`ab` / 2\ :sup:`k`\ ⌋, per part, so that
+   every part lies in −64 … 63
+
+   D = G\ :sub:`xx`·G\ :sub:`yy` − G\ :sub:`xy`·G\ :sub:`yx`
+
+   E\ :sub:`x` = \|G\ :sub:`xx`\|\ :sup:`2` + \|G\ :sub:`xy`\|\ :sup:`2`,
+   E\ :sub:`y` = \|G\ :sub:`yx`\|\ :sup:`2` + \|G\ :sub:`yy`\|\ :sup:`2`
+
+   the bank is singular when \|D\|\ :sup:`2` < ⌊T·E\ :sub:`x`·E\ :sub:`y` /
+   2\ :sup:`16`\ ⌋
+
+So T is the least ratio \|D\|\ :sup:`2` / (E\ :sub:`x`·E\ :sub:`y`) in
+units of 2\ :sup:`−16`, between 0 for independent rows and 1 for orthogonal
+ones. The common shift keeps the ratio, and the 7-bit parts resolve it to about
+2\ :sup:`−10`. A bank with a zero row is never singular. The judgement is
+known in clock *t* + 9 + ⌈log\ :sub:`2` NTAPS⌉ (13 for 9 and 15 taps), and a
+singular judgement raises a request in that clock.
+
+A rewrite of the accumulators other than a block update (centre spike, row
+swap or guard re-seed) at the end of clock *w* drops every request and every
+judgement not yet known, and the banks loaded in clocks *w* and *w* + 1 are
+not judged, because they still hold taps written before the rewrite. Bypass
+held high also drops a request. A request is kept through frozen blocks and
+acts at the next block update whose freeze bit is clear, including one in the
+clock in which the request is raised. The re-seed therefore always takes the
+place of a whole block's update and never falls inside a block. It writes
+
+   h\ :sub:`yx`\ [*n*] = −conj(h\ :sub:`xy`\ [NTAPS − 1 − *n*]),
+   h\ :sub:`yy`\ [*n*] = conj(h\ :sub:`xx`\ [NTAPS − 1 − *n*])
+
+into the accumulators, each negated part as −*A* − 1, and leaves the X row.
+−*A* − 1 rounds to exactly the negated coefficient, so the loaded Y row is the
+exact time-reversed and conjugated X row except where an X coefficient part
+is −512 or 511. The DC determinant of the loaded bank is then
+\|H\ :sub:`xx`\|\ :sup:`2` + \|H\ :sub:`xy`\|\ :sup:`2`, the DC energy of
+the X row, which is not zero while X carries a signal, so the guard does not
+fire again on that bank. ``status_o.singular_event`` is high for one clock with
+the ``coef_load_o`` that carries the re-seeded bank.
+
+Acquisition control answers the event by returning to its CMA state, since
+only blind CMA can pull the new Y row onto the other polarization. RDE, DD,
+the frequency-offset estimate and the frame search all assume two converged
+outputs.
 
 Update delay
 ------------
@@ -392,7 +492,7 @@ Status
      - ``bank_swap_i`` delayed by one clock: the equalizer output carries the
        first beat filtered by a new bank.
    * - ``singular_event``
-     - Always 0, the singularity guard is not built.
+     - High with the load of a bank that the singularity guard re-seeded.
    * - ``error_power``
      - Mean squared error of the last complete block.
 
@@ -413,7 +513,9 @@ Settings
    * - ``rde_radius_inner``, ``rde_radius_middle``, ``rde_radius_outer``
      - Ring radii of RDE, in ascending order.
    * - ``singular_threshold``
-     - Not used yet.
+     - Least normalized DC determinant of a bank, 2\ :sup:`16` is 1.0.
+   * - ``singular_enable``
+     - Turns the singularity guard on.
    * - ``bypass``
      - Identity taps and no adaptation while high. Acquisition control counts
        its blocks at the equalizer output and not from loads, so it goes on
@@ -483,10 +585,39 @@ Pipeline
    * - next
      - rounding, ``coef_load_o``
 
+.. list-table::
+   :header-rows: 1
+
+   * - Clock after the load
+     - Singularity guard
+   * - 1 to ⌈log\ :sub:`2` NTAPS⌉
+     - adder trees of the DC response
+   * - next
+     - common shift
+   * - next
+     - parts of G
+   * - next
+     - products of 7 × 7 bits
+   * - next 2
+     - D and the row energies
+   * - next
+     - squares of D, E\ :sub:`x`·E\ :sub:`y`
+   * - next
+     - \|D\|\ :sup:`2`, T times the two halves of E\ :sub:`x`·E\ :sub:`y`
+   * - next
+     - limit
+   * - next
+     - request
+
+The tap accumulator loop holds the leak shift, a carry-save stage and a
+carry-select adder of 33 bits, and the block sum of the gradient a carry-select
+adder, because a single ripple chain of that width misses the clock.
+
 The gradient takes 16·NTAPS·GRAD_LANES real multipliers (960 in the test
 build, 2,304 in the small build and 3,840 in the large build), the step size
 two per real accumulator, the CMA and RDE error 8·GRAD_LANES and the DD error
-16·GRAD_LANES, with one phasor table per used lane.
+16·GRAD_LANES, with one phasor table per used lane. The guard adds 16
+products of 7 × 7 bits, three of at most 16 × 16 bits and two of the threshold.
 
 Reset
 -----
@@ -494,8 +625,9 @@ Reset
 ``rst_ni`` and ``srst_i`` have the same effect. The accumulators return to the
 centre spike, ``coef_o`` to the reset bank without a load, the block
 positions to 0, the stream choice to the equalizer stream and
-``error_power`` to 0, and the registered commands clear, so a command held
-high through a reset rises again after it. Blocks, updates and
+``error_power`` to 0, guard requests and judgements to none, and the
+registered commands clear, so a command held high through a reset rises again
+after it. Blocks, updates and
 loads in flight are dropped: ``srst_i`` in clock *s* cancels every
 accumulator write due at the end of clock *s* or later and every load or
 ``error_power`` change due in clock *s* + 1 or later.
@@ -559,13 +691,20 @@ top-level test (see the design overview).
 
 ``test-eq-adapt`` drives the unit alone and compares it every clock with a
 C++ model written from this chapter: ``coef_load_o``, every coefficient of
-``coef_o``, ``error_power`` and ``bank_swap``. The stimulus is random on a
+``coef_o``, ``error_power``, ``bank_swap`` and ``singular_event``. The stimulus is random on a
 fixed seed: runs of valid beats separated by gaps of 1 to 80 clocks, input
 samples with full-scale outliers, output and CPR symbols near QPSK or 16-QAM
 points with outliers up to full scale, random decisions, carrier phasors,
 quadrants and NCO phases, changes of mode, modulation, radii, step size and
-leakage, freeze, reseed pulses and held reseeds, row swaps, bypass windows
-and software resets in mid-traffic. The equalizer stream follows the input by
+leakage, freeze, reseed pulses and held reseeds, row swaps, bypass windows,
+guard thresholds from 0 to 65,535 with the guard turned on and off, and
+software resets in mid-traffic. The random banks are often singular, so the
+guard re-seeds hundreds of times a run. At every ``singular_event`` the
+testbench also checks, apart from the model, that a block's last beat was on
+``eq_out_meta_i`` P clocks earlier or on ``cpr_meta_i`` P\ :sub:`DD` clocks
+earlier, and that the DC determinant of the loaded bank, computed in full
+precision, equals the X row's DC energy. The second check is skipped for a
+bank whose negated X parts include −512 or 511. The equalizer stream follows the input by
 9 clocks and the CPR stream by 91 (98 and 106 in the small and large
 builds). Runs with the equalizer stream 1 to 123
 clocks behind and the CPR stream 20 to 121 clocks behind pass as well, and
@@ -588,7 +727,14 @@ equalizer written from its chapter. The test passes when both outputs reach a
 SINR of at least 15 dB on different polarizations over blocks 300 to 339,
 again after the row swap with the outputs exchanged, and when over blocks 600
 to 639 both z reach 15 dB on the same sources with a DD ``error_power`` below
-205 (0.05).
+205 (0.05). The guard is on with a threshold of 1,024 throughout and must not
+fire up to block 647. From block 648 the X input is fed to both inputs and the
+leak shift is 4 for 160 blocks, so the rows decay onto one polarization. The
+guard must fire in that time, every event must follow a block's last beat by
+P clocks, and the loaded bank's DC determinant must equal the X row's DC
+energy and be positive. From block 808 the dual-polarization input returns
+with no leakage, and over the last 40 of 240 blocks both outputs must again
+reach 15 dB on different polarizations.
 
 .. list-table::
    :header-rows: 1
@@ -596,23 +742,31 @@ to 639 both z reach 15 dB on the same sources with a DD ``error_power`` below
    * - Test
      - Build
      - Last result
-   * - ``test-eq-adapt``, 200,000 clocks, seeds 1 to 3
+   * - ``test-eq-adapt``, 200,000 clocks, seed 1
      - test
-     - pass, about 11,500 blocks (about 4,200 of them DD) and 5,800 to 6,200
-       loads per seed, no mismatch
+     - pass, 11,586 blocks (3,912 DD), 6,175 loads, 5,204 banks judged,
+       790 guard re-seeds, 537 determinants checked and 253 skipped at a
+       clamp, no mismatch
    * - ``test-eq-adapt``, 100,000 clocks, CPR stream 98 clocks behind
      - small
-     - pass, 23,774 blocks (6,732 DD) and 10,165 loads, no mismatch
+     - pass before the guard, 23,774 blocks (6,732 DD) and 10,165 loads, no
+       mismatch. Not run since.
    * - ``test-eq-adapt``, 50,000 clocks, CPR stream 106 clocks behind
      - large
-     - pass, 47,629 blocks (13,435 DD) and 21,365 loads, no mismatch
+     - pass, 47,782 blocks (16,381 DD), 24,473 loads, 291 guard re-seeds,
+       135 determinants checked and 156 skipped at a clamp, no mismatch
    * - ``test-eq-loop``
      - test
-     - pass, 21.6 and 21.5 dB over blocks 300 to 339 (4.8 and 5.0 dB with
+     - pass, 21.3 and 21.5 dB over blocks 300 to 339 (5.6 and 4.6 dB with
        the reset bank), 15 dB first reached over blocks 30 to 39 and again
-       over blocks 130 to 139 after the software reset, 21.5 and 21.5 dB
-       after the row swap, z at 21.4 and 21.4 dB with ``error_power`` 29 at
-       the end of DD, 10,328 beats and 638 swaps without a mismatch
+       over blocks 130 to 139 after the software reset, 21.4 and 21.8 dB
+       after the row swap, z at 21.3 and 21.6 dB with ``error_power`` 28 at
+       the end of DD. No guard event up to block 647, events at blocks 698,
+       735 and 773 with X on both inputs and at block 908 while Y converged
+       again, each on a block end with the DC determinant equal to the X
+       row's DC energy (25,166, 24,006, 27,844 and 92,606). 23.0 and 23.0 dB
+       on different polarizations over blocks 1,008 to 1,047. 16,728 beats and
+       1,036 swaps without a mismatch
 
 The loop test runs on the test build only. The DD check relies on the
 harness stand-in, not on the real frequency-offset unit and carrier recovery.
@@ -625,5 +779,8 @@ line finds its beat written and not yet overwritten, that the first valid beat
 of each stream after an invalid one restarts, that the CPR stream's tags step
 by ``LANES``, that no beat enters the gradient while the history is rebuilt
 after a switch, that a finished gradient comes with a block's last beat, that
-every load follows an accumulator write, and that the valid, command and load
-bits are never unknown.
+every load follows an accumulator write, that a guard re-seed replaces a block
+update and is loaded, that bypass drops a guard request, that a flush clears
+the guard's judgements, that \|D\|\ :sup:`2` never exceeds
+E\ :sub:`x`·E\ :sub:`y`, and that the valid, command and load bits are never
+unknown.

@@ -201,3 +201,84 @@ The paths below still fail at least one figure.
    ideal clocks the worst paths are a CORDIC iteration in the tentative
    carrier recovery (−467 ps, one add of 28 bits) and the products of the
    equalizer FIR (−429 ps), both before buffering.
+
+Equalizer adaptation
+--------------------
+
+The adaptation unit was synthesized alone after the singularity guard, the
+reduced delay line and the changes below. The figures follow the conventions
+of the results above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit, build
+     - Cells
+     - Registers
+     - Macros
+     - Area
+     - Worst slack, ideal clocks
+     - Slack, layout estimate
+     - Target
+   * - ``mkb_eq_adapt``, test
+     - 674,155
+     - 85,374
+     - 10
+     - 103,317
+     - −516
+     - −52
+     - ``make synth SYNTH_BUILD=test SYNTH_TOP=mkb_eq_adapt``
+   * - ``mkb_eq_adapt``, large
+     - 1,918,936
+     - 266,630
+     - 58
+     - 308,369
+     - −914
+     - −127
+     - ``make synth SYNTH_BUILD=large SYNTH_TOP=mkb_eq_adapt``
+
+The delay line of the large build takes 58 register-file macros, against 160
+when it kept every sample, and the test build's 10 macros are unchanged. A run
+took 3 minutes at the test build and 8 minutes at the large build, with a
+peak of 7.3 GB. A first large run was killed for lack of memory while other
+jobs shared the machine.
+
+Before the changes the unit alone at the test build gave 659,949 cells,
+83,008 registers, an area of 101,287, −446 ps by ideal clocks and −28 ps by
+the layout estimate, on the path from the leak shift register through the
+barrel shift and the tap sum into the tap accumulators.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Path
+     - Change
+   * - ``mkb_eq_adapt_update``
+     - The tap accumulator loop (leak shift, three-operand sum, saturation)
+       was mapped to one ripple chain of 33 full adders.
+     - The sum is a carry-save stage and a carry-select adder, the saturation
+       is taken from the two top bits, and the leak enable is a register of
+       its own. The result is unchanged.
+   * - ``mkb_eq_adapt_update``
+     - The step size came from the shared block pipeline register straight
+       into 240 multipliers.
+     - The step size is taken one clock earlier and registered in the update
+       module, so the latency is unchanged.
+   * - ``mkb_eq_adapt_grad``
+     - The block sum of each gradient tap was one ripple chain of
+       ``GRAD_W`` bits.
+     - A carry-select adder of the same result.
+
+After these changes the accumulator loop and the block sum are no longer
+among the four worst paths of the estimate. The latest path runs from the
+step size register to the μ·g products at both builds (−52 ps at the test
+build in the run above, −1 ps in an earlier run of the same update logic,
+−127 ps at the large build). The products are 16 × 16 and 17 × 17 bits, at
+the budget, and the excess is the fan-out of one 16-bit register to 240
+multipliers, which takes about 450 ps with its buffers. Splitting the step
+size into two 8-bit halves with one more clock of delay gave −70 ps at the
+test build, because the fan-out stays, so it was not kept. Synthesis joins
+copies of the register written in the RTL, so copies would have to come from
+synthesis itself, or the multiply would need a carry-save pipeline stage and
+one clock more of update delay. Neither was done.

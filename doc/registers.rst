@@ -136,7 +136,7 @@ from flops without further delay.
      - The acquisition control's ``relock`` pulse.
    * - 7
      - SINGULAR
-     - A singularity-guard event of the adaptation.
+     - A singularity-guard re-seed of the adaptation (``singular_event``).
    * - 8
      - ACQ_TIMEOUT
      - An acquisition state timed out.
@@ -391,10 +391,10 @@ test, small and large builds.
      - 
    * - ``ADAPT_SINGULAR``
      - 0x15C
-     - [15:0] singular_threshold
-     - 0
+     - [15:0] singular_threshold, [16] singular_enable
+     - 0x00010400
      - no
-     - 
+     - Singularity guard, threshold in units of 2\ :sup:`−16`.
    * - ``FOE_LEAK``
      - 0x160
      - [3:0]

@@ -155,6 +155,8 @@
 #define MKB_CPR_ALPHA_ONE         0x8000u
 #define MKB_CPR_WINDOW_MAX        32u
 #define MKB_CPR_JOINT             (1u << 8)
+#define MKB_ADAPT_SINGULAR_THRESHOLD(v) ((v) & 0xFFFFu)
+#define MKB_ADAPT_SINGULAR_ENABLE (1u << 16)
 #define MKB_FOE_STEP_OVERRIDE     (1u << 31)
 #define MKB_DEMAP_OVERRIDE        (1u << 0)
 #define MKB_ACQ_MANUAL            (1u << 0)

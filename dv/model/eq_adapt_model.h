@@ -78,6 +78,8 @@ struct Controls {
   bool reseed = false;
   bool swap_rows = false;
   bool bypass = false;
+  bool singular_enable = false;
+  int64_t singular_threshold = 0;
 };
 
 inline int64_t sat(int64_t value, int width) {
@@ -100,11 +102,16 @@ class EqAdaptModel {
   static constexpr int kPowerDelay = 5 + kLog4GradLanes;
   static constexpr int kLoadDelay = 2;
   static constexpr int kPrimeBeats = (kNtaps - 1 - kCentreOffset + kSamples - 1) / kSamples;
+  static constexpr int kGuardLatency = 9 + log2_exact(2 * kNtaps - 1);
+  static constexpr int kGuardNormW = 7;
 
   EqAdaptModel() { reset(); }
 
   // outputs expected in the current cycle
   bool load() const { return load_now_; }
+  bool singular() const { return singular_now_; }
+  int64_t guard_evaluations() const { return guard_evaluations_; }
+  int64_t guard_findings() const { return guard_findings_; }
   const Bank& coef() const { return coef_now_; }
   int64_t power() const { return power_now_; }
   int64_t cycle_count() const { return cycle_; }
@@ -119,6 +126,7 @@ class EqAdaptModel {
     merge();
     queue_beats(out, cpr, ctl);
     write_taps(ctl);
+    guard_evaluate(ctl);
     if (srst) soft_reset();
     ++cycle_;
     publish();
@@ -198,6 +206,7 @@ class EqAdaptModel {
     taps_ = spike_taps();
     coef_now_ = round_bank(taps_);
     load_now_ = false;
+    singular_now_ = false;
     power_now_ = 0;
     clear_pipeline();
   }
@@ -209,6 +218,10 @@ class EqAdaptModel {
     updates_.clear();
     loads_.clear();
     powers_.clear();
+    guard_results_.clear();
+    reseed_events_.clear();
+    guard_pending_ = false;
+    rewrite_now_ = rewrite_prev_ = false;
     reseed_q_ = swap_q_ = bypass_q_ = false;
     reseed_prev_q_ = swap_prev_q_ = bypass_prev_q_ = false;
     eq_position_ = cpr_position_ = 0;
@@ -305,7 +318,7 @@ class EqAdaptModel {
       eq.tag = out.tag;
       for (int index = 0; index < kGradLanes; ++index)
         for (int pol = 0; pol < kPols; ++pol)
-          eq.error[index][pol] = error_of(out.sym[pol][index * kGradStride], ctl);
+          eq.error[index][pol] = error_of(out.sym[pol][kGradFirstLane + index], ctl);
     }
     eq.mu = ctl.mu;
     eq.leak_shift = ctl.leak_shift;
@@ -325,7 +338,7 @@ class EqAdaptModel {
       dd.tag = cpr.tag;
       for (int index = 0; index < kGradLanes; ++index)
         for (int pol = 0; pol < kPols; ++pol)
-          dd.error[index][pol] = dd_error_of(cpr, pol, index * kGradStride, ctl.qam16);
+          dd.error[index][pol] = dd_error_of(cpr, pol, kGradFirstLane + index, ctl.qam16);
     }
     dd.mu = ctl.mu;
     dd.leak_shift = ctl.leak_shift;
@@ -374,7 +387,7 @@ class EqAdaptModel {
     if (found == inputs_.end()) missing_input_ = true;
 
     for (int lane_index = 0; lane_index < kGradLanes; ++lane_index) {
-      const int lane = lane_index * kGradStride;
+      const int lane = kGradFirstLane + lane_index;
       const int64_t symbol = static_cast<int64_t>(beat.tag) + lane;
       for (int pol = 0; pol < kPols; ++pol) {
         const int64_t short_re = floor_shift(beat.error[lane_index][pol].re, 4);
@@ -428,31 +441,46 @@ class EqAdaptModel {
     const bool reseed_rise = reseed_q_ && !reseed_prev_q_;
     const bool swap_rise = swap_q_ && !swap_prev_q_;
     auto due = updates_.find(cycle_);
+    auto finding = guard_results_.find(cycle_);
+    const bool request = guard_pending_ || (finding != guard_results_.end() && finding->second);
+    if (finding != guard_results_.end()) guard_results_.erase(finding);
     bool written = false;
+    bool rewrite = false;
+    bool guard_written = false;
     if (bypass_q_) {
       if (bypass_rise || reseed_rise) {
         taps_ = spike_taps();
-        written = true;
+        written = rewrite = true;
       }
     } else if (reseed_rise) {
       taps_ = lowpass_taps();
-      written = true;
+      written = rewrite = true;
     } else if (swap_rise) {
       const Bank old = taps_;
       taps_[0] = old[2];
       taps_[2] = old[0];
       taps_[1] = old[3];
       taps_[3] = old[1];
-      written = true;
+      written = rewrite = true;
     } else if (due != updates_.end() && !due->second.freeze) {
-      apply_update(due->second);
+      if (request) {
+        reseed_from_x_row();
+        guard_written = rewrite = true;
+      } else {
+        apply_update(due->second);
+      }
       written = true;
     }
+    guard_pending_ = request && !rewrite && !bypass_q_;
+    rewrite_prev_ = rewrite_now_;
+    rewrite_now_ = rewrite;
+    if (rewrite) guard_results_.clear();
     if (due != updates_.end()) updates_.erase(due);
     if (written) {
       loads_[cycle_ + kLoadDelay] = round_bank(taps_);
       ++writes_;
     }
+    if (guard_written) reseed_events_[cycle_ + kLoadDelay] = true;
     reseed_prev_q_ = reseed_q_;
     swap_prev_q_ = swap_q_;
     bypass_prev_q_ = bypass_q_;
@@ -461,8 +489,61 @@ class EqAdaptModel {
     bypass_q_ = ctl.bypass;
   }
 
+  // Y row from the X row: h_yx[n] = -conj(h_xy[N-1-n]), h_yy[n] = conj(h_xx[N-1-n]),
+  // negating by the complement -A - 1
+  void reseed_from_x_row() {
+    for (int tap = 0; tap < kNtaps; ++tap) {
+      const Cplx& xx = taps_[0][kNtaps - 1 - tap];
+      const Cplx& xy = taps_[1][kNtaps - 1 - tap];
+      taps_[2][tap] = Cplx{-xy.re - 1, xy.im};
+      taps_[3][tap] = Cplx{xx.re, -xx.im - 1};
+    }
+  }
+
+  // a loaded bank is judged singular when the normalized DC determinant is small
+  static bool judge_singular(const Bank& coef, int64_t threshold) {
+    int64_t dc[4][2] = {};
+    for (int filter = 0; filter < 4; ++filter) {
+      for (int tap = 0; tap < kNtaps; ++tap) {
+        dc[filter][0] += coef[filter][tap].re;
+        dc[filter][1] += coef[filter][tap].im;
+      }
+    }
+    int64_t ored = 0;
+    for (auto& filter : dc)
+      for (int64_t value : filter) ored |= value < 0 ? -value - 1 : value;
+    int length = 0;
+    while ((ored >> length) != 0) ++length;
+    const int shift = length > kGuardNormW - 1 ? length - (kGuardNormW - 1) : 0;
+    int64_t n[4][2];
+    for (int filter = 0; filter < 4; ++filter)
+      for (int part = 0; part < 2; ++part) n[filter][part] = floor_shift(dc[filter][part], shift);
+    const int64_t det_re = (n[0][0] * n[3][0] - n[0][1] * n[3][1]) - (n[1][0] * n[2][0] - n[1][1] * n[2][1]);
+    const int64_t det_im = (n[0][0] * n[3][1] + n[0][1] * n[3][0]) - (n[1][0] * n[2][1] + n[1][1] * n[2][0]);
+    const int64_t energy_x = n[0][0] * n[0][0] + n[0][1] * n[0][1] + n[1][0] * n[1][0] + n[1][1] * n[1][1];
+    const int64_t energy_y = n[2][0] * n[2][0] + n[2][1] * n[2][1] + n[3][0] * n[3][0] + n[3][1] * n[3][1];
+    const int64_t limit = (threshold * energy_x * energy_y) >> 16;
+    return det_re * det_re + det_im * det_im < limit;
+  }
+
+  // The bank loaded in this cycle is judged unless a rewrite of the
+  // accumulators in this or the previous cycle made it stale.
+  void guard_evaluate(const Controls& ctl) {
+    if (!load_now_ || !ctl.singular_enable || rewrite_now_ || rewrite_prev_) return;
+    const bool singular = judge_singular(coef_now_, ctl.singular_threshold);
+    guard_results_[cycle_ + kGuardLatency] = singular;
+    ++guard_evaluations_;
+    guard_findings_ += singular;
+  }
+
   void publish() {
     load_now_ = false;
+    singular_now_ = false;
+    auto event = reseed_events_.find(cycle_);
+    if (event != reseed_events_.end()) {
+      singular_now_ = true;
+      reseed_events_.erase(event);
+    }
     if (coef_next_override_) {
       coef_now_ = round_bank(spike_taps());
       power_now_ = 0;
@@ -492,7 +573,15 @@ class EqAdaptModel {
   Bank taps_{};
   Bank coef_now_{};
   bool load_now_ = false;
+  bool singular_now_ = false;
   int64_t power_now_ = 0;
+  int64_t guard_evaluations_ = 0;
+  int64_t guard_findings_ = 0;
+  std::map<int64_t, bool> guard_results_;
+  std::map<int64_t, bool> reseed_events_;
+  bool guard_pending_ = false;
+  bool rewrite_now_ = false;
+  bool rewrite_prev_ = false;
   bool coef_next_override_ = false;
 
   std::map<uint32_t, StoredBeat> inputs_;

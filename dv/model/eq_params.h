@@ -22,7 +22,8 @@ constexpr int kPols = 2;
 constexpr int kSamples = 2 * kLanes;
 constexpr int kBlockLen = 64;
 constexpr int kBlockBeats = kBlockLen / kLanes;
-constexpr int kGradStride = kLanes / kGradLanes;
+// the gradient takes the last GRAD_LANES lanes of each beat
+constexpr int kGradFirstLane = kLanes - kGradLanes;
 constexpr int kGradPerBlock = kGradLanes * kBlockBeats;
 constexpr int kLogGradLanes = log2_exact(kGradLanes);
 constexpr int kLog4GradLanes = log2_exact(4 * kGradLanes);

@@ -81,12 +81,15 @@ module mkb_acq
 
   logic timed_out;
   logic blocks_done;
+  logic guard_restart;
   logic dd_used;
   logic pilot_failed;
 
   assign timed_out = timeout_limit != '0 && timer_q >= timeout_limit;
   assign blocks_done = blocks_q >= block_limit;
   assign dd_used = cfg_i.dd_blocks != '0;
+  assign guard_restart = adapt_status_i.singular_event && !cfg_i.manual && !ingress_status_i.los &&
+      !timed_out;
 
   // pilot error rate over a window of pilot beats
   logic [PILOT_COUNT_W-1:0] pilot_count_q;
@@ -146,6 +149,14 @@ module mkb_acq
       swap_wait_d = 1'b0;
       reseed_d = 1'b1;
       timeout_d = 1'b1;
+    end else if (adapt_status_i.singular_event) begin
+      // the re-seeded Y row has no source yet, and only CMA converges it blind
+      state_d = ACQ_CMA;
+      swap_wait_d = 1'b0;
+      if (state_q == ACQ_LOCKED) begin
+        lock_lost_d = 1'b1;
+        lost_d = 1'b1;
+      end
     end else begin
       case (state_q)
         ACQ_LOS: begin
@@ -239,7 +250,7 @@ module mkb_acq
       lock_lost_q <= lock_lost_d;
       relock_q <= relock_d;
 
-      if (state_d != state_q || reseed_d) begin
+      if (state_d != state_q || reseed_d || guard_restart) begin
         timer_q  <= '0;
         blocks_q <= '0;
       end else begin
@@ -311,5 +322,6 @@ module mkb_acq
   `MKB_ASSERT(locked_left_with_pulse,
               state_q == ACQ_LOCKED && state_d != ACQ_LOCKED && !cfg_i.manual && !srst_i |->
               lock_lost_d, clk_i, rst_ni)
+  `MKB_ASSERT(guard_returns_to_cma, guard_restart |-> state_d == ACQ_CMA, clk_i, rst_ni)
 
 endmodule

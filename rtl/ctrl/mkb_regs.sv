@@ -422,6 +422,7 @@ module mkb_regs
     cfg_o.adapt.rde_radius_middle = active_q[SET_ADAPT_RDE_MIDDLE][15:0];
     cfg_o.adapt.rde_radius_outer = active_q[SET_ADAPT_RDE_OUTER][15:0];
     cfg_o.adapt.singular_threshold = active_q[SET_ADAPT_SINGULAR][15:0];
+    cfg_o.adapt.singular_enable = active_q[SET_ADAPT_SINGULAR][SINGULAR_ENABLE_BIT];
 
     cfg_o.foe.leak_shift = active_q[SET_FOE_LEAK][3:0];
     cfg_o.foe.ring_inner_low = active_q[SET_FOE_RING_INNER][15:0];

@@ -26,10 +26,7 @@ module mkb_eq_adapt
     input  decision_beat_t cpr_decision_i,
     input  phasor_beat_t   cpr_phasor_i,
     input  logic           bank_swap_i,
-    // singular_threshold is for the singularity guard, not built yet
-    /* verilator lint_off UNUSEDSIGNAL */
     input  adapt_cfg_t     cfg_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  modulation_e    modulation_i,
     // the command word also carries the commands of other units
     /* verilator lint_off UNUSEDSIGNAL */
@@ -114,6 +111,10 @@ module mkb_eq_adapt
   logic swap_rows;
   logic [POWER_OUT_W-1:0] error_power;
   logic bank_swap_q;
+  logic guard_singular;
+  logic rewrite;
+  logic rewrite_q;
+  logic reseeded;
 
   // block positions of the two error streams
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -194,7 +195,7 @@ module mkb_eq_adapt
     radii_q <= radii;
     for (int lane = 0; lane < GRAD_LANES; lane++) begin
       for (int pol = 0; pol < POLS; pol++) begin
-        sym_q[lane][pol] <= eq_out_sym_i[pol][GRAD_STRIDE*lane];
+        sym_q[lane][pol] <= eq_out_sym_i[pol][GRAD_FIRST_LANE+lane];
       end
     end
   end
@@ -323,20 +324,49 @@ module mkb_eq_adapt
   assign seed = (bypass_q && !bypass_prev_q) || (reseed_q && !reseed_prev_q);
   assign swap_rows = swap_rows_q && !swap_rows_prev_q;
 
+  // the update registers the step size one clock ahead of the gradient
   mkb_eq_adapt_update u_update (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .srst_i      (srst_i),
       .done_i      (gradient_done),
       .gradient_i  (gradient),
-      .mu_i        (merged_q[UPDATE_STAGE].mu),
+      .mu_i        (merged_q[UPDATE_STAGE-1].mu),
       .leak_shift_i(merged_q[UPDATE_STAGE].leak_shift),
       .freeze_i    (merged_q[UPDATE_STAGE].freeze),
       .seed_i      (seed),
       .swap_rows_i (swap_rows),
       .hold_i      (bypass_q),
+      .guard_i     (guard_singular),
+      .rewrite_o   (rewrite),
       .coef_load_o (coef_load_o),
-      .coef_o      (coef_o)
+      .coef_o      (coef_o),
+      .reseeded_o  (reseeded)
+  );
+
+  // singularity guard on every loaded bank
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rewrite_q <= 1'b0;
+    end else if (srst_i) begin
+      rewrite_q <= 1'b0;
+    end else begin
+      rewrite_q <= rewrite;
+    end
+  end
+
+  // A rewrite of the accumulators makes every evaluation in flight stale, and
+  // so does the load in the clock after it, which still carries the old bank.
+  mkb_eq_guard u_guard (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .srst_i     (srst_i),
+      .flush_i    (rewrite || rewrite_q),
+      .load_i     (coef_load_o),
+      .coef_i     (coef_o),
+      .enable_i   (cfg_i.singular_enable),
+      .threshold_i(cfg_i.singular_threshold),
+      .singular_o (guard_singular)
   );
 
   // status
@@ -361,7 +391,11 @@ module mkb_eq_adapt
     end
   end
 
-  assign status_o = '{singular_event: 1'b0, bank_swap: bank_swap_q, error_power: error_power};
+  assign status_o = '{
+          singular_event: reseeded,
+          bank_swap: bank_swap_q,
+          error_power: error_power
+      };
 
   `MKB_ASSERT_INIT(lanes_divide, LANES % GRAD_LANES == 0)
   `MKB_ASSERT(gradient_done_aligned, gradient_done |-> merged_q[UPDATE_STAGE].last, clk_i, rst_ni)

@@ -61,7 +61,7 @@ module mkb_eq_adapt_dd
   end
 
   for (genvar lane = 0; lane < GRAD_LANES; lane++) begin : g_lane
-    localparam int unsigned SOURCE = GRAD_STRIDE * lane;
+    localparam int unsigned SOURCE = GRAD_FIRST_LANE + lane;
 
     logic [NCO_PHASOR_W-1:0] lane_phase_q;
     phasor_t nco_phasor;
@@ -169,6 +169,6 @@ module mkb_eq_adapt_dd
     end
   end
 
-  `MKB_ASSERT_INIT(lane_phase_fits, GRAD_STRIDE * (GRAD_LANES - 1) < (1 << NCO_W))
+  `MKB_ASSERT_INIT(lane_phase_fits, LANES - 1 < (1 << NCO_W))
 
 endmodule

@@ -28,6 +28,23 @@ module mkb_eq_adapt_grad
   typedef logic signed [GRAD_PRODUCT_W-1:0] product_t;
   typedef logic signed [GRAD_TERM_W-1:0] term_t;
   typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic signed [GRAD_W-1:0] grad_value_t;
+
+  localparam int unsigned GRAD_LOW_W = GRAD_W / 2;
+
+  // written as a carry-select adder, because a single ripple chain over the
+  // gradient width misses the clock
+  function automatic grad_value_t accumulate(grad_value_t total, sum_t term);
+    grad_value_t addend;
+    logic [GRAD_LOW_W:0] low;
+    logic [GRAD_W-GRAD_LOW_W-1:0] high_carry_clear;
+    logic [GRAD_W-GRAD_LOW_W-1:0] high_carry_set;
+    addend = GRAD_W'(term);
+    low = {1'b0, total[GRAD_LOW_W-1:0]} + {1'b0, addend[GRAD_LOW_W-1:0]};
+    high_carry_clear = total[GRAD_W-1:GRAD_LOW_W] + addend[GRAD_W-1:GRAD_LOW_W];
+    high_carry_set = total[GRAD_W-1:GRAD_LOW_W] + addend[GRAD_W-1:GRAD_LOW_W] + 1'b1;
+    return {low[GRAD_LOW_W] ? high_carry_set : high_carry_clear, low[GRAD_LOW_W-1:0]};
+  endfunction
 
   logic [DELAY-1:0] valid_q;
   logic [DELAY-1:0] first_q;
@@ -118,8 +135,12 @@ module mkb_eq_adapt_grad
               gradient_o[POLS*out+in][tap].re <= GRAD_W'(sum_re);
               gradient_o[POLS*out+in][tap].im <= GRAD_W'(sum_im);
             end else begin
-              gradient_o[POLS*out+in][tap].re <= gradient_o[POLS*out+in][tap].re + GRAD_W'(sum_re);
-              gradient_o[POLS*out+in][tap].im <= gradient_o[POLS*out+in][tap].im + GRAD_W'(sum_im);
+              gradient_o[POLS*out+in][tap].re <= accumulate(
+                  gradient_o[POLS*out+in][tap].re, sum_re
+              );
+              gradient_o[POLS*out+in][tap].im <= accumulate(
+                  gradient_o[POLS*out+in][tap].im, sum_im
+              );
             end
           end
         end

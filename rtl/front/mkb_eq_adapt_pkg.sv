@@ -5,8 +5,8 @@ package mkb_eq_adapt_pkg;
   // beats and blocks
   localparam int unsigned BLOCK_BEATS = BLOCK_LEN / LANES;
   localparam int unsigned POSITION_W = (BLOCK_BEATS > 1) ? $clog2(BLOCK_BEATS) : 1;
-  localparam int unsigned GRAD_STRIDE = LANES / GRAD_LANES;
   localparam int unsigned GRAD_PER_BLOCK = GRAD_LANES * BLOCK_BEATS;
+  localparam int unsigned GRAD_FIRST_LANE = LANES - GRAD_LANES;
 
   // equalizer window, as in the filter
   localparam int unsigned CENTRE_OFFSET = ((NTAPS - 1) / 2) % 2;

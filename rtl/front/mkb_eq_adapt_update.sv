@@ -18,8 +18,11 @@ module mkb_eq_adapt_update
     input  logic                        seed_i,
     input  logic                        swap_rows_i,
     input  logic                        hold_i,
+    input  logic                        guard_i,
+    output logic                        rewrite_o,
     output logic                        coef_load_o,
-    output coef_bank_t                  coef_o
+    output coef_bank_t                  coef_o,
+    output logic                        reseeded_o
 );
 
   localparam int unsigned LOW_W = 16;
@@ -28,6 +31,8 @@ module mkb_eq_adapt_update
   localparam int unsigned PRODUCT_LOW_W = LOW_W + MU_W;
   localparam int unsigned STEP_FULL_W = PRODUCT_HIGH_W + LOW_W - MU_SHIFT + 1;
   localparam int unsigned NEXT_W = TAP_W + 1;
+  localparam int unsigned LOW_SUM_W = NEXT_W / 2;
+  localparam int unsigned HIGH_SUM_W = NEXT_W - LOW_SUM_W;
   localparam int unsigned ROUNDED_W = COEF_W + 2;
   localparam logic signed [STEP_FULL_W-1:0] STEP_MAX = STEP_FULL_W'({1'b0, {(TAP_W - 1) {1'b1}}});
   localparam logic signed [STEP_FULL_W-1:0] STEP_MIN = -STEP_FULL_W'({1'b1, {(TAP_W - 1) {1'b0}}});
@@ -36,11 +41,12 @@ module mkb_eq_adapt_update
   localparam logic signed [TAP_W-1:0] TAP_ONE = COEF_ONE << TAP_FRAC;
   localparam logic signed [ROUNDED_W-1:0] COEF_MAX = ROUNDED_W'((1 << (COEF_W - 1)) - 1);
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     WRITE_HOLD,
     WRITE_UPDATE,
     WRITE_SEED,
-    WRITE_SWAP_ROWS
+    WRITE_SWAP_ROWS,
+    WRITE_GUARD
   } write_e;
 
   typedef logic signed [PRODUCT_HIGH_W-1:0] product_high_t;
@@ -59,19 +65,59 @@ module mkb_eq_adapt_update
     return value[TAP_W-1:0];
   endfunction
 
-  function automatic tap_value_t leak_update(tap_value_t tap, tap_value_t step,
-                                             logic [LEAK_W-1:0] shift);
+  // The three-operand sum is written as a carry-save stage and a carry-select
+  // adder, because synthesis otherwise builds one ripple chain that misses the
+  // clock in this one-cycle loop. tap - step - leak = tap + ~step + ~leak + 2.
+  function automatic next_t carry_select_sum(next_t left, next_t right);
+    logic [LOW_SUM_W:0] low;
+    logic [HIGH_SUM_W-1:0] high_carry_clear;
+    logic [HIGH_SUM_W-1:0] high_carry_set;
+    low = {1'b0, left[LOW_SUM_W-1:0]} + {1'b0, right[LOW_SUM_W-1:0]} + 1'b1;
+    high_carry_clear = left[NEXT_W-1:LOW_SUM_W] + right[NEXT_W-1:LOW_SUM_W];
+    high_carry_set = left[NEXT_W-1:LOW_SUM_W] + right[NEXT_W-1:LOW_SUM_W] + 1'b1;
+    return {low[LOW_SUM_W] ? high_carry_set : high_carry_clear, low[LOW_SUM_W-1:0]};
+  endfunction
+
+  function automatic tap_value_t leak_update(tap_value_t tap, tap_value_t step, tap_value_t leak);
+    next_t tap_term;
+    next_t step_term;
+    next_t leak_term;
+    next_t save_sum;
+    next_t save_carry;
     next_t next;
-    next = next_t'(tap) - next_t'(step);
-    if (shift != '0) begin
-      next = next - (next_t'(tap) >>> shift);
-    end
-    if (next > TAP_MAX) begin
-      return TAP_MAX[TAP_W-1:0];
-    end else if (next < TAP_MIN) begin
-      return TAP_MIN[TAP_W-1:0];
+    tap_term = next_t'(tap);
+    step_term = ~next_t'(step);
+    leak_term = ~next_t'(leak);
+    save_sum = tap_term ^ step_term ^ leak_term;
+    save_carry = {
+      NEXT_W'((tap_term & step_term) | (tap_term & leak_term) | (step_term & leak_term)) << 1
+    } | NEXT_W'(1);
+    next = carry_select_sum(save_sum, save_carry);
+    if (next[NEXT_W-1] != next[NEXT_W-2]) begin
+      return next[NEXT_W-1] ? TAP_MIN[TAP_W-1:0] : TAP_MAX[TAP_W-1:0];
     end
     return next[TAP_W-1:0];
+  endfunction
+
+  function automatic tap_value_t leak_of(tap_value_t tap, logic [LEAK_W-1:0] shift, logic on);
+    if (!on) begin
+      return '0;
+    end
+    return tap >>> shift;
+  endfunction
+
+  // Negated parts take the bitwise complement, -A - 1, which rounds to exactly
+  // the negated coefficient. -A would round one step off at a half.
+  function automatic tap_bank_t guard_reseed(tap_bank_t bank);
+    tap_bank_t seeded;
+    seeded = bank;
+    for (int tap = 0; tap < NTAPS; tap++) begin
+      seeded[FILT_YX][tap].re = ~bank[FILT_XY][NTAPS-1-tap].re;
+      seeded[FILT_YX][tap].im = bank[FILT_XY][NTAPS-1-tap].im;
+      seeded[FILT_YY][tap].re = bank[FILT_XX][NTAPS-1-tap].re;
+      seeded[FILT_YY][tap].im = ~bank[FILT_XX][NTAPS-1-tap].im;
+    end
+    return seeded;
   endfunction
 
   function automatic logic signed [COEF_W-1:0] round_coef(tap_value_t tap);
@@ -104,14 +150,20 @@ module mkb_eq_adapt_update
   logic [2:0] done_q;
   logic [2:0] freeze_q;
   logic [2:0][LEAK_W-1:0] leak_shift_q;
+  logic leak_on_q;
+  logic [MU_W-1:0] mu_q;
   product_high_t [3:0][NTAPS-1:0][1:0] product_high_q;
   product_low_t [3:0][NTAPS-1:0][1:0] product_low_q;
   step_full_t [3:0][NTAPS-1:0][1:0] step_full_q;
   tap_value_t [3:0][NTAPS-1:0][1:0] step_q;
+  tap_value_t [3:0][NTAPS-1:0][1:0] leaks;
   write_e write_select;
   tap_bank_t tap_q;
   tap_bank_t tap_d;
   logic written_q;
+  logic guard_pending_q;
+  logic guard_request;
+  logic guard_written_q;
 
   // step size times gradient, split in a high and a low product
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -119,15 +171,24 @@ module mkb_eq_adapt_update
       done_q <= '0;
       freeze_q <= '0;
       leak_shift_q <= '0;
+      leak_on_q <= 1'b0;
     end else if (srst_i) begin
       done_q <= '0;
       freeze_q <= '0;
       leak_shift_q <= '0;
+      leak_on_q <= 1'b0;
     end else begin
       done_q <= {done_q[1:0], done_i};
       freeze_q <= {freeze_q[1:0], freeze_i};
       leak_shift_q <= {leak_shift_q[1:0], leak_shift_i};
+      leak_on_q <= leak_shift_q[1] != '0;
     end
+  end
+
+  // The step size is taken one clock early and registered here, so that its
+  // fan-out to every multiplier starts from a register of its own.
+  always_ff @(posedge clk_i) begin
+    mu_q <= mu_i;
   end
 
   for (genvar filter = 0; filter < 4; filter++) begin : g_filter
@@ -140,11 +201,11 @@ module mkb_eq_adapt_update
       for (genvar part = 0; part < 2; part++) begin : g_part
         always_ff @(posedge clk_i) begin
           product_high_q[filter][tap][part] <= $signed(
-              {1'b0, mu_i}
+              {1'b0, mu_q}
           ) * $signed(
               gradient[part][GRAD_W-1:LOW_W]
           );
-          product_low_q[filter][tap][part] <= mu_i * gradient[part][LOW_W-1:0];
+          product_low_q[filter][tap][part] <= mu_q * gradient[part][LOW_W-1:0];
           step_full_q[filter][tap][part] <=
               (step_full_t'(product_high_q[filter][tap][part]) <<< (LOW_W - MU_SHIFT)) +
               step_full_t'({1'b0, product_low_q[filter][tap][part][PRODUCT_LOW_W-1:MU_SHIFT]});
@@ -155,6 +216,8 @@ module mkb_eq_adapt_update
   end
 
   // tap accumulators
+  assign guard_request = guard_pending_q || guard_i;
+
   always_comb begin
     if (hold_i) begin
       write_select = seed_i ? WRITE_SEED : WRITE_HOLD;
@@ -163,9 +226,21 @@ module mkb_eq_adapt_update
     end else if (swap_rows_i) begin
       write_select = WRITE_SWAP_ROWS;
     end else if (done_q[2] && !freeze_q[2]) begin
-      write_select = WRITE_UPDATE;
+      write_select = guard_request ? WRITE_GUARD : WRITE_UPDATE;
     end else begin
       write_select = WRITE_HOLD;
+    end
+  end
+
+  assign rewrite_o = write_select == WRITE_SEED || write_select == WRITE_SWAP_ROWS ||
+      write_select == WRITE_GUARD;
+
+  always_comb begin
+    for (int filter = 0; filter < 4; filter++) begin
+      for (int tap = 0; tap < NTAPS; tap++) begin
+        leaks[filter][tap][0] = leak_of(tap_q[filter][tap].re, leak_shift_q[2], leak_on_q);
+        leaks[filter][tap][1] = leak_of(tap_q[filter][tap].im, leak_shift_q[2], leak_on_q);
+      end
     end
   end
 
@@ -184,11 +259,14 @@ module mkb_eq_adapt_update
         for (int filter = 0; filter < 4; filter++) begin
           for (int tap = 0; tap < NTAPS; tap++) begin
             tap_d[filter][tap].re =
-                leak_update(tap_q[filter][tap].re, step_q[filter][tap][0], leak_shift_q[2]);
+                leak_update(tap_q[filter][tap].re, step_q[filter][tap][0], leaks[filter][tap][0]);
             tap_d[filter][tap].im =
-                leak_update(tap_q[filter][tap].im, step_q[filter][tap][1], leak_shift_q[2]);
+                leak_update(tap_q[filter][tap].im, step_q[filter][tap][1], leaks[filter][tap][1]);
           end
         end
+      end
+      WRITE_GUARD: begin
+        tap_d = guard_reseed(tap_q);
       end
       default: begin
       end
@@ -199,12 +277,18 @@ module mkb_eq_adapt_update
     if (!rst_ni) begin
       tap_q <= centre_spike();
       written_q <= 1'b0;
+      guard_pending_q <= 1'b0;
+      guard_written_q <= 1'b0;
     end else if (srst_i) begin
       tap_q <= centre_spike();
       written_q <= 1'b0;
+      guard_pending_q <= 1'b0;
+      guard_written_q <= 1'b0;
     end else begin
       tap_q <= tap_d;
       written_q <= write_select != WRITE_HOLD;
+      guard_pending_q <= guard_request && !rewrite_o && !hold_i;
+      guard_written_q <= write_select == WRITE_GUARD;
     end
   end
 
@@ -213,11 +297,14 @@ module mkb_eq_adapt_update
     if (!rst_ni) begin
       coef_o <= centre_spike_coef();
       coef_load_o <= 1'b0;
+      reseeded_o <= 1'b0;
     end else if (srst_i) begin
       coef_o <= centre_spike_coef();
       coef_load_o <= 1'b0;
+      reseeded_o <= 1'b0;
     end else begin
       coef_load_o <= written_q;
+      reseeded_o  <= guard_written_q;
       if (written_q) begin
         for (int filter = 0; filter < 4; filter++) begin
           for (int tap = 0; tap < NTAPS; tap++) begin
@@ -231,7 +318,11 @@ module mkb_eq_adapt_update
 
   `MKB_ASSERT_INIT(gradient_splits, GRAD_W > LOW_W)
   `MKB_ASSERT(load_follows_write, coef_load_o |-> $past(written_q), clk_i, rst_ni)
+  `MKB_ASSERT(reseed_is_loaded, reseeded_o |-> coef_load_o, clk_i, rst_ni)
+  `MKB_ASSERT(guard_replaces_block, write_select == WRITE_GUARD |-> done_q[2] && !freeze_q[2],
+              clk_i, rst_ni)
+  `MKB_ASSERT(hold_drops_guard, $past(hold_i) |-> !guard_pending_q, clk_i, rst_ni)
   `MKB_ASSERT_KNOWN(done_known, done_i, clk_i, rst_ni)
-  `MKB_ASSERT_KNOWN(command_known, {seed_i, swap_rows_i, hold_i}, clk_i, rst_ni)
+  `MKB_ASSERT_KNOWN(command_known, {seed_i, swap_rows_i, hold_i, guard_i}, clk_i, rst_ni)
 
 endmodule

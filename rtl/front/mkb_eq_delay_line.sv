@@ -26,21 +26,28 @@ module mkb_eq_delay_line
   localparam int unsigned BANKS = DEPTH / BANK_DEPTH;
   localparam int unsigned BANK_ADDR_W = $clog2(BANK_DEPTH);
   localparam int unsigned BANK_SELECT_W = (BANKS > 1) ? $clog2(BANKS) : 1;
-  localparam int unsigned WORD_W = $bits(sample_beat_t);
-  localparam int unsigned EXTENDED = HISTORY + SAMPLES;
+  localparam int FIRST_READ = int'(2 * GRAD_FIRST_LANE + CENTRE_OFFSET) - int'(NTAPS - 1);
+  localparam int unsigned KEPT_FIRST = (FIRST_READ > 0) ? FIRST_READ : 0;
+  localparam int unsigned KEPT = SAMPLES - KEPT_FIRST;
+  localparam int unsigned KEPT_HISTORY = (FIRST_READ < 0) ? -FIRST_READ : 0;
+  localparam int unsigned WORD_W = POLS * KEPT * $bits(sample_t);
+  localparam int unsigned EXTENDED = KEPT_HISTORY + KEPT;
   localparam tag_t REACH = (DEPTH - 1) * LANES;
 
+  typedef sample_t [KEPT-1:0] kept_row_t;
+  typedef kept_row_t [POLS-1:0] kept_beat_t;
   typedef sample_t [EXTENDED-1:0] extended_t;
 
   logic write_valid_q;
-  sample_beat_t write_sample_q;
+  kept_beat_t write_sample_q;
   tag_t write_tag_q;
   tag_t committed_tag_q;
   logic committed_q;
-  sample_beat_t read_sample;
+  kept_beat_t read_sample;
   logic read_valid_q;
   logic read_restart_q;
-  extended_t [POLS-1:0] window_q;
+  kept_beat_t current_q;
+  extended_t [POLS-1:0] window;
 
   // write one beat per valid input beat, addressed by its tag
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -66,9 +73,12 @@ module mkb_eq_delay_line
     end
   end
 
+  // only the samples that a gradient window reads
   always_ff @(posedge clk_i) begin
     if (write_valid_i) begin
-      write_sample_q <= write_sample_i;
+      for (int pol = 0; pol < POLS; pol++) begin
+        write_sample_q[pol] <= write_sample_i[pol][KEPT_FIRST+:KEPT];
+      end
     end
   end
 
@@ -76,7 +86,7 @@ module mkb_eq_delay_line
   logic [ADDR_W-1:0] write_addr;
   logic [ADDR_W-1:0] read_addr;
   logic [BANK_SELECT_W-1:0] read_bank_q;
-  sample_beat_t [BANKS-1:0] bank_sample;
+  kept_beat_t [BANKS-1:0] bank_sample;
 
   assign write_addr = write_tag_q[LANE_W+:ADDR_W];
   assign read_addr  = read_tag_i[LANE_W+:ADDR_W];
@@ -123,30 +133,50 @@ module mkb_eq_delay_line
     end
   end
 
-  // history as in the filter
+  // Entry 0 of the window is the first sample read, FIRST_READ of the beat.
+  // History from earlier beats is kept only where that lies before the beat,
+  // as it does when every lane enters the gradient.
   always_ff @(posedge clk_i) begin
     if (read_valid_q) begin
-      for (int pol = 0; pol < POLS; pol++) begin
-        for (int index = 0; index < HISTORY; index++) begin
-          window_q[pol][index] <= read_restart_q ? '0 : window_q[pol][index+SAMPLES];
-        end
-        for (int index = 0; index < SAMPLES; index++) begin
-          window_q[pol][HISTORY+index] <= read_sample[pol][index];
+      current_q <= read_sample;
+    end
+  end
+
+  for (genvar pol = 0; pol < POLS; pol++) begin : g_window
+    assign window[pol][EXTENDED-1:KEPT_HISTORY] = current_q[pol];
+  end
+
+  if (KEPT_HISTORY > 0) begin : g_history
+    sample_t [POLS-1:0][KEPT_HISTORY-1:0] history_q;
+
+    always_ff @(posedge clk_i) begin
+      if (read_valid_q) begin
+        for (int pol = 0; pol < POLS; pol++) begin
+          for (int index = 0; index < KEPT_HISTORY; index++) begin
+            history_q[pol][index] <= read_restart_q ? '0 : window[pol][index+KEPT];
+          end
         end
       end
     end
+
+    for (genvar pol = 0; pol < POLS; pol++) begin : g_pol
+      assign window[pol][KEPT_HISTORY-1:0] = history_q[pol];
+    end
+  end else begin : g_no_history
+    logic unused_restart;
+    assign unused_restart = read_restart_q;
   end
 
   for (genvar lane = 0; lane < GRAD_LANES; lane++) begin : g_lane
     for (genvar pol = 0; pol < POLS; pol++) begin : g_pol
       for (genvar tap = 0; tap < NTAPS; tap++) begin : g_tap
-        assign window_o[lane][pol][tap] =
-            window_q[pol][HISTORY+2*GRAD_STRIDE*lane+CENTRE_OFFSET-tap];
+        assign window_o[lane][pol][tap] = window[pol][2*lane+NTAPS-1-tap];
       end
     end
   end
 
   `MKB_ASSERT_INIT(depth_is_power_of_two, DEPTH == (1 << ADDR_W))
+  `MKB_ASSERT_INIT(history_within_filter, KEPT_HISTORY <= HISTORY)
   `MKB_ASSERT(write_tag_aligned, write_valid_i |-> write_tag_i[LANE_W-1:0] == '0, clk_i, rst_ni)
   `MKB_ASSERT(read_was_written, read_valid_i |-> committed_q, clk_i, rst_ni)
   `MKB_ASSERT(read_in_reach, read_valid_i |-> (committed_tag_q - read_tag_i) <= REACH, clk_i,

@@ -225,6 +225,7 @@ package mkb_pkg;
     logic [15:0] rde_radius_middle;
     logic [15:0] rde_radius_outer;
     logic [15:0] singular_threshold;
+    logic singular_enable;
     logic bypass;
   } adapt_cfg_t;
 

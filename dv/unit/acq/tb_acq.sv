@@ -17,6 +17,7 @@ module tb_acq;
   slip_status_t slip_status;
   acq_cmd_t cmd;
   acq_status_t status;
+  adapt_status_t adapt_status;
 
   mkb_acq u_acq (
       .clk_i           (clk),
@@ -27,7 +28,7 @@ module tb_acq;
       .block_i         (block),
       .ingress_status_i(ingress_status),
       .ted_status_i    (ted_status),
-      .adapt_status_i  ('0),
+      .adapt_status_i  (adapt_status),
       .foe_status_i    ('0),
       .cpr_status_i    ('0),
       .frame_status_i  (frame_status),
@@ -193,6 +194,7 @@ module tb_acq;
   initial begin
     int reseeds_before;
     int losses_before;
+    int lock_losses_before;
     int relocks_before;
 
     cfg = '0;
@@ -222,6 +224,7 @@ module tb_acq;
     bypass_ted_status.locked = 1'b1;
     bypass_frame_status = '0;
     eq_meta = META_IDLE;
+    adapt_status = '0;
     srst = 1'b0;
     rst_n = 1'b0;
     step(3);
@@ -441,6 +444,31 @@ module tb_acq;
     expect_state(ACQ_LOCKED, "signal back: relocked");
     check(relocks == relocks_before + 3 && lock_losses == losses_before + 3,
           "loss of signal: one relock");
+    // singularity guard re-seeds Y, acquisition goes back to CMA
+    reseeds_before = reseeds;
+    lock_losses_before = lock_losses;
+    relocks_before = relocks;
+    adapt_status.singular_event = 1'b1;
+    step();
+    adapt_status.singular_event = 1'b0;
+    step();
+    expect_state(ACQ_CMA, "guard event leaves LOCKED for CMA");
+    check(lock_losses == lock_losses_before + 1 && !cmd.locked && !cmd.cpr_joint_allowed, "guard event loses lock");
+    check(reseeds == reseeds_before, "guard event sends no centre-spike reseed");
+    check(!cmd.adapt_freeze && cmd.adapt_mode == ADAPT_CMA, "CMA commands after guard event");
+    blocks(2);
+    adapt_status.singular_event = 1'b1;
+    step();
+    adapt_status.singular_event = 1'b0;
+    blocks(2);
+    expect_state(ACQ_CMA, "second guard event restarts the CMA blocks");
+    blocks(1);
+    expect_state(ACQ_FOE, "CMA blocks done after guard event");
+    blocks(2);
+    expect_state(ACQ_DD, "frame still locked, DD after guard event");
+    blocks(2);
+    expect_state(ACQ_LOCKED, "locked again after guard event");
+    check(relocks == relocks_before + 1, "relock after guard event");
 
     // software reset
     srst = 1'b1;

@@ -16,6 +16,7 @@ EQ_ADAPT_RTL := \
 	rtl/front/mkb_eq_adapt_update.sv \
 	rtl/front/mkb_eq_adapt_power.sv \
 	rtl/front/mkb_eq_adapt_dd.sv \
+	rtl/front/mkb_eq_guard.sv \
 	rtl/front/mkb_eq_adapt.sv
 EQ_ADAPT_HEADERS := $(wildcard $(EQ_ADAPT_DIR)/*.h) dv/model/eq_params.h dv/model/eq_adapt_model.h dv/model/mimo_eq_model.h
 

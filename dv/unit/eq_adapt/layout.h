@@ -49,14 +49,15 @@ constexpr int kCoefBankW = 4 * kNtaps * 2 * kCoefW;
 // adapt_cfg_t
 namespace cfg {
 constexpr int kBypass = 0;
-constexpr int kSingularThreshold = 1;
-constexpr int kOuter = 17;
-constexpr int kMiddle = 33;
-constexpr int kInner = 49;
-constexpr int kCma = 65;
-constexpr int kLeakShift = 81;
-constexpr int kMu = 86;
-constexpr int kWidth = 102;
+constexpr int kSingularEnable = 1;
+constexpr int kSingularThreshold = 2;
+constexpr int kOuter = 18;
+constexpr int kMiddle = 34;
+constexpr int kInner = 50;
+constexpr int kCma = 66;
+constexpr int kLeakShift = 82;
+constexpr int kMu = 87;
+constexpr int kWidth = 103;
 }  // namespace cfg
 
 // acq_cmd_t

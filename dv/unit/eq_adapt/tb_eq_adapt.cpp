@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
@@ -10,6 +11,7 @@
 #include "bits.h"
 #include "eq_adapt_model.h"
 #include "layout.h"
+#include "guard_check.h"
 #include "verilated.h"
 
 using namespace mkb::eq;
@@ -115,6 +117,13 @@ int main(int argc, char** argv) {
   int bypass_left = 0;
 
   int64_t errors = 0, loads_seen = 0, nontrivial_loads = 0, saturated = 0;
+
+  // guard events and the block ends they must replace, by stream
+  const int64_t update_delay_eq = 16 + kLogGradLanes;
+  const int64_t update_delay_cpr = 18 + kLogGradLanes;
+  std::deque<int64_t> eq_last_cycles, cpr_last_cycles;
+  int eq_position = 0, cpr_position = 0;
+  int64_t guard_events = 0, determinants_checked = 0, determinants_skipped = 0;
   auto report = [&](const char* what, int64_t cycle, int64_t got, int64_t want) {
     if (errors < 20) {
       std::printf("mismatch %s at cycle %lld: got %lld, expected %lld\n", what,
@@ -165,6 +174,12 @@ int main(int argc, char** argv) {
       bypass_left = static_cast<int>(stim.uniform(1, 300));
     }
     ctl.bypass = bypass_left > 0;
+    if (stim.chance(0.002)) ctl.singular_enable = stim.chance(0.85);
+    if (stim.chance(0.002)) {
+      static const int64_t kThresholds[] = {0, 1024, 16384, 40000, 65535};
+      ctl.singular_threshold =
+          stim.chance(0.3) ? stim.uniform(0, 65535) : kThresholds[stim.uniform(0, 4)];
+    }
 
     // software reset now and then
     bool srst = false;
@@ -291,7 +306,8 @@ int main(int argc, char** argv) {
 
     cfg_bits.clear();
     cfg_bits.set(cfg::kBypass, 1, ctl.bypass);
-    cfg_bits.set(cfg::kSingularThreshold, 16, 0);
+    cfg_bits.set(cfg::kSingularEnable, 1, ctl.singular_enable);
+    cfg_bits.set(cfg::kSingularThreshold, 16, ctl.singular_threshold);
     cfg_bits.set(cfg::kOuter, 16, ctl.outer);
     cfg_bits.set(cfg::kMiddle, 16, ctl.middle);
     cfg_bits.set(cfg::kInner, 16, ctl.inner);
@@ -345,7 +361,52 @@ int main(int argc, char** argv) {
     if (power != model.power()) report("error_power", cycle, power, model.power());
     if (status_bits.get(status::kBankSwap, 1) != bank_swap_prev)
       report("bank_swap", cycle, static_cast<int64_t>(status_bits.get(status::kBankSwap, 1)), bank_swap_prev);
-    if (status_bits.get(status::kSingular, 1) != 0) report("singular_event", cycle, 1, 0);
+    const bool singular = status_bits.get(status::kSingular, 1);
+    if (singular != model.singular())
+      report("singular_event", cycle, singular, model.singular());
+
+    // block ends at the ports, by the block rule of the specification
+    if (out.valid) {
+      const int position = out.restart ? 0 : eq_position;
+      if (position == kBlockBeats - 1) eq_last_cycles.push_back(cycle);
+      eq_position = (position + 1) % kBlockBeats;
+    }
+    if (cpr.valid) {
+      const int position = cpr.restart ? 0 : cpr_position;
+      if (position == kBlockBeats - 1) cpr_last_cycles.push_back(cycle);
+      cpr_position = (position + 1) % kBlockBeats;
+    }
+    if (srst) eq_position = cpr_position = 0;
+    while (!eq_last_cycles.empty() && eq_last_cycles.front() < cycle - 64) eq_last_cycles.pop_front();
+    while (!cpr_last_cycles.empty() && cpr_last_cycles.front() < cycle - 64) cpr_last_cycles.pop_front();
+
+    if (singular) {
+      ++guard_events;
+
+      // the re-seed takes the place of a block's update
+      const bool eq_end = std::find(eq_last_cycles.begin(), eq_last_cycles.end(),
+                                    cycle - update_delay_eq) != eq_last_cycles.end();
+      const bool cpr_end = std::find(cpr_last_cycles.begin(), cpr_last_cycles.end(),
+                                     cycle - update_delay_cpr) != cpr_last_cycles.end();
+      if (!eq_end && !cpr_end) report("re-seed off a block end", cycle, 1, 0);
+
+      // det H(0) = |H_xx(0)|^2 + |H_xy(0)|^2, exact unless a negated part sits at a clamp
+      bool clamped = false;
+      for (int tap = 0; tap < kNtaps; ++tap) {
+        const int64_t xy_re = coef_bits.get_signed(coef_lsb(1, tap) + kCoefW, kCoefW);
+        const int64_t xx_im = coef_bits.get_signed(coef_lsb(0, tap), kCoefW);
+        clamped |= xy_re <= -512 || xy_re >= 511 || xx_im <= -512 || xx_im >= 511;
+      }
+      const DcMatrix dc = dc_matrix(coef_bits);
+      const Cplx det = dc.determinant();
+      const int64_t energy = dc.x_row_energy();
+      if (clamped) {
+        ++determinants_skipped;
+      } else {
+        ++determinants_checked;
+        if (det.re != energy || det.im != 0) report("determinant after re-seed", cycle, det.re, energy);
+      }
+    }
     bank_swap_prev = srst ? false : bank_swap;
 
     // clock edge
@@ -361,14 +422,20 @@ int main(int argc, char** argv) {
     std::printf("model found an output beat without its input beat\n");
     ++errors;
   }
+  std::printf("guard: %lld evaluations, %lld judged singular, %lld re-seeds, %lld determinants "
+              "checked, %lld skipped at a clamp\n",
+              static_cast<long long>(model.guard_evaluations()),
+              static_cast<long long>(model.guard_findings()), static_cast<long long>(guard_events),
+              static_cast<long long>(determinants_checked),
+              static_cast<long long>(determinants_skipped));
   std::printf("cycles %lld, blocks %lld (%lld decision-directed), accumulator writes %lld, "
               "loads %lld (%lld not the spike), saturated coefficients %lld\n",
               static_cast<long long>(cycles), static_cast<long long>(model.blocks_done()),
               static_cast<long long>(model.dd_blocks_done()),
               static_cast<long long>(model.writes_done()), static_cast<long long>(loads_seen),
               static_cast<long long>(nontrivial_loads), static_cast<long long>(saturated));
-  const bool exercised =
-      model.blocks_done() > 100 && model.dd_blocks_done() > 30 && nontrivial_loads > 100;
+  const bool exercised = model.blocks_done() > 100 && model.dd_blocks_done() > 30 &&
+                         nontrivial_loads > 100 && determinants_checked > 10;
   if (!exercised) std::printf("stimulus did not exercise the update\n");
   const bool pass = errors == 0 && exercised;
   std::printf("%s: eq_adapt bit-exact, %lld mismatches\n", pass ? "PASS" : "FAIL",

@@ -11,6 +11,7 @@
 #include "Vtb_eq_loop.h"
 #include "bits.h"
 #include "eq_adapt_model.h"
+#include "guard_check.h"
 #include "layout.h"
 #include "mimo_eq_model.h"
 #include "verilated.h"
@@ -24,13 +25,18 @@ using namespace mkb::eq;
 // separates the two polarizations to the stated SINR within the stated
 // number of blocks, that a row swap exchanges the outputs, and that DD keeps
 // them there behind an emulated frequency-offset unit and carrier recovery
-// whose rotations and quadrant change under way.
+// whose rotations and quadrant change under way. The singularity guard must
+// stay quiet throughout, fire once X drives both inputs, and leave a bank from
+// which Y converges again when both polarizations return.
 
 namespace {
 
 using cd = std::complex<double>;
 
 constexpr double kPi = 3.14159265358979323846;
+// the register default, 1/64
+constexpr int64_t kGuardThreshold = 1024;
+constexpr int64_t kUpdateDelayEq = 16 + kLogGradLanes;
 
 double raised_cosine(double t, double beta) {
   if (std::fabs(t) < 1e-12) return 1.0;
@@ -218,7 +224,14 @@ int main(int argc, char** argv) {
   const long dd_block = converge_blocks + measure_blocks + swap_settle_blocks + measure_blocks;
   const int dd_quadrant_blocks = 40;
   const long dd_end_block = dd_block + 5 * dd_quadrant_blocks;
-  const int total_blocks = static_cast<int>(dd_end_block) + 8;
+  // X on both rails with leakage collapses the rows onto one polarization, then
+  // the dual-polarization input returns and Y must converge again
+  const long collapse_block = dd_end_block + 8;
+  const int collapse_blocks = 160;
+  const int collapse_leak_shift = 4;
+  const long restore_block = collapse_block + collapse_blocks;
+  const int restore_blocks = 240;
+  const int total_blocks = static_cast<int>(restore_block) + restore_blocks;
   const int cpr_delay = 7 + 75;
   const int beats = total_blocks * kBlockBeats;
   const int centre_delay = (kNtaps - 1) / 4;
@@ -232,6 +245,11 @@ int main(int argc, char** argv) {
   Packed cpr_meta(meta::kWidth), cpr_z(kSymBeatW), cpr_decision(kDecisionBeatW);
   Packed cpr_phasor(kPhasorBeatW), status_bits(status::kWidth);
   std::vector<cd> dd_z[kPols];
+  std::vector<cd> restore_out[kPols];
+  std::vector<long> restore_tags;
+  std::deque<int64_t> block_end_cycles;
+  int64_t healthy_events = 0, collapse_events = 0, restore_events = 0, guard_faults = 0;
+  long first_event_block = -1;
   std::vector<long> dd_tags;
   std::deque<CprBeat> cpr_pipe(cpr_delay);
   bool dd_mode = false;
@@ -244,6 +262,8 @@ int main(int argc, char** argv) {
   cfg_bits.set(cfg::kInner, 16, 51);
   cfg_bits.set(cfg::kMiddle, 16, 256);
   cfg_bits.set(cfg::kOuter, 16, 461);
+  cfg_bits.set(cfg::kSingularEnable, 1, 1);
+  cfg_bits.set(cfg::kSingularThreshold, 16, kGuardThreshold);
   to_port(dut->cfg_i, cfg_bits);
   dut->modulation_i = 0;
 
@@ -291,9 +311,10 @@ int main(int argc, char** argv) {
       in.restart = !in_valid_prev;
       ++beats_sent;
       in.tag = static_cast<uint32_t>(cycle * kLanes);
+      const bool collapsed = cycle >= collapse_block * kBlockBeats && cycle < restore_block * kBlockBeats;
       for (int pol = 0; pol < kPols; ++pol) {
         for (int s = 0; s < kSamples; ++s) {
-          const cd value = channel.sample[pol][cycle * kSamples + s];
+          const cd value = channel.sample[collapsed ? 0 : pol][cycle * kSamples + s];
           in.sample[pol][s].re = quantize(value.real());
           in.sample[pol][s].im = quantize(value.imag());
         }
@@ -433,9 +454,50 @@ int main(int argc, char** argv) {
       if (block_end && out_block == dd_block + 10) dd_power_start = static_cast<int64_t>(status_bits.get(status::kErrorPower, 16));
       if (block_end && out_block == dd_end_block - 1) dd_power_end = static_cast<int64_t>(status_bits.get(status::kErrorPower, 16));
       if (cycle == dd_block * kBlockBeats) dd_mode = true;
+      if (cycle == collapse_block * kBlockBeats) {
+        dd_mode = false;
+        cfg_bits.set(cfg::kLeakShift, 5, collapse_leak_shift);
+        to_port(dut->cfg_i, cfg_bits);
+      }
+      if (cycle == restore_block * kBlockBeats) {
+        cfg_bits.set(cfg::kLeakShift, 5, leak_shift);
+        to_port(dut->cfg_i, cfg_bits);
+      }
+      if (valid && out_block >= total_blocks - measure_blocks) {
+        for (int a = 0; a < kPols; ++a)
+          for (int lane = 0; lane < kLanes; ++lane)
+            restore_out[a].push_back(cd(y[a][lane].re / 256.0, y[a][lane].im / 256.0));
+        for (int lane = 0; lane < kLanes; ++lane) restore_tags.push_back(static_cast<long>(tag) + lane);
+      }
+      if (block_end) block_end_cycles.push_back(cycle);
+      while (!block_end_cycles.empty() && block_end_cycles.front() < cycle - 64) block_end_cycles.pop_front();
     }
 
     from_port(dut->coef_o, coef_bits);
+
+    // guard events: none while healthy, each on a block end with det H(0) the X row's energy
+    if (status_bits.get(status::kSingular, 1)) {
+      const long event_block = static_cast<long>(cycle / kBlockBeats);
+      if (cycle < collapse_block * kBlockBeats) {
+        ++healthy_events;
+      } else if (cycle < restore_block * kBlockBeats) {
+        ++collapse_events;
+        if (first_event_block < 0) first_event_block = event_block;
+      } else {
+        ++restore_events;
+      }
+      const bool on_block_end = std::find(block_end_cycles.begin(), block_end_cycles.end(),
+                                          cycle - kUpdateDelayEq) != block_end_cycles.end();
+      const DcMatrix dc = dc_matrix(coef_bits);
+      const Cplx det = dc.determinant();
+      const int64_t energy = dc.x_row_energy();
+      std::printf("guard event at block %ld: det H(0) %lld%+lldj, X row DC energy %lld, Y row %lld%s\n",
+                  event_block, static_cast<long long>(det.re), static_cast<long long>(det.im),
+                  static_cast<long long>(energy), static_cast<long long>(dc.y_row_energy()),
+                  on_block_end ? "" : ", not on a block end");
+      if (!on_block_end || det.re != energy || det.im != 0 || energy <= 0) ++guard_faults;
+    }
+
     Bank coef{};
     for (int filter = 0; filter < 4; ++filter) {
       for (int tap = 0; tap < kNtaps; ++tap) {
@@ -471,6 +533,17 @@ int main(int argc, char** argv) {
   std::printf("beats checked %lld, bank swaps %lld, mismatches %lld\n", static_cast<long long>(beats_checked),
               static_cast<long long>(swaps_seen), static_cast<long long>(mismatches));
 
+  Fit restored[kPols];
+  for (int a = 0; a < kPols; ++a) restored[a] = fit_output(restore_out[a], restore_tags, channel);
+  std::printf("guard: %lld events while healthy (blocks 0-%ld), %lld with X on both rails "
+              "(blocks %ld-%ld, first at block %ld), %lld after, %lld faulty; "
+              "blocks %d-%d after the input returns: X %.1f dB (source %d), Y %.1f dB (source %d)\n",
+              static_cast<long long>(healthy_events), collapse_block - 1,
+              static_cast<long long>(collapse_events), collapse_block, restore_block - 1,
+              first_event_block, static_cast<long long>(restore_events),
+              static_cast<long long>(guard_faults), total_blocks - measure_blocks, total_blocks - 1,
+              restored[0].sinr_db, restored[0].source, restored[1].sinr_db, restored[1].source);
+
   bool pass = mismatches == 0 && beats_checked >= beats_sent - kEqLatency && swaps_seen > converge_blocks / 2;
   for (int a = 0; a < kPols; ++a) {
     pass &= converged[a].sinr_db >= target_db;
@@ -482,6 +555,9 @@ int main(int argc, char** argv) {
     pass &= dd_fit[a].sinr_db >= target_db;
     pass &= dd_fit[a].source == swapped[a].source;
   }
+  pass &= healthy_events == 0 && collapse_events > 0 && guard_faults == 0;
+  pass &= restored[0].sinr_db >= target_db && restored[1].sinr_db >= target_db;
+  pass &= restored[0].source != restored[1].source;
   // 205 is a mean squared DD error of 0.05, 13 dB below the symbol power
   pass &= dd_power_end >= 0 && dd_power_end < 205;
   pass &= before[0].sinr_db < target_db - 5 || before[1].sinr_db < target_db - 5;

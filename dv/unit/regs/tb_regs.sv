@@ -32,7 +32,7 @@ module tb_regs;
       '{"ADAPT_RDE_INNER", 'h150, 51, 'hFFFF, 0},
       '{"ADAPT_RDE_MIDDLE", 'h154, 256, 'hFFFF, 0},
       '{"ADAPT_RDE_OUTER", 'h158, 461, 'hFFFF, 0},
-      '{"ADAPT_SINGULAR", 'h15C, 0, 'hFFFF, 0},
+      '{"ADAPT_SINGULAR", 'h15C, 'h0001_0400, 'h1_FFFF, 0},
       '{"FOE_LEAK", 'h160, 12, 'hF, 0},
       '{"FOE_RING_INNER", 'h164, 'h08610000, 'hFFFFFFFF, 0},
       '{"FOE_RING_OUTER", 'h168, 'hFFFF15EF, 'hFFFFFFFF, 0},
