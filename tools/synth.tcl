@@ -1,4 +1,4 @@
-lassign $argv build top out_dir
+lassign $argv build top out_dir threads
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 
 # slow corner cells, macros last
@@ -33,7 +33,7 @@ proc read_file_list {path} {
 read_rtl -top $top -define SYNTHESIS -define MKB_ASAP7_MACROS
 read_file_list rtl/mkb_$build.f
 set_design_rules -same_polarity -no_loops
-set_thread_count 4
+set_thread_count [expr {$threads eq "" ? 4 : $threads}]
 read_sdc syn/mkb.sdc
 
 synthesize

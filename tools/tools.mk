@@ -1,5 +1,6 @@
 SYNTH_EXE := gatesyn
 SYNTH_VERSION := gatesyn --version
+SYNTH_THREADS ?= 4
 
 # run record check
 # The exit code alone is not trusted. The record must exist, come from this
@@ -29,7 +30,7 @@ define synth_run
 @mkdir -p $(BUILD_DIR)/synth/$(2)-$(1)
 @rm -f $(BUILD_DIR)/synth/$(2)-$(1)/run.json
 $(SYNTH_EXE) --run-record $(BUILD_DIR)/synth/$(2)-$(1)/run.json tools/synth.tcl $(1) $(2) \
-  $(BUILD_DIR)/synth/$(2)-$(1) 2>&1 | tee $(BUILD_DIR)/synth/$(2)-$(1)/run.log
+  $(BUILD_DIR)/synth/$(2)-$(1) $(SYNTH_THREADS) 2>&1 | tee $(BUILD_DIR)/synth/$(2)-$(1)/run.log
 @$(PYTHON) -c "$$synth_record_check" $(BUILD_DIR)/synth/$(2)-$(1)/run.json netlist_written
 @cat $(BUILD_DIR)/synth/$(2)-$(1)/results.txt
 endef
