@@ -77,5 +77,16 @@ SYNTH_TOP ?= $(TOP)
 synth:
 	$(call synth_run,$(SYNTH_BUILD),$(SYNTH_TOP))
 
+# The whole carrier recovery at the large build does not fit in memory on a
+# shared machine, so its clocked parts are synthesized one at a time.
+CPR_PARTS := mkb_cpr_alpha_table mkb_cpr_tentative mkb_cpr_terms mkb_cpr_scan mkb_cpr_recursion \
+  mkb_cpr_relative mkb_cpr_phasor
+
+.PHONY: synth-cpr-parts
+synth-cpr-parts: $(addprefix synth-part-,$(CPR_PARTS))
+
+synth-part-%:
+	$(call synth_run,$(SYNTH_BUILD),$*)
+
 clean:
 	rm -rf $(BUILD_DIR)

@@ -152,8 +152,9 @@ Settings and status
      - A lane of the valid output beat held its phasor.
 
 α, L and ``joint`` take effect only through the double-buffered α-power table
-(see `Forgetting factor and window`_). ``magnitude_floor`` and
-``relative_leak_shift`` act at once.
+(see `Forgetting factor and window`_). ``magnitude_floor`` acts at once.
+``relative_leak_shift`` passes one register, so the average uses a new value
+from the clock after it is applied.
 
 Notation
 --------

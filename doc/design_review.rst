@@ -97,9 +97,11 @@ says whether that test exists and what it showed at the last run.
      - Leakage and leaks are powers of two, so each loop is one shift and one
        add. μ·g is formed ahead of the loop.
      - Synthesis and timing of the large build with these loops reported.
-     - Large build not run. On the whole test build the adaptation update
-       misses the clock by 98 ps by the layout estimate (see the
-       implementation chapter).
+     - Each unit of the large build was synthesized. By the layout
+       estimate the ingress (DC mean) meets the clock by 7 ps and the
+       frequency-offset unit by 9 ps, while the adaptation update misses it
+       by 133 ps, and by 69 ps and 108 ps in the whole test and small builds
+       (see the implementation chapter).
    * - 7
      - The skid buffer and the packing register exceed the 4,096-bit macro
        rule but need one-cycle push and pop and writes at any offset.
@@ -108,8 +110,9 @@ says whether that test exists and what it showed at the last run.
        size.
      - Formal proof of gearbox and skid at four lanes, and the large-build
        synthesis report.
-     - ``make formal`` passes (k-induction at four lanes). Large-build
-       synthesis not run.
+     - ``make formal`` passes (k-induction at four lanes). At the large
+       build the skid buffer has 27,985 registers and meets the clock by
+       39 ps, the gearbox by 31 ps.
    * - 8
      - The single-port capture SRAM had two users, because a slip trigger
        could start a capture during read-back.
@@ -130,7 +133,10 @@ says whether that test exists and what it showed at the last run.
        the small and large builds. Per-state symbol budgets per build are in
        the acquisition chapter.
      - That make target, run before release.
-     - ``make test-top-builds`` exists and has not been run.
+     - At the small build ``test-top-qpsk`` passes (BER 5.8·10\ :sup:`−4`
+       against a limit of 1.42·10\ :sup:`−3`, every tap bit exact) and
+       ``test-top-slips`` corrects 24 of 24 slips. The large build has not
+       been run.
    * - 10
      - A gap in adc_valid_i broke the look-ahead recursion and every
        cross-beat window.

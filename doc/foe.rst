@@ -20,9 +20,10 @@ noise and *n* the additive noise. The output is
 r(k) · exp(−j·2π·φ(k) / 2\ :sup:`20`), φ(k) being the NCO phase of symbol *k*.
 A positive offset gives a positive step.
 
-``K`` is log2 of twice ``LANES``, so it is 3, 5 and 7 in the test, small and
-large builds. Every right shift is arithmetic, so ⌊x / 2\ :sup:`s`\ ⌋ rounds
-toward minus infinity, and round(x, s) = ⌊(x + 2\ :sup:`s−1`) / 2\ :sup:`s`\ ⌋
+``K`` is log2 of the number of pairs that the estimator takes from a beat
+(see `Pairs`_), so it is 3, 4 and 6 in the test, small and large builds.
+Every right shift is arithmetic, so ⌊x / 2\ :sup:`s`\ ⌋ rounds toward minus
+infinity, and round(x, s) = ⌊(x + 2\ :sup:`s−1`) / 2\ :sup:`s`\ ⌋
 rounds to nearest with ties up.
 
 Ports
@@ -81,9 +82,9 @@ writes. The symbols of an invalid beat have no defined value at the output.
 A beat presented in clock *c* sits in the input register in clock
 *e* = *c* + 1, which is called its entry clock below. The NCO uses the step
 register and the phase accumulator as they are in the entry clock. The
-estimator's result for the beat reaches the step register 29 + ``K`` clocks
+estimator's result for the beat reaches the step register 30 + ``K`` clocks
 after the entry clock, so the step used for the beat presented in clock *c*
-includes every beat presented up to clock *c* − (29 + ``K``), that is 32, 34
+includes every beat presented up to clock *c* − (30 + ``K``), that is 33, 34
 and 36 clocks earlier in the test, small and large builds.
 
 Estimator
@@ -92,11 +93,18 @@ Estimator
 Pairs
 ~~~~~
 
-Within a polarization, every symbol r(k) forms a pair with the symbol before
-it, r(k − 1). For lane 0 that is lane ``LANES`` − 1 of the beat in the
-previous clock. The pair of lane 0 is valid only when the beat is valid,
-is not a restart and the beat in the previous clock was valid. The pairs of
-the other lanes are valid whenever the beat is valid.
+In the test build, every symbol r(k) of a polarization forms a pair with the
+symbol before it, r(k − 1). For lane 0 that is lane ``LANES`` − 1 of the beat
+in the previous clock. The pair of lane 0 is valid only when the beat is
+valid, is not a restart and the beat in the previous clock was valid. The
+pairs of the other lanes are valid whenever the beat is valid.
+
+In the small and large builds only the pairs of lanes 2\ *i* + 1 and 2\ *i*
+of the same beat are formed, ``LANES``/2 per polarization, and each is valid
+whenever the beat is valid. Every symbol still belongs to one pair and is
+tested against the rings, and the derotation still turns every lane. This
+keeps the unit within the multiplier budget (see `Resources`_), and its cost
+in accuracy is given under `Behaviour`_.
 
 In QPSK every valid pair is used. In 16-QAM both symbols of a pair must lie on
 the inner or the outer ring, whose points are at 45 degrees and so behave like
@@ -112,6 +120,9 @@ Fourth power
 For a used pair with r(k) = (a, b) and r(k − 1) = (c, e), all integers at
 ``SYM_ONE`` = 256, the term t = (r(k) · r*(k − 1))\ :sup:`4` is formed in
 three rounded steps. The widths below hold every input without overflow.
+The hardware forms d from three products, with the rounding constant of x
+and y folded into the first, as d\ :sub:`re` = c(a + b) − b(c − e) and
+d\ :sub:`im` = c(a + b) − a(c + e), which equal the formulas below exactly.
 
 .. list-table::
    :header-rows: 1
@@ -153,7 +164,7 @@ leak 2\ :sup:`−s`, s = ``leak_shift``. Its input is the beat sum scaled by
    T = ⌊(S · 2\ :sup:`G` + h) / 2\ :sup:`s`\ ⌋,  h = 2\ :sup:`s−1` for s > 0,
    h = 0 for s = 0
 
-with G = 12 − ``K`` (9, 7 and 5), which keeps the average at the scale of
+with G = 12 − ``K`` (9, 8 and 6), which keeps the average at the scale of
 S · 2\ :sup:`G` and inside 31 bits for every s. For each valid beat, in order,
 
    A ← T                                      on a restart beat
@@ -187,8 +198,8 @@ clock later, while ``freeze_i`` acts in the clock it is high. A change of a
 setting under traffic reaches a beat at the stage that reads it. Counted from
 the beat's entry clock, the registered copy is read by the ring selection
 (with ``modulation_i``) in clock *e* + 2, by the rounding of T in
-*e* + 6 + ``K``, by the shift of T in *e* + 7 + ``K`` and by the average in
-*e* + 8 + ``K``.
+*e* + 7 + ``K``, by the shift of T in *e* + 8 + ``K`` and by the average in
+*e* + 9 + ``K``.
 
 NCO and derotation
 ------------------
@@ -268,15 +279,17 @@ reaches its time constant of 2\ :sup:`s` beats. Near ±1/8 the noise of an
 early estimate can carry it across the range end, so the first beats may give
 the opposite sign until enough pairs are averaged.
 
-The table gives measured figures for the recommended settings: 16-QAM at a
-symbol SNR of 20 dB and QPSK at 12 dB, without phase noise, three seeds per
-point, offsets 0, 0.1, 0.124 and −0.124 of the symbol rate. The settling time
-is the number of valid beats after the first beat until the step stays within
-10\ :sup:`−3` of the symbol rate, given as the median (and the worst) of the
-twelve runs. It includes the estimator delay of 32 to 36 beats. The deviation
-is the standard deviation of the step over the second half of a run of about
-15 time constants, as a fraction of the symbol rate, and is the same in every
-build because the time constant is the same in symbols.
+The table gives measured figures for the recommended settings, taken while
+every build formed a pair at every lane and the estimator was one clock
+shorter: 16-QAM at a symbol SNR of 20 dB and QPSK at 12 dB, without phase
+noise, three seeds per point, offsets 0, 0.1, 0.124 and −0.124 of the symbol
+rate. The settling time is the number of valid beats after the first beat
+until the step stays within 10\ :sup:`−3` of the symbol rate, given as the
+median (and the worst) of the twelve runs. It includes the estimator delay,
+which was 32 to 36 beats. The deviation is the standard deviation of the step over
+the second half of a run of about 15 time constants, as a fraction of the
+symbol rate, and is the same in every build because the time constant is the
+same in symbols.
 
 .. list-table::
    :header-rows: 1
@@ -310,14 +323,40 @@ These figures were measured in simulation of the RTL, which matched a model
 written from this chapter bit for bit on every clock, including runs with
 gaps, software resets, freeze and override.
 
+Half the pairs in the small and large builds double the variance of the
+average for the same time constant, so the deviation there is expected to
+rise by √2, to about 2.1·10\ :sup:`−4` of the symbol rate. This has not been
+measured. The carrier recovery sees the deviation as an offset that is nearly
+constant over its window, and the mean age of the window's terms,
+(L + 1)/2 symbols at α = 1, turns it into a phase bias of
+2π · 2.1·10\ :sup:`−4` · (L + 1)/2 for one standard deviation. Taken as
+added noise at unit symbol power, its variance is 5.3·10\ :sup:`−5` at
+L = 10 and 4.7·10\ :sup:`−4` at L = 32, against half these with every pair.
+DP-16QAM reaches a BER of 10\ :sup:`−3` at a symbol SNR of 16.5 dB, a noise
+variance of 2.2·10\ :sup:`−2`, where the difference costs about 0.005 dB at
+L = 10 and 0.05 dB at L = 32, within the 0.3 dB of target (b).
+
+The settling after a restart is limited by the noise of the early average,
+which falls with the number of pairs taken, so in beats it is expected to
+double. From the measured medians that is about 190 beats at 16 lanes and
+100 beats at 64 lanes (3,040 and 6,400 symbols), inside the FOE budget of
+16,384 symbols of the acquisition chapter, which the lock target (c) sums.
+The slowest measured large-build run (151 beats) would take about 300 beats,
+longer than the 256 beats of that budget. The estimator keeps running in the
+later states, so such a run leaves the FOE state with a residual offset
+above 10\ :sup:`−3` of the symbol rate, which the carrier recovery must
+tolerate until the step settles.
+
 Resources
 ---------
 
-Each symbol of each polarization uses ten multipliers in the estimator (six
-of 12 × 12 bits for \|r\|² and d, two for d², two of at most 16 × 16 bits for
-d⁴) and four of 12 × 12 bits for the derotation, 28 · ``LANES`` in all (112,
-448 and 1,792 in the test, small and large builds). The lane offsets
-j · step are multiplications by constants. One CORDIC of 19 stages serves the
+In the test build each symbol of each polarization uses nine multipliers in
+the estimator (two of 12 × 12 bits for \|r\|², three of 12 × 13 bits for d,
+two for d² and two of at most 16 × 16 bits for d⁴) and four of 12 × 12 bits
+for the derotation, 26 · ``LANES`` = 104 in all. In the small and large builds
+a pair of lanes uses eleven in the estimator (four for \|r\|² and seven for
+its term), so the unit has 19 · ``LANES`` multipliers, 304 and 1,216. The
+lane offsets j · step are multiplications by constants. One CORDIC of 19 stages serves the
 whole unit, and each lane has its own phasor table.
 
 Verification

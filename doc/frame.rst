@@ -478,6 +478,13 @@ The correlator holds 48·``LANES`` popcounts of 16 bits. The symbols and
 decisions are delayed in a register pipeline of ``LATENCY`` stages, about
 8 Kbit in the test build and 35 Kbit in the large build.
 
+The pipeline is flops in every build, a stated exception to the rule that
+arrays above 4,096 bits use RAM macros. It is 8 to 23 beats deep, while the
+1R1W register-file macro holds 64 words of 64 bits, so most of every macro
+would stay empty. At 64 lanes a beat of symbols and decisions has 3,584 bits
+and would take 56 macros of 229 µm² each (12,800 µm²), against about
+8,400 µm² for the flops of eight stages, which also need no address counter.
+
 Assertions
 ----------
 

@@ -4,21 +4,289 @@ Implementation
 The design is synthesized to the ASAP7 slow corner (regular threshold cells)
 at 575 MHz, a period of 1,739 ps, against ``syn/mkb.sdc``. Inputs and outputs
 have a maximum delay of 30 % of the period, so a path from a port has 70 % of
-the cycle. ``make synth`` runs one build and one top; the results, with the
-flow that produced them, are described in ``tools/README.rst``.
+the cycle. ``make synth`` runs one build and one top (``SYNTH_BUILD``,
+``SYNTH_TOP``), and ``make synth-part-MODULE`` runs one module. The flow and
+its output files are described in ``tools/README.rst``.
 
 Each run gives two slack figures. The worst slack by ideal clocks is taken
 before any buffering or sizing, with wires estimated by fan-out alone, so a
 net of high fan-out shows a large negative slack that buffering removes. The
 layout estimate adds wires, the clock tree and port buffers after repair, and
-it is the figure that predicts whether the clock is met.
+it is the figure that predicts whether the clock is met. Synthesis spends
+spare time on area, so a path that meets the clock by the estimate mostly
+does so by tens of picoseconds, and the estimate of one path can move by
+that much between runs of almost the same RTL.
 
 Results
 -------
 
-Cells include registers. Area is in µm². Slack is in ps. Every figure comes
-from a run of the target in the last column on the RTL as it stands after the
-changes described below, except where noted.
+Cells include registers and macros. Area is in µm² and includes the macros.
+Slack is in ps. Every figure comes from a run of the target in the last
+column on the RTL as it stands after the changes described below, except
+where noted.
+
+Units at the large build
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Registers
+     - Macros
+     - Area
+     - Worst slack, ideal clocks
+     - Slack, layout estimate
+     - Target
+   * - ``mkb_regs``
+     - 5,718
+     - 1,302
+     - 0
+     - 896
+     - +6
+     - +4
+     - ``make synth SYNTH_TOP=mkb_regs``
+   * - ``mkb_acq``
+     - 647
+     - 86
+     - 0
+     - 91
+     - −42
+     - +12
+     - ``make synth SYNTH_TOP=mkb_acq``
+   * - ``mkb_ingress``
+     - 1,338,840
+     - 228,100
+     - 0
+     - 205,210
+     - −354
+     - +7
+     - ``make synth SYNTH_TOP=mkb_ingress``
+   * - ``mkb_ted``
+     - 82,941
+     - 11,936
+     - 0
+     - 12,116
+     - −304
+     - +3
+     - ``make synth SYNTH_TOP=mkb_ted``
+   * - ``mkb_eq_adapt``
+     - 1,983,095
+     - 271,435
+     - 160
+     - 338,047
+     - −487
+     - −133
+     - ``make synth SYNTH_TOP=mkb_eq_adapt``
+   * - ``mkb_foe``
+     - 506,229
+     - 72,310
+     - 0
+     - 73,569
+     - −236
+     - +9
+     - ``make synth SYNTH_TOP=mkb_foe``
+   * - ``mkb_frame``
+     - 233,680
+     - 58,956
+     - 0
+     - 35,337
+     - −80
+     - +119
+     - ``make synth SYNTH_TOP=mkb_frame``
+   * - ``mkb_slip``
+     - 41,566
+     - 12,036
+     - 0
+     - 6,069
+     - −100
+     - +21
+     - ``make synth SYNTH_TOP=mkb_slip``
+   * - ``mkb_demap``
+     - 287,858
+     - 35,227
+     - 0
+     - 42,034
+     - −226
+     - +9
+     - ``make synth SYNTH_TOP=mkb_demap``
+   * - ``mkb_gearbox``
+     - 73,907
+     - 10,026
+     - 0
+     - 9,986
+     - −152
+     - +31
+     - ``make synth SYNTH_TOP=mkb_gearbox``
+   * - ``mkb_skid``
+     - 99,909
+     - 27,985
+     - 0
+     - 14,685
+     - +536
+     - +39
+     - ``make synth SYNTH_TOP=mkb_skid``
+   * - ``mkb_monitor``
+     - 87,573
+     - 19,468
+     - 0
+     - 13,764
+     - −94
+     - −80
+     - ``make synth SYNTH_TOP=mkb_monitor``
+   * - ``mkb_capture``
+     - 16,261
+     - 2,071
+     - 8
+     - 14,138
+     - +269
+     - +16
+     - ``make synth SYNTH_TOP=mkb_capture``
+   * - ``mkb_mimo_eq``
+     - by part
+     -
+     -
+     -
+     -
+     -
+     - see below
+   * - ``mkb_cpr``
+     - by part
+     -
+     -
+     -
+     -
+     -
+     - see below
+
+Every unit runs with ``SYNTH_BUILD=large``. ``mkb_rst_sync`` (two registers)
+is left out.
+
+The carrier recovery and the MIMO equalizer do not fit whole in the memory
+of a shared machine at this build. The first whole run of the carrier
+recovery was stopped after 25 minutes in technology mapping and the second
+was ended by the system after 20 minutes, out of memory. The run of the
+equalizer was stopped at 7.7 GB and still growing. Both units are therefore
+synthesized by part, each part alone, with the SDC of the whole unit. Their delay lines, beat control and the glue logic of the unit itself
+are not included. A part's inputs carry the port delay of 30 % of the
+period, although most of them are registers inside the unit, so a path from
+a part's input is timed more strictly than it is in place.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part, large build
+     - Instances
+     - Cells
+     - Registers
+     - Area
+     - Worst slack, ideal clocks
+     - Slack, layout estimate
+   * - ``mkb_cpr_alpha_table``
+     - 1
+     - 7,839
+     - 2,233
+     - 1,327
+     - −66
+     - +6
+   * - ``mkb_cpr_tentative``
+     - 1
+     - 698,056
+     - 98,831
+     - 100,630
+     - −447
+     - −230
+   * - ``mkb_cpr_terms``
+     - 2
+     - 275,301
+     - 22,050
+     - 37,724
+     - −251
+     - +4
+   * - ``mkb_cpr_scan``
+     - 2
+     - 335,060
+     - 74,950
+     - 50,443
+     - −419
+     - +3
+   * - ``mkb_cpr_recursion``
+     - 2
+     - 129,210
+     - 16,675
+     - 19,136
+     - −361
+     - +32
+   * - ``mkb_cpr_relative``
+     - 1
+     - 16,563
+     - 2,955
+     - 2,426
+     - −78
+     - +4
+   * - ``mkb_cpr_phasor``
+     - 1
+     - 1,215,270
+     - 189,960
+     - 174,772
+     - −433
+     - −342
+   * - ``mkb_eq_fir``
+     - 128
+     - 33,015
+     - 5,040
+     - 4,860
+     - −268
+     - +1
+
+The carrier recovery parts are run by ``make synth-cpr-parts
+SYNTH_BUILD=large`` and the equalizer's filter by ``make
+synth-part-mkb_eq_fir SYNTH_BUILD=large``. Counted by instance, the parts of
+the carrier recovery hold 3.42 million cells, 521,329 registers and
+493,800 µm², and the 128 filters of the equalizer 4.23 million cells,
+645,120 registers and 622,100 µm².
+
+The worst slack of ``mkb_cpr_tentative`` and ``mkb_cpr_phasor`` by the
+layout estimate is that of a path from an input port, which in place starts
+at a register. Their worst paths that start at a register are listed under
+`Failing paths`_. The filter runs alone, so its coefficients come from
+ports, while in ``mkb_mimo_eq`` each coefficient register feeds the same tap
+of all 64 lanes, a fan-out that this run does not show.
+
+Whole block
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Cells
+     - Registers
+     - Macros
+     - Area
+     - Worst slack, ideal clocks
+     - Slack, layout estimate
+     - Target
+   * - test
+     - 1,350,341
+     - 203,088
+     - 34
+     - 213,983
+     - −440
+     - −69
+     - ``make synth SYNTH_BUILD=test``
+   * - small
+     - 3,511,114
+     - 522,039
+     - 83
+     - 545,605
+     - −418
+     - −108
+     - ``make synth SYNTH_BUILD=small``
+
+Other builds of single units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -30,61 +298,33 @@ changes described below, except where noted.
      - Worst slack, ideal clocks
      - Slack, layout estimate
      - Target
-   * - ``mkb_cpr``, test
-     - 222,690
-     - 37,700
-     - 34,696
-     - −187
-     - +10
-     - ``make synth SYNTH_BUILD=test SYNTH_TOP=mkb_cpr``
    * - ``mkb_cpr``, small
-     - 840,247
-     - 128,162
-     - 128,843
-     - −845
-     - −32
+     - 838,455
+     - 128,166
+     - 128,719
+     - −434
+     - −44
      - ``make synth SYNTH_BUILD=small SYNTH_TOP=mkb_cpr``
-   * - ``mkb_cpr``, large
-     - not measured
-     - not measured
-     - not measured
-     - not measured
-     - not measured
-     - ``make synth SYNTH_BUILD=large SYNTH_TOP=mkb_cpr``
-   * - ``mkb_foe``, large
-     - 726,485
-     - 90,810
-     - 104,795
-     - −325
-     - −140
-     - ``make synth SYNTH_BUILD=large SYNTH_TOP=mkb_foe``
-   * - ``mkb_ted``, large
-     - 204,485
-     - 34,204
-     - 30,567
-     - −104
-     - +21
-     - ``make synth SYNTH_BUILD=large SYNTH_TOP=mkb_ted``
-   * - ``mkb_top``, test (1)
-     - 1,414,060
-     - 203,691
-     - 219,680
-     - −467
-     - −98
-     - ``make synth SYNTH_BUILD=test SYNTH_TOP=mkb_top``
 
-(1) The other units were synthesized as they stood during their completion,
-so the whole block is given for information only.
+Run times
+~~~~~~~~~
 
-The large carrier recovery did not finish. The run was stopped after
-25 minutes, still in technology mapping, so the small build stands in for
-it. On a shared machine with four threads, a run took 1 to 2 minutes for the
-carrier recovery at the test build, 3 to 9 minutes at the small build, 4 to
-6 minutes for the large frequency-offset unit and 12 to 16 minutes for the
-whole block at the test build.
+On a machine shared with other jobs, with three threads, a run took 1 to
+40 seconds for the small control and output units at the large build, 2 to
+8 minutes for the demapper and the frequency-offset unit, 11 minutes for the
+equalizer adaptation, 17 minutes for the ingress and 16 minutes for the
+carrier recovery at the small build. The parts of the carrier recovery at
+the large build took 1 second to 7 minutes each, and the whole block took
+18 minutes at the test build and 40 minutes at the small build, with a
+peak of 8.3 GB. A first run of the whole small build was ended by the
+system after 27 minutes, out of memory, while other jobs held the rest.
 
-Registers of the whole block at the test build, by unit, are listed below.
-The netlist is flat, so cells other than registers cannot be given per unit.
+The whole block at the test build was synthesized before the change to
+``mkb_ted``, which does not alter its function. The eye-contrast path of the
+timing lock was added to ``mkb_ted`` after these runs. With the earlier
+single sum tree it gave +21 ps at the large build, and the unit has not been
+synthesized again with both changes. Its registers by unit are
+listed below. The netlist is flat, so other cells cannot be given per unit.
 
 .. list-table::
    :header-rows: 1
@@ -96,19 +336,19 @@ The netlist is flat, so cells other than registers cannot be given per unit.
    * - ``u_mimo_eq``
      - 43,871
    * - ``u_cpr``
-     - 36,000
+     - 35,904
    * - ``u_ingress``
-     - 16,387
+     - 16,365
    * - ``u_frame``
-     - 7,437
+     - 7,438
    * - ``u_foe``
-     - 6,421
+     - 6,023
    * - ``u_demap``
      - 2,312
    * - ``u_skid``
      - 2,065
    * - ``u_monitor``
-     - 1,854
+     - 1,766
    * - ``u_ted``
      - 1,343
    * - ``u_regs``
@@ -127,9 +367,10 @@ The netlist is flat, so cells other than registers cannot be given per unit.
 Changes for timing
 ------------------
 
-Two carrier recovery paths broke the rule of one multiply or one add per
-stage. Neither change alters a result or a latency, and the unit test passes
-with both.
+Every change below keeps the results bit exact, except that the small and
+large builds of the frequency-offset estimator take half the pairs. Only the
+first changes a latency, that of the frequency-offset estimator. Both are
+described in its chapter.
 
 .. list-table::
    :header-rows: 1
@@ -137,6 +378,38 @@ with both.
    * - Module
      - Path
      - Change
+   * - ``mkb_foe_term``
+     - Each bit of the input symbol register fed about nine multipliers of
+       12 × 12 bits across the whole unit, and the layout estimate missed
+       the clock by 140 ps at the large build.
+     - The estimator's term forms d = r(k)·r*(k − 1) from three products
+       over registered operand sums, c(a + b), b(c − e) and a(c + e), in
+       place of four products. The sums take a stage of their own, so the
+       estimator is one clock longer, and each bit of the input register
+       now drives one squarer and two adders.
+   * - ``mkb_foe_estimator``
+     - The large build had 1,792 multipliers in the unit against the plan's
+       1,300.
+     - The small and large builds take only the pairs of lanes 2i + 1 and
+       2i, half the pairs, which leaves 1,216 multipliers at the large build
+       and halves the load on each symbol. The power of every symbol is
+       formed once, outside the terms. The cost in accuracy is given in the
+       frequency-offset chapter.
+   * - ``mkb_cpr_relative``
+     - ``cfg_i.relative_leak_shift`` drove two variable shifts and the
+       three-operand add of the relative-phase average in one stage, with
+       70 % of the cycle after the port delay (−32 ps at the small build).
+     - The setting passes one register. A new value reaches the average one
+       clock later, as the carrier recovery chapter states.
+   * - ``mkb_ted``
+     - At 64 lanes the full-width adders at the top of the detector's sum
+       tree were built as ripple-carry chains of 28 bits and missed the
+       clock by 17 ps.
+     - The two 10 × 11 bit products of a lane and their sum form one stage,
+       no larger than one 16 × 16 bit multiply. The stage this frees holds
+       a final add, and the sum tree is split into a tree of the low 11 bits
+       and a tree of the upper bits, so that no adder in either is wider
+       than 19 bits. The latency and every result are unchanged.
    * - ``mkb_cpr_tentative``
      - The joint combination formed S_Y·ê⁴ as a complex multiply with its
        sum in one stage, and the next stage added the rounding constant and
@@ -149,136 +422,66 @@ with both.
        table bank in the same stage as its 24 × 17 bit multiply.
      - The weight is selected and registered one stage earlier.
 
-The early selection is safe because a table bank is never written while a
-beat that uses it is in flight (the guard of ``TABLE_GUARD`` cycles). Before
-the changes the layout estimate was +9 ps at the test build and −61 ps at the
-small build, and the worst slack by ideal clocks −220 ps and −452 ps.
+The early selection of α\ :sup:`j` is safe because a table bank is never
+written while a beat that uses it is in flight (the guard of
+``TABLE_GUARD`` cycles). The changes to the detector and to the
+frequency-offset term were checked against the previous RTL in simulation
+at 4 and 64 lanes. The detector matched on every cycle, and the term matched
+one clock later on every input, saturated ones included.
+
+Storage
+-------
+
+Arrays above 4,096 bits use RAM macros behind the wrappers in
+``rtl/common``, with two stated exceptions that are flops in every build:
+
+- the skid buffer and the gearbox's packing register (see the gearbox
+  chapter), about 31 Kbit at 64 lanes,
+- the pass-through delay of the frame unit (see the frame chapter), about
+  35 Kbit at 64 lanes. It is 8 to 23 beats deep, so a 64-word macro would
+  stay mostly empty, and at 64 lanes the 56 macros it would need take more
+  area than its flops.
 
 Failing paths
 -------------
 
-The paths below still fail at least one figure.
+The paths below still miss the clock by the layout estimate. The worst
+slack by ideal clocks is negative in most units, from nets of high fan-out
+before buffering, and is not listed.
 
-``mkb_cpr`` worst paths by ideal clocks.
-   At the small build the worst path runs from the write address of a delay
-   line in RAM to the address pins of its macros. Synthesis merges the equal
-   address counters of two delay lines, and one register drives every
-   macro address pin without buffers. The layout estimate buffers it. At the
-   test build the worst paths are multiplies of 24 × 16 bits, V(k) and the
-   window terms by an α power. They are wider than the 16 × 16 bit budget
-   because V(k) has 24 bits. In ``mkb_cpr_terms`` the weight is also selected
-   from the table bank in the multiply stage. Selecting it one stage earlier
-   moved the small build's estimate from −32 ps to −77 ps, because synthesis
-   merged the equal weight registers of the two polarizations and the
-   multiply then started from one register of high fan-out, so that change
-   was not kept.
+``mkb_cpr``, fourth powers of the tentative pass.
+   In the whole unit at the small build the latest path runs from the input
+   symbol register to the cross product re·im of ``mkb_cpr_fourth``
+   (−44 ps). The products are 12 × 12 bits and within the budget, and the
+   time is lost to the fan-out of the input register across three
+   multipliers per lane and to the wires of a unit of 128,700 µm². Synthesis
+   merges equal registers, so a copy of the input register does not help,
+   and a new stage before the products would lengthen the unit's latency,
+   its model and the adaptation's delay line. Before the change to
+   ``mkb_cpr_relative`` the small build missed by 32 ps on the leak setting,
+   and this path then became the latest. At the large build the part alone
+   misses by 230 ps on the same products, timed from its input port. The
+   whole block at the small build reports its latest path in the
+   adaptation update instead.
 
-``mkb_cpr`` layout estimate at the small build.
-   The latest path runs from ``cfg_i.relative_leak_shift`` to the
-   relative-phase average A. The setting drives two variable shifts and a
-   three-operand add in one stage and has only 70 % of the cycle after the
-   port delay. A register on the setting would remove the path, but it
-   delays the setting by one cycle against its description ("act at once"),
-   so it was not changed.
+``mkb_cpr_phasor``, joint sum V_J, at the large build.
+   The relative phasor ê is read from its table into one register that
+   feeds the 24 × 12 bit products of all 64 lanes, and the latest path that
+   starts at a register misses by 124 ps. At the small build the same path
+   is within 3 ps of the clock. The joint products of ``mkb_cpr_tentative``
+   take ê⁴ from one delay register in the same way and miss by 17 ps at the
+   large build. Copies of these registers per group of lanes would remove
+   the fan-out, but synthesis merges equal registers, so the copies need a
+   stage of their own and with it a longer latency. Neither path has been
+   changed yet.
 
-``mkb_cpr_phasor`` joint sum V_J.
-   The relative phasor from its table feeds the 24 × 12 bit multiplies of
-   every lane from one register. The multiply fits the budget, and the
-   failure by ideal clocks comes from the fan-out.
+``mkb_eq_adapt``, tap update.
+   The adaptation update misses by 133 ps at the large build, by 69 ps in
+   the whole block at the test build and by 108 ps in the whole block at
+   the small build, from the merged gradient register
+   to the products of ``mkb_eq_adapt_update``.
 
-``mkb_foe`` estimator terms.
-   The products of the first stage of ``mkb_foe_term`` are 12 × 12 bits and
-   fit the budget. Each bit of the input symbol register feeds about nine
-   multipliers, and the layout estimate misses the clock by 140 ps on this
-   path in the whole unit, although every module meets it alone. A register
-   per term would cut the fan-out but adds one clock to the estimator
-   (29 + ``K`` becomes 30 + ``K``), so it was not changed.
-
-``mkb_top`` at the test build.
-   By the layout estimate the latest path lies in the equalizer adaptation,
-   from the leak shift register to the tap registers of
-   ``mkb_eq_adapt_update`` (−98 ps), and no other unit misses the clock. By
-   ideal clocks the worst paths are a CORDIC iteration in the tentative
-   carrier recovery (−467 ps, one add of 28 bits) and the products of the
-   equalizer FIR (−429 ps), both before buffering.
-
-Equalizer adaptation
---------------------
-
-The adaptation unit was synthesized alone after the singularity guard, the
-reduced delay line and the changes below. The figures follow the conventions
-of the results above.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit, build
-     - Cells
-     - Registers
-     - Macros
-     - Area
-     - Worst slack, ideal clocks
-     - Slack, layout estimate
-     - Target
-   * - ``mkb_eq_adapt``, test
-     - 674,155
-     - 85,374
-     - 10
-     - 103,317
-     - −516
-     - −52
-     - ``make synth SYNTH_BUILD=test SYNTH_TOP=mkb_eq_adapt``
-   * - ``mkb_eq_adapt``, large
-     - 1,918,936
-     - 266,630
-     - 58
-     - 308,369
-     - −914
-     - −127
-     - ``make synth SYNTH_BUILD=large SYNTH_TOP=mkb_eq_adapt``
-
-The delay line of the large build takes 58 register-file macros, against 160
-when it kept every sample, and the test build's 10 macros are unchanged. A run
-took 3 minutes at the test build and 8 minutes at the large build, with a
-peak of 7.3 GB. A first large run was killed for lack of memory while other
-jobs shared the machine.
-
-Before the changes the unit alone at the test build gave 659,949 cells,
-83,008 registers, an area of 101,287, −446 ps by ideal clocks and −28 ps by
-the layout estimate, on the path from the leak shift register through the
-barrel shift and the tap sum into the tap accumulators.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Module
-     - Path
-     - Change
-   * - ``mkb_eq_adapt_update``
-     - The tap accumulator loop (leak shift, three-operand sum, saturation)
-       was mapped to one ripple chain of 33 full adders.
-     - The sum is a carry-save stage and a carry-select adder, the saturation
-       is taken from the two top bits, and the leak enable is a register of
-       its own. The result is unchanged.
-   * - ``mkb_eq_adapt_update``
-     - The step size came from the shared block pipeline register straight
-       into 240 multipliers.
-     - The step size is taken one clock earlier and registered in the update
-       module, so the latency is unchanged.
-   * - ``mkb_eq_adapt_grad``
-     - The block sum of each gradient tap was one ripple chain of
-       ``GRAD_W`` bits.
-     - A carry-select adder of the same result.
-
-After these changes the accumulator loop and the block sum are no longer
-among the four worst paths of the estimate. The latest path runs from the
-step size register to the μ·g products at both builds (−52 ps at the test
-build in the run above, −1 ps in an earlier run of the same update logic,
-−127 ps at the large build). The products are 16 × 16 and 17 × 17 bits, at
-the budget, and the excess is the fan-out of one 16-bit register to 240
-multipliers, which takes about 450 ps with its buffers. Splitting the step
-size into two 8-bit halves with one more clock of delay gave −70 ps at the
-test build, because the fan-out stays, so it was not kept. Synthesis joins
-copies of the register written in the RTL, so copies would have to come from
-synthesis itself, or the multiply would need a carry-save pipeline stage and
-one clock more of update delay. Neither was done.
+``mkb_monitor``, error sums at the large build.
+   The second level of the error sum tree in ``mkb_monitor_accum`` misses
+   by 80 ps. Synthesis builds its adders as ripple-carry chains, and the
+   split into a low and a high tree used in ``mkb_ted`` would apply.

@@ -168,8 +168,11 @@ polarization and a second sum tree, as many as the Gardner terms.
 Pipeline and loop timing
 ------------------------
 
-A beat is on ``sample_i`` in cycle *c*. Its error is complete after three
-stages (differences, products, sum of I and Q) and n adder levels, prop and
+A beat is on ``sample_i`` in cycle *c*. Its error is complete after two
+stages (differences, then the products with the sum of I and Q), n adder
+levels and one final add. The adder levels sum the low 11 bits and the
+upper bits of the terms in two separate trees, and the final add joins
+them, which keeps every adder narrow at 64 lanes. Prop and
 inc take one stage, R and F one, and the word register is written at the edge
 that ends cycle *c* + 5 + n, so ``freq_word_o`` changes in cycle *c* + 6 + n.
 The contrast follows the same stages as the error. The lock decision of a

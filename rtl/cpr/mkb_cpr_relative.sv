@@ -116,6 +116,18 @@ module mkb_cpr_relative
     cross_im_q <= cross_im;
   end
 
+  // The leak setting is registered once, which takes the port off the path
+  // through both variable shifts and the three-operand add of the average.
+  logic [3:0] leak_shift_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      leak_shift_q <= '0;
+    end else begin
+      leak_shift_q <= leak_shift_i;
+    end
+  end
+
   // leaky average with a power-of-two leak, one add per cycle
   average_t average_re_q;
   average_t average_im_q;
@@ -133,8 +145,8 @@ module mkb_cpr_relative
       average_re_q <= '0;
       average_im_q <= '0;
     end else if (use_q) begin
-      average_re_q <= average_re_q - (average_re_q >>> leak_shift_i) + (input_re >>> leak_shift_i);
-      average_im_q <= average_im_q - (average_im_q >>> leak_shift_i) + (input_im >>> leak_shift_i);
+      average_re_q <= average_re_q - (average_re_q >>> leak_shift_q) + (input_re >>> leak_shift_q);
+      average_im_q <= average_im_q - (average_im_q >>> leak_shift_q) + (input_im >>> leak_shift_q);
     end
   end
 

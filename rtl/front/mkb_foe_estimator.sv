@@ -3,10 +3,12 @@
 module mkb_foe_estimator
   import mkb_pkg::*;
 #(
-    localparam int unsigned TERMS = POLS * LANES,
+    localparam int unsigned PAIR_STEP = (LANES > 4) ? 2 : 1,
+    localparam int unsigned PAIRS = LANES / PAIR_STEP,
+    localparam int unsigned TERMS = POLS * PAIRS,
     localparam int unsigned TREE_LEVELS = $clog2(TERMS),
     localparam int unsigned CORDIC_LATENCY = 19,
-    localparam int unsigned LATENCY = 9 + TREE_LEVELS + CORDIC_LATENCY,
+    localparam int unsigned LATENCY = 10 + TREE_LEVELS + CORDIC_LATENCY,
     localparam int unsigned LEAK_W = 4,
     localparam int unsigned THRESHOLD_W = 16
 ) (
@@ -28,12 +30,14 @@ module mkb_foe_estimator
 
   localparam int unsigned TERM_W = 19;
   localparam int unsigned POWER_W = 2 * SYM_W - 4;
+  localparam int unsigned SQUARE_W = 2 * SYM_W;
+  localparam int unsigned POWER_SHIFT = SQUARE_W - POWER_W;
   localparam int unsigned SUM_W = TERM_W + TREE_LEVELS;
   localparam int unsigned AVERAGE_W = 32;
   localparam int unsigned GUARD_W = AVERAGE_W - 1 - SUM_W;
   localparam int unsigned CORDIC_IN_W = 28;
   localparam int unsigned ANGLE_W = NCO_W - 2;
-  localparam int unsigned TERM_DELAY = 6;
+  localparam int unsigned TERM_DELAY = 7;
   localparam int unsigned RING_DELAY = 3;
   localparam int unsigned CONTROL_DELAY = TERM_DELAY + TREE_LEVELS + 2;
   localparam int unsigned FLUSH_W = $clog2(CORDIC_LATENCY + 1);
@@ -41,67 +45,96 @@ module mkb_foe_estimator
 
   typedef logic signed [TERM_W-1:0] term_t;
   typedef logic signed [AVERAGE_W-1:0] average_t;
+  typedef logic signed [SQUARE_W-1:0] square_t;
   typedef logic [LANES-1:0] lane_mask_t;
   typedef lane_mask_t [POLS-1:0] beat_mask_t;
+  typedef logic [PAIRS-1:0] pair_mask_t;
+  typedef pair_mask_t [POLS-1:0] pair_beat_mask_t;
 
   `MKB_ASSERT_INIT(latency_matches, LATENCY == CONTROL_DELAY + 1 + CORDIC_LATENCY)
   `MKB_ASSERT_INIT(guard_positive, GUARD_W >= 1 && GUARD_W <= 15)
   `MKB_ASSERT_INIT(lanes_power_of_two, TERMS == (1 << TREE_LEVELS))
+  `MKB_ASSERT_INIT(pairs_fill_beat, PAIRS * PAIR_STEP == LANES)
 
-  // previous symbol of lane 0
-  sym_t [POLS-1:0] last_sym_q;
-  logic previous_valid_q;
+  // The wider builds take only the pairs of lanes 2i + 1 and 2i, to keep the
+  // multipliers within budget and halve the fan-out of each input symbol.
+  pair_mask_t pair_valid;
 
-  always_ff @(posedge clk_i) begin
-    for (int pol = 0; pol < POLS; pol++) begin
-      last_sym_q[pol] <= sym_i[pol][LANES-1];
+  if (PAIR_STEP == 1) begin : g_across
+    sym_t [POLS-1:0] last_sym_q;
+    logic previous_valid_q;
+
+    always_ff @(posedge clk_i) begin
+      for (int pol = 0; pol < POLS; pol++) begin
+        last_sym_q[pol] <= sym_i[pol][LANES-1];
+      end
     end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        previous_valid_q <= 1'b0;
+      end else if (srst_i) begin
+        previous_valid_q <= 1'b0;
+      end else begin
+        previous_valid_q <= valid_i;
+      end
+    end
+
+    // the lane 0 pair needs the beat before
+    always_comb begin
+      pair_valid = {PAIRS{valid_i}};
+      pair_valid[0] = valid_i && !restart_i && previous_valid_q;
+    end
+  end else begin : g_within
+    assign pair_valid = {PAIRS{valid_i}};
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      previous_valid_q <= 1'b0;
-    end else if (srst_i) begin
-      previous_valid_q <= 1'b0;
-    end else begin
-      previous_valid_q <= valid_i;
+  // symbol power
+  logic [POWER_W-1:0] power[POLS][LANES];
+
+  for (genvar pol = 0; pol < POLS; pol++) begin : g_power_pol
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_power_lane
+      square_t square_re_q;
+      square_t square_im_q;
+      logic [POWER_W-1:0] power_q;
+
+      always_ff @(posedge clk_i) begin
+        square_re_q <= square_t'(sym_i[pol][lane].re) * square_t'(sym_i[pol][lane].re);
+        square_im_q <= square_t'(sym_i[pol][lane].im) * square_t'(sym_i[pol][lane].im);
+        power_q <= POWER_W'(($unsigned(square_re_q) + $unsigned(square_im_q)) >> POWER_SHIFT);
+      end
+
+      assign power[pol][lane] = power_q;
     end
   end
 
   // pair terms
-  logic [POWER_W-1:0] power[POLS][LANES];
   term_t term_re[TERMS];
   term_t term_im[TERMS];
 
   for (genvar pol = 0; pol < POLS; pol++) begin : g_pol
-    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    for (genvar pair = 0; pair < PAIRS; pair++) begin : g_pair
+      localparam int unsigned LANE = PAIR_STEP * pair + PAIR_STEP - 1;
+
       sym_t previous;
 
-      if (lane == 0) begin : g_first
-        assign previous = last_sym_q[pol];
+      if (LANE == 0) begin : g_first
+        assign previous = g_across.last_sym_q[pol];
       end else begin : g_next
-        assign previous = sym_i[pol][lane-1];
+        assign previous = sym_i[pol][LANE-1];
       end
 
       mkb_foe_term u_term (
           .clk_i     (clk_i),
-          .current_i (sym_i[pol][lane]),
+          .current_i (sym_i[pol][LANE]),
           .previous_i(previous),
-          .power_o   (power[pol][lane]),
-          .term_re_o (term_re[pol*LANES+lane]),
-          .term_im_o (term_im[pol*LANES+lane])
+          .term_re_o (term_re[pol*PAIRS+pair]),
+          .term_im_o (term_im[pol*PAIRS+pair])
       );
     end
   end
 
-  // pair validity, the lane 0 pair needs the beat before
-  lane_mask_t pair_valid;
-  lane_mask_t pair_valid_q[RING_DELAY];
-
-  always_comb begin
-    pair_valid = {LANES{valid_i}};
-    pair_valid[0] = valid_i && !restart_i && previous_valid_q;
-  end
+  pair_mask_t pair_valid_q[RING_DELAY];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -123,7 +156,6 @@ module mkb_foe_estimator
   // ring selection on |r|^2 / 16
   beat_mask_t ring;
   beat_mask_t ring_q;
-  logic [POLS-1:0] last_ring_q;
 
   function automatic logic in_range(logic [POWER_W-1:0] value, logic [THRESHOLD_W-1:0] low,
                                     logic [THRESHOLD_W-1:0] high);
@@ -143,11 +175,32 @@ module mkb_foe_estimator
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ring_q <= '0;
-      last_ring_q <= '0;
     end else begin
       ring_q <= ring;
-      for (int pol = 0; pol < POLS; pol++) begin
-        last_ring_q[pol] <= ring_q[pol][LANES-1];
+    end
+  end
+
+  // both symbols of a pair on a ring
+  pair_beat_mask_t pair_ring;
+
+  for (genvar pol = 0; pol < POLS; pol++) begin : g_ring_pol
+    for (genvar pair = 0; pair < PAIRS; pair++) begin : g_ring_pair
+      localparam int unsigned LANE = PAIR_STEP * pair + PAIR_STEP - 1;
+
+      if (LANE == 0) begin : g_first
+        logic last_ring_q;
+
+        always_ff @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            last_ring_q <= 1'b0;
+          end else begin
+            last_ring_q <= ring_q[pol][LANES-1];
+          end
+        end
+
+        assign pair_ring[pol][pair] = ring_q[pol][LANE] && last_ring_q;
+      end else begin : g_next
+        assign pair_ring[pol][pair] = ring_q[pol][LANE] && ring_q[pol][LANE-1];
       end
     end
   end
@@ -155,7 +208,7 @@ module mkb_foe_estimator
   // pair selection, aligned with the terms
   localparam int unsigned SELECT_DELAY = TERM_DELAY - RING_DELAY;
 
-  beat_mask_t select_q[SELECT_DELAY];
+  pair_beat_mask_t select_q[SELECT_DELAY];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -168,10 +221,7 @@ module mkb_foe_estimator
       end
     end else begin
       for (int pol = 0; pol < POLS; pol++) begin
-        for (int lane = 0; lane < LANES; lane++) begin
-          select_q[0][pol][lane] <= pair_valid_q[RING_DELAY-1][lane] && ring_q[pol][lane]
-              && (lane == 0 ? last_ring_q[pol] : ring_q[pol][(lane+LANES-1)%LANES]);
-        end
+        select_q[0][pol] <= pair_valid_q[RING_DELAY-1] & pair_ring[pol];
       end
       for (int stage = 1; stage < SELECT_DELAY; stage++) begin
         select_q[stage] <= select_q[stage-1];
@@ -191,7 +241,7 @@ module mkb_foe_estimator
       for (genvar index = 0; index < COUNT; index++) begin : g_term
         logic selected;
 
-        assign selected = select_q[SELECT_DELAY-1][index/LANES][index%LANES];
+        assign selected = select_q[SELECT_DELAY-1][index/PAIRS][index%PAIRS];
         assign node_re[index] = selected ? term_re[index] : '0;
         assign node_im[index] = selected ? term_im[index] : '0;
       end
@@ -335,7 +385,7 @@ module mkb_foe_estimator
 
   for (genvar index = 0; index < TERMS; index++) begin : g_check
     `MKB_ASSERT(term_bounded,
-                select_q[SELECT_DELAY-1][index/LANES][index%LANES]
+                select_q[SELECT_DELAY-1][index/PAIRS][index%PAIRS]
                 |-> (term_re[index] <= TERM_LIMIT && term_re[index] >= -TERM_LIMIT
                      && term_im[index] <= TERM_LIMIT && term_im[index] >= -TERM_LIMIT),
                 clk_i, rst_ni)

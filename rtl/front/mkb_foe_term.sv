@@ -3,21 +3,18 @@
 module mkb_foe_term
   import mkb_pkg::*;
 #(
-    localparam int unsigned TERM_W  = 19,
-    localparam int unsigned POWER_W = 2 * SYM_W - 4
+    localparam int unsigned TERM_W = 19
 ) (
-    input  logic                      clk_i,
-    input  sym_t                      current_i,
-    input  sym_t                      previous_i,
-    output logic        [POWER_W-1:0] power_o,
-    output logic signed [ TERM_W-1:0] term_re_o,
-    output logic signed [ TERM_W-1:0] term_im_o
+    input  logic                     clk_i,
+    input  sym_t                     current_i,
+    input  sym_t                     previous_i,
+    output logic signed [TERM_W-1:0] term_re_o,
+    output logic signed [TERM_W-1:0] term_im_o
 );
 
   // widths of d = r(k) r*(k-1), d^2 and d^4 after each rounding
   localparam int unsigned PRODUCT_W = 2 * SYM_W;
   localparam int unsigned SUM_W = PRODUCT_W + 1;
-  localparam int unsigned POWER_SHIFT = 2 * SYM_W - POWER_W;
   localparam int unsigned D1_W = 12;
   localparam int unsigned D1_SHIFT = 7;
   localparam int unsigned D2_W = 15;
@@ -28,7 +25,7 @@ module mkb_foe_term
   localparam int unsigned FOURTH_W = 2 * D2_SUM_W;
   localparam int unsigned TERM_SHIFT = 10;
 
-  typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [SYM_W:0] operand_t;
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic signed [D1_W-1:0] d1_t;
   typedef logic signed [D1_SUM_W-1:0] d1_sum_t;
@@ -37,7 +34,7 @@ module mkb_foe_term
   typedef logic signed [D2_SUM_W-1:0] d2_sum_t;
   typedef logic signed [FOURTH_W-1:0] fourth_t;
 
-  localparam product_t D1_ROUND = product_t'(1) <<< (D1_SHIFT - 1);
+  localparam sum_t D1_ROUND = sum_t'(1) <<< (D1_SHIFT - 1);
   localparam square_t D2_RE_ROUND = square_t'(1) <<< (D2_SHIFT - 1);
   localparam square_t D2_IM_ROUND = square_t'(1) <<< (D2_SHIFT - 2);
   localparam fourth_t TERM_RE_ROUND = fourth_t'(1) <<< (TERM_SHIFT - 1);
@@ -57,37 +54,42 @@ module mkb_foe_term
     return d1_t'(shifted);
   endfunction
 
-  // stage 1: squares and cross products, rounding constant of d folded in
-  product_t square_re_q;
-  product_t square_im_q;
-  product_t product_ac_q;
-  product_t product_bd_q;
-  product_t product_bc_q;
-  product_t product_ad_q;
+  // stage 1: operand sums for a three-product d
+  operand_t current_sum_q;
+  operand_t previous_sum_q;
+  operand_t previous_difference_q;
+  sym_t current_q;
+  logic signed [SYM_W-1:0] previous_re_q;
 
   always_ff @(posedge clk_i) begin
-    square_re_q  <= product_t'(current_i.re) * product_t'(current_i.re);
-    square_im_q  <= product_t'(current_i.im) * product_t'(current_i.im);
-    product_ac_q <= product_t'(current_i.re) * product_t'(previous_i.re) + D1_ROUND;
-    product_bd_q <= product_t'(current_i.im) * product_t'(previous_i.im);
-    product_bc_q <= product_t'(current_i.im) * product_t'(previous_i.re) + D1_ROUND;
-    product_ad_q <= product_t'(current_i.re) * product_t'(previous_i.im);
+    current_sum_q <= operand_t'(current_i.re) + operand_t'(current_i.im);
+    previous_sum_q <= operand_t'(previous_i.re) + operand_t'(previous_i.im);
+    previous_difference_q <= operand_t'(previous_i.re) - operand_t'(previous_i.im);
+    current_q <= current_i;
+    previous_re_q <= previous_i.re;
   end
 
-  // stage 2: power, d rounded and saturated
-  logic [POWER_W-1:0] power_q;
+  // stage 2: products of d, rounding constant folded in
+  sum_t product_shared_q;
+  sum_t product_re_q;
+  sum_t product_im_q;
+
+  always_ff @(posedge clk_i) begin
+    product_shared_q <= sum_t'(previous_re_q) * sum_t'(current_sum_q) + D1_ROUND;
+    product_re_q <= sum_t'(current_q.im) * sum_t'(previous_difference_q);
+    product_im_q <= sum_t'(current_q.re) * sum_t'(previous_sum_q);
+  end
+
+  // stage 3: d rounded and saturated
   d1_t d1_re_q;
   d1_t d1_im_q;
 
   always_ff @(posedge clk_i) begin
-    power_q <= POWER_W'(($unsigned(square_re_q) + $unsigned(square_im_q)) >> POWER_SHIFT);
-    d1_re_q <= saturate_d1(sum_t'(product_ac_q) + sum_t'(product_bd_q));
-    d1_im_q <= saturate_d1(sum_t'(product_bc_q) - sum_t'(product_ad_q));
+    d1_re_q <= saturate_d1(product_shared_q - product_re_q);
+    d1_im_q <= saturate_d1(product_shared_q - product_im_q);
   end
 
-  assign power_o = power_q;
-
-  // stage 3: factors of d^2
+  // stage 4: factors of d^2
   d1_sum_t d1_plus_q;
   d1_sum_t d1_minus_q;
   d1_t d1_re_pass_q;
@@ -100,7 +102,7 @@ module mkb_foe_term
     d1_im_pass_q <= d1_im_q;
   end
 
-  // stage 4: d^2 rounded
+  // stage 5: d^2 rounded
   square_t d2_re_full;
   square_t d2_im_full;
   d2_t d2_re_q;
@@ -114,7 +116,7 @@ module mkb_foe_term
     d2_im_q <= d2_t'(d2_im_full >>> (D2_SHIFT - 1));
   end
 
-  // stage 5: factors of d^4
+  // stage 6: factors of d^4
   d2_sum_t d2_plus_q;
   d2_sum_t d2_minus_q;
   d2_t d2_re_pass_q;
@@ -127,7 +129,7 @@ module mkb_foe_term
     d2_im_pass_q <= d2_im_q;
   end
 
-  // stage 6: d^4 rounded
+  // stage 7: d^4 rounded
   fourth_t term_re_full;
   fourth_t term_im_full;
   logic signed [TERM_W-1:0] term_re_q;

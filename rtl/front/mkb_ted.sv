@@ -28,23 +28,22 @@ module mkb_ted
   localparam int unsigned CONTRAST_TERM_W = CONTRAST_PROD_W + 1;
   localparam int unsigned CONTRAST_W = CONTRAST_TERM_W + LEVELS;
   localparam int unsigned HISTORY = 2;
+  localparam int unsigned LOW_W = TERM_W / 2;
+  localparam int unsigned HIGH_W = TERM_W - LOW_W;
 
   logic signed [SAMPLE_W-1:0] mid_i_q[POLS][LANES];
   logic signed [SAMPLE_W-1:0] mid_q_q[POLS][LANES];
   logic signed [DIFF_W-1:0] diff_i_q[POLS][LANES];
   logic signed [DIFF_W-1:0] diff_q_q[POLS][LANES];
-  logic signed [PROD_W-1:0] prod_i_q[POLS][LANES];
-  logic signed [PROD_W-1:0] prod_q_q[POLS][LANES];
   logic [TERMS-1:0][TERM_W-1:0] term_q;
-  logic signed [ERROR_W-1:0] beat_error;
+  logic signed [ERROR_W-1:0] beat_error_q;
   logic signed [PAIR_W-1:0] pair_sum_i_q[POLS][LANES];
   logic signed [PAIR_W-1:0] pair_sum_q_q[POLS][LANES];
   logic signed [PAIR_W-1:0] pair_diff_i_q[POLS][LANES];
   logic signed [PAIR_W-1:0] pair_diff_q_q[POLS][LANES];
-  logic signed [CONTRAST_PROD_W-1:0] contrast_i_q[POLS][LANES];
-  logic signed [CONTRAST_PROD_W-1:0] contrast_q_q[POLS][LANES];
   logic [TERMS-1:0][CONTRAST_TERM_W-1:0] contrast_term_q;
   logic signed [CONTRAST_W-1:0] beat_contrast;
+  logic signed [CONTRAST_W-1:0] beat_contrast_q;
 
   sample_t [POLS-1:0][HISTORY-1:0] history_q;
   sample_t [POLS-1:0][SAMPLES+HISTORY-1:0] extended;
@@ -114,38 +113,54 @@ module mkb_ted
     end
   end
 
-  // products
+  // Gardner term per lane. Both 10 x 11 bit products and their sum form one
+  // partial-product tree, smaller than a 16 x 16 bit multiply, which frees a
+  // stage for the final add below.
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < POLS; p++) begin
       for (int j = 0; j < LANES; j++) begin
-        prod_i_q[p][j]   <= PROD_W'(mid_i_q[p][j]) * PROD_W'(diff_i_q[p][j]);
-        prod_q_q[p][j]   <= PROD_W'(mid_q_q[p][j]) * PROD_W'(diff_q_q[p][j]);
-        contrast_i_q[p][j] <= CONTRAST_PROD_W'(pair_sum_i_q[p][j]) *
-            CONTRAST_PROD_W'(pair_diff_i_q[p][j]);
-        contrast_q_q[p][j] <= CONTRAST_PROD_W'(pair_sum_q_q[p][j]) *
-            CONTRAST_PROD_W'(pair_diff_q_q[p][j]);
+        term_q[p*LANES+j] <= TERM_W'(PROD_W'(mid_i_q[p][j]) * PROD_W'(diff_i_q[p][j]))
+            + TERM_W'(PROD_W'(mid_q_q[p][j]) * PROD_W'(diff_q_q[p][j]));
+        contrast_term_q[p*LANES+j] <=
+            CONTRAST_TERM_W'(CONTRAST_PROD_W'(pair_sum_i_q[p][j]) *
+                             CONTRAST_PROD_W'(pair_diff_i_q[p][j]))
+            + CONTRAST_TERM_W'(CONTRAST_PROD_W'(pair_sum_q_q[p][j]) *
+                               CONTRAST_PROD_W'(pair_diff_q_q[p][j]));
       end
     end
   end
 
-  // gardner term per lane
-  always_ff @(posedge clk_i) begin
-    for (int p = 0; p < POLS; p++) begin
-      for (int j = 0; j < LANES; j++) begin
-        term_q[p*LANES+j] <= TERM_W'(prod_i_q[p][j]) + TERM_W'(prod_q_q[p][j]);
-        contrast_term_q[p*LANES+j] <= CONTRAST_TERM_W'(contrast_i_q[p][j]) +
-            CONTRAST_TERM_W'(contrast_q_q[p][j]);
-      end
+  // The terms are summed in two narrow trees, split at bit LOW_W, and joined
+  // by one add, because full-width adders at the top of a single tree miss
+  // the clock at 64 lanes.
+  logic [TERMS-1:0][LOW_W:0] low_terms;
+  logic [TERMS-1:0][HIGH_W-1:0] high_terms;
+  logic signed [LOW_W+LEVELS:0] low_sum;
+  logic signed [HIGH_W+LEVELS-1:0] high_sum;
+
+  always_comb begin
+    for (int term = 0; term < TERMS; term++) begin
+      low_terms[term] = {1'b0, term_q[term][LOW_W-1:0]};
+      high_terms[term] = term_q[term][TERM_W-1:LOW_W];
     end
   end
 
   mkb_sum_tree #(
       .N   (TERMS),
-      .IN_W(TERM_W)
-  ) u_sum (
+      .IN_W(LOW_W + 1)
+  ) u_low_sum (
       .clk_i (clk_i),
-      .data_i(term_q),
-      .sum_o (beat_error)
+      .data_i(low_terms),
+      .sum_o (low_sum)
+  );
+
+  mkb_sum_tree #(
+      .N   (TERMS),
+      .IN_W(HIGH_W)
+  ) u_high_sum (
+      .clk_i (clk_i),
+      .data_i(high_terms),
+      .sum_o (high_sum)
   );
 
   mkb_sum_tree #(
@@ -157,6 +172,11 @@ module mkb_ted
       .sum_o (beat_contrast)
   );
 
+  always_ff @(posedge clk_i) begin
+    beat_error_q    <= (ERROR_W'(high_sum) <<< LOW_W) + ERROR_W'(low_sum);
+    beat_contrast_q <= beat_contrast;
+  end
+
   // loop filter and lock
   mkb_ted_loop u_loop (
       .clk_i      (clk_i),
@@ -165,8 +185,8 @@ module mkb_ted
       .enable_i   (enable_i),
       .valid_i    (valid_q[LEVELS+2]),
       .restart_i  (restart_q[LEVELS+2]),
-      .error_i    (beat_error),
-      .contrast_i (beat_contrast),
+      .error_i    (beat_error_q),
+      .contrast_i (beat_contrast_q),
       .cfg_i      (cfg_i),
       .freq_word_o(freq_word_o),
       .locked_o   (status_o.locked)
