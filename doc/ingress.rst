@@ -469,3 +469,12 @@ value. On the small build it is 0.0305 symbol against an expected 0.0052 and
 a limit of 0.0085, and the check fails. The I/Q loop at ``iq_step_shift`` 4
 causes the excess, because with 9 the same cases measure 0.0082 and 0.0060
 symbol.
+The top-level test ``test-top-ingress-range`` takes the unit to the edges of
+its range in a QPSK link. It checks every status word against the power of
+its beat and the loss-of-signal rule, and every output beat for the sign and
+order of its I samples against the ADC samples. It sets the highest AGC
+target, steps the input up by 12 dB into ADC clipping, drives the gain to its
+floor with ``agc_step_shift`` at 0, and places the loss-of-signal threshold at
+the median beat power and 10 dB above the input. It expects the output power
+at the target, a held gain below the threshold, and lock and the BER limit
+after the defaults are restored.

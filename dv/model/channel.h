@@ -102,6 +102,8 @@ class Channel {
   void add_snr_step(const SnrStep& step) { config_.snr_steps.push_back(step); }
   void add_zero_span(const SymbolSpan& span) { config_.zero_spans.push_back(span); }
   void add_false_preambles(const SymbolSpan& span) { config_.false_preambles.push_back(span); }
+  // codes per unit amplitude from the next sample on
+  void set_adc_gain(double gain) { config_.adc_gain = gain; }
   uint64_t saturated() const { return saturated_; }
   uint64_t samples() const { return samples_; }
   double time() const { return time_; }

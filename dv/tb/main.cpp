@@ -48,6 +48,7 @@ const mkb::TestEntry kTests[] = {
     {"monitor_offset", mkb::test_monitor_offset},
     {"capture", mkb::test_capture},
     {"bypass", mkb::test_bypass},
+    {"ingress_range", mkb::test_ingress_range},
 };
 
 const char* plusarg(int argc, char** argv, const char* name) {
