@@ -62,7 +62,10 @@ test-top-poppy:
 	$(MAKE) --no-print-directory $(addprefix test-top-,$(SIM_TOP_TESTS)) \
 	  VERILATOR="$(SIM_VERILATE)" TOP_BUILD=$(SIM_TOP_BUILD)
 
-# The simulator counts no coverage, so its runs stay out of the coverage pass.
+# The simulator counts no coverage, so its runs stay out of the coverage pass
+# and CI runs them on their own.
+SIM_TESTS := test-gearbox-props-poppy test-top-poppy
+
 ifeq ($(COVERAGE),)
-test: TESTS += test-gearbox-props-poppy test-top-poppy
+test: TESTS += $(SIM_TESTS)
 endif
