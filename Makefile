@@ -28,13 +28,15 @@ SLANG_LINT := slang -q -Wextra -Werror -Wno-useless-cast --top $(TOP)
 
 all: ci
 
-# units whose mutant share runs in CI
-CI_MUTANT_UNITS := arith acq frame regs cpr
+# every unit runs at the top level, so the whole mutant table runs in CI
+CI_MUTANT_UNITS := $(shell sed -n 's/^m[0-9]*,[^,]*,[0-9]*,\([a-z_]*\),.*/\1/p' dv/mutants/mutants.csv | sort -u)
 
-# per-landing checks, in order
+# per-landing checks, in order. The test suite runs once, inside the
+# coverage pass, and the second simulator's runs follow it.
 ci:
 	$(MAKE) --no-print-directory -j3 --output-sync=target lint
-	$(MAKE) --no-print-directory test
+	$(MAKE) --no-print-directory coverage
+	$(PYTHON) dv/run_tests.py --jobs 2 --build $(BUILD_DIR) $(SIM_TESTS)
 	$(MAKE) --no-print-directory formal
 	$(MAKE) --no-print-directory mutants MUTANT_UNITS="$(CI_MUTANT_UNITS)" MUTANT_JOBS=3
 	$(MAKE) --no-print-directory -j3 --output-sync=target elab

@@ -76,11 +76,12 @@ def apply(copy, mutant):
     lines = path.read_text().splitlines(keepends=True)
     index = int(mutant["line"]) - 1
     if index >= len(lines) or lines[index].rstrip("\n") != mutant["old"]:
-        # an edit above may have moved the line, so it is taken if it is still unique
+        # an edit above may have moved the line, so the copy nearest to its
+        # recorded place is taken
         matches = [number for number, line in enumerate(lines) if line.rstrip("\n") == mutant["old"]]
-        if len(matches) != 1:
+        if not matches:
             return None
-        index = matches[0]
+        index = min(matches, key=lambda number: abs(number - index))
     lines[index] = mutant["new"] + "\n"
     path.write_text("".join(lines))
     return index + 1

@@ -48,19 +48,11 @@ def cfg_list(lanes, delays=(0, 0, 0, 0), fracs=(0, 0, 0, 0), dc=None, iq=4, agc=
     return list(delays) + list(fracs) + [dc, iq, agc, target, los] + list(ted or TED_DEFAULT[lanes])
 
 
-# the coverage build of make coverage, one file per run
-COVERAGE_BUILD = ['--coverage-line', '--coverage-user'] if os.environ.get('COVERAGE') else []
-
-
-def coverage_file(path):
-    return [f'+verilator+coverage+file+{path}'] if COVERAGE_BUILD else []
-
-
 def build(top, lanes, build_dir):
     obj = os.path.join(build_dir, f'{top}_{lanes}')
     cmd = ['verilator', '--binary', '-j', '4', '--assert', '-Wno-fatal', '-Wno-lint', '-Wno-style',
            '--top-module', top, f'+define+MKB_LANES={lanes}', '+incdir+rtl/common'] + RTL + \
-          [os.path.join(HERE, top + '.sv'), '-Mdir', obj, '-o', top] + COVERAGE_BUILD
+          [os.path.join(HERE, top + '.sv'), '-Mdir', obj, '-o', top]
     with open(obj + '.log', 'w') as log:
         subprocess.run(cmd, cwd=ROOT, check=True, stdout=log, stderr=subprocess.STDOUT)
     return os.path.join(obj, top)
@@ -155,7 +147,7 @@ def run_case(binary, name, lanes, cfgvals, stim, work):
     with open(os.path.join(d, 'stim.txt'), 'w') as f:
         for s in stim:
             f.write('%d %d %d %d %d %d %s %s %s %s\n' % (*s[:6], *[fmt_rail(r) for r in s[6]]))
-    subprocess.run([binary, f'+in={d}/stim.txt', f'+out={d}/dut.txt', f'+cfg={d}/cfg.txt'] + coverage_file(os.path.join(d, 'coverage.dat')),
+    subprocess.run([binary, f'+in={d}/stim.txt', f'+out={d}/dut.txt', f'+cfg={d}/cfg.txt'],
                    check=True, stdout=subprocess.DEVNULL)
     dut = [line.split() for line in open(os.path.join(d, 'dut.txt'))]
     cfg = Cfg(cfgvals)
@@ -493,7 +485,7 @@ def test_loop(binary, lanes, work):
              ('loop 20 ppm', ['+tau=0.3', '+ppm=20'])]
     for name, args in cases:
         log = os.path.join(work, f'{name.replace(" ", "_")}_{lanes}.txt')
-        subprocess.run([binary, f'+beats={beats}', f'+log={log}'] + args + coverage_file(log.replace('.txt', '-coverage.dat')), check=True,
+        subprocess.run([binary, f'+beats={beats}', f'+log={log}'] + args, check=True,
                        stdout=subprocess.DEVNULL)
         d = np.loadtxt(log)
         tau = ((d[:, 1] - 0.5) + 0.5) % 1 - 0.5
