@@ -82,9 +82,9 @@ class FoeModel {
   };
 
   int64_t stage_sum() const { return 2; }
-  int64_t stage_round() const { return 6 + log_lanes2_; }
-  int64_t stage_shift() const { return 7 + log_lanes2_; }
-  int64_t stage_average() const { return 8 + log_lanes2_; }
+  int64_t stage_round() const { return 7 + log_lanes2_; }
+  int64_t stage_shift() const { return 8 + log_lanes2_; }
+  int64_t stage_average() const { return 9 + log_lanes2_; }
   static constexpr int64_t kCordicClocks = 20;
 
   bool on_ring(const Complex64& symbol, const FoeSettings& settings) const;
@@ -95,7 +95,8 @@ class FoeModel {
   void soft_reset();
 
   int lanes_;
-  int log_lanes2_;  // K, log2 of twice the lanes
+  bool lane_pairs_;  // small and large builds: lanes 2i+1 and 2i of one beat only
+  int log_lanes2_;   // K, log2 of the pairs taken from a beat
   int64_t cycle_ = 0;
 
   FoeSettings settings_q_;

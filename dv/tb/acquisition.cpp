@@ -42,7 +42,8 @@ bool program_case(Bench& bench, const ChannelConfig& channel, const CaseSettings
   if (settings.dd_blocks) writes.push_back(bench.apb.write(MKB_ACQ_DD_BLOCKS, settings.dd_blocks));
   if (settings.joint)
     writes.push_back(bench.apb.write(MKB_CPR_WINDOW, reset_value("CPR_WINDOW").value | MKB_CPR_JOINT));
-  if (settings.singular_threshold) writes.push_back(bench.apb.write(MKB_ADAPT_SINGULAR, settings.singular_threshold));
+  if (settings.adapt_singular >= 0)
+    writes.push_back(bench.apb.write(MKB_ADAPT_SINGULAR, static_cast<uint32_t>(settings.adapt_singular)));
   writes.push_back(program_modulation(bench, settings.modulation));
   for (const auto& write : writes) {
     if (!bench.complete(write)) return false;

@@ -14,7 +14,8 @@ struct CaseSettings {
   Modulation modulation = Modulation::qpsk;
   uint32_t dd_blocks = 0;
   bool joint = false;
-  uint32_t singular_threshold = 0;
+  // ADAPT_SINGULAR written before the start, the reset value when negative
+  int64_t adapt_singular = -1;
 };
 
 // programs the modulation, the deskew for the channel's rail skew and the

@@ -261,7 +261,8 @@ extern "C" void mkb_eq_adapt_tap(svBit in_reset, svBit in_srst, const svBitVecVa
                                  const svBitVecVal* cpr_decision, const svBitVecVal* cpr_phasor, unsigned mode,
                                  svBit qam16, unsigned cma_radius, unsigned radius_inner, unsigned radius_middle,
                                  unsigned radius_outer, unsigned mu, unsigned leak_shift, svBit freeze, svBit reseed,
-                                 svBit swap_rows, svBit bypass, unsigned error_power) {
+                                 svBit swap_rows, svBit bypass, svBit singular_enable,
+                                 unsigned singular_threshold, unsigned error_power) {
   namespace m = mkb;
   m::AdaptationPorts ports;
   ports.reset = in_reset;
@@ -298,6 +299,8 @@ extern "C" void mkb_eq_adapt_tap(svBit in_reset, svBit in_srst, const svBitVecVa
   controls.reseed = reseed;
   controls.swap_rows = swap_rows;
   controls.bypass = bypass;
+  controls.singular_enable = singular_enable;
+  controls.singular_threshold = singular_threshold;
 
   ports.error_power = error_power;
   m::tap().adaptation(ports);

@@ -39,6 +39,8 @@ module mkb_eq_adapt_taps
     input bit                              reseed,
     input bit                              swap_rows,
     input bit                              bypass,
+    input bit                              singular_enable,
+    input int unsigned                     singular_threshold,
     input int unsigned                     error_power
   );
 
@@ -48,7 +50,8 @@ module mkb_eq_adapt_taps
                      modulation_i == MOD_QAM16, 32'(cfg_i.cma_radius), 32'(cfg_i.rde_radius_inner),
                      32'(cfg_i.rde_radius_middle), 32'(cfg_i.rde_radius_outer), 32'(cfg_i.mu),
                      32'(cfg_i.leak_shift), cmd_i.adapt_freeze, cmd_i.adapt_reseed,
-                     cmd_i.adapt_swap_rows, cfg_i.bypass, 32'(status_o.error_power));
+                     cmd_i.adapt_swap_rows, cfg_i.bypass, cfg_i.singular_enable,
+                     32'(cfg_i.singular_threshold), 32'(status_o.error_power));
   end
 
 endmodule

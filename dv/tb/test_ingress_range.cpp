@@ -47,8 +47,19 @@ constexpr int kSignMargin = 8;
 // the window mean by about 1.5 %. The clamp of err moves the mean up by about
 // 1 % at most.
 constexpr double kPowerTolerance = 0.05;
-constexpr uint64_t kSettleBeats = 2048;
 constexpr uint64_t kWindowBeats = 4096;
+
+// Settling after a step, from the AGC step shift s of the default settings.
+// At T = 2^15 an overloaded output slews the gain down by 2^-(1+s) of itself
+// per beat, so a +12 dB step (about 1 natural-log unit of amplitude gain to
+// shed before the output is within 2T) takes about 2·2^s beats, and the
+// linear loop, whose time constant is 2^s beats, then needs about 4.2 time
+// constants to come within 1 %. 8·2^s beats covers both. From the gain floor
+// the gain grows by at least 2^-(2+s) of itself per beat and has 8.4
+// natural-log units to climb, at most 34·2^s beats, and 40·2^s covers the
+// approach to the target as well.
+uint64_t settle_beats(uint32_t loop) { return std::max<uint64_t>(2048, uint64_t{8} << ((loop >> 16) & 0xf)); }
+uint64_t floor_recovery_beats(uint32_t loop) { return uint64_t{40} << ((loop >> 16) & 0xf); }
 
 // After an input step up the overload slew leaves the gain above its target
 // (see below) and the linear loop is far inside its stability bound, so no
@@ -74,7 +85,7 @@ struct Span {
   uint64_t status_beats = 0;
   uint64_t los_beats = 0;
   uint64_t edge_beats = 0;
-  std::vector<uint32_t> weaker_power;  // the lower of the two powers per beat
+  std::vector<uint32_t> mean_power;  // mean of the two powers per beat, as loss of signal compares it
 };
 
 // Every input beat's power and loss of signal against the status port, cycle
@@ -185,14 +196,15 @@ void RangeMonitor::ingress(const IngressCycle& now) {
                       format("power x/y %u/%u, the beat accepted in cycle %llu has %u/%u", now.power_x, now.power_y,
                              static_cast<unsigned long long>(beat.cycle), beat.power[0], beat.power[1]));
     }
-    const uint32_t weaker = std::min(beat.power[0], beat.power[1]);
+    // loss of signal compares the mean of the two polarizations
+    const uint32_t mean = (beat.power[0] + beat.power[1]) / 2;
     if (los_known_ && cycle >= los_from_) {
-      const bool expected = weaker < threshold_;
+      const bool expected = mean < threshold_;
       if (now.los != expected && status_errors_++ < 8)
         checks().fail(cycle, "ingress status",
                       format("los %d for powers %u/%u against a threshold of %u", now.los ? 1 : 0, beat.power[0],
                              beat.power[1], threshold_));
-      if (weaker == threshold_) ++edge_beats_;
+      if (mean == threshold_) ++edge_beats_;
     }
     ++status_beats_;
     ++status_total_;
@@ -268,7 +280,7 @@ Span RangeMonitor::take() {
     span.input_power[pol] = input_power_.empty() ? 0.0 : input_sum / input_power_.size();
     span.lowest_block[pol] = lowest;
   }
-  for (const auto& beat : input_power_) span.weaker_power.push_back(std::min(beat[0], beat[1]));
+  for (const auto& beat : input_power_) span.mean_power.push_back((beat[0] + beat[1]) / 2);
   output_power_.clear();
   input_power_.clear();
   clamped_ = 0;
@@ -342,10 +354,12 @@ void test_ingress_range(const RunOptions& options) {
   const Modulation modulation = Modulation::qpsk;
   const ChannelConfig channel = traffic_channel(modulation, options.seed);
   const double adc_gain = channel.adc_gain;
-  Bench bench(options, channel, 2 * kLockCycles + 40 * kSettleBeats + 4 * kFrameCycles);
+  const uint32_t loop_default = reset_value("INGRESS_LOOP").value;
+  const uint64_t kSettleBeats = settle_beats(loop_default);
+  Bench bench(options, channel,
+              2 * kLockCycles + 20 * kSettleBeats + floor_recovery_beats(loop_default) + 4 * kFrameCycles);
   RangeMonitor monitor(bench);
   StatusWatch watch(bench);
-  const uint32_t loop_default = reset_value("INGRESS_LOOP").value;
 
   // lock at the defaults
   if (!start_case(bench, channel, CaseSettings{})) return;
@@ -426,7 +440,7 @@ void test_ingress_range(const RunOptions& options) {
   checks().info("case defaults restored after the floor");
   if (!write_register(bench, MKB_INGRESS_LOOP, loop_default)) return;
   if (!write_register(bench, MKB_INGRESS_AGC_TARGET, kTargetDefault)) return;
-  run_span(bench, monitor, 2 * kSettleBeats);
+  run_span(bench, monitor, floor_recovery_beats(loop_default));
   span = run_span(bench, monitor, kWindowBeats);
   check_power(bench, span, {kTargetDefault, kTargetDefault}, kPowerTolerance, "defaults restored");
   const uint64_t restored = bench.dut.cycle();
@@ -442,14 +456,14 @@ void test_ingress_range(const RunOptions& options) {
     return;
   check_ber(bench, modulation, channel.snr_db, 2 * frame_bits(modulation) - kLlrsPerBeat);
 
-  // Threshold at the median of the weaker polarization's beat power, so beats
+  // Threshold at the median of the beats' mean power, so beats
   // fall on both sides of it and some on it exactly. Every beat's los is
   // compared above. A beat exactly at the threshold is not below it.
   checks().info("case loss-of-signal threshold at the input power");
   span = run_span(bench, monitor, 1024);
-  std::vector<uint32_t> weaker = span.weaker_power;
-  std::nth_element(weaker.begin(), weaker.begin() + weaker.size() / 2, weaker.end());
-  const uint32_t median = weaker[weaker.size() / 2];
+  std::vector<uint32_t> means = span.mean_power;
+  std::nth_element(means.begin(), means.begin() + means.size() / 2, means.end());
+  const uint32_t median = means[means.size() / 2];
   const double nominal_power = std::min(span.input_power[0], span.input_power[1]);
   if (!set_threshold(bench, monitor, median)) return;
   span = run_span(bench, monitor, kSettleBeats);
@@ -463,6 +477,8 @@ void test_ingress_range(const RunOptions& options) {
   // never reaches 10 times the mean power, so every beat is below and
   // acquisition stays in LOS.
   checks().info("case input 10 dB below the threshold");
+  // loss of signal restarts the timing loop, so the superframe grid may move
+  bench.sink.expect_discontinuity();
   const auto below = static_cast<uint32_t>(std::min(65535.0, std::ceil(10.0 * nominal_power)));
   if (!set_threshold(bench, monitor, below)) return;
   const Span held = run_span(bench, monitor, 1024);

@@ -264,7 +264,7 @@ void test_dd_quadrants(const RunOptions& options) {
 // the outputs must show the collapse; with it Y is re-seeded orthogonal to X
 // and the block locks within the target.
 void test_singular(const RunOptions& options) {
-  // singular_threshold is Q0.16 of the tap energy: 1/8
+  // the threshold is Q0.16 of the normalized DC determinant: 1/8
   constexpr uint32_t kThreshold = 0x2000;
   constexpr double kPdlDb = 6.0;
   constexpr double kCollapsed = 0.5;
@@ -280,7 +280,7 @@ void test_singular(const RunOptions& options) {
     checks().info(format("case singularity guard %s", guard ? "enabled" : "disabled"));
     CaseSettings settings;
     settings.modulation = modulation;
-    settings.singular_threshold = guard ? kThreshold : 0;
+    settings.adapt_singular = guard ? (MKB_ADAPT_SINGULAR_ENABLE | MKB_ADAPT_SINGULAR_THRESHOLD(kThreshold)) : 0;
 
     Bench bench(options, channel, kFirstBeatCycles + 8 * kFrameCycles);
     StatusWatch watch(bench);

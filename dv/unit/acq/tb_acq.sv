@@ -445,6 +445,7 @@ module tb_acq;
     check(relocks == relocks_before + 3 && lock_losses == losses_before + 3,
           "loss of signal: one relock");
     // singularity guard re-seeds Y, acquisition goes back to CMA
+    cfg.dd_blocks = 16'd2;
     reseeds_before = reseeds;
     lock_losses_before = lock_losses;
     relocks_before = relocks;

@@ -5,6 +5,8 @@
 #include "eq_adapt_model.h"
 #include "layout.h"
 
+namespace mkb::eq {
+
 // DC response of a loaded bank in full precision, for checks that do not go
 // through the guard's own arithmetic
 struct DcMatrix {
@@ -39,5 +41,7 @@ inline DcMatrix dc_matrix(const Packed& coef_bits) {
   }
   return dc;
 }
+
+}  // namespace mkb::eq
 
 #endif

@@ -22,13 +22,13 @@ and one clock for everything. The large build handles 64 symbols per clock
 - Ingress with per-rail integer and 4-tap Farrow deskew up to 16 samples, DC removal, Gram-Schmidt I/Q orthogonalization and power balance, per-polarization AGC and loss of signal.
 - Gardner timing error detector summed over all lanes with a PI loop and a 24-bit frequency word to the sampling PLL.
 - 2x2 T/2-spaced MIMO equalizer (15 or 9 taps, 10-bit coefficients) with double-buffered banks that swap on 64-symbol blocks.
-- Equalizer adaptation by CMA, radius-directed and decision-directed LMS, with the DD error rotated back through the CPR phasor, the recorded quadrant and the NCO phase; power-of-two leakage; tag-matched delay line in 1R1W RAM.
+- Equalizer adaptation by CMA, radius-directed and decision-directed LMS, with the DD error rotated back through the CPR phasor, the recorded quadrant and the NCO phase; power-of-two leakage; a half-band re-seed; a singularity guard that re-seeds the Y row from the X row when both outputs converge to one polarization; a delay line in 1R1W RAM that keeps only the gradient's samples.
 - Feed-forward fourth-power frequency-offset estimator over the QPSK-like rings, 20-bit parallel NCO, derotation of every lane.
 - Forgetting-factor DA ML carrier recovery: feed-forward tentative reference, alpha-weighted parallel prefix scan, look-ahead block recursion, reciprocal square root normalization, per polarization or joint, double-buffered alpha-power table switched at a superframe start.
 - Preamble correlator for frame lock, quadrant and polarization swap; pilot-based slip correction of in-flight symbols.
 - Max-log LLRs for Gray QPSK and 16-QAM, 6-bit saturated, sign always equal to the decision.
 - Gearbox with pilot removal and compaction, 8-beat skid buffer with a reserved closing entry; every superframe ends with tlast, an aborted one with tlast and the abort flag.
-- Acquisition control from loss of signal to lock with per-state timeouts and manual mode; monitor with EVM, SNR, noise variance, LLR scale, phase-error variance, residual offset, phase-noise and additive-noise estimates with the L and α they imply, and SNR and phase-variance interrupts; 4,096-symbol capture buffer in SRAM.
+- Acquisition control from loss of signal through CMA, frequency offset, RDE (16-QAM), frame and DD to lock, with per-state timeouts, manual mode and relock without reset; a lock-lost flag on the output beats; monitor with EVM, SNR, noise variance, LLR scale, phase-error variance, residual offset, phase-noise and additive-noise estimates with the L and α they imply, and SNR and phase-variance interrupts; 4,096-symbol capture buffer in SRAM.
 - APB4 register file with shadowed settings, W1C status, interrupt and counters; C header in `sw/mkb_regs.h`.
 
 ## Layout
@@ -50,11 +50,16 @@ The test command is
 make ci
 ```
 
-which runs `make lint` (Verilator and slang on the three builds), `make test`
-(every test in `dv/tests.mk` on the test build) and `make elab` (synthesis
-elaboration of the three builds, refusing latches, loops, undriven and
-multiply driven nets). `.ci/run` installs what it needs and calls it.
-`make synth` runs synthesis outside CI.
+which runs, in order, `make lint` (Verilator and slang on the three builds),
+`make coverage` (every test in `dv/tests.mk` on the test build, counted for
+line, branch and cover-point coverage of the RTL), the same property
+testbench and top-level harness in the team's second simulator (see
+`tools/README.rst`), `make formal` (SymbiYosys proofs), `make mutants` (every
+planted fault of `dv/mutants/mutants.csv` against its test) and `make elab`
+(synthesis elaboration of the three builds, refusing latches, loops, undriven
+and multiply driven nets). `make test` runs the test suite alone.
+`.ci/run` installs what it needs and calls `make ci`. `make synth` and the
+full-size runs named below run outside CI.
 
 ## Measured results
 
