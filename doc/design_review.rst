@@ -31,8 +31,11 @@ says whether that test exists and what it showed at the last run.
        passes. The same test caught a rotate-back that left out Q. DD now
        follows the frame lock in the default acquisition, and every top-level
        16-QAM and QPSK traffic test passes with it on seeds 1 to 4.
-       ``test-top-slips`` corrects 24 of 24 slips with DD running, without a
-       check of the taps. The top-level four-quadrant test is not written.
+       ``test-top-slips`` corrects 24 of 24 slips with DD running.
+       ``test-top-dd-quadrants`` passes: DD acquisition after each of the
+       four preamble quadrants with no bit error before or after a slip, and
+       an adaptation error power of 120 to 130 against a limit of 145. The
+       taps are compared bit for bit with the model at the top level.
    * - 2
      - The singularity guard re-seeded Y as the time-reversed conjugate of
        the X row. For a real rotation that equals the X row, so the
@@ -52,7 +55,10 @@ says whether that test exists and what it showed at the last run.
        Y converges again afterwards. It passed with no event on the healthy
        signal, three events with X on both inputs and one more while Y
        converged, after which both outputs reached 23.0 dB on different
-       polarizations. The top-level test is not written.
+       polarizations. ``test-top-singular`` passes: with the guard off a
+       rotated channel with 6 dB loss on Y leaves both outputs correlated at
+       1.000 in FRAME, and with it on they correlate at 0.025 and the block
+       locks after 75,508 symbols.
    * - 3
      - Joint carrier recovery summed X and Y terms whose phases differ by the
        equalizer's arbitrary output phase and by independent quarter-turn
@@ -135,8 +141,9 @@ says whether that test exists and what it showed at the last run.
      - That make target, run before release.
      - At the small build ``test-top-qpsk`` passes (BER 5.8·10\ :sup:`−4`
        against a limit of 1.42·10\ :sup:`−3`, every tap bit exact) and
-       ``test-top-slips`` corrects 24 of 24 slips. The large build has not
-       been run.
+       ``test-top-slips`` corrects 24 of 24 slips, on sources before the
+       singularity guard, the half-band re-seed and the new acquisition
+       defaults. The large build has not been run.
    * - 10
      - A gap in adc_valid_i broke the look-ahead recursion and every
        cross-beat window.
@@ -146,7 +153,7 @@ says whether that test exists and what it showed at the last run.
        treats the gap as loss of signal.
      - Top-level tests with a one-beat and a long gap in mid-traffic.
      - ``test-eq-loop``, ``test-cpr`` and ``test-ingress`` pass their gap
-       cases. ``test-top-gap`` is in the known issues.
+       cases. ``test-top-gap`` passes.
    * - R1
      - One reserved closing entry cannot end two aborted superframes. A
        superframe that overflows while the entry still holds the previous
@@ -171,7 +178,9 @@ says whether that test exists and what it showed at the last run.
        is allowed, and top-level 16-QAM acquisition with joint mode
        programmed from reset.
      - ``test-acq`` checks that joint mode is allowed only in LOCKED and
-       passes. The top-level 16-QAM joint test is not written.
+       passes. ``test-top-joint-r2`` passes: 16-QAM with joint mode
+       programmed from reset and Y at 45 degrees, every V(k) and V_J bit
+       exact against the model and a BER of 4.7e-4 against 1.05e-3.
    * - R3
      - A lasting ADC gap leaves the FEC with an open superframe, because no
        further beat reaches the output stage to close it.
@@ -182,8 +191,7 @@ says whether that test exists and what it showed at the last run.
        until a superframe that starts while locked.
      - Gearbox and skid unit testbench with a stop mark in mid-superframe,
        and a top-level long-gap test.
-     - ``test-gearbox`` passes its stop-mark case. ``test-top-gap`` is in
-       the known issues.
+     - ``test-gearbox`` passes its stop-mark case. ``test-top-gap`` passes.
    * - R4
      - A quadrant correction that emerges inside the preamble splits the
        preamble between two quadrants, so the correlator's coherent sum lies

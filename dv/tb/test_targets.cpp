@@ -267,8 +267,8 @@ double raised_cosine_sample_power(double beta, double symbol_snr_db) {
   return (1.0 + between) / 2.0 + std::pow(10.0, -symbol_snr_db / 10.0);
 }
 
-// The equalizer keeps its centre-spike taps through a zero step size, which
-// leaves the same taps as ADAPT_BYPASS. Without the equalizer's gain the
+// The equalizer is bypassed, so its taps are the centre spike throughout,
+// whatever acquisition re-seeds. Without the equalizer's gain the
 // AGC target sets the symbol scale, so it is set for unit symbol power at the
 // carrier recovery, where the 16-QAM slicer expects it.
 bool start_bypassed(Bench& bench, const ChannelConfig& channel, double symbol_snr_db, uint32_t alpha,
@@ -279,7 +279,7 @@ bool start_bypassed(Bench& bench, const ChannelConfig& channel, double symbol_sn
   if (loop) bench.apb.write(MKB_INGRESS_LOOP, loop);
   const double power = raised_cosine_sample_power(channel.rolloff, symbol_snr_db);
   bench.apb.write(MKB_INGRESS_AGC_TARGET, static_cast<uint32_t>(std::lround(kSampleOneSquared * power)));
-  bench.apb.write(MKB_ADAPT_MU, 0);
+  bench.apb.write(MKB_ADAPT_BYPASS, 1);
   bench.apb.write(MKB_CPR_WINDOW, window);
   if (!write_and_wait(bench, MKB_CPR_ALPHA, alpha)) return false;
   bench.run(kSettleCycles);
