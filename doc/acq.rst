@@ -198,7 +198,10 @@ about twice the budgets, counted in clocks.
      - 64,544
      - 118,336
 
-Every sum is under the lock target of 2\ :sup:`17` (131,072) symbols. The
+The lock time is counted in symbols from the first valid ADC beat after the
+settings are written to the entry to LOCKED, which includes the search for
+the first preamble. Every sum is under the lock target of 2\ :sup:`17`
+(131,072) symbols. The
 large build has 12,736 symbols of margin, which is the tightest. The default
 register values of each build are in the register map chapter.
 

@@ -37,6 +37,12 @@ test-regs_F := rtl/mkb_test.f
 test-regs_SRC := dv/unit/regs/tb_regs.sv
 test-regs_FLAGS := --timing
 
+TESTS += test-ted-lock
+test-ted-lock_TOP := tb_ted_lock
+test-ted-lock_F := rtl/mkb_test.f
+test-ted-lock_SRC := dv/unit/ingress/tb_ted_lock.sv
+test-ted-lock_FLAGS := --timing
+
 TESTS += test-acq
 test-acq_TOP := tb_acq
 test-acq_F := rtl/mkb_test.f

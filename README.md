@@ -63,55 +63,49 @@ full-size runs named below run outside CI.
 
 ## Measured results
 
-All figures are from the test build (4 lanes) unless a build is named. `make ci` runs every test below; the full-length runs are separate targets.
+All figures are from the test build (4 lanes) and seed 1 unless a build or seed is named. `make ci` runs every test below at full length.
 
 | What | Result | Measured by |
 |---|---|---|
-| Target (a), CPR phase-error std against Eq. 3 (16-QAM, σp² = 1e-3, L = 10, 20 dB, 995k symbols per point, CPR alone, not at the top level) | α 0.5: 0.0572 rad (+4.5 %), α 0.7: 0.0550 (+3.4 %), α 0.9: 0.0611 (+1.8 %), α 1: 0.0669 (+1.4 %) against 0.0548, 0.0531, 0.0600, 0.0660 | `make cpr-unit-full` |
-| Every V(k) against the finite-window Eq. 2 sum, and bit exact against the model (α 0.25 to 1, L 1 to 32, joint mode at 0, 45, 90, 180°, rewrites under traffic) | 26 of 26 cases pass | `make test-cpr` |
-| Target (d), slips corrected within two pilot periods, top level, 1,000 slips of both polarizations per run at the SNR of BER 1e-3 with the impairments of target (b) (seed 1) | QPSK at 9.80 dB: 1,994 of 2,000 slip events (99.7 %), 16-QAM at 16.54 dB: 1,982 of 2,000 (99.1 %), against 99 %. Seed 2 fails both (1,945 and 1,930) after a lock loss that follows slips inside two consecutive preambles | `make test-top-slip-target-qpsk`, `make test-top-slip-target-qam16` |
-| Slips corrected within two pilot periods, top level, 16-QAM at 18 dB | 24 of 24 | `make test-top-slips` |
-| Slips corrected within two pilot periods, frame and slip units alone, 2e-3 symbol error rate | 467 of 468 (4 lanes) | `make test-frame` |
-| Equalizer with its adaptation, and the frequency-offset unit, bit exact against their models at the top level | no differing beat, coefficient load or step in any top-level test (seed 1) | every `make test-top-*` |
-| End-to-end QPSK BER at 11 dB with every channel impairment (seed 1) | 5.5e-4 against a limit of 1.42e-3 (erfc curve 1.9e-4) | `make test-top-qpsk` |
-| Acquisition and QPSK BER with ``ADAPT_BYPASS`` set, 11 dB symbol SNR, raised-cosine pulses, no polarization rotation (seed 1) | locked after 31,256 symbols, BER 4.6e-4 against a limit of 1.42e-3 | `make test-top-bypass` |
-| End-to-end 16-QAM BER at 18 dB (seed 1) | 3.0e-3 against a limit of 1.05e-3, failing (see Known issues) | `make test-top-qam16` |
-| Gearbox and skid: order, no loss or duplication, tlast, progress | proved by k-induction at 4 lanes | `make formal` |
-| Float model against Eq. 3 at the target (a) points | within 2.5 % to 6.8 % | `make test-float` |
-| Synthesis, timing and area per unit | see `doc/implementation.rst` | `make synth` |
-| Monitor σp², σn² and drift against the channel, monitor alone (K = 15, two windows, both polarizations) | QPSK 20 dB, σp² 1e-3: 0.98e-3 (±0.21e-3), σn² 0.0099 (±0.0003), 98.5 against 104.9 steps (±60); 16-QAM 15 dB, σp² 1e-4: 1.06e-4 (±0.24e-4), σn² 0.0310 (±0.0010), −204 against −210 steps (±20) | `make test-monitor` |
-| Monitor at the top level, σp² of 1e-3 and 1e-4 by 15 and 20 dB, QPSK and 16-QAM (seed 1) | σp² within tolerance at 6 of 8 points (1.14 to 1.25 times the channel value), 16-QAM at 15 dB 2.5e-3 and 1.9e-3 against 1e-3 and 1e-4, failing; σn² 1.06 to 2.2 times the channel value at all 8, failing (see Known issues); implied L and α within one table step of the closed forms in all 32 readings | `make test-top-monitor-qpsk`, `make test-top-monitor-qam16` |
+| Target (a) at the top level, equalizer bypassed: std of the phase error of every V(k) against the channel's phase (16-QAM, σp² = 1e-3, L = 10, 20 dB, 10^6 symbols per point and polarization) | α 0.5: 0.0580 rad (+5.9 %), α 0.7: 0.0557 (+4.8 %), α 0.9: 0.0621 (+3.5 %), α 1: 0.0676 (+2.4 %) against Eq. 3 (Eq. 1 at α = 1) of 0.0548, 0.0531, 0.0600, 0.0660 and a limit of 10 % | `make test-top-target-cpr` |
+| Target (a) on the carrier recovery alone (995k symbols per point) | +1.4 % to +4.5 % against Eq. 3 | `make cpr-unit-full` |
+| Target (b), DP-16QAM, linewidth-symbol product 6.35e-5, offset-symbol product 5e-3, 16 to 21 dB, 1.08e6 block bits and 1.02e6 float-model bits per point | BER 1e-3 at 17.87 dB for the block and 18.40 dB for the float chain model, penalty −0.52 dB against a limit of 0.3 dB | `make test-top-target-ber` |
+| Target (c), lock within 2^17 symbols from a random polarization rotation, rail skew up to 16 samples with a fraction and offset up to ±1/10 of the symbol rate, 20 seeds per modulation | 40 of 40 in time. From the first ADC beat: QPSK median 36,176 and worst 40,176 symbols, 16-QAM median 40,752 and worst 55,856 (from the first preamble 33,748 and 37,921, and 37,914 and 54,535) | `make test-top-lock-time` |
+| Target (d), slips corrected within two pilot periods, 1,000 slips of both polarizations per run at the SNR of BER 1e-3 with the impairments of target (b) | seed 1: QPSK at 9.80 dB 1,989 of 2,000 slip events (99.5 %), 16-QAM at 16.54 dB 1,997 of 2,000 (99.9 %). Seed 2: 1,994 and 1,994 of 2,000. Limit 99 % | `make test-top-slip-target-qpsk`, `make test-top-slip-target-qam16` |
+| End-to-end BER with every channel impairment | QPSK at 11 dB 4.9e-4 against a limit of 1.42e-3, 16-QAM at 18 dB 5.9e-4 against 1.05e-3 | `make test-top-qpsk`, `make test-top-qam16` |
+| Equalizer with its adaptation and singularity guard, frequency-offset unit, CPR (every V(k), V_J, decisions), frame, slip, demapper, gearbox: bit exact against their models at the top level | no differing beat, coefficient load or step in any top-level test | every `make test-top-*` |
+| Every V(k) against the finite-window Eq. 2 sum, and bit exact against the model (α 0.25 to 1, L 1 to 32, joint mode at 0, 45, 90, 180°, rewrites under traffic) | 26 of 26 cases pass | `make test-cpr`; at the top level `make test-top-cpr-rewrite` |
+| Joint mode from reset in 16-QAM with Y at 45° (design review case R2) | BER 4.7e-4 against 1.05e-3, every V(k) and V_J bit exact | `make test-top-joint-r2` |
+| DD acquisition after each of the four preamble quadrants, and a slip during DD (design review finding 1) | no bit error in any case, adaptation error power 120 to 130 against a limit of 145 | `make test-top-dd-quadrants` |
+| Both outputs driven onto one polarization (design review finding 2) | guard off: outputs correlate at 1.000; guard on: 0.025, lock after 75,508 symbols | `make test-top-singular` |
+| Relock without reset after a polarization jump, an SNR drop, false preambles and all-zero input, with the lock-lost flag and an APB access in the first cycle after each recovery | all four relock, one superframe flagged lock lost in each | `make test-top-relock` |
+| 45° polarization rotation at 11 and 16 dB | every case locks, at most 64,432 symbols | `make test-top-lock-rotation` |
+| Acquisition with `ADAPT_BYPASS` set | locked after 35,312 symbols, QPSK BER 4.8e-4 | `make test-top-bypass` |
+| Slips at the top level, 16-QAM at 18 dB, on each polarization, in joint mode, pilots in the first and last lane, a slip before a pilot, polarization swap | 24 of 24 slips; every back-end case passes | `make test-top-slips`, `make test-top-backend` |
+| Slips corrected within two pilot periods, frame and slip units alone, 2e-3 symbol error rate | 467 of 468 | `make test-frame` |
 | Residual offset at the top level, frequency-offset unit held at zero, ±3e-4 of the symbol rate | 3.04e-4 and −2.97e-4 (±2.6e-5) | `make test-top-monitor-offset` |
 | Capture under traffic and output stalls, re-armed, and after a software reset in mid-fill (design review finding 8) | 3 of 3 captures equal to the carrier recovery tap in all 4,096 symbols, PSLVERR on each read during a fill | `make test-top-capture` |
-| Monitor tables and estimators in floating point | table within 0.5 grid steps of the Eq. 3 minimum, L limits exact; estimators within tolerance at 21 of 24 checks, σp² and drift of 16-QAM at 15 dB failing (carrier recovery slips) | `make test-float-monitor` |
-
-Targets (b) and (c) have not been measured (see Known issues).
+| Gearbox and skid: order, no loss or duplication, tlast, progress | proved by k-induction at 4 lanes | `make formal` |
+| Coverage of the RTL lines, branches and cover points by the test suite | COVERAGE_RESULT | `make coverage` |
+| Planted faults | MUTANT_RESULT | `make mutants` |
+| Synthesis, timing and area per unit and for the whole block | see `doc/implementation.rst` | `make synth` |
 
 ## Known issues
 
 Tests that fail today stay in `make test` and are listed here; the test runner reports them as known failures.
 
-- ``test-top-qam16``: 16-QAM BER 3.0e-3 against a limit of 1.05e-3 at 18 dB (seed 1). The CPR, frame, slip, demapper and output stage match their models bit for bit on the run, and the loss arises at the equalizer output. On one seed, slowing the I/Q and AGC loops and enabling decision-directed adaptation (`ACQ_DD_BLOCKS`) brought it to the limit, so the defaults were not changed on that evidence alone.
-- ``test-top-backpressure``, ``test-top-overflow``, ``test-top-hw-reset``, ``test-top-sw-reset``, ``test-top-gap``, ``test-top-zero``: the same 16-QAM BER shortfall (3.0e-3 to 7.5e-3). Their flow-control, reset, register and gap checks pass.
-- The singularity guard of the equalizer adaptation is not built (design review finding 2).
-- ``test-top-frontend-qam16``: the front-end cases (skew 0 and 16.25 samples, strong I/Q imbalance, offsets 0, ±1/10 and just inside ±1/8) all lock in 16-QAM but miss the BER limit (2.2e-3 to 4.7e-3 against 1.05e-3), the same 16-QAM shortfall. The same cases pass in QPSK.
-- ``test-top-relock``: the lock-lost flag is never set on the superframe during which lock was lost. Relock without reset works after a polarization jump, an SNR drop, false preambles and all-zero input.
-- ``test-top-dd-quadrants``: DD acquisition after each of the four preamble quadrants passes its BER checks, but after a slip behind quadrant 3 the adaptation error power reads 148 against a limit of 145.
-- Target (d) is met on seed 1 but missed on seed 2 (QPSK 1,945 and 16-QAM 1,930 of 2,000 slip events corrected, against 99 %): slips at positions 35 and 28 of two consecutive preambles left both checks below the reset check threshold of 40, and the reset ``miss_limit`` of 2 dropped the lock, so the output of the next 22 slips was lost until relock. With the check threshold at 33 (``FRAME_THRESHOLD`` 0x00022130) there was no preamble miss or lock loss on either seed, and QPSK gave 1,987 and 16-QAM 1,979 of 2,000 on seed 2 (1,992 and 1,982 on seed 1), measured before the block tick of acquisition was moved to the equalizer output. The reset value has not been changed.
-- ``test-top-target-cpr``: target (a) at the top level (equalizer held at its centre spike, 16-QAM, σp² = 1e-3, L = 10, 20 dB, 10^6 symbols per point) misses with the default ingress loops, at 28 % to 63 % above Eq. 3. With the I/Q and AGC step shifts at 10 (``INGRESS_LOOP`` 0x000A0A0A) every point is within 5.5 %. The noise at the carrier recovery's input is 1.6 to 1.8 times the channel's and grows with the symbol amplitude, which points at jitter of the ingress loops.
-- ``test-top-target-ber``: target (b) misses with the default settings. BER 1e-3 falls at 19.10 dB for the block and 18.25 dB for the float model, a penalty of 0.85 dB against 0.3 dB. With the slower ingress loops above the penalty is −0.19 dB.
-- ``test-top-joint-r2``: joint mode from reset in 16-QAM with Y at 45 degrees (design review case R2). V_J differs from the model from tag 42724 (seed 1) and the BER is 2.11e-3 against 1.05e-3. Outside joint mode V_J also differs from the model from tag 360 in every top-level test, which drives no phasor there.
-- ``test-top-singular``: a channel with a 0.6 rad rotation and 6 dB loss on Y drives both outputs to one polarization (correlation 0.996), and the guard does not act because it is not built.
-- ``test-top-lock-rotation``: QPSK at 16 dB with a 45 degree polarization rotation and phase 90 degrees does not lock within 2^17 symbols (seed 1, two timeouts), and phase 0 locks only on the third attempt, after 126,936 symbols. At exactly 45 degrees CMA from the centre spike can take both outputs to one polarization (output correlation 0.994 to 0.998 in FRAME, against 0.03 on an attempt that locks). The frame unit then finds no lock and the FRAME timeout reseeds. The singularity guard that would re-seed the Y row is not built. At 11 dB the same rotations lock on the second attempt, after 81,176 and 77,016 symbols.
-- ``test-top-monitor-qpsk``, ``test-top-monitor-qam16``: the additive-noise estimate is 1.06 to 2.2 times the channel's σn² at every point, and the monitor's EVM path reads the same error power, so the chain adds noise ahead of the carrier recovery output. At the six other points the phase-noise estimate passes but reads 1.14 to 1.25 times the channel's σp², which points to phase jitter added in the chain as well.
-- ``test-top-monitor-qam16``, ``test-float-monitor``: at 15 dB in 16-QAM the carrier recovery slips by quarter turns, which adds to the lag-257 phase increments, so σp² reads 2.5e-3 and 1.9e-3 against 1e-3 and 1e-4 at the top level and 1.5 to 6 times the channel value in the float model.
-- Targets (b) (SNR penalty against the float model) and (c) (lock within 2^17 symbols) have no test yet. Target (a) is measured on the CPR alone, not at the top level with the equalizer bypassed.
-- The top-level chain is bit exact from the equalizer input to the LLRs, not from the ADC. The ingress and the timing loop have a cycle model only in Python, in the ingress testbench, and are checked at the top level through lock and BER alone.
-- `make test-top-builds` runs the top-level QPSK and slip tests, with their bit-exact taps, on the small and large builds (design review finding 9). It has not been run yet.
-- Coverage is not measured. The mutant shares of the monitor (m26 is now killed by a test of the accumulator alone, because the monitor's own windows never carry into the high half of the reference sum), the equalizer adaptation (m11 and m13 survive, equivalent by inspection, proof not finished; its share takes about 20 minutes) and the units tested only at the top level are not in CI.
-- Timing at 575 MHz by the synthesis layout estimate: the CPR misses by 32 ps at the small build, the frequency-offset unit by 140 ps at the large build, the timing detector by 17 ps at the large build, and the whole test build by 98 ps in the adaptation update. The large CPR and the large top were not synthesized. Layout, equivalence checking and gate-level simulation have not been run.
-- Multipliers per build are above the plan's estimate in the CPR (about 39 per lane and polarization against 30) and in the frequency-offset unit and NCO (1,792 against 1,300 in the large build).
-- Flops outside the macro rule: the skid buffer and packing register (about 31 Kbit at 64 lanes, a stated exception) and the frame unit's pass-through delay (about 35 Kbit at 64 lanes, not yet a stated exception).
-- The adaptation delay line holds 128 beats for DD, so the large build needs 160 register-file macros, and it caps the CPR latency at 105 clocks.
-- The timing loop pulls in 300 ppm on the test build, 150 ppm on the small build and 30 ppm on the large build (`make ted-pull-in`, raised-cosine pulse with roll-off 0.2). Beyond that it slips, and its lock flag drops after every slip.
-- ``test-ingress``: the loop-noise jitter of the test build (0.0163 symbol) is within 0.0001 of its derived limit and nearly twice the expected 0.0092. On the small build (`run_ingress.py --lanes 16`) it is 0.0305 against a limit of 0.0085 and fails. The I/Q loop at `iq_step_shift` 4 causes the excess: with 9 the same cases measure 0.0082 and 0.0060. The large build measured 0.018 before, against a limit of 0.0040, and was not rerun.
+- ``test-top-frontend-qam16``: of seven 16-QAM front-end cases at 18 dB (skew 0 and 16.25 samples, strong I/Q imbalance, offsets 0, ±1/10 and just inside ±1/8), six pass (BER 6.5e-4 to 9.7e-4) and the case without skew or offset fails at 1.51e-3 against 1.05e-3 over two superframes (95,232 bits). Every tap is bit exact on the run.
+- ``test-top-monitor-qpsk``, ``test-top-monitor-qam16``: the monitor's σn² estimate reads up to 5 % above the channel's σn² at 20 dB, outside its tolerance of about 3 %, because the equalizer output carries noise and residual error that the channel value leaves out. In 16-QAM at 15 dB the carrier recovery slips by quarter turns, which adds to the lag-257 phase increments, so σp² reads 1.3e-3 against 1e-3 and the residual-offset estimate is off. The implied L and α are within one table step of the closed forms at every point.
+- ``test-float-monitor``: the same quarter-turn slips in the float model's carrier recovery at 15 dB in 16-QAM put σp² and the drift outside tolerance at 3 of 28 checks.
+- Target (b) passes, but its float chain model is not a strong anchor: it is 0.5 dB worse than the block, it takes its sampling instants from the block's own timing loop, and it adapts its equalizer in two passes over the record. Its carrier recovery loses about 1.3 dB to the erfc curve at 16 dB.
+- Timing at 575 MHz by the synthesis layout estimate (`doc/implementation.rst`): the adaptation update misses by 133 ps at the large build and by 69 ps and 108 ps in the whole test and small builds, on the fan-out of its step size to the update multipliers; the carrier recovery misses by 44 ps at the small build (fourth powers of the tentative pass) and by 124 ps and 17 ps at the large build (fan-out of the relative phasor and of ê⁴); the monitor's error sum misses by 80 ps at the large build. Each has had two attempts or a stated reason why an RTL copy of a register does not help (synthesis merges equal registers), and a fix needs an extra stage, a new latency and its model. The timing detector with its eye-contrast path and split sum has not been synthesized again. The large carrier recovery and the large equalizer were synthesized by part, not whole.
+- `make pnr`, the equivalence check, gate-level simulation and the start from X of the netlist have not been run.
+- `make test-top-builds`: the small build passed the top-level QPSK and slip tests before the singularity guard, the half-band re-seed and the new acquisition defaults were merged, and has not been run since. The large build has not been run: its model takes over an hour to compile.
+- The top-level chain is bit exact from the equalizer input to the LLRs, not from the ADC. The ingress and the timing loop have a cycle model only in Python, in the ingress testbench, and are checked at the top level through lock, BER and the ingress range case.
+- The ingress testbench's loop-noise jitter on the test build (0.0163 symbol) is within 0.0001 of its derived limit and nearly twice the expected 0.0092, with the testbench's own I/Q step shift of 4. At 16 lanes (`run_ingress.py --lanes 16`, outside CI) it is 0.0305 against 0.0085 and fails; an I/Q step shift of 9 brings it to 0.0060. The same test gave 0.0514 and 0.0502 against 0.05 once when built with coverage counting, so the ingress testbench is left out of the coverage pass.
+- The timing loop pulls in 300 ppm of clock offset on the test build, 150 ppm on the small build and 30 ppm on the large build (`make ted-pull-in`). Beyond that it slips, and its lock flag drops after every slip.
+- Loss of signal is decided per beat on the mean power of both polarizations, without hysteresis, so an input a few dB above the threshold still flags single beats, and each sends acquisition to LOS. The register file accepts an AGC step shift of 0, below the chapter's stable range, without PSLVERR.
+- The frequency-offset estimator of the small and large builds uses half the lane pairs. Its variance and settling there are derived in the chapter, not measured, and the slowest large-build settling may exceed the 256-block budget of the FOE state.
+- Multipliers in the carrier recovery are above the plan's estimate, about 39 per lane and polarization against 30.
+- The adaptation delay line still bounds the carrier recovery latency at 105 clocks. It keeps only the gradient's samples, 58 register-file macros at the large build.
+- The monitor publishes phase results of an earlier window when the window is shorter than 512 beats.
