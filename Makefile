@@ -35,10 +35,10 @@ CI_MUTANT_UNITS := $(shell sed -n 's/^m[0-9]*,[^,]*,[0-9]*,\([a-z_]*\),.*/\1/p' 
 # coverage pass, and the second simulator's runs follow it.
 ci:
 	$(MAKE) --no-print-directory -j3 --output-sync=target lint
-	$(MAKE) --no-print-directory coverage
+	$(MAKE) --no-print-directory coverage JOBS=8
 	$(PYTHON) dv/run_tests.py --jobs 2 --build $(BUILD_DIR) $(SIM_TESTS)
 	$(MAKE) --no-print-directory formal
-	$(MAKE) --no-print-directory mutants MUTANT_UNITS="$(CI_MUTANT_UNITS)" MUTANT_JOBS=3
+	$(MAKE) --no-print-directory mutants MUTANT_UNITS="$(CI_MUTANT_UNITS)" MUTANT_JOBS=4
 	$(MAKE) --no-print-directory -j3 --output-sync=target elab
 
 check-tools:
