@@ -139,11 +139,10 @@ says whether that test exists and what it showed at the last run.
        the small and large builds. Per-state symbol budgets per build are in
        the acquisition chapter.
      - That make target, run before release.
-     - At the small build ``test-top-qpsk`` passes (BER 5.8·10\ :sup:`−4`
+     - At the small build ``test-top-qpsk`` passes (BER 4.8·10\ :sup:`−4`
        against a limit of 1.42·10\ :sup:`−3`, every tap bit exact) and
-       ``test-top-slips`` corrects 24 of 24 slips, on sources before the
-       singularity guard, the half-band re-seed and the new acquisition
-       defaults. The large build has not been run.
+       ``test-top-slips`` corrects 24 of 24 slips. The large build has not
+       been run to the end.
    * - 10
      - A gap in adc_valid_i broke the look-ahead recursion and every
        cross-beat window.
