@@ -103,7 +103,7 @@ Tests that fail today stay in `make test` and are listed here; the test runner r
 - `make pnr`, the equivalence check, gate-level simulation and the start from X of the netlist have not been run.
 - `make test-top-builds`: on the small build the top-level QPSK test (BER 4.8e-4) and slip test (24 of 24) pass with every tap bit exact, the equalizer and frequency-offset taps included, on the landed sources. The large build has not been run to the end: its model takes over an hour to compile.
 - The top-level chain is bit exact from the equalizer input to the LLRs, not from the ADC. The ingress and the timing loop have a cycle model only in Python, in the ingress testbench, and are checked at the top level through lock, BER and the ingress range case.
-- The ingress testbench's loop-noise jitter on the test build (0.0163 symbol) is within 0.0001 of its derived limit and nearly twice the expected 0.0092, with the testbench's own I/Q step shift of 4. At 16 lanes (`run_ingress.py --lanes 16`, outside CI) it is 0.0305 against 0.0085 and fails; an I/Q step shift of 9 brings it to 0.0060. The same test gave 0.0514 and 0.0502 against 0.05 once when built with coverage counting, so the ingress testbench is left out of the coverage pass.
+- The ingress testbench's loop-noise jitter on the test build (0.0163 symbol) is within 0.0001 of its derived limit and nearly twice the expected 0.0092, with the testbench's own I/Q step shift of 4. At 16 lanes (`run_ingress.py --lanes 16`, outside CI) it is 0.0305 against 0.0085 and fails; an I/Q step shift of 9 brings it to 0.0060. Built with coverage counting, the testbench drew a different noise sequence and its loop checks moved (0.0514 against the limit of 0.05 it had then), so it stays out of the coverage pass.
 - The timing loop pulls in 300 ppm of clock offset on the test build, 150 ppm on the small build and 30 ppm on the large build (`make ted-pull-in`). Beyond that it slips, and its lock flag drops after every slip.
 - Loss of signal is decided per beat on the mean power of both polarizations, without hysteresis, so an input a few dB above the threshold still flags single beats, and each sends acquisition to LOS. The register file accepts an AGC step shift of 0, below the chapter's stable range, without PSLVERR.
 - The frequency-offset estimator of the small and large builds uses half the lane pairs. Its variance and settling there are derived in the chapter, not measured, and the slowest large-build settling may exceed the 256-block budget of the FOE state.
