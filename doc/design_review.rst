@@ -141,8 +141,10 @@ says whether that test exists and what it showed at the last run.
      - That make target, run before release.
      - At the small build ``test-top-qpsk`` passes (BER 4.8·10\ :sup:`−4`
        against a limit of 1.42·10\ :sup:`−3`, every tap bit exact) and
-       ``test-top-slips`` corrects 24 of 24 slips. The large build has not
-       been run to the end.
+       ``test-top-slips`` corrects 24 of 24 slips. At the large build
+       ``test-top-qpsk`` fails: no frame lock within 2\ :sup:`17` symbols
+       and two superframes, with six row swaps from swap detection, every
+       tap bit exact up to then. Not yet diagnosed.
    * - 10
      - A gap in adc_valid_i broke the look-ahead recursion and every
        cross-beat window.

@@ -101,7 +101,7 @@ Tests that fail today stay in `make test` and are listed here; the test runner r
 - Target (b) passes, but its float chain model is not a strong anchor: it is 0.5 dB worse than the block, it takes its sampling instants from the block's own timing loop, and it adapts its equalizer in two passes over the record. Its carrier recovery loses about 1.3 dB to the erfc curve at 16 dB.
 - Timing at 575 MHz by the synthesis layout estimate (`doc/implementation.rst`): the adaptation update misses by 133 ps at the large build and by 69 ps and 108 ps in the whole test and small builds, on the fan-out of its step size to the update multipliers; the carrier recovery misses by 44 ps at the small build (fourth powers of the tentative pass) and by 124 ps and 17 ps at the large build (fan-out of the relative phasor and of ê⁴); the monitor's error sum misses by 80 ps at the large build. Each has had two attempts or a stated reason why an RTL copy of a register does not help (synthesis merges equal registers), and a fix needs an extra stage, a new latency and its model. The timing detector with its eye-contrast path and split sum has not been synthesized again. The large carrier recovery and the large equalizer were synthesized by part, not whole.
 - `make pnr`, the equivalence check, gate-level simulation and the start from X of the netlist have not been run.
-- `make test-top-builds`: on the small build the top-level QPSK test (BER 4.8e-4) and slip test (24 of 24) pass with every tap bit exact, the equalizer and frequency-offset taps included, on the landed sources. The large build has not been run to the end: its model takes over an hour to compile.
+- `make test-top-builds`: on the small build the top-level QPSK test (BER 4.8e-4) and slip test (24 of 24) pass with every tap bit exact, the equalizer and frequency-offset taps included. On the large build the QPSK test fails: no output beat within 2,178 cycles (2^17 symbols and two superframes) of the first ADC beat, with no frame lock and six equalizer row swaps commanded by swap detection in that time, while every tap up to then is bit exact against its model. The cause is not diagnosed, and the slip test was not reached. The large model took about 25 minutes to compile on an idle machine.
 - The top-level chain is bit exact from the equalizer input to the LLRs, not from the ADC. The ingress and the timing loop have a cycle model only in Python, in the ingress testbench, and are checked at the top level through lock, BER and the ingress range case.
 - The ingress testbench's loop-noise jitter on the test build (0.0163 symbol) is within 0.0001 of its derived limit and nearly twice the expected 0.0092, with the testbench's own I/Q step shift of 4. At 16 lanes (`run_ingress.py --lanes 16`, outside CI) it is 0.0305 against 0.0085 and fails; an I/Q step shift of 9 brings it to 0.0060. Built with coverage counting, the testbench drew a different noise sequence and its loop checks moved (0.0514 against the limit of 0.05 it had then), so it stays out of the coverage pass.
 - The timing loop pulls in 300 ppm of clock offset on the test build, 150 ppm on the small build and 30 ppm on the large build (`make ted-pull-in`). Beyond that it slips, and its lock flag drops after every slip.
