@@ -304,45 +304,38 @@ class EqAdaptModel {
     return error;
   }
 
+  // one stream's beat at its port: block position, gradient-lane errors and
+  // the settings of this clock
+  template <typename ErrorOf>
+  Pending pending(int64_t take, bool valid, bool restart, uint32_t tag, int& position_q, const Controls& ctl,
+                  ErrorOf error_of_lane) const {
+    Pending beat;
+    beat.take = take;
+    if (valid) {
+      const int position = restart ? 0 : position_q;
+      position_q = (position + 1) % kBlockBeats;
+      beat.valid = true;
+      beat.restart = restart;
+      beat.first = position == 0;
+      beat.last = position == kBlockBeats - 1;
+      beat.tag = tag;
+      for (int index = 0; index < kGradLanes; ++index)
+        for (int pol = 0; pol < kPols; ++pol) beat.error[index][pol] = error_of_lane(pol, kGradFirstLane + index);
+    }
+    beat.mu = ctl.mu;
+    beat.leak_shift = ctl.leak_shift;
+    beat.freeze = ctl.freeze;
+    return beat;
+  }
+
   // positions and errors at each stream's port
   void queue_beats(const OutBeat& out, const CprBeat& cpr, const Controls& ctl) {
-    Pending eq;
-    eq.take = cycle_ + kTakeEq;
-    if (out.valid) {
-      const int position = out.restart ? 0 : eq_position_;
-      eq_position_ = (position + 1) % kBlockBeats;
-      eq.valid = true;
-      eq.restart = out.restart;
-      eq.first = position == 0;
-      eq.last = position == kBlockBeats - 1;
-      eq.tag = out.tag;
-      for (int index = 0; index < kGradLanes; ++index)
-        for (int pol = 0; pol < kPols; ++pol)
-          eq.error[index][pol] = error_of(out.sym[pol][kGradFirstLane + index], ctl);
-    }
-    eq.mu = ctl.mu;
-    eq.leak_shift = ctl.leak_shift;
-    eq.freeze = ctl.freeze;
-    eq_queue_.push_back(eq);
+    eq_queue_.push_back(pending(cycle_ + kTakeEq, out.valid, out.restart, out.tag, eq_position_, ctl,
+                                [&](int pol, int lane) { return error_of(out.sym[pol][lane], ctl); }));
 
-    Pending dd;
-    dd.take = cycle_ + kTakeCpr;
+    Pending dd = pending(cycle_ + kTakeCpr, cpr.valid, cpr.restart, cpr.tag, cpr_position_, ctl,
+                         [&](int pol, int lane) { return dd_error_of(cpr, pol, lane, ctl.qam16); });
     dd.from_cpr = true;
-    if (cpr.valid) {
-      const int position = cpr.restart ? 0 : cpr_position_;
-      cpr_position_ = (position + 1) % kBlockBeats;
-      dd.valid = true;
-      dd.restart = cpr.restart;
-      dd.first = position == 0;
-      dd.last = position == kBlockBeats - 1;
-      dd.tag = cpr.tag;
-      for (int index = 0; index < kGradLanes; ++index)
-        for (int pol = 0; pol < kPols; ++pol)
-          dd.error[index][pol] = dd_error_of(cpr, pol, kGradFirstLane + index, ctl.qam16);
-    }
-    dd.mu = ctl.mu;
-    dd.leak_shift = ctl.leak_shift;
-    dd.freeze = ctl.freeze;
     cpr_queue_.push_back(dd);
 
     select_dd_prev_q_ = select_dd_q_;
