@@ -40,20 +40,20 @@ Units at the large build
      - Slack, layout estimate
      - Target
    * - ``mkb_regs``
-     - 5,718
-     - 1,302
+     - 6,224
+     - 1,342
      - 0
-     - 896
-     - +6
-     - +4
+     - 952
+     - +8
+     - +47
      - ``make synth SYNTH_TOP=mkb_regs``
    * - ``mkb_acq``
-     - 647
+     - 652
      - 86
      - 0
-     - 91
-     - −42
-     - +12
+     - 89
+     - −47
+     - +10
      - ``make synth SYNTH_TOP=mkb_acq``
    * - ``mkb_ingress``
      - 1,338,840
@@ -64,11 +64,11 @@ Units at the large build
      - +7
      - ``make synth SYNTH_TOP=mkb_ingress``
    * - ``mkb_ted``
-     - 82,941
-     - 11,936
+     - 181,026
+     - 23,495
      - 0
-     - 12,116
-     - −304
+     - 26,599
+     - −129
      - +3
      - ``make synth SYNTH_TOP=mkb_ted``
    * - ``mkb_eq_adapt``
@@ -88,20 +88,20 @@ Units at the large build
      - +9
      - ``make synth SYNTH_TOP=mkb_foe``
    * - ``mkb_frame``
-     - 233,680
-     - 58,956
+     - 234,954
+     - 58,957
      - 0
-     - 35,337
-     - −80
-     - +119
+     - 35,670
+     - −77
+     - +156
      - ``make synth SYNTH_TOP=mkb_frame``
    * - ``mkb_slip``
-     - 41,566
+     - 41,600
      - 12,036
      - 0
-     - 6,069
-     - −100
-     - +21
+     - 6,072
+     - −116
+     - +23
      - ``make synth SYNTH_TOP=mkb_slip``
    * - ``mkb_demap``
      - 287,858
@@ -128,12 +128,12 @@ Units at the large build
      - +39
      - ``make synth SYNTH_TOP=mkb_skid``
    * - ``mkb_monitor``
-     - 87,573
-     - 19,468
+     - 138,426
+     - 25,670
      - 0
-     - 13,764
-     - −94
-     - −80
+     - 20,776
+     - −356
+     - −257
      - ``make synth SYNTH_TOP=mkb_monitor``
    * - ``mkb_capture``
      - 16,261
@@ -162,6 +162,17 @@ Units at the large build
 
 Every unit runs with ``SYNTH_BUILD=large``. ``mkb_rst_sync`` (two registers)
 is left out.
+
+The worst slack of ``mkb_monitor`` by the layout estimate is that of a path
+from the input port ``cpr_z_i`` to the products of ``mkb_monitor_angles``
+that undo the carrier phasor. In place the path starts at the output register
+of the carrier recovery, behind the gate that zeroes invalid beats, so the
+port delay of 30 % of the period does not apply. The latest path that starts
+at a register is a CORDIC stage of the phase statistics, with 3 ps to spare,
+and the latest in ``mkb_monitor_accum`` is the sum of squares, with 70 ps to
+spare. The latest path of ``mkb_ted`` is the third level of its eye-contrast
+sum tree, a single tree of ripple-carry adders of 26 bits, with 3 ps to
+spare.
 
 The carrier recovery and the MIMO equalizer do not fit whole in the memory
 of a shared machine at this build. The first whole run of the carrier
@@ -319,12 +330,11 @@ the large build took 1 second to 7 minutes each, and the whole block took
 peak of 8.3 GB. A first run of the whole small build was ended by the
 system after 27 minutes, out of memory, while other jobs held the rest.
 
-The whole block at the test build was synthesized before the change to
-``mkb_ted``, which does not alter its function. The eye-contrast path of the
-timing lock was added to ``mkb_ted`` after these runs. With the earlier
-single sum tree it gave +21 ps at the large build, and the unit has not been
-synthesized again with both changes. Its registers by unit are
-listed below. The netlist is flat, so other cells cannot be given per unit.
+The whole block at the test build was synthesized before the changes to
+``mkb_ted`` and ``mkb_monitor_accum``, which do not alter their function,
+and before the eye-contrast path of the timing lock was added to
+``mkb_ted``. Its registers by unit are listed below. The netlist is flat,
+so other cells cannot be given per unit.
 
 .. list-table::
    :header-rows: 1
@@ -410,6 +420,15 @@ described in its chapter.
        a final add, and the sum tree is split into a tree of the low 11 bits
        and a tree of the upper bits, so that no adder in either is wider
        than 19 bits. The latency and every result are unchanged.
+   * - ``mkb_monitor_accum``
+     - The adders of the error sum tree, up to 32 bits wide, were built as
+       ripple-carry chains, and its third level missed the clock by 18 ps at
+       the large build.
+     - As in ``mkb_ted``, the two 13 × 13 bit squares of a lane and their sum
+       form one stage. The stage this frees holds the add that joins a tree
+       of the low 12 bits of the error powers and a tree of the upper 13
+       bits, and no adder in either tree is wider than 20 bits. The latency
+       and every result are unchanged.
    * - ``mkb_cpr_tentative``
      - The joint combination formed S_Y·ê⁴ as a complex multiply with its
        sum in one stage, and the next stage added the rounding constant and
@@ -427,7 +446,10 @@ written while a beat that uses it is in flight (the guard of
 ``TABLE_GUARD`` cycles). The changes to the detector and to the
 frequency-offset term were checked against the previous RTL in simulation
 at 4 and 64 lanes. The detector matched on every cycle, and the term matched
-one clock later on every input, saturated ones included.
+one clock later on every input, saturated ones included. The top-level
+monitor tests print the same figures before and after the change to
+``mkb_monitor_accum``, and its unit testbench checks both window sums
+exactly over symbols drawn across their whole range.
 
 Storage
 -------
@@ -480,8 +502,3 @@ before buffering, and is not listed.
    the whole block at the test build and by 108 ps in the whole block at
    the small build, from the merged gradient register
    to the products of ``mkb_eq_adapt_update``.
-
-``mkb_monitor``, error sums at the large build.
-   The second level of the error sum tree in ``mkb_monitor_accum`` misses
-   by 80 ps. Synthesis builds its adders as ripple-carry chains, and the
-   split into a low and a high tree used in ``mkb_ted`` would apply.

@@ -303,12 +303,15 @@ a one-clock pulse.
 Sequence and timing
 -------------------
 
-The error of a beat is registered one cycle after the beat enters, the squares
-a cycle later and their sum a cycle after that. The lane sums take
-log2(``LANES``) further cycles, one adder level each, before they reach the
-accumulators. Each accumulator adds into its low 32 bits and carries into
-the upper bits one cycle later, so the window sums are ready
-4 + log2(``LANES``) cycles after the last beat of the window entered.
+The error of a beat is registered one cycle after the beat enters, and the
+sum of its two squares a cycle later. The lane sums of the error powers take
+log2(``LANES``) adder levels, one a cycle, in two trees (the low 12 bits and
+the upper 13 bits of each power), and one more cycle for the add that joins
+them, which keeps every adder narrow at 64 lanes. The reference powers are
+summed in one tree over the same number of cycles. Each accumulator adds
+into its low 32 bits and carries into the upper bits one cycle later, so the
+window sums are ready 4 + log2(``LANES``) cycles after the last beat of the
+window entered.
 
 The serial unit then works through X and then Y, in the order ``noise_var``
 division, square root, ``snr`` division. A division takes *s* + *W* + 4

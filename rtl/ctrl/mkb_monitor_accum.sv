@@ -28,6 +28,8 @@ module mkb_monitor_accum
   localparam int unsigned LOW_W = 32;
   localparam int unsigned HIGH_W = ACC_W - LOW_W;
   localparam int unsigned LATENCY = 3 + LEVELS;
+  localparam int unsigned SPLIT_W = ERROR_POWER_W / 2;
+  localparam int unsigned UPPER_W = ERROR_POWER_W - SPLIT_W;
 
   // |m|^2 per point class
   localparam logic [REFERENCE_POWER_W-1:0] POWER_QPSK = REFERENCE_POWER_W'(2 * QPSK_LEVEL * QPSK_LEVEL);
@@ -38,7 +40,8 @@ module mkb_monitor_accum
 
   typedef logic signed [ERROR_W-1:0] error_t;
 
-  logic [LANES-1:0][ERROR_POWER_W:0] error_terms;
+  logic [LANES-1:0][SPLIT_W:0] lower_terms;
+  logic [LANES-1:0][UPPER_W:0] upper_terms;
   logic [LANES-1:0][REFERENCE_POWER_W:0] reference_terms;
 
   // error against the decided point
@@ -84,38 +87,52 @@ module mkb_monitor_accum
       reference_power_q[0][lane] <= reference_power;
     end
 
-    // squares
-    logic [ERROR_POWER_W-2:0] square_re_q;
-    logic [ERROR_POWER_W-2:0] square_im_q;
+    // Both 13 x 13 bit squares and their sum form one partial-product tree,
+    // smaller than a 16 x 16 bit multiply, which frees a stage for the join
+    // of the two lane sums below.
     logic [ERROR_POWER_W-1:0] error_power_q;
 
     always_ff @(posedge clk_i) begin
-      square_re_q <= (ERROR_POWER_W - 1)'(error_re_q[lane] * error_re_q[lane]);
-      square_im_q <= (ERROR_POWER_W - 1)'(error_im_q[lane] * error_im_q[lane]);
+      error_power_q <= ERROR_POWER_W'(error_re_q[lane] * error_re_q[lane]) +
+          ERROR_POWER_W'(error_im_q[lane] * error_im_q[lane]);
       reference_power_q[1][lane] <= reference_power_q[0][lane];
-    end
-
-    always_ff @(posedge clk_i) begin
-      error_power_q <= ERROR_POWER_W'(square_re_q) + ERROR_POWER_W'(square_im_q);
       reference_power_q[2][lane] <= reference_power_q[1][lane];
     end
 
-    assign error_terms[lane] = {1'b0, error_power_q};
+    assign lower_terms[lane] = {1'b0, error_power_q[SPLIT_W-1:0]};
+    assign upper_terms[lane] = {1'b0, error_power_q[ERROR_POWER_W-1:SPLIT_W]};
     assign reference_terms[lane] = {1'b0, reference_power_q[2][lane]};
   end
 
-  // lane sums
-  logic signed [ERROR_TREE_W:0] error_beat;
+  // The error powers are summed in two narrow trees, split at bit SPLIT_W,
+  // and joined by one add, because full-width adders in a single tree are
+  // built as ripple-carry chains that miss the clock at 64 lanes.
+  logic signed [SPLIT_W+LEVELS:0] lower_sum;
+  logic signed [UPPER_W+LEVELS:0] upper_sum;
+  logic signed [ERROR_TREE_W:0] error_beat_q;
   logic signed [REFERENCE_TREE_W:0] reference_beat;
 
   mkb_sum_tree #(
       .N   (LANES),
-      .IN_W(ERROR_POWER_W + 1)
-  ) u_error_tree (
+      .IN_W(SPLIT_W + 1)
+  ) u_lower_tree (
       .clk_i (clk_i),
-      .data_i(error_terms),
-      .sum_o (error_beat)
+      .data_i(lower_terms),
+      .sum_o (lower_sum)
   );
+
+  mkb_sum_tree #(
+      .N   (LANES),
+      .IN_W(UPPER_W + 1)
+  ) u_upper_tree (
+      .clk_i (clk_i),
+      .data_i(upper_terms),
+      .sum_o (upper_sum)
+  );
+
+  always_ff @(posedge clk_i) begin
+    error_beat_q <= ((ERROR_TREE_W + 1)'(upper_sum) <<< SPLIT_W) + (ERROR_TREE_W + 1)'(lower_sum);
+  end
 
   mkb_sum_tree #(
       .N   (LANES),
@@ -164,9 +181,9 @@ module mkb_monitor_accum
   logic [LOW_W-1:0] reference_term;
 
   if (ERROR_TREE_W + 1 < LOW_W) begin : g_error_extend
-    assign error_term = {{(LOW_W - ERROR_TREE_W - 1) {1'b0}}, error_beat};
+    assign error_term = {{(LOW_W - ERROR_TREE_W - 1) {1'b0}}, error_beat_q};
   end else begin : g_error_full
-    assign error_term = error_beat;
+    assign error_term = error_beat_q;
   end
 
   if (REFERENCE_TREE_W + 1 < LOW_W) begin : g_reference_extend
@@ -233,7 +250,7 @@ module mkb_monitor_accum
   `MKB_ASSERT_INIT(a_widths, ERROR_TREE_W < LOW_W && REFERENCE_TREE_W < LOW_W && HIGH_W >= 1)
   `MKB_ASSERT(a_last_valid, beat_last |-> beat_valid, clk_i, rst_ni)
   `MKB_ASSERT(a_first_valid, beat_first |-> beat_valid, clk_i, rst_ni)
-  `MKB_ASSERT_NEVER(a_error_negative, beat_valid && error_beat < 0, clk_i, rst_ni)
+  `MKB_ASSERT_NEVER(a_error_negative, beat_valid && error_beat_q < 0, clk_i, rst_ni)
   `MKB_ASSERT_NEVER(a_reference_negative, beat_valid && reference_beat < 0, clk_i, rst_ni)
 
 endmodule

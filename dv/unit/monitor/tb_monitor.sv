@@ -705,6 +705,61 @@ module tb_monitor;
     check(reference_total >= 64'd1 << 32, "long window stayed below 2^32");
   endtask
 
+  // Symbols and decisions drawn over their whole range give error powers
+  // that use every bit of the lane sums, which the windows above leave low.
+  task automatic full_range_case(modulation_e format);
+    localparam int Beats = 64;
+    longint unsigned error_total;
+    longint unsigned reference_total;
+    bit seen;
+    modulation = format;
+    error_total = 0;
+    reference_total = 0;
+    for (int beat = 0; beat < Beats; beat++) begin
+      @(negedge clk);
+      meta = META_IDLE;
+      accum_valid = 1'b1;
+      accum_first = beat == 0;
+      accum_last = beat == Beats - 1;
+      for (int lane = 0; lane < LANES; lane++) begin
+        decision_t decided;
+        longint er;
+        longint ei;
+        decided = decision_t'($urandom());
+        decision[0][lane] = decided;
+        z[0][lane].re = SYM_W'($urandom());
+        z[0][lane].im = SYM_W'($urandom());
+        if (beat % 4 == 0) begin
+          z[0][lane].re = SYM_W'(point_re(decided) < 0 ? SYM_MAX : SYM_MIN);
+          z[0][lane].im = SYM_W'(point_im(decided) < 0 ? SYM_MAX : SYM_MIN);
+        end
+        er = longint'(z[0][lane].re) - longint'(point_re(decided));
+        ei = longint'(z[0][lane].im) - longint'(point_im(decided));
+        error_total += $unsigned(er * er + ei * ei);
+        reference_total += $unsigned(longint'(point_re(decided)) * longint'(point_re(decided)) +
+                                     longint'(point_im(decided)) * longint'(point_im(decided)));
+      end
+    end
+    @(negedge clk);
+    accum_valid = 1'b0;
+    accum_first = 1'b0;
+    accum_last = 1'b0;
+    seen = 1'b0;
+    repeat (20) begin
+      @(negedge clk);
+      if (accum_done) begin
+        seen = 1'b1;
+        check(accum_reference_sum == 40'(reference_total), $sformatf(
+              "%s full range reference sum %0d, expected %0d", format.name(), accum_reference_sum,
+              reference_total));
+        check(accum_error_sum == 40'(error_total), $sformatf(
+              "%s full range error sum %0d, expected %0d", format.name(), accum_error_sum,
+              error_total));
+      end
+    end
+    check(seen, "full range window never closed");
+  endtask
+
   task automatic noise_case(modulation_e format, real snr_db, bit check_estimate);
     real sigma2;
     real estimate;
@@ -850,6 +905,8 @@ module tb_monitor;
 
     // accumulator past 2^32
     long_window_case();
+    full_range_case(MOD_QPSK);
+    full_range_case(MOD_QAM16);
 
     // windows faster than the sequence, later windows are skipped
     pattern = 2;

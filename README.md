@@ -99,7 +99,7 @@ Tests that fail today stay in `make test` and are listed here; the test runner r
 - ``test-top-monitor-qpsk``, ``test-top-monitor-qam16``: the monitor's σn² estimate reads up to 5 % above the channel's σn² at 20 dB, outside its tolerance of about 3 %, because the equalizer output carries noise and residual error that the channel value leaves out. In 16-QAM at 15 dB the carrier recovery slips by quarter turns, which adds to the lag-257 phase increments, so σp² reads 1.3e-3 against 1e-3 and the residual-offset estimate is off. The implied L and α are within one table step of the closed forms at every point.
 - ``test-float-monitor``: the same quarter-turn slips in the float model's carrier recovery at 15 dB in 16-QAM put σp² and the drift outside tolerance at 3 of 28 checks.
 - Target (b) passes, but its float chain model is not a strong anchor: it is 0.5 dB worse than the block, it takes its sampling instants from the block's own timing loop, and it adapts its equalizer in two passes over the record. Its carrier recovery loses about 1.3 dB to the erfc curve at 16 dB.
-- Timing at 575 MHz by the synthesis layout estimate (`doc/implementation.rst`): the adaptation update misses by 133 ps at the large build and by 69 ps and 108 ps in the whole test and small builds, on the fan-out of its step size to the update multipliers; the carrier recovery misses by 44 ps at the small build (fourth powers of the tentative pass) and by 124 ps and 17 ps at the large build (fan-out of the relative phasor and of ê⁴); the monitor's error sum misses by 80 ps at the large build. Each has had two attempts or a stated reason why an RTL copy of a register does not help (synthesis merges equal registers), and a fix needs an extra stage, a new latency and its model. The timing detector with its eye-contrast path and split sum has not been synthesized again. The large carrier recovery and the large equalizer were synthesized by part, not whole.
+- Timing at 575 MHz by the synthesis layout estimate (`doc/implementation.rst`): the adaptation update misses by 133 ps at the large build and by 69 ps and 108 ps in the whole test and small builds, on the fan-out of its step size to the update multipliers; the carrier recovery misses by 44 ps at the small build (fourth powers of the tentative pass) and by 124 ps and 17 ps at the large build (fan-out of the relative phasor and of ê⁴). Each has had two attempts or a stated reason why an RTL copy of a register does not help (synthesis merges equal registers), and a fix needs an extra stage, a new latency and its model. The monitor alone misses by 257 ps at the large build only on a path from its input port, which in place starts at a register. The large carrier recovery and the large equalizer were synthesized by part, not whole.
 - `make pnr`, the equivalence check, gate-level simulation and the start from X of the netlist have not been run.
 - `make test-top-builds`: on the small build the top-level QPSK test (BER 4.8e-4) and slip test (24 of 24) pass with every tap bit exact, the equalizer and frequency-offset taps included. On the large build the QPSK test fails: no output beat within 2,178 cycles (2^17 symbols and two superframes) of the first ADC beat, with no frame lock and six equalizer row swaps commanded by swap detection in that time, while every tap up to then is bit exact against its model. The cause is not diagnosed, and the slip test was not reached. The large model took about 25 minutes to compile on an idle machine.
 - The top-level chain is bit exact from the equalizer input to the LLRs, not from the ADC. The ingress and the timing loop have a cycle model only in Python, in the ingress testbench, and are checked at the top level through lock, BER and the ingress range case.
