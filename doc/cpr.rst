@@ -761,3 +761,40 @@ The default run also passed all 25 cases at 16 lanes (``CPR_LANES=16``),
 with the same Eq. 3 figures to three digits, because V(k) does not depend on
 the lane count except through rounding. The 64-lane build of the testbench
 has not been run to the end.
+
+Slip rate
+~~~~~~~~~
+
+The top-level run ``make test-top-slip-rate`` measures how often the unit
+slips by a quarter turn in the 16-QAM front-end case without skew or offset
+(18 dB, σ\ :sub:`p`\ ² = 2π·6.35·10\ :sup:`−5` = 4.0·10\ :sup:`−4`, α = 0.9,
+L = 10), over 700 locked superframes on each of seeds 1 and 2. The
+testbench records V(k) and the input symbols of the unit, and the float
+model of the same estimator, with the ring limits of the tentative pass given
+above, runs on the same input symbols. A slip is counted where the error of V(k) against the
+channel's carrier phase, averaged over 32 symbols, moves by more than three
+quarters of a quarter turn from its level. The requirements set no slip rate
+and the reference papers give no expression for one. The block must
+therefore not slip more often than the float model, and it fails when its
+count lies in the upper 1 % tail of the binomial distribution that equal
+rates give for the sum of both counts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Superframes
+     - Block slips
+     - Float model slips
+   * - Seeds 1 and 2, 700 superframes each
+     - 1,400
+     - 37
+     - 34
+   * - Seeds 1 to 4, 500 superframes each
+     - 2,000
+     - 52 (0.026 per superframe, 95 % interval 0.019 to 0.034)
+     - 49 (0.025, 0.018 to 0.032)
+
+The two slip at the same symbols in most cases, and the slip unit counted 51
+slips in the second run. With the outer ring limit at the halfway amplitude
+the float model slips three times as often (151 in the second run).

@@ -256,10 +256,12 @@ Accuracy
 --------
 
 For Gaussian samples the estimates scatter about the channel values with the
-standard deviations below, over one window of *n* beats. Here
-ε = σ\ :sub:`n`\ ²/2 for QPSK and (17/18)·σ\ :sub:`n`\ ² for 16-QAM, the mean
-of σ\ :sub:`n`\ ²/(2\|\ *m*\ \|²), and
-ρ\ :sub:`j` = σ\ :sub:`p`\ ²·max(0, 257 − *j*·``LANES``) for *j* ≥ 1 is the
+standard deviations below, over one window of *n* beats. For σ\ :sub:`n`\ ²
+that value is the additive noise at the monitor's input, after the equalizer,
+on the scale of the decided points, which is somewhat larger than the
+channel's own noise. Here ε = σ\ :sub:`n`\ ²/2 for QPSK and
+(17/18)·σ\ :sub:`n`\ ² for 16-QAM, the mean of σ\ :sub:`n`\ ²/(2\|\ *m*\ \|²),
+and ρ\ :sub:`j` = σ\ :sub:`p`\ ²·max(0, 257 − *j*·``LANES``) for *j* ≥ 1 is the
 covariance of δ\ :sub:`257` in beats *j* apart.
 
 .. list-table::

@@ -106,13 +106,13 @@ def channel(modulation, count, snr_db, phase_var, seed, start_phase=None):
     return words, theta, symbols * np.exp(1j * theta) + noise
 
 
-def tentative_phase(modulation, r):
+def tentative_phase(modulation, r, outer_above=RING_OUTER_ABOVE):
     """Feed-forward reference: fourth power of the ring symbols over a centred
     16-symbol window per sub-block of four, unwrapped by quarter turns."""
     power = np.abs(r) ** 2
     ring = np.ones(r.size, bool)
     if modulation == QAM16:
-        ring = (power < RING_INNER_BELOW) | (power > RING_OUTER_ABOVE)
+        ring = (power < RING_INNER_BELOW) | (power > outer_above)
     fourth = np.where(ring, r**4, 0)
     blocks = r.size // SUB_BLOCK
     cumulative = np.concatenate(([0], np.cumsum(fourth)))
@@ -132,12 +132,12 @@ def forgetting_sum(terms, alpha, window):
     return np.convolve(terms, kernel)[: terms.size]
 
 
-def carrier_recovery(modulation, r, alpha, window):
+def carrier_recovery(modulation, r, alpha, window, outer_above=RING_OUTER_ABOVE):
     """Two passes: tentative decisions from the feed-forward reference, then
     V(k) over them, the final decision and z(k) = r(k) V^*(k)/|V(k)|."""
     usable = r.size - r.size % SUB_BLOCK
     r = r[:usable]
-    reference = np.exp(1j * tentative_phase(modulation, r))
+    reference = np.exp(1j * tentative_phase(modulation, r, outer_above))
     tentative = map_symbols(modulation, slice_words(modulation, r * np.conj(reference)))
     estimate = forgetting_sum(r * np.conj(tentative), alpha, window)
     phasor = np.exp(1j * np.angle(estimate))

@@ -215,6 +215,11 @@ std::function<void(const VTap&)>& vtap_listener() {
   return listener;
 }
 
+std::function<void(const CprInput&)>& input_listener() {
+  static std::function<void(const CprInput&)> listener;
+  return listener;
+}
+
 }  // namespace
 
 void report_taps() { tap().summary(); }
@@ -222,6 +227,8 @@ void report_taps() { tap().summary(); }
 void on_cpr_entry(std::function<void(const CprEntry&)> listener) { entry_listener() = std::move(listener); }
 
 void on_vtap(std::function<void(const VTap&)> listener) { vtap_listener() = std::move(listener); }
+
+void on_cpr_input(std::function<void(const CprInput&)> listener) { input_listener() = std::move(listener); }
 uint64_t cpr_tap_calls() { return tap().calls(); }
 void cpr_tap_record(bool on) { tap().record(on); }
 const std::vector<CprTapBeat>& cpr_tap_recorded() { return tap().recorded(); }
@@ -272,6 +279,7 @@ extern "C" void mkb_cpr_tap(svBit in_reset, svBit in_valid, svBit in_restart, un
       observed.tentative[pol][lane] = static_cast<unsigned>(bits(out_tentative, kDecisionBits * index, kDecisionBits));
     }
   }
+  if (!in_reset && input.valid && input_listener()) input_listener()(input);
   tap().cycle(in_reset, input, observed);
 }
 

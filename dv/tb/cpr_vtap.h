@@ -6,6 +6,7 @@
 #include <vector>
 
 #include "../model/arith.h"
+#include "../model/cpr_model.h"
 
 namespace mkb {
 
@@ -29,5 +30,8 @@ struct VTap {
 
 void on_cpr_entry(std::function<void(const CprEntry&)> listener);
 void on_vtap(std::function<void(const VTap&)> listener);
+
+// every valid beat at the carrier recovery's input, symbols before the quadrant rotation
+void on_cpr_input(std::function<void(const CprInput&)> listener);
 
 }  // namespace mkb

@@ -31,6 +31,7 @@ const mkb::TestEntry kTests[] = {
     {"slips", mkb::test_slips},
     {"frontend_qpsk", mkb::test_frontend_qpsk},
     {"frontend_qam16", mkb::test_frontend_qam16},
+    {"slip_rate", mkb::test_slip_rate},
     {"backend", mkb::test_backend},
     {"relock", mkb::test_relock},
     {"dd_quadrants", mkb::test_dd_quadrants},

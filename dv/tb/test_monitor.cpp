@@ -1,9 +1,12 @@
 #include <algorithm>
+#include <array>
 #include <cmath>
+#include <deque>
 #include <vector>
 
 #include "check.h"
 #include "cpr_record.h"
+#include "cpr_vtap.h"
 #include "../../sw/mkb_regs.h"
 #include "regmap.h"
 #include "tests.h"
@@ -126,6 +129,184 @@ ChannelConfig monitor_channel(const MonitorCase& test, uint64_t seed) {
   return channel;
 }
 
+// Additive noise at the carrier recovery input, which is the noise the
+// monitor's radial error sees. Every input symbol is tied to its transmitted
+// symbol at the superframe starts the frame unit marks. The signal part is
+// c·s·exp(j·theta), with theta the channel's carrier phase less the NCO phase
+// and c one complex gain per polarization and block of 4,096 symbols, fitted
+// by least squares, so neither the equalizer's gain nor a constant phase
+// counts as noise. The noise is measured on the monitor's own scale, where
+// the decided points have unit mean power, because the monitor refers its
+// radial error to those points and not to the signal's actual power. Each
+// input polarization is fitted to the transmitted polarization it follows.
+class NoiseMeter {
+ public:
+  explicit NoiseMeter(AdcDriver& adc) : adc_(adc) {
+    adc_.channel().on_phase([this](int64_t symbol, double phase) {
+      if (phases_.empty()) first_ = symbol;
+      phases_.push_back(phase);
+      if (phases_.size() > kHistory) {
+        phases_.pop_front();
+        ++first_;
+      }
+    });
+    on_cpr_entry([this](const CprEntry& entry) {
+      entries_.push_back(entry);
+      match();
+    });
+    on_cpr_input([this](const CprInput& input) {
+      inputs_.push_back(input);
+      match();
+    });
+  }
+
+  ~NoiseMeter() {
+    adc_.channel().on_phase(nullptr);
+    on_cpr_entry(nullptr);
+    on_cpr_input(nullptr);
+  }
+
+  void start() {
+    measuring_ = true;
+    results_.clear();
+    for (auto& pol : received_) pol.clear();
+    for (auto& pol : sent_) pol.clear();
+  }
+
+  void stop() { measuring_ = false; }
+
+  uint64_t unmatched() const { return unmatched_; }
+  uint64_t blocks() const { return results_.size(); }
+
+  // means over the blocks, per input polarization
+  struct Result {
+    double variance[kPols] = {};    // noise variance on the monitor's scale
+    double radial[kPols] = {};      // twice the radial part
+    double tangential[kPols] = {};  // twice the tangential part
+    double gain[kPols] = {};        // |c|^2
+  };
+
+  Result result() const {
+    Result mean;
+    for (const Result& block : results_)
+      for (int pol = 0; pol < kPols; ++pol) {
+        mean.variance[pol] += block.variance[pol] / results_.size();
+        mean.radial[pol] += block.radial[pol] / results_.size();
+        mean.tangential[pol] += block.tangential[pol] / results_.size();
+        mean.gain[pol] += block.gain[pol] / results_.size();
+      }
+    return mean;
+  }
+
+ private:
+  static constexpr size_t kHistory = 1 << 16;
+  static constexpr size_t kBlockSymbols = 4096;
+  static constexpr double kSymbolOne = 256.0;
+  static constexpr double kNcoTurn = 1 << 20;
+
+  void match() {
+    while (!entries_.empty() && !inputs_.empty()) {
+      if (entries_.front().tag < inputs_.front().tag) {
+        entries_.pop_front();
+      } else if (inputs_.front().tag < entries_.front().tag) {
+        inputs_.pop_front();
+      } else {
+        add(entries_.front(), inputs_.front());
+        entries_.pop_front();
+        inputs_.pop_front();
+      }
+    }
+  }
+
+  void add(const CprEntry& beat, const CprInput& input) {
+    if (beat.framed && beat.sf_start != 0) {
+      int lane = 0;
+      while (((beat.sf_start >> lane) & 1) == 0) ++lane;
+      double time = 0.0;
+      if (adc_.tx_time(beat.tag + lane, time)) {
+        offset_ = std::llround(time / kSuperframe) * kSuperframe - static_cast<int64_t>(beat.tag + lane);
+        anchored_ = true;
+      }
+    }
+    if (!measuring_) return;
+    if (!anchored_) {
+      unmatched_ += kLanes;
+      return;
+    }
+    for (int lane = 0; lane < kLanes; ++lane) {
+      const int64_t symbol = static_cast<int64_t>(beat.tag) + lane + offset_;
+      if (symbol < first_ || symbol >= first_ + static_cast<int64_t>(phases_.size())) {
+        ++unmatched_;
+        continue;
+      }
+      const uint32_t nco = (beat.nco_phase + static_cast<uint32_t>(lane * beat.nco_step)) & 0xfffff;
+      const cplx carrier = std::polar(1.0, phases_[static_cast<size_t>(symbol - first_)] - 2.0 * M_PI * nco / kNcoTurn);
+      const auto sent = adc_.transmitter().symbol(symbol);
+      for (int pol = 0; pol < kPols; ++pol) {
+        const Complex64& value = input.symbol[pol][lane];
+        received_[pol].emplace_back(value.re / kSymbolOne, value.im / kSymbolOne);
+        sent_[pol].push_back(sent[pol] * carrier);
+      }
+      if (received_[0].size() == kBlockSymbols) close_block();
+    }
+  }
+
+  void close_block() {
+    Result block;
+    for (int pol = 0; pol < kPols; ++pol) {
+      // the transmitted polarization with the larger fitted signal
+      int source = 0;
+      double best = -1.0;
+      cplx gain;
+      for (int candidate = 0; candidate < kPols; ++candidate) {
+        cplx cross = 0.0;
+        double power = 0.0;
+        for (size_t i = 0; i < kBlockSymbols; ++i) {
+          cross += received_[pol][i] * std::conj(sent_[candidate][i]);
+          power += std::norm(sent_[candidate][i]);
+        }
+        if (std::norm(cross) / power > best) {
+          best = std::norm(cross) / power;
+          source = candidate;
+          gain = cross / power;
+        }
+      }
+
+      double squares = 0.0;
+      double radial = 0.0;
+      double tangential = 0.0;
+      for (size_t i = 0; i < kBlockSymbols; ++i) {
+        const cplx signal = gain * sent_[source][i];
+        const cplx noise = received_[pol][i] - signal;
+        const cplx turned = noise * std::conj(signal) / std::abs(signal);
+        squares += std::norm(noise);
+        radial += turned.real() * turned.real();
+        tangential += turned.imag() * turned.imag();
+      }
+      block.variance[pol] = squares / kBlockSymbols;
+      block.radial[pol] = 2.0 * radial / kBlockSymbols;
+      block.tangential[pol] = 2.0 * tangential / kBlockSymbols;
+      block.gain[pol] = std::norm(gain);
+    }
+    results_.push_back(block);
+    for (auto& pol : received_) pol.clear();
+    for (auto& pol : sent_) pol.clear();
+  }
+
+  AdcDriver& adc_;
+  std::deque<double> phases_;
+  int64_t first_ = 0;
+  std::deque<CprEntry> entries_;
+  std::deque<CprInput> inputs_;
+  bool anchored_ = false;
+  int64_t offset_ = 0;
+  bool measuring_ = false;
+  uint64_t unmatched_ = 0;
+  std::array<std::vector<cplx>, kPols> received_;
+  std::array<std::vector<cplx>, kPols> sent_;
+  std::vector<Result> results_;
+};
+
 uint32_t read_word(Bench& bench, uint32_t address) {
   const auto read = bench.apb.read(address);
   if (!bench.complete(read) || read->error) {
@@ -225,6 +406,7 @@ void run_case(const RunOptions& options, const MonitorCase& test, bool check_est
   const ChannelConfig channel = monitor_channel(test, options.seed);
   const uint64_t budget = kLockCycles + (kMeasuredWindows + 3) * kWindowBeats + 4096;
   Bench bench(options, channel, budget + kSettleCycles);
+  NoiseMeter noise(bench.adc);
   checks().info(format("%s at %.1f dB, sigma_p^2 %.1e, offset %.1e", name_of(test.modulation), test.snr_db,
                        test.phase_var, test.offset));
 
@@ -251,13 +433,36 @@ void run_case(const RunOptions& options, const MonitorCase& test, bool check_est
   if (!await_update(bench, 2 * kWindowBeats + 2048)) return;
 
   std::vector<WindowResult> results;
+  noise.start();
   for (int window = 0; window < kMeasuredWindows; ++window) {
     if (!await_update(bench, kWindowBeats + 2048)) return;
     results.push_back(read_results(bench));
   }
+  noise.stop();
 
   // additive noise of the channel and of the 8-bit ADC, referred to one symbol
   const double sigma_n2 = std::pow(10.0, -test.snr_db / 10.0) + 1.0 / (12.0 * channel.adc_gain * channel.adc_gain);
+
+  // The monitor estimates the noise at its own input, after the equalizer.
+  // The channel phase leaves out the carrier offset, so this is measured only
+  // without one.
+  double input_noise = 0.0;
+  if (check_estimates) {
+    if (noise.blocks() == 0 || noise.unmatched() > 0 || test.offset != 0.0) {
+      checks().fail(bench.dut.cycle(), "monitor",
+                    format("noise at the carrier recovery input: %llu blocks, %llu unmatched symbols",
+                           static_cast<unsigned long long>(noise.blocks()),
+                           static_cast<unsigned long long>(noise.unmatched())));
+      return;
+    }
+    const NoiseMeter::Result input = noise.result();
+    input_noise = 0.5 * (input.variance[0] + input.variance[1]);
+    checks().info(format("noise variance at the carrier recovery input %.4g/%.4g (radial %.4g/%.4g, tangential "
+                         "%.4g/%.4g, signal power %.4f/%.4f) over %llu blocks, channel and ADC %.4g",
+                         input.variance[0], input.variance[1], input.radial[0], input.radial[1], input.tangential[0],
+                         input.tangential[1], input.gain[0], input.gain[1],
+                         static_cast<unsigned long long>(noise.blocks()), sigma_n2));
+  }
   double sigma_p = 0.0;
   double sigma_n = 0.0;
   double offset = 0.0;
@@ -275,8 +480,8 @@ void run_case(const RunOptions& options, const MonitorCase& test, bool check_est
     within(bench, "sigma_p^2", sigma_p / count, test.phase_var,
            kDeviations * sigma_p_deviation(test.modulation, test.phase_var, sigma_n2) / windows + kSigmaPLsb);
   if (check_estimates)
-    within(bench, "sigma_n^2", sigma_n / count, sigma_n2,
-           kDeviations * sigma_n2 * std::sqrt(2.0 / (kPols * kWindowBeats)) / windows + kSigmaNLsb);
+    within(bench, "sigma_n^2", sigma_n / count, input_noise,
+           kDeviations * input_noise * std::sqrt(2.0 / (kPols * kWindowBeats)) / windows + kSigmaNLsb);
   if (check_offset)
     within(bench, "offset", offset / results.size(), test.offset,
            kDeviations * drift_deviation(test.modulation, test.phase_var, sigma_n2) / (2.0 * M_PI) / windows +

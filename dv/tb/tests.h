@@ -25,6 +25,7 @@ void test_zero(const RunOptions& options);
 void test_slips(const RunOptions& options);
 void test_frontend_qpsk(const RunOptions& options);
 void test_frontend_qam16(const RunOptions& options);
+void test_slip_rate(const RunOptions& options);
 void test_backend(const RunOptions& options);
 void test_relock(const RunOptions& options);
 void test_dd_quadrants(const RunOptions& options);

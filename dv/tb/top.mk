@@ -14,7 +14,7 @@ TOP_LANES ?= $(shell sed -n 's/^+define+MKB_LANES=//p' $(TOP_FILELIST))
 TOP_NTAPS ?= $(shell sed -n 's/^+define+MKB_NTAPS=//p' $(TOP_FILELIST))
 TOP_GRAD_LANES ?= $(shell sed -n 's/^+define+MKB_GRAD_LANES=//p' $(TOP_FILELIST))
 TOP_TESTS := smoke qpsk qam16 backpressure overflow hw-reset sw-reset gap zero slips slip-target-qpsk slip-target-qam16
-TOP_TESTS += frontend-qpsk frontend-qam16 backend relock dd-quadrants singular lock-time lock-rotation
+TOP_TESTS += frontend-qpsk frontend-qam16 slip-rate backend relock dd-quadrants singular lock-time lock-rotation
 TOP_TESTS += target-cpr cpr-rewrite joint-r2 target-ber
 TOP_TESTS += monitor-qpsk monitor-qam16 monitor-offset capture
 TOP_TESTS += bypass
@@ -39,7 +39,7 @@ $(TOP_BIN): $(TOP_DEPS)
 .PHONY: top-build test-top $(addprefix test-top-,$(TOP_TESTS))
 top-build: $(TOP_BIN)
 
-$(addprefix test-top-,$(filter-out target-ber,$(TOP_TESTS))): test-top-%: $(TOP_BIN)
+$(addprefix test-top-,$(filter-out target-ber slip-rate,$(TOP_TESTS))): test-top-%: $(TOP_BIN)
 	$(TOP_BIN) $(VERILATOR_RUN_FLAGS) +verilator+seed+$(SEED) +seed=$(SEED) +test=$(subst -,_,$*) \
 	  $(if $(COVERAGE),+verilator+coverage+file+$(TOP_BUILD)/coverage-$*.dat)
 
@@ -61,6 +61,23 @@ test-top-target-ber: $(TOP_BIN)
 	    $(if $(COVERAGE),+verilator+coverage+file+$(TOP_BUILD)/coverage-target-ber-$$snr.dat) || exit 1; \
 	done
 	$(PYTHON) dv/float/target_ber.py $(TARGET_B_DIR)
+
+# carrier recovery slips of the 16-QAM front-end case without skew or offset,
+# one run of the block per seed, then the float model on the same input
+# symbols and the comparison of their slip counts
+SLIP_RATE_DIR ?= $(TOP_BUILD)/slip-rate
+SLIP_RATE_SEEDS ?= 1 2
+SLIP_RATE_FRAMES ?= 700
+
+test-top-slip-rate: $(TOP_BIN)
+	rm -rf $(SLIP_RATE_DIR)
+	mkdir -p $(SLIP_RATE_DIR)
+	for seed in $(SLIP_RATE_SEEDS); do \
+	  $(TOP_BIN) $(VERILATOR_RUN_FLAGS) +verilator+seed+$$seed +seed=$$seed +test=slip_rate \
+	    +frames=$(SLIP_RATE_FRAMES) +dump=$(SLIP_RATE_DIR) \
+	    $(if $(COVERAGE),+verilator+coverage+file+$(TOP_BUILD)/coverage-slip-rate-$$seed.dat) || exit 1; \
+	done
+	$(PYTHON) dv/float/slip_rate.py $(SLIP_RATE_DIR)
 
 # models on their own
 MODEL_TEST := $(TOP_BUILD)/test_models

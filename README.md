@@ -84,6 +84,8 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | Acquisition with `ADAPT_BYPASS` set | locked after 35,312 symbols, QPSK BER 4.8e-4 | `make test-top-bypass` |
 | Slips at the top level, 16-QAM at 18 dB, on each polarization, in joint mode, pilots in the first and last lane, a slip before a pilot, polarization swap | 24 of 24 slips; every back-end case passes | `make test-top-slips`, `make test-top-backend` |
 | Slips corrected within two pilot periods, frame and slip units alone, 2e-3 symbol error rate | 467 of 468 | `make test-frame` |
+| Carrier recovery slips, 16-QAM front-end case without skew or offset at 18 dB, block against the float model on the same input symbols | seeds 1 and 2, 1,400 locked superframes: block 37, float model 34, tail probability 0.41 against a limit of 0.01. Seeds 1 to 4, 2,000 superframes: block 52 (0.026 per superframe, 95 % interval 0.019 to 0.034), float model 49 (0.025, 0.018 to 0.032) | `make test-top-slip-rate`; `SLIP_RATE_SEEDS="1 2 3 4" SLIP_RATE_FRAMES=500` for the second |
+| Monitor σn² against the additive noise at the carrier recovery input, 15 and 20 dB, σp² 1e-3 and 1e-4 | QPSK within 1.5 % at every point on seeds 1 to 3 (0.01052 against 0.01057 at 20 dB and 1e-3), 16-QAM within 2.5 % on seed 1, against a tolerance of about 3 %; 16-QAM seeds 2 and 3 fail (Known issues). The input noise is 4 % to 17 % above the channel's at 20 dB | `make test-top-monitor-qpsk`, `make test-top-monitor-qam16` |
 | Residual offset at the top level, frequency-offset unit held at zero, ±3e-4 of the symbol rate | 3.04e-4 and −2.97e-4 (±2.6e-5) | `make test-top-monitor-offset` |
 | Capture under traffic and output stalls, re-armed, and after a software reset in mid-fill (design review finding 8) | 3 of 3 captures equal to the carrier recovery tap in all 4,096 symbols, PSLVERR on each read during a fill | `make test-top-capture` |
 | Gearbox and skid: order, no loss or duplication, tlast, progress | proved by k-induction at 4 lanes | `make formal` |
@@ -95,10 +97,10 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 
 Tests that fail today stay in `make test` and are listed here; the test runner reports them as known failures.
 
-- ``test-top-frontend-qam16``: of seven 16-QAM front-end cases at 18 dB (skew 0 and 16.25 samples, strong I/Q imbalance, offsets 0, ±1/10 and just inside ±1/8), six pass (BER 6.5e-4 to 9.7e-4) and the case without skew or offset fails at 1.51e-3 against 1.05e-3 over three superframes (95,232 bits). 85 of its 144 errors come from one quarter-turn cycle slip of the carrier recovery on X, corrected by the pilots 54 symbols after its onset as the slip chapter specifies; without it the case has 59 errors. Over seeds 1 to 5 the carrier recovery slipped about once per 26 locked superframes at 18 dB, and a corrected slip costs about 84 bits, so any slip inside a three-superframe window fails the case. The requirements give no slip-rate target, and whether the float model slips as often at 18 dB has not been measured.
-- ``test-top-monitor-qpsk``, ``test-top-monitor-qam16``: the monitor's σn² estimate reads up to 5 % above the channel's σn² at 20 dB, outside its tolerance of about 3 %, because the equalizer output carries noise and residual error that the channel value leaves out. In 16-QAM at 15 dB the carrier recovery slips by quarter turns, which adds to the lag-257 phase increments, so σp² reads 1.3e-3 against 1e-3 and the residual-offset estimate is off. The implied L and α are within one table step of the closed forms at every point.
+- ``test-top-frontend-qam16``: of seven 16-QAM front-end cases at 18 dB (skew 0 and 16.25 samples, strong I/Q imbalance, offsets 0, ±1/10 and just inside ±1/8), six pass (BER 6.5e-4 to 9.7e-4) and the case without skew or offset fails at 1.51e-3 against 1.05e-3 over three superframes (95,232 bits). 85 of its 144 errors come from one quarter-turn cycle slip of the carrier recovery on X, corrected by the pilots 54 symbols after its onset as the slip chapter specifies; without it the case has 59 errors. In this case the carrier recovery slips about once per 38 locked superframes (52 slips in 2,000 superframes over seeds 1 to 4), and the float model of the same estimator slips as often on the same input symbols (49), so the rate belongs to the algorithm at 18 dB and not to the fixed-point design (`make test-top-slip-rate`). A corrected slip costs about 84 bits, so any slip inside a three-superframe window fails the case. The requirements give no slip-rate target, and the reference papers give no expression for one.
+- ``test-top-monitor-qam16``: in 16-QAM at 15 dB the carrier recovery slips by quarter turns, which adds to the lag-257 phase increments, so σp² reads 1.3e-3 against 1e-3 (3.1e-4 against 1e-4) and the residual-offset estimate is off by 1/64 cycle per symbol. The implied L and α are within one table step of the closed forms at every point. σn² is within its tolerance at every point of seed 1 but reads 8 % to 13 % high on seeds 2 and 3 (0.01181 against 0.01051 at 20 dB, seed 2). The monitor takes its radial error from lane 0 only and refers it to unit mean power, while every pilot, an outer corner point (|m|² = 1.8), falls into the same lane because the pilot period is a multiple of the lane count. When that lane is lane 0, its mean |m|² is 1.11 and σn² reads 11 % high. At 16 and 64 lanes pilots make up about half or nearly all of a pilot lane, so the bias there could reach 40 % and 80 %, which has not been run.
 - ``test-float-monitor``: the same quarter-turn slips in the float model's carrier recovery at 15 dB in 16-QAM put σp² and the drift outside tolerance at 3 of 28 checks.
-- Target (b) passes, but its float chain model is not a strong anchor: it is 0.5 dB worse than the block, it takes its sampling instants from the block's own timing loop, and it adapts its equalizer in two passes over the record. Its carrier recovery loses about 1.3 dB to the erfc curve at 16 dB.
+- Target (b) passes, but its float chain model is not a strong anchor: it is 0.5 dB worse than the block, it takes its sampling instants from the block's own timing loop, and it adapts its equalizer in two passes over the record. Its carrier recovery loses about 1.3 dB to the erfc curve at 16 dB. Its tentative pass takes the outer ring limit at the halfway amplitude (89,950) instead of the carrier recovery chapter's 98,304, and with it slips three times as often as the block at 18 dB (151 against 52 slips in `make test-top-slip-rate` over seeds 1 to 4).
 - Timing at 575 MHz by the synthesis layout estimate (`doc/implementation.rst`): the adaptation update misses by 133 ps at the large build and by 69 ps and 108 ps in the whole test and small builds, on the fan-out of its step size to the update multipliers; the carrier recovery misses by 44 ps at the small build (fourth powers of the tentative pass) and by 124 ps and 17 ps at the large build (fan-out of the relative phasor and of ê⁴). Each has had two attempts or a stated reason why an RTL copy of a register does not help (synthesis merges equal registers), and a fix needs an extra stage, a new latency and its model. The monitor alone misses by 257 ps at the large build only on a path from its input port, which in place starts at a register. The large carrier recovery and the large equalizer were synthesized by part, not whole.
 - `make pnr`, the equivalence check, gate-level simulation and the start from X of the netlist have not been run.
 - `make test-top-builds`: on the small build the top-level QPSK test (BER 4.8e-4) and slip test (24 of 24) pass with every tap bit exact, the equalizer and frequency-offset taps included. On the large build the QPSK test fails: no output beat within 2,178 cycles (2^17 symbols and two superframes) of the first ADC beat, with no frame lock and six equalizer row swaps commanded by swap detection in that time, while every tap up to then is bit exact against its model. The cause is not diagnosed, and the slip test was not reached. The large model took about 25 minutes to compile on an idle machine.
