@@ -685,6 +685,16 @@ recompute. Every multiplier has a register stage of its own, and the
 product is rounded or added in the next stage. The widest (17 by 24 bits in
 the scan and the join) is a multiplier with a 16-bit unsigned operand.
 
+An operand that many multipliers share is held in several equal registers,
+each of which feeds a group of them. The fourth powers read two copies of
+the input register, one for the squares and one for the cross product. The
+relative phasor ê and its second reading for Y are registered in one copy
+per four lanes, and ê⁴ in one copy per four sub-blocks. The terms select
+their weights one stage ahead of the multiply, into registers kept in each
+polarization, and the recursion of each polarization takes its beat control
+from a separate copy of the last control register. None of this changes a
+result or a latency.
+
 Verification
 ------------
 

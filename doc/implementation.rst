@@ -203,25 +203,25 @@ a part's input is timed more strictly than it is in place.
      - +6
    * - ``mkb_cpr_tentative``
      - 1
-     - 698,056
-     - 98,831
-     - 100,630
-     - −447
-     - −230
+     - 697,182
+     - 98,903
+     - 100,418
+     - −388
+     - −195
    * - ``mkb_cpr_terms``
      - 2
-     - 275,301
-     - 22,050
-     - 37,724
-     - −251
-     - +4
+     - 265,109
+     - 24,090
+     - 37,210
+     - −214
+     - +19
    * - ``mkb_cpr_scan``
      - 2
-     - 335,060
+     - 334,467
      - 74,950
-     - 50,443
-     - −419
-     - +3
+     - 50,469
+     - −377
+     - +7
    * - ``mkb_cpr_recursion``
      - 2
      - 129,210
@@ -238,11 +238,11 @@ a part's input is timed more strictly than it is in place.
      - +4
    * - ``mkb_cpr_phasor``
      - 1
-     - 1,215,270
-     - 189,960
-     - 174,772
-     - −433
-     - −342
+     - 1,229,254
+     - 190,716
+     - 175,654
+     - −406
+     - −248
    * - ``mkb_eq_fir``
      - 128
      - 33,015
@@ -254,16 +254,21 @@ a part's input is timed more strictly than it is in place.
 The carrier recovery parts are run by ``make synth-cpr-parts
 SYNTH_BUILD=large`` and the equalizer's filter by ``make
 synth-part-mkb_eq_fir SYNTH_BUILD=large``. Counted by instance, the parts of
-the carrier recovery hold 3.42 million cells, 521,329 registers and
-493,800 µm², and the 128 filters of the equalizer 4.23 million cells,
+the carrier recovery hold 3.41 million cells, 526,237 registers and
+493,500 µm², and the 128 filters of the equalizer 4.23 million cells,
 645,120 registers and 622,100 µm².
 
 The worst slack of ``mkb_cpr_tentative`` and ``mkb_cpr_phasor`` by the
 layout estimate is that of a path from an input port, which in place starts
-at a register. Their worst paths that start at a register are listed under
-`Failing paths`_. The filter runs alone, so its coefficients come from
-ports, while in ``mkb_mimo_eq`` each coefficient register feeds the same tap
-of all 64 lanes, a fan-out that this run does not show.
+at a register. In ``mkb_cpr_tentative`` it runs from the delayed symbols to
+the products of the tentative derotation, and in ``mkb_cpr_phasor`` from V_Y
+to the products of the joint sum. Every path of either part that starts
+at a register meets the clock in ``estimate.txt``. The latest are in the
+CORDIC of ``mkb_cpr_tentative`` (+3 ps) and in the normalization of
+``mkb_cpr_phasor`` (+1 ps), and the joint products now meet it by 22 ps and
+16 ps. The filter runs alone, so its coefficients come from ports, while
+in ``mkb_mimo_eq`` each coefficient register feeds the same tap of all 64
+lanes, a fan-out that this run does not show.
 
 Whole block
 ~~~~~~~~~~~
@@ -310,11 +315,11 @@ Other builds of single units
      - Slack, layout estimate
      - Target
    * - ``mkb_cpr``, small
-     - 838,455
-     - 128,166
-     - 128,719
-     - −434
-     - −44
+     - 839,108
+     - 131,312
+     - 129,125
+     - −473
+     - +5
      - ``make synth SYNTH_BUILD=small SYNTH_TOP=mkb_cpr``
 
 Run times
@@ -323,7 +328,7 @@ Run times
 On a machine shared with other jobs, with three threads, a run took 1 to
 40 seconds for the small control and output units at the large build, 2 to
 8 minutes for the demapper and the frequency-offset unit, 11 minutes for the
-equalizer adaptation, 17 minutes for the ingress and 16 minutes for the
+equalizer adaptation, 17 minutes for the ingress and 2 to 4 minutes for the
 carrier recovery at the small build. The parts of the carrier recovery at
 the large build took 1 second to 7 minutes each, and the whole block took
 18 minutes at the test build and 40 minutes at the small build, with a
@@ -332,9 +337,10 @@ system after 27 minutes, out of memory, while other jobs held the rest.
 
 The whole block at the test build was synthesized before the changes to
 ``mkb_ted`` and ``mkb_monitor_accum``, which do not alter their function,
-and before the eye-contrast path of the timing lock was added to
-``mkb_ted``. Its registers by unit are listed below. The netlist is flat,
-so other cells cannot be given per unit.
+before the eye-contrast path of the timing lock was added to ``mkb_ted``,
+and before the register copies and early weight selection of the carrier
+recovery. Its registers by unit are listed below. The netlist is flat, so
+other cells cannot be given per unit.
 
 .. list-table::
    :header-rows: 1
@@ -440,16 +446,55 @@ described in its chapter.
      - The weight α\ :sup:`j` of each joined lane was selected from the
        table bank in the same stage as its 24 × 17 bit multiply.
      - The weight is selected and registered one stage earlier.
+   * - ``mkb_cpr_phasor``
+     - The relative phasor ê was read from its table into one register that
+       fed the 24 × 12 bit products of the joint sum in all lanes. The path
+       from it missed the clock by 124 ps at the large build.
+     - The table is read one clock earlier, and its output is registered
+       again in one copy per four lanes, so that a bit drives eight
+       multipliers. The second reading of ê, for Y in joint lanes, is copied
+       in the same way. The path now meets the clock by 16 ps.
+   * - ``mkb_cpr_tentative``
+     - The last register of the ê⁴ delay fed the joint products of every
+       sub-block and missed the clock by 17 ps at the large build.
+     - The delay is one register shorter, and its last stage is one copy per
+       four sub-blocks. The path now meets the clock by 22 ps.
+   * - ``mkb_cpr``
+     - Each bit of the input symbol register fed the symbol delay line and
+       the three 12 × 12 bit multipliers of the fourth power in its lane, and
+       the whole unit missed the clock by 44 ps at the small build on the
+       cross product.
+     - The fourth powers read two copies of the input register, one for the
+       squares and one for the cross product, and the register itself feeds
+       only the delay line.
+   * - ``mkb_cpr_terms``
+     - With the change above, the small build missed by 75 ps from the beat
+       control to the products of the leaving term. The bank of each lane
+       was selected in the same stage as its 17 × 16 bit multiplies.
+     - The two weights of a lane are selected and registered one stage
+       earlier, into registers that each polarization keeps for itself.
+   * - ``mkb_cpr``, ``mkb_cpr_scan``
+     - The two polarizations hold equal control values, and synthesis merged
+       their registers, so that one register drove the table selects or the
+       segment muxes of both. The latest paths of the small build moved
+       between these after the change above (−36 ps to −98 ps).
+     - The last stage of the join control is one copy per polarization, and
+       the right-node flag of each scan node is kept in each polarization.
+       The small build now meets the clock by 5 ps, and its latest path runs
+       from a selected weight of the terms to its product.
 
-The early selection of α\ :sup:`j` is safe because a table bank is never
-written while a beat that uses it is in flight (the guard of
-``TABLE_GUARD`` cycles). The changes to the detector and to the
-frequency-offset term were checked against the previous RTL in simulation
-at 4 and 64 lanes. The detector matched on every cycle, and the term matched
-one clock later on every input, saturated ones included. The top-level
-monitor tests print the same figures before and after the change to
-``mkb_monitor_accum``, and its unit testbench checks both window sums
-exactly over symbols drawn across their whole range.
+The early selection of α\ :sup:`j` and of the weights of the terms is
+safe because a table bank is never written while a beat that uses it is in
+flight (the guard of ``TABLE_GUARD`` cycles). Synthesis merges registers
+that hold equal values, so every copy above and every register kept per
+polarization is declared with the ``keep`` attribute. An assertion checks
+that the copies within a module hold equal values. The changes to the
+detector and to the frequency-offset term were checked against the previous
+RTL in simulation at 4 and 64 lanes. The detector matched on every cycle,
+and the term matched one clock later on every input, saturated ones
+included. The top-level monitor tests print the same figures before and
+after the change to ``mkb_monitor_accum``, and its unit testbench checks
+both window sums exactly over symbols drawn across their whole range.
 
 Storage
 -------
@@ -470,32 +515,6 @@ Failing paths
 The paths below still miss the clock by the layout estimate. The worst
 slack by ideal clocks is negative in most units, from nets of high fan-out
 before buffering, and is not listed.
-
-``mkb_cpr``, fourth powers of the tentative pass.
-   In the whole unit at the small build the latest path runs from the input
-   symbol register to the cross product re·im of ``mkb_cpr_fourth``
-   (−44 ps). The products are 12 × 12 bits and within the budget, and the
-   time is lost to the fan-out of the input register across three
-   multipliers per lane and to the wires of a unit of 128,700 µm². Synthesis
-   merges equal registers, so a copy of the input register does not help,
-   and a new stage before the products would lengthen the unit's latency,
-   its model and the adaptation's delay line. Before the change to
-   ``mkb_cpr_relative`` the small build missed by 32 ps on the leak setting,
-   and this path then became the latest. At the large build the part alone
-   misses by 230 ps on the same products, timed from its input port. The
-   whole block at the small build reports its latest path in the
-   adaptation update instead.
-
-``mkb_cpr_phasor``, joint sum V_J, at the large build.
-   The relative phasor ê is read from its table into one register that
-   feeds the 24 × 12 bit products of all 64 lanes, and the latest path that
-   starts at a register misses by 124 ps. At the small build the same path
-   is within 3 ps of the clock. The joint products of ``mkb_cpr_tentative``
-   take ê⁴ from one delay register in the same way and miss by 17 ps at the
-   large build. Copies of these registers per group of lanes would remove
-   the fan-out, but synthesis merges equal registers, so the copies need a
-   stage of their own and with it a longer latency. Neither path has been
-   changed yet.
 
 ``mkb_eq_adapt``, tap update.
    The adaptation update misses by 133 ps at the large build, by 69 ps in

@@ -120,6 +120,17 @@ module mkb_cpr
     meta_q <= meta_d;
   end
 
+  // The fourth powers read two copies of the input register, one for the
+  // squares and one for the cross products, to split its fan-out. They are
+  // kept apart because synthesis merges registers that hold equal values.
+  (* keep *) sym_beat_t sym_square_q;
+  (* keep *) sym_beat_t sym_cross_q;
+
+  always_ff @(posedge clk_i) begin
+    sym_square_q <= sym_d;
+    sym_cross_q  <= sym_d;
+  end
+
   // tentative pass
   sym_beat_t sym_derotate;
   decision_beat_t tentative;
@@ -140,7 +151,8 @@ module mkb_cpr
       .rst_ni     (rst_ni),
       .clear_i    (srst_i),
       .ctrl_i     (ctrl_q),
-      .sym_i      (sym_q),
+      .sym_i      (sym_square_q),
+      .sym_cross_i(sym_cross_q),
       .sym_late_i (sym_derotate),
       .tentative_o(tentative)
   );
@@ -148,6 +160,7 @@ module mkb_cpr
   // beat control taps
   beat_ctrl_t ctrl_terms;
   beat_ctrl_t ctrl_scan;
+  beat_ctrl_t ctrl_join_early;
   beat_ctrl_t ctrl_join;
   beat_ctrl_t ctrl_relative;
   beat_ctrl_t ctrl_v;
@@ -178,19 +191,42 @@ module mkb_cpr
 
   mkb_cpr_delay #(
       .WIDTH($bits(beat_ctrl_t)),
-      .DEPTH(STAGE_JOIN - STAGE_SCAN),
+      .DEPTH(STAGE_JOIN - STAGE_SCAN - 1),
       .RESET(1'b1)
   ) u_ctrl_join (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .clear_i(srst_i),
       .data_i (ctrl_scan),
-      .data_o (ctrl_join)
+      .data_o (ctrl_join_early)
   );
+
+  // The last stage is one copy per polarization, so that the table selects
+  // of each recursion are driven from their own register. The copies are
+  // kept because synthesis merges registers that hold equal values.
+  (* keep *) beat_ctrl_t ctrl_join_q[POLS];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int pol = 0; pol < POLS; pol++) begin
+        ctrl_join_q[pol] <= '0;
+      end
+    end else if (srst_i) begin
+      for (int pol = 0; pol < POLS; pol++) begin
+        ctrl_join_q[pol] <= '0;
+      end
+    end else begin
+      for (int pol = 0; pol < POLS; pol++) begin
+        ctrl_join_q[pol] <= ctrl_join_early;
+      end
+    end
+  end
+
+  assign ctrl_join = ctrl_join_q[0];
 
   mkb_cpr_delay #(
       .WIDTH($bits(beat_ctrl_t)),
-      .DEPTH(STAGE_V - ROM_LATENCY - STAGE_JOIN),
+      .DEPTH(STAGE_V - ROM_LATENCY - 1 - STAGE_JOIN),
       .RESET(1'b1)
   ) u_ctrl_relative (
       .clk_i  (clk_i),
@@ -202,7 +238,7 @@ module mkb_cpr
 
   mkb_cpr_delay #(
       .WIDTH($bits(beat_ctrl_t)),
-      .DEPTH(ROM_LATENCY),
+      .DEPTH(ROM_LATENCY + 1),
       .RESET(1'b1)
   ) u_ctrl_v (
       .clk_i  (clk_i),
@@ -269,7 +305,7 @@ module mkb_cpr
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
         .clear_i (srst_i),
-        .ctrl_i  (ctrl_join),
+        .ctrl_i  (ctrl_join_q[pol]),
         .y_i     (y[pol]),
         .tables_i(tables),
         .v_o     (v[pol])
@@ -461,6 +497,8 @@ module mkb_cpr
   `MKB_ASSERT(tap_matches_meta, v_tap_valid == flags_tap.valid, clk_i, rst_ni)
   `MKB_ASSERT(outputs_known, meta_o.valid |-> !$isunknown({z_o, decision_o, phasor_o}), clk_i,
               rst_ni)
+  `MKB_ASSERT(join_copies_equal, ctrl_join_q[1] == ctrl_join_q[0], clk_i, rst_ni)
+  `MKB_ASSERT(sym_copies_equal, sym_square_q === sym_q && sym_cross_q === sym_q, clk_i, rst_ni)
   `MKB_ASSERT(restart_after_gap, meta_i.valid && !valid_previous_q |-> restart_in, clk_i, rst_ni)
 
   logic unused;

@@ -12,6 +12,7 @@ module mkb_cpr_fourth
     input  logic                    valid_i,
     input  modulation_e             modulation_i,
     input  sym_lanes_t              sym_i,
+    input  sym_lanes_t              sym_cross_i,
     output fourth_t     [LANES-1:0] fourth_o
 );
 
@@ -74,7 +75,7 @@ module mkb_cpr_fourth
     always_ff @(posedge clk_i) begin
       re_sq_q <= sym_i[lane].re * sym_i[lane].re;
       im_sq_q <= sym_i[lane].im * sym_i[lane].im;
-      cross_q <= sym_i[lane].re * sym_i[lane].im;
+      cross_q <= sym_cross_i[lane].re * sym_cross_i[lane].im;
     end
 
     // second power and ring

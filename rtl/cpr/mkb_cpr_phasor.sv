@@ -30,6 +30,8 @@ module mkb_cpr_phasor
   localparam int unsigned AT_FINAL = AT_HOLD_Y + HOLD_LATENCY;
   localparam int unsigned AT_OUT = AT_FINAL + FINAL_LATENCY;
   localparam int unsigned PHASOR_SHIFT_W = 10;
+  localparam int unsigned LANES_PER_COPY = 4;
+  localparam int unsigned RELATIVE_COPIES = (LANES + LANES_PER_COPY - 1) / LANES_PER_COPY;
   localparam int unsigned JOINT_PRODUCT_W = V_W + PHASOR_W + 1;
   localparam int unsigned PRODUCT_W = 2 * PHASOR_W + 1;
   localparam int unsigned Z_PRODUCT_W = SYM_W + PHASOR_W + 1;
@@ -65,8 +67,8 @@ module mkb_cpr_phasor
   end
 
   // relative phasor, looked up twice
-  phasor_t relative;
-  phasor_t relative_y;
+  phasor_t relative_read;
+  phasor_t relative_y_read;
 
   mkb_phasor_rom #(
       .PHASE_W(PHASE_W),
@@ -74,7 +76,7 @@ module mkb_cpr_phasor
   ) u_relative_rom (
       .clk_i   (clk_i),
       .phase_i (relative_early_i),
-      .phasor_o(relative)
+      .phasor_o(relative_read)
   );
 
   mkb_phasor_rom #(
@@ -82,9 +84,28 @@ module mkb_cpr_phasor
       .LATENCY(ROM_LATENCY)
   ) u_relative_y_rom (
       .clk_i   (clk_i),
-      .phase_i (ctrl_stage[AT_JOINT_Y-ROM_LATENCY].relative),
-      .phasor_o(relative_y)
+      .phase_i (ctrl_stage[AT_JOINT_Y-ROM_LATENCY-1].relative),
+      .phasor_o(relative_y_read)
   );
+
+  // Each table output is registered once more, in one copy per four lanes,
+  // so that each bit drives eight multipliers. The copies are kept because
+  // synthesis merges registers that hold equal values.
+  (* keep *) phasor_t relative_q[RELATIVE_COPIES];
+  (* keep *) phasor_t relative_y_q[RELATIVE_COPIES];
+
+  always_ff @(posedge clk_i) begin
+    for (int copy = 0; copy < RELATIVE_COPIES; copy++) begin
+      relative_q[copy]   <= relative_read;
+      relative_y_q[copy] <= relative_y_read;
+    end
+  end
+
+  for (genvar copy = 1; copy < RELATIVE_COPIES; copy++) begin : g_copy_check
+    `MKB_ASSERT(relative_copies_equal,
+                relative_q[copy] === relative_q[0] && relative_y_q[copy] === relative_y_q[0],
+                clk_i, rst_ni)
+  end
 
   // joint sum V_J = V_X + e * V_Y
   vsum_beat_t  v_1_q;
@@ -97,12 +118,17 @@ module mkb_cpr_phasor
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_joint
+    localparam int unsigned COPY = lane / LANES_PER_COPY;
+
+    phasor_t relative;
     joint_product_t re_re_q;
     joint_product_t im_im_q;
     joint_product_t re_im_q;
     joint_product_t im_re_q;
     logic signed [V_W-1:0] turned_re;
     logic signed [V_W-1:0] turned_im;
+
+    assign relative = relative_q[COPY];
 
     always_ff @(posedge clk_i) begin
       re_re_q <= v_i[1][lane].re * relative.re;
@@ -173,11 +199,16 @@ module mkb_cpr_phasor
   logic [LANES-1:0] normal_hold_y_d[JOINT_Y_LATENCY+1];
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_joint_y
+    localparam int unsigned COPY = lane / LANES_PER_COPY;
+
     product_t re_re_q;
     product_t im_im_q;
     product_t im_re_q;
     product_t re_im_q;
+    phasor_t  relative_y;
     phasor_t  rotated;
+
+    assign relative_y = relative_y_q[COPY];
 
     always_ff @(posedge clk_i) begin
       re_re_q <= phasor_x[lane].re * relative_y.re;

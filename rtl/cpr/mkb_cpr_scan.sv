@@ -86,7 +86,9 @@ module mkb_cpr_scan
 
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
       if (level_combines(level, lane)) begin : g_combine
-        logic right_flag_q;
+        // kept per polarization, because the flags of both are equal and a
+        // merged register would drive the selects of both
+        (* keep *) logic right_flag_q;
         weight_t weight;
         product_t product_re_q;
         product_t product_im_q;

@@ -12,6 +12,7 @@ module mkb_cpr_tentative
     input  logic           clear_i,
     input  beat_ctrl_t     ctrl_i,
     input  sym_beat_t      sym_i,
+    input  sym_beat_t      sym_cross_i,
     input  sym_beat_t      sym_late_i,
     output decision_beat_t tentative_o
 );
@@ -31,6 +32,8 @@ module mkb_cpr_tentative
   localparam int unsigned JOINT_PRODUCT_W = WINSUM_W + PHASOR_W;
   localparam int unsigned JOINT_SUM_W = JOINT_PRODUCT_W + 1;
   localparam int unsigned PHASOR_SHIFT_W = 10;
+  localparam int unsigned SUBS_PER_COPY = 4;
+  localparam int unsigned RELATIVE4_COPIES = (SUBS + SUBS_PER_COPY - 1) / SUBS_PER_COPY;
   localparam int unsigned SLICE_W = 16;
   localparam logic signed [WINSUM_W-1:0] WINSUM_MAX = {1'b0, {(WINSUM_W - 1) {1'b1}}};
   localparam logic signed [WINSUM_W-1:0] WINSUM_MIN = {1'b1, {(WINSUM_W - 1) {1'b0}}};
@@ -77,6 +80,7 @@ module mkb_cpr_tentative
         .valid_i     (ctrl_i.valid),
         .modulation_i(ctrl_i.modulation),
         .sym_i       (sym_i[pol]),
+        .sym_cross_i (sym_cross_i[pol]),
         .fourth_o    (fourth[pol])
     );
   end
@@ -180,7 +184,7 @@ module mkb_cpr_tentative
 
   // fourth power of the relative phasor
   phasor_t relative4;
-  phasor_t relative4_joint;
+  phasor_t relative4_delayed;
   phase_t  relative4_phase;
 
   assign relative4_phase = phase_t'({ctrl_i.relative, 2'b00});
@@ -196,14 +200,25 @@ module mkb_cpr_tentative
 
   mkb_cpr_delay #(
       .WIDTH($bits(phasor_t)),
-      .DEPTH(STAGE_JOINT - ROM_LATENCY)
+      .DEPTH(STAGE_JOINT - ROM_LATENCY - 1)
   ) u_relative4_delay (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .clear_i(clear_i),
       .data_i (relative4),
-      .data_o (relative4_joint)
+      .data_o (relative4_delayed)
   );
+
+  // One copy of the last delay register per four sub-blocks, so that each
+  // bit drives eight multipliers. The copies are kept because synthesis
+  // merges registers that hold equal values.
+  (* keep *) phasor_t relative4_joint_q[RELATIVE4_COPIES];
+
+  always_ff @(posedge clk_i) begin
+    for (int copy = 0; copy < RELATIVE4_COPIES; copy++) begin
+      relative4_joint_q[copy] <= relative4_delayed;
+    end
+  end
 
   // joint sum: X plus Y turned by the relative phase, four times over
   winsum_subs_t window_x_q;
@@ -229,9 +244,14 @@ module mkb_cpr_tentative
   endfunction
 
   for (genvar sub = 0; sub < SUBS; sub++) begin : g_joint
+    localparam int unsigned COPY = sub / SUBS_PER_COPY;
+
     logic joint;
     joint_sum_t joint_re;
     joint_sum_t joint_im;
+    phasor_t relative4_joint;
+
+    assign relative4_joint = relative4_joint_q[COPY];
 
     always_ff @(posedge clk_i) begin
       joint_re_re_q[sub] <= joint_sum_t'(window_q[1][sub].re * relative4_joint.re);
@@ -367,6 +387,11 @@ module mkb_cpr_tentative
 
       assign tentative_o[pol][lane] = decision_q;
     end
+  end
+
+  for (genvar copy = 1; copy < RELATIVE4_COPIES; copy++) begin : g_copy_check
+    `MKB_ASSERT(relative4_copies_equal, relative4_joint_q[copy] === relative4_joint_q[0], clk_i,
+                rst_ni)
   end
 
   `MKB_ASSERT(cordic_aligned, ctrl_stage[STAGE_UNWRAP].valid |-> angle_valid[0][0], clk_i, rst_ni)

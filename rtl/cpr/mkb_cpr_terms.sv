@@ -34,12 +34,14 @@ module mkb_cpr_terms
 
   `MKB_ASSERT_INIT(window_fits_history, WINDOW_MAX <= HISTORY)
 
-  // beat control along the step
-  beat_ctrl_t ctrl_stage[TERMS_LATENCY];
+  // beat control up to the terms
+  localparam int unsigned CTRL_STAGES = 3;
+
+  beat_ctrl_t ctrl_stage[CTRL_STAGES];
 
   assign ctrl_stage[0] = ctrl_i;
 
-  for (genvar stage = 1; stage < TERMS_LATENCY; stage++) begin : g_ctrl
+  for (genvar stage = 1; stage < CTRL_STAGES; stage++) begin : g_ctrl
     beat_ctrl_t ctrl_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -155,6 +157,11 @@ module mkb_cpr_terms
 
   // x = alpha * t(l) - alpha^(L+1) * t(l-L)
   for (genvar lane = 0; lane < LANES; lane++) begin : g_x
+    // Both polarizations select equal weights, and synthesis would merge
+    // their registers into one that drives both sets of multipliers, so
+    // each polarization keeps its own.
+    (* keep *) power_t entering_power_q;
+    (* keep *) power_t leaving_power_q;
     weight_t entering_weight;
     weight_t leaving_weight;
     weighted_t entering_re_q;
@@ -167,9 +174,17 @@ module mkb_cpr_terms
 
     logic bank;
 
-    assign bank = lane_bank(ctrl_stage[3].switch_at, ctrl_stage[3].bank, lane);
-    assign entering_weight = weight_t'({1'b0, tables_i[bank].power[0]});
-    assign leaving_weight = weight_t'({1'b0, tables_i[bank].power[POWER_L1]});
+    // pick the weights one stage ahead to keep the table select out of the
+    // multiply; the guard on table writes keeps the entries stable meanwhile
+    assign bank = lane_bank(ctrl_term.switch_at, ctrl_term.bank, lane);
+
+    always_ff @(posedge clk_i) begin
+      entering_power_q <= tables_i[bank].power[0];
+      leaving_power_q  <= tables_i[bank].power[POWER_L1];
+    end
+
+    assign entering_weight = weight_t'({1'b0, entering_power_q});
+    assign leaving_weight = weight_t'({1'b0, leaving_power_q});
 
     always_ff @(posedge clk_i) begin
       entering_re_q <= entering_weight * weighted_t'(current_q[lane].re);

@@ -101,7 +101,7 @@ Tests that fail today stay in `make test` and are listed here; the test runner r
 - ``test-top-monitor-qam16``: in 16-QAM at 15 dB the carrier recovery slips by quarter turns, which adds to the lag-257 phase increments, so σp² reads 1.3e-3 against 1e-3 (3.1e-4 against 1e-4) and the residual-offset estimate is off by 1/64 cycle per symbol. The implied L and α are within one table step of the closed forms at every point. σn² is within its tolerance at every point of seed 1 but reads 8 % to 13 % high on seeds 2 and 3 (0.01181 against 0.01051 at 20 dB, seed 2). The monitor takes its radial error from lane 0 only and refers it to unit mean power, while every pilot, an outer corner point (|m|² = 1.8), falls into the same lane because the pilot period is a multiple of the lane count. When that lane is lane 0, its mean |m|² is 1.11 and σn² reads 11 % high. At 16 and 64 lanes pilots make up about half or nearly all of a pilot lane, so the bias there could reach 40 % and 80 %, which has not been run.
 - ``test-float-monitor``: the same quarter-turn slips in the float model's carrier recovery at 15 dB in 16-QAM put σp² and the drift outside tolerance at 3 of 28 checks.
 - Target (b) passes, but its float chain model is not a strong anchor: it is 0.5 dB worse than the block, it takes its sampling instants from the block's own timing loop, and it adapts its equalizer in two passes over the record. Its carrier recovery loses about 1.3 dB to the erfc curve at 16 dB. Its tentative pass takes the outer ring limit at the halfway amplitude (89,950) instead of the carrier recovery chapter's 98,304, and with it slips three times as often as the block at 18 dB (151 against 52 slips in `make test-top-slip-rate` over seeds 1 to 4).
-- Timing at 575 MHz by the synthesis layout estimate (`doc/implementation.rst`): the adaptation update misses by 133 ps at the large build and by 69 ps and 108 ps in the whole test and small builds, on the fan-out of its step size to the update multipliers; the carrier recovery misses by 44 ps at the small build (fourth powers of the tentative pass) and by 124 ps and 17 ps at the large build (fan-out of the relative phasor and of ê⁴). Each has had two attempts or a stated reason why an RTL copy of a register does not help (synthesis merges equal registers), and a fix needs an extra stage, a new latency and its model. The monitor alone misses by 257 ps at the large build only on a path from its input port, which in place starts at a register. The large carrier recovery and the large equalizer were synthesized by part, not whole.
+- Timing at 575 MHz by the synthesis layout estimate (`doc/implementation.rst`): the adaptation update misses by 133 ps at the large build and by 69 ps and 108 ps in the whole test and small builds, on the fan-out of its step size to the update multipliers. The carrier recovery meets the clock at the small build by only 5 ps, and at the large build every path of its parts that starts at a register meets it. The monitor alone misses by 257 ps at the large build only on a path from its input port, which in place starts at a register. The large carrier recovery and the large equalizer were synthesized by part, not whole, and the whole-block runs predate the register copies of the carrier recovery.
 - `make pnr`, the equivalence check, gate-level simulation and the start from X of the netlist have not been run.
 - `make test-top-builds`: on the small build the top-level QPSK test (BER 4.8e-4) and slip test (24 of 24) pass with every tap bit exact, the equalizer and frequency-offset taps included. On the large build the QPSK test fails: no output beat within 2,178 cycles (2^17 symbols and two superframes) of the first ADC beat, with no frame lock and six equalizer row swaps commanded by swap detection in that time, while every tap up to then is bit exact against its model. The cause is not diagnosed, and the slip test was not reached. The large model took about 25 minutes to compile on an idle machine.
 - The top-level chain is bit exact from the equalizer input to the LLRs, not from the ADC. The ingress and the timing loop have a cycle model only in Python, in the ingress testbench, and are checked at the top level through lock, BER and the ingress range case.
