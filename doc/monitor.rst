@@ -291,8 +291,9 @@ A quarter-turn slip of the carrier recovery reference turns the decisions, and
 with them ψ, by a quarter turn, so every δ\ :sub:`257` that spans the slip is
 off by a quarter turn. σ\ :sub:`p`\ ² and the drift are therefore only valid
 for windows without slips. The float model of the carrier recovery slips
-hundreds of times in 2\ :sup:`17` symbols of 16-QAM at 15 dB, and its
-σ\ :sub:`p`\ ² estimate there is 1.5 to 6 times the channel value.
+about 20 times in 2\ :sup:`17` symbols of 16-QAM at 15 dB, and its
+σ\ :sub:`p`\ ² estimate there is 1.3 and 4.6 times the channel value at
+σ\ :sub:`p`\ ² of 10\ :sup:`−3` and 10\ :sup:`−4`.
 
 Threshold events
 ----------------

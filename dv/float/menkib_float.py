@@ -16,7 +16,13 @@ QAM16 = "qam16"
 
 # 16-QAM ring selection of the tentative pass, |r|^2 at unit mean power
 RING_INNER_BELOW = 34340 / 65536
-RING_OUTER_ABOVE = 89950 / 65536
+RING_OUTER_ABOVE = 98304 / 65536
+
+# ring windows of the frequency-offset estimator at the register reset values,
+# P = |r|^2 in units of 2^-12 from 0 to 2145 and from 5615 to 65535
+FOE_INNER_BELOW = (2145 + 1) * 16 / 65536
+FOE_OUTER_FROM = 5615 * 16 / 65536
+FOE_OUTER_BELOW = (65535 + 1) * 16 / 65536
 
 SUB_BLOCK = 4
 WINDOW_BEFORE = 6
@@ -119,7 +125,7 @@ def tentative_phase(modulation, r, outer_above=RING_OUTER_ABOVE):
     first = np.clip(np.arange(blocks) * SUB_BLOCK - WINDOW_BEFORE, 0, r.size)
     last = np.clip(np.arange(blocks) * SUB_BLOCK + WINDOW_AFTER + 1, 0, r.size)
     sums = cumulative[last] - cumulative[first]
-    theta = np.angle(-sums) / 4
+    theta = np.mod(np.angle(-sums), 2 * math.pi) / 4
     step = np.diff(theta, prepend=theta[0])
     turns = np.cumsum(np.where(step < -math.pi / 4, 1, 0) - np.where(step > math.pi / 4, 1, 0))
     phase = theta + turns * math.pi / 2
@@ -186,6 +192,16 @@ SUPERFRAME = 4160
 PREAMBLE = 64
 PILOT_PERIOD = 32
 
+# register reset values of the test build: the ingress power target of 0.5
+# per sample, the step size of 1,024 in units of 2^-20 per symbol, and the
+# CMA and FOE states of acquisition, both adapting in CMA
+SAMPLE_POWER = 0.5
+ADAPT_MU = 1024 / 2**20
+CMA_BLOCKS = 64 + 256
+
+# least preamble matches of a check pass, both polarizations
+CHECK_THRESHOLD = 33
+
 
 def constellation(modulation):
     words = np.arange(1 << bits_per_symbol(modulation))
@@ -193,8 +209,9 @@ def constellation(modulation):
 
 
 def ingress(rails):
-    """DC removal, Gram-Schmidt orthogonalization of Q against I and unit
-    mean power per polarization. rails is (4, samples) as XI, XQ, YI, YQ."""
+    """DC removal, Gram-Schmidt orthogonalization of Q against I and the
+    ingress power target per polarization. rails is (4, samples) as XI, XQ,
+    YI, YQ."""
     rails = rails.astype(float)
     rails -= rails.mean(axis=1, keepdims=True)
     out = []
@@ -202,8 +219,26 @@ def ingress(rails):
         q = q - (np.dot(i, q) / np.dot(i, i)) * i
         q *= math.sqrt(np.dot(i, i) / np.dot(q, q))
         x = i + 1j * q
-        out.append(x / math.sqrt(np.mean(np.abs(x) ** 2)))
+        out.append(x * math.sqrt(SAMPLE_POWER / np.mean(np.abs(x) ** 2)))
     return np.array(out)
+
+
+def half_band_seed():
+    """Taps of the adaptation's reseed: round(362 / (pi d)) / 256 at odd
+    distance d from the centre, alternating in sign, and 181 / 256 at the
+    centre, in the real parts of h_xx and h_yy."""
+    centre = TAPS // 2
+    taps = np.zeros((2, 2, TAPS), complex)
+    for n in range(TAPS):
+        d = abs(n - centre)
+        if d == 0:
+            value = 181
+        elif d % 2:
+            value = round(362 / (math.pi * d)) * (-1) ** ((d - 1) // 2)
+        else:
+            value = 0
+        taps[0, 0, n] = taps[1, 1, n] = value / 256
+    return taps
 
 
 def tap_matrix(x, first, count):
@@ -214,13 +249,13 @@ def tap_matrix(x, first, count):
 
 
 def equalize(x, modulation, mu, mode_at, taps=None, phase=None):
-    """2x2 T/2-spaced butterfly, updated once per 64-symbol block with the
-    block's average gradient. mode_at(block) gives "cma", "rde" or "dd"; DD
-    needs the carrier phase of every symbol (phase) from an earlier pass."""
+    """2x2 T/2-spaced butterfly from the half-band seed, updated once per
+    64-symbol block by mu times the gradient summed over the block.
+    mode_at(block) gives "cma", "rde" or "dd"; DD needs the carrier phase of
+    every symbol (phase) from an earlier pass."""
     symbols = (x.shape[1] - TAPS) // 2
     if taps is None:
-        taps = np.zeros((2, 2, TAPS), complex)
-        taps[0, 0, TAPS // 2] = taps[1, 1, TAPS // 2] = 1.0
+        taps = half_band_seed()
     _, points = constellation(modulation)
     y = np.zeros((2, symbols), complex)
     for block in range(symbols // BLOCK):
@@ -241,7 +276,7 @@ def equalize(x, modulation, mu, mode_at, taps=None, phase=None):
             z = out * np.conj(turn)
             decided = points[np.argmin(np.abs(z[..., None] - points), axis=-1)]
             error = (z - decided) * turn
-        taps -= mu * np.einsum("ak,bkn->abn", error, np.conj(window)) / BLOCK
+        taps -= mu * np.einsum("ak,bkn->abn", error, np.conj(window))
     return y[:, : symbols - symbols % BLOCK], taps
 
 
@@ -265,7 +300,7 @@ def frequency_offset(y, modulation):
     power = np.abs(y) ** 2
     ring = np.ones(y.shape, bool)
     if modulation == QAM16:
-        ring = (power < RING_INNER_BELOW) | (power > RING_OUTER_ABOVE)
+        ring = (power < FOE_INNER_BELOW) | ((power >= FOE_OUTER_FROM) & (power < FOE_OUTER_BELOW))
     pairs = ring[:, 1:] & ring[:, :-1]
     terms = np.where(pairs, (y[:, 1:] * np.conj(y[:, :-1])) ** 4, 0).sum(axis=0)
     average = leaky_sum(np.concatenate(([0], terms)), FOE_TIME_CONSTANT)
@@ -307,31 +342,44 @@ def align(z, reference, positions, expected):
     return best[1], best[2]
 
 
-def correct_quadrants(modulation, z, reference, positions):
-    """Preamble sets the quadrant Q of each polarization, and two consecutive
-    pilots with the same non-zero quadrant error move Q from the second one on."""
-    out = np.empty_like(z)
-    for pol in range(2):
-        quadrant = 0
-        previous = 0
-        turns = np.zeros(z.shape[1], int)
-        starts = np.flatnonzero(positions[pol] == 0)
-        for start in starts:
-            span = slice(start, start + PREAMBLE)
-            quadrant = int(np.round(np.angle(np.sum(z[pol, span] * np.conj(reference[pol, span]))) / (math.pi / 2))) % 4
-            turns[start:] = quadrant
-            previous = 0
-            pilots = start + PREAMBLE + PILOT_PERIOD * np.arange((SUPERFRAME - PREAMBLE) // PILOT_PERIOD)
-            for pilot in pilots[pilots < z.shape[1]]:
-                error = int(np.round(np.angle(z[pol, pilot] * 1j ** (-quadrant) * np.conj(reference[pol, pilot])) / (math.pi / 2))) % 4
-                if error and error == previous:
-                    quadrant = (quadrant + error) % 4
-                    turns[pilot:] = quadrant
-                    previous = 0
+def quadrant_index(z):
+    """Quadrant from the sign bits: 0 for (+, +), one more per turn by j."""
+    neg_i = (z.real < 0).astype(int)
+    neg_q = (z.imag < 0).astype(int)
+    return 2 * neg_q + (neg_i ^ neg_q)
+
+
+def correct_quadrants(z, reference, positions):
+    """Quadrant Q per polarization as the frame and slip units set it. At each
+    preamble the hypothesis with the most matches (the lowest on a tie) sets
+    Q on both polarizations when both reach CHECK_THRESHOLD, and clears the
+    pending pilot errors. Two consecutive pilots with the same non-zero
+    quadrant error move Q from the second one on."""
+    absolute = quadrant_index(z)
+    sent = quadrant_index(reference)
+    quadrant = [0, 0]
+    pending = [0, 0]
+    turns = np.zeros(z.shape, int)
+    pilots = PREAMBLE + PILOT_PERIOD * np.arange((SUPERFRAME - PREAMBLE) // PILOT_PERIOD)
+    for start in np.flatnonzero(positions[0] == 0):
+        span = slice(start, start + PREAMBLE)
+        if span.stop <= z.shape[1]:
+            matches = [np.bincount((absolute[pol, span] - sent[pol, span]) % 4, minlength=4) for pol in range(2)]
+            if all(count.max() >= CHECK_THRESHOLD for count in matches):
+                for pol in range(2):
+                    quadrant[pol] = int(np.argmax(matches[pol]))
+                    pending[pol] = 0
+                    turns[pol, start:] = quadrant[pol]
+        for pilot in start + pilots[start + pilots < z.shape[1]]:
+            for pol in range(2):
+                error = int(absolute[pol, pilot] - sent[pol, pilot] - quadrant[pol]) % 4
+                if error and error == pending[pol]:
+                    quadrant[pol] = (quadrant[pol] + error) % 4
+                    turns[pol, pilot:] = quadrant[pol]
+                    pending[pol] = 0
                 else:
-                    previous = error
-        out[pol] = z[pol] * 1j ** (-turns)
-    return out
+                    pending[pol] = error
+    return z * 1j ** (-turns)
 
 
 def max_log_llrs(modulation, z):
@@ -345,7 +393,7 @@ def max_log_llrs(modulation, z):
     return np.stack(llrs, axis=-1)
 
 
-def chain(modulation, rails, first_time, alpha, window, mu=0.02, cma_blocks=300):
+def chain(modulation, rails, first_time, alpha, window, mu=ADAPT_MU, cma_blocks=CMA_BLOCKS):
     """ADC rails to phase-corrected symbols: a CMA and RDE pass, then a DD pass
     that starts from its taps and uses its carrier phase. first_time is the
     symbol time of the first sample, which stands in for timing recovery."""
@@ -375,13 +423,15 @@ def chain_bit_errors(modulation, z, symbols, expected, skip=2 * SUPERFRAME):
     reference = reference[lag : lag + count].T
     words = words[lag : lag + count].T
     positions = positions[lag : lag + count].T
-    z = correct_quadrants(modulation, z[:, :count], reference, positions)
+    z = correct_quadrants(z[:, :count], reference, positions)
     llrs = max_log_llrs(modulation, z)
     decided = ((llrs < 0) * (1 << np.arange(bits_per_symbol(modulation)))).sum(axis=-1)
     payload = (words >= 0) & (np.arange(count) >= skip)
     difference = np.where(payload, decided ^ np.maximum(words, 0), 0)
     errors = sum(int(((difference >> b) & 1).sum()) for b in range(bits_per_symbol(modulation)))
     return errors, int(payload.sum()) * bits_per_symbol(modulation)
+
+
 def optimum_length(phase_var, noise_var):
     """Optimum memory length of the frequency-offset paper (section 2), rounded
     up and limited to 1 .. 32."""

@@ -17,9 +17,9 @@ RECORD = np.dtype({"names": ["symbol", "truth", "angle", "input", "flags"],
                    "offsets": [0, 8, 16, 24, 32], "itemsize": 40})
 SYMBOL_ONE = 256
 
-# outer ring limit of the tentative pass as the carrier recovery chapter gives
-# it; the float model's own limit is the halfway amplitude
-OUTER_ABOVE = 98304 / 65536
+# outer ring limit of the tentative pass at the halfway amplitude, run beside
+# the chapter's limit to show what the higher limit saves
+HALFWAY_ABOVE = 89950 / 65536
 
 # the float model's own start needs a few windows, so both skip them
 SETTLE = 256
@@ -117,7 +117,7 @@ def main():
             truth = records["truth"][SETTLE:]
             block_error = records["angle"][SETTLE:, pol].astype(float) - truth
             r = (records["input"][:, 2 * pol] + 1j * records["input"][:, 2 * pol + 1]) / SYMBOL_ONE
-            for name, outer in (("float", OUTER_ABOVE), ("halfway", mf.RING_OUTER_ABOVE)):
+            for name, outer in (("float", mf.RING_OUTER_ABOVE), ("halfway", HALFWAY_ABOVE)):
                 estimate, _, _ = mf.carrier_recovery(mf.QAM16, r, alpha, window, outer)
                 float_error = np.angle(estimate[SETTLE:]) - truth[: estimate.size - SETTLE]
                 counts[name].append(len(slips(float_error)))

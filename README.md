@@ -70,7 +70,7 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 |---|---|---|
 | Target (a) at the top level, equalizer bypassed: std of the phase error of every V(k) against the channel's phase (16-QAM, σp² = 1e-3, L = 10, 20 dB, 10^6 symbols per point and polarization) | α 0.5: 0.0580 rad (+5.9 %), α 0.7: 0.0557 (+4.8 %), α 0.9: 0.0621 (+3.5 %), α 1: 0.0676 (+2.4 %) against Eq. 3 (Eq. 1 at α = 1) of 0.0548, 0.0531, 0.0600, 0.0660 and a limit of 10 % | `make test-top-target-cpr` |
 | Target (a) on the carrier recovery alone (995k symbols per point) | +1.4 % to +4.5 % against Eq. 3 | `make cpr-unit-full` |
-| Target (b), DP-16QAM, linewidth-symbol product 6.35e-5, offset-symbol product 5e-3, 16 to 21 dB, 1.08e6 block bits and 1.02e6 float-model bits per point | BER 1e-3 at 17.87 dB for the block and 18.40 dB for the float chain model, penalty −0.52 dB against a limit of 0.3 dB | `make test-top-target-ber` |
+| Target (b), DP-16QAM, linewidth-symbol product 6.35e-5, offset-symbol product 5e-3, 16 to 21 dB, 1.08e6 block bits and 1.02e6 float-model bits per point | BER 1e-3 at 17.87 dB for the block and 17.75 dB for the float chain model, penalty +0.13 dB against a limit of 0.3 dB | `make test-top-target-ber` |
 | Target (c), lock within 2^17 symbols from a random polarization rotation, rail skew up to 16 samples with a fraction and offset up to ±1/10 of the symbol rate, 20 seeds per modulation | 40 of 40 in time. From the first ADC beat: QPSK median 36,176 and worst 40,176 symbols, 16-QAM median 40,752 and worst 55,856 (from the first preamble 33,748 and 37,921, and 37,914 and 54,535) | `make test-top-lock-time` |
 | Target (d), slips corrected within two pilot periods, 1,000 slips of both polarizations per run at the SNR of BER 1e-3 with the impairments of target (b) | seed 1: QPSK at 9.80 dB 1,989 of 2,000 slip events (99.5 %), 16-QAM at 16.54 dB 1,997 of 2,000 (99.9 %). Seed 2: 1,994 and 1,994 of 2,000. Limit 99 % | `make test-top-slip-target-qpsk`, `make test-top-slip-target-qam16` |
 | End-to-end BER with every channel impairment | QPSK at 11 dB 4.9e-4 against a limit of 1.42e-3, 16-QAM at 18 dB 5.9e-4 against 1.05e-3. The 16-QAM traffic, backpressure, overflow, reset, gap and all-zero tests also pass on seeds 2 to 4 | `make test-top-qpsk`, `make test-top-qam16` (`SEED=2` to `4`) |
@@ -99,8 +99,8 @@ Tests that fail today stay in `make test` and are listed here; the test runner r
 
 - ``test-top-frontend-qam16``: of seven 16-QAM front-end cases at 18 dB (skew 0 and 16.25 samples, strong I/Q imbalance, offsets 0, ±1/10 and just inside ±1/8), six pass (BER 6.5e-4 to 9.7e-4) and the case without skew or offset fails at 1.51e-3 against 1.05e-3 over three superframes (95,232 bits). 85 of its 144 errors come from one quarter-turn cycle slip of the carrier recovery on X, corrected by the pilots 54 symbols after its onset as the slip chapter specifies; without it the case has 59 errors. In this case the carrier recovery slips about once per 38 locked superframes (52 slips in 2,000 superframes over seeds 1 to 4), and the float model of the same estimator slips as often on the same input symbols (49), so the rate belongs to the algorithm at 18 dB and not to the fixed-point design (`make test-top-slip-rate`). A corrected slip costs about 84 bits, so any slip inside a three-superframe window fails the case. The requirements give no slip-rate target, and the reference papers give no expression for one.
 - ``test-top-monitor-qam16``: in 16-QAM at 15 dB the carrier recovery slips by quarter turns, which adds to the lag-257 phase increments, so σp² reads 1.3e-3 against 1e-3 (3.1e-4 against 1e-4) and the residual-offset estimate is off by 1/64 cycle per symbol. The implied L and α are within one table step of the closed forms at every point. σn² is within its tolerance at every point of seed 1 but reads 8 % to 13 % high on seeds 2 and 3 (0.01181 against 0.01051 at 20 dB, seed 2). The monitor takes its radial error from lane 0 only and refers it to unit mean power, while every pilot, an outer corner point (|m|² = 1.8), falls into the same lane because the pilot period is a multiple of the lane count. When that lane is lane 0, its mean |m|² is 1.11 and σn² reads 11 % high. At 16 and 64 lanes pilots make up about half or nearly all of a pilot lane, so the bias there could reach 40 % and 80 %, which has not been run.
-- ``test-float-monitor``: the same quarter-turn slips in the float model's carrier recovery at 15 dB in 16-QAM put σp² and the drift outside tolerance at 3 of 28 checks.
-- Target (b) passes, but its float chain model is not a strong anchor: it is 0.5 dB worse than the block, it takes its sampling instants from the block's own timing loop, and it adapts its equalizer in two passes over the record. Its carrier recovery loses about 1.3 dB to the erfc curve at 16 dB. Its tentative pass takes the outer ring limit at the halfway amplitude (89,950) instead of the carrier recovery chapter's 98,304, and with it slips three times as often as the block at 18 dB (151 against 52 slips in `make test-top-slip-rate` over seeds 1 to 4).
+- ``test-float-monitor``: the same quarter-turn slips in the float model's carrier recovery at 15 dB in 16-QAM (about 20 in 2^17 symbols) put σp² outside tolerance at 2 of 28 checks (1.27e-3 against 1e-3 ± 2.1e-4, and 4.6e-4 against 1e-4 ± 2.4e-5).
+- Target (b) passes, but its float chain model follows the chapters only in its rules and constants (ring limits, step size, half-band seed, ingress power target, preamble and pilot quadrant rules). It takes its sampling instants from the block's own timing loop and its DC, I/Q and power corrections from the whole record, adapts its equalizer in two passes over the record without the update delay, and leaves out the delay of the frequency-offset estimator. It reaches BER 1e-3 at 17.75 dB, 1.2 dB from the erfc curve (16.54 dB).
 - Timing at 575 MHz by the synthesis layout estimate (`doc/implementation.rst`): the adaptation update misses by 133 ps at the large build and by 69 ps and 108 ps in the whole test and small builds, on the fan-out of its step size to the update multipliers. The carrier recovery meets the clock at the small build by only 5 ps, and at the large build every path of its parts that starts at a register meets it. The monitor alone misses by 257 ps at the large build only on a path from its input port, which in place starts at a register. The large carrier recovery and the large equalizer were synthesized by part, not whole, and the whole-block runs predate the register copies of the carrier recovery.
 - `make pnr`, the equivalence check, gate-level simulation and the start from X of the netlist have not been run.
 - `make test-top-builds`: on the small build the top-level QPSK test (BER 4.8e-4) and slip test (24 of 24) pass with every tap bit exact, the equalizer and frequency-offset taps included. On the large build the QPSK test fails: no output beat within 2,178 cycles (2^17 symbols and two superframes) of the first ADC beat, with no frame lock and six equalizer row swaps commanded by swap detection in that time, while every tap up to then is bit exact against its model. The cause is not diagnosed, and the slip test was not reached. The large model took about 25 minutes to compile on an idle machine.
