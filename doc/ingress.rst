@@ -429,6 +429,10 @@ carrying the signal (no loss of signal), a one-beat and a 100-beat gap and a
 software reset under traffic. A second bench closes the timing loop
 through a model of the sampling PLL.
 
+At the top level a C++ model written from this chapter runs beside the unit
+in every test, on the unit's own inputs, and every output beat and status
+word is compared with it bit for bit.
+
 The limits of the directed cases are derived in the testbench, beside each
 check, from this chapter and the timing error detector chapter. The deskew
 limit is the SNR that the cubic Lagrange interpolator allows on the test

@@ -83,7 +83,7 @@ Verification
 
 The top-level testbench drives the four ADC rails from a seeded C++ channel
 model and checks the sign of every LLR against the transmitted payload. Each
-unit from the equalizer to the output stage is also compared bit for bit with
+unit from the ingress to the output stage is also compared bit for bit with
 a C++ model written from its own chapter, on every beat of every top-level
 test. The comparison is bound into the unit and feeds the model with that
 unit's observed inputs, so a difference is reported at the unit that made it.
@@ -94,6 +94,11 @@ unit's observed inputs, so a difference is reported at the unit that made it.
    * - Unit
      - Model inputs taken from the unit
      - Compared
+   * - Ingress
+     - ADC rails and ``adc_valid_i``, ``dc_freeze``, ``iq_freeze`` and
+       ``agc_freeze``. The settings are those the testbench wrote over APB.
+     - Every output beat with its metadata, and ``los``, ``power_x``,
+       ``power_y`` and the settings input in every clock
    * - MIMO equalizer and adaptation
      - Equalizer input, carrier recovery output, adaptation settings,
        modulation and acquisition commands
@@ -122,10 +127,14 @@ output and at the coefficient port. Only the carrier recovery output that the
 decision-directed error uses is taken from the RTL, and that output is itself
 compared with its model.
 
-Together these comparisons make the chain bit exact from the equalizer input
-to the LLRs. The ingress and the timing loop are not modelled at the top
-level. Their cycle model is written in Python for the ingress testbench and
-has not been carried over to the C++ harness, and the timing loop closes
-through the sampling instants of the channel model. They are checked at the
-top level only through the lock and the end-to-end bit error rate, and the
-equalizer input is taken as the ingress delivers it.
+Together these comparisons check the chain bit for bit from the ADC rails to
+the LLRs. The ingress model takes the ADC beats at the unit's input, which the
+channel model has already sampled at the instants of the sampling PLL model.
+The timing error detector and its loop only move those instants, so they have
+no C++ model. They are compared with the Python model of the ingress
+testbench and checked at the top level through the lock and the bit error
+rate.
+
+A change of the deskew settings while a beat is in the deskew stages has no
+defined result (see the ingress chapter). The ingress comparison fails and
+stops there, because its model cannot follow.

@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <array>
 #include <cmath>
 #include <complex>
@@ -14,6 +15,7 @@
 #include "frame.h"
 #include "frame_model.h"
 #include "gearbox_model.h"
+#include "ingress_model.h"
 #include "slip_model.h"
 #include "pll.h"
 #include "rng.h"
@@ -766,6 +768,130 @@ void foe_offset(int lanes, double offset) {
   report(name, error <= 1e-3 * 1048576.0 && model.estimates() > 0, text);
 }
 
+// Ingress with its loops frozen at their reset values (c = 0, g = 1, a = 1)
+// and the DC mean held at 0, so every output sample is the deskewed input in
+// ADC LSB. A frac of 0 must give x[j - D - 1] exactly. Otherwise the Farrow
+// roundings and m6 stay within 2/16 LSB of the cubic Lagrange value and the
+// output rounding adds 1/2 LSB.
+void ingress_passthrough(int lanes, bool fractional) {
+  const int samples = 2 * lanes;
+  int log_samples = 0;
+  while ((1 << log_samples) < samples) ++log_samples;
+  IngressModel model(lanes);
+  Rng rng(static_cast<uint64_t>(11 + lanes));
+  IngressInput input;
+  for (int rail = 0; rail < 4; ++rail) {
+    input.settings.int_delay[rail] = static_cast<int>(rng.range(0, 20));
+    input.settings.frac[rail] = fractional ? static_cast<int>(rng.range(1, 255)) : 0;
+  }
+  input.settings.dc_leak_shift = 6;
+  input.settings.iq_step_shift = 4;
+  input.settings.agc_step_shift = 6;
+  input.settings.agc_target = 32768;
+  input.dc_freeze = input.iq_freeze = input.agc_freeze = true;
+  model.reset(input.settings);
+
+  const double tolerance = fractional ? 0.5 + 2.0 / 16.0 : 0.0;
+  std::array<std::vector<int>, 4> stream;
+  std::vector<IngressOutput> expected_beat;
+  std::vector<IngressStatus> expected_status;
+  std::vector<int64_t> due_beat;
+  std::vector<int64_t> due_status;
+  int compared = 0;
+  int wrong = 0;
+  double worst = 0.0;
+  bool before = false;
+  uint32_t tag = 0;
+  const int cycles = 600;
+  for (int cycle = 0; cycle < cycles + 40; ++cycle) {
+    // output and status of this clock
+    const IngressOutput& out = model.output();
+    for (size_t i = 0; i < due_beat.size(); ++i) {
+      if (due_beat[i] != cycle) continue;
+      const IngressOutput& want = expected_beat[i];
+      bool same = out.valid == want.valid && out.restart == want.restart && out.stop == want.stop &&
+                  (!want.valid || out.tag == want.tag);
+      for (int pol = 0; pol < 2 && want.valid; ++pol)
+        for (int j = 0; j < samples; ++j) {
+          const double error_re = std::fabs(out.re[pol][j] - want.re[pol][j] / 1024.0);
+          const double error_im = std::fabs(out.im[pol][j] - want.im[pol][j] / 1024.0);
+          worst = std::max(worst, std::max(error_re, error_im));
+          same = same && error_re <= tolerance && error_im <= tolerance;
+        }
+      ++compared;
+      wrong += !same;
+    }
+    for (size_t i = 0; i < due_status.size(); ++i)
+      if (due_status[i] == cycle) {
+        const IngressStatus& got = model.status();
+        const IngressStatus& want = expected_status[i];
+        wrong += got.los != want.los || got.power_x != want.power_x || got.power_y != want.power_y;
+      }
+
+    // gaps of 1 and 5 clocks, each followed by a restart
+    const bool valid = cycle < cycles && !(cycle >= 200 && cycle < 201) && !(cycle >= 400 && cycle < 405);
+    input.valid = valid;
+    for (int rail = 0; rail < 4; ++rail) {
+      input.rail[rail].resize(samples);
+      for (auto& sample : input.rail[rail]) sample = static_cast<int>(rng.range(-128, 127));
+    }
+    if (valid) {
+      IngressOutput want;
+      want.valid = true;
+      want.restart = !before;
+      want.tag = tag;
+      int64_t power[2] = {0, 0};
+      for (int rail = 0; rail < 4; ++rail) {
+        if (want.restart) stream[rail].clear();
+        stream[rail].insert(stream[rail].end(), input.rail[rail].begin(), input.rail[rail].end());
+        const double mu = input.settings.frac[rail] / 256.0;
+        const double delay = 1.0 + mu;
+        std::array<double, 4> taps{};
+        for (int k = 0; k < 4; ++k) {
+          taps[k] = 1.0;
+          for (int m = 0; m < 4; ++m)
+            if (m != k) taps[k] *= (delay - m) / (k - m);
+        }
+        auto& part = rail % 2 == 0 ? want.re[rail / 2] : want.im[rail / 2];
+        part.resize(samples);
+        const int64_t end = static_cast<int64_t>(stream[rail].size());
+        for (int j = 0; j < samples; ++j) {
+          double value = 0.0;
+          for (int k = 0; k < 4; ++k) {
+            const int64_t at = end - samples + j - std::min(input.settings.int_delay[rail], 16) - k;
+            value += taps[k] * (at >= 0 ? stream[rail][at] : 0);
+          }
+          // kept in 1/1024 LSB to carry the fraction
+          part[j] = static_cast<int>(std::lround(value * 1024.0));
+          power[rail / 2] += static_cast<int64_t>(input.rail[rail][j]) * input.rail[rail][j];
+        }
+      }
+      expected_beat.push_back(want);
+      due_beat.push_back(cycle + IngressModel::kLatency);
+      IngressStatus status;
+      status.power_x = power[0] >> log_samples;
+      status.power_y = power[1] >> log_samples;
+      status.los = status.power_x + status.power_y < 2 * input.settings.los_threshold;
+      expected_status.push_back(status);
+      due_status.push_back(cycle + 4 + log_samples);
+      tag += static_cast<uint32_t>(lanes);
+    } else if (before) {
+      IngressOutput stop;
+      stop.stop = true;
+      expected_beat.push_back(stop);
+      due_beat.push_back(cycle + IngressModel::kLatency);
+    }
+    before = valid;
+    model.clock(input);
+  }
+  char text[160];
+  std::snprintf(text, sizeof text, "%d beats and stop marks compared, %d wrong, worst %.3f LSB against %.3f", compared,
+                wrong, worst, tolerance);
+  char name[64];
+  std::snprintf(name, sizeof name, "ingress deskew%s at %d lanes", fractional ? " with a fraction" : "", lanes);
+  report(name, wrong == 0 && compared > 500, text);
+}
+
 int main() {
   demap_llrs();
   for (int lanes : {4, 16, 64})
@@ -792,6 +918,8 @@ int main() {
     window_sums({0.7, 10, true, 3000, 0.01}, lanes);
     window_sums({0.25, 5, false, 2000, 0.01}, lanes);
   }
+  for (int lanes : {4, 16, 64})
+    for (bool fractional : {false, true}) ingress_passthrough(lanes, fractional);
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }

@@ -34,6 +34,7 @@ void ApbDriver::sample(uint64_t cycle) {
     current_->read_data = top.prdata_o;
     current_->error = top.pslverr_o;
     current_->end_cycle = cycle;
+    if (listener_) listener_(*current_);
   } else if (++waited_ > kWaitLimit) {
     checks().fail(cycle, "apb", format("pready not asserted within %d cycles at address 0x%03x", kWaitLimit,
                                        current_->address));

@@ -2,7 +2,9 @@
 
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <memory>
+#include <utility>
 
 #include "dut.h"
 
@@ -34,6 +36,9 @@ class ApbDriver : public Agent {
 
   bool idle() const { return queue_.empty() && phase_ == Phase::idle; }
 
+  // called for every completed transfer, before the edge that completes it
+  void on_complete(std::function<void(const ApbTransfer&)> listener) { listener_ = std::move(listener); }
+
   void sample(uint64_t cycle) override;
   void drive(uint64_t cycle) override;
 
@@ -45,6 +50,7 @@ class ApbDriver : public Agent {
   std::shared_ptr<ApbTransfer> current_;
   Phase phase_ = Phase::idle;
   int waited_ = 0;
+  std::function<void(const ApbTransfer&)> listener_;
 };
 
 }  // namespace mkb

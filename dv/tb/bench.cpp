@@ -1,6 +1,7 @@
 #include "bench.h"
 
 #include "check.h"
+#include "ingress_watch.h"
 
 namespace mkb {
 
@@ -34,6 +35,7 @@ Bench::Bench(const RunOptions& options, const ChannelConfig& channel, uint64_t c
   reset.pulse(kResetCycles);
   sink.set_modulation(channel.modulation);
   sink.on_beat([this](const OutputBeat& beat) { score.add(beat); });
+  apb.on_complete([](const ApbTransfer& transfer) { ingress_register_access(transfer); });
   reset.on_release([this](uint64_t) {
     adc.restart_tags();
     sink.expect_discontinuity();

@@ -4,6 +4,7 @@
 #include <cstdint>
 #include <functional>
 
+#include "apb_driver.h"
 #include "dut.h"
 
 namespace mkb {
@@ -23,5 +24,8 @@ struct IngressCycle {
 // called at every clock edge with the values of the cycle it ends; nullptr
 // detaches
 void on_ingress(std::function<void(const IngressCycle&)> listener);
+
+// every completed APB transfer, for the settings of the ingress comparison
+void ingress_register_access(const ApbTransfer& transfer);
 
 }  // namespace mkb

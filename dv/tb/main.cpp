@@ -14,6 +14,7 @@ void report_back_taps();
 void report_gearbox_tap();
 void report_eq_tap();
 void report_foe_tap();
+void report_ingress_tap();
 }
 
 namespace {
@@ -83,6 +84,7 @@ int main(int argc, char** argv) {
 
   const auto start = std::chrono::steady_clock::now();
   entry->function(options);
+  mkb::report_ingress_tap();
   mkb::report_eq_tap();
   mkb::report_foe_tap();
   mkb::report_taps();

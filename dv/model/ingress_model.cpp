@@ -1,0 +1,237 @@
+#include "ingress_model.h"
+
+#include <algorithm>
+
+#include "arith.h"
+
+namespace mkb {
+
+namespace {
+
+constexpr int64_t kMaxDelay = 16;
+constexpr int64_t kSixthOf16384 = 2731;
+constexpr int64_t kOutputLow = -512;
+constexpr int64_t kOutputHigh = 511;
+constexpr int64_t kQMax = 32767;
+constexpr int64_t kCReset = 0;
+constexpr int64_t kGReset = int64_t{1} << 30;
+constexpr int64_t kAReset = int64_t{1} << 27;
+constexpr int64_t kCLow = -(int64_t{1} << 31);
+constexpr int64_t kCHigh = (int64_t{1} << 31) - 1;
+constexpr int64_t kGLow = 0;
+constexpr int64_t kGHigh = (int64_t{1} << 32) - 1;
+constexpr int64_t kALow = int64_t{1} << 17;
+constexpr int64_t kAHigh = (int64_t{1} << 32) - 1;
+
+int64_t clamp(int64_t value, int64_t low, int64_t high) { return value < low ? low : (value > high ? high : value); }
+
+}  // namespace
+
+IngressModel::IngressModel(int lanes) : lanes_(lanes), samples_(2 * lanes), log_samples_(0) {
+  while ((1 << log_samples_) < samples_) ++log_samples_;
+  for (int pol = 0; pol < 2; ++pol) {
+    idle_.re[pol].assign(samples_, 0);
+    idle_.im[pol].assign(samples_, 0);
+  }
+  reset(IngressSettings{});
+}
+
+void IngressModel::reset(const IngressSettings& settings) {
+  settings_q_ = settings;
+  deskew_defined_ = true;
+  cycle_ = 0;
+  soft_reset();
+}
+
+void IngressModel::soft_reset() {
+  flights_.clear();
+  outputs_.clear();
+  accepted_before_ = false;
+  tag_ = 0;
+  for (auto& rail : history_) rail.assign(kHistory, 0);
+  mean_.fill(0);
+  c_acc_.fill(kCReset);
+  g_acc_.fill(kGReset);
+  a_acc_.fill(kAReset);
+  status_ = IngressStatus{};
+}
+
+const IngressOutput& IngressModel::output() const {
+  const auto found = outputs_.find(cycle_);
+  return found == outputs_.end() ? idle_ : found->second;
+}
+
+std::vector<int64_t> IngressModel::deskew(int rail, const std::vector<int>& samples, bool restart,
+                                          const IngressSettings& settings) {
+  std::vector<int64_t> stream = restart ? std::vector<int64_t>(kHistory, 0) : history_[rail];
+  stream.insert(stream.end(), samples.begin(), samples.end());
+  history_[rail].assign(stream.end() - kHistory, stream.end());
+
+  const int64_t delay = std::min<int64_t>(settings.int_delay[rail], kMaxDelay);
+  const int64_t m = settings.frac[rail];
+  const int64_t m6 = rnd(kSixthOf16384 * m, 5);
+  std::vector<int64_t> y(samples_);
+  for (int j = 0; j < samples_; ++j) {
+    const int64_t at = kHistory + j - delay;
+    const int64_t x0 = stream[at];
+    const int64_t x1 = stream[at - 1];
+    const int64_t x2 = stream[at - 2];
+    const int64_t x3 = stream[at - 3];
+
+    const int64_t v3 = -x0 + 3 * x1 - 3 * x2 + x3;
+    const int64_t v2 = 3 * x0 - 6 * x1 + 3 * x2;
+    const int64_t v1 = -2 * x0 - 3 * x1 + 6 * x2 - x3;
+
+    const int64_t t3 = 16 * v3;
+    const int64_t t2 = 16 * v2 + rnd(m * t3, 8);
+    const int64_t t1 = 16 * v1 + rnd(m * t2, 8);
+    y[j] = 16 * x1 + rnd(m6 * t1, 17);
+  }
+  return y;
+}
+
+void IngressModel::subtract_mean(Flight& beat) {
+  for (int rail = 0; rail < 4; ++rail) {
+    beat.d[rail].resize(samples_);
+    const int64_t mean = rnd(mean_[rail], 16);
+    for (int j = 0; j < samples_; ++j) beat.d[rail][j] = beat.y[rail][j] - mean;
+  }
+}
+
+// c from the clock before, g and a from this one
+void IngressModel::scale(Flight& beat, int64_t visible) {
+  IngressOutput out;
+  out.valid = true;
+  out.restart = beat.restart;
+  out.tag = beat.tag;
+  for (int pol = 0; pol < 2; ++pol) {
+    const int64_t c = c_seen_before_[pol] >> 16;
+    const int64_t g = g_acc_[pol] >> 16;
+    const int64_t a = a_acc_[pol] >> 17;
+    const int64_t q = std::min(rnd(a * g, 14), kQMax);
+    const auto& in_i = beat.d[2 * pol];
+    const auto& in_q = beat.d[2 * pol + 1];
+    out.re[pol].resize(samples_);
+    out.im[pol].resize(samples_);
+    int64_t csum = 0;
+    int64_t bsum = 0;
+    int64_t psum = 0;
+    for (int j = 0; j < samples_; ++j) {
+      const int64_t q_prime = in_q[j] - rnd(c * in_i[j], 14);
+      const int64_t i_out = clamp(rnd(a * in_i[j], 14), kOutputLow, kOutputHigh);
+      const int64_t q_out = clamp(rnd(q * q_prime, 14), kOutputLow, kOutputHigh);
+      out.re[pol][j] = static_cast<int>(i_out);
+      out.im[pol][j] = static_cast<int>(q_out);
+      csum += i_out >= 0 ? q_out : -q_out;
+      bsum += std::abs(i_out) - std::abs(q_out);
+      psum += i_out * i_out + q_out * q_out;
+    }
+    beat.a[pol] = a;
+    beat.csum[pol] = csum;
+    beat.bsum[pol] = bsum;
+    beat.psum[pol] = psum;
+  }
+  outputs_[visible] = std::move(out);
+}
+
+void IngressModel::update_mean(const Flight& beat, bool freeze) {
+  if (freeze || beat.weak) return;
+  const int k = settings_q_.dc_leak_shift;
+  for (int rail = 0; rail < 4; ++rail) {
+    int64_t sum = 0;
+    for (int64_t y : beat.y[rail]) sum += y;
+    const int64_t u = sum * (int64_t{1} << (16 - log_samples_));
+    mean_[rail] = mean_[rail] - (mean_[rail] >> k) + (u >> k);
+  }
+}
+
+void IngressModel::update_loops(const Flight& beat, const IngressInput& input) {
+  if (beat.weak) return;
+  const int64_t scale_up = int64_t{1} << (21 - log_samples_);
+  for (int pol = 0; pol < 2; ++pol) {
+    if (!input.iq_freeze) {
+      const int s = settings_q_.iq_step_shift;
+      c_acc_[pol] = clamp(c_acc_[pol] + ((beat.csum[pol] * scale_up) >> s), kCLow, kCHigh);
+      g_acc_[pol] = clamp(g_acc_[pol] + ((beat.bsum[pol] * scale_up) >> s), kGLow, kGHigh);
+    }
+    if (!input.agc_freeze) {
+      const int64_t target = settings_q_.agc_target;
+      const int64_t power = beat.psum[pol] >> log_samples_;
+      const int64_t error = power > 2 * target ? -target : target - power;
+      a_acc_[pol] = clamp(a_acc_[pol] + ((2 * beat.a[pol] * error) >> settings_q_.agc_step_shift), kALow, kAHigh);
+    }
+  }
+}
+
+void IngressModel::clock(const IngressInput& input) {
+  const int64_t now = cycle_;
+
+  // reads of this clock
+  const auto subtracted = flights_.find(now - kStageSubtract);
+  if (subtracted != flights_.end()) subtract_mean(subtracted->second);
+  const auto scaled = flights_.find(now - kStageScale);
+  if (scaled != flights_.end()) scale(scaled->second, scaled->first + kLatency);
+  const std::array<int64_t, 2> c_now = c_acc_;
+
+  if (input.srst) {
+    soft_reset();
+  } else {
+    // loss of signal
+    const auto decided = flights_.find(now - stage_los());
+    if (decided != flights_.end()) {
+      Flight& beat = decided->second;
+      beat.weak = beat.power_x + beat.power_y < 2 * settings_q_.los_threshold;
+      los_beats_ += beat.weak;
+      status_ = {beat.weak, beat.power_x, beat.power_y};
+    } else {
+      status_.los = true;
+    }
+
+    // mean and loop updates
+    const auto averaged = flights_.find(now - stage_dc_update());
+    if (averaged != flights_.end()) update_mean(averaged->second, input.dc_freeze);
+    const auto looped = flights_.find(now - stage_loop_update());
+    if (looped != flights_.end()) {
+      update_loops(looped->second, input);
+      flights_.erase(looped);
+    }
+
+    // deskew settings that change under a beat in the deskew stages
+    if (!settings_q_.same_deskew(input.settings)) {
+      if (input.valid) deskew_defined_ = false;
+      for (const auto& entry : flights_)
+        if (entry.first >= now - kStageDeskewEnd) deskew_defined_ = false;
+    }
+
+    // acceptance; the deskew stages read the settings register from the next clock on
+    if (input.valid) {
+      Flight beat;
+      beat.restart = !accepted_before_;
+      beat.tag = tag_;
+      for (int rail = 0; rail < 4; ++rail) beat.y[rail] = deskew(rail, input.rail[rail], beat.restart, input.settings);
+      int64_t power_x = 0;
+      int64_t power_y = 0;
+      for (int j = 0; j < samples_; ++j) {
+        power_x += input.rail[0][j] * input.rail[0][j] + input.rail[1][j] * input.rail[1][j];
+        power_y += input.rail[2][j] * input.rail[2][j] + input.rail[3][j] * input.rail[3][j];
+      }
+      beat.power_x = power_x >> log_samples_;
+      beat.power_y = power_y >> log_samples_;
+      flights_[now] = std::move(beat);
+      tag_ += static_cast<uint32_t>(lanes_);
+      ++beats_;
+    } else if (accepted_before_) {
+      IngressOutput stop = idle_;
+      stop.stop = true;
+      outputs_[now + kLatency] = stop;
+    }
+    accepted_before_ = input.valid;
+  }
+
+  settings_q_ = input.settings;
+  c_seen_before_ = c_now;
+  outputs_.erase(outputs_.begin(), outputs_.upper_bound(now));
+  ++cycle_;
+}
+
+}  // namespace mkb

@@ -1,0 +1,134 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <map>
+#include <vector>
+
+namespace mkb {
+
+// ingress_cfg_t as presented at the unit, rails in the order XI, XQ, YI, YQ
+struct IngressSettings {
+  std::array<int, 4> int_delay{};
+  std::array<int, 4> frac{};
+  int dc_leak_shift = 0;
+  int iq_step_shift = 0;
+  int agc_step_shift = 0;
+  int64_t agc_target = 0;
+  int64_t los_threshold = 0;
+
+  bool same_deskew(const IngressSettings& other) const {
+    return int_delay == other.int_delay && frac == other.frac;
+  }
+};
+
+// one clock at the unit's inputs
+struct IngressInput {
+  bool srst = false;
+  bool valid = false;
+  std::array<std::vector<int>, 4> rail;  // 2·LANES 8-bit samples, sample 0 the oldest
+  IngressSettings settings;
+  bool dc_freeze = false;
+  bool iq_freeze = false;
+  bool agc_freeze = false;
+};
+
+// one clock at the unit's outputs; re and im are [pol][sample]
+struct IngressOutput {
+  bool valid = false;
+  bool restart = false;
+  bool stop = false;
+  uint32_t tag = 0;
+  std::array<std::vector<int>, 2> re;
+  std::array<std::vector<int>, 2> im;
+};
+
+struct IngressStatus {
+  bool los = true;
+  int64_t power_x = 0;
+  int64_t power_y = 0;
+};
+
+// bit- and cycle-exact model of the ingress: deskew, DC removal,
+// Gram-Schmidt, AGC and loss of signal
+class IngressModel {
+ public:
+  static constexpr int kLatency = 14;
+  static constexpr int kHistory = 19;
+
+  explicit IngressModel(int lanes);
+
+  // rst_ni: every register, with the settings register loaded from settings
+  void reset(const IngressSettings& settings);
+
+  // values in the current clock
+  const IngressOutput& output() const;
+  const IngressStatus& status() const { return status_; }
+
+  // inputs presented in the current clock, then the edge that ends it
+  void clock(const IngressInput& input);
+
+  // false once the deskew settings changed with a beat inside the deskew
+  // stages, where the chapter leaves the result open
+  bool deskew_defined() const { return deskew_defined_; }
+
+  uint64_t beats() const { return beats_; }
+  uint64_t los_beats() const { return los_beats_; }
+
+ private:
+  // one accepted beat until its loop update
+  struct Flight {
+    bool restart = false;
+    uint32_t tag = 0;
+    std::array<std::vector<int64_t>, 4> y;
+    std::array<std::vector<int64_t>, 4> d;
+    int64_t power_x = 0;
+    int64_t power_y = 0;
+    bool weak = false;
+    std::array<int64_t, 2> a{};
+    std::array<int64_t, 2> csum{};
+    std::array<int64_t, 2> bsum{};
+    std::array<int64_t, 2> psum{};
+  };
+
+  int64_t stage_dc_update() const { return 9 + log_samples_; }
+  int64_t stage_loop_update() const { return 19 + log_samples_; }
+  int64_t stage_los() const { return 3 + log_samples_; }
+  static constexpr int64_t kStageSubtract = 9;
+  static constexpr int64_t kStageScale = 10;
+  static constexpr int64_t kStageDeskewEnd = 8;
+
+  std::vector<int64_t> deskew(int rail, const std::vector<int>& samples, bool restart,
+                              const IngressSettings& settings);
+  void subtract_mean(Flight& beat);
+  void scale(Flight& beat, int64_t visible);
+  void update_mean(const Flight& beat, bool freeze);
+  void update_loops(const Flight& beat, const IngressInput& input);
+  void soft_reset();
+
+  int lanes_;
+  int samples_;
+  int log_samples_;
+  int64_t cycle_ = 0;
+
+  IngressSettings settings_q_;
+  bool deskew_defined_ = true;
+  bool accepted_before_ = false;
+  uint32_t tag_ = 0;
+  std::array<std::vector<int64_t>, 4> history_;
+  std::map<int64_t, Flight> flights_;           // by the clock of acceptance
+  std::map<int64_t, IngressOutput> outputs_;    // by the clock they are visible in
+  IngressOutput idle_;
+
+  std::array<int64_t, 4> mean_{};
+  std::array<int64_t, 2> c_acc_{};
+  std::array<int64_t, 2> g_acc_{};
+  std::array<int64_t, 2> a_acc_{};
+  std::array<int64_t, 2> c_seen_before_{};  // c_acc_ in the clock before
+  IngressStatus status_;
+
+  uint64_t beats_ = 0;
+  uint64_t los_beats_ = 0;
+};
+
+}  // namespace mkb
