@@ -128,12 +128,12 @@ Units at the large build
      - +39
      - ``make synth SYNTH_TOP=mkb_skid``
    * - ``mkb_monitor``
-     - 138,426
-     - 25,670
+     - 139,000
+     - 25,692
      - 0
-     - 20,776
+     - 20,846
      - −356
-     - −257
+     - −231
      - ``make synth SYNTH_TOP=mkb_monitor``
    * - ``mkb_capture``
      - 16,261

@@ -166,8 +166,10 @@ samples of a beat are:
    * - φ
      - φ of lane 0.
    * - *a*
-     - The radial error of lane 0, (Re(*z*·*m*\ :sup:`*`) − \|\ *m*\ \|²) / 64,
-       in the units of *z* and of the decided points.
+     - The radial error of lane 0 scaled by its point class,
+       ⌊*u*·*G* / 2\ :sup:`13`⌋ with
+       *u* = ⌊(Re(*z*·*m*\ :sup:`*`) − \|\ *m*\ \|²) / 64⌋, in the units of
+       *z* and of the decided points. *G* is given below.
    * - δ\ :sub:`1`
      - ψ of lane 1 minus ψ of lane 0, wrapped to half a turn, a lag of one
        symbol.
@@ -175,16 +177,40 @@ samples of a beat are:
      - ψ of lane 1 minus ψ of lane 0 from 256/``LANES`` beats earlier,
        wrapped, a lag of 257 symbols.
 
-Each sample is clamped to ±3/8 turn (±24,576). For each of them the unit sums
-the sample and its square over the window. A window gives phase results only
-if the history was full for each of its beats. It is not full for the first
-256/``LANES`` valid beats after a reset, a software reset or a restart beat, so
-the window holding them is skipped and the previous phase results are kept.
+*u* and every sample are clamped to ±3/8 turn (±24,576). The gain *G*
+is 2\ :sup:`13`·(*P̄* / \|\ *m*\ \|²)\ :sup:`1/2` rounded, where *P̄* is the mean
+power of the constellation (65,522 in QPSK and 65,610 in 16-QAM):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Decided point
+     - \|\ *m*\ \|² / *P̄*
+     - *G*
+   * - QPSK, every point
+     - 1
+     - 8,192
+   * - 16-QAM, no outer component
+     - 1/5
+     - 18,318
+   * - 16-QAM, one outer component
+     - 1
+     - 8,192
+   * - 16-QAM, two outer components
+     - 9/5
+     - 6,106
+
+For each sample the unit sums the sample and its square over the window. A
+window gives phase results only if the history was full for each of its beats.
+It is not full for the first 256/``LANES`` valid beats after a reset, a
+software reset or a restart beat, so the window holding them is skipped and
+the previous phase results are kept.
 
 With *n* = 2\ :sup:`K` / ``LANES`` beats, the mean of a sample is
 *μ* = (*S* · 4) >> log2(*n*) (arithmetic shift, two fraction bits) and its
-variance is *v* = ((*Q* · 16) >> log2(*n*)) − *μ*\ ², limited to 0 and
-2\ :sup:`32` − 1, where *S* and *Q* are the sum and the sum of squares. The
+variance is *v* = min((*Q* · 16) >> log2(*n*), 2\ :sup:`32` − 1) − *μ*\ ²,
+limited to 0, where *S* and *Q* are the sum and the sum of squares. The
 squares run on a serial multiplier with one bit per clock. The results are:
 
 .. list-table::
@@ -217,8 +243,31 @@ symbol gives δ\ :sub:`257` a variance of 257σ\ :sub:`p`\ ² and δ\ :sub:`1`
 one of σ\ :sub:`p`\ ², plus the same white term from the additive noise and
 from decision errors in both. The difference therefore leaves 256σ\ :sub:`p`\ ²
 and the difference of the means 256ω. The radial error is free of phase to
-first order, and its variance is σ\ :sub:`n`\ ²·E[\|\ *m*\ \|²]/2. The drift
-unit matches the frequency word of the NCO (2\ :sup:`20` steps a turn).
+first order. With *w* the additive noise of *z* and σ\ :sub:`n`\ ² relative
+to *P̄*, Re(*w*·*m*\ :sup:`*`) has variance
+σ\ :sub:`n`\ ²·*P̄*·\|\ *m*\ \|²/2, and *G* turns this into
+σ\ :sub:`n`\ ²·*P̄*\ ²/2 for every point. *a* therefore has variance
+σ\ :sub:`n`\ ²·*P̄*\ ² / 2\ :sup:`13`, and ``sigma_n`` reads
+σ\ :sub:`n`\ ²·(*P̄* / 2\ :sup:`16`)², within 0.3 % of σ\ :sub:`n`\ ². The
+drift unit matches the frequency word of the NCO (2\ :sup:`20` steps a turn).
+
+The scaling matters because every sample comes from one lane. The superframe
+of 4,160 symbols is a multiple of the lane count at every build, and the pilot
+period of 32 symbols is a multiple of it at the test and small builds and of
+half of it at the large build. Every pilot, a corner point, therefore falls
+into one lane, or into two at the large build. When lane 0 is such a lane,
+pilot and preamble symbols make up about 14 %, 51 % and all of its symbols at
+4, 16 and 64 lanes, and an unscaled radial error would read 11 %, 41 % and
+80 % high.
+
+φ is not scaled, so ``phase_var`` is the phase variance of the symbols of
+lane 0. The additive noise gives it ε per symbol (below) on average over the
+constellation, but (1 − *f*)·ε + *f*·(5/18)·σ\ :sub:`n`\ ² in 16-QAM when
+pilot and preamble symbols make up a share *f* of lane 0, which is 10 %, 36 %
+and 71 % less at 4, 16 and 64 lanes. σ\ :sub:`p`\ ² and the drift do not
+depend on where the pilots fall. Pilots are 32 symbols apart, so lane 0 holds
+one 256 symbols earlier exactly when it holds one now, and the white terms of
+δ\ :sub:`1` and δ\ :sub:`257` still cancel.
 
 The drift is measured only while 257 symbols of drift plus four standard
 deviations of δ\ :sub:`257` stay within the clamp, that is while
@@ -231,7 +280,7 @@ Implied memory length and forgetting factor
 
 The ratio *r* = σ\ :sub:`n`\ ²/σ\ :sub:`p`\ ² is formed as
 *R* = *Q*\ (``sigma_n``, ``sigma_p`` · 2\ :sup:`16`, 32), which is
-⌊256\ *r*⌋ and 2\ :sup:`32` − 1 when ``sigma_p`` is 0.
+⌊256\ *r*\ ⌋ and 2\ :sup:`32` − 1 when ``sigma_p`` is 0.
 
 L is the optimum memory length of *Performance of Decision-Aided
 Maximum-Likelihood Carrier Phase Estimation with Frequency Offset*
@@ -286,6 +335,13 @@ plus one LSB. With K = 15 at four lanes, σ\ :sub:`p`\ ² = 10\ :sup:`−3` and
 because increments 257 symbols long overlap. Decision errors, the clamp and
 the second-order terms of the angle are left out, and the expressions hold
 only while they are small.
+
+Decision errors shorten the radial error, so σ\ :sub:`n`\ ² reads low. For
+Gaussian noise the mean of the estimate follows from the probability and the
+first two error moments of each decided level given the sent level, taken per
+component. In 16-QAM it is 2.5 % below σ\ :sub:`n`\ ² at 15 dB and 0.002 %
+below at 20 dB, and in QPSK less than 0.02 % below at 12 dB and above. The
+unit testbench takes this mean as the expected σ\ :sub:`n`\ ².
 
 A quarter-turn slip of the carrier recovery reference turns the decisions, and
 with them ψ, by a quarter turn, so every δ\ :sub:`257` that spans the slip is

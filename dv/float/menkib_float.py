@@ -464,19 +464,20 @@ MONITOR_LAG = 257
 
 def monitor_estimates(modulation, r, alpha, window, lanes=4):
     """Phase statistics of the monitor on the carrier recovery output: lanes 0
-    and 1 of every beat, a lag of one and of 257 symbols, and the radial error.
+    and 1 of every beat, a lag of one and of 257 symbols, and the radial error
+    divided by |m|, so its variance is the same for every point.
     Returns sigma_p^2, sigma_n^2 and the drift in rad per symbol."""
     estimate, decisions, z = carrier_recovery(modulation, r, alpha, window)
     points = map_symbols(modulation, decisions)
     phasor = np.exp(1j * np.angle(estimate))
     psi = np.angle(z * phasor * np.conj(points))
-    radial = np.real(z * np.conj(points)) - np.abs(points) ** 2
+    radial = np.real(z * np.conj(points)) / np.abs(points) - np.abs(points)
     history = (MONITOR_LAG - 1) // lanes
     beats = np.arange(history, z.size // lanes)
     wrap = lambda x: np.mod(x + math.pi, 2 * math.pi) - math.pi
     lag_one = wrap(psi[beats * lanes + 1] - psi[beats * lanes])
     lag_long = wrap(psi[beats * lanes + 1] - psi[(beats - history) * lanes])
     phase_var = (np.var(lag_long) - np.var(lag_one)) / (MONITOR_LAG - 1)
-    noise_var = 2 * np.var(radial[beats * lanes]) / np.mean(np.abs(points) ** 2)
+    noise_var = 2 * np.var(radial[beats * lanes])
     drift = (np.mean(lag_long) - np.mean(lag_one)) / (MONITOR_LAG - 1)
     return float(phase_var), float(noise_var), float(drift), beats.size

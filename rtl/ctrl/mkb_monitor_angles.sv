@@ -33,6 +33,17 @@ module mkb_monitor_angles
   localparam int unsigned DELAY = ANGLE_W + 1;
   localparam int unsigned RADIAL_SHIFT = 6;
   localparam logic signed [RADIAL_W-1:0] RADIAL_MAX = RADIAL_W'(3 * 2 ** (RADIAL_W - 3));
+  localparam int unsigned GAIN_W = 16;
+  localparam int unsigned GAIN_FRACTION = 13;
+  localparam int unsigned PRODUCT_W = RADIAL_W + GAIN_W;
+
+  // Scale the radial error by sqrt(mean power / |m|^2) of its point class, so
+  // its variance is the same for every point. The pilots are corner points and
+  // can all fall into the sampled lane. In 16-QAM the factors are sqrt(5), 1
+  // and sqrt(5)/3 for no, one and two outer components.
+  localparam logic signed [GAIN_W-1:0] GAIN_UNITY = GAIN_W'(2 ** GAIN_FRACTION);
+  localparam logic signed [GAIN_W-1:0] GAIN_INNER = GAIN_W'(18318);
+  localparam logic signed [GAIN_W-1:0] GAIN_CORNER = GAIN_W'(6106);
 
   typedef logic signed [POINT_W-1:0] point_t;
   typedef logic signed [RADIAL_W-1:0] sample_t;
@@ -43,10 +54,17 @@ module mkb_monitor_angles
     return RADIAL_W'(value);
   endfunction
 
+  function automatic sample_t clamp_scaled(logic signed [PRODUCT_W-1:0] value);
+    if (value > PRODUCT_W'(RADIAL_MAX)) return RADIAL_MAX;
+    if (value < -PRODUCT_W'(RADIAL_MAX)) return -RADIAL_MAX;
+    return RADIAL_W'(value);
+  endfunction
+
   // decided points
   point_t point_re[2];
   point_t point_im[2];
   logic [POWER_W-1:0] point_power;
+  logic signed [GAIN_W-1:0] point_gain;
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_point
     always_comb begin
@@ -71,12 +89,22 @@ module mkb_monitor_angles
       case ({
         decision_i[0].i_outer, decision_i[0].q_outer
       })
-        2'b00:   point_power = POWER_W'(2 * QAM16_INNER * QAM16_INNER);
-        2'b11:   point_power = POWER_W'(2 * QAM16_OUTER * QAM16_OUTER);
-        default: point_power = POWER_W'(QAM16_INNER * QAM16_INNER + QAM16_OUTER * QAM16_OUTER);
+        2'b00: begin
+          point_power = POWER_W'(2 * QAM16_INNER * QAM16_INNER);
+          point_gain  = GAIN_INNER;
+        end
+        2'b11: begin
+          point_power = POWER_W'(2 * QAM16_OUTER * QAM16_OUTER);
+          point_gain  = GAIN_CORNER;
+        end
+        default: begin
+          point_power = POWER_W'(QAM16_INNER * QAM16_INNER + QAM16_OUTER * QAM16_OUTER);
+          point_gain  = GAIN_UNITY;
+        end
       endcase
     end else begin
       point_power = POWER_W'(2 * QPSK_LEVEL * QPSK_LEVEL);
+      point_gain  = GAIN_UNITY;
     end
   end
 
@@ -114,6 +142,7 @@ module mkb_monitor_angles
   point_t point_re_q[2][2];
   point_t point_im_q[2][2];
   logic [POWER_W-1:0] power_q[2];
+  logic signed [GAIN_W-1:0] gain_q[3];
   logic signed [VECTOR_W-1:0] residual_rr_q;
   logic signed [VECTOR_W-1:0] residual_ii_q;
   logic signed [VECTOR_W-1:0] residual_ri_q;
@@ -132,6 +161,9 @@ module mkb_monitor_angles
     end
     power_q[0] <= point_power;
     power_q[1] <= power_q[0];
+    gain_q[0] <= point_gain;
+    gain_q[1] <= gain_q[0];
+    gain_q[2] <= gain_q[1];
     residual_rr_q <= VECTOR_W'(z_i[0].re * point_re[0]);
     residual_ii_q <= VECTOR_W'(z_i[0].im * point_im[0]);
     residual_ri_q <= VECTOR_W'(z_i[0].re * point_im[0]);
@@ -167,7 +199,8 @@ module mkb_monitor_angles
   logic signed [VECTOR_W-1:0] decided_ir_q[2];
   logic signed [VECTOR_W-1:0] decided_re_q[2];
   logic signed [VECTOR_W-1:0] decided_im_q[2];
-  sample_t radial_q[2];
+  sample_t radial_q;
+  logic signed [PRODUCT_W-1:0] radial_scaled_q;
 
   always_ff @(posedge clk_i) begin
     for (int lane = 0; lane < 2; lane++) begin
@@ -178,10 +211,8 @@ module mkb_monitor_angles
       decided_re_q[lane] <= decided_rr_q[lane] + decided_ii_q[lane];
       decided_im_q[lane] <= decided_ir_q[lane] - decided_ri_q[lane];
     end
-    radial_q[0] <= clamp_sample(
-        (residual_re_q[0] - signed'(VECTOR_W'(power_q[1]))) >>> RADIAL_SHIFT
-    );
-    radial_q[1] <= radial_q[0];
+    radial_q <= clamp_sample((residual_re_q[0] - signed'(VECTOR_W'(power_q[1]))) >>> RADIAL_SHIFT);
+    radial_scaled_q <= radial_q * gain_q[2];
   end
 
   // angles in turns
@@ -245,7 +276,7 @@ module mkb_monitor_angles
   end
 
   always_ff @(posedge clk_i) begin
-    radial_delay_q[0] <= radial_q[1];
+    radial_delay_q[0] <= clamp_scaled(radial_scaled_q >>> GAIN_FRACTION);
     for (int stage = 1; stage < DELAY; stage++) begin
       radial_delay_q[stage] <= radial_delay_q[stage-1];
     end

@@ -141,13 +141,74 @@ module tb_monitor;
     return d.q_neg ? -level(d.q_outer) : level(d.q_outer);
   endfunction
 
+  // radial error of lane 0 and its sigma_n per window, as the monitor chapter defines them
+  typedef int pol_result_t[POLS];
+
+  localparam longint RADIAL_LIMIT = 24576;
+  longint radial_acc[POLS];
+  longint unsigned radial_square_acc[POLS];
+  pol_result_t sigma_n_expected[$];
+
+  function automatic longint limit_radial(longint value);
+    if (value > RADIAL_LIMIT) return RADIAL_LIMIT;
+    if (value < -RADIAL_LIMIT) return -RADIAL_LIMIT;
+    return value;
+  endfunction
+
+  function automatic longint mean_power();
+    if (modulation == MOD_QPSK) return 2 * QPSK_LEVEL * QPSK_LEVEL;
+    return QAM16_INNER * QAM16_INNER + QAM16_OUTER * QAM16_OUTER;
+  endfunction
+
+  function automatic longint radial_sample(sym_t value, decision_t d);
+    longint mr;
+    longint mi;
+    longint power;
+    longint gain;
+    longint difference;
+    mr = longint'(point_re(d));
+    mi = longint'(point_im(d));
+    power = mr * mr + mi * mi;
+    gain = longint'(int'(8192.0 * $sqrt(real'(mean_power()) / real'(power))));
+    difference = limit_radial((longint'(value.re) * mr + longint'(value.im) * mi - power) >>> 6);
+    return limit_radial((difference * gain) >>> 13);
+  endfunction
+
+  function automatic pol_result_t expect_sigma_n();
+    pol_result_t result;
+    int shift;
+    shift = window_log2 - LANE_W;
+    for (int pol = 0; pol < POLS; pol++) begin
+      longint mean;
+      longint unsigned mean_magnitude;
+      longint unsigned second;
+      longint variance;
+      mean = (radial_acc[pol] * 4) >>> shift;
+      mean_magnitude = longint'(mean < 0 ? -mean : mean) & ((64'd1 << 24) - 1);
+      second = (radial_square_acc[pol] * 16) >> shift;
+      if (second > 64'hFFFF_FFFF) second = 64'hFFFF_FFFF;
+      variance = longint'(second) - longint'(mean_magnitude * mean_magnitude);
+      if (variance < 0) variance = 0;
+      result[pol] = (variance >>> 7) > 65535 ? 65535 : int'(variance >>> 7);
+    end
+    return result;
+  endfunction
+
   task automatic model_beat(bit restart);
     if (restart || beat_count == 0) begin
       for (int pol = 0; pol < POLS; pol++) begin
         error_acc[pol] = 0;
         reference_acc[pol] = 0;
+        radial_acc[pol] = 0;
+        radial_square_acc[pol] = 0;
       end
       beat_count = 0;
+    end
+    for (int pol = 0; pol < POLS; pol++) begin
+      longint radial;
+      radial = radial_sample(z[pol][0], decision[pol][0]);
+      radial_acc[pol] += radial;
+      radial_square_acc[pol] += $unsigned(radial * radial);
     end
     for (int pol = 0; pol < POLS; pol++) begin
       for (int lane = 0; lane < LANES; lane++) begin
@@ -166,6 +227,7 @@ module tb_monitor;
     beat_count++;
     if (beat_count == (1 << window_log2) / LANES) begin
       expected.push_back(expect_window(error_acc, reference_acc));
+      sigma_n_expected.push_back(expect_sigma_n());
       windows_closed++;
       beat_count = 0;
     end
@@ -536,11 +598,88 @@ module tb_monitor;
     return $sqrt((lag_sum + sigma_p2 + white) / real'(beats)) / real'(LAG - 1);
   endfunction
 
+  // Mean of the sigma_n estimate under Gaussian noise with hard decisions, on
+  // the unit-power constellation. With d the decided point and e = z - d, the
+  // radial error is (d_re e_re + d_im e_im) / |d|, so its first two moments
+  // follow from the probability and the first two error moments of each
+  // decided level given the sent level, one component at a time. The estimate
+  // reads twice its variance. Decision errors shorten the error, so at 15 dB
+  // in 16-QAM this is a few percent below sigma_n^2.
+  function automatic real decided_noise(real sigma_n2);
+    localparam int Steps = 4000;
+    real amplitude[4];
+    real probability[4][4];
+    real first[4][4];
+    real second[4][4];
+    real deviation;
+    real mean;
+    real square;
+    int levels;
+    levels = (modulation == MOD_QAM16) ? 4 : 2;
+    for (int index = 0; index < levels; index++) begin
+      amplitude[index] = (modulation == MOD_QAM16) ? real'(2 * index - 3) / $sqrt(10.0) :
+          real'(2 * index - 1) / $sqrt(2.0);
+    end
+    deviation = $sqrt(sigma_n2 / 2.0);
+    for (int sent = 0; sent < levels; sent++) begin
+      for (int decided = 0; decided < levels; decided++) begin
+        real low;
+        real high;
+        real step;
+        low = (decided == 0) ? amplitude[sent] - 12.0 * deviation :
+            (amplitude[decided-1] + amplitude[decided]) / 2.0;
+        high = (decided == levels - 1) ? amplitude[sent] + 12.0 * deviation :
+            (amplitude[decided] + amplitude[decided+1]) / 2.0;
+        if (low < amplitude[sent] - 12.0 * deviation) low = amplitude[sent] - 12.0 * deviation;
+        if (high > amplitude[sent] + 12.0 * deviation) high = amplitude[sent] + 12.0 * deviation;
+        probability[sent][decided] = 0.0;
+        first[sent][decided] = 0.0;
+        second[sent][decided] = 0.0;
+        if (high > low) begin
+          step = (high - low) / real'(Steps);
+          for (int point = 0; point < Steps; point++) begin
+            real x;
+            real weight;
+            x = low + (real'(point) + 0.5) * step;
+            weight = $exp(-((x - amplitude[sent]) ** 2) / sigma_n2) /
+                (deviation * $sqrt(2.0 * PI)) * step;
+            probability[sent][decided] += weight;
+            first[sent][decided] += (x - amplitude[decided]) * weight;
+            second[sent][decided] += (x - amplitude[decided]) ** 2 * weight;
+          end
+        end
+      end
+    end
+    mean   = 0.0;
+    square = 0.0;
+    for (int sent_re = 0; sent_re < levels; sent_re++) begin
+      for (int sent_im = 0; sent_im < levels; sent_im++) begin
+        for (int re = 0; re < levels; re++) begin
+          for (int im = 0; im < levels; im++) begin
+            real power;
+            real radius;
+            power = amplitude[re] ** 2 + amplitude[im] ** 2;
+            radius = $sqrt(power);
+            mean += (amplitude[re] * first[sent_re][re] * probability[sent_im][im] +
+                     amplitude[im] * first[sent_im][im] * probability[sent_re][re]) / radius;
+            square += (amplitude[re] ** 2 * second[sent_re][re] * probability[sent_im][im] +
+                       amplitude[im] ** 2 * second[sent_im][im] * probability[sent_re][re] +
+                       2.0 * amplitude[re] * amplitude[im] * first[sent_re][re] * first[sent_im][im]) / power;
+          end
+        end
+      end
+    end
+    mean /= real'(levels * levels);
+    square /= real'(levels * levels);
+    return 2.0 * (square - mean * mean);
+  endfunction
+
   // channel: Wiener phase with drift and AWGN per polarization; the phasor is the
   // phase one symbol earlier, so z keeps one phase step and the noise
   real channel_phase[POLS];
 
-  task automatic send_channel_beat(real sigma_p2, real sigma_n2, real drift, bit restart);
+  task automatic send_channel_beat(real sigma_p2, real sigma_n2, real drift, bit restart,
+                                   bit pilot);
     @(negedge clk);
     meta = META_IDLE;
     meta.valid = 1'b1;
@@ -556,6 +695,10 @@ module tb_monitor;
         real z_re;
         real z_im;
         sent = random_point();
+        if (pilot && lane == 0 && modulation == MOD_QAM16) begin
+          sent.i_outer = 1'b1;
+          sent.q_outer = 1'b1;
+        end
         previous = channel_phase[pol];
         channel_phase[pol] += drift + $sqrt(sigma_p2) * gaussian();
         sent_re = real'(point_re(sent)) / real'(SYM_ONE);
@@ -577,31 +720,41 @@ module tb_monitor;
   endtask
 
   // Estimates against the channel, each within four standard deviations of
-  // its average over both polarizations and the measured windows.
-  task automatic phase_case(modulation_e format, real snr_db, real sigma_p2, real offset);
+  // its average over both polarizations and the measured windows. With pilots,
+  // lane 0 holds a corner point once every 32 symbols, where the frame puts
+  // them when the pilots fall into lane 0.
+  task automatic phase_case(modulation_e format, real snr_db, real sigma_p2, real offset,
+                            bit pilots = 1'b0);
     localparam int Windows = 2;
     localparam int WindowLog2 = 15;
+    localparam int PilotPeriod = 32;
     real sigma_n2;
     real drift;
     int  beats;
+    int  pilot_beats;
     int  first_result;
     real sum_p;
     real sum_n;
     real sum_offset;
     real tolerance;
     real estimate;
+    real expected_n;
     modulation = format;
     sigma_n2 = 10.0 ** (-snr_db / 10.0);
     drift = 2.0 * PI * offset;
     window_log2 = WindowLog2;
     cfg.window_log2 = 4'(window_log2);
     beats = (1 << window_log2) / LANES;
+    pilot_beats = (LANES >= PilotPeriod) ? 1 : PilotPeriod / LANES;
     for (int pol = 0; pol < POLS; pol++) channel_phase[pol] = 0.3 + pol;
 
     // the window after a restart has no full history and gives no phase results
     first_result = phase_results.size() + 2;
-    send_channel_beat(sigma_p2, sigma_n2, drift, 1'b1);
-    repeat ((Windows + 1) * beats - 1) send_channel_beat(sigma_p2, sigma_n2, drift, 1'b0);
+    sigma_n_expected.delete();
+    send_channel_beat(sigma_p2, sigma_n2, drift, 1'b1, pilots);
+    for (int beat = 1; beat < (Windows + 1) * beats; beat++) begin
+      send_channel_beat(sigma_p2, sigma_n2, drift, 1'b0, pilots && beat % pilot_beats == 0);
+    end
     send_idle(IDLE_GAP);
     expect_drained($sformatf("phase %s %0.1f dB", format.name(), snr_db));
     check(phase_results.size() == first_result + Windows - 1, $sformatf(
@@ -616,6 +769,22 @@ module tb_monitor;
           phase_results[index-1].length[0], phase_results[index-1].length[1],
           phase_results[index-1].alpha[0], phase_results[index-1].alpha[1],
           phase_results[index-1].offset);
+    end
+
+    // sigma_n exactly as the chapter defines it
+    check(sigma_n_expected.size() == Windows + 1, $sformatf(
+          "%0d windows modelled in the phase case", sigma_n_expected.size()));
+    for (int window = 1; window <= Windows && window < sigma_n_expected.size(); window++) begin
+      for (int pol = 0; pol < POLS; pol++) begin
+        check(phase_results[first_result+window-2].sigma_n[pol] == sigma_n_expected[window][pol],
+              $sformatf(
+              "window %0d pol %0d sigma_n %0d, expected %0d",
+              window,
+              pol,
+              phase_results[first_result+window-2].sigma_n[pol],
+              sigma_n_expected[window][pol]
+              ));
+      end
     end
 
     sum_p = 0.0;
@@ -639,12 +808,13 @@ module tb_monitor;
           "sigma_p^2 %g against %g +- %g", estimate, sigma_p2, tolerance));
 
     estimate = sum_n / real'(POLS * Windows);
+    expected_n = decided_noise(sigma_n2);
     tolerance = 4.0 * sigma_n2 * $sqrt(2.0 / real'(beats)) / $sqrt(real'(POLS * Windows)) +
         2.0 ** -16;
-    $display("%s %0.1f dB: sigma_n^2 %g estimated %g, tolerance %g", format.name(), snr_db,
-             sigma_n2, estimate, tolerance);
-    check(magnitude(estimate - sigma_n2) <= tolerance, $sformatf(
-          "sigma_n^2 %g against %g +- %g", estimate, sigma_n2, tolerance));
+    $display("%s %0.1f dB: sigma_n^2 %g (%g with decision errors) estimated %g, tolerance %g",
+             format.name(), snr_db, sigma_n2, expected_n, estimate, tolerance);
+    check(magnitude(estimate - expected_n) <= tolerance, $sformatf(
+          "sigma_n^2 %g against %g +- %g", estimate, expected_n, tolerance));
 
     // offset in steps of 2^-20 cycles per symbol, averaged over the polarizations in the design
     estimate = sum_offset / real'(Windows);
@@ -883,6 +1053,9 @@ module tb_monitor;
     cpr_window = WINDOW_W'(20);
     phase_case(MOD_QAM16, 15.0, 1.0e-4, -2.0e-4);
     cpr_window = WINDOW_W'(10);
+
+    // every pilot in lane 0, the lane of the samples
+    phase_case(MOD_QAM16, 20.0, 1.0e-3, 1.0e-4, 1'b1);
 
     // threshold events, one of each per update
     snr_low_events = 0;

@@ -85,7 +85,7 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | Slips at the top level, 16-QAM at 18 dB, on each polarization, in joint mode, pilots in the first and last lane, a slip before a pilot, polarization swap | 24 of 24 slips; every back-end case passes | `make test-top-slips`, `make test-top-backend` |
 | Slips corrected within two pilot periods, frame and slip units alone, 2e-3 symbol error rate | 467 of 468 | `make test-frame` |
 | Carrier recovery slips, 16-QAM front-end case without skew or offset at 18 dB, block against the float model on the same input symbols | seeds 1 and 2, 1,400 locked superframes: block 37, float model 34, tail probability 0.41 against a limit of 0.01. Seeds 1 to 4, 2,000 superframes: block 52 (0.026 per superframe, 95 % interval 0.019 to 0.034), float model 49 (0.025, 0.018 to 0.032) | `make test-top-slip-rate`; `SLIP_RATE_SEEDS="1 2 3 4" SLIP_RATE_FRAMES=500` for the second |
-| Monitor σn² against the additive noise at the carrier recovery input, 15 and 20 dB, σp² 1e-3 and 1e-4 | QPSK within 1.5 % at every point on seeds 1 to 3 (0.01052 against 0.01057 at 20 dB and 1e-3), 16-QAM within 2.5 % on seed 1, against a tolerance of about 3 %; 16-QAM seeds 2 and 3 fail (Known issues). The input noise is 4 % to 17 % above the channel's at 20 dB | `make test-top-monitor-qpsk`, `make test-top-monitor-qam16` |
+| Monitor σn² against the additive noise at the carrier recovery input, 15 and 20 dB, σp² 1e-3 and 1e-4 | QPSK within 1.5 % at every point on seeds 1 to 3 (0.01052 against 0.01057 at 20 dB and 1e-3), 16-QAM within 1.6 % at 20 dB (0.0105 against 0.01051 at 1e-3 on seed 2) and 0.8 % to 2.6 % low at 15 dB on seeds 1 to 3, against a tolerance of about 3 %. Decision errors alone make 16-QAM read 2.5 % low at 15 dB (monitor chapter, Accuracy). The input noise is 4 % to 17 % above the channel's at 20 dB | `make test-top-monitor-qpsk`, `make test-top-monitor-qam16` |
 | Residual offset at the top level, frequency-offset unit held at zero, ±3e-4 of the symbol rate | 3.04e-4 and −2.97e-4 (±2.6e-5) | `make test-top-monitor-offset` |
 | Capture under traffic and output stalls, re-armed, and after a software reset in mid-fill (design review finding 8) | 3 of 3 captures equal to the carrier recovery tap in all 4,096 symbols, PSLVERR on each read during a fill | `make test-top-capture` |
 | Gearbox and skid: order, no loss or duplication, tlast, progress | proved by k-induction at 4 lanes | `make formal` |
@@ -98,10 +98,10 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 Tests that fail today stay in `make test` and are listed here; the test runner reports them as known failures.
 
 - ``test-top-frontend-qam16``: of seven 16-QAM front-end cases at 18 dB (skew 0 and 16.25 samples, strong I/Q imbalance, offsets 0, ±1/10 and just inside ±1/8), six pass (BER 6.5e-4 to 9.7e-4) and the case without skew or offset fails at 1.51e-3 against 1.05e-3 over three superframes (95,232 bits). 85 of its 144 errors come from one quarter-turn cycle slip of the carrier recovery on X, corrected by the pilots 54 symbols after its onset as the slip chapter specifies; without it the case has 59 errors. In this case the carrier recovery slips about once per 38 locked superframes (52 slips in 2,000 superframes over seeds 1 to 4), and the float model of the same estimator slips as often on the same input symbols (49), so the rate belongs to the algorithm at 18 dB and not to the fixed-point design (`make test-top-slip-rate`). A corrected slip costs about 84 bits, so any slip inside a three-superframe window fails the case. The requirements give no slip-rate target, and the reference papers give no expression for one.
-- ``test-top-monitor-qam16``: in 16-QAM at 15 dB the carrier recovery slips by quarter turns, which adds to the lag-257 phase increments, so σp² reads 1.3e-3 against 1e-3 (3.1e-4 against 1e-4) and the residual-offset estimate is off by 1/64 cycle per symbol. The implied L and α are within one table step of the closed forms at every point. σn² is within its tolerance at every point of seed 1 but reads 8 % to 13 % high on seeds 2 and 3 (0.01181 against 0.01051 at 20 dB, seed 2). The monitor takes its radial error from lane 0 only and refers it to unit mean power, while every pilot, an outer corner point (|m|² = 1.8), falls into the same lane because the pilot period is a multiple of the lane count. When that lane is lane 0, its mean |m|² is 1.11 and σn² reads 11 % high. At 16 and 64 lanes pilots make up about half or nearly all of a pilot lane, so the bias there could reach 40 % and 80 %, which has not been run.
+- ``test-top-monitor-qam16``: in 16-QAM at 15 dB the carrier recovery slips by quarter turns, which adds to the lag-257 phase increments, so σp² reads 1.31e-3 to 1.33e-3 against 1e-3 (2.6e-4 to 4.1e-4 against 1e-4) on seeds 1 to 3, and the residual-offset estimate is off by 1/64 cycle per symbol at one or both of the 15 dB points of each seed. The implied L and α are within one table step of the closed forms at every point, and σn² is within its tolerance at every point of seeds 1 to 3.
 - ``test-float-monitor``: the same quarter-turn slips in the float model's carrier recovery at 15 dB in 16-QAM (about 20 in 2^17 symbols) put σp² outside tolerance at 2 of 28 checks (1.27e-3 against 1e-3 ± 2.1e-4, and 4.6e-4 against 1e-4 ± 2.4e-5).
 - Target (b) passes, but its float chain model follows the chapters only in its rules and constants (ring limits, step size, half-band seed, ingress power target, preamble and pilot quadrant rules). It takes its sampling instants from the block's own timing loop and its DC, I/Q and power corrections from the whole record, adapts its equalizer in two passes over the record without the update delay, and leaves out the delay of the frequency-offset estimator. It reaches BER 1e-3 at 17.75 dB, 1.2 dB from the erfc curve (16.54 dB).
-- Timing at 575 MHz by the synthesis layout estimate (`doc/implementation.rst`): the adaptation update misses by 133 ps at the large build and by 69 ps and 108 ps in the whole test and small builds, on the fan-out of its step size to the update multipliers. The carrier recovery meets the clock at the small build by only 5 ps, and at the large build every path of its parts that starts at a register meets it. The monitor alone misses by 257 ps at the large build only on a path from its input port, which in place starts at a register. The large carrier recovery and the large equalizer were synthesized by part, not whole, and the whole-block runs predate the register copies of the carrier recovery.
+- Timing at 575 MHz by the synthesis layout estimate (`doc/implementation.rst`): the adaptation update misses by 133 ps at the large build and by 69 ps and 108 ps in the whole test and small builds, on the fan-out of its step size to the update multipliers. The carrier recovery meets the clock at the small build by only 5 ps, and at the large build every path of its parts that starts at a register meets it. The monitor alone misses by 231 ps at the large build only on a path from its input port, which in place starts at a register. The large carrier recovery and the large equalizer were synthesized by part, not whole, and the whole-block runs predate the register copies of the carrier recovery.
 - `make pnr`, the equivalence check, gate-level simulation and the start from X of the netlist have not been run.
 - `make test-top-builds`: on the small build the top-level QPSK test (BER 4.8e-4) and slip test (24 of 24) pass with every tap bit exact, the equalizer and frequency-offset taps included. On the large build the QPSK test fails: no output beat within 2,178 cycles (2^17 symbols and two superframes) of the first ADC beat, with no frame lock and six equalizer row swaps commanded by swap detection in that time, while every tap up to then is bit exact against its model. The cause is not diagnosed, and the slip test was not reached. The large model took about 25 minutes to compile on an idle machine.
 - ``test-top-ingress-range``: from cycle 10,417 (seed 1), after ``INGRESS_AGC_TARGET`` is written under traffic, the ingress output differs from its model. The unit applies a new AGC target four clocks and a new AGC step shift two clocks after its settings input changes, while the ingress chapter says one clock. Every other top-level test is bit exact from the ADC rails to the LLRs. The timing error detector and its loop are modelled only in Python, in the ingress testbench.
@@ -112,3 +112,4 @@ Tests that fail today stay in `make test` and are listed here; the test runner r
 - Multipliers in the carrier recovery are above the plan's estimate, about 39 per lane and polarization against 30.
 - The adaptation delay line still bounds the carrier recovery latency at 105 clocks. It keeps only the gradient's samples, 58 register-file macros at the large build.
 - The monitor publishes phase results of an earlier window when the window is shorter than 512 beats.
+- The monitor's ``phase_var`` is the phase variance of lane 0. When the pilots fall into lane 0, its additive-noise part in 16-QAM is 10 %, 36 % and 71 % below the constellation's average at 4, 16 and 64 lanes (monitor chapter, Phase statistics). σn², σp² and the drift do not depend on the pilots' lane.
