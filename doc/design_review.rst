@@ -104,10 +104,10 @@ says whether that test exists and what it showed at the last run.
        add. μ·g is formed ahead of the loop.
      - Synthesis and timing of the large build with these loops reported.
      - Each unit of the large build was synthesized. By the layout
-       estimate the ingress (DC mean) meets the clock by 7 ps and the
-       frequency-offset unit by 9 ps, while the adaptation update misses it
-       by 133 ps, and by 69 ps and 108 ps in the whole test and small builds
-       (see the implementation chapter).
+       estimate the ingress (DC mean) meets the clock by 7 ps, the
+       frequency-offset unit by 9 ps and the equalizer adaptation by 17 ps.
+       The whole test and small builds miss it by 46 ps and 36 ps on paths
+       outside these loops (see the implementation chapter).
    * - 7
      - The skid buffer and the packing register exceed the 4,096-bit macro
        rule but need one-cycle push and pop and writes at any offset.

@@ -613,6 +613,12 @@ The tap accumulator loop holds the leak shift, a carry-save stage and a
 carry-select adder of 33 bits, and the block sum of the gradient a carry-select
 adder, because a single ripple chain of that width misses the clock.
 
+The step size, the leak shift and the error are registered in copies: one
+per tap of each filter for the first two, and one per input polarization and
+group of four taps for the error. The copies carry the ``keep`` attribute,
+because synthesis otherwise merges equal registers back into one of high
+fan-out.
+
 The gradient takes 16·NTAPS·GRAD_LANES real multipliers (960 in the test
 build, 2,304 in the small build and 3,840 in the large build), the step size
 two per real accumulator, the CMA and RDE error 8·GRAD_LANES and the DD error

@@ -72,12 +72,12 @@ Units at the large build
      - +3
      - ``make synth SYNTH_TOP=mkb_ted``
    * - ``mkb_eq_adapt``
-     - 1,983,095
-     - 271,435
-     - 160
-     - 338,047
-     - −487
-     - −133
+     - 2,014,033
+     - 275,096
+     - 58
+     - 315,993
+     - −914
+     - +17
      - ``make synth SYNTH_TOP=mkb_eq_adapt``
    * - ``mkb_foe``
      - 506,229
@@ -285,20 +285,20 @@ Whole block
      - Slack, layout estimate
      - Target
    * - test
-     - 1,350,341
-     - 203,088
+     - 1,493,660
+     - 223,567
      - 34
-     - 213,983
-     - −440
-     - −69
+     - 231,771
+     - −407
+     - −46
      - ``make synth SYNTH_BUILD=test``
    * - small
-     - 3,511,114
-     - 522,039
+     - 3,631,804
+     - 545,052
      - 83
-     - 545,605
-     - −418
-     - −108
+     - 563,492
+     - −391
+     - −36
      - ``make synth SYNTH_BUILD=small``
 
 Other builds of single units
@@ -321,26 +321,33 @@ Other builds of single units
      - −473
      - +5
      - ``make synth SYNTH_BUILD=small SYNTH_TOP=mkb_cpr``
+   * - ``mkb_eq_adapt``, small
+     - 1,333,864
+     - 180,953
+     - 208,294
+     - −315
+     - +58
+     - ``make synth SYNTH_BUILD=small SYNTH_TOP=mkb_eq_adapt``
 
 Run times
 ~~~~~~~~~
 
 On a machine shared with other jobs, with three threads, a run took 1 to
 40 seconds for the small control and output units at the large build, 2 to
-8 minutes for the demapper and the frequency-offset unit, 11 minutes for the
+8 minutes for the demapper and the frequency-offset unit, 8 minutes for the
 equalizer adaptation, 17 minutes for the ingress and 2 to 4 minutes for the
 carrier recovery at the small build. The parts of the carrier recovery at
 the large build took 1 second to 7 minutes each, and the whole block took
-18 minutes at the test build and 40 minutes at the small build, with a
-peak of 8.3 GB. A first run of the whole small build was ended by the
+6 minutes at the test build and 7 minutes at the small build, with a
+peak of 9.8 GB. A first run of the whole small build was ended by the
 system after 27 minutes, out of memory, while other jobs held the rest.
 
-The whole block at the test build was synthesized before the changes to
-``mkb_ted`` and ``mkb_monitor_accum``, which do not alter their function,
-before the eye-contrast path of the timing lock was added to ``mkb_ted``,
-and before the register copies and early weight selection of the carrier
-recovery. Its registers by unit are listed below. The netlist is flat, so
-other cells cannot be given per unit.
+The whole-block runs at the test and small builds include the register
+copies of the adaptation, but predate the register copies of the carrier
+recovery and the changes to ``mkb_monitor_accum`` and
+``mkb_monitor_angles``. The registers of the whole block at the test build
+are listed below by unit. The netlist is flat, so other cells cannot be
+given per unit.
 
 .. list-table::
    :header-rows: 1
@@ -348,29 +355,29 @@ other cells cannot be given per unit.
    * - Unit
      - Registers
    * - ``u_eq_adapt``
-     - 82,962
+     - 88,508
    * - ``u_mimo_eq``
-     - 43,871
+     - 43,880
    * - ``u_cpr``
-     - 35,904
+     - 36,021
    * - ``u_ingress``
-     - 16,365
+     - 16,475
+   * - ``u_monitor``
+     - 15,570
    * - ``u_frame``
-     - 7,438
+     - 7,414
    * - ``u_foe``
-     - 6,023
+     - 6,405
    * - ``u_demap``
-     - 2,312
+     - 2,308
    * - ``u_skid``
      - 2,065
-   * - ``u_monitor``
-     - 1,766
    * - ``u_ted``
-     - 1,343
+     - 1,810
    * - ``u_regs``
-     - 1,265
+     - 1,340
    * - ``u_slip``
-     - 838
+     - 835
    * - ``u_gearbox``
      - 692
    * - ``u_capture``
@@ -482,6 +489,25 @@ described in its chapter.
        the right-node flag of each scan node is kept in each polarization.
        The small build now meets the clock by 5 ps, and its latest path runs
        from a selected weight of the terms to its product.
+   * - ``mkb_eq_adapt_update``
+     - One step-size register fed all 16·NTAPS multipliers of the update
+       (240 at 15 taps) through a shared Booth recoding. The layout estimate
+       missed the clock by 25 ps at the large build and by 180 ps in the
+       whole block at the test build. Plain copies of the register were
+       joined back into one by synthesis. Once this path was mended, the
+       leak shift, which drives the shifters of all 8·NTAPS accumulators,
+       missed by 48 ps in the whole block.
+     - Every tap of every filter registers its own copies of the step size,
+       the leak shift and its nonzero flag, marked with the ``keep``
+       attribute so that synthesis leaves the copies apart. Each copy is
+       loaded in the same clock as the single register was.
+   * - ``mkb_eq_adapt``
+     - Each bit of the error register fed 4·NTAPS multipliers of the
+       gradient, and in the whole block at the test build the path to the
+       products missed by 74 ps.
+     - The error is registered in one copy per input polarization and group
+       of four taps, each marked ``keep``, so that a bit feeds at most eight
+       multipliers. The error power reads the first copy.
 
 The early selection of α\ :sup:`j` and of the weights of the terms is
 safe because a table bank is never written while a beat that uses it is in
@@ -516,8 +542,17 @@ The paths below still miss the clock by the layout estimate. The worst
 slack by ideal clocks is negative in most units, from nets of high fan-out
 before buffering, and is not listed.
 
-``mkb_eq_adapt``, tap update.
-   The adaptation update misses by 133 ps at the large build, by 69 ps in
-   the whole block at the test build and by 108 ps in the whole block at
-   the small build, from the merged gradient register
-   to the products of ``mkb_eq_adapt_update``.
+Whole block at the test and small builds.
+   The whole block misses by 46 ps at the test build and by 36 ps at the
+   small build. Both latest paths come from the timing of the whole netlist
+   that synthesis repeats with longer wires and less repair. At the test
+   build it runs from the port ``paddr_i`` to the read data register of
+   ``mkb_regs``, and at the small build through the gain products of
+   ``mkb_ingress_gain``. Of the paths that the layout estimate lists, the
+   latest run at the test build through the low word of
+   ``mkb_monitor_moment`` and into the fourth powers of
+   ``mkb_cpr_tentative`` (−26 ps), and at the small build from the phasor
+   control of the carrier recovery to the rotations of
+   ``mkb_monitor_angles`` (−10 ps). No path of the adaptation is among
+   them. These runs predate the register copies of the carrier recovery
+   and the changes to the monitor.

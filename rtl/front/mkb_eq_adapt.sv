@@ -97,7 +97,7 @@ module mkb_eq_adapt
   radii_t radii_q;
   error_beat_t cma_error;
   error_beat_t dd_error;
-  error_beat_t error_q;
+  (* keep *) error_beat_t error_q[ERROR_COPIES];
   window_beat_t window;
   logic gradient_done;
   gradient_bank_t gradient;
@@ -262,8 +262,13 @@ module mkb_eq_adapt
     end
   end
 
+  // Every group of gradient products reads a copy of the error of its own,
+  // marked keep because synthesis would otherwise join the equal copies into
+  // one register whose fan-out reaches every product.
   always_ff @(posedge clk_i) begin
-    error_q <= dd_selected_q ? dd_error : cma_error;
+    for (int copy = 0; copy < ERROR_COPIES; copy++) begin
+      error_q[copy] <= dd_selected_q ? dd_error : cma_error;
+    end
   end
 
   // equalizer input kept until its errors are known
@@ -377,7 +382,7 @@ module mkb_eq_adapt
       .valid_i(merged_q[ERROR_STAGE].valid),
       .first_i(merged_q[ERROR_STAGE].first),
       .last_i (merged_q[ERROR_STAGE].last),
-      .error_i(error_q),
+      .error_i(error_q[0]),
       .power_o(error_power)
   );
 

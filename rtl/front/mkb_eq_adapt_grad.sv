@@ -16,7 +16,7 @@ module mkb_eq_adapt_grad
     input  logic           valid_i,
     input  logic           first_i,
     input  logic           last_i,
-    input  error_beat_t    error_i,
+    input  error_beat_t    error_i   [ERROR_COPIES],
     input  window_beat_t   window_i,
     output logic           done_o,
     output gradient_bank_t gradient_o
@@ -83,6 +83,8 @@ module mkb_eq_adapt_grad
   for (genvar out = 0; out < POLS; out++) begin : g_out
     for (genvar in = 0; in < POLS; in++) begin : g_in
       for (genvar tap = 0; tap < NTAPS; tap++) begin : g_tap
+        localparam int unsigned COPY = in * ERROR_TAP_GROUPS + tap / ERROR_GROUP_TAPS;
+
         product_t [GRAD_LANES-1:0] product_rr_q;
         product_t [GRAD_LANES-1:0] product_ii_q;
         product_t [GRAD_LANES-1:0] product_ir_q;
@@ -95,10 +97,10 @@ module mkb_eq_adapt_grad
         // error times conjugate sample
         always_ff @(posedge clk_i) begin
           for (int lane = 0; lane < GRAD_LANES; lane++) begin
-            product_rr_q[lane] <= error_i[lane][out].re * window_i[lane][in][tap].re;
-            product_ii_q[lane] <= error_i[lane][out].im * window_i[lane][in][tap].im;
-            product_ir_q[lane] <= error_i[lane][out].im * window_i[lane][in][tap].re;
-            product_ri_q[lane] <= error_i[lane][out].re * window_i[lane][in][tap].im;
+            product_rr_q[lane] <= error_i[COPY][lane][out].re * window_i[lane][in][tap].re;
+            product_ii_q[lane] <= error_i[COPY][lane][out].im * window_i[lane][in][tap].im;
+            product_ir_q[lane] <= error_i[COPY][lane][out].im * window_i[lane][in][tap].re;
+            product_ri_q[lane] <= error_i[COPY][lane][out].re * window_i[lane][in][tap].im;
           end
         end
 

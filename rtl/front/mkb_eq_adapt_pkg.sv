@@ -23,6 +23,11 @@ package mkb_eq_adapt_pkg;
   localparam int unsigned GRAD_TERM_W = GRAD_PRODUCT_W + 1;
   localparam int unsigned GRAD_W = GRAD_TERM_W + $clog2(GRAD_PER_BLOCK);
 
+  // error register copies, one per input polarization and group of taps
+  localparam int unsigned ERROR_GROUP_TAPS = 4;
+  localparam int unsigned ERROR_TAP_GROUPS = (NTAPS + ERROR_GROUP_TAPS - 1) / ERROR_GROUP_TAPS;
+  localparam int unsigned ERROR_COPIES = POLS * ERROR_TAP_GROUPS;
+
   // tap accumulators
   localparam int unsigned TAP_W = 32;
   localparam int unsigned TAP_FRAC = 22;

@@ -149,9 +149,7 @@ module mkb_eq_adapt_update
 
   logic [2:0] done_q;
   logic [2:0] freeze_q;
-  logic [2:0][LEAK_W-1:0] leak_shift_q;
-  logic leak_on_q;
-  logic [MU_W-1:0] mu_q;
+  logic [1:0][LEAK_W-1:0] leak_shift_q;
   product_high_t [3:0][NTAPS-1:0][1:0] product_high_q;
   product_low_t [3:0][NTAPS-1:0][1:0] product_low_q;
   step_full_t [3:0][NTAPS-1:0][1:0] step_full_q;
@@ -171,29 +169,48 @@ module mkb_eq_adapt_update
       done_q <= '0;
       freeze_q <= '0;
       leak_shift_q <= '0;
-      leak_on_q <= 1'b0;
     end else if (srst_i) begin
       done_q <= '0;
       freeze_q <= '0;
       leak_shift_q <= '0;
-      leak_on_q <= 1'b0;
     end else begin
       done_q <= {done_q[1:0], done_i};
       freeze_q <= {freeze_q[1:0], freeze_i};
-      leak_shift_q <= {leak_shift_q[1:0], leak_shift_i};
-      leak_on_q <= leak_shift_q[1] != '0;
+      leak_shift_q <= {leak_shift_q[0], leak_shift_i};
     end
-  end
-
-  // The step size is taken one clock early and registered here, so that its
-  // fan-out to every multiplier starts from a register of its own.
-  always_ff @(posedge clk_i) begin
-    mu_q <= mu_i;
   end
 
   for (genvar filter = 0; filter < 4; filter++) begin : g_filter
     for (genvar tap = 0; tap < NTAPS; tap++) begin : g_tap
       logic signed [1:0][GRAD_W-1:0] gradient;
+
+      // Every tap registers copies of its own of the step size and the leak
+      // shift, marked keep so that synthesis does not join the equal copies
+      // back into registers whose fan-out reaches every multiplier and shifter.
+      (* keep *) logic [MU_W-1:0] mu_q;
+      (* keep *) logic [LEAK_W-1:0] tap_leak_shift_q;
+      (* keep *) logic tap_leak_on_q;
+
+      always_ff @(posedge clk_i) begin
+        mu_q <= mu_i;
+      end
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          tap_leak_shift_q <= '0;
+          tap_leak_on_q <= 1'b0;
+        end else begin
+          tap_leak_shift_q <= leak_shift_q[1];
+          tap_leak_on_q <= leak_shift_q[1] != '0;
+        end
+      end
+
+      assign leaks[filter][tap][0] = leak_of(
+          tap_q[filter][tap].re, tap_leak_shift_q, tap_leak_on_q
+      );
+      assign leaks[filter][tap][1] = leak_of(
+          tap_q[filter][tap].im, tap_leak_shift_q, tap_leak_on_q
+      );
 
       assign gradient[0] = gradient_i[filter][tap].re;
       assign gradient[1] = gradient_i[filter][tap].im;
@@ -234,15 +251,6 @@ module mkb_eq_adapt_update
 
   assign rewrite_o = write_select == WRITE_SEED || write_select == WRITE_SWAP_ROWS ||
       write_select == WRITE_GUARD;
-
-  always_comb begin
-    for (int filter = 0; filter < 4; filter++) begin
-      for (int tap = 0; tap < NTAPS; tap++) begin
-        leaks[filter][tap][0] = leak_of(tap_q[filter][tap].re, leak_shift_q[2], leak_on_q);
-        leaks[filter][tap][1] = leak_of(tap_q[filter][tap].im, leak_shift_q[2], leak_on_q);
-      end
-    end
-  end
 
   always_comb begin
     tap_d = tap_q;

@@ -101,7 +101,7 @@ Tests that fail today stay in `make test` and are listed here; the test runner r
 - ``test-top-monitor-qam16``: in 16-QAM at 15 dB the carrier recovery slips by quarter turns, which adds to the lag-257 phase increments, so σp² reads 1.31e-3 to 1.33e-3 against 1e-3 (2.6e-4 to 4.1e-4 against 1e-4) on seeds 1 to 3, and the residual-offset estimate is off by 1/64 cycle per symbol at one or both of the 15 dB points of each seed. The implied L and α are within one table step of the closed forms at every point, and σn² is within its tolerance at every point of seeds 1 to 3.
 - ``test-float-monitor``: the same quarter-turn slips in the float model's carrier recovery at 15 dB in 16-QAM (about 20 in 2^17 symbols) put σp² outside tolerance at 2 of 28 checks (1.27e-3 against 1e-3 ± 2.1e-4, and 4.6e-4 against 1e-4 ± 2.4e-5).
 - Target (b) passes, but its float chain model follows the chapters only in its rules and constants (ring limits, step size, half-band seed, ingress power target, preamble and pilot quadrant rules). It takes its sampling instants from the block's own timing loop and its DC, I/Q and power corrections from the whole record, adapts its equalizer in two passes over the record without the update delay, and leaves out the delay of the frequency-offset estimator. It reaches BER 1e-3 at 17.75 dB, 1.2 dB from the erfc curve (16.54 dB).
-- Timing at 575 MHz by the synthesis layout estimate (`doc/implementation.rst`): the adaptation update misses by 133 ps at the large build and by 69 ps and 108 ps in the whole test and small builds, on the fan-out of its step size to the update multipliers. The carrier recovery meets the clock at the small build by only 5 ps, and at the large build every path of its parts that starts at a register meets it. The monitor alone misses by 231 ps at the large build only on a path from its input port, which in place starts at a register. The large carrier recovery and the large equalizer were synthesized by part, not whole, and the whole-block runs predate the register copies of the carrier recovery.
+- Timing at 575 MHz by the synthesis layout estimate (`doc/implementation.rst`): every unit meets the clock alone, the adaptation by 17 ps at the large build and the carrier recovery by 5 ps at the small build, except the monitor, which misses by 231 ps at the large build only on a path from its input port that in place starts at a register. The whole block missed by 46 ps at the test build and by 36 ps at the small build in runs that predate the register copies of the carrier recovery and the monitor changes, on paths outside the adaptation (register read port, ingress gain, monitor moments and carrier recovery). The large carrier recovery and the large equalizer were synthesized by part, not whole.
 - `make pnr`, the equivalence check, gate-level simulation and the start from X of the netlist have not been run.
 - `make test-top-builds`: on the small build the top-level QPSK test (BER 4.8e-4) and slip test (24 of 24) pass with every tap bit exact, the equalizer and frequency-offset taps included. On the large build the QPSK test fails: no output beat within 2,178 cycles (2^17 symbols and two superframes) of the first ADC beat, with no frame lock and six equalizer row swaps commanded by swap detection in that time, while every tap up to then is bit exact against its model. The cause is not diagnosed, and the slip test was not reached. The large model took about 25 minutes to compile on an idle machine.
 - ``test-top-ingress-range``: from cycle 10,417 (seed 1), after ``INGRESS_AGC_TARGET`` is written under traffic, the ingress output differs from its model. The unit applies a new AGC target four clocks and a new AGC step shift two clocks after its settings input changes, while the ingress chapter says one clock. Every other top-level test is bit exact from the ADC rails to the LLRs. The timing error detector and its loop are modelled only in Python, in the ingress testbench.
