@@ -56,12 +56,12 @@ Units at the large build
      - +10
      - ``make synth SYNTH_TOP=mkb_acq``
    * - ``mkb_ingress``
-     - 1,338,840
-     - 228,100
+     - 1,341,126
+     - 228,168
      - 0
-     - 205,210
-     - −354
-     - +7
+     - 205,398
+     - −327
+     - +22
      - ``make synth SYNTH_TOP=mkb_ingress``
    * - ``mkb_ted``
      - 181,026

@@ -274,6 +274,32 @@ that scaled the same beat.
      - 15
      - 17
 
+A new value of a loop setting (``dc_leak_shift``, ``iq_step_shift``,
+``agc_step_shift``, ``agc_target`` or ``los_threshold``) that is on ``cfg_i``
+in cycle *t* is first used by the register updates at the clock edge that
+ends cycle *t* + 4. Every update of a DC mean, of C\ :sub:`acc`, G\ :sub:`acc`
+or A\ :sub:`acc` and of ``status_o`` at that edge or later uses the new value,
+and every earlier update uses the old one. The AGC target enters the gain
+loop three stages ahead of A\ :sub:`acc` (the power error, the product with
+the gain and the clamped step), and the I/Q step is applied as far ahead of
+C\ :sub:`acc` and G\ :sub:`acc`. Using the target at the register itself would
+put a multiply and an add in one stage, so the other settings are delayed to
+the same edge instead. The first beats whose updates use the new value are
+these.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Update
+     - First beat with the new value, accepted in cycle
+   * - ``status_o`` (``los_threshold``)
+     - *t* + 1 − n
+   * - DC mean (``dc_leak_shift``)
+     - *t* − 5 − n
+   * - C\ :sub:`acc`, G\ :sub:`acc` and A\ :sub:`acc`
+     - *t* − 15 − n
+
 For small steps the correlation and balance loops have a gain of about
 E\|I\ :sub:`out`\|·2\ :sup:`−(9 + s_iq)` per beat (0.2·2\ :sup:`−s_iq` at the
 default target). A first-order loop with a delay of *D* beats stays stable
@@ -355,9 +381,12 @@ The loops run under the equalizer, which cannot follow them, so their jitter
 reaches the symbols as noise. The correlation loop is the largest part of it,
 because a sign-based correlation over one beat is a coarse estimate. In the
 test build, with the I/Q and AGC shifts of the large build (4 and 6), 16-QAM
-at 18 dB lost 0.5 dB at the carrier recovery output against these defaults. The settings are registered at the input of the unit and
-act one clock after they change. The deskew settings are taken as static, and
-the beats in flight when they change may mix old and new values.
+at 18 dB lost 0.5 dB at the carrier recovery output against these defaults.
+
+The settings are registered at the input of the unit. A change of a loop
+setting acts four clocks later, as given in `Loop timing`_. The deskew
+settings are taken as static, and the beats in flight when they change may
+mix old and new values.
 
 The DC estimate is itself a mean over a finite span of the signal, so it
 carries a random offset of about σ/√(2\ :sup:`k`·``S``/2) for a rail of
@@ -477,8 +506,8 @@ The top-level test ``test-top-ingress-range`` takes the unit to the edges of
 its range in a QPSK link. It checks every status word against the power of
 its beat and the loss-of-signal rule, and every output beat for the sign and
 order of its I samples against the ADC samples. It sets the highest AGC
-target, steps the input up by 12 dB into ADC clipping, drives the gain to its
-floor with ``agc_step_shift`` at 0, and places the loss-of-signal threshold at
+target, steps the input up by 12 dB into ADC clipping, changes the DC leak
+and I/Q step shifts under traffic, drives the gain to its floor with ``agc_step_shift`` at 0, and places the loss-of-signal threshold at
 the median beat power and 10 dB above the input. It expects the output power
 at the target, a held gain below the threshold, and lock and the BER limit
 after the defaults are restored.

@@ -38,6 +38,7 @@ IngressModel::IngressModel(int lanes) : lanes_(lanes), samples_(2 * lanes), log_
 
 void IngressModel::reset(const IngressSettings& settings) {
   settings_q_ = settings;
+  presented_.assign(kSettingClocks, settings);
   deskew_defined_ = true;
   cycle_ = 0;
   soft_reset();
@@ -134,9 +135,9 @@ void IngressModel::scale(Flight& beat, int64_t visible) {
   outputs_[visible] = std::move(out);
 }
 
-void IngressModel::update_mean(const Flight& beat, bool freeze) {
+void IngressModel::update_mean(const Flight& beat, bool freeze, const IngressSettings& settings) {
   if (freeze || beat.weak) return;
-  const int k = settings_q_.dc_leak_shift;
+  const int k = settings.dc_leak_shift;
   for (int rail = 0; rail < 4; ++rail) {
     int64_t sum = 0;
     for (int64_t y : beat.y[rail]) sum += y;
@@ -145,20 +146,20 @@ void IngressModel::update_mean(const Flight& beat, bool freeze) {
   }
 }
 
-void IngressModel::update_loops(const Flight& beat, const IngressInput& input) {
+void IngressModel::update_loops(const Flight& beat, const IngressInput& input, const IngressSettings& settings) {
   if (beat.weak) return;
   const int64_t scale_up = int64_t{1} << (21 - log_samples_);
   for (int pol = 0; pol < 2; ++pol) {
     if (!input.iq_freeze) {
-      const int s = settings_q_.iq_step_shift;
+      const int s = settings.iq_step_shift;
       c_acc_[pol] = clamp(c_acc_[pol] + ((beat.csum[pol] * scale_up) >> s), kCLow, kCHigh);
       g_acc_[pol] = clamp(g_acc_[pol] + ((beat.bsum[pol] * scale_up) >> s), kGLow, kGHigh);
     }
     if (!input.agc_freeze) {
-      const int64_t target = settings_q_.agc_target;
+      const int64_t target = settings.agc_target;
       const int64_t power = beat.psum[pol] >> log_samples_;
       const int64_t error = power > 2 * target ? -target : target - power;
-      a_acc_[pol] = clamp(a_acc_[pol] + ((2 * beat.a[pol] * error) >> settings_q_.agc_step_shift), kALow, kAHigh);
+      a_acc_[pol] = clamp(a_acc_[pol] + ((2 * beat.a[pol] * error) >> settings.agc_step_shift), kALow, kAHigh);
     }
   }
 }
@@ -173,6 +174,9 @@ void IngressModel::clock(const IngressInput& input) {
   if (scaled != flights_.end()) scale(scaled->second, scaled->first + kLatency);
   const std::array<int64_t, 2> c_now = c_acc_;
 
+  // loop settings presented kSettingClocks clocks ago
+  const IngressSettings loop_settings = presented_.front();
+
   if (input.srst) {
     soft_reset();
   } else {
@@ -180,7 +184,7 @@ void IngressModel::clock(const IngressInput& input) {
     const auto decided = flights_.find(now - stage_los());
     if (decided != flights_.end()) {
       Flight& beat = decided->second;
-      beat.weak = beat.power_x + beat.power_y < 2 * settings_q_.los_threshold;
+      beat.weak = beat.power_x + beat.power_y < 2 * loop_settings.los_threshold;
       los_beats_ += beat.weak;
       status_ = {beat.weak, beat.power_x, beat.power_y};
     } else {
@@ -189,10 +193,10 @@ void IngressModel::clock(const IngressInput& input) {
 
     // mean and loop updates
     const auto averaged = flights_.find(now - stage_dc_update());
-    if (averaged != flights_.end()) update_mean(averaged->second, input.dc_freeze);
+    if (averaged != flights_.end()) update_mean(averaged->second, input.dc_freeze, loop_settings);
     const auto looped = flights_.find(now - stage_loop_update());
     if (looped != flights_.end()) {
-      update_loops(looped->second, input);
+      update_loops(looped->second, input, loop_settings);
       flights_.erase(looped);
     }
 
@@ -229,6 +233,8 @@ void IngressModel::clock(const IngressInput& input) {
   }
 
   settings_q_ = input.settings;
+  presented_.pop_front();
+  presented_.push_back(input.settings);
   c_seen_before_ = c_now;
   outputs_.erase(outputs_.begin(), outputs_.upper_bound(now));
   ++cycle_;

@@ -2,6 +2,7 @@
 
 #include <array>
 #include <cstdint>
+#include <deque>
 #include <map>
 #include <vector>
 
@@ -55,6 +56,8 @@ class IngressModel {
  public:
   static constexpr int kLatency = 14;
   static constexpr int kHistory = 19;
+  // a loop setting presented in cycle t acts from the edge that ends cycle t + 4
+  static constexpr int kSettingClocks = 4;
 
   explicit IngressModel(int lanes);
 
@@ -102,8 +105,8 @@ class IngressModel {
                               const IngressSettings& settings);
   void subtract_mean(Flight& beat);
   void scale(Flight& beat, int64_t visible);
-  void update_mean(const Flight& beat, bool freeze);
-  void update_loops(const Flight& beat, const IngressInput& input);
+  void update_mean(const Flight& beat, bool freeze, const IngressSettings& settings);
+  void update_loops(const Flight& beat, const IngressInput& input, const IngressSettings& settings);
   void soft_reset();
 
   int lanes_;
@@ -112,6 +115,7 @@ class IngressModel {
   int64_t cycle_ = 0;
 
   IngressSettings settings_q_;
+  std::deque<IngressSettings> presented_;  // the last kSettingClocks clocks, oldest first
   bool deskew_defined_ = true;
   bool accepted_before_ = false;
   uint32_t tag_ = 0;

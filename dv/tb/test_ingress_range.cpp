@@ -26,12 +26,14 @@ constexpr int kSampleMin = -512;
 constexpr uint32_t kTargetDefault = 32768;
 constexpr uint32_t kTargetMax = 65535;
 constexpr uint32_t kLosDefault = 64;
+constexpr uint32_t kDcLeakField = 0xfu;
+constexpr uint32_t kIqShiftField = 0xfu << 8;
 constexpr uint32_t kAgcShiftField = 0xfu << 16;
 
-// A new threshold reaches the unit one clock after the access, but the
-// chapter does not say at which of the 4 + n stages it is compared. Loss of
-// signal is not compared for the status words of this many cycles after the
-// write completed.
+// A new threshold acts four clocks after it reaches the unit, so the status
+// words around a write mix the two values. This monitor leaves loss of
+// signal unchecked for this many cycles after the write completed, and the
+// model comparison at the ingress tap checks those cycles exactly.
 constexpr uint64_t kSettingCycles = 32;
 
 // The DC mean subtracted from the I rail stays below 8 ADC LSB (the channel's
@@ -411,6 +413,26 @@ void test_ingress_range(const RunOptions& options) {
   run_span(bench, monitor, kSettleBeats);
   span = run_span(bench, monitor, kWindowBeats);
   check_power(bench, span, {kTargetDefault, kTargetDefault}, kPowerTolerance, "back at the nominal input");
+
+  // DC leak and I/Q step changed under traffic, one at a time, so that the
+  // model comparison at the ingress tap checks the clock at which each new
+  // value first acts. The I/Q step stays at 3 or more, inside the stable
+  // range of the ingress chapter.
+  checks().info("case DC leak and I/Q step shifts changed under traffic");
+  const uint32_t dc_leak = (loop_default & kDcLeakField) - 4;
+  const uint32_t iq_step = std::max<uint32_t>(3, ((loop_default & kIqShiftField) >> 8) - 2);
+  const uint32_t loop_dc = (loop_default & ~kDcLeakField) | dc_leak;
+  const uint32_t loop_both = (loop_dc & ~kIqShiftField) | (iq_step << 8);
+  if (!write_register(bench, MKB_INGRESS_LOOP, loop_dc)) return;
+  run_span(bench, monitor, kBlockBeats);
+  if (!write_register(bench, MKB_INGRESS_LOOP, loop_both)) return;
+  run_span(bench, monitor, kBlockBeats);
+  if (!write_register(bench, MKB_INGRESS_LOOP, loop_dc)) return;
+  run_span(bench, monitor, kBlockBeats);
+  if (!write_register(bench, MKB_INGRESS_LOOP, loop_default)) return;
+  run_span(bench, monitor, kSettleBeats);
+  span = run_span(bench, monitor, kWindowBeats);
+  check_power(bench, span, {kTargetDefault, kTargetDefault}, kPowerTolerance, "shifts restored");
 
   // Gain floor. The gain settles where a²·P_in = T, and P_in is at most
   // 2·128², so for any target of 1 or more the steady gain is above 1/182,

@@ -36,6 +36,9 @@ module mkb_ingress
   localparam int unsigned STAGE_GAIN = 9;
   localparam int unsigned STAGE_OUT = LATENCY - 1;
 
+  // clocks by which the dc leak and the threshold follow the settings register
+  localparam int unsigned SETTING_DELAY = 3;
+
   // taps of the per-beat loss-of-signal flag for the dc and loop updates
   localparam int unsigned WEAK_DC = 4;
   localparam int unsigned WEAK_LOOPS = 14;
@@ -55,6 +58,8 @@ module mkb_ingress
   } mark_t;
 
   ingress_cfg_t cfg_q;
+  logic [3:0] dc_leak_shift_q[SETTING_DELAY];
+  logic [15:0] los_threshold_q[SETTING_DELAY];
   logic accept;
   logic accepted_q;
   tag_t tag_q;
@@ -134,6 +139,25 @@ module mkb_ingress
     end
   end
 
+  // The loop settings enter the gain loops three stages ahead of their
+  // registers. The dc leak and the threshold, used right at their registers,
+  // wait as long, so that every loop setting first acts at the same edge.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int k = 0; k < SETTING_DELAY; k++) begin
+        dc_leak_shift_q[k] <= '0;
+        los_threshold_q[k] <= '0;
+      end
+    end else begin
+      dc_leak_shift_q[0] <= cfg_q.dc_leak_shift;
+      los_threshold_q[0] <= cfg_q.los_threshold;
+      for (int k = 1; k < SETTING_DELAY; k++) begin
+        dc_leak_shift_q[k] <= dc_leak_shift_q[k-1];
+        los_threshold_q[k] <= los_threshold_q[k-1];
+      end
+    end
+  end
+
   // input register
   always_ff @(posedge clk_i) begin
     rail_q[RAIL_XI] <= adc_xi_i;
@@ -174,7 +198,7 @@ module mkb_ingress
         .srst_i      (srst_i),
         .valid_i     (mark_q[STAGE_DC].valid),
         .y_i         (y[r]),
-        .leak_shift_i(cfg_q.dc_leak_shift),
+        .leak_shift_i(dc_leak_shift_q[SETTING_DELAY-1]),
         .freeze_i    (cmd_i.dc_freeze),
         .weak_i      (weak_q[WEAK_DC]),
         .d_o         (d[r])
@@ -227,7 +251,7 @@ module mkb_ingress
       .xq_i       (rail_q[RAIL_XQ]),
       .yi_i       (rail_q[RAIL_YI]),
       .yq_i       (rail_q[RAIL_YQ]),
-      .threshold_i(cfg_q.los_threshold),
+      .threshold_i(los_threshold_q[SETTING_DELAY-1]),
       .status_o   (status_o)
   );
 
@@ -253,5 +277,12 @@ module mkb_ingress
   `MKB_ASSERT_KNOWN(a_meta_known, meta_o, clk_i, rst_ni)
   `MKB_ASSERT_KNOWN(a_sample_known, meta_o.valid ? sample_o : '0, clk_i, rst_ni)
   `MKB_COVER(c_restart_after_gap, meta_o.restart && meta_o.tag != '0, clk_i, rst_ni)
+
+  // settings
+  `MKB_ASSERT_KNOWN(a_delayed_settings_known,
+                    {dc_leak_shift_q[SETTING_DELAY-1], los_threshold_q[SETTING_DELAY-1]}, clk_i, rst_ni)
+  `MKB_COVER(c_leak_change_under_traffic,
+             mark_q[STAGE_DC].valid && dc_leak_shift_q[SETTING_DELAY-1] != dc_leak_shift_q[SETTING_DELAY-2],
+             clk_i, rst_ni)
 
 endmodule

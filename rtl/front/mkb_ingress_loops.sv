@@ -49,6 +49,7 @@ module mkb_ingress_loops
   localparam logic signed [ACC_W+1:0] CROSS_MIN = -(ACC_W + 2)'(33'sh0_8000_0000);
 
   logic        [                  STAGES-1:0]              valid_q;
+  logic        [                         3:0]              agc_step_shift_q  [         2];
 
   // per-sample terms
   logic        [                 SAMPLES-1:0][POWER_W-1:0] power_s2;
@@ -177,8 +178,21 @@ module mkb_ingress_loops
     bal_step_s2 <= bal_step_q;
   end
 
+  // The agc target and the i/q step enter three stages ahead of the loop
+  // registers, the agc step one. Delay the agc step two clocks so that every
+  // setting first acts at the same edge.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      agc_step_shift_q[0] <= '0;
+      agc_step_shift_q[1] <= '0;
+    end else begin
+      agc_step_shift_q[0] <= agc_step_shift_i;
+      agc_step_shift_q[1] <= agc_step_shift_q[0];
+    end
+  end
+
   // agc step, clamped so that the accumulator add stays one word wide
-  assign gain_prod_shifted = gain_prod_q >>> agc_step_shift_i;
+  assign gain_prod_shifted = gain_prod_q >>> agc_step_shift_q[1];
 
   always_ff @(posedge clk_i) begin
     if (gain_prod_shifted > PROD_W'(64'sh1_0000_0000)) begin

@@ -15,10 +15,13 @@ class Cfg:
 
 LATENCY = 14
 HISTORY = 19
+# a loop setting presented in cycle t acts from the edge that ends cycle t + 4
+SETTING_CLOCKS = 4
 
 class Ingress:
     def __init__(self, lanes, cfg):
         self.L = lanes; self.S = 2 * lanes; self.n = int(math.log2(self.S)); self.cfg = cfg
+        self.presented = [cfg] * SETTING_CLOCKS   # settings of the last clocks, oldest first
         self.reset()
         self.out = {}       # cycle -> (valid, restart, stop, tag, samples[2][S] of (re, im))
         self.status = {}    # cycle -> (los, px, py)
@@ -30,9 +33,10 @@ class Ingress:
         self.M = [0] * 4
         self.Cacc = [0, 0]; self.Gacc = [1 << 30] * 2; self.Aacc = [1 << 27] * 2
         self.beats = {}     # accept cycle -> dict
-        self.dc_updates = {}    # edge -> list of (rail, u, weak)
-        self.loop_updates = {}  # edge -> list of (pol, C, B, P, a, weak)
-        self.los_events = {}    # edge -> (px, py)
+        self.dc_updates = {}    # edge -> list of (rail, u, accept cycle)
+        self.loop_updates = {}  # edge -> list of (pol, C, B, P, a, accept cycle)
+        self.los_events = {}    # edge -> (px, py, accept cycle)
+        self.weak = {}          # accept cycle -> below the loss-of-signal threshold
         self.acc_hist = {}
 
     def deskew(self, r, rail, restart):
@@ -85,33 +89,36 @@ class Ingress:
                 Cs = sum(qo if io >= 0 else -qo for io, qo in lane)
                 Bs = sum(abs(io) - abs(qo) for io, qo in lane)
                 Ps = sum(io * io + qo * qo for io, qo in lane)
-                self.loop_updates.setdefault(t - 10 + 19 + n, []).append((p, Cs, Bs, Ps, a, b['weak']))
+                self.loop_updates.setdefault(t - 10 + 19 + n, []).append((p, Cs, Bs, Ps, a, t - 10))
             self.out[t - 10 + LATENCY] = (1, b['restart'], 0, b['tag'], samples)
             del self.beats[t - 10]
-        # updates at the edge ending t
+        # updates at the edge ending t, with the settings presented in cycle t - 4
+        loop = self.presented[0]
         if not srst:
-            for r, u, weak in self.dc_updates.pop(t, []):
-                if not cmd[0] and not weak:
-                    k = self.cfg.dc_leak
-                    self.M[r] = self.M[r] - (self.M[r] >> k) + (u >> k)
-            for p, Cs, Bs, Ps, a, weak in self.loop_updates.pop(t, []):
-                if weak:
-                    continue
-                if not cmd[1]:
-                    s = self.cfg.iq_step
-                    self.Cacc[p] = clamp(self.Cacc[p] + ((Cs << (21 - n)) >> s), -(1 << 31), (1 << 31) - 1)
-                    self.Gacc[p] = clamp(self.Gacc[p] + ((Bs << (21 - n)) >> s), 0, (1 << 32) - 1)
-                if not cmd[2]:
-                    T = self.cfg.agc_target
-                    e = -T if (Ps >> n) > 2 * T else T - (Ps >> n)
-                    self.Aacc[p] = clamp(self.Aacc[p] + ((2 * a * e) >> self.cfg.agc_step), 1 << 17, (1 << 32) - 1)
             ev = self.los_events.pop(t, None)
             if ev is not None:
-                px, py = ev
-                los = 1 if px + py < 2 * self.cfg.los_thr else 0
+                px, py, c = ev
+                los = 1 if px + py < 2 * loop.los_thr else 0
+                self.weak[c] = los
                 self.status_state = (los, px, py)
             else:
                 self.status_state = (1,) + self.status_state[1:]
+            for r, u, c in self.dc_updates.pop(t, []):
+                if not cmd[0] and not self.weak[c]:
+                    k = loop.dc_leak
+                    self.M[r] = self.M[r] - (self.M[r] >> k) + (u >> k)
+            for p, Cs, Bs, Ps, a, c in self.loop_updates.pop(t, []):
+                weak = self.weak[c] if p == 0 else self.weak.pop(c)
+                if weak:
+                    continue
+                if not cmd[1]:
+                    s = loop.iq_step
+                    self.Cacc[p] = clamp(self.Cacc[p] + ((Cs << (21 - n)) >> s), -(1 << 31), (1 << 31) - 1)
+                    self.Gacc[p] = clamp(self.Gacc[p] + ((Bs << (21 - n)) >> s), 0, (1 << 32) - 1)
+                if not cmd[2]:
+                    T = loop.agc_target
+                    e = -T if (Ps >> n) > 2 * T else T - (Ps >> n)
+                    self.Aacc[p] = clamp(self.Aacc[p] + ((2 * a * e) >> loop.agc_step), 1 << 17, (1 << 32) - 1)
         accept = valid and not srst
         if srst:
             out_keep = {k: v for k, v in self.out.items() if k <= t}
@@ -125,16 +132,16 @@ class Ingress:
             y = [self.deskew(r, rails[r], restart) for r in range(4)]
             px = sum(rails[0][j] ** 2 + rails[1][j] ** 2 for j in range(S)) >> n
             py = sum(rails[2][j] ** 2 + rails[3][j] ** 2 for j in range(S)) >> n
-            weak = px + py < 2 * self.cfg.los_thr
-            self.beats[t] = {'y': y, 'restart': restart, 'tag': self.tag, 'weak': weak}
+            self.beats[t] = {'y': y, 'restart': restart, 'tag': self.tag}
             for r in range(4):
                 u = sum(y[r]) << (16 - n)
-                self.dc_updates.setdefault(t + 9 + n, []).append((r, u, weak))
-            self.los_events[t + 3 + n] = (px, py)
+                self.dc_updates.setdefault(t + 9 + n, []).append((r, u, t))
+            self.los_events[t + 3 + n] = (px, py, t)
             self.tag = (self.tag + self.L) & 0xffffffff
         elif self.accepted_prev and not srst:
             self.out[t + LATENCY] = (0, 0, 1, 0, None)
         self.accepted_prev = 1 if accept else 0
+        self.presented = self.presented[1:] + [self.cfg]
 
 
 class Ted:

@@ -74,7 +74,7 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | Target (c), lock within 2^17 symbols from a random polarization rotation, rail skew up to 16 samples with a fraction and offset up to ±1/10 of the symbol rate, 20 seeds per modulation | 40 of 40 in time. From the first ADC beat: QPSK median 36,176 and worst 40,176 symbols, 16-QAM median 40,752 and worst 55,856 (from the first preamble 33,748 and 37,921, and 37,914 and 54,535) | `make test-top-lock-time` |
 | Target (d), slips corrected within two pilot periods, 1,000 slips of both polarizations per run at the SNR of BER 1e-3 with the impairments of target (b) | seed 1: QPSK at 9.80 dB 1,989 of 2,000 slip events (99.5 %), 16-QAM at 16.54 dB 1,997 of 2,000 (99.9 %). Seed 2: 1,994 and 1,994 of 2,000. Limit 99 % | `make test-top-slip-target-qpsk`, `make test-top-slip-target-qam16` |
 | End-to-end BER with every channel impairment | QPSK at 11 dB 4.9e-4 against a limit of 1.42e-3, 16-QAM at 18 dB 5.9e-4 against 1.05e-3. The 16-QAM traffic, backpressure, overflow, reset, gap and all-zero tests also pass on seeds 2 to 4 | `make test-top-qpsk`, `make test-top-qam16` (`SEED=2` to `4`) |
-| Ingress (deskew, DC removal, Gram-Schmidt, AGC, loss of signal), equalizer with its adaptation and singularity guard, frequency-offset unit, CPR (every V(k), V_J, decisions), frame, slip, demapper, gearbox: bit exact against their models at the top level | no differing beat, status word, coefficient load or step in any top-level test but `test-top-ingress-range` (Known issues) | every `make test-top-*` |
+| Ingress (deskew, DC removal, Gram-Schmidt, AGC, loss of signal), equalizer with its adaptation and singularity guard, frequency-offset unit, CPR (every V(k), V_J, decisions), frame, slip, demapper, gearbox: bit exact against their models at the top level | no differing beat, status word, coefficient load or step in any top-level test | every `make test-top-*` |
 | Every V(k) against the finite-window Eq. 2 sum, and bit exact against the model (α 0.25 to 1, L 1 to 32, joint mode at 0, 45, 90, 180°, rewrites under traffic) | 26 of 26 cases pass | `make test-cpr`; at the top level `make test-top-cpr-rewrite` |
 | Joint mode from reset in 16-QAM with Y at 45° (design review case R2) | BER 4.7e-4 against 1.05e-3, every V(k) and V_J bit exact | `make test-top-joint-r2` |
 | DD acquisition after each of the four preamble quadrants, and a slip during DD (design review finding 1) | no bit error in any case, adaptation error power 120 to 130 against a limit of 145 | `make test-top-dd-quadrants` |
@@ -104,7 +104,7 @@ Tests that fail today stay in `make test` and are listed here; the test runner r
 - Timing at 575 MHz by the synthesis layout estimate (`doc/implementation.rst`): every unit meets the clock alone, the adaptation by 17 ps at the large build and the carrier recovery by 5 ps at the small build, except the monitor, which misses by 231 ps at the large build only on a path from its input port that in place starts at a register. The whole block missed by 46 ps at the test build and by 36 ps at the small build in runs that predate the register copies of the carrier recovery and the monitor changes, on paths outside the adaptation (register read port, ingress gain, monitor moments and carrier recovery). The large carrier recovery and the large equalizer were synthesized by part, not whole.
 - `make pnr`, the equivalence check, gate-level simulation and the start from X of the netlist have not been run.
 - `make test-top-builds`: on the small build the top-level QPSK test (BER 4.8e-4) and slip test (24 of 24) pass with every tap bit exact, the equalizer and frequency-offset taps included. On the large build the QPSK test fails: no output beat within 2,178 cycles (2^17 symbols and two superframes) of the first ADC beat, with no frame lock and six equalizer row swaps commanded by swap detection in that time, while every tap up to then is bit exact against its model. The cause is not diagnosed, and the slip test was not reached. The large model took about 25 minutes to compile on an idle machine.
-- ``test-top-ingress-range``: from cycle 10,417 (seed 1), after ``INGRESS_AGC_TARGET`` is written under traffic, the ingress output differs from its model. The unit applies a new AGC target four clocks and a new AGC step shift two clocks after its settings input changes, while the ingress chapter says one clock. Every other top-level test is bit exact from the ADC rails to the LLRs. The timing error detector and its loop are modelled only in Python, in the ingress testbench.
+- The timing error detector and its loop are modelled only in Python, in the ingress testbench, so the top-level tests do not compare them with a model.
 - The ingress testbench's loop-noise jitter on the test build (0.0163 symbol) is within 0.0001 of its derived limit and nearly twice the expected 0.0092, with the testbench's own I/Q step shift of 4. At 16 lanes (`run_ingress.py --lanes 16`, outside CI) it is 0.0305 against 0.0085 and fails; an I/Q step shift of 9 brings it to 0.0060. Built with coverage counting, the testbench drew a different noise sequence and its loop checks moved (0.0514 against the limit of 0.05 it had then), so it stays out of the coverage pass.
 - The timing loop pulls in 300 ppm of clock offset on the test build, 150 ppm on the small build and 30 ppm on the large build (`make ted-pull-in`). Beyond that it slips, and its lock flag drops after every slip.
 - Loss of signal is decided per beat on the mean power of both polarizations, without hysteresis, so an input a few dB above the threshold still flags single beats, and each sends acquisition to LOS. The register file accepts an AGC step shift of 0, below the chapter's stable range, without PSLVERR.
