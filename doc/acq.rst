@@ -97,8 +97,47 @@ Swap and relock
 ---------------
 
 In FRAME a high ``swap_detected`` gives one ``adapt_swap_rows`` pulse and lowers
-``frame_search`` until ``swap_detected`` falls, after which the search starts
-again.
+``frame_search`` for ``SWAP_HOLD`` clocks and until ``swap_detected`` falls,
+after which the search starts again. Until the swapped rows reach the frame
+unit its correlator still sees preambles filtered by the old rows, and it
+would find them swapped again and undo the swap. ``SWAP_HOLD`` is a parameter
+that the top level sets to the longest time from the pulse until the frame
+unit searches a beat filtered by the swapped rows. That is three clocks to the
+adaptation's load of the swapped bank, at most one block to the equalizer's
+next block start, and the latencies of the equalizer (9), the frequency offset unit (7),
+the carrier recovery and the frame unit up to its search.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Block (beats)
+     - Carrier recovery latency
+     - Frame unit to its search
+     - ``SWAP_HOLD`` (clocks)
+     - Superframe (clocks)
+   * - Test
+     - 16
+     - 75
+     - 22
+     - 132
+     - 1,040
+   * - Small
+     - 4
+     - 82
+     - 10
+     - 115
+     - 260
+   * - Large
+     - 1
+     - 90
+     - 7
+     - 117
+     - 65
+
+In the test and small builds the search is back before the next preamble. In
+the large build the hold is longer than a superframe, so the preamble after the
+swap is passed over and the search finds the one after it.
 
 Lock is lost only from LOCKED, in the three ways below. Each gives one
 ``lock_lost`` pulse in the first clock outside LOCKED, and ``locked`` and
@@ -159,7 +198,9 @@ closes in a fixed number of beats, so its cost grows with ``LANES``. The TIMING
 budget is the TED pull-in of its chapter (1,600 beats in the test build, 950
 in the small and large builds) plus one lock window. CMA, RDE and DD take 64
 blocks each, the FOE average settles in one time constant (16,384 symbols),
-and frame lock needs three superframes at most. The default timeouts are
+and frame lock needs three superframes at most, one of them for a row swap.
+In the large build the swap passes over one more preamble (see `Swap and
+relock`_), so frame lock needs four. The default timeouts are
 about twice the budgets, counted in clocks.
 
 .. list-table::
@@ -188,7 +229,7 @@ about twice the budgets, counted in clocks.
    * - FRAME
      - 12,480
      - 12,480
-     - 12,480
+     - 16,640
    * - DD
      - 4,096
      - 4,096
@@ -196,13 +237,13 @@ about twice the budgets, counted in clocks.
    * - Sum
      - 51,648
      - 64,544
-     - 118,336
+     - 122,496
 
 The lock time is counted in symbols from the first valid ADC beat after the
 settings are written to the entry to LOCKED, which includes the search for
 the first preamble. Every sum is under the lock target of 2\ :sup:`17`
 (131,072) symbols. The
-large build has 12,736 symbols of margin, which is the tightest. The default
+large build has 8,576 symbols of margin, which is the tightest. The default
 register values of each build are in the register map chapter.
 
 Assertions
@@ -211,7 +252,8 @@ Assertions
 The unit checks that joint mode is allowed only in LOCKED and never with a
 reseed or row swap, that a reseed is never two clocks long, that loss of
 signal always leads to LOS outside manual mode, that a row swap happens only
-in FRAME, and that a relock enters LOCKED.
+in FRAME and starts the swap hold with the search low, and that a relock
+enters LOCKED.
 
 Test
 ----

@@ -142,9 +142,12 @@ says whether that test exists and what it showed at the last run.
      - At the small build ``test-top-qpsk`` passes (BER 4.8·10\ :sup:`−4`
        against a limit of 1.42·10\ :sup:`−3`, every tap bit exact) and
        ``test-top-slips`` corrects 24 of 24 slips. At the large build
-       ``test-top-qpsk`` fails: no frame lock within 2\ :sup:`17` symbols
-       and two superframes, with six row swaps from swap detection, every
-       tap bit exact up to then. Not yet diagnosed.
+       ``test-top-qpsk`` and ``test-top-slips`` pass on seed 1 (BER
+       5.5·10\ :sup:`−4`, 24 of 24 slips) once acquisition control holds the
+       search for the row swap's latency to the frame unit, which is longer
+       than a superframe there. ``test-top-qam16`` fails at BER
+       3.8·10\ :sup:`−3`. On seeds 3 and 4 QPSK, and on seeds 2 to 4
+       16-QAM, run out of time in acquisition.
    * - 10
      - A gap in adc_valid_i broke the look-ahead recursion and every
        cross-beat window.

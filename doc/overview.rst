@@ -138,3 +138,11 @@ rate.
 A change of the deskew settings while a beat is in the deskew stages has no
 defined result (see the ingress chapter). The ingress comparison fails and
 stops there, because its model cannot follow.
+
+A top-level test prints an event trace when its make target is given
+``TRACE=1``. It lists acquisition state changes, timing lock, swap detection,
+row swaps with the first equalizer beat filtered by the swapped rows, and every
+strong frame search or lock check with its lane and its four match counts,
+each with its clock. ``TRACE=2`` adds the pilot errors at every superframe
+boundary and the error power, FOE step and frequency word every 16 blocks, and
+``TRACE=3`` adds every frame search.

@@ -512,7 +512,7 @@ test, small and large builds.
    * - ``ACQ_TIMEOUT_FRAME``
      - 0x214
      - [19:0] clocks
-     - 6240 / 1560 / 390
+     - 6240 / 1560 / 520
      - no
      - 
    * - ``ACQ_TIMEOUT_DD``

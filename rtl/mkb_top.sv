@@ -158,8 +158,23 @@ module mkb_top
       .acq_status_i       (acq_status)
   );
 
+  // row swap to the frame search
+  // A swapped bank needs longer than a superframe to reach the frame unit's
+  // search at 64 lanes, so acquisition control holds the search off for this
+  // long to avoid judging preambles of the old rows as swapped again.
+  localparam int unsigned SWAP_LOAD_LATENCY = 3;
+  localparam int unsigned BLOCK_BEATS = BLOCK_LEN / LANES;
+  localparam int unsigned EQ_LATENCY = $clog2(POLS * NTAPS + 1) + 4;
+  localparam int unsigned FOE_LATENCY = 7;
+  localparam int unsigned CPR_LATENCY = mkb_cpr_pkg::STAGE_OUT + 1;
+  localparam int unsigned FRAME_SEARCH_STAGE = (LANES + PREAMBLE_LEN - 2) / LANES + 6;
+  localparam int unsigned SWAP_HOLD = SWAP_LOAD_LATENCY + BLOCK_BEATS + EQ_LATENCY + FOE_LATENCY +
+      CPR_LATENCY + FRAME_SEARCH_STAGE;
+
   // acquisition control
-  mkb_acq u_acq (
+  mkb_acq #(
+      .SWAP_HOLD(SWAP_HOLD)
+  ) u_acq (
       .clk_i           (clk_i),
       .rst_ni          (rst_sync_n),
       .srst_i          (srst),

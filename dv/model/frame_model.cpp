@@ -75,14 +75,21 @@ FrameModel::LaneResult FrameModel::evaluate(size_t oldest, int lane, const Frame
   result.swap = xpy.best >= settings.detect_threshold && ypx.best >= settings.detect_threshold && swap_sum > direct_sum;
   result.check = xpx.best >= settings.check_threshold && ypy.best >= settings.check_threshold;
   result.quadrant = {xpx.k, ypy.k};
+  for (int c = 0; c < kCombinations; ++c) result.best[c] = match[c].best;
   return result;
 }
 
 void FrameModel::search_beat(size_t index, const FrameSettings& settings) {
   const SymbolBeat& beat = history_[index];
   int direct_lane = -1;
+  int strongest = -1;
   for (int lane = 0; lane < lanes_; ++lane) {
     const LaneResult result = evaluate(index, lane, settings);
+    const int strength = std::max(result.best[0] + result.best[3], result.best[1] + result.best[2]);
+    if (strength > strongest) {
+      strongest = strength;
+      probe_ = {true, true, lane, beat.meta.tag, result};
+    }
     if (result.swap) {
       state_ = State::swapped;
       return;
@@ -113,6 +120,7 @@ void FrameModel::annotate(FrameOutput& out, int position) const {
 }
 
 FrameOutput FrameModel::step(const FrameInput& input) {
+  probe_.evaluated = false;
   history_.pop_front();
   history_.push_back(input.beat);
 
@@ -181,6 +189,7 @@ FrameOutput FrameModel::step(const FrameInput& input) {
           advance();
           if (!holds_start(position)) break;
           const LaneResult result = evaluate(0, candidate_lane_, settings);
+          probe_ = {true, false, candidate_lane_, beat.meta.tag, result};
           if (!result.direct) {
             search_beat(0, settings);
             break;
@@ -210,6 +219,7 @@ FrameOutput FrameModel::step(const FrameInput& input) {
           if (!holds_start(position)) break;
           out.status.sf_boundary = true;
           const LaneResult result = evaluate(0, candidate_lane_, settings);
+          probe_ = {true, false, candidate_lane_, beat.meta.tag, result};
           if (result.continuous && result.check) {
             out.quadrant_valid = true;
             quadrant_ = result.quadrant;

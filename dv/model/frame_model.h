@@ -66,8 +66,19 @@ class FrameModel {
     bool swap = false;
     bool check = false;
     std::array<int, 2> quadrant{};  // k(X/PX), k(Y/PY)
+    std::array<int, 4> best{};      // X/PX, X/PY, Y/PX, Y/PY
   };
   LaneResult evaluate(size_t oldest, int lane, const FrameSettings& settings) const;
+
+  // the strongest lane of the last evaluation, for the testbench's trace
+  struct Probe {
+    bool evaluated = false;
+    bool search = false;  // a search, not a check at the lock lane
+    int lane = 0;
+    uint32_t tag = 0;     // of the oldest beat in the window
+    LaneResult result;
+  };
+  const Probe& probe() const { return probe_; }
 
  private:
   enum class State { idle, search, confirm, locked, swapped };
@@ -88,6 +99,7 @@ class FrameModel {
   int position_ = 0;
   int misses_ = 0;
   std::array<int, 2> quadrant_{};
+  Probe probe_;
 
   // superframe start at the carrier recovery input
   bool tracking_ = false;

@@ -1,6 +1,8 @@
+#include <algorithm>
 #include <map>
 #include <string>
 
+#include "../model/frame.h"
 #include "../model/frame_model.h"
 #include "../model/slip_model.h"
 #include "check.h"
@@ -145,6 +147,18 @@ extern "C" void mkb_frame_tap(svBit in_reset, unsigned meta_bits, const svBitVec
   input.settings = {static_cast<int>(detect_threshold), static_cast<int>(check_threshold), static_cast<int>(miss_limit)};
   input.search = search;
   const FrameOutput expected = tap.model.step(input);
+  const FrameModel::Probe& probe = tap.model.probe();
+  if (trace_level() > 0 && probe.evaluated) {
+    const auto& best = probe.result.best;
+    const int strength = std::max(best[0] + best[3], best[1] + best[2]);
+    if (!probe.search || strength >= 80 || trace_level() >= 3)
+      trace(tap.cycles, "frame model",
+            format("%s lane %d, beat tag %u (start at tag mod %d = %u), X/PX %d X/PY %d Y/PX %d Y/PY %d, "
+                   "direct %d swap %d check %d",
+                   probe.search ? "search" : "check", probe.lane, probe.tag, kSuperframe,
+                   (probe.tag + static_cast<uint32_t>(probe.lane)) % kSuperframe, best[0], best[1], best[2], best[3],
+                   probe.result.direct, probe.result.swap, probe.result.check));
+  }
 
   const SymbolBeat got = tap_beat(out_meta, out_z, out_decision);
   const std::array<int, 2> quadrant = {static_cast<int>(tap_bits(out_quadrant, 0, 2)),

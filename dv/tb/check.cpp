@@ -10,6 +10,20 @@ Checks& checks() {
   return instance;
 }
 
+namespace {
+
+int trace_setting = 0;
+
+}  // namespace
+
+int trace_level() { return trace_setting; }
+
+void set_trace_level(int level) { trace_setting = level; }
+
+void trace(uint64_t cycle, const std::string& where, const std::string& what) {
+  std::printf("trace cycle %llu %s: %s\n", static_cast<unsigned long long>(cycle), where.c_str(), what.c_str());
+}
+
 std::string format(const char* pattern, ...) {
   va_list args;
   va_start(args, pattern);

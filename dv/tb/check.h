@@ -29,6 +29,11 @@ class Checks {
 
 Checks& checks();
 
+// level of the optional event trace, from +trace=N (0 prints nothing)
+int trace_level();
+void set_trace_level(int level);
+void trace(uint64_t cycle, const std::string& where, const std::string& what);
+
 std::string format(const char* pattern, ...) __attribute__((format(printf, 1, 2)));
 
 }  // namespace mkb

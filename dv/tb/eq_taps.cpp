@@ -161,6 +161,12 @@ class EqTap {
       }
     if (got.valid) ++beats_;
     swaps_ += equalizer_.bank_swap;
+    // the load reaches the output at a block start at least LATENCY + 1 clocks later
+    if (equalizer_.bank_swap && swapped_bank_pending_ && cycles_ > swap_load_cycle_ + 9) {
+      if (trace_level() > 0)
+        trace(cycles_, "eq tap", format("first output beat with the swapped rows, tag %u", got.tag));
+      swapped_bank_pending_ = false;
+    }
     if (what.empty()) return;
     if (differ_ == 0)
       checks().fail(cycles_, "eq tap", format("output beat at tag %u: ", got.tag) + what);
@@ -174,6 +180,14 @@ class EqTap {
       what = format("coef_load %d, model %d", equalizer_.load, adapt_->load());
     } else if (equalizer_.load) {
       ++loads_;
+      // the swapped rows are written one clock after the command is registered
+      // and loaded two clocks later, so earlier loads still hold the old rows
+      if (row_swap_pending_ && cycles_ >= row_swap_cycle_ + 3) {
+        if (trace_level() > 0) trace(cycles_, "eq tap", "load of the swapped rows");
+        row_swap_pending_ = false;
+        swapped_bank_pending_ = true;
+        swap_load_cycle_ = cycles_;
+      }
       for (int filter = 0; filter < 4 && what.empty(); ++filter)
         for (int tap = 0; tap < eq::kNtaps && what.empty(); ++tap) {
           const eq::Cplx& e = adapt_->coef()[filter][tap];
@@ -195,6 +209,11 @@ class EqTap {
     mode_changes_ += now.mode != before.mode;
     reseeds_ += now.reseed && !before.reseed;
     row_swaps_ += now.swap_rows && !before.swap_rows;
+    if (now.swap_rows && !before.swap_rows) {
+      if (trace_level() > 0) trace(cycles_ + 1, "eq tap", "row swap rises at the adaptation");
+      row_swap_pending_ = true;
+      row_swap_cycle_ = cycles_ + 1;
+    }
     bypasses_ += now.bypass && !before.bypass;
     freezes_ += now.freeze && !before.freeze;
   }
@@ -213,6 +232,10 @@ class EqTap {
   bool have_adaptation_ = false;
   bool halves_failed_ = false;
   bool noted_ = false;
+  bool row_swap_pending_ = false;
+  uint64_t row_swap_cycle_ = 0;
+  bool swapped_bank_pending_ = false;
+  uint64_t swap_load_cycle_ = 0;
   uint64_t cycles_ = 0;
   uint64_t beats_ = 0;
   uint64_t differ_ = 0;

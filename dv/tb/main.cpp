@@ -66,6 +66,8 @@ const char* plusarg(int argc, char** argv, const char* name) {
 int main(int argc, char** argv) {
   const char* name = plusarg(argc, argv, "test");
   const char* seed = plusarg(argc, argv, "seed");
+  const char* trace = plusarg(argc, argv, "trace");
+  if (trace) mkb::set_trace_level(std::atoi(trace));
   mkb::RunOptions options;
   options.argc = argc;
   options.argv = argv;
@@ -76,7 +78,7 @@ int main(int argc, char** argv) {
   for (const auto& test : kTests)
     if (name && std::strcmp(name, test.name) == 0) entry = &test;
   if (!entry) {
-    std::printf("usage: %s +test=NAME [+seed=N] [+verilator+rand+reset+2]\ntests:", argv[0]);
+    std::printf("usage: %s +test=NAME [+seed=N] [+trace=LEVEL] [+verilator+rand+reset+2]\ntests:", argv[0]);
     for (const auto& test : kTests) std::printf(" %s", test.name);
     std::printf("\n");
     return 2;

@@ -87,7 +87,7 @@ std::vector<RegisterValue> reset_values() {
       {"ACQ_TIMEOUT_CMA", MKB_ACQ_TIMEOUT_CMA, per_build(2048, 512, 128)},
       {"ACQ_TIMEOUT_FOE", MKB_ACQ_TIMEOUT_FOE, per_build(8192, 2048, 512)},
       {"ACQ_TIMEOUT_RDE", MKB_ACQ_TIMEOUT_RDE, per_build(2048, 512, 128)},
-      {"ACQ_TIMEOUT_FRAME", MKB_ACQ_TIMEOUT_FRAME, per_build(6240, 1560, 390)},
+      {"ACQ_TIMEOUT_FRAME", MKB_ACQ_TIMEOUT_FRAME, per_build(6240, 1560, 520)},
       {"ACQ_TIMEOUT_DD", MKB_ACQ_TIMEOUT_DD, per_build(2048, 512, 128)},
       {"ACQ_CMA_BLOCKS", MKB_ACQ_CMA_BLOCKS, 64},
       {"ACQ_FOE_BLOCKS", MKB_ACQ_FOE_BLOCKS, 256},

@@ -341,8 +341,9 @@ void test_slips(const RunOptions& options) {
     channel.slips.push_back({symbol, rng.bit() ? 1 : -1});
   }
 
+  // counted from the first ADC beat, so the limit adds the settle time before it
   const uint64_t cycles = static_cast<uint64_t>(at.back() + kSpacing - channel.start_symbol) / kLanes + 4 * kFrameCycles;
-  Bench bench(options, channel, cycles + kFrameCycles);
+  Bench bench(options, channel, kSettleCycles + cycles + kFrameCycles);
   std::vector<std::pair<int, int>> window(kSlips, {0, 0});
   bench.score.on_symbol([&](int64_t symbol, int errors) {
     for (int i = 0; i < kSlips; ++i)

@@ -35,13 +35,13 @@ $(TOP_BIN): $(TOP_DEPS)
 	  --top-module mkb_top --Mdir $(TOP_BUILD) -o Vmkb_top -CFLAGS "$(TOP_CFLAGS)" \
 	  -f $(TOP_FILELIST) $(TOP_TAPS) $(abspath $(TOP_CXX))
 
-# every test starts from a random flop state
+# every test starts from a random flop state, TRACE=1 to 3 prints an event trace
 .PHONY: top-build test-top $(addprefix test-top-,$(TOP_TESTS))
 top-build: $(TOP_BIN)
 
 $(addprefix test-top-,$(filter-out target-ber slip-rate,$(TOP_TESTS))): test-top-%: $(TOP_BIN)
 	$(TOP_BIN) $(VERILATOR_RUN_FLAGS) +verilator+seed+$(SEED) +seed=$(SEED) +test=$(subst -,_,$*) \
-	  $(if $(COVERAGE),+verilator+coverage+file+$(TOP_BUILD)/coverage-$*.dat)
+	  $(if $(TRACE),+trace=$(TRACE)) $(if $(COVERAGE),+verilator+coverage+file+$(TOP_BUILD)/coverage-$*.dat)
 
 test-top: $(addprefix test-top-,$(TOP_TESTS))
 

@@ -2,7 +2,9 @@
 
 module mkb_acq
   import mkb_pkg::*;
-(
+#(
+    parameter int unsigned SWAP_HOLD = 3
+) (
     input  logic            clk_i,
     input  logic            rst_ni,
     input  logic            srst_i,
@@ -25,8 +27,11 @@ module mkb_acq
   localparam int unsigned PILOT_COUNT_W = 16;
   localparam int unsigned ERROR_SUM_W = 20;
   localparam int unsigned BIT_ERRORS_W = 3;
-  localparam int unsigned HOLD_W = 2;
-  localparam logic [HOLD_W-1:0] SEARCH_HOLD = 2'd3;
+  localparam int unsigned SEARCH_HOLD_CLOCKS = 3;
+  localparam int unsigned HOLD_MAX = (SWAP_HOLD > SEARCH_HOLD_CLOCKS) ? SWAP_HOLD : SEARCH_HOLD_CLOCKS;
+  localparam int unsigned HOLD_W = $clog2(HOLD_MAX + 1);
+  localparam logic [HOLD_W-1:0] SEARCH_HOLD = HOLD_W'(SEARCH_HOLD_CLOCKS);
+  localparam logic [HOLD_W-1:0] SWAP_SEARCH_HOLD = HOLD_W'(SWAP_HOLD);
 
   acq_state_e state_q;
   acq_state_e state_d;
@@ -183,6 +188,7 @@ module mkb_acq
           end else if (frame_status_i.swap_detected) begin
             swap_d = 1'b1;
             swap_wait_d = 1'b1;
+            hold_d = SWAP_SEARCH_HOLD;
           end else if (frame_status_i.locked) begin
             state_d = dd_used ? ACQ_DD : ACQ_LOCKED;
           end
@@ -315,6 +321,8 @@ module mkb_acq
   `MKB_ASSERT(los_freezes, ingress_status_i.los && !cfg_i.manual |-> state_d == ACQ_LOS, clk_i,
               rst_ni)
   `MKB_ASSERT(swap_in_frame, swap_d |-> state_q == ACQ_FRAME && !cfg_i.manual, clk_i, rst_ni)
+  `MKB_ASSERT(swap_holds_search, swap_q |-> hold_q == SWAP_SEARCH_HOLD && !cmd_o.frame_search, clk_i,
+              rst_ni)
   `MKB_ASSERT(relock_enters_locked, relock_d |-> state_d == ACQ_LOCKED, clk_i, rst_ni)
   `MKB_ASSERT(lock_lost_leaves_locked,
               lock_lost_d |-> state_q == ACQ_LOCKED && state_d != ACQ_LOCKED, clk_i, rst_ni)

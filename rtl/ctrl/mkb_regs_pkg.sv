@@ -241,7 +241,7 @@ package mkb_regs_pkg;
       SET_ACQ_TIMEOUT_CMA: return by_build(32'd2048, 32'd512, 32'd128);
       SET_ACQ_TIMEOUT_FOE: return by_build(32'd8192, 32'd2048, 32'd512);
       SET_ACQ_TIMEOUT_RDE: return by_build(32'd2048, 32'd512, 32'd128);
-      SET_ACQ_TIMEOUT_FRAME: return by_build(32'd6240, 32'd1560, 32'd390);
+      SET_ACQ_TIMEOUT_FRAME: return by_build(32'd6240, 32'd1560, 32'd520);
       SET_ACQ_TIMEOUT_DD: return by_build(32'd2048, 32'd512, 32'd128);
       SET_ACQ_CMA_BLOCKS: return 32'd64;
       SET_ACQ_FOE_BLOCKS: return 32'd256;

@@ -19,7 +19,12 @@ module tb_acq;
   acq_status_t status;
   adapt_status_t adapt_status;
 
-  mkb_acq u_acq (
+  // longer than the swap flag's own fall, as at the top level
+  localparam int unsigned SWAP_HOLD = 40;
+
+  mkb_acq #(
+      .SWAP_HOLD(SWAP_HOLD)
+  ) u_acq (
       .clk_i           (clk),
       .rst_ni          (rst_n),
       .srst_i          (srst),
@@ -262,16 +267,18 @@ module tb_acq;
     expect_state(ACQ_FRAME, "RDE blocks done");
     check(cmd.frame_search && !cmd.locked, "frame search");
 
-    // swap: rows swapped, search lowered until the swap flag clears
+    // swap: rows swapped once, search held off for the hold after the flag clears
     frame_status.swap_detected = 1'b1;
     step(2);
     check(swaps == 1, "rows swapped once");
     check(!cmd.frame_search, "search lowered after a swap");
-    step(3);
-    check(swaps == 1, "one swap per detection");
+    step();
     frame_status.swap_detected = 1'b0;
-    step(2);
-    check(cmd.frame_search, "search raised again");
+    step(SWAP_HOLD - 2);
+    check(swaps == 1, "one swap per detection");
+    check(!cmd.frame_search, "search held for the swap hold");
+    step();
+    check(cmd.frame_search, "search raised after the swap hold");
     expect_state(ACQ_FRAME, "still searching");
 
     // frame lock with no DD stage
