@@ -1,4 +1,4 @@
-lassign $argv build top out_dir threads
+lassign $argv build top out_dir threads stages
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 
 # slow corner cells, macros last
@@ -36,7 +36,12 @@ set_design_rules -same_polarity -no_loops
 set_thread_count [expr {$threads eq "" ? 4 : $threads}]
 read_sdc syn/mkb.sdc
 
-synthesize
+# the stages guide the equivalence check of the layout
+if {$stages eq ""} {
+  synthesize
+} else {
+  synthesize -stages $stages
+}
 report_results > $out_dir/results.txt
 report_checks -path_count 20 > $out_dir/timing.txt
 report_estimate -path_count 4 > $out_dir/estimate.txt

@@ -26,11 +26,12 @@ $(SYNTH_EXE) --run-record $(BUILD_DIR)/elab/$(1).json lint --top $(TOP) \
 @$(PYTHON) -c "$$synth_record_check" $(BUILD_DIR)/elab/$(1).json lint_rules
 endef
 
+# the third argument, if given, is the folder for the stages of synthesis
 define synth_run
 @mkdir -p $(BUILD_DIR)/synth/$(2)-$(1)
 @rm -f $(BUILD_DIR)/synth/$(2)-$(1)/run.json
 $(SYNTH_EXE) --run-record $(BUILD_DIR)/synth/$(2)-$(1)/run.json tools/synth.tcl $(1) $(2) \
-  $(BUILD_DIR)/synth/$(2)-$(1) $(SYNTH_THREADS) 2>&1 | tee $(BUILD_DIR)/synth/$(2)-$(1)/run.log
+  $(BUILD_DIR)/synth/$(2)-$(1) $(SYNTH_THREADS) $(3) 2>&1 | tee $(BUILD_DIR)/synth/$(2)-$(1)/run.log
 @$(PYTHON) -c "$$synth_record_check" $(BUILD_DIR)/synth/$(2)-$(1)/run.json netlist_written
 @cat $(BUILD_DIR)/synth/$(2)-$(1)/results.txt
 endef
@@ -69,3 +70,69 @@ SIM_TESTS := test-gearbox-props-poppy test-top-poppy
 ifeq ($(COVERAGE),)
 test: TESTS += $(SIM_TESTS)
 endif
+
+# layout
+PNR_EXE := laypnr
+EQ_EXE := eqcheck
+PNR_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+PNR_MACROS := fakeram7_256x32 fakeram7_64x256 fakeregfile_64x64
+
+# slow corner cells and the macros, for the reference and the equivalence check
+PNR_EQ_LIBS = $(addprefix $(PNR_LIB_DIR)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+  $(addsuffix .lib,$(PNR_MACROS)))
+
+comma := ,
+empty :=
+space := $(empty) $(empty)
+
+# The equivalence check refuses inputs in its working folder, so they lie in
+# eq/ below the unit's folder, and it runs there. Where the reference holds an
+# unknown value (a read past the end of an array, say), that value is taken
+# as free for the netlist to choose, as it is for synthesis.
+define pnr_eq_job
+input_paths:
+  - ['eq/ref.v', 'eq/ref.v.boxes']
+  - ['eq/net.v', 'eq/ref.v.boxes']
+verilog_design1_top: '@TOP@'
+verilog_design2_top: '@TOP@'
+liberty_files: [$(subst $(space),$(comma)$(space),$(foreach lib,$(PNR_EQ_LIBS),'$(lib)'))]
+mode: replace
+golden_x: @GOLDEN_X@
+coarse_cells: true
+clock: ['clk_i']
+hints: ['eq/stages']
+budget_wall_s: $(PNR_EQ_WALL_S)
+report_json: eq/report.json
+log_file: eq/eqcheck.log
+threads: $(PNR_CORES)
+endef
+export pnr_eq_job
+
+PNR_EQ_WALL_S ?= 3600
+
+# synthesis with the stages that guide the check, the flow from the netlist
+# to the routed design, then the check of the routed netlist against the RTL
+define pnr_run
+$(call synth_run,$(PNR_BUILD),$(1),$(abspath $(BUILD_DIR)/synth/$(1)-$(PNR_BUILD)/stages))
+rm -rf $(PNR_DIR)/$(1)
+mkdir -p $(PNR_DIR)/$(1)/eq
+start=$$(date +%s); status=0; \
+$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+  DESIGN_NAME=$(1) WORK_HOME=$(abspath $(PNR_DIR)/$(1)) OPENROAD_EXE=$$(command -v $(PNR_EXE)) \
+  SYNTH_NETLIST_FILES=$(abspath $(BUILD_DIR)/synth/$(1)-$(PNR_BUILD)/$(1).v) NUM_CORES=$(PNR_CORES) \
+  POST_FINAL_REPORT_TCL=$(abspath tools/pnr_report.tcl) finish > $(PNR_DIR)/$(1)/flow.log 2>&1 || status=$$?; \
+echo "layout $$status $$(( $$(date +%s) - start ))" > $(PNR_DIR)/$(1)/steps.txt; \
+tail -25 $(PNR_DIR)/$(1)/flow.log
+$(SYNTH_EXE) ref --top $(1) $(addprefix --lib ,$(PNR_EQ_LIBS)) -D MKB_ASAP7_MACROS -f rtl/mkb_$(PNR_BUILD).f \
+  -o $(PNR_DIR)/$(1)/eq/ref.v --findings $(PNR_DIR)/$(1)/eq/ref.found > $(PNR_DIR)/$(1)/eq/ref.log 2>&1
+cp $(PNR_DIR)/$(1)/results/asap7/$(1)/base/6_final.v $(PNR_DIR)/$(1)/eq/net.v
+cp -r $(BUILD_DIR)/synth/$(1)-$(PNR_BUILD)/stages $(PNR_DIR)/$(1)/eq/stages
+golden_x=free; grep -q '^\(x\|undriven\|full_case\|parallel_case\) ' $(PNR_DIR)/$(1)/eq/ref.found && golden_x=dont_care; \
+printf '%s\n' "$$pnr_eq_job" | sed "s/@TOP@/$(1)/; s/@GOLDEN_X@/$$golden_x/" > $(PNR_DIR)/$(1)/job.yaml
+cd $(PNR_DIR)/$(1) && start=$$(date +%s) && status=0 && \
+{ $(EQ_EXE) --config job.yaml > eq/run.log 2>&1 || status=$$?; } && \
+echo "eqcheck $$status $$(( $$(date +%s) - start ))" >> steps.txt && tail -1 eq/run.log
+$(PYTHON) tools/pnr_check.py $(PNR_DIR)/$(1)
+endef

@@ -1,0 +1,143 @@
+#!/usr/bin/env python3
+"""Checks the layout of one unit, or prints the results of several."""
+
+import json
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+
+
+class Missing(Exception):
+    pass
+
+
+def read_lines(path, keys):
+    if not path.is_file():
+        raise Missing(f"{path} is missing")
+    values = {}
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if len(words) < 2:
+            raise Missing(f"{path}: line not understood: {line!r}")
+        key = " ".join(words[:-1])
+        if key in values:
+            raise Missing(f"{path}: {key} is given twice")
+        values[key] = words[-1]
+    absent = [key for key in keys if key not in values]
+    if absent:
+        raise Missing(f"{path}: no {', '.join(absent)}")
+    return values
+
+
+def read_metric(path, key):
+    if not path.is_file():
+        raise Missing(f"{path} is missing")
+    metrics = json.loads(path.read_text())
+    if key not in metrics:
+        raise Missing(f"{path}: no {key}")
+    return metrics[key]
+
+
+def number(text, where):
+    try:
+        return float(text)
+    except ValueError:
+        raise Missing(f"{where}: {text!r} is no number") from None
+
+
+def unit_results(folder):
+    unit = folder.name
+    logs = folder / "logs/asap7" / unit / "base"
+    reports = folder / "reports/asap7" / unit / "base"
+
+    steps = folder / "steps.txt"
+    if not steps.is_file():
+        raise Missing(f"{steps} is missing")
+    status = {}
+    for line in steps.read_text().splitlines():
+        step, code, seconds = line.split()
+        status[step] = (int(code), int(seconds))
+    if "layout" not in status or "eqcheck" not in status:
+        raise Missing(f"{steps}: a step is missing")
+
+    slack_keys = [f"{check} {corner}" for corner in CORNERS for check in ("setup", "hold")]
+    signoff = read_lines(reports / "signoff.txt", slack_keys + ["wiring_faults"])
+    slacks = {key: number(signoff[key], reports / "signoff.txt") for key in slack_keys}
+
+    job = folder / "job.yaml"
+    golden_x = re.search(r"^golden_x: (\w+)$", job.read_text(), re.M) if job.is_file() else None
+    if golden_x is None:
+        raise Missing(f"{job}: no golden_x")
+
+    report = logs / "6_report.json"
+    cells = (read_metric(report, "finish__design__instance__count__stdcell")
+             - read_metric(report, "finish__design__instance__count__class:tap_cell")
+             + read_metric(report, "finish__design__instance__count__macros"))
+    return {
+        "unit": unit,
+        "cells": cells,
+        "macros": read_metric(report, "finish__design__instance__count__macros"),
+        "area": read_metric(report, "finish__design__instance__area"),
+        "utilization": read_metric(report, "finish__design__instance__utilization"),
+        "slack": slacks,
+        "wiring_faults": int(number(signoff["wiring_faults"], reports / "signoff.txt")),
+        "drc": read_metric(logs / "5_2_route.json", "detailedroute__route__drc_errors"),
+        "layout_status": status["layout"][0],
+        "layout_s": status["layout"][1],
+        "eqcheck_status": status["eqcheck"][0],
+        "eqcheck_s": status["eqcheck"][1],
+        "golden_x": golden_x.group(1),
+    }
+
+
+def faults(result):
+    found = []
+    if result["layout_status"] != 0:
+        found.append(f"flow exit {result['layout_status']}")
+    for key, slack in result["slack"].items():
+        if slack < 0:
+            found.append(f"{key} slack {slack:+.1f} ps")
+    if result["wiring_faults"] != 0:
+        found.append(f"{result['wiring_faults']} wiring faults")
+    if result["drc"] != 0:
+        found.append(f"{result['drc']} route DRC violations")
+    if result["eqcheck_status"] != 0:
+        found.append(f"equivalence exit {result['eqcheck_status']}")
+    return found
+
+
+def row(result):
+    slack = result["slack"]
+    return (f"{result['unit']:<20} {result['cells']:>7} {result['area']:>9.1f} "
+            f"{100 * result['utilization']:>5.1f} % "
+            + " ".join(f"{slack[f'{check} {corner}']:>+7.1f}"
+                       for corner in CORNERS for check in ("setup", "hold"))
+            + f" {result['drc']:>4} {result['eqcheck_status']:>3} "
+            f"{result['layout_s']:>6} {result['eqcheck_s']:>6}")
+
+
+def main():
+    folders = [Path(arg) for arg in sys.argv[1:]]
+    print("unit                   cells      area  util   setup    hold   setup    hold  drc  eq"
+          "  layout     eq")
+    print("                                  um2           WC      WC      BC      BC"
+          "       exit    s      s")
+    failed = False
+    for folder in folders:
+        try:
+            result = unit_results(folder)
+        except Missing as error:
+            print(f"{folder.name:<20} error: {error}")
+            failed = True
+            continue
+        (folder / "result.json").write_text(json.dumps(result, indent=1) + "\n")
+        found = faults(result)
+        print(row(result) + ("  FAIL: " + "; ".join(found) if found else "  pass"))
+        failed |= bool(found)
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == "__main__":
+    main()
