@@ -23,7 +23,7 @@ VERILATOR_LINT := verilator --lint-only --quiet-stats -Wall -fno-dfg --top-modul
 # differ, so a cast that is the identity at one build is not an error.
 SLANG_LINT := slang -q -Wextra -Werror -Wno-useless-cast --top $(TOP)
 
-.PHONY: all ci check-tools lint elab test coverage synth clean
+.PHONY: all ci check-tools lint elab test coverage synth pnr clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: ci
@@ -89,6 +89,35 @@ synth-cpr-parts: $(addprefix synth-part-,$(CPR_PARTS))
 
 synth-part-%:
 	$(call synth_run,$(SYNTH_BUILD),$*)
+
+# Each unit is synthesized, laid out to the routed design and checked
+# against its RTL at the test build, one unit at a time, outside CI. A unit
+# that fails is reported and the others still run.
+PNR_BUILD ?= test
+PNR_UNITS ?= mkb_acq mkb_slip mkb_gearbox mkb_regs mkb_capture mkb_skid mkb_ted mkb_demap mkb_frame
+
+# Units of over 40,000 cells at the test build run by part. Each part runs
+# alone with its own ports, so the glue of its unit is left out.
+PNR_PARTS ?= mkb_monitor_accum mkb_monitor_phase mkb_serial_divide \
+  mkb_foe_estimator mkb_nco mkb_derotate \
+  mkb_ingress_deskew mkb_farrow mkb_ingress_dc mkb_ingress_gain mkb_ingress_loops mkb_ingress_los \
+  mkb_eq_fir \
+  mkb_eq_adapt_error mkb_eq_adapt_power mkb_eq_adapt_dd mkb_eq_guard \
+  mkb_cpr_alpha_table mkb_cpr_terms mkb_cpr_scan mkb_cpr_recursion mkb_cpr_relative \
+  mkb_cpr_normalize mkb_cpr_hold mkb_cpr_unwrap mkb_cpr_fourth
+PNR_DIR := $(BUILD_DIR)/pnr
+PNR_CORES ?= 4
+
+pnr:
+	@mkdir -p $(PNR_DIR); failed=; \
+	for unit in $(PNR_UNITS) $(PNR_PARTS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || failed="$$failed $$unit"; \
+	done; \
+	$(PYTHON) tools/pnr_check.py $(addprefix $(PNR_DIR)/,$(PNR_UNITS) $(PNR_PARTS)) | tee $(PNR_DIR)/results.txt; \
+	if [ -n "$$failed" ]; then echo "error: failed:$$failed" >&2; exit 1; fi
+
+pnr-%:
+	$(call pnr_run,$*)
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -556,3 +556,525 @@ Whole block at the test and small builds.
    ``mkb_monitor_angles`` (−10 ps). No path of the adaptation is among
    them. These runs predate the register copies of the carrier recovery
    and the changes to the monitor.
+
+Layout
+------
+
+``make pnr`` lays out the design unit by unit at the test build. Each unit
+is synthesized alone, placed and routed by the router under the stock
+OpenROAD flow scripts from the synthesized netlist, and its routed netlist
+is then checked for equivalence with its RTL. The units run one at a time,
+all with the configuration ``syn/config.mk`` and the constraints
+``syn/mkb.sdc``. ``make pnr-UNIT`` runs one unit, and ``PNR_UNITS`` and
+``PNR_PARTS`` set the lists. The tools and their options are given in
+``tools/README.rst``.
+
+Setup
+~~~~~
+
+The layout is timed at two corners, WC (slow cells, 0.63 V, 100 °C) and BC
+(fast cells, 0.77 V, 25 °C), with regular threshold cells at 575 MHz. The
+core is sized for 40 % utilization of the synthesized cells and placed at a
+density of 0.60. The RAM macros are read in every run and are placed with a
+halo of 2 µm. Only ``mkb_capture`` holds macros at the test build.
+
+Every port but the clock has a maximum delay of 30 % and a minimum delay of
+5 % of the period. At the top, ``rst_ni`` reaches only the reset
+synchronizer and is a false path. In a unit it is the synchronized reset,
+so the layout of a unit times it against the recovery and removal checks of
+the registers (``TIME_UNIT_RESET`` in the configuration). Synthesis still
+leaves it untimed, because before the layout buffers the net its fan-out
+would set the slack of the whole unit.
+
+A unit passes when all of the following hold:
+
+- the flow ends without error,
+- the router's wiring check finds no open or dangling wire,
+- the detailed router reports no DRC violation,
+- the worst setup and hold slack at both corners, timed on the extracted
+  wires of the routed design, is zero or more,
+- the equivalence check proves the routed netlist equal to the RTL.
+
+A figure that is missing from the reports fails the unit. Where the
+reference of the RTL holds an unknown value, the equivalence check lets the
+netlist take any value there. In ``mkb_skid`` these come from reads of its
+nine entries by 4-bit pointers, which never pass 8. In ``mkb_regs``,
+``mkb_capture`` and ``mkb_cpr_alpha_table`` they are selects with no arm
+active, which the logic around them never passes on, and these three were
+also proved with unknown values held as in the reference.
+
+Results
+~~~~~~~
+
+Every unit and part below passes. Cells are the instances of the routed
+netlist, macros included and tap and fill cells left out. Area is their
+area in µm², and utilization is that area over the core. Slack is the worst
+of all paths in ps, from ports and the reset included. DRC counts the
+violations left by the detailed router. Time is the wall time of the layout
+and of the equivalence check, on 4 cores of a machine shared with other
+jobs. Synthesis took under 10 seconds for each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area
+     - Utilization
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - DRC
+     - Equivalence
+     - Time, s
+   * - ``mkb_acq``
+     - 931
+     - 114
+     - 51.3 %
+     - +149.1
+     - +49.9
+     - +549.7
+     - +46.6
+     - 0
+     - pass
+     - 38, 2
+   * - ``mkb_slip``
+     - 4,459
+     - 626
+     - 47.5 %
+     - +484.6
+     - +21.0
+     - +875.8
+     - +23.1
+     - 0
+     - pass
+     - 49, 3
+   * - ``mkb_gearbox``
+     - 3,358
+     - 492
+     - 46.5 %
+     - +385.7
+     - +24.9
+     - +548.7
+     - +32.8
+     - 0
+     - pass
+     - 56, 3
+   * - ``mkb_regs``
+     - 8,004
+     - 1,102
+     - 46.5 %
+     - +279.9
+     - +37.3
+     - +499.1
+     - +30.1
+     - 0
+     - pass
+     - 70, 5
+   * - ``mkb_capture``
+     - 2,757
+     - 5,984
+     - 41.4 %
+     - +348.4
+     - +33.6
+     - +752.4
+     - +22.2
+     - 0
+     - pass
+     - 65, 2
+   * - ``mkb_skid``
+     - 8,311
+     - 1,180
+     - 43.8 %
+     - +636.4
+     - +16.3
+     - +912.5
+     - +34.4
+     - 0
+     - pass
+     - 59, 8
+   * - ``mkb_ted``
+     - 15,447
+     - 2,168
+     - 43.6 %
+     - +143.9
+     - +40.7
+     - +765.9
+     - +20.2
+     - 0
+     - pass
+     - 56, 19
+   * - ``mkb_demap``
+     - 20,918
+     - 3,002
+     - 43.6 %
+     - +93.9
+     - +42.5
+     - +698.7
+     - +25.4
+     - 0
+     - pass
+     - 74, 20
+   * - ``mkb_frame``
+     - 29,929
+     - 4,791
+     - 43.2 %
+     - +213.3
+     - +41.7
+     - +639.3
+     - +15.3
+     - 0
+     - pass
+     - 57, 16
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Part
+     - Cells
+     - Area
+     - Utilization
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - DRC
+     - Equivalence
+     - Time, s
+   * - ``mkb_monitor``
+     - ``mkb_monitor_accum``
+     - 3,253
+     - 495
+     - 43.3 %
+     - +87.9
+     - +34.5
+     - +830.0
+     - +24.6
+     - 0
+     - pass
+     - 39, 2
+   * -
+     - ``mkb_monitor_phase``
+     - 33,673
+     - 5,005
+     - 42.0 %
+     - +102.4
+     - +45.0
+     - +698.5
+     - +18.8
+     - 0
+     - pass
+     - 82, 39
+   * -
+     - ``mkb_serial_divide``
+     - 1,058
+     - 145
+     - 46.5 %
+     - +313.0
+     - +38.9
+     - +1014.8
+     - +42.2
+     - 0
+     - pass
+     - 34, 1
+   * - ``mkb_foe``
+     - ``mkb_foe_estimator``
+     - 39,830
+     - 5,708
+     - 42.2 %
+     - +73.1
+     - +49.2
+     - +684.2
+     - +21.7
+     - 0
+     - pass
+     - 87, 18
+   * -
+     - ``mkb_nco``
+     - 2,483
+     - 296
+     - 43.7 %
+     - +287.8
+     - +49.1
+     - +762.3
+     - +26.4
+     - 0
+     - pass
+     - 33, 3
+   * -
+     - ``mkb_derotate``
+     - 11,668
+     - 1,590
+     - 43.7 %
+     - +124.9
+     - +63.2
+     - +699.9
+     - +40.3
+     - 0
+     - pass
+     - 49, 5
+   * - ``mkb_ingress``
+     - ``mkb_ingress_deskew``
+     - 1,565
+     - 205
+     - 45.6 %
+     - +749.4
+     - +45.2
+     - +997.1
+     - +43.6
+     - 0
+     - pass
+     - 27, 0
+   * -
+     - ``mkb_farrow``
+     - 11,438
+     - 1,725
+     - 42.7 %
+     - +125.3
+     - +43.8
+     - +712.8
+     - +17.5
+     - 0
+     - pass
+     - 36, 7
+   * -
+     - ``mkb_ingress_dc``
+     - 1,504
+     - 209
+     - 46.7 %
+     - +159.8
+     - +55.7
+     - +710.7
+     - +33.2
+     - 0
+     - pass
+     - 28, 0
+   * -
+     - ``mkb_ingress_gain``
+     - 13,195
+     - 1,821
+     - 44.0 %
+     - +72.5
+     - +32.0
+     - +679.6
+     - +21.7
+     - 0
+     - pass
+     - 40, 8
+   * -
+     - ``mkb_ingress_loops``
+     - 7,749
+     - 1,163
+     - 42.7 %
+     - +143.3
+     - +42.1
+     - +719.7
+     - +20.6
+     - 0
+     - pass
+     - 32, 4
+   * -
+     - ``mkb_ingress_los``
+     - 4,680
+     - 691
+     - 43.1 %
+     - +582.3
+     - +43.5
+     - +923.8
+     - +23.1
+     - 0
+     - pass
+     - 28, 3
+   * - ``mkb_mimo_eq``
+     - ``mkb_eq_fir``
+     - 37,770
+     - 5,273
+     - 43.6 %
+     - +111.4
+     - +50.5
+     - +699.2
+     - +28.9
+     - 0
+     - pass
+     - 59, 9
+   * - ``mkb_eq_adapt``
+     - ``mkb_eq_adapt_error``
+     - 15,167
+     - 2,146
+     - 44.1 %
+     - +129.5
+     - +42.6
+     - +722.7
+     - +20.1
+     - 0
+     - pass
+     - 44, 9
+   * -
+     - ``mkb_eq_adapt_power``
+     - 4,500
+     - 653
+     - 43.0 %
+     - +89.8
+     - +49.2
+     - +689.1
+     - +20.2
+     - 0
+     - pass
+     - 32, 24
+   * -
+     - ``mkb_eq_adapt_dd``
+     - 39,001
+     - 5,364
+     - 43.7 %
+     - +123.4
+     - +50.6
+     - +949.1
+     - +20.2
+     - 0
+     - pass
+     - 68, 30
+   * -
+     - ``mkb_eq_guard``
+     - 11,341
+     - 1,684
+     - 45.8 %
+     - +139.6
+     - +29.8
+     - +959.2
+     - +19.2
+     - 0
+     - pass
+     - 43, 4
+   * - ``mkb_cpr``
+     - ``mkb_cpr_alpha_table``
+     - 2,063
+     - 296
+     - 46.5 %
+     - +177.7
+     - +50.2
+     - +442.7
+     - +39.8
+     - 0
+     - pass
+     - 35, 15
+   * -
+     - ``mkb_cpr_terms``
+     - 19,600
+     - 2,759
+     - 42.8 %
+     - +93.5
+     - +54.8
+     - +683.9
+     - +26.0
+     - 0
+     - pass
+     - 51, 19
+   * -
+     - ``mkb_cpr_scan``
+     - 9,890
+     - 1,400
+     - 44.6 %
+     - +70.0
+     - +40.6
+     - +675.6
+     - +22.4
+     - 0
+     - pass
+     - 46, 4
+   * -
+     - ``mkb_cpr_recursion``
+     - 11,177
+     - 1,553
+     - 44.7 %
+     - +92.3
+     - +33.8
+     - +685.1
+     - +23.8
+     - 0
+     - pass
+     - 44, 3
+   * -
+     - ``mkb_cpr_relative``
+     - 17,746
+     - 2,564
+     - 42.4 %
+     - +135.1
+     - +45.6
+     - +766.7
+     - +20.1
+     - 0
+     - pass
+     - 50, 11
+   * -
+     - ``mkb_cpr_normalize``
+     - 5,855
+     - 826
+     - 42.5 %
+     - +139.8
+     - +48.3
+     - +773.1
+     - +22.7
+     - 0
+     - pass
+     - 37, 5
+   * -
+     - ``mkb_cpr_hold``
+     - 671
+     - 85
+     - 53.8 %
+     - +984.6
+     - +46.7
+     - +1106.3
+     - +44.0
+     - 0
+     - pass
+     - 27, 1
+   * -
+     - ``mkb_cpr_unwrap``
+     - 186
+     - 29
+     - 49.2 %
+     - +347.6
+     - +56.6
+     - +806.6
+     - +45.7
+     - 0
+     - pass
+     - 23, 1
+   * -
+     - ``mkb_cpr_fourth``
+     - 9,229
+     - 1,230
+     - 42.6 %
+     - +67.5
+     - +52.1
+     - +663.3
+     - +22.0
+     - 0
+     - pass
+     - 32, 5
+
+The units above 40,000 cells at the test build run by part. They are
+``mkb_monitor`` (71,450 cells), ``mkb_foe`` (51,813) and ``mkb_ingress``
+(93,957), and ``mkb_mimo_eq``, ``mkb_eq_adapt`` and ``mkb_cpr``, which
+hold 43,871, 82,962 and 35,904 registers in the whole block. A part runs
+alone, with its ports on the delays of the constraints, so a path from a
+part's input is timed more strictly than in place, and the logic of the
+unit around its parts is not laid out.
+
+The following parts are not laid out:
+
+- ``mkb_eq_adapt_grad`` (421,407 cells) and ``mkb_eq_adapt_update``
+  (220,123 cells). Neither has a smaller build, and their logic lies in
+  the modules themselves.
+- ``mkb_cpr_tentative`` (48,481 cells) and ``mkb_cpr_phasor`` (77,212
+  cells). Of their parts ``mkb_cpr_fourth``, ``mkb_cpr_unwrap``,
+  ``mkb_cpr_normalize`` and ``mkb_cpr_hold`` run above. The CORDIC and the
+  phasor tables take their widths from these parents and do not run alone.
+- ``mkb_eq_delay_line``, whose depth the adaptation sets to 128 against a
+  default of 64.
+- ``mkb_cpr_rotate``, which has neither clock nor registers.
+
+The whole ``make pnr`` took 34 minutes for the 35 units and parts.

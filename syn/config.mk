@@ -1,0 +1,22 @@
+export PLATFORM = asap7
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+export SDC_FILE = $(dir $(DESIGN_CONFIG))mkb.sdc
+
+# a unit's reset comes from the synchronizer and is timed here
+export TIME_UNIT_RESET = 1
+
+# slow and fast corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM macros behind the wrappers
+MACROS := fakeram7_256x32 fakeram7_64x256 fakeregfile_64x64
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60

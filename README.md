@@ -38,7 +38,7 @@ and one clock for everything. The large build handles 64 symbols per clock
 | `rtl/` | RTL, one module per file, and the build file lists `mkb_test.f`, `mkb_small.f`, `mkb_large.f` |
 | `dv/` | Top-level C++ harness and models, unit testbenches, formal harness, float model |
 | `doc/` | Specification in reStructuredText, starting at `doc/interface.rst` and `doc/overview.rst` |
-| `syn/` | Timing constraints |
+| `syn/` | Timing constraints and the layout configuration |
 | `sw/` | C register header |
 | `tools/` | Everything that names the team's synthesis, layout, simulation and equivalence tools (see `tools/README.rst`) |
 
@@ -59,8 +59,8 @@ planted fault of `dv/mutants/mutants.csv` against its test) and `make elab`
 (synthesis elaboration of the three builds, refusing latches, loops, undriven
 and multiply driven nets). `make test` runs the test suite alone.
 `.ci/run` installs what it needs and calls `make ci`, which passed on a
-clean clone in 1,547 s on an 8-core machine. `make synth` and the runs on the
-small and large builds (`make test-top-builds`) run outside CI.
+clean clone in 1,547 s on an 8-core machine. `make synth`, `make pnr` and the
+runs on the small and large builds (`make test-top-builds`) run outside CI.
 
 ## Measured results
 
@@ -92,6 +92,7 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | Coverage of the RTL lines, branches and cover points by the test suite, one exclusion with its reason in `dv/coverage.exclude` | lines 97.6 %, branches 94.6 %, cover points 11 of 11, against 90 % | `make coverage` |
 | Planted faults (deliberate test bugs, `dv/mutants/mutants.csv`) | 30 of 30: 26 killed, m05 and m12 proved equivalent, m11 and m13 waived with their reasons | `make mutants` |
 | Synthesis, timing and area per unit and for the whole block | see `doc/implementation.rst` | `make synth` |
+| Layout of each unit at the test build to the routed design, timed at the slow and fast corners, and the routed netlist proved equal to the RTL | see `doc/implementation.rst` | `make pnr` |
 
 ## Known issues
 
@@ -102,7 +103,7 @@ Tests that fail today stay in `make test` and are listed here; the test runner r
 - ``test-float-monitor``: the same quarter-turn slips in the float model's carrier recovery at 15 dB in 16-QAM (about 20 in 2^17 symbols) put σp² outside tolerance at 2 of 28 checks (1.27e-3 against 1e-3 ± 2.1e-4, and 4.6e-4 against 1e-4 ± 2.4e-5).
 - Target (b) passes, but its float chain model follows the chapters only in its rules and constants (ring limits, step size, half-band seed, ingress power target, preamble and pilot quadrant rules). It takes its sampling instants from the block's own timing loop and its DC, I/Q and power corrections from the whole record, adapts its equalizer in two passes over the record without the update delay, and leaves out the delay of the frequency-offset estimator. It reaches BER 1e-3 at 17.75 dB, 1.2 dB from the erfc curve (16.54 dB).
 - Timing at 575 MHz by the synthesis layout estimate (`doc/implementation.rst`): every unit meets the clock alone, the adaptation by 17 ps at the large build and the carrier recovery by 5 ps at the small build, except the monitor, which misses by 231 ps at the large build only on a path from its input port that in place starts at a register. The whole block missed by 46 ps at the test build and by 36 ps at the small build in runs that predate the register copies of the carrier recovery and the monitor changes, on paths outside the adaptation (register read port, ingress gain, monitor moments and carrier recovery). The large carrier recovery and the large equalizer were synthesized by part, not whole.
-- `make pnr`, the equivalence check, gate-level simulation and the start from X of the netlist have not been run.
+- `make pnr` lays out the units of up to 40,000 cells at the test build whole and the larger ones by part, and every one of them passes. The adaptation's gradient and update (421,407 and 220,123 cells), the carrier recovery's tentative pass and phasor (48,481 and 77,212 cells), the adaptation's delay line and the logic around the parts of each split unit are not laid out (`doc/implementation.rst`). Gate-level simulation and the start from X of the netlist have not been run.
 - `make test-top-builds`: on the small build the top-level QPSK test (BER 4.8e-4) and slip test (24 of 24) pass with every tap bit exact, the equalizer and frequency-offset taps included. On the large build both pass on seed 1 (QPSK BER 5.5e-4 with one row swap, 24 of 24 slips). A row swap needs 117 clocks to reach the frame unit's search at the large build, longer than its 65-clock superframe, and acquisition control holds the search for that time (acquisition chapter, swap and relock). Still failing on the large build, with every tap bit exact: `test-top-qam16` at BER 3.8e-3 against 1.05e-3 on seed 1, QPSK on seeds 3 and 4 and 16-QAM on seeds 2 to 4 at their cycle limits (QPSK passes on seed 2). In those runs TIMING took up to 1,553 clocks against its budget of 1,206, the Y polarization reached the preamble threshold up to five superframes after FRAME was entered, and 16-QAM lost lock once after locking on seeds 2 and 4. The large model takes 25 to 40 minutes to compile.
 - The timing error detector and its loop are modelled only in Python, in the ingress testbench, so the top-level tests do not compare them with a model.
 - The ingress testbench's loop-noise jitter on the test build (0.0163 symbol) is within 0.0001 of its derived limit and nearly twice the expected 0.0092, with the testbench's own I/Q step shift of 4. At 16 lanes (`run_ingress.py --lanes 16`, outside CI) it is 0.0305 against 0.0085 and fails; an I/Q step shift of 9 brings it to 0.0060. Built with coverage counting, the testbench drew a different noise sequence and its loop checks moved (0.0514 against the limit of 0.05 it had then), so it stays out of the coverage pass.
