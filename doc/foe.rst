@@ -323,29 +323,81 @@ These figures were measured in simulation of the RTL, which matched a model
 written from this chapter bit for bit on every clock, including runs with
 gaps, software resets, freeze and override.
 
-Half the pairs in the small and large builds double the variance of the
-average for the same time constant, so the deviation there is expected to
-rise by √2, to about 2.1·10\ :sup:`−4` of the symbol rate. This has not been
-measured. The carrier recovery sees the deviation as an offset that is nearly
-constant over its window, and the mean age of the window's terms,
-(L + 1)/2 symbols at α = 1, turns it into a phase bias of
-2π · 2.1·10\ :sup:`−4` · (L + 1)/2 for one standard deviation. Taken as
-added noise at unit symbol power, its variance is 5.3·10\ :sup:`−5` at
-L = 10 and 4.7·10\ :sup:`−4` at L = 32, against half these with every pair.
-DP-16QAM reaches a BER of 10\ :sup:`−3` at a symbol SNR of 16.5 dB, a noise
-variance of 2.2·10\ :sup:`−2`, where the difference costs about 0.005 dB at
-L = 10 and 0.05 dB at L = 32, within the 0.3 dB of target (b).
+The next table gives the same figures for the current design, from the model
+of this chapter on the channel's symbols under the conditions above, twelve
+runs per point. The symbols pass a filter matched to the pulse shifted by the
+offset, as a converged equalizer passes them, and are rounded to the
+equalizer output's scale. The test-build row agrees with the table above
+within the scatter of twelve runs.
 
-The settling after a restart is limited by the noise of the early average,
-which falls with the number of pairs taken, so in beats it is expected to
-double. From the measured medians that is about 190 beats at 16 lanes and
-100 beats at 64 lanes (3,040 and 6,400 symbols), inside the FOE budget of
-16,384 symbols of the acquisition chapter, which the lock target (c) sums.
-The slowest measured large-build run (151 beats) would take about 300 beats,
-longer than the 256 beats of that budget. The estimator keeps running in the
-later states, so such a run leaves the FOE state with a residual offset
-above 10\ :sup:`−3` of the symbol rate, which the carrier recovery must
-tolerate until the step settles.
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - s
+     - Settling, 16-QAM (beats)
+     - Settling, QPSK (beats)
+     - Deviation, 16-QAM
+     - Deviation, QPSK
+   * - test
+     - 12
+     - 309 (768)
+     - 240.5 (499)
+     - 1.2·10\ :sup:`−4`
+     - 1.3·10\ :sup:`−4`
+   * - small
+     - 10
+     - 228.5 (1,436)
+     - 540.5 (11,827)
+     - 1.9·10\ :sup:`−4`
+     - 3.1·10\ :sup:`−4`
+   * - large
+     - 8
+     - 85 (387)
+     - 163 (2,985)
+     - 1.9·10\ :sup:`−4`
+     - 3.1·10\ :sup:`−4`
+
+Half the pairs in the small and large builds raise the deviation by a factor
+of 1.6 in 16-QAM and 2.4 in QPSK, more than the √2 that half the number of
+independent terms would give. With every pair, the additive noise of a symbol
+turns the terms of its two pairs by opposite angles, and most of it cancels in
+the average. Disjoint pairs lose this cancellation. QPSK loses the most
+because it uses every pair, while in 16-QAM both pairs of a symbol are used
+only when three symbols in a row lie on the rings.
+
+The carrier recovery sees the deviation as an offset that is nearly constant
+over its window, and the mean age of the window's terms, (L + 1)/2 symbols at
+α = 1, turns it into a phase bias of 2π · σ\ :sub:`f` · (L + 1)/2 for a
+deviation σ\ :sub:`f`. Taken as added noise at unit symbol power, the
+16-QAM deviation of 1.9·10\ :sup:`−4` gives a variance of 4.3·10\ :sup:`−5`
+at L = 10 and 3.9·10\ :sup:`−4` at L = 32, against 1.7·10\ :sup:`−5` and
+1.5·10\ :sup:`−4` with every pair. DP-16QAM reaches a BER of 10\ :sup:`−3`
+at a symbol SNR of 16.5 dB, a noise variance of 2.2·10\ :sup:`−2`, where the
+difference costs about 0.005 dB at L = 10 and 0.05 dB at L = 32, within the
+0.3 dB of target (b). The deviation was measured at 20 dB, and the larger
+noise at 16.5 dB raises it.
+
+The FOE budget of the acquisition chapter is 16,384 symbols, which is
+4,096 beats in the test build, 1,024 in the small build and 256 in the large
+build. The slowest settling exceeds it in both wider builds and both
+modulations. In the large build the excess is 131 beats (8,384 symbols) in
+16-QAM and 2,729 beats in QPSK, and in the small build 412 beats in 16-QAM
+and 10,803 beats in QPSK. These runs are not slow to reach the band. Every
+run of every point was within 10\ :sup:`−3` of the symbol rate at the end of
+the budget (the largest error there was 8.5·10\ :sup:`−4`, QPSK in the large
+build), and the runs above left the band afterwards. In QPSK the deviation of
+the wider builds is a third of the band, so the step still leaves it now and
+then after the average has settled. The two slowest QPSK runs of each wider
+build spend 3.0 % and 7.3 % (small) or 3.0 % and 7.5 % (large) of their
+second half outside it.
+
+The FOE state ends on its count of 256 blocks, which in the large build is
+256 clocks of valid beats, and not on the estimate. Its timeout of 512 clocks
+is therefore reached only when the beats stop, and it does not act on a slow
+estimate. The estimator keeps running in the later states, so a step outside
+the band reaches the carrier recovery as a residual offset until the average
+brings it back.
 
 Resources
 ---------
@@ -373,3 +425,28 @@ the tag, the derotated symbols, ``nco_phase`` and ``nco_step`` as well.
 0.01, 0.1 and −0.124 of the symbol rate and the recommended leak, the step
 must settle within 10\ :sup:`−3` of the symbol rate in 3,000 beats in all
 three builds.
+
+``make foe-settling`` produces the second table of `Behaviour`_. It runs
+outside the test suite because it takes about 1.5 minutes, and its limits
+are listed below. The settling and deviation limits fail today in the small
+and large builds as described under `Behaviour`_.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Limit
+   * - Settling, every build
+     - The slowest of the twelve runs within the FOE budget of 16,384 symbols
+       (4,096, 1,024 and 256 beats).
+   * - Deviation
+     - Root mean square of the twelve runs within 32 % of
+       1.5·10\ :sup:`−4` (test build) or 2.1·10\ :sup:`−4` (small and large
+       builds). One run covers about 7.5 independent samples of the average,
+       so twelve runs scatter by 7.5 %, and two such figures differ by 10.6 %
+       rms.
+   * - Settling, test build
+     - The first table's median lies between the 3rd and 10th of the twelve
+       sorted runs (96 % for one distribution), and its worst run is not
+       below the five slowest (98 %).

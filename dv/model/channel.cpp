@@ -13,6 +13,15 @@ std::array<std::array<cplx, kPols>, kPols> rotation_matrix(double angle, double 
   return {{{cplx(c, 0), -std::polar(s, -phase)}, {std::polar(s, phase), cplx(c, 0)}}};
 }
 
+double raised_cosine(double t, double beta) {
+  const double sinc = std::fabs(t) < 1e-9 ? 1.0 : std::sin(M_PI * t) / (M_PI * t);
+  const double edge = 2.0 * beta * t;
+  if (beta > 0.0 && std::fabs(std::fabs(edge) - 1.0) < 1e-9) return M_PI / 4.0 * sinc;
+  return sinc * std::cos(M_PI * beta * t) / (1.0 - edge * edge);
+}
+
+}  // namespace
+
 double root_raised_cosine(double t, double beta) {
   if (std::fabs(t) < 1e-9) return 1.0 - beta + 4.0 * beta / M_PI;
   if (beta > 0.0 && std::fabs(std::fabs(t) - 1.0 / (4.0 * beta)) < 1e-9) {
@@ -24,15 +33,6 @@ double root_raised_cosine(double t, double beta) {
   const double denominator = M_PI * t * (1.0 - 16.0 * beta * beta * t * t);
   return numerator / denominator;
 }
-
-double raised_cosine(double t, double beta) {
-  const double sinc = std::fabs(t) < 1e-9 ? 1.0 : std::sin(M_PI * t) / (M_PI * t);
-  const double edge = 2.0 * beta * t;
-  if (beta > 0.0 && std::fabs(std::fabs(edge) - 1.0) < 1e-9) return M_PI / 4.0 * sinc;
-  return sinc * std::cos(M_PI * beta * t) / (1.0 - edge * edge);
-}
-
-}  // namespace
 
 Channel::Channel(const ChannelConfig& config, Transmitter& transmitter)
     : config_(config),

@@ -41,6 +41,9 @@ struct SymbolSpan {
   double to;
 };
 
+// unit-energy root-raised-cosine pulse, t in symbol periods
+double root_raised_cosine(double t, double beta);
+
 struct ChannelConfig {
   Modulation modulation = Modulation::qam16;
   uint64_t seed = 1;

@@ -81,15 +81,28 @@ test-top-slip-rate: $(TOP_BIN)
 
 # models on their own
 MODEL_TEST := $(TOP_BUILD)/test_models
-MODEL_CXX := $(wildcard dv/model/*.cpp)
+MODEL_CXX := $(filter-out dv/model/test_%,$(wildcard dv/model/*.cpp))
 
-$(MODEL_TEST): $(MODEL_CXX) $(wildcard dv/model/*.h)
+$(MODEL_TEST): dv/model/test_models.cpp $(MODEL_CXX) $(wildcard dv/model/*.h)
 	@mkdir -p $(dir $@)
-	$(CXX) $(TOP_CFLAGS) -Wall -o $@ $(MODEL_CXX)
+	$(CXX) $(TOP_CFLAGS) -Wall -o $@ dv/model/test_models.cpp $(MODEL_CXX)
 
 .PHONY: test-model
 test-model: $(MODEL_TEST)
 	$(MODEL_TEST)
+
+# settling and deviation of the frequency-offset model on the channel's
+# symbols at every build, outside CI
+FOE_SETTLING := $(TOP_BUILD)/test_foe_settling
+FOE_SETTLING_LANES ?= 4 16 64
+
+$(FOE_SETTLING): dv/model/test_foe_settling.cpp $(MODEL_CXX) $(wildcard dv/model/*.h)
+	@mkdir -p $(dir $@)
+	$(CXX) $(TOP_CFLAGS) -Wall -o $@ dv/model/test_foe_settling.cpp $(MODEL_CXX)
+
+.PHONY: foe-settling
+foe-settling: $(FOE_SETTLING)
+	$(FOE_SETTLING) $(FOE_SETTLING_LANES)
 
 # float model
 .PHONY: test-float test-float-monitor float-eq3
