@@ -99,12 +99,16 @@ in the previous clock. The pair of lane 0 is valid only when the beat is
 valid, is not a restart and the beat in the previous clock was valid. The
 pairs of the other lanes are valid whenever the beat is valid.
 
-In the small and large builds only the pairs of lanes 2\ *i* + 1 and 2\ *i*
-of the same beat are formed, ``LANES``/2 per polarization, and each is valid
-whenever the beat is valid. Every symbol still belongs to one pair and is
-tested against the rings, and the derotation still turns every lane. This
-keeps the unit within the multiplier budget (see `Resources`_), and its cost
-in accuracy is given under `Behaviour`_.
+In the small and large builds the pairs form a chain over the first half of
+the beat. Lane *k* + 1 forms a pair with lane *k* for *k* = 0 …
+``LANES``/2 − 1, so there are ``LANES``/2 pairs per polarization over lanes 0
+to ``LANES``/2, and each is valid whenever the beat is valid. Only these
+lanes are tested against the rings, while the derotation still turns every
+lane. Half the pairs keep the unit within the multiplier budget (see
+`Resources`_). Consecutive pairs share a symbol, as they do with every pair,
+so the additive noise of that symbol turns their two terms by opposite angles
+and mostly cancels in the sum. The cost in accuracy is given under
+`Behaviour`_.
 
 In QPSK every valid pair is used. In 16-QAM both symbols of a pair must lie on
 the inner or the outer ring, whose points are at 45 degrees and so behave like
@@ -347,57 +351,45 @@ within the scatter of twelve runs.
      - 1.3·10\ :sup:`−4`
    * - small
      - 10
-     - 228.5 (1,436)
-     - 540.5 (11,827)
-     - 1.9·10\ :sup:`−4`
-     - 3.1·10\ :sup:`−4`
+     - 129.5 (712)
+     - 142 (339)
+     - 1.5·10\ :sup:`−4`
+     - 2.3·10\ :sup:`−4`
    * - large
      - 8
-     - 85 (387)
-     - 163 (2,985)
-     - 1.9·10\ :sup:`−4`
-     - 3.1·10\ :sup:`−4`
+     - 58.5 (73)
+     - 74 (121)
+     - 1.6·10\ :sup:`−4`
+     - 1.7·10\ :sup:`−4`
 
-Half the pairs in the small and large builds raise the deviation by a factor
-of 1.6 in 16-QAM and 2.4 in QPSK, more than the √2 that half the number of
-independent terms would give. With every pair, the additive noise of a symbol
-turns the terms of its two pairs by opposite angles, and most of it cancels in
-the average. Disjoint pairs lose this cancellation. QPSK loses the most
-because it uses every pair, while in 16-QAM both pairs of a symbol are used
-only when three symbols in a row lie on the rings.
+Against the test build, the chain over half the beat raises the deviation by
+a factor of 1.3 in 16-QAM and 1.8 in QPSK at 16 lanes, and 1.4 in both at
+64 lanes. The noise of the two end symbols of a chain does not cancel. In
+QPSK, which uses every pair, it weighs more in the chain of eight pairs at
+16 lanes than in that of 32 pairs at 64 lanes. Disjoint pairs of lanes 2\ *i* + 1 and 2\ *i*, which need as
+many multipliers, lose the cancellation altogether and gave a deviation of
+3.1·10\ :sup:`−4` in QPSK in both builds.
 
 The carrier recovery sees the deviation as an offset that is nearly constant
 over its window, and the mean age of the window's terms, (L + 1)/2 symbols at
 α = 1, turns it into a phase bias of 2π · σ\ :sub:`f` · (L + 1)/2 for a
 deviation σ\ :sub:`f`. Taken as added noise at unit symbol power, the
-16-QAM deviation of 1.9·10\ :sup:`−4` gives a variance of 4.3·10\ :sup:`−5`
-at L = 10 and 3.9·10\ :sup:`−4` at L = 32, against 1.7·10\ :sup:`−5` and
-1.5·10\ :sup:`−4` with every pair. DP-16QAM reaches a BER of 10\ :sup:`−3`
-at a symbol SNR of 16.5 dB, a noise variance of 2.2·10\ :sup:`−2`, where the
-difference costs about 0.005 dB at L = 10 and 0.05 dB at L = 32, within the
-0.3 dB of target (b). The deviation was measured at 20 dB, and the larger
-noise at 16.5 dB raises it.
+16-QAM deviation of 1.6·10\ :sup:`−4` in the large build gives a variance of
+3.2·10\ :sup:`−5` at L = 10 and 2.9·10\ :sup:`−4` at L = 32, against
+1.7·10\ :sup:`−5` and 1.5·10\ :sup:`−4` with every pair. DP-16QAM reaches a
+BER of 10\ :sup:`−3` at a symbol SNR of 16.5 dB, a noise variance of
+2.2·10\ :sup:`−2`, where the difference costs about 0.003 dB at L = 10 and
+0.03 dB at L = 32, within the 0.3 dB of target (b). The deviation was
+measured at 20 dB, and the larger noise at 16.5 dB raises it.
 
 The FOE budget of the acquisition chapter is 16,384 symbols, which is
 4,096 beats in the test build, 1,024 in the small build and 256 in the large
-build. The slowest settling exceeds it in both wider builds and both
-modulations. In the large build the excess is 131 beats (8,384 symbols) in
-16-QAM and 2,729 beats in QPSK, and in the small build 412 beats in 16-QAM
-and 10,803 beats in QPSK. These runs are not slow to reach the band. Every
-run of every point was within 10\ :sup:`−3` of the symbol rate at the end of
-the budget (the largest error there was 8.5·10\ :sup:`−4`, QPSK in the large
-build), and the runs above left the band afterwards. In QPSK the deviation of
-the wider builds is a third of the band, so the step still leaves it now and
-then after the average has settled. The two slowest QPSK runs of each wider
-build spend 3.0 % and 7.3 % (small) or 3.0 % and 7.5 % (large) of their
-second half outside it.
-
-The FOE state ends on its count of 256 blocks, which in the large build is
-256 clocks of valid beats, and not on the estimate. Its timeout of 512 clocks
-is therefore reached only when the beats stop, and it does not act on a slow
-estimate. The estimator keeps running in the later states, so a step outside
-the band reaches the carrier recovery as a residual offset until the average
-brings it back.
+build. The slowest run of every point settles within it. The closest are
+16-QAM in the small build at 712 beats and QPSK in the large build at
+121 beats, and no run left the band in the second half. The FOE state ends
+on its count of 256 blocks and not on the estimate, and the estimator keeps
+running in the later states, so a step outside the band would reach the
+carrier recovery as a residual offset until the average brought it back.
 
 Resources
 ---------
@@ -406,10 +398,11 @@ In the test build each symbol of each polarization uses nine multipliers in
 the estimator (two of 12 × 12 bits for \|r\|², three of 12 × 13 bits for d,
 two for d² and two of at most 16 × 16 bits for d⁴) and four of 12 × 12 bits
 for the derotation, 26 · ``LANES`` = 104 in all. In the small and large builds
-a pair of lanes uses eleven in the estimator (four for \|r\|² and seven for
-its term), so the unit has 19 · ``LANES`` multipliers, 304 and 1,216. The
-lane offsets j · step are multiplications by constants. One CORDIC of 19 stages serves the
-whole unit, and each lane has its own phasor table.
+the estimator forms \|r\|² for ``LANES``/2 + 1 symbols and ``LANES``/2 terms
+of seven multipliers per polarization, so the unit has 17 · ``LANES`` + 4
+multipliers, 276 and 1,092. The lane offsets j · step are multiplications by
+constants. One CORDIC of 19 stages serves the whole unit, and each lane has
+its own phasor table.
 
 Verification
 ------------
@@ -428,8 +421,7 @@ three builds.
 
 ``make foe-settling`` produces the second table of `Behaviour`_. It runs
 outside the test suite because it takes about 1.5 minutes, and its limits
-are listed below. The settling and deviation limits fail today in the small
-and large builds as described under `Behaviour`_.
+are listed below.
 
 .. list-table::
    :header-rows: 1

@@ -80,12 +80,12 @@ Units at the large build
      - +17
      - ``make synth SYNTH_TOP=mkb_eq_adapt``
    * - ``mkb_foe``
-     - 506,229
-     - 72,310
+     - 482,633
+     - 69,941
      - 0
-     - 73,569
-     - −236
-     - +9
+     - 70,044
+     - −278
+     - −136
      - ``make synth SYNTH_TOP=mkb_foe``
    * - ``mkb_frame``
      - 234,954
@@ -173,6 +173,14 @@ and the latest in ``mkb_monitor_accum`` is the sum of squares, with 70 ps to
 spare. The latest path of ``mkb_ted`` is the third level of its eye-contrast
 sum tree, a single tree of ripple-carry adders of 26 bits, with 3 ps to
 spare.
+
+The layout estimate of ``mkb_foe`` misses the clock by 136 ps on a path
+inside one term of the estimator, from the factors of d⁴ to the rounded
+product. ``mkb_foe_term`` is built once for all 64 terms, and in its own
+estimate the same path has 12 ps to spare. The miss appears only when the
+whole unit is timed again with the estimate's wires. The latest path of the
+unit itself, from the step register to the lane offsets of the NCO, has
+9 ps to spare.
 
 The carrier recovery and the MIMO equalizer do not fit whole in the memory
 of a shared machine at this build. The first whole run of the carrier
@@ -344,8 +352,8 @@ system after 27 minutes, out of memory, while other jobs held the rest.
 
 The whole-block runs at the test and small builds include the register
 copies of the adaptation, but predate the register copies of the carrier
-recovery and the changes to ``mkb_monitor_accum`` and
-``mkb_monitor_angles``. The registers of the whole block at the test build
+recovery and the frequency-offset unit and the changes to
+``mkb_monitor_accum`` and ``mkb_monitor_angles``. The registers of the whole block at the test build
 are listed below by unit. The netlist is flat, so other cells cannot be
 given per unit.
 
@@ -413,11 +421,15 @@ described in its chapter.
    * - ``mkb_foe_estimator``
      - The large build had 1,792 multipliers in the unit against the plan's
        1,300.
-     - The small and large builds take only the pairs of lanes 2i + 1 and
-       2i, half the pairs, which leaves 1,216 multipliers at the large build
-       and halves the load on each symbol. The power of every symbol is
-       formed once, outside the terms. The cost in accuracy is given in the
-       frequency-offset chapter.
+     - The small and large builds take half the pairs, chained as (k, k + 1)
+       over the first half of the beat, which leaves 1,092 multipliers at the
+       large build. The power is formed once per symbol of the chain, outside
+       the terms. Most symbols of the chain feed two terms, so the earlier
+       symbol of each pair comes from a second input register that synthesis
+       keeps apart. Each bit of the input register drives at most one squarer,
+       one adder and two registers, and each bit of the copy two adders and one
+       register. The cost in accuracy is given in the frequency-offset
+       chapter.
    * - ``mkb_cpr_relative``
      - ``cfg_i.relative_leak_shift`` drove two variable shifts and the
        three-operand add of the relative-phase average in one stage, with

@@ -24,9 +24,8 @@ FoeOutput idle_output(int lanes) {
 
 }  // namespace
 
-FoeModel::FoeModel(int lanes) : lanes_(lanes), lane_pairs_(lanes > 4), log_lanes2_(0) {
-  const int pairs = lane_pairs_ ? lanes : 2 * lanes;
-  while ((1 << log_lanes2_) < pairs) ++log_lanes2_;
+FoeModel::FoeModel(int lanes) : lanes_(lanes), pairs_(lanes > 4 ? lanes / 2 : lanes), log_lanes2_(0) {
+  while ((1 << log_lanes2_) < 2 * pairs_) ++log_lanes2_;
   reset();
 }
 
@@ -69,7 +68,8 @@ void FoeModel::sum_pairs(Flight& beat, const FoeSettings& settings) {
   if (beat.valid) {
     for (int pol = 0; pol < 2; ++pol) {
       const auto& lanes = beat.symbol[pol];
-      for (int lane = lane_pairs_ ? 1 : 0; lane < lanes_; lane += lane_pairs_ ? 2 : 1) {
+      const int first_lane = pairs_ == lanes_ ? 0 : 1;
+      for (int lane = first_lane; lane < first_lane + pairs_; ++lane) {
         const bool first = lane == 0;
         if (first && (beat.restart || !previous_valid_)) continue;
         const Complex64& before = first ? previous_symbol_[pol] : lanes[lane - 1];

@@ -95,7 +95,7 @@ class FoeModel {
   void soft_reset();
 
   int lanes_;
-  bool lane_pairs_;  // small and large builds: lanes 2i+1 and 2i of one beat only
+  int pairs_;        // per polarization and beat, chained over lanes 0 to LANES/2 in the wider builds
   int log_lanes2_;   // K, log2 of the pairs taken from a beat
   int64_t cycle_ = 0;
 

@@ -76,6 +76,17 @@ module mkb_foe
     end
   end
 
+  // Most symbols of the estimator feed two pairs. The earlier symbol of each
+  // pair comes from a second register, kept apart in synthesis, so that each
+  // input bit still drives few loads.
+  (* keep *) sym_t [POLS-1:0][FOE_PAIRS-1:0] earlier_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int pol = 0; pol < POLS; pol++) begin
+      earlier_q[pol] <= sym_i[pol][FOE_PAIRS-1:0];
+    end
+  end
+
   // offset estimate
   logic estimate_valid;
   logic signed [NCO_W-1:0] estimate;
@@ -87,6 +98,7 @@ module mkb_foe
       .valid_i          (meta_q[0].valid),
       .restart_i        (meta_q[0].restart),
       .sym_i            (sym_q[0]),
+      .earlier_i        (earlier_q),
       .leak_shift_i     (cfg_q.leak_shift),
       .ring_inner_low_i (cfg_q.ring_inner_low),
       .ring_inner_high_i(cfg_q.ring_inner_high),
@@ -140,5 +152,10 @@ module mkb_foe
   `MKB_ASSERT(stop_passes, meta_i.stop |-> ##LATENCY meta_o.stop, clk_i, rst_ni && !srst_i)
   `MKB_ASSERT(tag_passes, meta_i.valid |-> ##LATENCY meta_o.valid && meta_o.tag == $past
                           (meta_i.tag, LATENCY), clk_i, rst_ni && !srst_i)
+
+  for (genvar pol = 0; pol < POLS; pol++) begin : g_check
+    `MKB_ASSERT(earlier_copied, meta_q[0].valid |-> earlier_q[pol] == sym_q[0][pol][FOE_PAIRS-1:0],
+                clk_i, rst_ni)
+  end
 
 endmodule

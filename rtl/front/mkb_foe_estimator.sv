@@ -3,8 +3,9 @@
 module mkb_foe_estimator
   import mkb_pkg::*;
 #(
-    localparam int unsigned PAIR_STEP = (LANES > 4) ? 2 : 1,
-    localparam int unsigned PAIRS = LANES / PAIR_STEP,
+    localparam int unsigned PAIRS = FOE_PAIRS,
+    localparam int unsigned FIRST_LANE = (PAIRS == LANES) ? 0 : 1,
+    localparam int unsigned RING_LANES = FIRST_LANE + PAIRS,
     localparam int unsigned TERMS = POLS * PAIRS,
     localparam int unsigned TREE_LEVELS = $clog2(TERMS),
     localparam int unsigned CORDIC_LATENCY = 19,
@@ -12,20 +13,21 @@ module mkb_foe_estimator
     localparam int unsigned LEAK_W = 4,
     localparam int unsigned THRESHOLD_W = 16
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  logic                          srst_i,
-    input  logic                          valid_i,
-    input  logic                          restart_i,
-    input  sym_beat_t                     sym_i,
-    input  logic        [     LEAK_W-1:0] leak_shift_i,
-    input  logic        [THRESHOLD_W-1:0] ring_inner_low_i,
-    input  logic        [THRESHOLD_W-1:0] ring_inner_high_i,
-    input  logic        [THRESHOLD_W-1:0] ring_outer_low_i,
-    input  logic        [THRESHOLD_W-1:0] ring_outer_high_i,
-    input  modulation_e                   modulation_i,
-    output logic                          estimate_valid_o,
-    output logic signed [      NCO_W-1:0] estimate_o
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  logic                                     srst_i,
+    input  logic                                     valid_i,
+    input  logic                                     restart_i,
+    input  sym_beat_t                                sym_i,
+    input  sym_t        [       POLS-1:0][PAIRS-1:0] earlier_i,
+    input  logic        [     LEAK_W-1:0]            leak_shift_i,
+    input  logic        [THRESHOLD_W-1:0]            ring_inner_low_i,
+    input  logic        [THRESHOLD_W-1:0]            ring_inner_high_i,
+    input  logic        [THRESHOLD_W-1:0]            ring_outer_low_i,
+    input  logic        [THRESHOLD_W-1:0]            ring_outer_high_i,
+    input  modulation_e                              modulation_i,
+    output logic                                     estimate_valid_o,
+    output logic signed [      NCO_W-1:0]            estimate_o
 );
 
   localparam int unsigned TERM_W = 19;
@@ -46,7 +48,7 @@ module mkb_foe_estimator
   typedef logic signed [TERM_W-1:0] term_t;
   typedef logic signed [AVERAGE_W-1:0] average_t;
   typedef logic signed [SQUARE_W-1:0] square_t;
-  typedef logic [LANES-1:0] lane_mask_t;
+  typedef logic [RING_LANES-1:0] lane_mask_t;
   typedef lane_mask_t [POLS-1:0] beat_mask_t;
   typedef logic [PAIRS-1:0] pair_mask_t;
   typedef pair_mask_t [POLS-1:0] pair_beat_mask_t;
@@ -54,19 +56,21 @@ module mkb_foe_estimator
   `MKB_ASSERT_INIT(latency_matches, LATENCY == CONTROL_DELAY + 1 + CORDIC_LATENCY)
   `MKB_ASSERT_INIT(guard_positive, GUARD_W >= 1 && GUARD_W <= 15)
   `MKB_ASSERT_INIT(lanes_power_of_two, TERMS == (1 << TREE_LEVELS))
-  `MKB_ASSERT_INIT(pairs_fill_beat, PAIRS * PAIR_STEP == LANES)
+  `MKB_ASSERT_INIT(pairs_fit_beat, PAIRS == LANES || 2 * PAIRS == LANES)
 
-  // The wider builds take only the pairs of lanes 2i + 1 and 2i, to keep the
-  // multipliers within budget and halve the fan-out of each input symbol.
+  // The wider builds chain the pairs (k, k + 1) over the first half of the
+  // beat, which needs half the multipliers of every pair. Disjoint pairs
+  // would need as few but lose accuracy, because the noise of a symbol shared
+  // by two pairs turns their terms in opposite directions and mostly cancels.
   pair_mask_t pair_valid;
 
-  if (PAIR_STEP == 1) begin : g_across
+  if (FIRST_LANE == 0) begin : g_across
     sym_t [POLS-1:0] last_sym_q;
     logic previous_valid_q;
 
     always_ff @(posedge clk_i) begin
       for (int pol = 0; pol < POLS; pol++) begin
-        last_sym_q[pol] <= sym_i[pol][LANES-1];
+        last_sym_q[pol] <= earlier_i[pol][LANES-1];
       end
     end
 
@@ -90,10 +94,10 @@ module mkb_foe_estimator
   end
 
   // symbol power
-  logic [POWER_W-1:0] power[POLS][LANES];
+  logic [POWER_W-1:0] power[POLS][RING_LANES];
 
   for (genvar pol = 0; pol < POLS; pol++) begin : g_power_pol
-    for (genvar lane = 0; lane < LANES; lane++) begin : g_power_lane
+    for (genvar lane = 0; lane < RING_LANES; lane++) begin : g_power_lane
       square_t square_re_q;
       square_t square_im_q;
       logic [POWER_W-1:0] power_q;
@@ -114,14 +118,14 @@ module mkb_foe_estimator
 
   for (genvar pol = 0; pol < POLS; pol++) begin : g_pol
     for (genvar pair = 0; pair < PAIRS; pair++) begin : g_pair
-      localparam int unsigned LANE = PAIR_STEP * pair + PAIR_STEP - 1;
+      localparam int unsigned LANE = FIRST_LANE + pair;
 
       sym_t previous;
 
       if (LANE == 0) begin : g_first
         assign previous = g_across.last_sym_q[pol];
       end else begin : g_next
-        assign previous = sym_i[pol][LANE-1];
+        assign previous = earlier_i[pol][LANE-1];
       end
 
       mkb_foe_term u_term (
@@ -164,7 +168,7 @@ module mkb_foe_estimator
 
   always_comb begin
     for (int pol = 0; pol < POLS; pol++) begin
-      for (int lane = 0; lane < LANES; lane++) begin
+      for (int lane = 0; lane < RING_LANES; lane++) begin
         ring[pol][lane] = modulation_i == MOD_QPSK ||
             in_range(power[pol][lane], ring_inner_low_i, ring_inner_high_i) ||
             in_range(power[pol][lane], ring_outer_low_i, ring_outer_high_i);
@@ -185,7 +189,7 @@ module mkb_foe_estimator
 
   for (genvar pol = 0; pol < POLS; pol++) begin : g_ring_pol
     for (genvar pair = 0; pair < PAIRS; pair++) begin : g_ring_pair
-      localparam int unsigned LANE = PAIR_STEP * pair + PAIR_STEP - 1;
+      localparam int unsigned LANE = FIRST_LANE + pair;
 
       if (LANE == 0) begin : g_first
         logic last_ring_q;

@@ -18,6 +18,9 @@ package mkb_pkg;
   localparam int unsigned LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
   localparam int unsigned POLS = 2;
 
+  // frequency-offset pairs per polarization and beat
+  localparam int unsigned FOE_PAIRS = (LANES > 4) ? LANES / 2 : LANES;
+
   // widths
   localparam int unsigned ADC_W = 8;
   localparam int unsigned SAMPLE_W = 10;

@@ -87,7 +87,7 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | Slips corrected within two pilot periods, frame and slip units alone, 2e-3 symbol error rate | 467 of 468 | `make test-frame` |
 | Carrier recovery slips, 16-QAM front-end case without skew or offset at 18 dB, block against the float model on the same input symbols | seeds 1 and 2, 1,400 locked superframes: block 37, float model 34, tail probability 0.41 against a limit of 0.01. Seeds 1 to 4, 2,000 superframes: block 52 (0.026 per superframe, 95 % interval 0.019 to 0.034), float model 49 (0.025, 0.018 to 0.032) | `make test-top-slip-rate`; `SLIP_RATE_SEEDS="1 2 3 4" SLIP_RATE_FRAMES=500` for the second |
 | Monitor σn² against the additive noise at the carrier recovery input, 15 and 20 dB, σp² 1e-3 and 1e-4 | QPSK within 1.5 % at every point on seeds 1 to 3 (0.01052 against 0.01057 at 20 dB and 1e-3), 16-QAM within 1.6 % at 20 dB (0.0105 against 0.01051 at 1e-3 on seed 2) and 0.8 % to 2.6 % low at 15 dB on seeds 1 to 3, against a tolerance of about 3 %. Decision errors alone make 16-QAM read 2.5 % low at 15 dB (monitor chapter, Accuracy). The input noise is 4 % to 17 % above the channel's at 20 dB | `make test-top-monitor-qpsk`, `make test-top-monitor-qam16` |
-| Frequency-offset model on the channel's symbols, settling to 1e-3 of the symbol rate and deviation of the step, 16-QAM at 20 dB and QPSK at 12 dB, offsets 0, 0.1 and ±0.124, seeds 1 to 3 (12 runs per point) | settling median (worst) in beats, test 309 (768) and 240.5 (499), small 228.5 (1,436) and 540.5 (11,827), large 85 (387) and 163 (2,985), against FOE budgets of 4,096, 1,024 and 256 beats. Deviation 1.2e-4 and 1.3e-4 (test), 1.9e-4 and 3.1e-4 (small and large) against 1.5e-4 and 2.1e-4 within 32 %. 10 of 16 checks pass | `make foe-settling` (outside CI) |
+| Frequency-offset model on the channel's symbols, settling to 1e-3 of the symbol rate and deviation of the step, 16-QAM at 20 dB and QPSK at 12 dB, offsets 0, 0.1 and ±0.124, seeds 1 to 3 (12 runs per point) | settling median (worst) in beats, test 309 (768) and 240.5 (499), small 129.5 (712) and 142 (339), large 58.5 (73) and 74 (121), against FOE budgets of 4,096, 1,024 and 256 beats. Deviation 1.2e-4 and 1.3e-4 (test), 1.5e-4 and 2.3e-4 (small), 1.6e-4 and 1.7e-4 (large) against 1.5e-4 (test) and 2.1e-4 within 32 %. 16 of 16 checks pass | `make foe-settling` (outside CI) |
 | Residual offset at the top level, frequency-offset unit held at zero, ±3e-4 of the symbol rate | 3.04e-4 and −2.97e-4 (±2.6e-5) | `make test-top-monitor-offset` |
 | Capture under traffic and output stalls, re-armed, and after a software reset in mid-fill (design review finding 8) | 3 of 3 captures equal to the carrier recovery tap in all 4,096 symbols, PSLVERR on each read during a fill | `make test-top-capture` |
 | Gearbox and skid: order, no loss or duplication, tlast, progress | proved by k-induction at 4 lanes | `make formal` |
@@ -104,14 +104,13 @@ Tests that fail today stay in `make test` and are listed here; the test runner r
 - ``test-top-monitor-qam16``: in 16-QAM at 15 dB the carrier recovery slips by quarter turns, which adds to the lag-257 phase increments, so σp² reads 1.31e-3 to 1.33e-3 against 1e-3 (2.6e-4 to 4.1e-4 against 1e-4) on seeds 1 to 3, and the residual-offset estimate is off by 1/64 cycle per symbol at one or both of the 15 dB points of each seed. The implied L and α are within one table step of the closed forms at every point, and σn² is within its tolerance at every point of seeds 1 to 3.
 - ``test-float-monitor``: the same quarter-turn slips in the float model's carrier recovery at 15 dB in 16-QAM (about 20 in 2^17 symbols) put σp² outside tolerance at 2 of 28 checks (1.27e-3 against 1e-3 ± 2.1e-4, and 4.6e-4 against 1e-4 ± 2.4e-5).
 - Target (b) passes, but its float chain model follows the chapters only in its rules and constants (ring limits, step size, half-band seed, ingress power target, preamble and pilot quadrant rules). It takes its sampling instants from the block's own timing loop and its DC, I/Q and power corrections from the whole record, adapts its equalizer in two passes over the record without the update delay, and leaves out the delay of the frequency-offset estimator. It reaches BER 1e-3 at 17.75 dB, 1.2 dB from the erfc curve (16.54 dB).
-- Timing at 575 MHz by the synthesis layout estimate (`doc/implementation.rst`): every unit meets the clock alone, the adaptation by 17 ps at the large build and the carrier recovery by 5 ps at the small build, except the monitor, which misses by 231 ps at the large build only on a path from its input port that in place starts at a register. The whole block missed by 46 ps at the test build and by 36 ps at the small build in runs that predate the register copies of the carrier recovery and the monitor changes, on paths outside the adaptation (register read port, ingress gain, monitor moments and carrier recovery). The large carrier recovery and the large equalizer were synthesized by part, not whole.
+- Timing at 575 MHz by the synthesis layout estimate (`doc/implementation.rst`): every unit meets the clock alone, the adaptation by 17 ps at the large build and the carrier recovery by 5 ps at the small build, except two. The frequency-offset unit misses by 136 ps at the large build on the d⁴ product of its estimator terms since the estimator takes chained pairs. The monitor misses by 231 ps at the large build only on a path from its input port that in place starts at a register. The whole block missed by 46 ps at the test build and by 36 ps at the small build in runs that predate the register copies of the carrier recovery and the monitor changes, on paths outside the adaptation (register read port, ingress gain, monitor moments and carrier recovery). The large carrier recovery and the large equalizer were synthesized by part, not whole.
 - `make pnr` lays out the units of up to 40,000 cells at the test build whole and the larger ones by part, and every one of them passes. The adaptation's gradient and update (421,407 and 220,123 cells), the carrier recovery's tentative pass and phasor (48,481 and 77,212 cells), the adaptation's delay line and the logic around the parts of each split unit are not laid out (`doc/implementation.rst`). Gate-level simulation and the start from X of the netlist have not been run.
 - `make test-top-builds`: on the small build the top-level QPSK test (BER 4.8e-4) and slip test (24 of 24) pass with every tap bit exact, the equalizer and frequency-offset taps included. On the large build both pass on seed 1 (QPSK BER 5.5e-4 with one row swap, 24 of 24 slips). A row swap needs 117 clocks to reach the frame unit's search at the large build, longer than its 65-clock superframe, and acquisition control holds the search for that time (acquisition chapter, swap and relock). Still failing on the large build, with every tap bit exact: `test-top-qam16` at BER 3.8e-3 against 1.05e-3 on seed 1, QPSK on seeds 3 and 4 and 16-QAM on seeds 2 to 4 at their cycle limits (QPSK passes on seed 2). In those runs TIMING took up to 1,553 clocks against its budget of 1,206, the Y polarization reached the preamble threshold up to five superframes after FRAME was entered, and 16-QAM lost lock once after locking on seeds 2 and 4. The large model takes 25 to 40 minutes to compile.
 - The timing error detector and its loop are modelled only in Python, in the ingress testbench, so the top-level tests do not compare them with a model.
 - The ingress testbench's loop-noise jitter on the test build (0.0163 symbol) is within 0.0001 of its derived limit and nearly twice the expected 0.0092, with the testbench's own I/Q step shift of 4. At 16 lanes (`run_ingress.py --lanes 16`, outside CI) it is 0.0305 against 0.0085 and fails; an I/Q step shift of 9 brings it to 0.0060. Built with coverage counting, the testbench drew a different noise sequence and its loop checks moved (0.0514 against the limit of 0.05 it had then), so it stays out of the coverage pass.
 - The timing loop pulls in 300 ppm of clock offset on the test build, 150 ppm on the small build and 30 ppm on the large build (`make ted-pull-in`). Beyond that it slips, and its lock flag drops after every slip.
 - Loss of signal is decided per beat on the mean power of both polarizations, without hysteresis, so an input a few dB above the threshold still flags single beats, and each sends acquisition to LOS. The register file accepts an AGC step shift of 0, below the chapter's stable range, without PSLVERR.
-- ``foe-settling`` (outside CI): the frequency-offset estimator of the small and large builds uses half the lane pairs, and its step deviates by 3.1e-4 of the symbol rate in QPSK at 12 dB against the 2.1e-4 the chapter expected (16-QAM at 20 dB meets it at 1.9e-4). The slowest run of each point exceeds the FOE budget at both builds (large: 387 beats in 16-QAM and 2,985 in QPSK against 256). Every run was within 1e-3 of the symbol rate at the budget's end, and the late runs left the band afterwards. The FOE state ends on its block count, so its timeout does not act on a slow estimate (frequency-offset chapter, Behaviour).
 - Multipliers in the carrier recovery are above the plan's estimate, about 39 per lane and polarization against 30.
 - The adaptation delay line still bounds the carrier recovery latency at 105 clocks. It keeps only the gradient's samples, 58 register-file macros at the large build.
 - The monitor publishes phase results of an earlier window when the window is shorter than 512 beats.
