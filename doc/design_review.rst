@@ -106,8 +106,9 @@ says whether that test exists and what it showed at the last run.
      - Each unit of the large build was synthesized. By the layout
        estimate the ingress (DC mean) meets the clock by 7 ps, the
        frequency-offset unit by 9 ps and the equalizer adaptation by 17 ps.
-       The whole test and small builds miss it by 46 ps and 36 ps on paths
-       outside these loops (see the implementation chapter).
+       The whole test and small builds miss it by 49 ps and 42 ps, on the
+       step-size products ahead of the adaptation loop and on paths outside
+       these loops (see the implementation chapter).
    * - 7
      - The skid buffer and the packing register exceed the 4,096-bit macro
        rule but need one-cycle push and pop and writes at any offset.

@@ -161,7 +161,10 @@ Units at the large build
      - see below
 
 Every unit runs with ``SYNTH_BUILD=large``. ``mkb_rst_sync`` (two registers)
-is left out.
+is left out. The rows of ``mkb_regs`` and ``mkb_monitor``, and the small
+build of ``mkb_cpr`` among the other builds below, were made before the
+changes to ``mkb_regs``, ``mkb_cpr`` and ``mkb_monitor_moment`` at the end
+of the table of changes, and have not been repeated since.
 
 The worst slack of ``mkb_monitor`` by the layout estimate is that of a path
 from the input port ``cpr_z_i`` to the products of ``mkb_monitor_angles``
@@ -293,20 +296,20 @@ Whole block
      - Slack, layout estimate
      - Target
    * - test
-     - 1,493,660
-     - 223,567
+     - 1,489,725
+     - 223,992
      - 34
-     - 231,771
-     - −407
-     - −46
+     - 231,783
+     - −364
+     - −49
      - ``make synth SYNTH_BUILD=test``
    * - small
-     - 3,631,804
-     - 545,052
+     - 3,633,905
+     - 546,982
      - 83
-     - 563,492
-     - −391
-     - −36
+     - 563,531
+     - −363
+     - −42
      - ``make synth SYNTH_BUILD=small``
 
 Other builds of single units
@@ -346,16 +349,15 @@ On a machine shared with other jobs, with three threads, a run took 1 to
 equalizer adaptation, 17 minutes for the ingress and 2 to 4 minutes for the
 carrier recovery at the small build. The parts of the carrier recovery at
 the large build took 1 second to 7 minutes each, and the whole block took
-6 minutes at the test build and 7 minutes at the small build, with a
-peak of 9.8 GB. A first run of the whole small build was ended by the
-system after 27 minutes, out of memory, while other jobs held the rest.
+3 to 9 minutes at the test build, with a peak of 5.4 GB, and 16 minutes at
+the small build, with a peak of 9.7 GB. A first run of the whole small
+build was ended by the system after 27 minutes, out of memory, while other
+jobs held the rest.
 
-The whole-block runs at the test and small builds include the register
-copies of the adaptation, but predate the register copies of the carrier
-recovery and the frequency-offset unit and the changes to
-``mkb_monitor_accum`` and ``mkb_monitor_angles``. The registers of the whole block at the test build
-are listed below by unit. The netlist is flat, so other cells cannot be
-given per unit.
+The whole-block runs at the test and small builds predate the chained pairs
+of the frequency-offset estimator and its copy of the input register. The
+registers of the whole block at the test build are listed below by unit.
+The netlist is flat, so other cells cannot be given per unit.
 
 .. list-table::
    :header-rows: 1
@@ -363,19 +365,19 @@ given per unit.
    * - Unit
      - Registers
    * - ``u_eq_adapt``
-     - 88,508
+     - 88,418
    * - ``u_mimo_eq``
      - 43,880
    * - ``u_cpr``
-     - 36,021
+     - 36,833
    * - ``u_ingress``
-     - 16,475
+     - 16,463
    * - ``u_monitor``
-     - 15,570
+     - 15,296
    * - ``u_frame``
-     - 7,414
+     - 7,413
    * - ``u_foe``
-     - 6,405
+     - 6,389
    * - ``u_demap``
      - 2,308
    * - ``u_skid``
@@ -391,7 +393,7 @@ given per unit.
    * - ``u_capture``
      - 156
    * - ``u_acq``
-     - 86
+     - 92
    * - ``u_rst_sync``
      - 2
 
@@ -520,6 +522,30 @@ described in its chapter.
      - The error is registered in one copy per input polarization and group
        of four taps, each marked ``keep``, so that a bit feeds at most eight
        multipliers. The error power reads the first copy.
+   * - ``mkb_regs``
+     - The read value of a request was formed by a chain of selects, one for
+       each setting and counter, behind the case of the fixed addresses. The
+       path from ``paddr_i`` to the read data register missed the clock by
+       51 ps in the whole block at the test build.
+     - The address selects are one-hot, so the fixed registers, the settings
+       and the counters are each selected by an AND-OR of their words, and
+       the three words are ORed. The legality check of a write is ORed in the
+       same way. The APB timing is unchanged.
+   * - ``mkb_cpr``
+     - The last register of the flag delay held the valid flag that zeroes
+       every output word of an invalid beat. The path from it through the
+       gates to the products of ``mkb_monitor_angles`` missed the clock by
+       12 ps in the whole block at the test build.
+     - The gates of each lane read their own copy of the last stage of the
+       flag, marked ``keep``, loaded in the same clock as the flag.
+   * - ``mkb_monitor_moment``
+     - The sum of squares added each square into its low 32 bits in one
+       33-bit add, which missed the clock by 29 ps in the whole block at the
+       test build.
+     - The low 32 bits are kept in two parts of 16 bits. Each part takes the
+       carry of the part below one cycle later, and the carries still in
+       flight are added to the upper parts at the output, so the sums that
+       are read are unchanged.
 
 The early selection of α\ :sup:`j` and of the weights of the terms is
 safe because a table bank is never written while a beat that uses it is in
@@ -532,7 +558,10 @@ RTL in simulation at 4 and 64 lanes. The detector matched on every cycle,
 and the term matched one clock later on every input, saturated ones
 included. The top-level monitor tests print the same figures before and
 after the change to ``mkb_monitor_accum``, and its unit testbench checks
-both window sums exactly over symbols drawn across their whole range.
+both window sums exactly over symbols drawn across their whole range. The changes to ``mkb_regs`` and ``mkb_monitor_moment`` were checked
+against the previous RTL in simulation, the first on random APB requests and
+status inputs over 400,000 cycles, the second on random samples and windows
+over 4 million cycles. No output differed on any cycle.
 
 Storage
 -------
@@ -554,20 +583,31 @@ The paths below still miss the clock by the layout estimate. The worst
 slack by ideal clocks is negative in most units, from nets of high fan-out
 before buffering, and is not listed.
 
-Whole block at the test and small builds.
-   The whole block misses by 46 ps at the test build and by 36 ps at the
-   small build. Both latest paths come from the timing of the whole netlist
-   that synthesis repeats with longer wires and less repair. At the test
-   build it runs from the port ``paddr_i`` to the read data register of
-   ``mkb_regs``, and at the small build through the gain products of
-   ``mkb_ingress_gain``. Of the paths that the layout estimate lists, the
-   latest run at the test build through the low word of
-   ``mkb_monitor_moment`` and into the fourth powers of
-   ``mkb_cpr_tentative`` (−26 ps), and at the small build from the phasor
-   control of the carrier recovery to the rotations of
-   ``mkb_monitor_angles`` (−10 ps). No path of the adaptation is among
-   them. These runs predate the register copies of the carrier recovery
-   and the changes to the monitor.
+Whole block at the test build.
+   The whole block misses by 49 ps (``make synth SYNTH_BUILD=test``). The
+   latest path comes from the timing of the whole netlist that synthesis
+   repeats with longer wires and less repair. It runs from a copy of the
+   step size in ``mkb_eq_adapt_update`` to its high product with the
+   gradient, and the layout estimate shows the same path 14 ps late. The
+   only other path that the estimate shows late is a level of the gradient
+   sum tree of ``mkb_eq_adapt_grad`` (−6 ps). A copy of the step size for
+   each of the two parts of a tap halves the load on each bit, but left the
+   figure of the whole unchanged at −35 ps in a run without the change to
+   ``mkb_monitor_moment``, and it is not part of the design.
+
+Whole block at the small build.
+   The whole block misses by 42 ps (``make synth SYNTH_BUILD=small``). By
+   the timing of the whole, the latest path runs from a copy of the
+   quadrature gain in ``mkb_ingress_gain`` to its products. The layout
+   estimate shows the low error sum of ``mkb_monitor_accum`` 15 ps late and
+   a CORDIC stage of ``mkb_cpr_tentative`` 8 ps late.
+
+Copies of the sign of y in ``mkb_cordic``, marked ``keep``, were tried for
+the CORDIC stages of ``mkb_monitor_angles``. With them synthesis built the
+whole test build flat, in place of building its repeated modules once, and
+the integrator of ``mkb_ted_loop`` then missed by 246 ps. The CORDIC is
+therefore unchanged. In the whole block at the test build the CORDIC
+stages of ``mkb_monitor_angles`` meet the clock by 5 ps.
 
 Layout
 ------
@@ -618,7 +658,8 @@ also proved with unknown values held as in the reference.
 Results
 ~~~~~~~
 
-Every unit and part below passes. Cells are the instances of the routed
+Every unit and part below passes. The layout of ``mkb_regs`` predates the
+change to its read select. Cells are the instances of the routed
 netlist, macros included and tap and fill cells left out. Area is their
 area in µm², and utilization is that area over the core. Slack is the worst
 of all paths in ps, from ports and the reset included. DRC counts the

@@ -384,7 +384,9 @@ reported.
 
 A phase unit sees a beat 22 cycles after it enters, four for the products,
 17 for the CORDIC and one for the differences, and its sums are complete two
-cycles after the window's last beat. It then works through the four mean
+cycles after the window's last beat. Each sum of squares is kept in parts of
+16, 16 and 12 bits, and each part takes the carry of the part below one
+cycle later. The carries still in flight are added when the sum is read. It then works through the four mean
 squares (26 cycles each), the σ\ :sub:`p`\ ² and ``phase_var`` scalings (26
 cycles each), the ratio division and the L search (up to 32 cycles). A window
 that closes while its unit is busy is skipped by that unit. The whole phase sequence

@@ -416,17 +416,43 @@ module mkb_cpr
       .data_o (flags_tap)
   );
 
+  meta_flags_t flags_last;
+
   mkb_cpr_delay #(
       .WIDTH($bits(meta_flags_t)),
-      .DEPTH(STAGE_OUT - STAGE_NORMALIZE),
+      .DEPTH(STAGE_OUT - STAGE_NORMALIZE - 1),
       .RESET(1'b1)
   ) u_flags_out (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .clear_i(srst_i),
       .data_i (flags_tap),
-      .data_o (flags_out)
+      .data_o (flags_last)
   );
+
+  // The valid flag zeroes every output word of an invalid beat. The gates of
+  // each lane read a copy of its last stage, kept apart by keep, so that one
+  // register does not drive the gates of the whole beat.
+  (* keep *) logic [LANES-1:0] lane_valid_q[POLS];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flags_out <= '0;
+      for (int pol = 0; pol < POLS; pol++) begin
+        lane_valid_q[pol] <= '0;
+      end
+    end else if (srst_i) begin
+      flags_out <= '0;
+      for (int pol = 0; pol < POLS; pol++) begin
+        lane_valid_q[pol] <= '0;
+      end
+    end else begin
+      flags_out <= flags_last;
+      for (int pol = 0; pol < POLS; pol++) begin
+        lane_valid_q[pol] <= {LANES{flags_last.valid}};
+      end
+    end
+  end
 
   always_comb begin
     meta_o = meta_out;
@@ -436,10 +462,16 @@ module mkb_cpr
   end
 
   // outputs of invalid beats are zero
-  assign z_o = flags_out.valid ? z : '0;
-  assign decision_o = flags_out.valid ? decision : '0;
-  assign tentative_o = flags_out.valid ? tentative_out : '0;
-  assign phasor_o = flags_out.valid ? phasor : '0;
+  always_comb begin
+    for (int pol = 0; pol < POLS; pol++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        z_o[pol][lane] = lane_valid_q[pol][lane] ? z[pol][lane] : '0;
+        decision_o[pol][lane] = lane_valid_q[pol][lane] ? decision[pol][lane] : '0;
+        tentative_o[pol][lane] = lane_valid_q[pol][lane] ? tentative_out[pol][lane] : '0;
+        phasor_o[pol][lane] = lane_valid_q[pol][lane] ? phasor[pol][lane] : '0;
+      end
+    end
+  end
 
   // status
   logic joint_active_q;
@@ -498,6 +530,9 @@ module mkb_cpr
   `MKB_ASSERT(outputs_known, meta_o.valid |-> !$isunknown({z_o, decision_o, phasor_o}), clk_i,
               rst_ni)
   `MKB_ASSERT(join_copies_equal, ctrl_join_q[1] == ctrl_join_q[0], clk_i, rst_ni)
+  for (genvar pol = 0; pol < POLS; pol++) begin : g_valid_copy
+    `MKB_ASSERT(valid_copies_equal, lane_valid_q[pol] == {LANES{flags_out.valid}}, clk_i, rst_ni)
+  end
   `MKB_ASSERT(sym_copies_equal, sym_square_q === sym_q && sym_cross_q === sym_q, clk_i, rst_ni)
   `MKB_ASSERT(restart_after_gap, meta_i.valid && !valid_previous_q |-> restart_in, clk_i, rst_ni)
 

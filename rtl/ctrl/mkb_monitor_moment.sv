@@ -15,8 +15,8 @@ module mkb_monitor_moment #(
     output logic        [SQUARE_W-1:0] square_sum_o
 );
 
-  localparam int unsigned LOW_W = 32;
-  localparam int unsigned HIGH_W = SQUARE_W - LOW_W;
+  localparam int unsigned HALF_W = 16;
+  localparam int unsigned HIGH_W = SQUARE_W - 2 * HALF_W;
   localparam int unsigned PRODUCT_W = 2 * MOMENT_W - 1;
 
   // square
@@ -43,43 +43,62 @@ module mkb_monitor_moment #(
     square_q <= PRODUCT_W'(sample_i * sample_i);
   end
 
-  // sums, the square sum carries into its high part one cycle later
+  // Sums. The square sum is kept in three parts, and each part takes the
+  // carry of the part below one cycle later, so that the running sums need
+  // no adder wider than 17 bits. The carries still in flight are added back
+  // at the output.
   logic signed [SUM_W-1:0] sum_q;
-  logic [LOW_W-1:0] low_q;
-  logic carry_q;
+  logic [HALF_W-1:0] low_q;
+  logic carry_low_q;
+  logic [HALF_W-1:0] middle_q;
+  logic carry_middle_q;
   logic [HIGH_W-1:0] high_q;
+  logic [PRODUCT_W-HALF_W-1:0] square_upper;
+
+  assign square_upper = valid_q ? square_q[PRODUCT_W-1:HALF_W] : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sum_q   <= '0;
-      low_q   <= '0;
-      carry_q <= 1'b0;
-      high_q  <= '0;
+      sum_q          <= '0;
+      low_q          <= '0;
+      carry_low_q    <= 1'b0;
+      middle_q       <= '0;
+      carry_middle_q <= 1'b0;
+      high_q         <= '0;
     end else if (srst_i) begin
-      sum_q   <= '0;
-      low_q   <= '0;
-      carry_q <= 1'b0;
-      high_q  <= '0;
+      sum_q          <= '0;
+      low_q          <= '0;
+      carry_low_q    <= 1'b0;
+      middle_q       <= '0;
+      carry_middle_q <= 1'b0;
+      high_q         <= '0;
     end else if (first_q) begin
-      sum_q   <= SUM_W'(sample_q);
-      low_q   <= LOW_W'(square_q);
-      carry_q <= 1'b0;
-      high_q  <= '0;
+      sum_q          <= SUM_W'(sample_q);
+      low_q          <= square_q[HALF_W-1:0];
+      carry_low_q    <= 1'b0;
+      middle_q       <= HALF_W'(square_q[PRODUCT_W-1:HALF_W]);
+      carry_middle_q <= 1'b0;
+      high_q         <= '0;
     end else begin
       if (valid_q) begin
         sum_q <= sum_q + SUM_W'(sample_q);
-        {carry_q, low_q} <= (LOW_W + 1)'(low_q) + (LOW_W + 1)'(square_q);
+        {carry_low_q, low_q} <= (HALF_W + 1)'(low_q) + (HALF_W + 1)'(square_q[HALF_W-1:0]);
       end else begin
-        carry_q <= 1'b0;
+        carry_low_q <= 1'b0;
       end
-      high_q <= high_q + HIGH_W'(carry_q);
+      {carry_middle_q, middle_q} <= (HALF_W + 1)'(middle_q) + (HALF_W + 1)'(square_upper) +
+          (HALF_W + 1)'(carry_low_q);
+      high_q <= high_q + HIGH_W'(carry_middle_q);
     end
   end
 
   assign sum_o = sum_q;
-  assign square_sum_o = {high_q + HIGH_W'(carry_q), low_q};
+  assign square_sum_o = {
+    {high_q, middle_q} + {(HIGH_W - 1)'(0), carry_middle_q, (HALF_W - 1)'(0), carry_low_q}, low_q
+  };
 
-  `MKB_ASSERT_INIT(a_widths, PRODUCT_W < LOW_W && HIGH_W >= 1)
+  `MKB_ASSERT_INIT(a_widths, PRODUCT_W > HALF_W && PRODUCT_W < 2 * HALF_W && HIGH_W >= 1)
   `MKB_ASSERT(a_first_valid, first_q |-> valid_q, clk_i, rst_ni)
+  `MKB_ASSERT(a_low_carry_idle, !valid_q |=> !carry_low_q, clk_i, rst_ni)
 
 endmodule

@@ -121,64 +121,75 @@ module mkb_regs
   end
 
   // read value and error of the request
-  always_comb begin
-    read_word = '0;
-    illegal   = 1'b0;
-    case (paddr_i)
-      ADDR_ID: read_word = {8'(GRAD_LANES), 8'(NTAPS), 8'(LANES), VERSION};
-      ADDR_STATUS: read_word = word_t'(sticky);
-      ADDR_STATE: begin
-        read_word[3:0] = acq_status_i.state;
-        read_word[4]   = ted_status_i.locked;
-        read_word[5]   = frame_status_i.locked;
-        read_word[6]   = ingress_status_i.los;
-        read_word[7]   = cpr_status_i.pending;
-        read_word[8]   = cpr_status_i.joint_active;
-        read_word[9]   = cpr_status_i.floor_hold;
-        read_word[10]  = frame_status_i.swap_detected;
-        read_word[11]  = shadow_pending_q;
-        read_word[12]  = capture_armed_i;
-        read_word[13]  = capture_filling_i;
-        read_word[14]  = capture_done_i;
-      end
-      ADDR_TED_FREQ: read_word = word_t'(ted_status_i.freq_word);
-      ADDR_FOE_STEP_STATUS: read_word = word_t'(foe_status_i.step);
-      ADDR_INGRESS_POWER: read_word = {ingress_status_i.power_y, ingress_status_i.power_x};
-      ADDR_ADAPT_ERROR: read_word = word_t'(adapt_status_i.error_power);
-      ADDR_MON_EVM: read_word = {monitor_status_i.evm_y, monitor_status_i.evm_x};
-      ADDR_MON_SNR: read_word = {monitor_status_i.snr_y, monitor_status_i.snr_x};
-      ADDR_MON_NOISE_VAR: read_word = {monitor_status_i.noise_var_y, monitor_status_i.noise_var_x};
-      ADDR_MON_PHASE_VAR: read_word = {monitor_status_i.phase_var_y, monitor_status_i.phase_var_x};
-      ADDR_MON_OFFSET: read_word = word_t'(monitor_status_i.residual_offset);
-      ADDR_MON_LLR_SCALE: read_word = {monitor_status_i.llr_scale_y, monitor_status_i.llr_scale_x};
-      ADDR_MON_SIGMA_P: read_word = {monitor_status_i.sigma_p_y, monitor_status_i.sigma_p_x};
-      ADDR_MON_SIGMA_N: read_word = {monitor_status_i.sigma_n_y, monitor_status_i.sigma_n_x};
-      ADDR_MON_IMPLIED_L: begin
-        read_word[5:0]   = monitor_status_i.length_x;
-        read_word[21:16] = monitor_status_i.length_y;
-      end
-      ADDR_MON_IMPLIED_ALPHA: read_word = {monitor_status_i.alpha_y, monitor_status_i.alpha_x};
-      ADDR_CAPTURE_CMD: read_word = '0;
-      ADDR_CAPTURE_STATUS: read_word = {29'b0, capture_done_i, capture_filling_i, capture_armed_i};
-      ADDR_CAPTURE_ADDR: read_word = word_t'(capture_addr_q);
-      default: begin
-        for (int index = 0; index < SETTINGS; index++) begin
-          if (setting_hit[index]) begin
-            read_word = setting_q[index];
-            if (pwrite_i) begin
-              illegal = !setting_legal(index, strobe_merge(setting_q[index], pwdata_i, pstrb_i) &
-                                       setting_desc(index).mask);
-            end
-          end
-        end
-        for (int index = 0; index < COUNTERS; index++) begin
-          if (counter_hit[index]) begin
-            read_word = count[index];
-          end
-        end
-      end
-    endcase
+  // The selects are one-hot, so the settings and counters are ORed in rather
+  // than chained behind the fixed addresses. A priority chain over every
+  // register would be the latest path from paddr_i in the whole block.
+  word_t fixed_word;
+  word_t setting_word;
+  word_t counter_word;
+  logic  setting_illegal;
 
+  always_comb begin
+    fixed_word = '0;
+    case (paddr_i)
+      ADDR_ID: fixed_word = {8'(GRAD_LANES), 8'(NTAPS), 8'(LANES), VERSION};
+      ADDR_STATUS: fixed_word = word_t'(sticky);
+      ADDR_STATE: begin
+        fixed_word[3:0] = acq_status_i.state;
+        fixed_word[4]   = ted_status_i.locked;
+        fixed_word[5]   = frame_status_i.locked;
+        fixed_word[6]   = ingress_status_i.los;
+        fixed_word[7]   = cpr_status_i.pending;
+        fixed_word[8]   = cpr_status_i.joint_active;
+        fixed_word[9]   = cpr_status_i.floor_hold;
+        fixed_word[10]  = frame_status_i.swap_detected;
+        fixed_word[11]  = shadow_pending_q;
+        fixed_word[12]  = capture_armed_i;
+        fixed_word[13]  = capture_filling_i;
+        fixed_word[14]  = capture_done_i;
+      end
+      ADDR_TED_FREQ: fixed_word = word_t'(ted_status_i.freq_word);
+      ADDR_FOE_STEP_STATUS: fixed_word = word_t'(foe_status_i.step);
+      ADDR_INGRESS_POWER: fixed_word = {ingress_status_i.power_y, ingress_status_i.power_x};
+      ADDR_ADAPT_ERROR: fixed_word = word_t'(adapt_status_i.error_power);
+      ADDR_MON_EVM: fixed_word = {monitor_status_i.evm_y, monitor_status_i.evm_x};
+      ADDR_MON_SNR: fixed_word = {monitor_status_i.snr_y, monitor_status_i.snr_x};
+      ADDR_MON_NOISE_VAR: fixed_word = {monitor_status_i.noise_var_y, monitor_status_i.noise_var_x};
+      ADDR_MON_PHASE_VAR: fixed_word = {monitor_status_i.phase_var_y, monitor_status_i.phase_var_x};
+      ADDR_MON_OFFSET: fixed_word = word_t'(monitor_status_i.residual_offset);
+      ADDR_MON_LLR_SCALE: fixed_word = {monitor_status_i.llr_scale_y, monitor_status_i.llr_scale_x};
+      ADDR_MON_SIGMA_P: fixed_word = {monitor_status_i.sigma_p_y, monitor_status_i.sigma_p_x};
+      ADDR_MON_SIGMA_N: fixed_word = {monitor_status_i.sigma_n_y, monitor_status_i.sigma_n_x};
+      ADDR_MON_IMPLIED_L: begin
+        fixed_word[5:0]   = monitor_status_i.length_x;
+        fixed_word[21:16] = monitor_status_i.length_y;
+      end
+      ADDR_MON_IMPLIED_ALPHA: fixed_word = {monitor_status_i.alpha_y, monitor_status_i.alpha_x};
+      ADDR_CAPTURE_STATUS: fixed_word = {29'b0, capture_done_i, capture_filling_i, capture_armed_i};
+      ADDR_CAPTURE_ADDR: fixed_word = word_t'(capture_addr_q);
+      default: fixed_word = '0;
+    endcase
+  end
+
+  always_comb begin
+    setting_word = '0;
+    setting_illegal = 1'b0;
+    for (int index = 0; index < SETTINGS; index++) begin
+      setting_word = setting_word | ({APB_DATA_W{setting_hit[index]}} & setting_q[index]);
+      setting_illegal = setting_illegal |
+          (setting_hit[index] && !setting_legal(
+           index, strobe_merge(setting_q[index], pwdata_i, pstrb_i) & setting_desc(index).mask));
+    end
+    counter_word = '0;
+    for (int index = 0; index < COUNTERS; index++) begin
+      counter_word = counter_word | ({APB_DATA_W{counter_hit[index]}} & count[index]);
+    end
+  end
+
+  assign read_word = fixed_word | setting_word | counter_word;
+
+  always_comb begin
+    illegal = pwrite_i && setting_illegal;
     if (!aligned || !(|setting_hit || |counter_hit || status_hit || command_hit ||
                       capture_addr_hit || readonly_hit)) begin
       illegal = 1'b1;
