@@ -126,7 +126,8 @@ For a used pair with r(k) = (a, b) and r(k − 1) = (c, e), all integers at
 three rounded steps. The widths below hold every input without overflow.
 The hardware forms d from three products, with the rounding constant of x
 and y folded into the first, as d\ :sub:`re` = c(a + b) − b(c − e) and
-d\ :sub:`im` = c(a + b) − a(c + e), which equal the formulas below exactly.
+d\ :sub:`im` = c(a + b) − a(c + e). It forms the real part of t from two
+squares as u² − v². Both equal the formulas below exactly.
 
 .. list-table::
    :header-rows: 1
@@ -394,15 +395,16 @@ carrier recovery as a residual offset until the average brought it back.
 Resources
 ---------
 
-In the test build each symbol of each polarization uses nine multipliers in
+In the test build each symbol of each polarization uses ten multipliers in
 the estimator (two of 12 × 12 bits for \|r\|², three of 12 × 13 bits for d,
-two for d² and two of at most 16 × 16 bits for d⁴) and four of 12 × 12 bits
-for the derotation, 26 · ``LANES`` = 104 in all. In the small and large builds
-the estimator forms \|r\|² for ``LANES``/2 + 1 symbols and ``LANES``/2 terms
-of seven multipliers per polarization, so the unit has 17 · ``LANES`` + 4
-multipliers, 276 and 1,092. The lane offsets j · step are multiplications by
-constants. One CORDIC of 19 stages serves the whole unit, and each lane has
-its own phasor table.
+two of at most 13 × 13 bits for d², and two squares and one product of
+15 × 15 bits for d⁴) and four of 12 × 12 bits for the derotation,
+28 · ``LANES`` = 112 in all. In the small and large builds the estimator
+forms \|r\|² for ``LANES``/2 + 1 symbols and ``LANES``/2 terms of eight
+multipliers per polarization, so the unit has 18 · ``LANES`` + 4
+multipliers, 292 and 1,156. The lane offsets j · step are multiplications
+by constants. One CORDIC of 19 stages serves the whole unit, and each lane
+has its own phasor table.
 
 Verification
 ------------

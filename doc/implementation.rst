@@ -80,12 +80,12 @@ Units at the large build
      - +17
      - ``make synth SYNTH_TOP=mkb_eq_adapt``
    * - ``mkb_foe``
-     - 482,633
-     - 69,941
+     - 472,927
+     - 70,837
      - 0
-     - 70,044
-     - −278
-     - −136
+     - 68,926
+     - −291
+     - +1
      - ``make synth SYNTH_TOP=mkb_foe``
    * - ``mkb_frame``
      - 234,954
@@ -177,13 +177,13 @@ spare. The latest path of ``mkb_ted`` is the third level of its eye-contrast
 sum tree, a single tree of ripple-carry adders of 26 bits, with 3 ps to
 spare.
 
-The layout estimate of ``mkb_foe`` misses the clock by 136 ps on a path
-inside one term of the estimator, from the factors of d⁴ to the rounded
-product. ``mkb_foe_term`` is built once for all 64 terms, and in its own
-estimate the same path has 12 ps to spare. The miss appears only when the
-whole unit is timed again with the estimate's wires. The latest path of the
-unit itself, from the step register to the lane offsets of the NCO, has
-9 ps to spare.
+The layout estimate of ``mkb_foe`` meets the clock by 1 ps, on a path from
+the phasor table of one NCO lane to a product of the derotation. The path
+from the step register to the lane offsets of the NCO has 6 ps to spare, and
+the next path between registers, in another derotation lane, 15 ps. No path
+of the estimator's terms is among them. ``mkb_foe_term`` is built once for
+all 64 terms, and in its own estimate its latest path, a product of d, has
+8 ps to spare and the product of d⁴ 12 ps.
 
 The carrier recovery and the MIMO equalizer do not fit whole in the memory
 of a shared machine at this build. The first whole run of the carrier
@@ -425,13 +425,24 @@ described in its chapter.
        1,300.
      - The small and large builds take half the pairs, chained as (k, k + 1)
        over the first half of the beat, which leaves 1,092 multipliers at the
-       large build. The power is formed once per symbol of the chain, outside
-       the terms. Most symbols of the chain feed two terms, so the earlier
+       large build (1,156 since the change of d⁴ below). The power is formed
+       once per symbol of the chain, outside the terms. Most symbols of the chain feed two terms, so the earlier
        symbol of each pair comes from a second input register that synthesis
        keeps apart. Each bit of the input register drives at most one squarer,
        one adder and two registers, and each bit of the copy two adders and one
        register. The cost in accuracy is given in the frequency-offset
        chapter.
+   * - ``mkb_foe_term``
+     - With the chained pairs, the product of d⁴, (u + v)(u − v) of
+       16 × 16 bits with its rounding, missed the clock by 136 ps in every
+       term when the whole unit was timed with the estimate's wires, at the
+       large build.
+     - The real part of d⁴ is formed as u² − v². The two squares of 15 bits
+       are registered beside the product uv in the stage that held the
+       adders of the factors, and the subtraction and rounding take the last
+       stage. The latency is unchanged, and each term holds one multiplier
+       more, 1,156 in the unit at the large build. The layout estimate of the
+       unit meets the clock by 1 ps.
    * - ``mkb_cpr_relative``
      - ``cfg_i.relative_leak_shift`` drove two variable shifts and the
        three-operand add of the relative-phase average in one stage, with

@@ -104,7 +104,7 @@ Tests that fail today stay in `make test` and are listed here; the test runner r
 - ``test-top-monitor-qam16``: in 16-QAM at 15 dB the carrier recovery slips by quarter turns, which adds to the lag-257 phase increments, so σp² reads 1.31e-3 to 1.33e-3 against 1e-3 (2.6e-4 to 4.1e-4 against 1e-4) on seeds 1 to 3, and the residual-offset estimate is off by 1/64 cycle per symbol at one or both of the 15 dB points of each seed. The implied L and α are within one table step of the closed forms at every point, and σn² is within its tolerance at every point of seeds 1 to 3.
 - ``test-float-monitor``: the same quarter-turn slips in the float model's carrier recovery at 15 dB in 16-QAM (about 20 in 2^17 symbols) put σp² outside tolerance at 2 of 28 checks (1.27e-3 against 1e-3 ± 2.1e-4, and 4.6e-4 against 1e-4 ± 2.4e-5).
 - Target (b) passes, but its float chain model follows the chapters only in its rules and constants (ring limits, step size, half-band seed, ingress power target, preamble and pilot quadrant rules). It takes its sampling instants from the block's own timing loop and its DC, I/Q and power corrections from the whole record, adapts its equalizer in two passes over the record without the update delay, and leaves out the delay of the frequency-offset estimator. It reaches BER 1e-3 at 17.75 dB, 1.2 dB from the erfc curve (16.54 dB).
-- Timing at 575 MHz by the synthesis layout estimate (`doc/implementation.rst`): every unit meets the clock alone, the adaptation by 17 ps at the large build and the carrier recovery by 5 ps at the small build, except two. The frequency-offset unit misses by 136 ps at the large build on the d⁴ product of its estimator terms since the estimator takes chained pairs. The monitor misses by 231 ps at the large build only on a path from its input port that in place starts at a register. The whole block misses by 49 ps at the test build and by 42 ps at the small build, on the step-size products of the adaptation update at the test build and on the ingress gain products, the monitor error sum and a carrier-recovery CORDIC stage at the small build, in runs that predate the chained pairs of the frequency-offset estimator. The large carrier recovery and the large equalizer were synthesized by part, not whole.
+- Timing at 575 MHz by the synthesis layout estimate (`doc/implementation.rst`): every unit meets the clock alone, the adaptation by 17 ps and the frequency-offset unit by 1 ps at the large build and the carrier recovery by 5 ps at the small build, except two. The monitor misses by 231 ps at the large build only on a path from its input port that in place starts at a register. The frequency-offset unit misses by 18 ps at the small build on a derotation product behind the NCO phasor table, outside the estimator. The whole block misses by 49 ps at the test build and by 42 ps at the small build, on the step-size products of the adaptation update at the test build and on the ingress gain products, the monitor error sum and a carrier-recovery CORDIC stage at the small build, in runs that predate the chained pairs of the frequency-offset estimator. The large carrier recovery and the large equalizer were synthesized by part, not whole.
 - `make pnr` lays out the units of up to 40,000 cells at the test build whole and the larger ones by part, and every one of them passes. The adaptation's gradient and update (421,407 and 220,123 cells), the carrier recovery's tentative pass and phasor (48,481 and 77,212 cells), the adaptation's delay line and the logic around the parts of each split unit are not laid out (`doc/implementation.rst`). Gate-level simulation and the start from X of the netlist have not been run.
 - `make test-top-builds`: on the small build the top-level QPSK test (BER 4.8e-4) and slip test (24 of 24) pass with every tap bit exact, the equalizer and frequency-offset taps included. On the large build both pass on seed 1 (QPSK BER 5.5e-4 with one row swap, 24 of 24 slips). A row swap needs 117 clocks to reach the frame unit's search at the large build, longer than its 65-clock superframe, and acquisition control holds the search for that time (acquisition chapter, swap and relock). Still failing on the large build, with every tap bit exact: `test-top-qam16` at BER 3.8e-3 against 1.05e-3 on seed 1, QPSK on seeds 3 and 4 and 16-QAM on seeds 2 to 4 at their cycle limits (QPSK passes on seed 2). In those runs TIMING took up to 1,553 clocks against its budget of 1,206, the Y polarization reached the preamble threshold up to five superframes after FRAME was entered, and 16-QAM lost lock once after locking on seeds 2 and 4. The large model takes 25 to 40 minutes to compile.
 - The timing error detector and its loop are modelled only in Python, in the ingress testbench, so the top-level tests do not compare them with a model.
