@@ -64,11 +64,11 @@ Units at the large build
      - +22
      - ``make synth SYNTH_TOP=mkb_ingress``
    * - ``mkb_ted``
-     - 181,026
-     - 23,495
+     - 181,005
+     - 23,494
      - 0
-     - 26,599
-     - −129
+     - 26,598
+     - −144
      - +3
      - ``make synth SYNTH_TOP=mkb_ted``
    * - ``mkb_eq_adapt``

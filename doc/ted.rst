@@ -133,22 +133,27 @@ way,
 
    C ← C' − (C' >> f) + (c >> n),
 
-with the same rule for C'. F and C are cleared with R. Lock is judged on windows
-of W = max(``lock_window``, 1) valid beats. A window starts with the first
-beat after a reset or a software reset, with a restart beat, with the first
-beat while ``enable_i`` is high after it was low, and with the beat after the
-end of the previous window. Its start value R\ :sub:`start` is the integrator
-before its first beat (0 for a window that starts at a restart, a reset or
-after enable) and its end value R\ :sub:`end` is the integrator after its last
-beat.
+with the same rule for C'. F and C are cleared with R.
 
 A beat is out of limits if \|F\| ≥ 2\ :sup:`f`·``lock_error_limit`` or
-C ≤ −(2\ :sup:`f`·``lock_error_limit`` >> 2) after its update. At
-the end of each window ``locked`` is set if no beat of the window was out of
-limits and \|R\ :sub:`end` − R\ :sub:`start`\| < 2\ :sup:`12`·``lock_drift_limit``
-(the limit is in units of 16 word steps), and cleared otherwise. A restart
-beat clears ``locked`` when it reaches the lock stage, unless it also ends a
-window, and a low ``enable_i``, ``srst_i`` and ``rst_ni`` clear it at once.
+C ≤ −(2\ :sup:`f`·``lock_error_limit`` >> 2) after its update. Lock is
+judged on windows of at most W = max(``lock_window``, 1) valid beats. A
+window starts with the first beat after a reset or a software reset, with a
+restart beat, with the first beat while ``enable_i`` is high after it was
+low, and with the beat after the end of the previous window. It ends with
+its W-th beat or with a beat out of limits, whichever comes first. Its start
+value R\ :sub:`start` is the integrator before its first beat (0 for a window
+that starts at a restart, a reset or after enable) and its end value
+R\ :sub:`end` is the integrator after its last beat.
+
+A window that ends with a beat out of limits clears ``locked``. A window of
+W beats sets ``locked`` if \|R\ :sub:`end` − R\ :sub:`start`\| <
+2\ :sup:`12`·``lock_drift_limit`` (the limit is in units of 16 word steps),
+and clears it otherwise. A restart beat clears ``locked`` when it reaches the
+lock stage, unless it also ends a window, and a low ``enable_i``, ``srst_i``
+and ``rst_ni`` clear it at once. Lock is therefore declared exactly W beats
+after the last beat out of limits once the integrator has stopped moving,
+and never waits for a window that started before the loop settled.
 
 While the loop slips cycles the strobes pass the eye edge once per slip, and
 C swings around zero with the slip rate. The filter attenuates a swing at
@@ -284,11 +289,11 @@ its end. The table gives the slips and the beat from which ``locked`` held.
    * - 10 ppm
      - 
      - 
-     - 0 slips, beat 970
+     - 0 slips, beat 854
    * - 20 ppm
      - 
      - 
-     - 0 slips, beat 1,226
+     - 0 slips, beat 1,104
    * - 25 ppm
      - 
      - 0 slips, beat 714
@@ -296,25 +301,25 @@ its end. The table gives the slips and the beat from which ``locked`` held.
    * - 30 ppm
      - 
      - 
-     - 2 slips, beat 2,506
+     - 2 slips, beat 2,377
    * - 50 ppm
      - 
-     - 0 slips, beat 1,738
+     - 0 slips, beat 1,247
      - 10 slips, not locked
    * - 100 ppm
      - 0 slips, beat 2,250
-     - 1 slip, beat 2,250
+     - 1 slip, beat 2,149
      - 25 slips, not locked
    * - 150 ppm
      - 
-     - 7 slips, beat 4,298
+     - 7 slips, beat 4,247
      - 
    * - 200 ppm
-     - 0 slips, beat 3,274
-     - 10 slips, beat 6,346
+     - 0 slips, beat 2,814
+     - 10 slips, beat 6,152
      - 
    * - 300 ppm
-     - 2 slips, beat 5,322
+     - 2 slips, beat 5,204
      - 33 slips, not locked
      - 77 slips, not locked
    * - 400 ppm
@@ -327,10 +332,69 @@ its end. The table gives the slips and the beat from which ``locked`` held.
      - 
 
 The test build pulls in 300 ppm, the small build 150 ppm (200 ppm locks only
-after 6,346 beats) and the large build 30 ppm. Every build is slip-free up to
+after 6,152 beats) and the large build 30 ppm. Every build is slip-free up to
 at least its ε\ :sub:`L`. In every run ``locked`` was low within one lock
 window and one filter time constant after each slip. ``make test-ingress``
 checks the same on the test build at 1,000 ppm.
+
+Acquisition time
+----------------
+
+Acquisition control leaves TIMING at the first ``locked``, so the TIMING
+duration is the time from ``enable_i`` until the last beat out of limits,
+plus one window and the lock pipeline of 9 + n clocks. A window that was already
+open when the loop settled is never waited for, because a beat out of limits
+ends it.
+
+The same gains serve acquisition and tracking. The loop bandwidth per beat
+is bounded by the loop delay D and not by the detector noise, which falls
+with ``LANES``. One step wider ``kp_shift`` and ``ki_shift`` while unlocked
+would leave a phase margin of 33° (small) and 30° (large) and a gain margin
+of 4.9 dB and 4.4 dB at the design point, and a pulse with κ = 3.7 would make
+the loop unstable. The acquisition time therefore scales with 1/κ, and
+pulses below the design point lock later.
+
+``run_ingress.py --acquire`` (``make ted-acquire``) measures the duration
+with the timing-loop testbench, from the enable to the first ``locked``.
+Each pulse gets 24 runs without noise, with an initial strobe phase drawn
+uniformly over the symbol and a clock offset drawn uniformly within the
+pull-in range of the build (±150 ppm small, ±30 ppm large). The raised-cosine
+pulse with roll-off 0.5 (κ ≈ 1.7) stands for the design point and is checked
+against the TIMING budget of the acquisition chapter. Roll-off 0.2 (κ ≈ 0.6)
+is reported only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beats from enable to lock
+     - small, roll-off 0.5
+     - small, roll-off 0.2
+     - large, roll-off 0.5
+     - large, roll-off 0.2
+   * - Median
+     - 1,040
+     - 2,188
+     - 730
+     - 1,282
+   * - 90th percentile
+     - 1,164
+     - 3,221
+     - 874
+     - 1,837
+   * - Longest
+     - 1,334
+     - 3,495
+     - 1,040
+     - 2,065
+   * - Budget
+     - 1,462
+     - 1,462
+     - 1,206
+     - 1,206
+
+At the design point every run locks within the budget. With roll-off 0.2
+the large build slips at offsets above its ε\ :sub:`L` of 12 ppm before it
+locks, and in 4 of 24 runs the flag dropped again after it was first set.
 
 Settings
 --------

@@ -28,6 +28,13 @@ ted-pull-in:
 	  $(PYTHON) dv/unit/ingress/run_ingress.py --pull-in --lanes $$lanes --build $(BUILD_DIR)/unit_ingress; \
 	done
 
+# timing acquisition times at the small and large builds, outside CI
+.PHONY: ted-acquire
+ted-acquire:
+	for lanes in 16 64; do \
+	  $(PYTHON) dv/unit/ingress/run_ingress.py --acquire --lanes $$lanes --build $(BUILD_DIR)/unit_ingress; \
+	done
+
 # top level, one shared model built ahead of the run
 TESTS += $(addprefix test-top-,$(TOP_TESTS))
 

@@ -91,13 +91,12 @@ module mkb_ted_loop
 
   // p4 window state
   logic           [WINDOW_COUNT_W-1:0] count_q;
-  logic                                bad_q;
   logic signed    [       INTEG_W-1:0] start_q;
   logic                                first;
   logic           [  WINDOW_COUNT_W:0] beats;
   logic           [  WINDOW_COUNT_W:0] window_len;
   logic signed    [       INTEG_W-1:0] start_value;
-  logic                                bad_value;
+  logic                                window_end;
   window_token_t                       token_s4;
 
   // p5
@@ -202,21 +201,21 @@ module mkb_ted_loop
   end
 
   // p4: lock windows
+  // a beat out of limits ends its window at once, so lock comes one window
+  // after the last such beat rather than at the end of the next full window
   assign first = restart_q[3] || count_q == '0;
   assign beats = first ? (WINDOW_COUNT_W + 1)'(1) : (WINDOW_COUNT_W + 1)'(count_q) + 1'b1;
   assign window_len = cfg_i.lock_window == '0 ? (WINDOW_COUNT_W + 1)'(1) : (WINDOW_COUNT_W + 1)'(cfg_i.lock_window);
   assign start_value = restart_q[3] ? '0 : start_q;
-  assign bad_value = (!first && bad_q) || over_s3;
+  assign window_end = over_s3 || beats >= window_len;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q  <= '0;
-      bad_q    <= 1'b0;
       start_q  <= '0;
       token_s4 <= '0;
     end else if (srst_i || !enable_i) begin
       count_q  <= '0;
-      bad_q    <= 1'b0;
       start_q  <= '0;
       token_s4 <= '0;
     end else begin
@@ -224,16 +223,14 @@ module mkb_ted_loop
       if (valid_q[3]) begin
         token_s4.valid   <= 1'b1;
         token_s4.restart <= restart_q[3];
-        token_s4.bad     <= bad_value;
+        token_s4.bad     <= over_s3;
         token_s4.drift   <= (INTEG_W + 1)'(integ_s3) - (INTEG_W + 1)'(start_value);
-        if (beats >= window_len) begin
+        if (window_end) begin
           token_s4.window_end <= 1'b1;
           count_q <= '0;
-          bad_q <= 1'b0;
           start_q <= integ_s3;
         end else begin
           count_q <= WINDOW_COUNT_W'(beats);
-          bad_q   <= bad_value;
           start_q <= start_value;
         end
       end
@@ -281,6 +278,8 @@ module mkb_ted_loop
   `MKB_ASSERT(a_contrast_range,
               !valid_q[1] || contrast_mean_q < TERM_LIMIT && contrast_mean_q > -TERM_LIMIT, clk_i,
               rst_ni)
+  `MKB_ASSERT(a_bad_beat_ends_window, !token_s4.bad || token_s4.window_end, clk_i, rst_ni)
+  `MKB_ASSERT(a_bad_beat_unlocks, result_s5.valid && result_s5.bad |=> !locked_o, clk_i, rst_ni)
   `MKB_COVER(c_window_end, result_s5.valid && result_s5.window_end, clk_i, rst_ni)
   `MKB_COVER(c_locked, locked_o, clk_i, rst_ni)
 

@@ -154,7 +154,7 @@ class Ted:
 
     def reset_state(self):
         self.R = 0; self.F = 0; self.C = 0; self.w = 0
-        self.count = 0; self.bad = 0; self.start = 0
+        self.count = 0; self.start = 0
         self.p1 = None; self.p2 = None; self.p3 = None; self.tok4 = None; self.res5 = None
         self.lock = 0
 
@@ -186,7 +186,7 @@ class Ted:
             new_p1 = (prop, inc, e >> n, c >> n, restart)
         new_p2 = None; new_p3 = None; new_tok4 = None; new_res5 = None
         R, F, C, w = self.R, self.F, self.C, self.w
-        count, bad, start, lock = self.count, self.bad, self.start, self.lock
+        count, start, lock = self.count, self.start, self.lock
         if self.p1 is not None:
             prop, inc, en, cn, restart = self.p1
             base = 0 if restart else self.R
@@ -208,12 +208,12 @@ class Ted:
             beats = 1 if first else self.count + 1
             W = max(self.cfg.window, 1)
             sv = 0 if restart else self.start
-            bv = (0 if first else self.bad) | over
             drift = Rb - sv
-            if beats >= W:
-                new_tok4 = (restart, 1, bv, drift); count, bad, start = 0, 0, Rb
+            # a beat out of limits ends its window as a failed one
+            if over or beats >= W:
+                new_tok4 = (restart, 1, over, drift); count, start = 0, Rb
             else:
-                new_tok4 = (restart, 0, bv, drift); count, bad, start = beats, bv, sv
+                new_tok4 = (restart, 0, over, drift); count, start = beats, sv
         if self.tok4 is not None:
             restart, end, bv, drift = self.tok4
             dl = self.cfg.drift_lim << 12
@@ -229,10 +229,10 @@ class Ted:
         if srst:
             self.reset_state(); self.p1 = self.p2 = self.p3 = None; self.errors = {}
         elif not enable:
-            self.R = self.F = self.C = self.w = 0; self.count = self.bad = self.start = 0
+            self.R = self.F = self.C = self.w = 0; self.count = self.start = 0
             self.tok4 = self.res5 = None; self.lock = 0
         else:
             self.R, self.F, self.C, self.w = R, F, C, w
-            self.count, self.bad, self.start, self.lock = count, bad, start, lock
+            self.count, self.start, self.lock = count, start, lock
             self.tok4 = new_tok4; self.res5 = new_res5
         self.word[t + 1] = self.w; self.locked[t + 1] = self.lock

@@ -33,6 +33,12 @@ SLIPPING = {4: 1000, 16: 300, 64: 300}
 PULL_IN_PPM = {4: (100, 200, 300, 400, 600, 800, 1000), 16: (25, 50, 100, 150, 200, 300),
                64: (10, 20, 30, 50, 100, 300)}
 PULL_IN_BEATS = {4: 8000, 16: 8000, 64: 4000}
+# acquisition runs: clock offsets within the pulled-in range of each build, and the TIMING budget of
+# the acquisition chapter in beats (77,184 symbols over 64 lanes is 1,206 beats)
+ACQUIRE_PPM = {4: 300, 16: 150, 64: 30}
+ACQUIRE_BUDGET = {4: 10496 // 4, 16: 23392 // 16, 64: 77184 // 64}
+ACQUIRE_RUNS = 24
+ENABLE_BEAT = 200
 
 results = []
 
@@ -538,6 +544,51 @@ def test_pull_in(binary, lanes, work):
     print(f'INFO {lanes} lanes: pulled in and locked up to {largest} ppm within {beats * 3 // 4} beats')
 
 
+def test_acquire(binary, lanes, work, seed):
+    """TIMING duration over random strobe phases and clock offsets, from the enable to the lock flag.
+
+    The budget of the acquisition chapter holds for the design-point detector
+    gain, which the raised-cosine pulse with roll-off 0.5 matches (kappa 1.7
+    against 1.6), so that pulse is checked against it. Roll-off 0.2 has 0.375
+    times the gain and is reported only. A lock must hold to the end of the
+    run. The contrast floor of the lock rule, a quarter of the error limit
+    below zero, bounds the strobe offset of a locked beat, because the
+    contrast term is c0 * P * cos(2 pi tau) with c0 from the timing chapter
+    (0.29 for roll-off 0.5, 0.105 for 0.2).
+    """
+    rng = np.random.default_rng(seed)
+    beats = PULL_IN_BEATS[lanes]
+    budget = ACQUIRE_BUDGET[lanes]
+    floor = TED_DEFAULT[lanes][2] / 4
+    for beta, contrast in ((0.5, 0.29), (0.2, 0.105)):
+        bound = math.acos(-floor / (contrast * 32768)) / (2 * math.pi)
+        times, worst_offset, lost = [], 0.0, 0
+        for run in range(ACQUIRE_RUNS):
+            tau = rng.uniform(-0.5, 0.5)
+            ppm = rng.uniform(-ACQUIRE_PPM[lanes], ACQUIRE_PPM[lanes])
+            name = f'acquire {beta} {run}'
+            d = run_loop(binary, lanes, work, name, beats,
+                         [f'+tau={tau:.4f}', f'+ppm={ppm:.3f}', f'+beta={beta}', f'+seed={run + 1}'])
+            locked = d[ENABLE_BEAT:, 3]
+            offset = d[ENABLE_BEAT:, 1] % 1 - 0.5
+            on = np.nonzero(locked == 1)[0]
+            times.append(on[0] if len(on) else beats)
+            if len(on):
+                lost += int(locked[on[0]:].min() == 0)
+                worst_offset = max(worst_offset, np.abs(offset[locked == 1]).max())
+            else:
+                lost += 1
+        times = np.array(times)
+        print(f'INFO {lanes} lanes, roll-off {beta}: TIMING median {np.median(times):.0f}, 90th percentile '
+              f'{np.percentile(times, 90):.0f}, longest {times.max()} beats, budget {budget} beats')
+        check(f'roll-off {beta}: every run locks and holds the lock', lost == 0, f'{lost} of {ACQUIRE_RUNS} runs')
+        check(f'roll-off {beta}: strobes within {bound:.3f} symbol while locked', worst_offset < bound,
+              f'{worst_offset:.3f} symbol')
+        if beta == 0.5:
+            check(f'roll-off {beta}: every run locks within the TIMING budget of {budget} beats',
+                  times.max() <= budget, f'{times.max()} beats')
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('--lanes', type=int, default=4, choices=(4, 16, 64))
@@ -545,10 +596,16 @@ def main():
     parser.add_argument('--seed', type=int, default=1)
     parser.add_argument('--no-loop', action='store_true')
     parser.add_argument('--pull-in', action='store_true', help='clock offset sweep of the timing loop only')
+    parser.add_argument('--acquire', action='store_true', help='timing acquisition times of the timing loop only')
     args = parser.parse_args()
     os.makedirs(args.build, exist_ok=True)
     work = os.path.join(args.build, 'work')
     os.makedirs(work, exist_ok=True)
+    if args.acquire:
+        test_acquire(build('tb_timing_loop', args.lanes, args.build), args.lanes, work, args.seed)
+        passed = sum(results)
+        print(f'{passed} passed, {len(results) - passed} failed')
+        return 0 if passed == len(results) else 1
     if args.pull_in:
         test_pull_in(build('tb_timing_loop', args.lanes, args.build), args.lanes, work)
         passed = sum(results)

@@ -16,6 +16,16 @@ module tb_ted_lock;
   localparam longint SPIKE = longint'(2 * ERROR_LIMIT) << (FILTER_SHIFT + LEVELS);
   localparam int unsigned SPIKE_BEAT = 16;
 
+  // The spike reaches the lock flag six clocks after it is on the input (p1
+  // to p6), so the flag must be low two clocks after that.
+  localparam int unsigned DROP_BEAT = SPIKE_BEAT + 8;
+
+  // The last beat out of limits is at most SPIKE_BEAT + 180, so a full
+  // window of clean beats ends by beat 196 of the next window, and the flag
+  // follows six clocks later. The window that was open at the spike would
+  // only have ended at beat WINDOW.
+  localparam int unsigned RELOCK_BEAT = 256;
+
   logic clk;
   logic rst_n;
   logic valid;
@@ -54,13 +64,15 @@ module tb_ted_lock;
     end
   endtask
 
-  // one window of valid beats, with an optional spike at SPIKE_BEAT
-  task automatic window(bit spike);
+  // one window of valid beats, with an optional spike at SPIKE_BEAT, and the
+  // lock flag checked at probe_beat
+  task automatic window(bit spike, int probe_beat = -1, bit probe_locked = 1'b0, string what = "");
     for (int beat = 0; beat < WINDOW; beat++) begin
       valid   <= 1'b1;
       restart <= 1'b0;
       error   <= spike && beat == SPIKE_BEAT ? ERROR_W'(SPIKE) : '0;
       @(posedge clk);
+      if (beat == probe_beat) check(locked == probe_locked, what);
     end
     valid <= 1'b0;
     error <= '0;
@@ -98,12 +110,12 @@ module tb_ted_lock;
     window(1'b0);
     check(locked, "quiet window: locked");
 
-    // a beat out of limits early in the window clears lock at its end, though
-    // the filter is back within limits by then
-    window(1'b1);
+    // a beat out of limits clears lock at once and ends its window
+    window(1'b1, DROP_BEAT, 1'b0, "beat out of limits: lock cleared at once");
     check(!locked, "window with one beat out of limits: not locked");
 
-    window(1'b0);
+    // lock returns one window after the last beat out of limits
+    window(1'b0, RELOCK_BEAT, 1'b1, "one window after the last beat out of limits: locked");
     check(locked, "quiet window after it: locked again");
 
     if (errors == 0) $display("PASS tb_ted_lock: %0d checks", checks);

@@ -60,7 +60,7 @@ planted fault of `dv/mutants/mutants.csv` against its test) and `make elab`
 and multiply driven nets). `make test` runs the test suite alone.
 `.ci/run` installs what it needs and calls `make ci`, which passed on a
 clean clone in 1,547 s on an 8-core machine. `make synth`, `make pnr`,
-`make foe-settling` and the runs on the small and large builds
+`make foe-settling`, `make ted-pull-in`, `make ted-acquire` and the runs on the small and large builds
 (`make test-top-builds`) run outside CI.
 
 ## Measured results
@@ -72,7 +72,7 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | Target (a) at the top level, equalizer bypassed: std of the phase error of every V(k) against the channel's phase (16-QAM, σp² = 1e-3, L = 10, 20 dB, 10^6 symbols per point and polarization) | α 0.5: 0.0580 rad (+5.9 %), α 0.7: 0.0557 (+4.8 %), α 0.9: 0.0621 (+3.5 %), α 1: 0.0676 (+2.4 %) against Eq. 3 (Eq. 1 at α = 1) of 0.0548, 0.0531, 0.0600, 0.0660 and a limit of 10 % | `make test-top-target-cpr` |
 | Target (a) on the carrier recovery alone (995k symbols per point) | +1.4 % to +4.5 % against Eq. 3 | `make cpr-unit-full` |
 | Target (b), DP-16QAM, linewidth-symbol product 6.35e-5, offset-symbol product 5e-3, 16 to 21 dB, 1.08e6 block bits and 1.02e6 float-model bits per point | BER 1e-3 at 17.87 dB for the block and 17.75 dB for the float chain model, penalty +0.13 dB against a limit of 0.3 dB | `make test-top-target-ber` |
-| Target (c), lock within 2^17 symbols from a random polarization rotation, rail skew up to 16 samples with a fraction and offset up to ±1/10 of the symbol rate, 20 seeds per modulation | 40 of 40 in time. From the first ADC beat: QPSK median 36,176 and worst 40,176 symbols, 16-QAM median 40,752 and worst 55,856 (from the first preamble 33,748 and 37,921, and 37,914 and 54,535) | `make test-top-lock-time` |
+| Target (c), lock within 2^17 symbols from a random polarization rotation, rail skew up to 16 samples with a fraction and offset up to ±1/10 of the symbol rate, 20 seeds per modulation | 40 of 40 in time. From the first ADC beat: QPSK median 36,176 and worst 40,176 symbols, 16-QAM median 40,752 and worst 47,536 (from the first preamble 33,748 and 37,921, and 37,914 and 46,215) | `make test-top-lock-time` |
 | Target (d), slips corrected within two pilot periods, 1,000 slips of both polarizations per run at the SNR of BER 1e-3 with the impairments of target (b) | seed 1: QPSK at 9.80 dB 1,989 of 2,000 slip events (99.5 %), 16-QAM at 16.54 dB 1,997 of 2,000 (99.9 %). Seed 2: 1,994 and 1,994 of 2,000. Limit 99 % | `make test-top-slip-target-qpsk`, `make test-top-slip-target-qam16` |
 | End-to-end BER with every channel impairment | QPSK at 11 dB 4.9e-4 against a limit of 1.42e-3, 16-QAM at 18 dB 5.9e-4 against 1.05e-3. The 16-QAM traffic, backpressure, overflow, reset, gap and all-zero tests also pass on seeds 2 to 4 | `make test-top-qpsk`, `make test-top-qam16` (`SEED=2` to `4`) |
 | Ingress (deskew, DC removal, Gram-Schmidt, AGC, loss of signal), equalizer with its adaptation and singularity guard, frequency-offset unit, CPR (every V(k), V_J, decisions), frame, slip, demapper, gearbox: bit exact against their models at the top level | no differing beat, status word, coefficient load or step in any top-level test | every `make test-top-*` |
@@ -88,6 +88,7 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | Carrier recovery slips, 16-QAM front-end case without skew or offset at 18 dB, block against the float model on the same input symbols | seeds 1 and 2, 1,400 locked superframes: block 37, float model 34, tail probability 0.41 against a limit of 0.01. Seeds 1 to 4, 2,000 superframes: block 52 (0.026 per superframe, 95 % interval 0.019 to 0.034), float model 49 (0.025, 0.018 to 0.032) | `make test-top-slip-rate`; `SLIP_RATE_SEEDS="1 2 3 4" SLIP_RATE_FRAMES=500` for the second |
 | Monitor σn² against the additive noise at the carrier recovery input, 15 and 20 dB, σp² 1e-3 and 1e-4 | QPSK within 1.5 % at every point on seeds 1 to 3 (0.01052 against 0.01057 at 20 dB and 1e-3), 16-QAM within 1.6 % at 20 dB (0.0105 against 0.01051 at 1e-3 on seed 2) and 0.8 % to 2.6 % low at 15 dB on seeds 1 to 3, against a tolerance of about 3 %. Decision errors alone make 16-QAM read 2.5 % low at 15 dB (monitor chapter, Accuracy). The input noise is 4 % to 17 % above the channel's at 20 dB | `make test-top-monitor-qpsk`, `make test-top-monitor-qam16` |
 | Frequency-offset model on the channel's symbols, settling to 1e-3 of the symbol rate and deviation of the step, 16-QAM at 20 dB and QPSK at 12 dB, offsets 0, 0.1 and ±0.124, seeds 1 to 3 (12 runs per point) | settling median (worst) in beats, test 309 (768) and 240.5 (499), small 129.5 (712) and 142 (339), large 58.5 (73) and 74 (121), against FOE budgets of 4,096, 1,024 and 256 beats. Deviation 1.2e-4 and 1.3e-4 (test), 1.5e-4 and 2.3e-4 (small), 1.6e-4 and 1.7e-4 (large) against 1.5e-4 (test) and 2.1e-4 within 32 %. 16 of 16 checks pass | `make foe-settling` (outside CI) |
+| Timing acquisition, enable to lock, 24 runs per pulse with a random strobe phase and a clock offset within ±150 ppm (small) and ±30 ppm (large), no noise | beats median (longest): raised cosine with roll-off 0.5, small 1,040 (1,334) and large 730 (1,040) against TIMING budgets of 1,462 and 1,206; roll-off 0.2, small 2,188 (3,495) and large 1,282 (2,065), reported only. 9 of 10 checks pass | `make ted-acquire` (outside CI) |
 | Residual offset at the top level, frequency-offset unit held at zero, ±3e-4 of the symbol rate | 3.04e-4 and −2.97e-4 (±2.6e-5) | `make test-top-monitor-offset` |
 | Capture under traffic and output stalls, re-armed, and after a software reset in mid-fill (design review finding 8) | 3 of 3 captures equal to the carrier recovery tap in all 4,096 symbols, PSLVERR on each read during a fill | `make test-top-capture` |
 | Gearbox and skid: order, no loss or duplication, tlast, progress | proved by k-induction at 4 lanes | `make formal` |
@@ -106,10 +107,10 @@ Tests that fail today stay in `make test` and are listed here; the test runner r
 - Target (b) passes, but its float chain model follows the chapters only in its rules and constants (ring limits, step size, half-band seed, ingress power target, preamble and pilot quadrant rules). It takes its sampling instants from the block's own timing loop and its DC, I/Q and power corrections from the whole record, adapts its equalizer in two passes over the record without the update delay, and leaves out the delay of the frequency-offset estimator. It reaches BER 1e-3 at 17.75 dB, 1.2 dB from the erfc curve (16.54 dB).
 - Timing at 575 MHz by the synthesis layout estimate (`doc/implementation.rst`): every unit meets the clock alone, the adaptation by 17 ps and the frequency-offset unit by 1 ps at the large build and the carrier recovery by 5 ps at the small build, except two. The monitor misses by 231 ps at the large build only on a path from its input port that in place starts at a register. The frequency-offset unit misses by 18 ps at the small build on a derotation product behind the NCO phasor table, outside the estimator. The whole block misses by 49 ps at the test build and by 42 ps at the small build, on the step-size products of the adaptation update at the test build and on the ingress gain products, the monitor error sum and a carrier-recovery CORDIC stage at the small build, in runs that predate the chained pairs of the frequency-offset estimator. The large carrier recovery and the large equalizer were synthesized by part, not whole.
 - `make pnr` lays out the units of up to 40,000 cells at the test build whole and the larger ones by part, and every one of them passes. The adaptation's gradient and update (421,407 and 220,123 cells), the carrier recovery's tentative pass and phasor (48,481 and 77,212 cells), the adaptation's delay line and the logic around the parts of each split unit are not laid out (`doc/implementation.rst`). Gate-level simulation and the start from X of the netlist have not been run.
-- `make test-top-builds`: on the small build the top-level QPSK test (BER 4.8e-4) and slip test (24 of 24) pass with every tap bit exact, the equalizer and frequency-offset taps included. On the large build both pass on seed 1 (QPSK BER 5.5e-4 with one row swap, 24 of 24 slips). A row swap needs 117 clocks to reach the frame unit's search at the large build, longer than its 65-clock superframe, and acquisition control holds the search for that time (acquisition chapter, swap and relock). Still failing on the large build, with every tap bit exact: `test-top-qam16` at BER 3.8e-3 against 1.05e-3 on seed 1, QPSK on seeds 3 and 4 and 16-QAM on seeds 2 to 4 at their cycle limits (QPSK passes on seed 2). In those runs TIMING took up to 1,553 clocks against its budget of 1,206, the Y polarization reached the preamble threshold up to five superframes after FRAME was entered, and 16-QAM lost lock once after locking on seeds 2 and 4. The large model takes 25 to 40 minutes to compile.
+- `make test-top-builds`: on the small build the top-level QPSK test (BER 4.8e-4) and slip test (24 of 24) pass with every tap bit exact, the equalizer and frequency-offset taps included. On the large build both pass on seed 1 (QPSK BER 5.5e-4 with one row swap, 24 of 24 slips). A row swap needs 117 clocks to reach the frame unit's search at the large build, longer than its 65-clock superframe, and acquisition control holds the search for that time (acquisition chapter, swap and relock). Still failing on the large build, with every tap bit exact, in runs that predate the lock-window change of the timing loop: `test-top-qam16` on seed 1 at BER 3.4e-3 against 1.05e-3 (monitor SNR 15.4 dB on X and 14.4 dB on Y), QPSK on seeds 3 and 4 and 16-QAM on seeds 2 to 4 at their cycle limits (QPSK passes on seeds 1 and 2 at BER 5.2e-4 and 8.4e-4). In those runs TIMING took up to 1,554 clocks against its budget of 1,206, and 16-QAM lost lock once after locking on seeds 2 and 4 (on seed 2 by the pilot error rate, with the frame unit still locked). The large build takes 16 gradient symbols per block against 64 at the small build with the same default step, so its taps have had a quarter of the adaptation when FRAME starts, which may explain the weaker Y output; this is not proven. The large model takes 25 to 40 minutes to compile.
 - The timing error detector and its loop are modelled only in Python, in the ingress testbench, so the top-level tests do not compare them with a model.
 - The ingress testbench's loop-noise jitter on the test build (0.0163 symbol) is within 0.0001 of its derived limit and nearly twice the expected 0.0092, with the testbench's own I/Q step shift of 4. At 16 lanes (`run_ingress.py --lanes 16`, outside CI) it is 0.0305 against 0.0085 and fails; an I/Q step shift of 9 brings it to 0.0060. Built with coverage counting, the testbench drew a different noise sequence and its loop checks moved (0.0514 against the limit of 0.05 it had then), so it stays out of the coverage pass.
-- The timing loop pulls in 300 ppm of clock offset on the test build, 150 ppm on the small build and 30 ppm on the large build (`make ted-pull-in`). Beyond that it slips, and its lock flag drops after every slip.
+- The timing loop pulls in 300 ppm of clock offset on the test build, 150 ppm on the small build and 30 ppm on the large build (`make ted-pull-in`). Beyond that it slips, and its lock flag drops after every slip. Its gains are the same in acquisition and tracking, because the loop delay and not the detector noise bounds the bandwidth per beat, so a pulse with a lower detector gain than the design point locks later. With a raised-cosine pulse of roll-off 0.2 (`make ted-acquire`), the small and large builds exceed their TIMING budgets in most runs, and on the large build the lock flag dropped again after it was first set in 4 of 24 runs, so acquisition control would leave TIMING too early in those runs.
 - Loss of signal is decided per beat on the mean power of both polarizations, without hysteresis, so an input a few dB above the threshold still flags single beats, and each sends acquisition to LOS. The register file accepts an AGC step shift of 0, below the chapter's stable range, without PSLVERR.
 - Multipliers in the carrier recovery are above the plan's estimate, about 39 per lane and polarization against 30.
 - The adaptation delay line still bounds the carrier recovery latency at 105 clocks. It keeps only the gradient's samples, 58 register-file macros at the large build.
