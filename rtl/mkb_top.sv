@@ -3,30 +3,30 @@
 module mkb_top
   import mkb_pkg::*;
 (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic                      adc_valid_i,
-    input  logic [ SAMPLES*ADC_W-1:0] adc_xi_i,
-    input  logic [ SAMPLES*ADC_W-1:0] adc_xq_i,
-    input  logic [ SAMPLES*ADC_W-1:0] adc_yi_i,
-    input  logic [ SAMPLES*ADC_W-1:0] adc_yq_i,
-    output logic [        FREQ_W-1:0] pll_freq_word_o,
-    output logic [       TDATA_W-1:0] m_axis_tdata_o,
-    output logic                      m_axis_tvalid_o,
-    input  logic                      m_axis_tready_i,
-    output logic                      m_axis_tlast_o,
-    output logic [       TUSER_W-1:0] m_axis_tuser_o,
-    input  logic                      psel_i,
-    input  logic                      penable_i,
-    input  logic                      pwrite_i,
-    input  logic [    APB_ADDR_W-1:0] paddr_i,
-    input  logic [    APB_DATA_W-1:0] pwdata_i,
-    input  logic [               3:0] pstrb_i,
-    input  logic [               2:0] pprot_i,
-    output logic [    APB_DATA_W-1:0] prdata_o,
-    output logic                      pready_o,
-    output logic                      pslverr_o,
-    output logic                      irq_o
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     adc_valid_i,
+    input  logic [SAMPLES*ADC_W-1:0] adc_xi_i,
+    input  logic [SAMPLES*ADC_W-1:0] adc_xq_i,
+    input  logic [SAMPLES*ADC_W-1:0] adc_yi_i,
+    input  logic [SAMPLES*ADC_W-1:0] adc_yq_i,
+    output logic [       FREQ_W-1:0] pll_freq_word_o,
+    output logic [      TDATA_W-1:0] m_axis_tdata_o,
+    output logic                     m_axis_tvalid_o,
+    input  logic                     m_axis_tready_i,
+    output logic                     m_axis_tlast_o,
+    output logic [      TUSER_W-1:0] m_axis_tuser_o,
+    input  logic                     psel_i,
+    input  logic                     penable_i,
+    input  logic                     pwrite_i,
+    input  logic [   APB_ADDR_W-1:0] paddr_i,
+    input  logic [   APB_DATA_W-1:0] pwdata_i,
+    input  logic [              3:0] pstrb_i,
+    input  logic [              2:0] pprot_i,
+    output logic [   APB_DATA_W-1:0] prdata_o,
+    output logic                     pready_o,
+    output logic                     pslverr_o,
+    output logic                     irq_o
 );
 
   // reset
@@ -40,84 +40,84 @@ module mkb_top
   );
 
   // settings, commands and status
-  cfg_t            cfg;
-  capture_cfg_t    capture_cfg;
-  acq_cmd_t        acq_cmd;
-  ingress_status_t ingress_status;
-  ted_status_t     ted_status;
-  adapt_status_t   adapt_status;
-  foe_status_t     foe_status;
-  cpr_status_t     cpr_status;
-  frame_status_t   frame_status;
-  slip_status_t    slip_status;
-  output_status_t  output_status;
-  monitor_status_t monitor_status;
-  acq_status_t     acq_status;
+  cfg_t                          cfg;
+  capture_cfg_t                  capture_cfg;
+  acq_cmd_t                      acq_cmd;
+  ingress_status_t               ingress_status;
+  ted_status_t                   ted_status;
+  adapt_status_t                 adapt_status;
+  foe_status_t                   foe_status;
+  cpr_status_t                   cpr_status;
+  frame_status_t                 frame_status;
+  slip_status_t                  slip_status;
+  output_status_t                output_status;
+  monitor_status_t               monitor_status;
+  acq_status_t                   acq_status;
 
   // ingress output
-  meta_t           ingress_meta;
-  sample_beat_t    ingress_sample;
+  meta_t                         ingress_meta;
+  sample_beat_t                  ingress_sample;
 
   // equalizer output and coefficient path
-  meta_t           eq_meta;
-  sym_beat_t       eq_sym;
-  logic            coef_load;
-  coef_bank_t      coef_bank;
-  logic            bank_swap;
-  logic            eq_block;
+  meta_t                         eq_meta;
+  sym_beat_t                     eq_sym;
+  logic                          coef_load;
+  coef_bank_t                    coef_bank;
+  logic                          bank_swap;
+  logic                          eq_block;
 
   // frequency offset output
-  meta_t           foe_meta;
-  sym_beat_t       foe_sym;
+  meta_t                         foe_meta;
+  sym_beat_t                     foe_sym;
 
   // carrier recovery output
-  meta_t           cpr_meta;
-  sym_beat_t       cpr_z;
-  decision_beat_t  cpr_decision;
-  decision_beat_t  cpr_tentative;
-  phasor_beat_t    cpr_phasor;
-  logic [LANES-1:0] cpr_sf_start;
-  logic            cpr_framed;
-  quadrant_t [POLS-1:0] slip_quadrant;
+  meta_t                         cpr_meta;
+  sym_beat_t                     cpr_z;
+  decision_beat_t                cpr_decision;
+  decision_beat_t                cpr_tentative;
+  phasor_beat_t                  cpr_phasor;
+  logic            [  LANES-1:0] cpr_sf_start;
+  logic                          cpr_framed;
+  quadrant_t       [   POLS-1:0] slip_quadrant;
 
   // frame output
-  meta_t           frame_meta;
-  sym_beat_t       frame_z;
-  decision_beat_t  frame_decision;
-  logic            preamble_quadrant_valid;
-  quadrant_t [POLS-1:0] preamble_quadrant;
+  meta_t                         frame_meta;
+  sym_beat_t                     frame_z;
+  decision_beat_t                frame_decision;
+  logic                          preamble_quadrant_valid;
+  quadrant_t       [   POLS-1:0] preamble_quadrant;
 
   // slip output
-  meta_t           slip_meta;
-  sym_beat_t       slip_z;
-  decision_beat_t  slip_decision;
+  meta_t                         slip_meta;
+  sym_beat_t                     slip_z;
+  decision_beat_t                slip_decision;
 
   // demapper output
-  meta_t           demap_meta;
-  llr_beat_t       demap_llr;
+  meta_t                         demap_meta;
+  llr_beat_t                     demap_llr;
 
   // gearbox input
-  meta_t           gearbox_meta;
-  logic            gearbox_locked;
+  meta_t                         gearbox_meta;
+  logic                          gearbox_locked;
 
   // gearbox to skid
-  logic            push;
-  logic [TDATA_W-1:0] push_data;
-  logic            push_last;
-  logic [TUSER_W-1:0] push_user;
-  logic            push_close;
-  logic            skid_full;
-  logic            skid_reserve_free;
+  logic                          push;
+  logic            [TDATA_W-1:0] push_data;
+  logic                          push_last;
+  logic            [TUSER_W-1:0] push_user;
+  logic                          push_close;
+  logic                          skid_full;
+  logic                          skid_reserve_free;
 
   // capture access
-  logic            capture_arm;
-  logic            capture_trigger;
-  logic            capture_read;
-  logic [11:0]     capture_read_addr;
-  logic [31:0]     capture_read_data;
-  logic            capture_armed;
-  logic            capture_filling;
-  logic            capture_done;
+  logic                          capture_arm;
+  logic                          capture_trigger;
+  logic                          capture_read;
+  logic            [       11:0] capture_read_addr;
+  logic            [       31:0] capture_read_data;
+  logic                          capture_armed;
+  logic                          capture_filling;
+  logic                          capture_done;
 
   // register file
   mkb_regs u_regs (
@@ -438,8 +438,8 @@ module mkb_top
   );
 
   `MKB_ASSERT_KNOWN(tvalid_known, m_axis_tvalid_o, clk_i, rst_sync_n)
-  `MKB_ASSERT(abort_only_on_last, m_axis_tvalid_o && m_axis_tuser_o[TUSER_ABORT] |-> m_axis_tlast_o,
-              clk_i, rst_sync_n)
+  `MKB_ASSERT(abort_only_on_last,
+              m_axis_tvalid_o && m_axis_tuser_o[TUSER_ABORT] |-> m_axis_tlast_o, clk_i, rst_sync_n)
   `MKB_ASSERT_KNOWN(flags_known, m_axis_tvalid_o ? m_axis_tuser_o[TUSER_LOCK_LOST:TUSER_ABORT] : '0,
                     clk_i, rst_sync_n)
   `MKB_ASSERT_KNOWN(pready_known, pready_o, clk_i, rst_sync_n)

@@ -1,8 +1,8 @@
 `include "mkb_assert.svh"
 
 module mkb_ram_1r1w #(
-    parameter int unsigned WIDTH = 64,
-    parameter int unsigned DEPTH = 64,
+    parameter  int unsigned WIDTH  = 64,
+    parameter  int unsigned DEPTH  = 64,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk_i,

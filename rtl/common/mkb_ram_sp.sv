@@ -1,8 +1,8 @@
 `include "mkb_assert.svh"
 
 module mkb_ram_sp #(
-    parameter int unsigned WIDTH = 32,
-    parameter int unsigned DEPTH = 4096,
+    parameter  int unsigned WIDTH  = 32,
+    parameter  int unsigned DEPTH  = 4096,
     localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              clk_i,

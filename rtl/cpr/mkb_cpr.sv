@@ -123,8 +123,8 @@ module mkb_cpr
   // The fourth powers read two copies of the input register, one for the
   // squares and one for the cross products, to split its fan-out. They are
   // kept apart because synthesis merges registers that hold equal values.
-  (* keep *) sym_beat_t sym_square_q;
-  (* keep *) sym_beat_t sym_cross_q;
+  (* keep *)sym_beat_t sym_square_q;
+  (* keep *)sym_beat_t sym_cross_q;
 
   always_ff @(posedge clk_i) begin
     sym_square_q <= sym_d;

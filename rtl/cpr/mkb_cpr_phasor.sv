@@ -91,8 +91,8 @@ module mkb_cpr_phasor
   // Each table output is registered once more, in one copy per four lanes,
   // so that each bit drives eight multipliers. The copies are kept because
   // synthesis merges registers that hold equal values.
-  (* keep *) phasor_t relative_q[RELATIVE_COPIES];
-  (* keep *) phasor_t relative_y_q[RELATIVE_COPIES];
+  (* keep *)phasor_t relative_q  [RELATIVE_COPIES];
+  (* keep *)phasor_t relative_y_q[RELATIVE_COPIES];
 
   always_ff @(posedge clk_i) begin
     for (int copy = 0; copy < RELATIVE_COPIES; copy++) begin
@@ -103,8 +103,8 @@ module mkb_cpr_phasor
 
   for (genvar copy = 1; copy < RELATIVE_COPIES; copy++) begin : g_copy_check
     `MKB_ASSERT(relative_copies_equal,
-                relative_q[copy] === relative_q[0] && relative_y_q[copy] === relative_y_q[0],
-                clk_i, rst_ni)
+                relative_q[copy] === relative_q[0] && relative_y_q[copy] === relative_y_q[0], clk_i,
+                rst_ni)
   end
 
   // joint sum V_J = V_X + e * V_Y

@@ -184,7 +184,7 @@ module mkb_cpr_terms
     end
 
     assign entering_weight = weight_t'({1'b0, entering_power_q});
-    assign leaving_weight = weight_t'({1'b0, leaving_power_q});
+    assign leaving_weight  = weight_t'({1'b0, leaving_power_q});
 
     always_ff @(posedge clk_i) begin
       entering_re_q <= entering_weight * weighted_t'(current_q[lane].re);

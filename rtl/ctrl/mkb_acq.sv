@@ -321,15 +321,16 @@ module mkb_acq
   `MKB_ASSERT(los_freezes, ingress_status_i.los && !cfg_i.manual |-> state_d == ACQ_LOS, clk_i,
               rst_ni)
   `MKB_ASSERT(swap_in_frame, swap_d |-> state_q == ACQ_FRAME && !cfg_i.manual, clk_i, rst_ni)
-  `MKB_ASSERT(swap_holds_search, swap_q |-> hold_q == SWAP_SEARCH_HOLD && !cmd_o.frame_search, clk_i,
-              rst_ni)
+  `MKB_ASSERT(swap_holds_search, swap_q |-> hold_q == SWAP_SEARCH_HOLD && !cmd_o.frame_search,
+              clk_i, rst_ni)
   `MKB_ASSERT(relock_enters_locked, relock_d |-> state_d == ACQ_LOCKED, clk_i, rst_ni)
   `MKB_ASSERT(lock_lost_leaves_locked,
               lock_lost_d |-> state_q == ACQ_LOCKED && state_d != ACQ_LOCKED, clk_i, rst_ni)
   `MKB_ASSERT(relock_after_loss, relock_d |-> lost_q, clk_i, rst_ni)
-  `MKB_ASSERT(locked_left_with_pulse,
-              state_q == ACQ_LOCKED && state_d != ACQ_LOCKED && !cfg_i.manual && !srst_i |->
-              lock_lost_d, clk_i, rst_ni)
+  `MKB_ASSERT(
+      locked_left_with_pulse,
+      state_q == ACQ_LOCKED && state_d != ACQ_LOCKED && !cfg_i.manual && !srst_i |-> lock_lost_d,
+      clk_i, rst_ni)
   `MKB_ASSERT(guard_returns_to_cma, guard_restart |-> state_d == ACQ_CMA, clk_i, rst_ni)
 
 endmodule

@@ -125,8 +125,8 @@ module mkb_foe_term
   assign uv_full = square_d2_t'(d2_re_q) * square_d2_t'(d2_im_q) + TERM_IM_ROUND;
 
   always_ff @(posedge clk_i) begin
-    u_square_q <= square_d2_t'(d2_re_q) * square_d2_t'(d2_re_q) + TERM_RE_ROUND;
-    v_square_q <= square_d2_t'(d2_im_q) * square_d2_t'(d2_im_q);
+    u_square_q   <= square_d2_t'(d2_re_q) * square_d2_t'(d2_re_q) + TERM_RE_ROUND;
+    v_square_q   <= square_d2_t'(d2_im_q) * square_d2_t'(d2_im_q);
     uv_rounded_q <= TERM_W'(uv_full >>> (TERM_SHIFT - 1));
   end
 

@@ -270,7 +270,7 @@ module mkb_ingress
   `MKB_ASSERT_NEVER(a_restart_without_valid, meta_o.restart && !meta_o.valid, clk_i, rst_ni)
   `MKB_ASSERT(a_stop_after_valid, mark_in.stop |-> $past(mark_in.valid), clk_i, rst_ni)
   `MKB_ASSERT(a_tag_step, mark_in.valid && accepted_q |-> mark_in.tag == $past(mark_in.tag) + LANES,
-             clk_i, rst_ni)
+              clk_i, rst_ni)
   `MKB_ASSERT(a_restart_after_gap, mark_in.valid && !$past(mark_in.valid) |-> mark_in.restart,
               clk_i, rst_ni)
   `MKB_ASSERT(a_srst_clears, srst_i |=> !meta_o.valid && !meta_o.stop, clk_i, rst_ni)
@@ -279,10 +279,11 @@ module mkb_ingress
   `MKB_COVER(c_restart_after_gap, meta_o.restart && meta_o.tag != '0, clk_i, rst_ni)
 
   // settings
-  `MKB_ASSERT_KNOWN(a_delayed_settings_known,
-                    {dc_leak_shift_q[SETTING_DELAY-1], los_threshold_q[SETTING_DELAY-1]}, clk_i, rst_ni)
-  `MKB_COVER(c_leak_change_under_traffic,
-             mark_q[STAGE_DC].valid && dc_leak_shift_q[SETTING_DELAY-1] != dc_leak_shift_q[SETTING_DELAY-2],
-             clk_i, rst_ni)
+  `MKB_ASSERT_KNOWN(a_delayed_settings_known, {dc_leak_shift_q[SETTING_DELAY-1],
+                                               los_threshold_q[SETTING_DELAY-1]}, clk_i, rst_ni)
+  `MKB_COVER(
+      c_leak_change_under_traffic,
+      mark_q[STAGE_DC].valid && dc_leak_shift_q[SETTING_DELAY-1] != dc_leak_shift_q[SETTING_DELAY-2],
+      clk_i, rst_ni)
 
 endmodule

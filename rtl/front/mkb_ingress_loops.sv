@@ -49,7 +49,7 @@ module mkb_ingress_loops
   localparam logic signed [ACC_W+1:0] CROSS_MIN = -(ACC_W + 2)'(33'sh0_8000_0000);
 
   logic        [                  STAGES-1:0]              valid_q;
-  logic        [                         3:0]              agc_step_shift_q  [         2];
+  logic        [                         3:0]              agc_step_shift_q  [       2];
 
   // per-sample terms
   logic        [                 SAMPLES-1:0][POWER_W-1:0] power_s2;

@@ -140,7 +140,7 @@ module mkb_ted
 
   always_comb begin
     for (int term = 0; term < TERMS; term++) begin
-      low_terms[term] = {1'b0, term_q[term][LOW_W-1:0]};
+      low_terms[term]  = {1'b0, term_q[term][LOW_W-1:0]};
       high_terms[term] = term_q[term][TERM_W-1:LOW_W];
     end
   end

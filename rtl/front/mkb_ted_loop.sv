@@ -17,20 +17,20 @@ module mkb_ted_loop
     localparam int unsigned DRIFT_UNIT = 12,
     localparam int unsigned WINDOW_COUNT_W  = 16
 ) (
-    input  logic                      clk_i,
+    input  logic                         clk_i,
     // the assertions sample the reset synchronously
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                      rst_ni,
+    input  logic                         rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                      srst_i,
-    input  logic                      enable_i,
-    input  logic                      valid_i,
-    input  logic                      restart_i,
-    input  logic signed [ERROR_W-1:0] error_i,
+    input  logic                         srst_i,
+    input  logic                         enable_i,
+    input  logic                         valid_i,
+    input  logic                         restart_i,
+    input  logic signed [   ERROR_W-1:0] error_i,
     input  logic signed [CONTRAST_W-1:0] contrast_i,
-    input  ted_cfg_t                  cfg_i,
-    output logic signed [ FREQ_W-1:0] freq_word_o,
-    output logic                      locked_o
+    input  ted_cfg_t                     cfg_i,
+    output logic signed [    FREQ_W-1:0] freq_word_o,
+    output logic                         locked_o
 );
 
   localparam int unsigned PROP_FULL_W = ERROR_W + PROP_SHIFT;
@@ -141,8 +141,8 @@ module mkb_ted_loop
   end
 
   // p2: integrator and filtered error
-  assign integ_base  = restart_q[1] ? '0 : integ_q;
-  assign integ_next  = (INTEG_W + 3)'(integ_base) + (INTEG_W + 3)'(inc_q);
+  assign integ_base = restart_q[1] ? '0 : integ_q;
+  assign integ_next = (INTEG_W + 3)'(integ_base) + (INTEG_W + 3)'(inc_q);
   assign filter_base = restart_q[1] ? '0 : filter_q;
   assign contrast_base = restart_q[1] ? '0 : contrast_q;
 
@@ -163,7 +163,7 @@ module mkb_ted_loop
       end else begin
         integ_q <= INTEG_W'(integ_next);
       end
-      filter_q <= filter_base - (filter_base >>> FILTER_LEAK) + term_mean_q;
+      filter_q   <= filter_base - (filter_base >>> FILTER_LEAK) + term_mean_q;
       contrast_q <= contrast_base - (contrast_base >>> FILTER_LEAK) + contrast_mean_q;
     end
   end
@@ -173,7 +173,7 @@ module mkb_ted_loop
   end
 
   // p3: frequency word and error limit check
-  assign word_next   = (PROP_W + 1)'(prop_s2) + (PROP_W + 1)'(integ_q >>> INTEG_FRAC);
+  assign word_next = (PROP_W + 1)'(prop_s2) + (PROP_W + 1)'(integ_q >>> INTEG_FRAC);
   assign error_limit = FILTER_W'({cfg_i.lock_error_limit, {FILTER_LEAK{1'b0}}});
   assign contrast_floor = -(error_limit >>> 2);
 

@@ -136,7 +136,7 @@ package mkb_pkg;
   } filter_e;
 
   typedef enum logic {
-    MOD_QPSK = 1'b0,
+    MOD_QPSK  = 1'b0,
     MOD_QAM16 = 1'b1
   } modulation_e;
 
@@ -176,7 +176,7 @@ package mkb_pkg;
   typedef enum logic [1:0] {
     ADAPT_CMA = 2'd0,
     ADAPT_RDE = 2'd1,
-    ADAPT_DD = 2'd2
+    ADAPT_DD  = 2'd2
   } adapt_mode_e;
 
   // commands from acquisition control
@@ -197,24 +197,24 @@ package mkb_pkg;
 
   // settings per unit
   typedef struct packed {
-    logic [4:0] int_delay_xi;
-    logic [4:0] int_delay_xq;
-    logic [4:0] int_delay_yi;
-    logic [4:0] int_delay_yq;
-    logic [7:0] frac_xi;
-    logic [7:0] frac_xq;
-    logic [7:0] frac_yi;
-    logic [7:0] frac_yq;
-    logic [3:0] dc_leak_shift;
-    logic [3:0] iq_step_shift;
-    logic [3:0] agc_step_shift;
+    logic [4:0]  int_delay_xi;
+    logic [4:0]  int_delay_xq;
+    logic [4:0]  int_delay_yi;
+    logic [4:0]  int_delay_yq;
+    logic [7:0]  frac_xi;
+    logic [7:0]  frac_xq;
+    logic [7:0]  frac_yi;
+    logic [7:0]  frac_yq;
+    logic [3:0]  dc_leak_shift;
+    logic [3:0]  iq_step_shift;
+    logic [3:0]  agc_step_shift;
     logic [15:0] agc_target;
     logic [15:0] los_threshold;
   } ingress_cfg_t;
 
   typedef struct packed {
-    logic [3:0] kp_shift;
-    logic [4:0] ki_shift;
+    logic [3:0]  kp_shift;
+    logic [4:0]  ki_shift;
     logic [15:0] lock_error_limit;
     logic [15:0] lock_drift_limit;
     logic [15:0] lock_window;
@@ -256,9 +256,7 @@ package mkb_pkg;
     logic [3:0] miss_limit;
   } frame_cfg_t;
 
-  typedef struct packed {
-    logic enable;
-  } slip_cfg_t;
+  typedef struct packed {logic enable;} slip_cfg_t;
 
   typedef struct packed {
     logic scale_override;
@@ -267,7 +265,7 @@ package mkb_pkg;
   } demap_cfg_t;
 
   typedef struct packed {
-    logic [3:0] window_log2;
+    logic [3:0]  window_log2;
     logic [15:0] snr_low;
     logic [15:0] phase_var_high;
   } monitor_cfg_t;
@@ -329,9 +327,7 @@ package mkb_pkg;
     logic [15:0] error_power;
   } adapt_status_t;
 
-  typedef struct packed {
-    logic signed [NCO_W-1:0] step;
-  } foe_status_t;
+  typedef struct packed {logic signed [NCO_W-1:0] step;} foe_status_t;
 
   typedef struct packed {
     logic pending;
