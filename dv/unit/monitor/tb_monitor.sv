@@ -194,6 +194,27 @@ module tb_monitor;
     return result;
   endfunction
 
+  // residual phase of lane 0 in floating point, in turns
+  localparam real PHASE_LIMIT = 0.375;
+  real residual_acc[POLS];
+  real residual_square_acc[POLS];
+  typedef real pol_real_t[POLS];
+  pol_real_t residual_mean[$];
+  pol_real_t residual_variance[$];
+
+  function automatic real residual_phase(sym_t value, decision_t d);
+    real mr;
+    real mi;
+    real turns;
+    mr = real'(point_re(d));
+    mi = real'(point_im(d));
+    turns = $atan2(real'(value.im) * mr - real'(value.re) * mi,
+                   real'(value.re) * mr + real'(value.im) * mi) / (2.0 * 3.14159265358979323846);
+    if (turns > PHASE_LIMIT) return PHASE_LIMIT;
+    if (turns < -PHASE_LIMIT) return -PHASE_LIMIT;
+    return turns;
+  endfunction
+
   task automatic model_beat(bit restart);
     if (restart || beat_count == 0) begin
       for (int pol = 0; pol < POLS; pol++) begin
@@ -201,14 +222,20 @@ module tb_monitor;
         reference_acc[pol] = 0;
         radial_acc[pol] = 0;
         radial_square_acc[pol] = 0;
+        residual_acc[pol] = 0.0;
+        residual_square_acc[pol] = 0.0;
       end
       beat_count = 0;
     end
     for (int pol = 0; pol < POLS; pol++) begin
       longint radial;
+      real residual;
       radial = radial_sample(z[pol][0], decision[pol][0]);
       radial_acc[pol] += radial;
       radial_square_acc[pol] += $unsigned(radial * radial);
+      residual = residual_phase(z[pol][0], decision[pol][0]);
+      residual_acc[pol] += residual;
+      residual_square_acc[pol] += residual * residual;
     end
     for (int pol = 0; pol < POLS; pol++) begin
       for (int lane = 0; lane < LANES; lane++) begin
@@ -228,6 +255,16 @@ module tb_monitor;
     if (beat_count == (1 << window_log2) / LANES) begin
       expected.push_back(expect_window(error_acc, reference_acc));
       sigma_n_expected.push_back(expect_sigma_n());
+      begin
+        pol_real_t mean;
+        pol_real_t variance;
+        for (int pol = 0; pol < POLS; pol++) begin
+          mean[pol] = residual_acc[pol] / real'(beat_count);
+          variance[pol] = residual_square_acc[pol] / real'(beat_count) - mean[pol] * mean[pol];
+        end
+        residual_mean.push_back(mean);
+        residual_variance.push_back(variance);
+      end
       windows_closed++;
       beat_count = 0;
     end
@@ -719,6 +756,35 @@ module tb_monitor;
     model_beat(restart);
   endtask
 
+  // Each angle of the unit is within one step q = 2^-16 turn of the exact phi,
+  // which moves the variance by at most 2 q sqrt(v) + q^2 whatever the errors
+  // are. The mean is floored to q/4 and the mean square to q^2/16, which adds
+  // at most (|mu| + q) q / 2 + q^2 / 8. The scale 40,426 / 2^10 stands for
+  // (2 pi)^2 and the last shift floors, which adds its relative error and one
+  // LSB. The samples never reach the clamp, because phi against the sliced
+  // point stays within an eighth of a turn, but the model clamps them anyway.
+
+  task automatic check_phase_var(int got, real mean, real variance, string what);
+    real step;
+    real rad2_lsb;
+    real exact;
+    real tolerance;
+    real low;
+    real high;
+    step = 2.0 ** -16;
+    rad2_lsb = 4.0 * PI * PI * 2.0 ** 20;
+    if (variance < 0.0) variance = 0.0;
+    exact = variance * rad2_lsb;
+    tolerance = (2.0 * step * $sqrt(variance) + step * step + (magnitude(mean) + step) * step / 2.0 +
+                 step * step / 8.0) * rad2_lsb +
+        magnitude(40426.0 / 1024.0 / (4.0 * PI * PI) - 1.0) * exact + 1.0;
+    low = (exact - tolerance > 65535.0) ? 65535.0 : exact - tolerance;
+    high = (exact + tolerance > 65535.0) ? 65535.0 : exact + tolerance;
+    $display("  %s phase_var %0d, expected %f +- %f", what, got, exact, tolerance);
+    check(real'(got) >= low && real'(got) <= high, $sformatf(
+          "%s phase_var %0d, expected %f +- %f", what, got, exact, tolerance));
+  endtask
+
   // Estimates against the channel, each within four standard deviations of
   // its average over both polarizations and the measured windows. With pilots,
   // lane 0 holds a corner point once every 32 symbols, where the frame puts
@@ -751,6 +817,8 @@ module tb_monitor;
     // the window after a restart has no full history and gives no phase results
     first_result = phase_results.size() + 2;
     sigma_n_expected.delete();
+    residual_mean.delete();
+    residual_variance.delete();
     send_channel_beat(sigma_p2, sigma_n2, drift, 1'b1, pilots);
     for (int beat = 1; beat < (Windows + 1) * beats; beat++) begin
       send_channel_beat(sigma_p2, sigma_n2, drift, 1'b0, pilots && beat % pilot_beats == 0);
@@ -784,6 +852,17 @@ module tb_monitor;
               phase_results[first_result+window-2].sigma_n[pol],
               sigma_n_expected[window][pol]
               ));
+      end
+    end
+
+    // phase_var against the floating-point variance of phi
+    check(residual_variance.size() == Windows + 1, $sformatf(
+          "%0d phase variances modelled in the phase case", residual_variance.size()));
+    for (int window = 1; window <= Windows && window < residual_variance.size(); window++) begin
+      for (int pol = 0; pol < POLS; pol++) begin
+        check_phase_var(phase_results[first_result+window-2].phase_var[pol],
+                        residual_mean[window][pol], residual_variance[window][pol],
+                        $sformatf("window %0d pol %0d", window, pol));
       end
     end
 
