@@ -169,9 +169,34 @@ def shuf(items, count, label, directory):
     return out.stdout.splitlines()
 
 
+def add_row(pool, kind, label):
+    """Append one row of the class to the table, drawn from lines it does not hold."""
+    lines = TABLE.read_text().splitlines()
+    reader = list(csv.reader(lines[1:]))
+    taken = {(row[1], row[6]) for row in reader[1:]}
+    numbers = [int(row[0][1:]) for row in reader[1:]]
+    keys = [f"{path}:{number}" for k, path, number, line in pool
+            if k == kind and (path, line) not in taken]
+    with tempfile.TemporaryDirectory() as directory:
+        key = shuf(keys, 1, f"{label}/{kind}", directory)[0]
+        path, number = key.rsplit(":", 1)
+        line = next(l for _, p, n, l in pool if p == path and n == int(number))
+        choices = {name: new for name, new in mutations(line)}
+        operator = shuf(list(choices), 1, f"{label}/operator/{key}", directory)[0]
+    unit, test = unit_of(path)
+    row = [f"m{max(numbers) + 1:02d}", path, number, unit, kind, operator, line, choices[operator], test]
+    with TABLE.open("a", newline="") as out:
+        csv.writer(out, lineterminator="\n").writerow(row)
+    print(f"{row[0]} added: {path}:{number}")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--list", action="store_true", help="print the candidate lines only")
+    parser.add_argument("--add", choices=("control", "datapath"),
+                        help="later draw: add one row of this class to the existing table")
+    parser.add_argument("--label", default="later draw", help="seed label of a later draw")
     args = parser.parse_args()
 
     pool = candidates()
@@ -179,6 +204,8 @@ def main():
         for kind, path, number, line in pool:
             print(f"{kind:8} {path}:{number}: {line.strip()}")
         return 0
+    if args.add:
+        return add_row(pool, args.add, args.label)
     if TABLE.exists():
         raise SystemExit(f"error: {TABLE.name} exists; later draws only add rows")
 
