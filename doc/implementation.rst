@@ -669,9 +669,8 @@ also proved with unknown values held as in the reference.
 Results
 ~~~~~~~
 
-Every unit and part below passes. The layout of ``mkb_regs`` predates the
-change to its read select. Cells are the instances of the routed
-netlist, macros included and tap and fill cells left out. Area is their
+Every unit and part below passes, on the RTL as it stands. Cells are the
+instances of the routed netlist, macros included and tap and fill cells left out. Area is their
 area in µm², and utilization is that area over the core. Slack is the worst
 of all paths in ps, from ports and the reset included. DRC counts the
 violations left by the detailed router. Time is the wall time of the layout
@@ -693,16 +692,16 @@ jobs. Synthesis took under 10 seconds for each.
      - Equivalence
      - Time, s
    * - ``mkb_acq``
-     - 931
-     - 114
-     - 51.3 %
-     - +149.1
-     - +49.9
-     - +549.7
-     - +46.6
+     - 915
+     - 113
+     - 52.3 %
+     - +143.4
+     - +46.8
+     - +550.7
+     - +46.3
      - 0
      - pass
-     - 38, 2
+     - 34, 1
    * - ``mkb_slip``
      - 4,459
      - 626
@@ -713,7 +712,7 @@ jobs. Synthesis took under 10 seconds for each.
      - +23.1
      - 0
      - pass
-     - 49, 3
+     - 35, 1
    * - ``mkb_gearbox``
      - 3,358
      - 492
@@ -724,18 +723,18 @@ jobs. Synthesis took under 10 seconds for each.
      - +32.8
      - 0
      - pass
-     - 56, 3
+     - 36, 1
    * - ``mkb_regs``
-     - 8,004
-     - 1,102
-     - 46.5 %
-     - +279.9
-     - +37.3
-     - +499.1
-     - +30.1
+     - 7,727
+     - 1,082
+     - 46.8 %
+     - +244.8
+     - +42.3
+     - +530.4
+     - +31.3
      - 0
      - pass
-     - 70, 5
+     - 42, 2
    * - ``mkb_capture``
      - 2,757
      - 5,984
@@ -746,7 +745,7 @@ jobs. Synthesis took under 10 seconds for each.
      - +22.2
      - 0
      - pass
-     - 65, 2
+     - 42, 1
    * - ``mkb_skid``
      - 8,311
      - 1,180
@@ -757,18 +756,18 @@ jobs. Synthesis took under 10 seconds for each.
      - +34.4
      - 0
      - pass
-     - 59, 8
+     - 41, 2
    * - ``mkb_ted``
-     - 15,447
-     - 2,168
-     - 43.6 %
-     - +143.9
-     - +40.7
-     - +765.9
-     - +20.2
+     - 14,914
+     - 2,120
+     - 42.6 %
+     - +115.4
+     - +26.7
+     - +763.9
+     - +21.2
      - 0
      - pass
-     - 56, 19
+     - 41, 12
    * - ``mkb_demap``
      - 20,918
      - 3,002
@@ -779,7 +778,7 @@ jobs. Synthesis took under 10 seconds for each.
      - +25.4
      - 0
      - pass
-     - 74, 20
+     - 51, 13
    * - ``mkb_frame``
      - 29,929
      - 4,791
@@ -790,7 +789,7 @@ jobs. Synthesis took under 10 seconds for each.
      - +15.3
      - 0
      - pass
-     - 57, 16
+     - 45, 11
 
 .. list-table::
    :header-rows: 1
@@ -809,28 +808,28 @@ jobs. Synthesis took under 10 seconds for each.
      - Time, s
    * - ``mkb_monitor``
      - ``mkb_monitor_accum``
-     - 3,253
-     - 495
-     - 43.3 %
-     - +87.9
-     - +34.5
-     - +830.0
-     - +24.6
+     - 3,016
+     - 442
+     - 43.4 %
+     - +105.7
+     - +33.0
+     - +809.7
+     - +24.1
      - 0
      - pass
-     - 39, 2
+     - 32, 2
    * -
      - ``mkb_monitor_phase``
-     - 33,673
-     - 5,005
+     - 34,479
+     - 5,103
      - 42.0 %
-     - +102.4
-     - +45.0
-     - +698.5
-     - +18.8
+     - +90.0
+     - +47.0
+     - +691.3
+     - +18.7
      - 0
      - pass
-     - 82, 39
+     - 54, 18
    * -
      - ``mkb_serial_divide``
      - 1,058
@@ -842,19 +841,19 @@ jobs. Synthesis took under 10 seconds for each.
      - +42.2
      - 0
      - pass
-     - 34, 1
+     - 29, 1
    * - ``mkb_foe``
      - ``mkb_foe_estimator``
-     - 39,830
-     - 5,708
-     - 42.2 %
-     - +73.1
-     - +49.2
-     - +684.2
-     - +21.7
+     - 41,069
+     - 5,777
+     - 43.0 %
+     - +47.9
+     - +48.1
+     - +666.4
+     - +18.7
      - 0
      - pass
-     - 87, 18
+     - 88, 13
    * -
      - ``mkb_nco``
      - 2,483
@@ -866,7 +865,7 @@ jobs. Synthesis took under 10 seconds for each.
      - +26.4
      - 0
      - pass
-     - 33, 3
+     - 30, 2
    * -
      - ``mkb_derotate``
      - 11,668
@@ -878,11 +877,11 @@ jobs. Synthesis took under 10 seconds for each.
      - +40.3
      - 0
      - pass
-     - 49, 5
+     - 35, 4
    * - ``mkb_ingress``
      - ``mkb_ingress_deskew``
      - 1,565
-     - 205
+     - 204
      - 45.6 %
      - +749.4
      - +45.2
@@ -890,7 +889,7 @@ jobs. Synthesis took under 10 seconds for each.
      - +43.6
      - 0
      - pass
-     - 27, 0
+     - 27, 1
    * -
      - ``mkb_farrow``
      - 11,438
@@ -902,7 +901,7 @@ jobs. Synthesis took under 10 seconds for each.
      - +17.5
      - 0
      - pass
-     - 36, 7
+     - 35, 6
    * -
      - ``mkb_ingress_dc``
      - 1,504
@@ -914,7 +913,7 @@ jobs. Synthesis took under 10 seconds for each.
      - +33.2
      - 0
      - pass
-     - 28, 0
+     - 24, 0
    * -
      - ``mkb_ingress_gain``
      - 13,195
@@ -926,19 +925,19 @@ jobs. Synthesis took under 10 seconds for each.
      - +21.7
      - 0
      - pass
-     - 40, 8
+     - 41, 8
    * -
      - ``mkb_ingress_loops``
-     - 7,749
-     - 1,163
-     - 42.7 %
-     - +143.3
-     - +42.1
-     - +719.7
-     - +20.6
+     - 7,766
+     - 1,168
+     - 42.9 %
+     - +144.8
+     - +37.0
+     - +713.5
+     - +21.3
      - 0
      - pass
-     - 32, 4
+     - 30, 4
    * -
      - ``mkb_ingress_los``
      - 4,680
@@ -950,7 +949,7 @@ jobs. Synthesis took under 10 seconds for each.
      - +23.1
      - 0
      - pass
-     - 28, 3
+     - 29, 2
    * - ``mkb_mimo_eq``
      - ``mkb_eq_fir``
      - 37,770
@@ -962,7 +961,7 @@ jobs. Synthesis took under 10 seconds for each.
      - +28.9
      - 0
      - pass
-     - 59, 9
+     - 56, 9
    * - ``mkb_eq_adapt``
      - ``mkb_eq_adapt_error``
      - 15,167
@@ -974,7 +973,7 @@ jobs. Synthesis took under 10 seconds for each.
      - +20.1
      - 0
      - pass
-     - 44, 9
+     - 40, 6
    * -
      - ``mkb_eq_adapt_power``
      - 4,500
@@ -986,7 +985,7 @@ jobs. Synthesis took under 10 seconds for each.
      - +20.2
      - 0
      - pass
-     - 32, 24
+     - 32, 21
    * -
      - ``mkb_eq_adapt_dd``
      - 39,001
@@ -998,7 +997,7 @@ jobs. Synthesis took under 10 seconds for each.
      - +20.2
      - 0
      - pass
-     - 68, 30
+     - 56, 27
    * -
      - ``mkb_eq_guard``
      - 11,341
@@ -1010,7 +1009,7 @@ jobs. Synthesis took under 10 seconds for each.
      - +19.2
      - 0
      - pass
-     - 43, 4
+     - 40, 4
    * - ``mkb_cpr``
      - ``mkb_cpr_alpha_table``
      - 2,063
@@ -1025,28 +1024,28 @@ jobs. Synthesis took under 10 seconds for each.
      - 35, 15
    * -
      - ``mkb_cpr_terms``
-     - 19,600
+     - 19,666
      - 2,759
      - 42.8 %
-     - +93.5
-     - +54.8
-     - +683.9
-     - +26.0
+     - +135.9
+     - +51.3
+     - +703.5
+     - +25.5
      - 0
      - pass
-     - 51, 19
+     - 78, 28
    * -
      - ``mkb_cpr_scan``
-     - 9,890
+     - 9,901
      - 1,400
      - 44.6 %
-     - +70.0
-     - +40.6
-     - +675.6
-     - +22.4
+     - +83.0
+     - +40.5
+     - +675.8
+     - +22.9
      - 0
      - pass
-     - 46, 4
+     - 48, 3
    * -
      - ``mkb_cpr_recursion``
      - 11,177
@@ -1058,7 +1057,7 @@ jobs. Synthesis took under 10 seconds for each.
      - +23.8
      - 0
      - pass
-     - 44, 3
+     - 45, 3
    * -
      - ``mkb_cpr_relative``
      - 17,746
@@ -1070,7 +1069,7 @@ jobs. Synthesis took under 10 seconds for each.
      - +20.1
      - 0
      - pass
-     - 50, 11
+     - 50, 12
    * -
      - ``mkb_cpr_normalize``
      - 5,855
@@ -1082,7 +1081,7 @@ jobs. Synthesis took under 10 seconds for each.
      - +22.7
      - 0
      - pass
-     - 37, 5
+     - 41, 7
    * -
      - ``mkb_cpr_hold``
      - 671
@@ -1094,7 +1093,7 @@ jobs. Synthesis took under 10 seconds for each.
      - +44.0
      - 0
      - pass
-     - 27, 1
+     - 29, 1
    * -
      - ``mkb_cpr_unwrap``
      - 186
@@ -1106,19 +1105,19 @@ jobs. Synthesis took under 10 seconds for each.
      - +45.7
      - 0
      - pass
-     - 23, 1
+     - 33, 1
    * -
      - ``mkb_cpr_fourth``
-     - 9,229
-     - 1,230
-     - 42.6 %
-     - +67.5
-     - +52.1
-     - +663.3
-     - +22.0
+     - 9,464
+     - 1,257
+     - 43.0 %
+     - +57.3
+     - +60.5
+     - +695.5
+     - +28.3
      - 0
      - pass
-     - 32, 5
+     - 43, 6
 
 The units above 40,000 cells at the test build run by part. They are
 ``mkb_monitor`` (71,450 cells), ``mkb_foe`` (51,813) and ``mkb_ingress``
@@ -1141,4 +1140,4 @@ The following parts are not laid out:
   default of 64.
 - ``mkb_cpr_rotate``, which has neither clock nor registers.
 
-The whole ``make pnr`` took 34 minutes for the 35 units and parts.
+The whole ``make pnr`` took 31 to 34 minutes for the 35 units and parts.

@@ -95,7 +95,7 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | Coverage of the RTL lines, branches and cover points by the test suite, one exclusion with its reason in `dv/coverage.exclude` | lines 97.6 %, branches 94.6 %, cover points 11 of 11, against 90 % | `make coverage` |
 | Planted faults (deliberate test bugs, `dv/mutants/mutants.csv`) | 30 of 30: 26 killed, m05 and m12 proved equivalent, m11 and m13 waived with their reasons | `make mutants` |
 | Synthesis, timing and area per unit and for the whole block | see `doc/implementation.rst` | `make synth` |
-| Layout of each unit at the test build to the routed design, timed at the slow and fast corners, and the routed netlist proved equal to the RTL | see `doc/implementation.rst` | `make pnr` |
+| Layout of each unit at the test build to the routed design, timed at the slow and fast corners, and the routed netlist proved equal to the RTL | 35 of 35 units and parts routed with no DRC violation, worst setup slack +47.9 ps (WC) and hold slack +15.3 ps (BC), every routed netlist equivalent; per unit in `doc/implementation.rst` | `make pnr` |
 
 ## Known issues
 
