@@ -7,6 +7,7 @@
 
 #include "../../sw/mkb_regs.h"
 #include "acquisition.h"
+#include "carrier_truth.h"
 #include "check.h"
 #include "cpr_vtap.h"
 #include "tests.h"
@@ -17,7 +18,6 @@ namespace mkb {
 namespace {
 
 constexpr uint64_t kDefaultFrames = 200;
-constexpr double kNcoTurn = 1 << 20;
 
 const char* plusarg_value(const RunOptions& options, const char* name) {
   const size_t length = std::strlen(name);
@@ -28,38 +28,19 @@ const char* plusarg_value(const RunOptions& options, const char* name) {
   return nullptr;
 }
 
-int lowest_set_lane(uint64_t mask) {
-  for (int lane = 0; lane < 64; ++lane)
-    if ((mask >> lane) & 1) return lane;
-  return -1;
-}
-
 // Writes one record per symbol of every V(k) tap beat: the transmitted
 // symbol, the channel's carrier phase less the NCO phase, the angle of V(k)
-// of both polarizations and the carrier recovery's input symbol. A tag is
-// tied to a transmitted symbol at each superframe start the frame unit marks
-// at the carrier recovery's input.
+// of both polarizations and the carrier recovery's input symbol.
 class SlipRecorder {
  public:
   static constexpr size_t kRecordBytes = 40;
 
-  SlipRecorder(AdcDriver& adc, std::FILE* file) : adc_(adc), file_(file) {
-    adc_.channel().on_phase([this](int64_t symbol, double phase) {
-      if (phases_.empty()) first_ = symbol;
-      phases_.push_back(phase);
-      if (phases_.size() > kHistory) {
-        phases_.pop_front();
-        ++first_;
-      }
-    });
-    on_cpr_entry([this](const CprEntry& entry) { enter(entry); });
+  SlipRecorder(AdcDriver& adc, std::FILE* file) : truth_(adc), file_(file) {
     on_cpr_input([this](const CprInput& input) { inputs_.push_back(input); });
     on_vtap([this](const VTap& beat) { record(beat); });
   }
 
   ~SlipRecorder() {
-    adc_.channel().on_phase(nullptr);
-    on_cpr_entry(nullptr);
     on_cpr_input(nullptr);
     on_vtap(nullptr);
   }
@@ -67,45 +48,22 @@ class SlipRecorder {
   void start() { recording_ = true; }
   void stop() { recording_ = false; }
 
-  bool anchored() const { return anchored_; }
+  bool anchored() const { return truth_.anchored(); }
   uint64_t recorded() const { return recorded_; }
   uint64_t unmatched() const { return unmatched_; }
-  uint64_t reanchors() const { return reanchors_; }
+  uint64_t reanchors() const { return truth_.reanchors(); }
   uint64_t restarts() const { return restarts_; }
 
  private:
-  static constexpr size_t kHistory = 1 << 16;
-
-  struct Entry {
-    CprEntry beat;
-    bool anchored;
-    int64_t offset;  // transmitted symbol minus tag
-  };
-
-  void enter(const CprEntry& beat) {
-    if (beat.framed && beat.sf_start != 0) {
-      const uint32_t start_tag = beat.tag + static_cast<uint32_t>(lowest_set_lane(beat.sf_start));
-      double time = 0.0;
-      if (adc_.tx_time(start_tag, time)) {
-        const int64_t offset = std::llround(time / kSuperframe) * kSuperframe - static_cast<int64_t>(start_tag);
-        if (anchored_ && offset != offset_) ++reanchors_;
-        offset_ = offset;
-        anchored_ = true;
-      }
-    }
-    entries_.push_back({beat, anchored_, offset_});
-  }
-
   void record(const VTap& beat) {
-    while (!entries_.empty() && entries_.front().beat.tag != beat.tag) entries_.pop_front();
+    CarrierTruth::Beat entry;
+    const bool entered = truth_.take(beat.tag, entry);
     while (!inputs_.empty() && inputs_.front().tag != beat.tag) inputs_.pop_front();
-    if (entries_.empty() || inputs_.empty()) {
+    if (!entered || inputs_.empty()) {
       unmatched_ += recording_ ? kLanes : 0;
       return;
     }
-    const Entry entry = entries_.front();
     const CprInput input = inputs_.front();
-    entries_.pop_front();
     inputs_.pop_front();
     if (!recording_) return;
     if (!entry.anchored) {
@@ -114,15 +72,14 @@ class SlipRecorder {
     }
 
     for (int lane = 0; lane < kLanes; ++lane) {
-      const int64_t symbol = static_cast<int64_t>(beat.tag) + lane + entry.offset;
-      if (symbol < first_ || symbol >= first_ + static_cast<int64_t>(phases_.size())) {
+      int64_t symbol = 0;
+      double truth = 0.0;
+      if (!truth_.phase(entry, lane, symbol, truth)) {
         ++unmatched_;
         continue;
       }
       const bool restart = ((beat.restart >> lane) & 1) != 0;
       restarts_ += restart;
-      const uint32_t nco = (entry.beat.nco_phase + static_cast<uint32_t>(lane * entry.beat.nco_step)) & 0xfffff;
-      const double truth = phases_[static_cast<size_t>(symbol - first_)] - 2.0 * M_PI * nco / kNcoTurn;
 
       unsigned char bytes[kRecordBytes] = {};
       size_t at = 0;
@@ -150,18 +107,12 @@ class SlipRecorder {
     }
   }
 
-  AdcDriver& adc_;
+  CarrierTruth truth_;
   std::FILE* file_;
-  std::deque<double> phases_;
-  int64_t first_ = 0;
-  std::deque<Entry> entries_;
   std::deque<CprInput> inputs_;
-  bool anchored_ = false;
-  int64_t offset_ = 0;
   bool recording_ = false;
   uint64_t recorded_ = 0;
   uint64_t unmatched_ = 0;
-  uint64_t reanchors_ = 0;
   uint64_t restarts_ = 0;
 };
 

@@ -8,6 +8,7 @@
 #include <string>
 #include <vector>
 
+#include "carrier_truth.h"
 #include "check.h"
 #include "cpr_vtap.h"
 #include "../../sw/mkb_regs.h"
@@ -64,16 +65,7 @@ uint64_t plusarg_number(const RunOptions& options, const char* name, uint64_t fa
   return text ? std::strtoull(text, nullptr, 0) : fallback;
 }
 
-int lowest_lane(uint64_t mask) {
-  for (int lane = 0; lane < 64; ++lane)
-    if ((mask >> lane) & 1) return lane;
-  return -1;
-}
-
-// Carrier phase error of every V(k) against the channel's own phase. A tag is
-// tied to a transmitted symbol at each superframe start the frame unit marks
-// at the carrier recovery's input, and the NCO phase of the beat is taken out
-// of the channel phase. Errors are folded into a quarter turn because the
+// Carrier phase error of every V(k) against the channel's own phase. Errors are folded into a quarter turn because the
 // tentative reference has the fourfold ambiguity that the pilots resolve.
 class PhaseMeter {
  public:
@@ -83,27 +75,14 @@ class PhaseMeter {
     double std = 0.0;
   };
 
-  explicit PhaseMeter(AdcDriver& adc) : adc_(adc) {
-    adc_.channel().on_phase([this](int64_t symbol, double phase) {
-      if (phases_.empty()) first_ = symbol;
-      phases_.push_back(phase);
-      if (phases_.size() > kHistory) {
-        phases_.pop_front();
-        ++first_;
-      }
-    });
-    on_cpr_entry([this](const CprEntry& entry) { enter(entry); });
+  explicit PhaseMeter(AdcDriver& adc) : truth_(adc) {
     on_vtap([this](const VTap& beat) { measure(beat); });
   }
 
-  ~PhaseMeter() {
-    adc_.channel().on_phase(nullptr);
-    on_cpr_entry(nullptr);
-    on_vtap(nullptr);
-  }
+  ~PhaseMeter() { on_vtap(nullptr); }
 
-  bool anchored() const { return anchored_; }
-  uint64_t reanchors() const { return reanchors_; }
+  bool anchored() const { return truth_.anchored(); }
+  uint64_t reanchors() const { return truth_.reanchors(); }
   uint64_t unmatched() const { return unmatched_; }
 
   void start() {
@@ -139,42 +118,17 @@ class PhaseMeter {
   }
 
  private:
-  static constexpr size_t kHistory = 1 << 16;
-  static constexpr double kNcoTurn = 1 << 20;
-
-  struct Entry {
-    CprEntry beat;
-    bool anchored;
-    int64_t offset;  // transmitted symbol minus tag
-  };
-
   struct Sums {
     uint64_t count = 0;
     std::vector<double> errors;
   };
 
-  void enter(const CprEntry& beat) {
-    if (beat.framed && beat.sf_start != 0) {
-      const uint32_t start_tag = beat.tag + static_cast<uint32_t>(lowest_lane(beat.sf_start));
-      double time = 0.0;
-      if (adc_.tx_time(start_tag, time)) {
-        const int64_t offset = std::llround(time / kSuperframe) * kSuperframe - static_cast<int64_t>(start_tag);
-        if (anchored_ && offset != offset_) ++reanchors_;
-        offset_ = offset;
-        anchored_ = true;
-      }
-    }
-    entries_.push_back({beat, anchored_, offset_});
-  }
-
   void measure(const VTap& beat) {
-    while (!entries_.empty() && entries_.front().beat.tag != beat.tag) entries_.pop_front();
-    if (entries_.empty()) {
+    CarrierTruth::Beat entry;
+    if (!truth_.take(beat.tag, entry)) {
       unmatched_ += measuring_ ? kLanes * kPols : 0;
       return;
     }
-    const Entry entry = entries_.front();
-    entries_.pop_front();
     if (!measuring_) return;
     if (!entry.anchored) {
       unmatched_ += kLanes * kPols;
@@ -182,13 +136,12 @@ class PhaseMeter {
     }
 
     for (int lane = 0; lane < kLanes; ++lane) {
-      const int64_t symbol = static_cast<int64_t>(beat.tag) + lane + entry.offset;
-      if (symbol < first_ || symbol >= first_ + static_cast<int64_t>(phases_.size())) {
+      int64_t symbol = 0;
+      double truth = 0.0;
+      if (!truth_.phase(entry, lane, symbol, truth)) {
         unmatched_ += kPols;
         continue;
       }
-      const uint32_t nco = (entry.beat.nco_phase + static_cast<uint32_t>(lane * entry.beat.nco_step)) & 0xfffff;
-      const double truth = phases_[static_cast<size_t>(symbol - first_)] - 2.0 * M_PI * nco / kNcoTurn;
       for (int pol = 0; pol < kPols; ++pol) {
         const Complex64 v = beat.v[pol][lane];
         if (v.re == 0 && v.im == 0) {
@@ -204,13 +157,7 @@ class PhaseMeter {
     }
   }
 
-  AdcDriver& adc_;
-  std::deque<double> phases_;
-  int64_t first_ = 0;
-  std::deque<Entry> entries_;
-  bool anchored_ = false;
-  int64_t offset_ = 0;
-  uint64_t reanchors_ = 0;
+  CarrierTruth truth_;
   uint64_t unmatched_ = 0;
   bool measuring_ = false;
   std::array<Sums, kPols> sums_{};
