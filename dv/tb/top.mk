@@ -115,8 +115,41 @@ test-float-monitor:
 float-eq3:
 	cd dv/float && python3 eq3_points.py
 
-# the same top-level tests on the small and large builds, outside CI
-.PHONY: test-top-builds
-test-top-builds:
-	$(MAKE) --no-print-directory test-top-qpsk test-top-slips TOP_FILELIST=rtl/mkb_small.f TOP_BUILD=$(BUILD_DIR)/top-small
-	$(MAKE) --no-print-directory test-top-qpsk test-top-slips TOP_FILELIST=rtl/mkb_large.f TOP_BUILD=$(BUILD_DIR)/top-large
+# the top-level cases on the small and large builds, outside CI. Each build
+# has one model, and its cases and seeds run side by side from it
+# (BUILDS_JOBS at once, about 2 GiB each at the large build); a log per run
+# goes to $(BUILDS_DIR) and the summary lists every run that failed.
+BUILDS_DIR ?= $(BUILD_DIR)/builds
+BUILDS_JOBS ?= 4
+BUILDS_SEEDS ?= 1 2 3 4
+BUILDS_CASES ?= qpsk qam16 slips relock backpressure sw-reset singular frontend-qpsk frontend-qam16
+BUILDS_TARGETS ?= lock-time slip-target-qpsk slip-target-qam16
+BUILDS_RUNS := $(foreach build,small large,$(foreach case,$(BUILDS_CASES),$(foreach seed,$(BUILDS_SEEDS),$(build)/$(case)/$(seed))))
+BUILDS_LARGE_TARGETS ?= target-cpr
+BUILDS_RUNS += $(foreach build,small large,$(foreach case,$(BUILDS_TARGETS),$(build)/$(case)/1))
+BUILDS_RUNS += $(foreach case,$(BUILDS_LARGE_TARGETS),large/$(case)/1)
+
+.PHONY: test-top-builds test-top-target-ber-large builds-models $(addprefix builds-run/,$(BUILDS_RUNS))
+
+builds-models:
+	$(MAKE) --no-print-directory top-build TOP_FILELIST=rtl/mkb_small.f TOP_BUILD=$(BUILD_DIR)/top-small
+	$(MAKE) --no-print-directory top-build TOP_FILELIST=rtl/mkb_large.f TOP_BUILD=$(BUILD_DIR)/top-large
+
+test-top-builds: builds-models
+	rm -rf $(BUILDS_DIR)
+	$(MAKE) --no-print-directory -k -j$(BUILDS_JOBS) $(addprefix builds-run/,$(BUILDS_RUNS)) || true
+	@failed=0; for run in $(BUILDS_RUNS); do \
+	  log=$(BUILDS_DIR)/$$(echo $$run | tr / -).log; \
+	  if [ -f $$log ] && grep -q '^PASS' $$log && ! grep -q '^FAIL' $$log && [ "$$(tail -n1 $$log)" = "exit 0" ]; then \
+	    echo "pass $$run"; else echo "FAIL $$run"; failed=$$((failed + 1)); fi; \
+	done; echo "$$failed failed of $(words $(BUILDS_RUNS))"; [ $$failed -eq 0 ]
+
+$(addprefix builds-run/,$(BUILDS_RUNS)): builds-run/%:
+	@mkdir -p $(BUILDS_DIR)
+	@set -- $(subst /, ,$*); log=$(BUILDS_DIR)/$$1-$$2-$$3.log; \
+	$(BUILD_DIR)/top-$$1/Vmkb_top $(VERILATOR_RUN_FLAGS) +verilator+seed+$$3 +seed=$$3 +test=$$(echo $$2 | tr - _) \
+	  > $$log 2>&1; code=$$?; echo "exit $$code" >> $$log; echo "$* exit $$code"
+
+# target (b) at the large build, one run of the block per SNR
+test-top-target-ber-large:
+	$(MAKE) --no-print-directory test-top-target-ber TOP_FILELIST=rtl/mkb_large.f TOP_BUILD=$(BUILD_DIR)/top-large
