@@ -30,6 +30,14 @@ proc read_file_list {path} {
   }
 }
 
+# units or parts taken in as black boxes, timed by their own library
+if {[info exists ::env(SYNTH_BOX_LIB)]} {
+  read_liberty $::env(SYNTH_BOX_LIB)
+  foreach box $::env(SYNTH_BOXES) {
+    read_rtl -blackbox $box
+  }
+}
+
 read_rtl -top $top -define SYNTHESIS -define MKB_ASAP7_MACROS
 read_file_list rtl/mkb_$build.f
 set_design_rules -same_polarity -no_loops

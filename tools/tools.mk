@@ -26,14 +26,20 @@ $(SYNTH_EXE) --run-record $(BUILD_DIR)/elab/$(1).json lint --top $(TOP) \
 @$(PYTHON) -c "$$synth_record_check" $(BUILD_DIR)/elab/$(1).json lint_rules
 endef
 
-# the third argument, if given, is the folder for the stages of synthesis
+# The third argument, if given, is the folder for the stages of synthesis,
+# and the fourth a suffix of the result folder.
 define synth_run
-@mkdir -p $(BUILD_DIR)/synth/$(2)-$(1)
-@rm -f $(BUILD_DIR)/synth/$(2)-$(1)/run.json
-$(SYNTH_EXE) --run-record $(BUILD_DIR)/synth/$(2)-$(1)/run.json tools/synth.tcl $(1) $(2) \
-  $(BUILD_DIR)/synth/$(2)-$(1) $(SYNTH_THREADS) $(3) 2>&1 | tee $(BUILD_DIR)/synth/$(2)-$(1)/run.log
-@$(PYTHON) -c "$$synth_record_check" $(BUILD_DIR)/synth/$(2)-$(1)/run.json netlist_written
-@cat $(BUILD_DIR)/synth/$(2)-$(1)/results.txt
+@mkdir -p $(BUILD_DIR)/synth/$(2)-$(1)$(4)
+@rm -f $(BUILD_DIR)/synth/$(2)-$(1)$(4)/run.json
+$(SYNTH_EXE) --run-record $(BUILD_DIR)/synth/$(2)-$(1)$(4)/run.json tools/synth.tcl $(1) $(2) \
+  $(BUILD_DIR)/synth/$(2)-$(1)$(4) $(SYNTH_THREADS) $(3) 2>&1 | tee $(BUILD_DIR)/synth/$(2)-$(1)$(4)/run.log
+@$(PYTHON) -c "$$synth_record_check" $(BUILD_DIR)/synth/$(2)-$(1)$(4)/run.json netlist_written
+@cat $(BUILD_DIR)/synth/$(2)-$(1)$(4)/results.txt
+endef
+
+# ports of the modules named by the second argument at one build, as JSON
+define synth_ports
+$(SYNTH_EXE) ports $(addprefix --top ,$(2)) -D SYNTHESIS -D MKB_ASAP7_MACROS -f rtl/mkb_$(1).f -o $(3)
 endef
 
 # simulator
@@ -135,4 +141,10 @@ cd $(PNR_DIR)/$(1) && start=$$(date +%s) && status=0 && \
 { $(EQ_EXE) --config job.yaml > eq/run.log 2>&1 || status=$$?; } && \
 echo "eqcheck $$status $$(( $$(date +%s) - start ))" >> steps.txt && tail -1 eq/run.log
 $(PYTHON) tools/pnr_check.py $(PNR_DIR)/$(1)
+endef
+
+# word-level reference of the module named by the second argument at one
+# build, written to the third, for counts of its operators
+define synth_reference
+$(SYNTH_EXE) ref --top $(2) -f rtl/mkb_$(1).f -o $(3) > $(3).log 2>&1 || { cat $(3).log; exit 1; }
 endef
