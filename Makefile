@@ -90,6 +90,37 @@ synth-cpr-parts: $(addprefix synth-part-,$(CPR_PARTS))
 synth-part-%:
 	$(call synth_run,$(SYNTH_BUILD),$*)
 
+# A unit or the top with its largest parts or units taken in as black boxes,
+# each timed by a model of its ports and counted at the area of its own run,
+# which must be there. The results go to the folder TOP-BUILD-boxed.
+BOXED_TOP ?= $(TOP)
+BOXES ?=
+BOXED_DIR = $(BUILD_DIR)/synth/$(BOXED_TOP)-$(SYNTH_BUILD)-boxed
+
+.PHONY: synth-boxed
+synth-boxed: export SYNTH_BOX_LIB = $(abspath $(BOXED_DIR)/boxes.lib)
+synth-boxed: export SYNTH_BOXES = $(BOXES)
+synth-boxed:
+	$(if $(strip $(BOXES)),,$(error BOXES names no module))
+	mkdir -p $(BOXED_DIR)
+	$(call synth_ports,$(SYNTH_BUILD),$(BOXES),$(BOXED_DIR)/ports.json)
+	$(PYTHON) syn/box_model.py --sdc syn/mkb.sdc --ports $(BOXED_DIR)/ports.json \
+	  --results $(BUILD_DIR)/synth --build $(SYNTH_BUILD) $(addprefix --box ,$(BOXES)) \
+	  -o $(BOXED_DIR)/boxes.lib
+	$(call synth_run,$(SYNTH_BUILD),$(BOXED_TOP),,-boxed)
+
+# real multipliers of each unit, or of the modules named, at one build
+MULTIPLIER_MODULES ?= mkb_ingress mkb_ted mkb_mimo_eq mkb_eq_adapt mkb_foe mkb_cpr mkb_frame \
+  mkb_slip mkb_demap mkb_gearbox mkb_skid mkb_monitor mkb_capture mkb_regs mkb_acq
+MULTIPLIER_DIR = $(BUILD_DIR)/multipliers/$(SYNTH_BUILD)
+
+.PHONY: multipliers
+multipliers:
+	mkdir -p $(MULTIPLIER_DIR)
+	$(foreach module,$(MULTIPLIER_MODULES),$(call synth_reference,$(SYNTH_BUILD),$(module),$(MULTIPLIER_DIR)/$(module).v) &&) true
+	$(PYTHON) syn/count_multipliers.py $(addprefix $(MULTIPLIER_DIR)/,$(addsuffix .v,$(MULTIPLIER_MODULES))) \
+	  | tee $(MULTIPLIER_DIR)/counts.txt
+
 # Each unit is synthesized, laid out to the routed design and checked
 # against its RTL at the test build, one unit at a time, outside CI. A unit
 # that fails is reported and the others still run.
