@@ -132,18 +132,21 @@ module mkb_cpr
   end
 
   // tentative pass
+  sym_beat_t sym_derotate_early;
   sym_beat_t sym_derotate;
   decision_beat_t tentative;
 
+  // The delay ends one stage short and the tentative pass registers its read
+  // data, so that no logic follows the RAM macros in the same cycle.
   mkb_cpr_delay #(
       .WIDTH(SYM_BEAT_W),
-      .DEPTH(STAGE_DEROTATE)
+      .DEPTH(STAGE_DEROTATE - 1)
   ) u_sym_derotate (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .clear_i(srst_i),
       .data_i (sym_q),
-      .data_o (sym_derotate)
+      .data_o (sym_derotate_early)
   );
 
   mkb_cpr_tentative u_tentative (
@@ -153,7 +156,8 @@ module mkb_cpr
       .ctrl_i     (ctrl_q),
       .sym_i      (sym_square_q),
       .sym_cross_i(sym_cross_q),
-      .sym_late_i (sym_derotate),
+      .sym_late_i (sym_derotate_early),
+      .sym_late_o (sym_derotate),
       .tentative_o(tentative)
   );
 
@@ -263,9 +267,10 @@ module mkb_cpr
       .data_o (sym_terms)
   );
 
+  // one stage short as well, registered again in the phasor step
   mkb_cpr_delay #(
       .WIDTH(SYM_BEAT_W),
-      .DEPTH(STAGE_FINAL - STAGE_TERMS)
+      .DEPTH(STAGE_FINAL - STAGE_TERMS - 1)
   ) u_sym_final (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

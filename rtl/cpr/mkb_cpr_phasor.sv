@@ -306,6 +306,13 @@ module mkb_cpr_phasor
     return SYM_W'(value);
   endfunction
 
+  // symbols from the RAM macros of the delay, registered
+  sym_beat_t sym_q;
+
+  always_ff @(posedge clk_i) begin
+    sym_q <= sym_i;
+  end
+
   for (genvar pol = 0; pol < POLS; pol++) begin : g_final_pol
     for (genvar lane = 0; lane < LANES; lane++) begin : g_final
       z_product_t re_re_q;
@@ -316,10 +323,10 @@ module mkb_cpr_phasor
       z_product_t corrected_im;
 
       always_ff @(posedge clk_i) begin
-        re_re_q <= sym_i[pol][lane].re * phasor_final[pol][lane].re;
-        im_im_q <= sym_i[pol][lane].im * phasor_final[pol][lane].im;
-        im_re_q <= sym_i[pol][lane].im * phasor_final[pol][lane].re;
-        re_im_q <= sym_i[pol][lane].re * phasor_final[pol][lane].im;
+        re_re_q <= sym_q[pol][lane].re * phasor_final[pol][lane].re;
+        im_im_q <= sym_q[pol][lane].im * phasor_final[pol][lane].im;
+        im_re_q <= sym_q[pol][lane].im * phasor_final[pol][lane].re;
+        re_im_q <= sym_q[pol][lane].re * phasor_final[pol][lane].im;
       end
 
       assign corrected_re = (re_re_q + im_im_q + z_product_t'(1 << (PHASOR_SHIFT_W - 1))) >>> PHASOR_SHIFT_W;

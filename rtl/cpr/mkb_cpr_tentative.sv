@@ -14,6 +14,7 @@ module mkb_cpr_tentative
     input  sym_beat_t      sym_i,
     input  sym_beat_t      sym_cross_i,
     input  sym_beat_t      sym_late_i,
+    output sym_beat_t      sym_late_o,
     output decision_beat_t tentative_o
 );
 
@@ -348,7 +349,15 @@ module mkb_cpr_tentative
     end
   end
 
-  // derotation and slicing
+  // derotation and slicing, from symbols registered at the input
+  sym_beat_t sym_late_q;
+
+  always_ff @(posedge clk_i) begin
+    sym_late_q <= sym_late_i;
+  end
+
+  assign sym_late_o = sym_late_q;
+
   for (genvar pol = 0; pol < POLS; pol++) begin : g_derotate_pol
     for (genvar lane = 0; lane < LANES; lane++) begin : g_derotate
       localparam int unsigned SUB = lane / SUB_LEN;
@@ -364,10 +373,10 @@ module mkb_cpr_tentative
       decision_t decision_q;
 
       always_ff @(posedge clk_i) begin
-        re_re_q <= rotate_sum_t'(sym_late_i[pol][lane].re * reference_phasor[pol][SUB].re);
-        im_im_q <= rotate_sum_t'(sym_late_i[pol][lane].im * reference_phasor[pol][SUB].im);
-        im_re_q <= rotate_sum_t'(sym_late_i[pol][lane].im * reference_phasor[pol][SUB].re);
-        re_im_q <= rotate_sum_t'(sym_late_i[pol][lane].re * reference_phasor[pol][SUB].im);
+        re_re_q <= rotate_sum_t'(sym_late_q[pol][lane].re * reference_phasor[pol][SUB].re);
+        im_im_q <= rotate_sum_t'(sym_late_q[pol][lane].im * reference_phasor[pol][SUB].im);
+        im_re_q <= rotate_sum_t'(sym_late_q[pol][lane].im * reference_phasor[pol][SUB].re);
+        re_im_q <= rotate_sum_t'(sym_late_q[pol][lane].re * reference_phasor[pol][SUB].im);
       end
 
       assign rotated_re = SLICE_W'((re_re_q + im_im_q + rotate_sum_t'(1 << (PHASOR_SHIFT_W - 1)))
