@@ -674,16 +674,29 @@ about 0.95). The testbench states its tolerance from them.
 Multipliers
 -----------
 
-Per lane and polarization the unit uses about 39 real multipliers: 6 for the
-fourth power, 4 for the tentative derotation, 4 small ones (12 by 9 bits)
-for the terms, 4 for the scan input, about 4 in the scan, 2 in the join,
-7 in the normalization (2 squares, 3 in the reciprocal square root, 2 to
-scale), 4 for the final correction, and in joint mode 2 for V_J and 2 for
-the Y phasor. Per beat there are N/2 CORDICs, two normalizations and four
-multipliers for the relative phase, and the one multiplier of the table
-recompute. Every multiplier has a register stage of its own, and the
-product is rounded or added in the next stage. The widest (17 by 24 bits in
-the scan and the join) is a multiplier with a 16-bit unsigned operand.
+Per lane and polarization the unit uses about 33 real multipliers, 4,277 in
+all at 64 lanes (``make multipliers``): 5 for the fourth power, 4 for the tentative derotation, 4
+for the scan input, about 4 in the scan, 2 in the join, 6 in the
+normalization (2 squares, 2 in the reciprocal square root, 2 to scale), 4 for
+the final correction, and in joint mode 2 for V_J and 2 for the Y phasor.
+Per beat there are N/2 CORDICs, two normalizations and four multipliers for
+the relative phase, and the one multiplier of the table recompute. Every
+multiplier has a register stage of its own, and the product is rounded or
+added in the next stage. The widest (17 by 24 bits in the scan and the join)
+is a multiplier with a 16-bit unsigned operand.
+
+Three steps use no general multiplier, and each gives exactly the value of
+the formulas above:
+
+* The real part of the fourth power, q.re² − q.im², is the single product
+  (q.re + q.im)(q.re − q.im). The sum and the difference are registered
+  beside q.
+* A constellation level of 16-QAM is the sign and 1 or 3 times the inner
+  level 81, and in QPSK the sign times 181. Each part of r·m̃* is therefore
+  a signed sum of the components, taken once or three times, which is
+  registered and then scaled by the constant 81 or 181.
+* q = rnd\ :sub:`15`\ (y₀²) of the reciprocal square root is read from a
+  second table at the same index as the seed.
 
 An operand that many multipliers share is held in several equal registers,
 each of which feeds a group of them. The fourth powers read two copies of
@@ -692,8 +705,10 @@ relative phasor ê and its second reading for Y are registered in one copy
 per four lanes, and ê⁴ in one copy per four sub-blocks. The terms select
 their weights one stage ahead of the multiply, into registers kept in each
 polarization, and the recursion of each polarization takes its beat control
-from a separate copy of the last control register. None of this changes a
-result or a latency.
+from a separate copy of the last control register. The symbol delays of the
+tentative derotation and of the final correction are RAM macros. Each ends
+one stage early, and its read data are registered before the products. None
+of this changes a result or a latency.
 
 Verification
 ------------

@@ -22,7 +22,6 @@ module mkb_rsqrt #(
   localparam int unsigned SEED_ENTRIES = 1 << SEED_INDEX_W;
   localparam int unsigned SEED_FIRST = SEED_ENTRIES / 4;
   localparam int unsigned UNIT_FRAC = OUT_W - 2;
-  localparam int unsigned SQUARE_W = 2 * OUT_W;
   localparam int unsigned SQUARE_SHIFT = OUT_W - 1;
   localparam int unsigned PRODUCT_W = 2 * OUT_W;
   localparam int unsigned CORRECTION_W = PRODUCT_W + 1;
@@ -77,6 +76,20 @@ module mkb_rsqrt #(
   endfunction
 
   localparam seed_table_t SEED = seed_table();
+
+  // The rounded square of each seed is a table of its own, so the Newton
+  // step needs no multiplier for y0^2.
+  function automatic seed_table_t seed_square_table();
+    seed_table_t table_value;
+    longint unsigned square;
+    for (int unsigned i = 0; i < SEED_ENTRIES; i++) begin
+      square = longint'(SEED[i]) * longint'(SEED[i]);
+      table_value[i] = OUT_W'((square + (64'd1 << (SQUARE_SHIFT - 1))) >> SQUARE_SHIFT);
+    end
+    return table_value;
+  endfunction
+
+  localparam seed_table_t SEED_SQUARE = seed_square_table();
 
   // valid and zero flags
   logic [LATENCY-1:0] valid_q;
@@ -134,16 +147,13 @@ module mkb_rsqrt #(
   end
 
   // one Newton step: g = y0 * (3 - u * y0^2) / 2
-  logic [SQUARE_W-1:0] square_q;
   logic [OUT_W-1:0] square_rounded_q;
   logic [PRODUCT_W-1:0] product_q;
   logic signed [CORRECTION_W-1:0] correction;
   logic signed [STEP_W-1:0] step_q;
   logic signed [RESULT_W-1:0] result_q;
   logic signed [RESULT_W-1:0] result;
-  logic [SQUARE_W-1:0] square_sum;
 
-  assign square_sum = square_q + SQUARE_W'(1 << (SQUARE_SHIFT - 1));
   assign correction = $signed(
       THREE + CORRECTION_W'(1 << (CORRECTION_SHIFT - 1))
   ) - $signed(
@@ -151,8 +161,7 @@ module mkb_rsqrt #(
   );
 
   always_ff @(posedge clk_i) begin
-    square_q <= seed_q[0] * seed_q[0];
-    square_rounded_q <= OUT_W'(square_sum >> SQUARE_SHIFT);
+    square_rounded_q <= SEED_SQUARE[unit_q[1][OUT_W-1-:SEED_INDEX_W]];
     product_q <= unit_q[2] * square_rounded_q;
     step_q <= STEP_W'(correction >>> CORRECTION_SHIFT);
     result_q <= $signed({1'b0, seed_q[4]}) * step_q;

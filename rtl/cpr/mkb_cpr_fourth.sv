@@ -20,6 +20,7 @@ module mkb_cpr_fourth
   localparam int unsigned SUM_W = PRODUCT_W + 2;
   localparam int unsigned SQ_PRODUCT_W = 2 * SQUARE_W;
   localparam int unsigned SQ_SUM_W = SQ_PRODUCT_W + 2;
+  localparam int unsigned SQUARE_PAIR_W = SQUARE_W + 1;
   localparam logic signed [SQUARE_W-1:0] SQUARE_MAX = {1'b0, {(SQUARE_W - 1) {1'b1}}};
   localparam logic signed [SQUARE_W-1:0] SQUARE_MIN = {1'b1, {(SQUARE_W - 1) {1'b0}}};
   localparam logic signed [FOURTH_W-1:0] FOURTH_MAX = {1'b0, {(FOURTH_W - 1) {1'b1}}};
@@ -29,6 +30,7 @@ module mkb_cpr_fourth
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic signed [SQ_PRODUCT_W-1:0] sq_product_t;
   typedef logic signed [SQ_SUM_W-1:0] sq_sum_t;
+  typedef logic signed [SQUARE_PAIR_W-1:0] square_pair_t;
 
   function automatic logic signed [SQUARE_W-1:0] square_round(sum_t value);
     sum_t rounded;
@@ -82,28 +84,36 @@ module mkb_cpr_fourth
     logic [POWER_W-1:0] power;
     logic ring;
     logic ring_q;
+    logic signed [SQUARE_W-1:0] square_re;
+    logic signed [SQUARE_W-1:0] square_im;
     logic signed [SQUARE_W-1:0] square_re_q;
     logic signed [SQUARE_W-1:0] square_im_q;
+    square_pair_t square_sum_q;
+    square_pair_t square_difference_q;
 
     assign power = POWER_W'(re_sq_q) + POWER_W'(im_sq_q);
     assign ring = (modulation_q[0] == MOD_QPSK) || (power < RING_INNER_LIMIT)
         || (power > RING_OUTER_LIMIT);
+    assign square_re = square_round(sum_t'(re_sq_q) - sum_t'(im_sq_q));
+    assign square_im = square_round(sum_t'(cross_q) <<< 1);
 
+    // The sum and difference of the components go with them, so that the
+    // real part of the fourth power takes one product.
     always_ff @(posedge clk_i) begin
       ring_q <= ring;
-      square_re_q <= square_round(sum_t'(re_sq_q) - sum_t'(im_sq_q));
-      square_im_q <= square_round(sum_t'(cross_q) <<< 1);
+      square_re_q <= square_re;
+      square_im_q <= square_im;
+      square_sum_q <= square_pair_t'(square_re) + square_pair_t'(square_im);
+      square_difference_q <= square_pair_t'(square_re) - square_pair_t'(square_im);
     end
 
-    // squares of the second power
-    sq_product_t sq_re_sq_q;
-    sq_product_t sq_im_sq_q;
+    // second power squared, re^2 - im^2 as (re + im)(re - im)
+    sq_product_t sq_real_q;
     sq_product_t sq_cross_q;
     logic ring_2_q;
 
     always_ff @(posedge clk_i) begin
-      sq_re_sq_q <= square_re_q * square_re_q;
-      sq_im_sq_q <= square_im_q * square_im_q;
+      sq_real_q  <= square_sum_q * square_difference_q;
       sq_cross_q <= square_re_q * square_im_q;
       ring_2_q   <= ring_q;
     end
@@ -113,7 +123,7 @@ module mkb_cpr_fourth
 
     always_ff @(posedge clk_i) begin
       if (valid_q[2] && ring_2_q) begin
-        fourth_q.re <= fourth_round(sq_sum_t'(sq_re_sq_q) - sq_sum_t'(sq_im_sq_q));
+        fourth_q.re <= fourth_round(sq_sum_t'(sq_real_q));
         fourth_q.im <= fourth_round(sq_sum_t'(sq_cross_q) <<< 1);
       end else begin
         fourth_q <= '0;

@@ -19,6 +19,7 @@ module mkb_cpr_terms
 
   localparam int unsigned PRODUCT_W = SYM_W + LEVEL_W;
   localparam int unsigned SUM_W = PRODUCT_W + 1;
+  localparam int unsigned PAIR_W = SYM_W + 3;
   localparam int unsigned WEIGHT_W = ALPHA_W + 1;
   localparam int unsigned WEIGHTED_W = WEIGHT_W + TERM_W;
   localparam int unsigned DIFFERENCE_W = WEIGHTED_W + 1;
@@ -27,6 +28,7 @@ module mkb_cpr_terms
   localparam logic [SINCE_W-1:0] SINCE_MAX = '1;
 
   typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic signed [PAIR_W-1:0] pair_t;
   typedef logic signed [WEIGHT_W-1:0] weight_t;
   typedef logic signed [WEIGHTED_W-1:0] weighted_t;
   typedef logic signed [DIFFERENCE_W-1:0] difference_t;
@@ -57,28 +59,62 @@ module mkb_cpr_terms
     assign ctrl_stage[stage] = ctrl_q;
   end
 
+  // A level is the sign and 1 or 3 times the inner level in 16-QAM, and the
+  // sign times the QPSK level, so each part of r * conj(m~) is a signed sum
+  // of the components scaled by a constant, and no multiplier is needed.
+  function automatic pair_t level_weight(logic signed [SYM_W-1:0] value, logic negative,
+                                         logic outer);
+    pair_t weighted;
+    weighted = outer ? pair_t'(value) + (pair_t'(value) <<< 1) : pair_t'(value);
+    return negative ? -weighted : weighted;
+  endfunction
+
+  function automatic sum_t level_scale(pair_t value, logic qpsk);
+    return qpsk ? sum_t'(value) * sum_t'(QPSK_LEVEL) : sum_t'(value) * sum_t'(QAM16_INNER);
+  endfunction
+
+  `MKB_ASSERT_INIT(outer_level_triple, QAM16_OUTER == 3 * QAM16_INNER)
+
   // terms r * conj(m~), rounded once
   term_t [LANES-1:0] term_q;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_term
-    level_t level;
-    sum_t   re_re_q;
-    sum_t   im_im_q;
-    sum_t   im_re_q;
-    sum_t   re_im_q;
-    term_t  term;
+    decision_t decision;
+    logic qpsk;
+    logic i_outer;
+    logic q_outer;
+    pair_t re_i_level;
+    pair_t im_q_level;
+    pair_t im_i_level;
+    pair_t re_q_level;
+    pair_t pair_re_q;
+    pair_t pair_im_q;
+    logic qpsk_q;
+    sum_t scaled_re;
+    sum_t scaled_im;
+    term_t term;
 
-    assign level = decision_level(tentative_i[lane], ctrl_i.modulation);
+    assign decision = tentative_i[lane];
+    assign qpsk = (ctrl_i.modulation == MOD_QPSK);
+    assign i_outer = !qpsk && decision.i_outer;
+    assign q_outer = !qpsk && decision.q_outer;
+
+    // signed sums before the constant scale
+    assign re_i_level = level_weight(sym_i[lane].re, decision.i_neg, i_outer);
+    assign im_q_level = level_weight(sym_i[lane].im, decision.q_neg, q_outer);
+    assign im_i_level = level_weight(sym_i[lane].im, decision.i_neg, i_outer);
+    assign re_q_level = level_weight(sym_i[lane].re, decision.q_neg, q_outer);
 
     always_ff @(posedge clk_i) begin
-      re_re_q <= sum_t'(sym_i[lane].re * level.re);
-      im_im_q <= sum_t'(sym_i[lane].im * level.im);
-      im_re_q <= sum_t'(sym_i[lane].im * level.re);
-      re_im_q <= sum_t'(sym_i[lane].re * level.im);
+      pair_re_q <= re_i_level + im_q_level;
+      pair_im_q <= im_i_level - re_q_level;
+      qpsk_q <= qpsk;
     end
 
-    assign term.re = TERM_W'((re_re_q + im_im_q + sum_t'(1 << (TERM_SHIFT - 1))) >>> TERM_SHIFT);
-    assign term.im = TERM_W'((im_re_q - re_im_q + sum_t'(1 << (TERM_SHIFT - 1))) >>> TERM_SHIFT);
+    assign scaled_re = level_scale(pair_re_q, qpsk_q);
+    assign scaled_im = level_scale(pair_im_q, qpsk_q);
+    assign term.re   = TERM_W'((scaled_re + sum_t'(1 << (TERM_SHIFT - 1))) >>> TERM_SHIFT);
+    assign term.im   = TERM_W'((scaled_im + sum_t'(1 << (TERM_SHIFT - 1))) >>> TERM_SHIFT);
 
     always_ff @(posedge clk_i) begin
       term_q[lane] <= term;
