@@ -92,9 +92,11 @@ synth-part-%:
 
 # A unit or the top with its largest parts or units taken in as black boxes,
 # each timed by a model of its ports and counted at the area of its own run,
-# which must be there. The results go to the folder TOP-BUILD-boxed.
+# which must be there unless BOX_AREAS gives it (MODULE=AREA). The results go
+# to the folder TOP-BUILD-boxed.
 BOXED_TOP ?= $(TOP)
 BOXES ?=
+BOX_AREAS ?=
 BOXED_DIR = $(BUILD_DIR)/synth/$(BOXED_TOP)-$(SYNTH_BUILD)-boxed
 
 .PHONY: synth-boxed
@@ -106,6 +108,7 @@ synth-boxed:
 	$(call synth_ports,$(SYNTH_BUILD),$(BOXES),$(BOXED_DIR)/ports.json)
 	$(PYTHON) syn/box_model.py --sdc syn/mkb.sdc --ports $(BOXED_DIR)/ports.json \
 	  --results $(BUILD_DIR)/synth --build $(SYNTH_BUILD) $(addprefix --box ,$(BOXES)) \
+	  $(addprefix --area ,$(BOX_AREAS)) \
 	  -o $(BOXED_DIR)/boxes.lib
 	$(call synth_run,$(SYNTH_BUILD),$(BOXED_TOP),,-boxed)
 

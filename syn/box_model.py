@@ -6,7 +6,8 @@ Each box input is needed at the maximum input delay of the constraints, the
 port delay with which the unit met the clock when it was synthesized alone.
 Each output leaves at the delay that the constraints give a register. The
 period and both delays are read from the constraints, and the area of each
-box from the results of its own run."""
+box from the results of its own run, or as given where that run was made
+elsewhere."""
 
 import argparse
 import json
@@ -73,6 +74,8 @@ def main():
     parser.add_argument("--results", required=True, help="folder of the synthesis results")
     parser.add_argument("--build", required=True)
     parser.add_argument("--box", action="append", required=True, help="module of a box")
+    parser.add_argument("--area", action="append", default=[], metavar="MODULE=AREA",
+                        help="area of a box whose own run is not in the results folder")
     parser.add_argument("--untimed", action="append", default=["rst_ni"],
                         help="inputs without a timing check")
     parser.add_argument("-o", "--output", required=True)
@@ -81,10 +84,15 @@ def main():
     period, input_share, output_share = sdc_figures(args.sdc)
     modules = json.load(open(args.ports))["modules"]
     period_ns = period / 1000.0
+    given = dict(item.split("=") for item in args.area)
     boxes = []
     for name in args.box:
-        area, results = box_area(args.results, args.build, name)
-        print(f"{name}: area {area:.1f} from {results}")
+        if name in given:
+            area = float(given[name])
+            print(f"{name}: area {area:.1f} as given")
+        else:
+            area, results = box_area(args.results, args.build, name)
+            print(f"{name}: area {area:.1f} from {results}")
         boxes.append((name, area))
 
     widths = sorted({len(port["bits"]) for name, _ in boxes
