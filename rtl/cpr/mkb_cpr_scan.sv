@@ -95,14 +95,32 @@ module mkb_cpr_scan
         product_t sum_re;
         product_t sum_im;
 
-        assign weight = weight_t'({
-          1'b0,
-          tables_i[lane_bank(
-              ctrl_stage[2*level].switch_at, ctrl_stage[2*level].bank, lane
-          )].power[power_index(
-              DISTANCE
-          )]
-        });
+        // Past the first level the weight is selected one stage ahead, into a
+        // register of each polarization, to keep the table select out of the
+        // multiply. The guard on table writes keeps the entry stable meanwhile.
+        if (level == 0) begin : g_select
+          assign weight = weight_t'({
+            1'b0,
+            tables_i[lane_bank(
+                ctrl_stage[0].switch_at, ctrl_stage[0].bank, lane
+            )].power[power_index(
+                DISTANCE
+            )]
+          });
+        end else begin : g_select_ahead
+          logic   bank_ahead;
+          (* keep *)power_t power_q;
+
+          assign bank_ahead = lane_bank(
+              ctrl_stage[2*level-1].switch_at, ctrl_stage[2*level-1].bank, lane
+          );
+
+          always_ff @(posedge clk_i) begin
+            power_q <= tables_i[bank_ahead].power[power_index(DISTANCE)];
+          end
+
+          assign weight = weight_t'({1'b0, power_q});
+        end
 
         // multiply
         always_ff @(posedge clk_i) begin
