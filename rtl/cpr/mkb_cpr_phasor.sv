@@ -30,8 +30,10 @@ module mkb_cpr_phasor
   localparam int unsigned AT_FINAL = AT_HOLD_Y + HOLD_LATENCY;
   localparam int unsigned AT_OUT = AT_FINAL + FINAL_LATENCY;
   localparam int unsigned PHASOR_SHIFT_W = 10;
-  localparam int unsigned LANES_PER_COPY = 4;
+  localparam int unsigned LANES_PER_COPY = 2;
   localparam int unsigned RELATIVE_COPIES = (LANES + LANES_PER_COPY - 1) / LANES_PER_COPY;
+  localparam int unsigned LANES_PER_Y_COPY = 4;
+  localparam int unsigned RELATIVE_Y_COPIES = (LANES + LANES_PER_Y_COPY - 1) / LANES_PER_Y_COPY;
   localparam int unsigned JOINT_PRODUCT_W = V_W + PHASOR_W + 1;
   localparam int unsigned PRODUCT_W = 2 * PHASOR_W + 1;
   localparam int unsigned Z_PRODUCT_W = SYM_W + PHASOR_W + 1;
@@ -88,23 +90,28 @@ module mkb_cpr_phasor
       .phasor_o(relative_y_read)
   );
 
-  // Each table output is registered once more, in one copy per four lanes,
-  // so that each bit drives eight multipliers. The copies are kept because
-  // synthesis merges registers that hold equal values.
-  (* keep *)phasor_t relative_q  [RELATIVE_COPIES];
-  (* keep *)phasor_t relative_y_q[RELATIVE_COPIES];
+  // Each table output is registered once more, in one copy per two lanes for
+  // the joint sum and one per four lanes for Y, so that each bit drives four
+  // multipliers of 24 x 12 bits or eight of 12 x 12 bits. The copies are kept
+  // because synthesis merges registers that hold equal values.
+  (* keep *)phasor_t relative_q  [  RELATIVE_COPIES];
+  (* keep *)phasor_t relative_y_q[RELATIVE_Y_COPIES];
 
   always_ff @(posedge clk_i) begin
     for (int copy = 0; copy < RELATIVE_COPIES; copy++) begin
-      relative_q[copy]   <= relative_read;
+      relative_q[copy] <= relative_read;
+    end
+    for (int copy = 0; copy < RELATIVE_Y_COPIES; copy++) begin
       relative_y_q[copy] <= relative_y_read;
     end
   end
 
   for (genvar copy = 1; copy < RELATIVE_COPIES; copy++) begin : g_copy_check
-    `MKB_ASSERT(relative_copies_equal,
-                relative_q[copy] === relative_q[0] && relative_y_q[copy] === relative_y_q[0], clk_i,
-                rst_ni)
+    `MKB_ASSERT(relative_copies_equal, relative_q[copy] === relative_q[0], clk_i, rst_ni)
+  end
+
+  for (genvar copy = 1; copy < RELATIVE_Y_COPIES; copy++) begin : g_y_copy_check
+    `MKB_ASSERT(relative_y_copies_equal, relative_y_q[copy] === relative_y_q[0], clk_i, rst_ni)
   end
 
   // joint sum V_J = V_X + e * V_Y
@@ -199,7 +206,7 @@ module mkb_cpr_phasor
   logic [LANES-1:0] normal_hold_y_d[JOINT_Y_LATENCY+1];
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_joint_y
-    localparam int unsigned COPY = lane / LANES_PER_COPY;
+    localparam int unsigned COPY = lane / LANES_PER_Y_COPY;
 
     product_t re_re_q;
     product_t im_im_q;
