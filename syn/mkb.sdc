@@ -20,3 +20,25 @@ set reset_port [get_ports -quiet rst_ni]
 if {![info exists ::env(TIME_UNIT_RESET)] && [llength $reset_port] > 0} {
   set_false_path -from $reset_port
 }
+
+# Some parts of a unit are synthesized alone, and a port that a register or
+# a RAM macro of the unit drives has no logic before it in place. Such a port
+# takes the clock-to-output delay of its driver as its maximum delay: 10 % of
+# the period for a register, and 15 % for the register-file macro, whose read
+# data leaves 218 ps after the clock.
+set register_delay [expr {0.10 * $clock_period}]
+set macro_delay [expr {0.15 * $clock_period}]
+set driven_ports [dict create \
+  mkb_cpr_tentative [list ctrl_i $register_delay sym_i $register_delay \
+    sym_cross_i $register_delay sym_late_i $macro_delay] \
+  mkb_cpr_phasor [list ctrl_i $register_delay relative_early_i $register_delay \
+    v_i $register_delay sym_i $macro_delay]]
+
+# some tools return the design as an object, others by its name
+set design [current_design]
+catch {set design [get_name $design]}
+if {[dict exists $driven_ports $design]} {
+  foreach {port delay} [dict get $driven_ports $design] {
+    set_input_delay -clock clk_i -max $delay [get_ports $port*]
+  }
+}
