@@ -161,10 +161,9 @@ Units at the large build
      - see below
 
 Every unit runs with ``SYNTH_BUILD=large``. ``mkb_rst_sync`` (two registers)
-is left out. The rows of ``mkb_regs`` and ``mkb_monitor``, and the small
-build of ``mkb_cpr`` among the other builds below, were made before the
-changes to ``mkb_regs``, ``mkb_cpr`` and ``mkb_monitor_moment`` at the end
-of the table of changes, and have not been repeated since.
+is left out. The rows of ``mkb_regs`` and ``mkb_monitor`` were made before
+the changes to ``mkb_regs`` and ``mkb_monitor_moment`` at the end of the
+table of changes, and have not been repeated since.
 
 The worst slack of ``mkb_monitor`` by the layout estimate is that of a path
 from the input port ``cpr_z_i`` to the products of ``mkb_monitor_angles``
@@ -190,10 +189,11 @@ of a shared machine at this build. The first whole run of the carrier
 recovery was stopped after 25 minutes in technology mapping and the second
 was ended by the system after 20 minutes, out of memory. The run of the
 equalizer was stopped at 7.7 GB and still growing. Both units are therefore
-synthesized by part, each part alone, with the SDC of the whole unit. Their delay lines, beat control and the glue logic of the unit itself
-are not included. A part's inputs carry the port delay of 30 % of the
-period, although most of them are registers inside the unit, so a path from
-a part's input is timed more strictly than it is in place.
+synthesized by part, each part alone with the constraints of the whole
+design, and then whole with these parts taken in as black boxes (see
+`Black boxes`_), which times their delay lines, beat control and the logic
+of the unit itself. The inputs of a part carry the port delay of 30 % of
+the period, but for those listed in `Ports of a part`_.
 
 .. list-table::
    :header-rows: 1
@@ -214,11 +214,11 @@ a part's input is timed more strictly than it is in place.
      - +6
    * - ``mkb_cpr_tentative``
      - 1
-     - 697,182
+     - 694,051
      - 98,903
-     - 100,418
-     - −388
-     - −195
+     - 99,675
+     - −429
+     - −96
    * - ``mkb_cpr_terms``
      - 2
      - 265,109
@@ -249,11 +249,11 @@ a part's input is timed more strictly than it is in place.
      - +4
    * - ``mkb_cpr_phasor``
      - 1
-     - 1,229,254
-     - 190,716
-     - 175,654
-     - −406
-     - −248
+     - 1,203,680
+     - 191,484
+     - 172,381
+     - −296
+     - −66
    * - ``mkb_eq_fir``
      - 128
      - 33,015
@@ -265,21 +265,127 @@ a part's input is timed more strictly than it is in place.
 The carrier recovery parts are run by ``make synth-cpr-parts
 SYNTH_BUILD=large`` and the equalizer's filter by ``make
 synth-part-mkb_eq_fir SYNTH_BUILD=large``. Counted by instance, the parts of
-the carrier recovery hold 3.41 million cells, 526,237 registers and
-493,500 µm², and the 128 filters of the equalizer 4.23 million cells,
-645,120 registers and 622,100 µm².
+the carrier recovery hold 3.41 million cells and 493,455 µm², and the 128
+filters of the equalizer 4.23 million cells, 645,120 registers and
+622,100 µm².
 
-The worst slack of ``mkb_cpr_tentative`` and ``mkb_cpr_phasor`` by the
-layout estimate is that of a path from an input port, which in place starts
-at a register. In ``mkb_cpr_tentative`` it runs from the delayed symbols to
-the products of the tentative derotation, and in ``mkb_cpr_phasor`` from V_Y
-to the products of the joint sum. Every path of either part that starts
-at a register meets the clock in ``estimate.txt``. The latest are in the
-CORDIC of ``mkb_cpr_tentative`` (+3 ps) and in the normalization of
-``mkb_cpr_phasor`` (+1 ps), and the joint products now meet it by 22 ps and
-16 ps. The filter runs alone, so its coefficients come from ports, while
-in ``mkb_mimo_eq`` each coefficient register feeds the same tap of all 64
-lanes, a fan-out that this run does not show.
+The rows of ``mkb_cpr_tentative`` and ``mkb_cpr_phasor`` come from runs with
+the port delays of `Ports of a part`_. With the port delay of 30 % on every
+input, the two parts missed by 195 ps and 248 ps, each on a path from an
+input port. The run of ``mkb_cpr_tentative`` was made before the changes to
+the carrier recovery at the end of the table of changes, and its latest path
+ran from the read data of the RAM macros of the symbol delay to the products
+of the derotation. The symbol delay now ends one stage short and the part
+registers its read data. The run of ``mkb_cpr_phasor`` includes the
+registered symbols of the final correction and the seed-square table of the
+reciprocal square root. Its latest path runs from a copy of the relative
+phasor ê to the products of the joint sum, and its own module estimate
+(``estimate.txt``) shows that path 13 ps early. The copies of ê for the
+joint sum are now one per two lanes. Neither part has been run again since
+these changes, and nor have ``mkb_cpr_terms``, ``mkb_cpr_scan`` and
+``mkb_cpr_relative`` since theirs, because the shared machine had less than
+the 12 GB that a large run needs free from then on. The other rows come
+from earlier runs on the RTL as it stood before these changes.
+
+The filter runs alone, so its coefficients come from ports, while in
+``mkb_mimo_eq`` each coefficient register feeds the same tap of all 64
+lanes. A run with the filters as black boxes times that fan-out (see
+`Black boxes`_).
+
+Ports of a part
+~~~~~~~~~~~~~~~
+
+A part runs alone with the constraints of the whole design, so an input
+that no constraint names has the port delay of 30 % of the period. Where a
+register or a RAM macro of the unit drives the input directly, nothing stands
+before the port in place, and the constraints give it the clock-to-output
+delay of that driver instead: 10 % of the period (174 ps) for a register,
+and 15 % (261 ps) for the register-file macro, whose read data leave 218 ps
+after the clock. The ports below take these delays.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Port
+     - Driver in the unit
+     - Maximum input delay, ps
+   * - ``mkb_cpr_tentative``
+     - ``ctrl_i``
+     - beat control register of the input stage
+     - 174
+   * -
+     - ``sym_i``, ``sym_cross_i``
+     - copies of the input symbol register
+     - 174
+   * -
+     - ``sym_late_i``
+     - read data of the symbol delay (RAM macros)
+     - 261
+   * - ``mkb_cpr_phasor``
+     - ``ctrl_i``, ``relative_early_i``
+     - registers of the beat control delay
+     - 174
+   * -
+     - ``v_i``
+     - output registers of ``mkb_cpr_recursion``
+     - 174
+   * -
+     - ``sym_i``
+     - read data of the final symbol delay (RAM macros)
+     - 261
+
+Black boxes
+~~~~~~~~~~~
+
+``make synth-boxed`` synthesizes a unit or the top (``BOXED_TOP``) with the
+parts or units of ``BOXES`` taken in as black boxes. The timing model of the
+boxes is written by ``syn/box_model.py`` from the constraints. An input of a
+box must arrive 30 % of the period after the clock, the port delay with
+which the box met the clock alone, and an output leaves 10 % of the period
+after the clock, as from a register. A box adds the area of its own run, or
+the area given in ``BOX_AREAS`` where that run was not repeated. A path that
+passes through a box within one cycle is not in the model, so only parts and
+units whose outputs are registers are boxed. The outputs of the carrier
+recovery leave through the gate that zeroes invalid beats, which the model
+leaves out. The alpha-power table of the carrier recovery has outputs that
+follow its inputs in the same cycle, and it is synthesized with the logic
+of the unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Top, large build
+     - Boxes
+     - Cells outside the boxes
+     - Registers outside the boxes
+     - Area with the boxes
+     - Worst slack, ideal clocks
+     - Slack, layout estimate
+   * - ``mkb_mimo_eq``
+     - 128 × ``mkb_eq_fir`` (4,860 µm² each)
+     - 29,791
+     - 10,624
+     - 627,153
+     - −174
+     - +150
+
+The row is measured by ``make synth-boxed BOXED_TOP=mkb_mimo_eq
+BOXES=mkb_eq_fir BOX_AREAS=mkb_eq_fir=4860 SYNTH_BUILD=large``. Its latest
+path runs from the metadata input to its delay. The paths from the window
+registers to the filters meet the clock by 190 ps, and those from the
+coefficient registers, each of which feeds the same input of 64 filters
+through the buffers that synthesis adds, by more than 150 ps. The worst
+slack by ideal clocks is that of a coefficient bit before buffering.
+
+The carrier recovery with its parts as black boxes (``BOXED_TOP=mkb_cpr``)
+and the top with the largest units as black boxes (``BOXED_TOP=mkb_top``,
+with ``mkb_ingress``, ``mkb_mimo_eq``, ``mkb_eq_adapt``, ``mkb_cpr``,
+``mkb_foe``, ``mkb_demap`` and ``mkb_frame`` as boxes) have not been run.
+Both were waiting for 12 GB of free memory on the shared machine, which had
+between 0 and 7 GB free from the end of the last part run until the end of
+the session. The large top has therefore not been timed across the ports of
+its units, and its total area is known only as the sum in `Area by build`_.
 
 Whole block
 ~~~~~~~~~~~
@@ -326,11 +432,11 @@ Other builds of single units
      - Slack, layout estimate
      - Target
    * - ``mkb_cpr``, small
-     - 839,108
-     - 131,312
-     - 129,125
-     - −473
-     - +5
+     - 832,547
+     - 130,638
+     - 128,189
+     - −780
+     - −58
      - ``make synth SYNTH_BUILD=small SYNTH_TOP=mkb_cpr``
    * - ``mkb_eq_adapt``, small
      - 1,333,864
@@ -339,6 +445,147 @@ Other builds of single units
      - −315
      - +58
      - ``make synth SYNTH_BUILD=small SYNTH_TOP=mkb_eq_adapt``
+
+The carrier recovery at the small build was run after the changes of its
+symbol delays and multipliers and before the change to ``mkb_cpr_scan`` and
+the copies of ê, and not since. Its latest path is the one that the change
+to ``mkb_cpr_scan`` addresses. In the module estimates of the same run the
+leaving-term product of ``mkb_cpr_terms`` is 15 ps late, the scale of the
+normalization 2 ps late, and the CORDIC stages of the tentative pass meet
+the clock by 8 ps.
+
+Area by build
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Cells
+     - Area
+     - Source
+   * - large
+     - 12,543,786
+     - 1,876,942
+     - sum of the unit and part runs of `Units at the large build`_
+   * - small
+     - 3,633,905
+     - 563,531
+     - ``make synth SYNTH_BUILD=small``
+
+The large figures add each unit run whole and each part run once per
+instance, with the part figures of the carrier recovery before the changes
+of the table above. They leave out the logic of the top and the logic of
+the equalizer and the carrier recovery outside their parts. At the small
+build only the carrier recovery and the adaptation have been run alone (see
+`Other builds of single units`_).
+
+Multipliers
+~~~~~~~~~~~
+
+``make multipliers`` counts the real multipliers of each unit from a
+word-level reference of its RTL, built without optimization, at the build
+given by ``SYNTH_BUILD``. A real multiplier is a product of which neither
+operand is a constant. A product by a constant is built from shifts and adds
+and is not counted. The budgets are those of the architecture.
+
+.. list-table:: Large build, ``make multipliers SYNTH_BUILD=large``
+   :header-rows: 1
+
+   * - Unit
+     - Real multipliers
+     - Budget
+   * - ``mkb_mimo_eq``
+     - 15,360
+     - 15,360 (16·NTAPS·LANES)
+   * - ``mkb_eq_adapt``
+     - 4,549
+     - 3,840 for the gradient (16·NTAPS·GRAD_LANES)
+   * - ``mkb_cpr``
+     - 4,277
+     - 3,840 (about 30 per lane and polarization)
+   * - ``mkb_ingress``
+     - 3,332
+     - 2,500
+   * - ``mkb_foe``
+     - 1,156
+     - 1,300 with the NCO
+   * - ``mkb_demap``
+     - 514
+     -
+   * - ``mkb_ted``
+     - 512
+     -
+   * - ``mkb_monitor``
+     - 306
+     -
+   * - Others
+     - 0
+     -
+   * - Total
+     - 30,006
+     -
+
+The budget of the adaptation covers its gradient alone, and the count of the
+unit includes the error path and the step-size products. The ingress is 832
+multipliers above its budget.
+
+The carrier recovery had 5,047 real multipliers at the large build, about 39
+per lane and polarization. Three steps used general multipliers where none is
+needed, and they now give exactly the same values without them (see the
+carrier recovery chapter): the real part of the fourth power as one product
+in place of two squares, the terms r·m̃* as signed sums scaled by a constant
+constellation level, and y₀² of the reciprocal square root as a table. The
+count by part, each part counted once:
+
+.. list-table:: ``make multipliers SYNTH_BUILD=large`` with the parts in ``MULTIPLIER_MODULES``
+   :header-rows: 1
+
+   * - Part
+     - Instances
+     - Before the change
+     - Now
+   * - ``mkb_cpr_tentative``
+     - 1
+     - 1,344
+     - 1,216
+   * - ``mkb_cpr_terms``
+     - 2
+     - 512
+     - 256
+   * - ``mkb_cpr_scan``
+     - 2
+     - 240
+     - 240
+   * - ``mkb_cpr_recursion``
+     - 2
+     - 130
+     - 130
+   * - ``mkb_cpr_relative``
+     - 1
+     - 18
+     - 16
+   * - ``mkb_cpr_phasor``
+     - 1
+     - 1,920
+     - 1,792
+   * - ``mkb_cpr_alpha_table``
+     - 1
+     - 1
+     - 1
+   * - ``mkb_cpr``
+     - 1
+     - 5,047
+     - 4,277
+
+The 4,277 are about 33 per lane and polarization, 437 above the budget. The
+rest lie in the complex products that take four multipliers each: the
+tentative derotation and the final correction of both polarizations, and the
+two rotations of joint mode. Each could take three, but only with the sum of
+the components of each operand registered a stage ahead. In each of them one
+operand is formed in the stage before the products, by the phasor table, the
+hold of the phasors or the join, so the sums would need a second output of
+that step or a stage more of latency. This has not been done.
 
 Run times
 ~~~~~~~~~
@@ -353,6 +600,12 @@ the large build took 1 second to 7 minutes each, and the whole block took
 the small build, with a peak of 9.7 GB. A first run of the whole small
 build was ended by the system after 27 minutes, out of memory, while other
 jobs held the rest.
+
+With the machine heavily loaded by other jobs, ``mkb_cpr_phasor`` at the
+large build took 11 minutes with a peak of 2.9 GB, ``mkb_cpr_tentative``
+took 4 minutes with 1.9 GB, and the carrier recovery at the small build took
+13 minutes with 2.3 GB. The run of ``mkb_mimo_eq`` with its filters as black
+boxes took 11 seconds with 0.25 GB.
 
 The whole-block runs at the test and small builds predate the chained pairs
 of the frequency-offset estimator and its copy of the input register. The
@@ -557,6 +810,28 @@ described in its chapter.
        carry of the part below one cycle later, and the carries still in
        flight are added to the upper parts at the output, so the sums that
        are read are unchanged.
+   * - ``mkb_cpr``, ``mkb_cpr_tentative``, ``mkb_cpr_phasor``
+     - With its ports timed as in place, the tentative pass still missed by
+       96 ps at the large build, from the read data of the RAM macros of the
+       symbol delay, which leave 218 ps after the clock, to the products of
+       the derotation. The final correction read its symbols from RAM macros
+       in the same way.
+     - Both symbol delays end one stage short, and each part registers the
+       read data before its products. The latency is unchanged.
+   * - ``mkb_cpr_phasor``
+     - With its ports timed as in place, the part missed by 66 ps at the
+       large build from a copy of ê to the products of the joint sum. Each
+       bit of a copy fed eight multipliers of 24 × 12 bits.
+     - The copies of ê for the joint sum are one per two lanes, so each bit
+       feeds four. The copies for Y stay one per four lanes.
+   * - ``mkb_cpr_scan``
+     - In the unit at the small build the latest path (−58 ps) ran from a
+       register of the beat control, which synthesis had merged with the
+       equal registers of the other polarization and of the join control,
+       through the table select of a combine to its 24 × 17 bit multiply.
+     - Past the first level of the scan the weight of each combine is
+       selected one stage ahead, into a register kept in each polarization.
+       The first level still selects in the stage of its multiply.
 
 The early selection of α\ :sup:`j` and of the weights of the terms is
 safe because a table bank is never written while a beat that uses it is in
@@ -612,6 +887,25 @@ Whole block at the small build.
    quadrature gain in ``mkb_ingress_gain`` to its products. The layout
    estimate shows the low error sum of ``mkb_monitor_accum`` 15 ps late and
    a CORDIC stage of ``mkb_cpr_tentative`` 8 ps late.
+
+Carrier recovery at the small build.
+   The unit misses by 58 ps (``make synth SYNTH_BUILD=small
+   SYNTH_TOP=mkb_cpr``), on a path through the table select of a scan
+   combine that has since been moved a stage ahead, and has not been run
+   again. The leaving-term product of ``mkb_cpr_terms`` is 15 ps late in the
+   module estimate of the same run. The CORDIC stage that the whole block
+   showed 8 ps late meets the clock in this run by 8 ps. It was not changed,
+   because ``mkb_cordic`` is shared with other units.
+
+Carrier recovery parts at the large build.
+   ``mkb_cpr_tentative`` missed by 96 ps and ``mkb_cpr_phasor`` by 66 ps
+   with their ports timed as in place (``make synth-part-mkb_cpr_tentative``,
+   ``make synth-part-mkb_cpr_phasor``, ``SYNTH_BUILD=large``). Both paths
+   have been changed since and not run again.
+
+Large build whole.
+   The top has not been synthesized, whole or with its largest units as
+   black boxes, for want of memory (see `Black boxes`_).
 
 Copies of the sign of y in ``mkb_cordic``, marked ``keep``, were tried for
 the CORDIC stages of ``mkb_monitor_angles``. With them synthesis built the
