@@ -432,11 +432,11 @@ Other builds of single units
      - Slack, layout estimate
      - Target
    * - ``mkb_cpr``, small
-     - 832,547
-     - 130,638
-     - 128,189
-     - −780
-     - −58
+     - 832,331
+     - 131,310
+     - 128,256
+     - −776
+     - −20
      - ``make synth SYNTH_BUILD=small SYNTH_TOP=mkb_cpr``
    * - ``mkb_eq_adapt``, small
      - 1,333,864
@@ -446,13 +446,15 @@ Other builds of single units
      - +58
      - ``make synth SYNTH_BUILD=small SYNTH_TOP=mkb_eq_adapt``
 
-The carrier recovery at the small build was run after the changes of its
-symbol delays and multipliers and before the change to ``mkb_cpr_scan`` and
-the copies of ê, and not since. Its latest path is the one that the change
-to ``mkb_cpr_scan`` addresses. In the module estimates of the same run the
-leaving-term product of ``mkb_cpr_terms`` is 15 ps late, the scale of the
-normalization 2 ps late, and the CORDIC stages of the tentative pass meet
-the clock by 8 ps.
+The carrier recovery at the small build is run on the RTL as it stands. A
+run before the change to ``mkb_cpr_scan`` and the copies of ê missed by
+58 ps, on a path through the table select of a scan combine, and that path
+now meets the clock. The latest path runs from a copy of ê to a product of
+the joint sum, as in ``mkb_cpr_phasor`` at the large build, and its module
+estimate shows it 1 ps late. The next are the Newton product of the
+reciprocal square root and the product (q.re + q.im)(q.re − q.im) of the
+fourth power, each with 2 ps to spare. The CORDIC stages of the tentative
+pass meet the clock by more than 4 ps.
 
 Area by build
 ~~~~~~~~~~~~~
@@ -604,7 +606,7 @@ jobs held the rest.
 With the machine heavily loaded by other jobs, ``mkb_cpr_phasor`` at the
 large build took 11 minutes with a peak of 2.9 GB, ``mkb_cpr_tentative``
 took 4 minutes with 1.9 GB, and the carrier recovery at the small build took
-13 minutes with 2.3 GB. The run of ``mkb_mimo_eq`` with its filters as black
+9 to 13 minutes with 2.3 GB. The run of ``mkb_mimo_eq`` with its filters as black
 boxes took 11 seconds with 0.25 GB.
 
 The whole-block runs at the test and small builds predate the chained pairs
@@ -889,13 +891,11 @@ Whole block at the small build.
    a CORDIC stage of ``mkb_cpr_tentative`` 8 ps late.
 
 Carrier recovery at the small build.
-   The unit misses by 58 ps (``make synth SYNTH_BUILD=small
-   SYNTH_TOP=mkb_cpr``), on a path through the table select of a scan
-   combine that has since been moved a stage ahead, and has not been run
-   again. The leaving-term product of ``mkb_cpr_terms`` is 15 ps late in the
-   module estimate of the same run. The CORDIC stage that the whole block
-   showed 8 ps late meets the clock in this run by 8 ps. It was not changed,
-   because ``mkb_cordic`` is shared with other units.
+   The unit misses by 20 ps (``make synth SYNTH_BUILD=small
+   SYNTH_TOP=mkb_cpr``), from a copy of ê to a product of the joint sum of
+   ``mkb_cpr_phasor``, after two changes. The CORDIC stage that the whole
+   block showed 8 ps late meets the clock in the unit, and ``mkb_cordic``,
+   which other units share, was not changed.
 
 Carrier recovery parts at the large build.
    ``mkb_cpr_tentative`` missed by 96 ps and ``mkb_cpr_phasor`` by 66 ps
