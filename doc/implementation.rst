@@ -214,11 +214,11 @@ the period, but for those listed in `Ports of a part`_.
      - +6
    * - ``mkb_cpr_tentative``
      - 1
-     - 694,051
-     - 98,903
-     - 99,675
-     - −429
-     - −96
+     - 733,697
+     - 101,975
+     - 105,083
+     - −424
+     - −95
    * - ``mkb_cpr_terms``
      - 2
      - 265,109
@@ -272,20 +272,29 @@ filters of the equalizer 4.23 million cells, 645,120 registers and
 The rows of ``mkb_cpr_tentative`` and ``mkb_cpr_phasor`` come from runs with
 the port delays of `Ports of a part`_. With the port delay of 30 % on every
 input, the two parts missed by 195 ps and 248 ps, each on a path from an
-input port. The run of ``mkb_cpr_tentative`` was made before the changes to
-the carrier recovery at the end of the table of changes, and its latest path
-ran from the read data of the RAM macros of the symbol delay to the products
-of the derotation. The symbol delay now ends one stage short and the part
-registers its read data. The run of ``mkb_cpr_phasor`` includes the
-registered symbols of the final correction and the seed-square table of the
-reciprocal square root. Its latest path runs from a copy of the relative
-phasor ê to the products of the joint sum, and its own module estimate
-(``estimate.txt``) shows that path 13 ps early. The copies of ê for the
-joint sum are now one per two lanes. Neither part has been run again since
-these changes, and nor have ``mkb_cpr_terms``, ``mkb_cpr_scan`` and
-``mkb_cpr_relative`` since theirs, because the shared machine had less than
-the 12 GB that a large run needs free from then on. The other rows come
-from earlier runs on the RTL as it stood before these changes.
+input port.
+
+``mkb_cpr_tentative`` is run on the RTL as it stands. With the port delays
+alone, before the changes to the carrier recovery at the end of the table
+of changes, it missed by 96 ps from the read data of the RAM macros of the
+symbol delay to the products of the derotation, and that path now starts at
+a register of the part. The latest path now runs from the port of the copy
+of the input symbols to the cross product of the fourth power, a single
+12 × 12 bit multiply, and misses by 95 ps in the timing of the whole, while
+the module estimate of the same run (``estimate.txt``) has every path of
+the part meet the clock, the latest by 3 ps. In place that port is the
+register ``sym_cross_q`` of ``mkb_cpr``.
+
+The run of ``mkb_cpr_phasor`` includes the registered symbols of the final
+correction and the seed-square table of the reciprocal square root. Its
+latest path runs from a copy of the relative phasor ê to the products of the
+joint sum, and its module estimate shows that path 13 ps early. The copies
+of ê for the joint sum are now one per two lanes, and the part has not been
+run again since. Nor have ``mkb_cpr_terms``, ``mkb_cpr_scan`` and
+``mkb_cpr_relative`` since their changes, because the shared machine had
+less than the 12 GB that a large run needs free for most of the rest of the
+session. The other rows come from earlier runs on the RTL as it stood before
+these changes.
 
 The filter runs alone, so its coefficients come from ports, while in
 ``mkb_mimo_eq`` each coefficient register feeds the same tap of all 64
@@ -898,10 +907,15 @@ Carrier recovery at the small build.
    which other units share, was not changed.
 
 Carrier recovery parts at the large build.
-   ``mkb_cpr_tentative`` missed by 96 ps and ``mkb_cpr_phasor`` by 66 ps
-   with their ports timed as in place (``make synth-part-mkb_cpr_tentative``,
-   ``make synth-part-mkb_cpr_phasor``, ``SYNTH_BUILD=large``). Both paths
-   have been changed since and not run again.
+   ``mkb_cpr_tentative`` misses by 95 ps (``make
+   synth-part-mkb_cpr_tentative SYNTH_BUILD=large``) after two changes, from
+   its port ``sym_cross_i`` to the cross product of the fourth power. Its
+   module estimate meets the clock. Moving the two copies of the input
+   symbol register from ``mkb_cpr`` into the part would make the path start
+   at a register of the part without a change of latency, and has not been
+   done. ``mkb_cpr_phasor`` missed by 66 ps (``make
+   synth-part-mkb_cpr_phasor SYNTH_BUILD=large``) before the change of the
+   copies of ê and has not been run again.
 
 Large build whole.
    The top has not been synthesized, whole or with its largest units as
