@@ -264,8 +264,9 @@ the period, but for those listed in `Ports of a part`_.
 
 The carrier recovery parts are run by ``make synth-cpr-parts
 SYNTH_BUILD=large`` and the equalizer's filter by ``make
-synth-part-mkb_eq_fir SYNTH_BUILD=large``. Counted by instance, the parts of
-the carrier recovery hold 3.41 million cells and 493,455 µm², and the 128
+synth-part-mkb_eq_fir SYNTH_BUILD=large``. Counted by instance, with the
+figures of the runs before the changes below, the parts of the carrier
+recovery held 3.41 million cells and 493,455 µm², and the 128
 filters of the equalizer 4.23 million cells, 645,120 registers and
 622,100 µm².
 
