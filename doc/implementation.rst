@@ -249,11 +249,11 @@ the period, but for those listed in `Ports of a part`_.
      - +4
    * - ``mkb_cpr_phasor``
      - 1
-     - 1,203,680
-     - 191,484
-     - 172,381
-     - −296
-     - −66
+     - 1,195,081
+     - 191,868
+     - 171,362
+     - −347
+     - −23
    * - ``mkb_eq_fir``
      - 128
      - 33,015
@@ -286,15 +286,16 @@ the module estimate of the same run (``estimate.txt``) has every path of
 the part meet the clock, the latest by 3 ps. In place that port is the
 register ``sym_cross_q`` of ``mkb_cpr``.
 
-The run of ``mkb_cpr_phasor`` includes the registered symbols of the final
-correction and the seed-square table of the reciprocal square root. Its
-latest path runs from a copy of the relative phasor ê to the products of the
-joint sum, and its module estimate shows that path 13 ps early. The copies
-of ê for the joint sum are now one per two lanes, and the part has not been
-run again since. Nor have ``mkb_cpr_terms``, ``mkb_cpr_scan`` and
-``mkb_cpr_relative`` since their changes, because the shared machine had
-less than the 12 GB that a large run needs free for most of the rest of the
-session. The other rows come from earlier runs on the RTL as it stood before
+``mkb_cpr_phasor`` is run on the RTL as it stands. With the port delays
+alone and the registered symbols of the final correction, it missed by
+66 ps from a copy of the relative phasor ê to the products of the joint sum.
+With one copy of ê per two lanes the same path misses by 23 ps in the timing
+of the whole, and the module estimate has every path meet the clock, the
+latest, a product of the reciprocal square root, by 0.2 ps.
+``mkb_cpr_terms``, ``mkb_cpr_scan`` and ``mkb_cpr_relative`` have not been
+run again since their changes, because the shared machine had less than the
+12 GB that a large run needs free for most of the rest of the session. Their
+rows and the others come from earlier runs on the RTL as it stood before
 these changes.
 
 The filter runs alone, so its coefficients come from ports, while in
@@ -614,7 +615,7 @@ build was ended by the system after 27 minutes, out of memory, while other
 jobs held the rest.
 
 With the machine heavily loaded by other jobs, ``mkb_cpr_phasor`` at the
-large build took 11 minutes with a peak of 2.9 GB, ``mkb_cpr_tentative``
+large build took 4 to 11 minutes with a peak of 3.1 GB, ``mkb_cpr_tentative``
 took 4 minutes with 1.9 GB, and the carrier recovery at the small build took
 9 to 13 minutes with 2.3 GB. The run of ``mkb_mimo_eq`` with its filters as black
 boxes took 11 seconds with 0.25 GB.
@@ -914,9 +915,10 @@ Carrier recovery parts at the large build.
    module estimate meets the clock. Moving the two copies of the input
    symbol register from ``mkb_cpr`` into the part would make the path start
    at a register of the part without a change of latency, and has not been
-   done. ``mkb_cpr_phasor`` missed by 66 ps (``make
-   synth-part-mkb_cpr_phasor SYNTH_BUILD=large``) before the change of the
-   copies of ê and has not been run again.
+   done. ``mkb_cpr_phasor`` misses by 23 ps (``make
+   synth-part-mkb_cpr_phasor SYNTH_BUILD=large``) after two changes, from a
+   copy of ê to a product of the joint sum, and its module estimate meets
+   the clock.
 
 Large build whole.
    The top has not been synthesized, whole or with its largest units as
