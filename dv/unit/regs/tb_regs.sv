@@ -20,7 +20,7 @@ module tb_regs;
       '{"INGRESS_FRAC", 'h114, 'h0, 'hFFFFFFFF, 0},
       '{"INGRESS_LOOP", 'h118, 'h000A080A, 'h000F0F0F, 0},
       '{"INGRESS_AGC_TARGET", 'h11C, 32768, 'hFFFF, 0},
-      '{"INGRESS_LOS_THRESHOLD", 'h120, 64, 'hFFFF, 0},
+      '{"INGRESS_LOS_THRESHOLD", 'h120, 'h0246_0040, 'h0FFF_FFFF, 0},
       '{"TED_GAIN", 'h130, 'h0D04, 'h1F0F, 0},
       '{"TED_LOCK_ERROR", 'h134, 2048, 'hFFFF, 0},
       '{"TED_LOCK_DRIFT", 'h138, 16384, 'hFFFF, 0},
@@ -64,6 +64,14 @@ module tb_regs;
   };
 
   localparam int unsigned ADDR_ID = 'h000;
+  localparam int unsigned ADDR_INGRESS_DELAY = 'h110;
+  localparam int unsigned ADDR_INGRESS_LOOP = 'h118;
+  localparam int unsigned ADDR_INGRESS_AGC_TARGET = 'h11C;
+  localparam int unsigned ADDR_INGRESS_LOS_THRESHOLD = 'h120;
+  localparam int unsigned ADDR_CPR_ALPHA = 'h180;
+  localparam int unsigned ADDR_CPR_WINDOW = 'h184;
+  localparam int unsigned ADDR_MONITOR_WINDOW = 'h1D0;
+  localparam int unsigned ADDR_ACQ_CTRL = 'h200;
   localparam int unsigned ADDR_STATUS = 'h008;
   localparam int unsigned ADDR_STATE = 'h010;
   localparam int unsigned ADDR_SLIP_X = 'h040;
@@ -245,6 +253,22 @@ module tb_regs;
           "%s at 0x%03x reads 0x%08x, expected 0x%08x", what, addr, data, expected));
   endtask
 
+  // A write at the edge of a range is taken and reads back, and the write
+  // just beyond it is refused and leaves that value.
+  task automatic range_edge(string what, int unsigned addr, int unsigned limit, int unsigned beyond,
+                            int unsigned mask);
+    write_reg(addr, limit);
+    expect_reg(addr, limit & mask, $sformatf("%s at the edge", what));
+    write_reg(addr, beyond, 4'hF, 1);
+    expect_reg(addr, limit & mask, $sformatf("%s after a write beyond the edge", what));
+  endtask
+
+  // an edge that is also the largest value of its field
+  task automatic range_top(string what, int unsigned addr, int unsigned limit, int unsigned mask);
+    write_reg(addr, limit);
+    expect_reg(addr, limit & mask, $sformatf("%s at the edge", what));
+  endtask
+
   // capture stimulus: component c of symbol time s
   function automatic logic signed [SYM_W-1:0] component(int unsigned s, int unsigned c);
     return SYM_W'(((s * 37 + c * 1013) % 4096) - 2048);
@@ -328,6 +352,8 @@ module tb_regs;
       if (settings[index].name == "CTRL") continue;
       case (settings[index].name)
         "INGRESS_DELAY": value = 'h10_0F_01_10;
+        "INGRESS_LOOP": value = 'h0009_0705;
+        "INGRESS_LOS_THRESHOLD": value = 'hFA5C_1234;
         "CPR_ALPHA": value = 'h4000;
         "CPR_WINDOW": value = 'h120;
         "ACQ_CTRL": value = 'h0000_0701;
@@ -410,6 +436,50 @@ module tb_regs;
     read_reg('h101, data, 1);
     write_reg('h3FC, 0, 4'hF, 1);
     expect_reg(ADDR_ID, ID_TEST_BUILD, "ID");
+
+    // ranges of the settings, with every other field of the word at a legal value
+    foreach (settings[index]) begin
+      if (settings[index].name == "CTRL") continue;
+      write_reg(settings[index].addr, settings[index].reset);
+    end
+    for (int field = 0; field < 4; field++) begin
+      range_edge($sformatf("INGRESS_DELAY field %0d", field), ADDR_INGRESS_DELAY, 16 << (8 * field),
+                 17 << (8 * field), 'h1F1F1F1F);
+      range_top($sformatf("INGRESS_DELAY field %0d", field), ADDR_INGRESS_DELAY, 0, 'h1F1F1F1F);
+    end
+    range_edge("iq_step_shift", ADDR_INGRESS_LOOP, 'h0004_030A, 'h0004_020A, 'h000F0F0F);
+    range_top("iq_step_shift", ADDR_INGRESS_LOOP, 'h0004_0F0A, 'h000F0F0F);
+    range_edge("agc_step_shift", ADDR_INGRESS_LOOP, 'h0004_080A, 'h0003_080A, 'h000F0F0F);
+    range_top("agc_step_shift", ADDR_INGRESS_LOOP, 'h000F_080A, 'h000F0F0F);
+    write_reg(ADDR_INGRESS_LOOP, 'h0004_080A);
+    range_top("AGC target with agc_step_shift 4", ADDR_INGRESS_AGC_TARGET, 0, 'hFFFF);
+    range_edge("AGC target with agc_step_shift 4", ADDR_INGRESS_AGC_TARGET, 32768, 32769, 'hFFFF);
+    write_reg(ADDR_INGRESS_LOOP, 'h0005_080A);
+    range_top("AGC target with agc_step_shift 5", ADDR_INGRESS_AGC_TARGET, 65535, 'hFFFF);
+    range_edge("agc_step_shift with a target above 32768", ADDR_INGRESS_LOOP, 'h0005_080A, 'h0004_080A,
+               'h000F0F0F);
+    range_top("agc_step_shift with a target above 32768", ADDR_INGRESS_LOOP, 'h000F_080A,
+              'h000F0F0F);
+    write_reg(ADDR_INGRESS_AGC_TARGET, 32768);
+    write_reg(ADDR_INGRESS_LOOP, 'h000A_080A);
+    range_edge("set_windows", ADDR_INGRESS_LOS_THRESHOLD, 'h0216_0040, 'h0206_0040, 'h0FFFFFFF);
+    range_top("set_windows", ADDR_INGRESS_LOS_THRESHOLD, 'h02F6_0040, 'h0FFFFFFF);
+    range_edge("clear_windows", ADDR_INGRESS_LOS_THRESHOLD, 'h0146_0040, 'h0046_0040, 'h0FFFFFFF);
+    range_top("clear_windows", ADDR_INGRESS_LOS_THRESHOLD, 'h0F46_0040, 'h0FFFFFFF);
+    write_reg(ADDR_INGRESS_LOS_THRESHOLD, 'h0000_0000, 4'b0100, 1);
+    expect_reg(ADDR_INGRESS_LOS_THRESHOLD, 'h0F46_0040, "set_windows 0 in a strobed byte");
+    write_reg(ADDR_INGRESS_LOS_THRESHOLD, 'h0000_0000, 4'b0011);
+    expect_reg(ADDR_INGRESS_LOS_THRESHOLD, 'h0F46_0000, "threshold 0 with the window fields kept");
+    range_edge("CPR_ALPHA low", ADDR_CPR_ALPHA, 'h2000, 'h1FFF, 'hFFFF);
+    range_edge("CPR_ALPHA high", ADDR_CPR_ALPHA, 'h8000, 'h8001, 'hFFFF);
+    range_edge("CPR_WINDOW low", ADDR_CPR_WINDOW, 'h101, 'h100, 'h13F);
+    range_edge("CPR_WINDOW high", ADDR_CPR_WINDOW, 'h020, 'h021, 'h13F);
+    range_edge("MONITOR_WINDOW", ADDR_MONITOR_WINDOW, $clog2(LANES), $clog2(LANES) - 1, 'hF);
+    range_top("MONITOR_WINDOW", ADDR_MONITOR_WINDOW, 15, 'hF);
+    range_top("ACQ_CTRL manual_state", ADDR_ACQ_CTRL, 'h0001, 'hF01);
+    range_edge("ACQ_CTRL manual_state", ADDR_ACQ_CTRL, 'h0701, 'h0801, 'hF01);
+    write_reg(ADDR_ACQ_CTRL, 0);
+    write_reg(ADDR_CPR_WINDOW, 'h020);
 
     // sticky status, W1C and the interrupt
     write_reg('h00C, 0);
