@@ -22,6 +22,7 @@ constexpr int64_t kGLow = 0;
 constexpr int64_t kGHigh = (int64_t{1} << 32) - 1;
 constexpr int64_t kALow = int64_t{1} << 17;
 constexpr int64_t kAHigh = (int64_t{1} << 32) - 1;
+constexpr int kCountMax = 15;
 
 int64_t clamp(int64_t value, int64_t low, int64_t high) { return value < low ? low : (value > high ? high : value); }
 
@@ -55,6 +56,44 @@ void IngressModel::soft_reset() {
   g_acc_.fill(kGReset);
   a_acc_.fill(kAReset);
   status_ = IngressStatus{};
+  restart_windows();
+}
+
+void IngressModel::restart_windows() {
+  window_sum_ = 0;
+  window_beats_ = 0;
+  low_count_ = 0;
+  good_count_ = 0;
+  status_.los = true;
+}
+
+// one cycle of the window decision; a cycle without an accepted beat is a gap
+void IngressModel::decide_los(const Flight* beat, const IngressSettings& settings) {
+  if (!beat) {
+    restart_windows();
+    return;
+  }
+  const int64_t power = beat->power_x + beat->power_y;
+  const int shift = settings.los_window_shift;
+  if (window_beats_ + 1 < (int64_t{1} << shift)) {
+    window_sum_ += power;
+    ++window_beats_;
+    return;
+  }
+  const bool low = window_sum_ + power < settings.los_threshold * (int64_t{1} << (shift + 1));
+  window_sum_ = 0;
+  window_beats_ = 0;
+  if (low) {
+    ++low_windows_;
+    if (low_count_ + 1 >= settings.los_set_windows) status_.los = true;
+    good_count_ = 0;
+    low_count_ = std::min(low_count_ + 1, kCountMax);
+  } else {
+    ++good_windows_;
+    if (good_count_ + 1 >= settings.los_clear_windows) status_.los = false;
+    low_count_ = 0;
+    good_count_ = std::min(good_count_ + 1, kCountMax);
+  }
 }
 
 const IngressOutput& IngressModel::output() const {
@@ -180,16 +219,19 @@ void IngressModel::clock(const IngressInput& input) {
   if (input.srst) {
     soft_reset();
   } else {
+    // weak flag and powers
+    const auto measured = flights_.find(now - stage_weak());
+    if (measured != flights_.end()) {
+      Flight& beat = measured->second;
+      beat.weak = beat.power_x + beat.power_y < 2 * loop_settings.los_threshold;
+      weak_beats_ += beat.weak;
+      status_.power_x = beat.power_x;
+      status_.power_y = beat.power_y;
+    }
+
     // loss of signal
     const auto decided = flights_.find(now - stage_los());
-    if (decided != flights_.end()) {
-      Flight& beat = decided->second;
-      beat.weak = beat.power_x + beat.power_y < 2 * loop_settings.los_threshold;
-      los_beats_ += beat.weak;
-      status_ = {beat.weak, beat.power_x, beat.power_y};
-    } else {
-      status_.los = true;
-    }
+    decide_los(decided == flights_.end() ? nullptr : &decided->second, loop_settings);
 
     // mean and loop updates
     const auto averaged = flights_.find(now - stage_dc_update());

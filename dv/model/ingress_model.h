@@ -17,6 +17,9 @@ struct IngressSettings {
   int agc_step_shift = 0;
   int64_t agc_target = 0;
   int64_t los_threshold = 0;
+  int los_window_shift = 0;
+  int los_set_windows = 0;
+  int los_clear_windows = 0;
 
   bool same_deskew(const IngressSettings& other) const {
     return int_delay == other.int_delay && frac == other.frac;
@@ -76,7 +79,9 @@ class IngressModel {
   bool deskew_defined() const { return deskew_defined_; }
 
   uint64_t beats() const { return beats_; }
-  uint64_t los_beats() const { return los_beats_; }
+  uint64_t weak_beats() const { return weak_beats_; }
+  uint64_t low_windows() const { return low_windows_; }
+  uint64_t good_windows() const { return good_windows_; }
 
  private:
   // one accepted beat until its loop update
@@ -96,7 +101,8 @@ class IngressModel {
 
   int64_t stage_dc_update() const { return 9 + log_samples_; }
   int64_t stage_loop_update() const { return 19 + log_samples_; }
-  int64_t stage_los() const { return 3 + log_samples_; }
+  int64_t stage_weak() const { return 3 + log_samples_; }
+  int64_t stage_los() const { return 5 + log_samples_; }
   static constexpr int64_t kStageSubtract = 9;
   static constexpr int64_t kStageScale = 10;
   static constexpr int64_t kStageDeskewEnd = 8;
@@ -107,6 +113,8 @@ class IngressModel {
   void scale(Flight& beat, int64_t visible);
   void update_mean(const Flight& beat, bool freeze, const IngressSettings& settings);
   void update_loops(const Flight& beat, const IngressInput& input, const IngressSettings& settings);
+  void decide_los(const Flight* beat, const IngressSettings& settings);
+  void restart_windows();
   void soft_reset();
 
   int lanes_;
@@ -131,8 +139,16 @@ class IngressModel {
   std::array<int64_t, 2> c_seen_before_{};  // c_acc_ in the clock before
   IngressStatus status_;
 
+  // loss-of-signal window
+  int64_t window_sum_ = 0;
+  int64_t window_beats_ = 0;
+  int low_count_ = 0;
+  int good_count_ = 0;
+
   uint64_t beats_ = 0;
-  uint64_t los_beats_ = 0;
+  uint64_t weak_beats_ = 0;
+  uint64_t low_windows_ = 0;
+  uint64_t good_windows_ = 0;
 };
 
 }  // namespace mkb

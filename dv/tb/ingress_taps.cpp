@@ -38,7 +38,7 @@ bool other_fields_zero(const svBitVecVal* meta_bits, const BeatMeta& meta) {
 
 // The ingress registers as the harness wrote them, after the register
 // chapter: a write takes effect at the edge that ends its access phase, and
-// one with a delay field above 16 is refused.
+// one that puts a field outside its range is refused.
 class IngressRegisters {
  public:
   void reset() {
@@ -63,9 +63,7 @@ class IngressRegisters {
       for (int b = 0; b < 4; ++b)
         if ((transfer.strobe >> b) & 1) bytes |= 0xffu << (8 * b);
       const uint32_t merged = ((*target & ~bytes) | (transfer.data & bytes)) & mask(transfer.address);
-      bool refused = false;
-      if (transfer.address == MKB_INGRESS_DELAY)
-        for (int rail = 0; rail < 4; ++rail) refused = refused || ((merged >> (8 * rail)) & 0x1f) > MKB_DELAY_MAX;
+      const bool refused = !legal(transfer.address, merged);
       if (refused != transfer.error && same) {
         what = format("the write of 0x%08x to 0x%03x got PSLVERR %d, expected %d", transfer.data, transfer.address,
                       transfer.error, refused);
@@ -88,10 +86,40 @@ class IngressRegisters {
     settings.agc_step_shift = static_cast<int>((loop_ >> 16) & 0xf);
     settings.agc_target = target_ & 0xffff;
     settings.los_threshold = threshold_ & 0xffff;
+    settings.los_window_shift = static_cast<int>((threshold_ >> 16) & 0xf);
+    settings.los_set_windows = static_cast<int>((threshold_ >> 20) & 0xf);
+    settings.los_clear_windows = static_cast<int>((threshold_ >> 24) & 0xf);
     return settings;
   }
 
  private:
+  // the Range column of the register chapter; the AGC limits read the other
+  // register as it stands
+  bool legal(uint32_t address, uint32_t value) const {
+    constexpr uint32_t kTargetLimit = 32768;
+    constexpr uint32_t kIqShiftMin = 3;
+    constexpr uint32_t kAgcShiftMin = 4;
+    constexpr uint32_t kAgcShiftHighTarget = 5;
+    switch (address) {
+      case MKB_INGRESS_DELAY:
+        for (int rail = 0; rail < 4; ++rail)
+          if (((value >> (8 * rail)) & 0x1f) > MKB_DELAY_MAX) return false;
+        return true;
+      case MKB_INGRESS_LOOP: {
+        const uint32_t iq_shift = (value >> 8) & 0xf;
+        const uint32_t agc_shift = (value >> 16) & 0xf;
+        const uint32_t agc_min = (target_ & 0xffff) > kTargetLimit ? kAgcShiftHighTarget : kAgcShiftMin;
+        return iq_shift >= kIqShiftMin && agc_shift >= agc_min;
+      }
+      case MKB_INGRESS_AGC_TARGET:
+        return (value & 0xffff) <= kTargetLimit || ((loop_ >> 16) & 0xf) >= kAgcShiftHighTarget;
+      case MKB_INGRESS_LOS_THRESHOLD:
+        return ((value >> 20) & 0xf) != 0 && ((value >> 24) & 0xf) != 0;
+      default:
+        return true;
+    }
+  }
+
   uint32_t* word(uint32_t address) {
     switch (address) {
       case MKB_INGRESS_DELAY: return &delay_;
@@ -107,8 +135,8 @@ class IngressRegisters {
     switch (address) {
       case MKB_INGRESS_DELAY: return 0x1f1f1f1f;
       case MKB_INGRESS_LOOP: return 0x000f0f0f;
-      case MKB_INGRESS_AGC_TARGET:
-      case MKB_INGRESS_LOS_THRESHOLD: return 0xffff;
+      case MKB_INGRESS_AGC_TARGET: return 0xffff;
+      case MKB_INGRESS_LOS_THRESHOLD: return 0x0fffffff;
       default: return 0xffffffff;
     }
   }
@@ -122,17 +150,21 @@ class IngressRegisters {
 };
 
 std::string settings_text(const IngressSettings& settings) {
-  return format("delay %d/%d/%d/%d frac %d/%d/%d/%d shifts %d/%d/%d target %lld threshold %lld", settings.int_delay[0],
+  return format("delay %d/%d/%d/%d frac %d/%d/%d/%d shifts %d/%d/%d target %lld threshold %lld window %d/%d/%d",
+                settings.int_delay[0],
                 settings.int_delay[1], settings.int_delay[2], settings.int_delay[3], settings.frac[0], settings.frac[1],
                 settings.frac[2], settings.frac[3], settings.dc_leak_shift, settings.iq_step_shift,
                 settings.agc_step_shift, static_cast<long long>(settings.agc_target),
-                static_cast<long long>(settings.los_threshold));
+                static_cast<long long>(settings.los_threshold), settings.los_window_shift, settings.los_set_windows,
+                settings.los_clear_windows);
 }
 
 bool same_settings(const IngressSettings& a, const IngressSettings& b) {
   return a.int_delay == b.int_delay && a.frac == b.frac && a.dc_leak_shift == b.dc_leak_shift &&
          a.iq_step_shift == b.iq_step_shift && a.agc_step_shift == b.agc_step_shift &&
-         a.agc_target == b.agc_target && a.los_threshold == b.los_threshold;
+         a.agc_target == b.agc_target && a.los_threshold == b.los_threshold &&
+         a.los_window_shift == b.los_window_shift && a.los_set_windows == b.los_set_windows &&
+         a.los_clear_windows == b.los_clear_windows;
 }
 
 // The model runs clock for clock beside the unit on the ADC beats and freeze
@@ -174,11 +206,13 @@ class IngressTap {
       checks().fail(cycles_, "ingress tap", "no reset of the unit was seen, so nothing was compared");
     if (beats_ == 0 && beat_differ_ == 0 && status_differ_ == 0) return;
     checks().info(format("ingress tap: %llu beats compared, %llu differ, %llu status words and %llu settings differ, "
-                         "%llu beats below the loss-of-signal threshold",
+                         "%llu weak beats, %llu low and %llu good loss-of-signal windows",
                          static_cast<unsigned long long>(beats_), static_cast<unsigned long long>(beat_differ_),
                          static_cast<unsigned long long>(status_differ_),
                          static_cast<unsigned long long>(settings_differ_),
-                         static_cast<unsigned long long>(model_ ? model_->los_beats() : 0)));
+                         static_cast<unsigned long long>(model_ ? model_->weak_beats() : 0),
+                         static_cast<unsigned long long>(model_ ? model_->low_windows() : 0),
+                         static_cast<unsigned long long>(model_ ? model_->good_windows() : 0)));
   }
 
  private:
@@ -251,7 +285,9 @@ extern "C" void mkb_ingress_tap(svBit hw_reset, svBit srst, svBit adc_valid, con
                                 unsigned int_delay_xi, unsigned int_delay_xq, unsigned int_delay_yi,
                                 unsigned int_delay_yq, unsigned frac_xi, unsigned frac_xq, unsigned frac_yi,
                                 unsigned frac_yq, unsigned dc_leak_shift, unsigned iq_step_shift,
-                                unsigned agc_step_shift, unsigned agc_target, unsigned los_threshold, svBit dc_freeze,
+                                unsigned agc_step_shift, unsigned agc_target, unsigned los_threshold,
+                                unsigned los_window_shift, unsigned los_set_windows, unsigned los_clear_windows,
+                                svBit dc_freeze,
                                 svBit iq_freeze, svBit agc_freeze, const svBitVecVal* out_meta,
                                 const svBitVecVal* out_sample, svBit los, unsigned power_x, unsigned power_y) {
   namespace m = mkb;
@@ -284,6 +320,9 @@ extern "C" void mkb_ingress_tap(svBit hw_reset, svBit srst, svBit adc_valid, con
   settings.agc_step_shift = static_cast<int>(agc_step_shift);
   settings.agc_target = agc_target;
   settings.los_threshold = los_threshold;
+  settings.los_window_shift = static_cast<int>(los_window_shift);
+  settings.los_set_windows = static_cast<int>(los_set_windows);
+  settings.los_clear_windows = static_cast<int>(los_clear_windows);
   input.dc_freeze = dc_freeze;
   input.iq_freeze = iq_freeze;
   input.agc_freeze = agc_freeze;

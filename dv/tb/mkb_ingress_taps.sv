@@ -39,6 +39,9 @@ module mkb_ingress_taps
     input int unsigned                   agc_step_shift,
     input int unsigned                   agc_target,
     input int unsigned                   los_threshold,
+    input int unsigned                   los_window_shift,
+    input int unsigned                   los_set_windows,
+    input int unsigned                   los_clear_windows,
     input bit                            dc_freeze,
     input bit                            iq_freeze,
     input bit                            agc_freeze,
@@ -55,7 +58,8 @@ module mkb_ingress_taps
                     32'(cfg_i.int_delay_yq), 32'(cfg_i.frac_xi), 32'(cfg_i.frac_xq),
                     32'(cfg_i.frac_yi), 32'(cfg_i.frac_yq), 32'(cfg_i.dc_leak_shift),
                     32'(cfg_i.iq_step_shift), 32'(cfg_i.agc_step_shift), 32'(cfg_i.agc_target),
-                    32'(cfg_i.los_threshold), cmd_i.dc_freeze, cmd_i.iq_freeze, cmd_i.agc_freeze,
+                    32'(cfg_i.los_threshold), 32'(cfg_i.los_window_shift),
+                    32'(cfg_i.los_set_windows), 32'(cfg_i.los_clear_windows), cmd_i.dc_freeze, cmd_i.iq_freeze, cmd_i.agc_freeze,
                     meta_o, sample_o, status_o.los, 32'(status_o.power_x), 32'(status_o.power_y));
   end
 
