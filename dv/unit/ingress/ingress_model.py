@@ -12,6 +12,7 @@ class Cfg:
         (self.int_delay, self.frac) = (vals[0:4], vals[4:8])
         (self.dc_leak, self.iq_step, self.agc_step, self.agc_target, self.los_thr,
          self.kp, self.ki, self.err_lim, self.drift_lim, self.window) = vals[8:18]
+        (self.los_window, self.los_set, self.los_clear) = vals[18:21]
 
 LATENCY = 14
 HISTORY = 19
@@ -37,6 +38,8 @@ class Ingress:
         self.loop_updates = {}  # edge -> list of (pol, C, B, P, a, accept cycle)
         self.los_events = {}    # edge -> (px, py, accept cycle)
         self.weak = {}          # accept cycle -> below the loss-of-signal threshold
+        self.decisions = {}     # edge -> beat power P of the cycle decided there
+        self.win_sum = 0; self.win_beats = 0; self.low = 0; self.good = 0
         self.acc_hist = {}
 
     def deskew(self, r, rail, restart):
@@ -95,14 +98,31 @@ class Ingress:
         # updates at the edge ending t, with the settings presented in cycle t - 4
         loop = self.presented[0]
         if not srst:
+            los = self.status_state[0]
             ev = self.los_events.pop(t, None)
             if ev is not None:
                 px, py, c = ev
-                los = 1 if px + py < 2 * loop.los_thr else 0
-                self.weak[c] = los
+                self.weak[c] = 1 if px + py < 2 * loop.los_thr else 0
                 self.status_state = (los, px, py)
+            # window decision of the cycle accepted 5 + n clocks ago, a gap when none was
+            P = self.decisions.pop(t, None)
+            if P is None:
+                los = 1
+                self.win_sum = self.win_beats = self.low = self.good = 0
+            elif self.win_beats + 1 < (1 << loop.los_window):
+                self.win_sum += P; self.win_beats += 1
             else:
-                self.status_state = (1,) + self.status_state[1:]
+                low = self.win_sum + P < loop.los_thr << (loop.los_window + 1)
+                self.win_sum = self.win_beats = 0
+                if low:
+                    if self.low + 1 >= loop.los_set:
+                        los = 1
+                    self.good = 0; self.low = min(self.low + 1, 15)
+                else:
+                    if self.good + 1 >= loop.los_clear:
+                        los = 0
+                    self.low = 0; self.good = min(self.good + 1, 15)
+            self.status_state = (los,) + self.status_state[1:]
             for r, u, c in self.dc_updates.pop(t, []):
                 if not cmd[0] and not self.weak[c]:
                     k = loop.dc_leak
@@ -137,6 +157,7 @@ class Ingress:
                 u = sum(y[r]) << (16 - n)
                 self.dc_updates.setdefault(t + 9 + n, []).append((r, u, t))
             self.los_events[t + 3 + n] = (px, py, t)
+            self.decisions[t + 5 + n] = px + py
             self.tag = (self.tag + self.L) & 0xffffffff
         elif self.accepted_prev and not srst:
             self.out[t + LATENCY] = (0, 0, 1, 0, None)
