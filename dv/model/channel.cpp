@@ -91,6 +91,11 @@ void Channel::add_jump(const PolarizationJump& jump) {
   jump_jones_.back()[1][1] *= pdl_loss();
 }
 
+void Channel::set_noise_only(double power) {
+  noise_only_ = true;
+  noise_only_sigma_ = std::sqrt(0.5 * power) / config_.adc_gain;
+}
+
 double Channel::pdl_loss() const { return std::pow(10.0, -config_.pdl_db / 20.0); }
 
 double Channel::pulse(double u) const {
@@ -177,12 +182,14 @@ AdcBeat Channel::next_beat(double sample_period, bool zero) {
   if (!zero) {
     for (int m = 0; m < count; ++m) {
       const double t = time_ + m * step;
-      const double sigma = config_.snr_steps.empty() ? noise_sigma_ : noise_sigma_at(t / tx_period_);
+      double sigma = config_.snr_steps.empty() ? noise_sigma_ : noise_sigma_at(t / tx_period_);
+      if (noise_only_) sigma = noise_only_sigma_;
       const bool zeroed = !config_.zero_spans.empty() && zero_at(t / tx_period_);
       for (int r = 0; r < kRails; ++r) {
         const int pol = r / 2;
         const double instant = t - 0.5 * config_.skew[r];
         cplx value = field(pol, instant);
+        if (noise_only_) value = 0.0;
         value += cplx(sigma * noise_rng_.normal(), sigma * noise_rng_.normal());
         double out;
         if (r % 2 == 0) {

@@ -107,6 +107,11 @@ class Channel {
   void add_false_preambles(const SymbolSpan& span) { config_.false_preambles.push_back(span); }
   // codes per unit amplitude from the next sample on
   void set_adc_gain(double gain) { config_.adc_gain = gain; }
+  // noise alone from the next sample on, with a mean |n|^2 of power ADC
+  // codes^2 per complex sample ahead of the I/Q imbalance
+  void set_noise_only(double power);
+  void restore_signal() { noise_only_ = false; }
+  bool noise_only() const { return noise_only_; }
   uint64_t saturated() const { return saturated_; }
   uint64_t samples() const { return samples_; }
   double time() const { return time_; }
@@ -129,6 +134,8 @@ class Channel {
   Rng noise_rng_;
   Rng phase_rng_;
   double noise_sigma_;
+  bool noise_only_ = false;
+  double noise_only_sigma_ = 0.0;
   double tx_period_;
   double time_;  // nominal symbol periods
   using Jones = std::array<std::array<cplx, kPols>, kPols>;

@@ -51,6 +51,7 @@ const mkb::TestEntry kTests[] = {
     {"capture", mkb::test_capture},
     {"bypass", mkb::test_bypass},
     {"ingress_range", mkb::test_ingress_range},
+    {"los", mkb::test_los},
 };
 
 const char* plusarg(int argc, char** argv, const char* name) {

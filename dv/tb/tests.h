@@ -44,5 +44,6 @@ void test_monitor_offset(const RunOptions& options);
 void test_capture(const RunOptions& options);
 void test_bypass(const RunOptions& options);
 void test_ingress_range(const RunOptions& options);
+void test_los(const RunOptions& options);
 
 }  // namespace mkb
