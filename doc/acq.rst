@@ -74,8 +74,10 @@ Rules that apply in every state, in this order of priority:
    clock. Timeouts, transitions, swap handling and status pulses are off,
    and the commands are those of the forced state.
 #. ``ingress_status.los`` sends the unit to LOS from any state. Leaving
-   LOCKED this way gives a ``lock_lost`` pulse. A single flagged beat is
-   enough. The unit stays in LOS for at least one clock and then restarts
+   LOCKED this way gives a ``lock_lost`` pulse. The ingress decides ``los``
+   on windows of beats and sets it at once in a gap (see the ingress chapter,
+   Loss of signal), and every clock with ``los`` high counts here. The unit
+   stays in LOS for at least one clock and then restarts
    from TIMING with a reseed, and the TED, which is disabled in LOS, starts
    its loop again.
 #. A state with a nonzero timeout (TIMING to DD) that stays for that many

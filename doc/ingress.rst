@@ -275,11 +275,13 @@ that scaled the same beat.
      - 17
 
 A new value of a loop setting (``dc_leak_shift``, ``iq_step_shift``,
-``agc_step_shift``, ``agc_target`` or ``los_threshold``) that is on ``cfg_i``
-in cycle *t* is first used by the register updates at the clock edge that
-ends cycle *t* + 4. Every update of a DC mean, of C\ :sub:`acc`, G\ :sub:`acc`
-or A\ :sub:`acc` and of ``status_o`` at that edge or later uses the new value,
-and every earlier update uses the old one. The AGC target enters the gain
+``agc_step_shift``, ``agc_target``, ``los_threshold``, ``los_window_shift``,
+``los_set_windows`` or ``los_clear_windows``) that is on ``cfg_i`` in cycle
+*t* is first used by the register updates at the clock edge that ends cycle
+*t* + 4. Every update of a DC mean, of C\ :sub:`acc`, G\ :sub:`acc` or
+A\ :sub:`acc`, of the weak flag and of the loss-of-signal decision at that
+edge or later uses the new value, and every earlier update uses the old
+one. The AGC target enters the gain
 loop three stages ahead of A\ :sub:`acc` (the power error, the product with
 the gain and the clamped step), and the I/Q step is applied as far ahead of
 C\ :sub:`acc` and G\ :sub:`acc`. Using the target at the register itself would
@@ -293,8 +295,10 @@ these.
 
    * - Update
      - First beat with the new value, accepted in cycle
-   * - ``status_o`` (``los_threshold``)
+   * - Weak flag (``los_threshold``)
      - *t* + 1 − n
+   * - ``los`` decision (``los_threshold`` and the window settings)
+     - *t* − 1 − n
    * - DC mean (``dc_leak_shift``)
      - *t* − 5 − n
    * - C\ :sub:`acc`, G\ :sub:`acc` and A\ :sub:`acc`
@@ -303,8 +307,9 @@ these.
 For small steps the correlation and balance loops have a gain of about
 E\|I\ :sub:`out`\|·2\ :sup:`−(9 + s_iq)` per beat (0.2·2\ :sup:`−s_iq` at the
 default target). A first-order loop with a delay of *D* beats stays stable
-below a gain of about π/(2\ *D* + 1), so ``iq_step_shift`` should not be set
-below 3 and ``agc_step_shift`` not below 4 (5 for a target above 32,768).
+below a gain of about π/(2\ *D* + 1). This sets the lower limits of
+``iq_step_shift`` and ``agc_step_shift`` that the register map chapter gives
+in its Settings section.
 
 Loss of signal
 --------------
@@ -315,20 +320,101 @@ polarization X
    power_x = (Σ (xi\ :sub:`j`\ :sup:`2` + xq\ :sub:`j`\ :sup:`2`)) >> n,
 
 the mean of XI² + XQ² per sample in ADC LSB² (0 to 32,768), and likewise for
-Y. A beat accepted in cycle *c* updates ``status_o`` in cycle *c* + 4 + n.
-``los`` is then set when the mean of the two, (power_x + power_y)/2, is below
-``los_threshold`` and cleared otherwise. The sum is compared because a
-polarization rotation moves power between X and Y but keeps their sum. Near
-45 degrees one polarization can cancel to the noise floor over a whole beat
-(eight samples at 4 lanes), and a per-polarization test would then restart
-acquisition on a healthy signal. In every cycle where no accepted beat
-reaches that point, after a reset, during a software reset and in a gap,
-``los`` is 1 and the two powers keep their last values (0 after a reset).
-All-zero input therefore gives loss of signal for any threshold above 0.
+Y. The beat power is P = power_x + power_y (0 to 65,536). The sum is used
+because a polarization rotation moves power between X and Y but keeps their
+sum. Near 45 degrees one polarization can cancel to the noise floor over a
+whole beat (eight samples at 4 lanes), and a per-polarization test would then
+restart acquisition on a healthy signal.
 
-A beat that sets ``los`` makes no update of the DC means, the Gram-Schmidt
-coefficients or the gain, so they hold through an all-zero span and the
-output level is right as soon as the signal returns.
+Each beat is judged on its own for the loops. A beat is weak when
+P < 2·``los_threshold``, and a weak beat makes no update of the DC means, the
+Gram-Schmidt coefficients or the gain, so they hold through an all-zero span
+and the output level is right as soon as the signal returns. The weak flag of
+a beat accepted in cycle *c* is formed at the edge that ends cycle
+*c* + 3 + n, where ``power_x`` and ``power_y`` are registered into
+``status_o``.
+
+``los`` is decided on windows of 2\ :sup:`w` accepted beats, w =
+``los_window_shift``. The windows follow each other without overlap, and the
+first one starts with the first beat accepted after a reset, a software reset
+or a gap. A window is low when the sum of P over its beats is below
+``los_threshold``·2\ :sup:`w+1`, which is a mean beat power below the weak
+limit, and good otherwise. ``los`` is set after ``los_set_windows``
+consecutive low windows and cleared after ``los_clear_windows`` consecutive
+good windows, and holds between. A single weak beat therefore never reaches
+acquisition control. The mean over a window of 256 symbols has a relative
+standard deviation of about 3 % for a noise-like input, so an input 1 dB
+above the threshold practically never gives a low window.
+
+A reset, a software reset and every cycle without an accepted beat set
+``los`` at once, discard the open window and restart both counts. After a
+reset or a gap ``los`` therefore falls at the end of the
+``los_clear_windows``-th consecutive good window, and ``power_x`` and
+``power_y`` keep their last values (0 after a reset). All-zero input gives
+loss of signal for any threshold above 0.
+
+The decision is exact as follows. The unit holds a window sum *W* (32 bits),
+a beat count *k* (15 bits), a low count *L* and a good count *G* (4 bits
+each) and ``los``, and a reset or software reset sets ``los`` and clears the
+others. The cycle *c* is decided at the edge that ends cycle *c* + 5 + n,
+with the settings in force at that edge.
+
+* If no beat was accepted in cycle *c*, ``los`` ← 1 and *W*, *k*, *L* and
+  *G* ← 0.
+* Otherwise, with P the power of that beat, if *k* + 1 < 2\ :sup:`w` the
+  window stays open: *W* ← *W* + P and *k* ← *k* + 1.
+* Otherwise the window closes and *W*, *k* ← 0. If *W* + P <
+  ``los_threshold``·2\ :sup:`w+1` then *G* ← 0, *L* ← min(*L* + 1, 15) and
+  ``los`` ← 1 when *L* + 1 ≥ ``los_set_windows``. If not, *L* ← 0, *G* ←
+  min(*G* + 1, 15) and ``los`` ← 0 when *G* + 1 ≥ ``los_clear_windows``.
+  In both cases *L* and *G* are their values before the edge.
+
+A count setting of 0 therefore acts as 1. A smaller ``los_window_shift``
+closes an open window that already holds 2\ :sup:`w` or more beats at its
+next beat, and that window is compared with the new limit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Timing of ``status_o``
+     - test
+     - small
+     - large
+   * - ``power_x``, ``power_y`` of a beat accepted in cycle *c*
+     - *c* + 7
+     - *c* + 9
+     - *c* + 11
+   * - ``los`` from a window closed by, or a gap in, cycle *c*
+     - *c* + 9
+     - *c* + 11
+     - *c* + 13
+   * - ``los`` rises at the latest, input below the limit from cycle *c*\ :sub:`0`
+     - *c*\ :sub:`0` + 327
+     - *c*\ :sub:`0` + 89
+     - *c*\ :sub:`0` + 31
+   * - ``los`` falls after a gap or reset, first beat in cycle *c*\ :sub:`1`
+     - *c*\ :sub:`1` + 136
+     - *c*\ :sub:`1` + 42
+     - *c*\ :sub:`1` + 20
+
+The last two rows are for the reset values of the settings and beats in every
+cycle. In general, when every beat accepted from cycle *c*\ :sub:`0` on has a
+power below 2·``los_threshold`` and no gap occurs, ``los`` is 1 from cycle
+*c*\ :sub:`0` + (``los_set_windows`` + 1)·2\ :sup:`w` + 4 + n at the latest.
+The window open at *c*\ :sub:`0` may still be good, and ``los_set_windows``
+full windows follow it. When a gap or reset is followed by good beats in every
+cycle from *c*\ :sub:`1`, ``los`` is 0 from exactly cycle *c*\ :sub:`1` +
+``los_clear_windows``·2\ :sup:`w` + 5 + n.
+
+The reset values make a window 256 symbols long in every build and suit every
+build with the same counts. With ``los_set_windows`` at 4 the input must stay
+low for at least 1,024 symbols before acquisition restarts, so a short fade or
+an optical transient passes without a new acquisition. With
+``los_clear_windows`` at 2 the input must be good for 512 symbols, so a burst
+shorter than one window does not start an acquisition that would fall back
+into LOS. Together they add at most 1,280 symbols and the pipeline to a lock
+after the signal returns.
 
 Settings
 --------
@@ -368,11 +454,25 @@ Settings
    * - ``los_threshold``
      - 16
      - 64
-     - Loss of signal below this mean input power of both polarizations, in
-       ADC LSB² per sample.
+     - Weak beat and low window below this mean input power of both
+       polarizations, in ADC LSB² per sample.
+   * - ``los_window_shift``
+     - 4
+     - 6, 4, 2
+     - Loss-of-signal window of 2\ :sup:`w` beats, 256 symbols at the
+       defaults.
+   * - ``los_set_windows``
+     - 4
+     - 4
+     - Consecutive low windows that set ``los``.
+   * - ``los_clear_windows``
+     - 4
+     - 2
+     - Consecutive good windows that clear ``los``.
 
 Where three defaults are given they are for the test, small and large
-builds. Every loop updates once per beat, so a build with four times the
+builds. The ranges that the register file accepts are given in the register
+map chapter. Every loop updates once per beat, so a build with four times the
 lanes takes a shift two smaller to keep the same span in samples. The DC mean
 and the AGC span about 8,192 samples in each build, and the correlation and
 balance loops about 10,000 (see `Loop timing`_ for their gain).
@@ -405,7 +505,7 @@ Status
      - Meaning
    * - ``los``
      - 1
-     - Loss of signal, see above.
+     - Loss of signal from the window decision, see `Loss of signal`_.
    * - ``power_x``, ``power_y``
      - 16
      - Mean input power per sample of the last measured beat, ADC LSB².

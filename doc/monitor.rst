@@ -63,9 +63,9 @@ Ports
 Window
 ------
 
-K is ``cfg_i.window_log2``. Legal values run from log2(``LANES``) to 15, and
-the register file refuses smaller values with PSLVERR. A smaller K reaching the
-port is treated as log2(``LANES``). A window therefore holds
+K is ``cfg_i.window_log2``, and its range is given in the register map
+chapter. A K below log2(``LANES``) reaching the port is treated as
+log2(``LANES``). A window therefore holds
 2\ :sup:`K` / ``LANES`` valid beats, and every symbol of every lane of a valid
 beat is counted, preamble and pilot symbols included. Beats whose ``valid`` is
 clear are ignored.

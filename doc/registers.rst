@@ -32,10 +32,7 @@ A transfer gets PSLVERR and leaves every register unchanged when:
 * its address is unmapped or not word aligned,
 * it writes a read-only register (``ID``, ``STATE``, the status and monitor
   words, ``CAPTURE_STATUS`` and ``CAPTURE_DATA``),
-* the merged value is illegal: a field of ``INGRESS_DELAY`` above 16, ``CPR_ALPHA``
-  below 0x2000 or above 0x8000, ``CPR_WINDOW`` L of 0 or above 32, an
-  ``ACQ_CTRL`` manual state above 7, or ``MONITOR_WINDOW`` below
-  log2(``LANES``),
+* the merged value puts a field outside its range in `Settings`_,
 * it reads ``CAPTURE_DATA`` while the capture buffer is filling.
 
 A refused read returns 0.
@@ -263,51 +260,68 @@ meaning and units are in the unit chapter. The defaults acquire a QPSK signal
 in every build. Where three reset values are given they are those of the
 test, small and large builds.
 
+The Range column gives the values that keep a unit in its stable or defined
+operating range, and a write that leaves it gets PSLVERR and changes nothing.
+An empty cell accepts every value of the field. The two ingress loop limits
+follow from the loop delay of the ingress (see the ingress chapter, Loop
+timing), and the AGC limit depends on the target because the loop gain grows
+with it. That check uses the value of the other register, so a write of
+``INGRESS_LOOP`` is checked against the current ``INGRESS_AGC_TARGET`` and
+the other way round. To raise the target above 32,768 with an AGC shift of 4,
+the shift is written first.
+
 .. list-table::
    :header-rows: 1
-   :widths: 20 8 30 14 6 22
+   :widths: 18 7 24 13 6 16 16
 
    * - Register
      - Offset
      - Fields
      - Reset (test / small / large)
      - Shadow
+     - Range
      - Notes
    * - ``CTRL``
      - 0x004
      - [0] SRST
      - 0
      - no
+     -
      - Software datapath reset, level. See below.
    * - ``IRQ_ENABLE``
      - 0x00C
      - [15:0]
      - 0
      - no
+     -
      - Interrupt enable per STATUS bit.
    * - ``MODULATION``
      - 0x100
      - [0] QAM16
      - 0
      - yes
+     -
      - 0 is QPSK, 1 is 16-QAM.
    * - ``INGRESS_DELAY``
      - 0x110
      - [4:0] XI, [12:8] XQ, [20:16] YI, [28:24] YQ
      - 0
      - no
-     - Integer delay in samples. A field above 16 gets PSLVERR.
+     - 0 to 16 per field
+     - Integer delay in samples.
    * - ``INGRESS_FRAC``
      - 0x114
      - [7:0] XI, [15:8] XQ, [23:16] YI, [31:24] YQ
      - 0
      - no
+     -
      - Fractional delay, unsigned Q0.8.
    * - ``INGRESS_LOOP``
      - 0x118
      - [3:0] dc_leak_shift, [11:8] iq_step_shift, [19:16] agc_step_shift
      - 0x000A080A / 0x00080608 / 0x00060406
      - no
+     - iq_step_shift 3 to 15, agc_step_shift 4 to 15, or 5 to 15 with a target above 32,768
      - The same loop spans in samples in every build (see the ingress
        chapter).
    * - ``INGRESS_AGC_TARGET``
@@ -315,42 +329,49 @@ test, small and large builds.
      - [15:0]
      - 32768
      - no
-     - 
+     - 0 to 32,768, or up to 65,535 with agc_step_shift 5 or more
+     -
    * - ``INGRESS_LOS_THRESHOLD``
      - 0x120
-     - [15:0]
-     - 64
+     - [15:0] threshold, [19:16] window_shift, [23:20] set_windows, [27:24] clear_windows
+     - 0x02460040 / 0x02440040 / 0x02420040
      - no
-     - 
+     - set_windows and clear_windows 1 to 15
+     - Loss of signal, see the ingress chapter.
    * - ``TED_GAIN``
      - 0x130
      - [3:0] kp_shift, [12:8] ki_shift
      - 0x0D04 / 0x0F07 / 0x130B
      - no
-     - 
+     -
+     -
    * - ``TED_LOCK_ERROR``
      - 0x134
      - [15:0]
      - 2048
      - no
-     - 
+     -
+     -
    * - ``TED_LOCK_DRIFT``
      - 0x138
      - [15:0]
      - 16384 / 8192 / 2048
      - no
-     - 
+     -
+     -
    * - ``TED_LOCK_WINDOW``
      - 0x13C
      - [15:0]
      - 1024 / 512 / 256
      - no
-     - 
+     -
+     -
    * - ``ADAPT_MU``
      - 0x140
      - [15:0]
      - 1024 / 512 / 512
      - yes
+     -
      - Lower in the small and large builds because their DD update delay is
        longer (see the equalizer adaptation chapter).
    * - ``ADAPT_LEAK``
@@ -358,211 +379,246 @@ test, small and large builds.
      - [4:0] leak_shift
      - 0
      - yes
-     - 
+     -
+     -
    * - ``ADAPT_BYPASS``
      - 0x148
      - [0]
      - 0
      - no
-     - 
+     -
+     -
    * - ``ADAPT_CMA_RADIUS``
      - 0x14C
      - [15:0]
      - 256
      - no
+     -
      - 338 is the 16-QAM value.
    * - ``ADAPT_RDE_INNER``
      - 0x150
      - [15:0]
      - 51
      - no
-     - 
+     -
+     -
    * - ``ADAPT_RDE_MIDDLE``
      - 0x154
      - [15:0]
      - 256
      - no
-     - 
+     -
+     -
    * - ``ADAPT_RDE_OUTER``
      - 0x158
      - [15:0]
      - 461
      - no
-     - 
+     -
+     -
    * - ``ADAPT_SINGULAR``
      - 0x15C
      - [15:0] singular_threshold, [16] singular_enable
      - 0x00010400
      - no
+     -
      - Singularity guard, threshold in units of 2\ :sup:`−16`.
    * - ``FOE_LEAK``
      - 0x160
      - [3:0]
      - 12 / 10 / 8
      - no
-     - 
+     -
+     -
    * - ``FOE_RING_INNER``
      - 0x164
      - [15:0] low, [31:16] high
      - 0x08610000
      - no
-     - 
+     -
+     -
    * - ``FOE_RING_OUTER``
      - 0x168
      - [15:0] low, [31:16] high
      - 0xFFFF15EF
      - no
-     - 
+     -
+     -
    * - ``FOE_STEP``
      - 0x16C
      - [19:0] step_value, [31] step_override
      - 0
      - no
-     - 
+     -
+     -
    * - ``CPR_ALPHA``
      - 0x180
      - [15:0]
      - 0x7333
      - yes
-     - α in Q1.15. Below 0x2000 or above 0x8000 gets PSLVERR.
+     - 0x2000 to 0x8000
+     - α in Q1.15.
    * - ``CPR_WINDOW``
      - 0x184
      - [5:0] window, [8] joint
      - 10
      - yes
-     - L of 0 or above 32 gets PSLVERR.
+     - window 1 to 32
+     -
    * - ``CPR_FLOOR``
      - 0x188
      - [15:0] magnitude_floor
      - 0
      - no
-     - 
+     -
+     -
    * - ``CPR_RELATIVE_LEAK``
      - 0x18C
      - [3:0]
      - 4
      - no
-     - 
+     -
+     -
    * - ``FRAME_THRESHOLD``
      - 0x1A0
      - [6:0] detect, [14:8] check, [19:16] miss_limit
      - 0x00022130
      - yes
-     - 
+     -
+     -
    * - ``SLIP_ENABLE``
      - 0x1B0
      - [0]
      - 1
      - no
-     - 
+     -
+     -
    * - ``DEMAP_CTRL``
      - 0x1C0
      - [0] scale_override
      - 1
      - yes
+     -
      - Set at reset because the monitor scales are not built yet.
    * - ``DEMAP_SCALE``
      - 0x1C4
      - [15:0] scale_x, [31:16] scale_y
      - 0x0A000A00
      - yes
+     -
      - Q8.8 of 1/σ².
    * - ``MONITOR_WINDOW``
      - 0x1D0
      - [3:0] window_log2
      - 12
      - no
-     - Below log2(LANES) gets PSLVERR.
+     - log2(``LANES``) to 15
+     -
    * - ``MONITOR_LIMITS``
      - 0x1D4
      - [15:0] snr_low, [31:16] phase_var_high
      - 0xFFFF0000
      - no
+     -
      - Thresholds of SNR_LOW and PHASE_VAR_HIGH. The reset value never fires.
    * - ``ACQ_CTRL``
      - 0x200
      - [0] manual, [11:8] manual_state
      - 0
      - no
-     - A state above 7 gets PSLVERR.
+     - manual_state 0 to 7
+     -
    * - ``ACQ_TIMEOUT_TIMING``
      - 0x204
      - [19:0] clocks
      - 8192 / 4096 / 2048
      - no
+     -
      - 0 turns the timeout off.
    * - ``ACQ_TIMEOUT_CMA``
      - 0x208
      - [19:0] clocks
      - 2048 / 512 / 128
      - no
-     - 
+     -
+     -
    * - ``ACQ_TIMEOUT_FOE``
      - 0x20C
      - [19:0] clocks
      - 8192 / 2048 / 512
      - no
-     - 
+     -
+     -
    * - ``ACQ_TIMEOUT_RDE``
      - 0x210
      - [19:0] clocks
      - 2048 / 512 / 128
      - no
-     - 
+     -
+     -
    * - ``ACQ_TIMEOUT_FRAME``
      - 0x214
      - [19:0] clocks
      - 6240 / 1560 / 520
      - no
-     - 
+     -
+     -
    * - ``ACQ_TIMEOUT_DD``
      - 0x218
      - [19:0] clocks
      - 2048 / 512 / 128
      - no
-     - 
+     -
+     -
    * - ``ACQ_CMA_BLOCKS``
      - 0x220
      - [15:0]
      - 64
      - no
-     - 
+     -
+     -
    * - ``ACQ_FOE_BLOCKS``
      - 0x224
      - [15:0]
      - 256
      - no
-     - 
+     -
+     -
    * - ``ACQ_RDE_BLOCKS``
      - 0x228
      - [15:0]
      - 64
      - no
-     - 
+     -
+     -
    * - ``ACQ_DD_BLOCKS``
      - 0x22C
      - [15:0]
      - 64
      - no
+     -
      - 0 leaves DD out, and LOCKED then keeps the acquisition mode.
    * - ``ACQ_PILOT_LIMIT``
      - 0x230
      - [15:0]
      - 100
      - no
-     - 
+     -
+     -
    * - ``ACQ_PILOT_WINDOW``
      - 0x234
      - [3:0] pilot_window_log2
      - 8
      - no
-     - 
+     -
+     -
    * - ``CAPTURE_CTRL``
      - 0x300
      - [0] enable, [4] source_cpr, [8] trigger_software, [9] trigger_slip, [10] trigger_lock_loss
      - 0x101
      - no
-     - 
+     -
+     -
 
 Shadowed settings
 -----------------
