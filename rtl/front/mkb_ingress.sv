@@ -39,6 +39,9 @@ module mkb_ingress
   // clocks by which the dc leak and the threshold follow the settings register
   localparam int unsigned SETTING_DELAY = 3;
 
+  // the loss-of-signal unit registers its settings once more
+  localparam int unsigned LOS_SETTING_DELAY = SETTING_DELAY - 1;
+
   // taps of the per-beat loss-of-signal flag for the dc and loop updates
   localparam int unsigned WEAK_DC = 4;
   localparam int unsigned WEAK_LOOPS = 14;
@@ -59,7 +62,7 @@ module mkb_ingress
 
   ingress_cfg_t cfg_q;
   logic [3:0] dc_leak_shift_q[SETTING_DELAY];
-  logic [15:0] los_threshold_q[SETTING_DELAY];
+  los_cfg_t los_cfg_q[LOS_SETTING_DELAY];
   logic accept;
   logic accepted_q;
   tag_t tag_q;
@@ -78,6 +81,7 @@ module mkb_ingress
   logic [POLS-1:0][GAIN_W-1:0] q_gain;
   logic [POLS-1:0][GAIN_W-1:0] beat_gain;
   logic unused_cmd;
+  logic weak_beat;
   logic [WEAK_LOOPS:0] weak_q;
 
   // accept, marks and tag
@@ -140,20 +144,30 @@ module mkb_ingress
   end
 
   // The loop settings enter the gain loops three stages ahead of their
-  // registers. The dc leak and the threshold, used right at their registers,
-  // wait as long, so that every loop setting first acts at the same edge.
+  // registers. The dc leak and the loss-of-signal settings, used right at
+  // their registers, wait as long, so that every loop setting first acts at
+  // the same edge.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int k = 0; k < SETTING_DELAY; k++) begin
         dc_leak_shift_q[k] <= '0;
-        los_threshold_q[k] <= '0;
+      end
+      for (int k = 0; k < LOS_SETTING_DELAY; k++) begin
+        los_cfg_q[k] <= '0;
       end
     end else begin
       dc_leak_shift_q[0] <= cfg_q.dc_leak_shift;
-      los_threshold_q[0] <= cfg_q.los_threshold;
       for (int k = 1; k < SETTING_DELAY; k++) begin
         dc_leak_shift_q[k] <= dc_leak_shift_q[k-1];
-        los_threshold_q[k] <= los_threshold_q[k-1];
+      end
+      los_cfg_q[0] <= '{
+          threshold: cfg_q.los_threshold,
+          window_shift: cfg_q.los_window_shift,
+          set_windows: cfg_q.los_set_windows,
+          clear_windows: cfg_q.los_clear_windows
+      };
+      for (int k = 1; k < LOS_SETTING_DELAY; k++) begin
+        los_cfg_q[k] <= los_cfg_q[k-1];
       end
     end
   end
@@ -243,25 +257,26 @@ module mkb_ingress
 
   // loss of signal
   mkb_ingress_los u_los (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .srst_i     (srst_i),
-      .valid_i    (mark_q[0].valid),
-      .xi_i       (rail_q[RAIL_XI]),
-      .xq_i       (rail_q[RAIL_XQ]),
-      .yi_i       (rail_q[RAIL_YI]),
-      .yq_i       (rail_q[RAIL_YQ]),
-      .threshold_i(los_threshold_q[SETTING_DELAY-1]),
-      .status_o   (status_o)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .srst_i  (srst_i),
+      .valid_i (mark_q[0].valid),
+      .xi_i    (rail_q[RAIL_XI]),
+      .xq_i    (rail_q[RAIL_XQ]),
+      .yi_i    (rail_q[RAIL_YI]),
+      .yq_i    (rail_q[RAIL_YQ]),
+      .cfg_i   (los_cfg_q[LOS_SETTING_DELAY-1]),
+      .weak_o  (weak_beat),
+      .status_o(status_o)
   );
 
-  // a beat below the loss-of-signal threshold makes no loop update; its flag is
-  // on status_o four plus log2(SAMPLES) clocks after the beat was accepted
+  // a beat below the loss-of-signal threshold makes no loop update; its flag
+  // is out four plus log2(SAMPLES) clocks after the beat was accepted
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       weak_q <= '0;
     end else begin
-      weak_q <= {weak_q[WEAK_LOOPS-1:0], status_o.los};
+      weak_q <= {weak_q[WEAK_LOOPS-1:0], weak_beat};
     end
   end
 
@@ -280,7 +295,7 @@ module mkb_ingress
 
   // settings
   `MKB_ASSERT_KNOWN(a_delayed_settings_known, {dc_leak_shift_q[SETTING_DELAY-1],
-                                               los_threshold_q[SETTING_DELAY-1]}, clk_i, rst_ni)
+                                               los_cfg_q[LOS_SETTING_DELAY-1]}, clk_i, rst_ni)
   `MKB_COVER(
       c_leak_change_under_traffic,
       mark_q[STAGE_DC].valid && dc_leak_shift_q[SETTING_DELAY-1] != dc_leak_shift_q[SETTING_DELAY-2],

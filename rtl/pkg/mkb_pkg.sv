@@ -210,7 +210,17 @@ package mkb_pkg;
     logic [3:0]  agc_step_shift;
     logic [15:0] agc_target;
     logic [15:0] los_threshold;
+    logic [3:0]  los_window_shift;
+    logic [3:0]  los_set_windows;
+    logic [3:0]  los_clear_windows;
   } ingress_cfg_t;
+
+  typedef struct packed {
+    logic [15:0] threshold;
+    logic [3:0]  window_shift;
+    logic [3:0]  set_windows;
+    logic [3:0]  clear_windows;
+  } los_cfg_t;
 
   typedef struct packed {
     logic [3:0]  kp_shift;

@@ -13,7 +13,7 @@ from ingress_model import Cfg, Ingress, Ted
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.abspath(os.path.join(HERE, '..', '..', '..'))
-RTL = ['rtl/pkg/mkb_pkg.sv', 'rtl/front/mkb_sum_tree.sv', 'rtl/front/mkb_ingress_deskew.sv',
+RTL = ['rtl/pkg/mkb_pkg.sv', 'rtl/ctrl/mkb_regs_pkg.sv', 'rtl/front/mkb_sum_tree.sv', 'rtl/front/mkb_ingress_deskew.sv',
        'rtl/front/mkb_farrow.sv', 'rtl/front/mkb_ingress_dc.sv', 'rtl/front/mkb_ingress_gain.sv',
        'rtl/front/mkb_ingress_loops.sv', 'rtl/front/mkb_ingress_los.sv', 'rtl/front/mkb_ingress.sv',
        'rtl/front/mkb_ted_loop.sv', 'rtl/front/mkb_ted.sv']
@@ -21,7 +21,10 @@ LATENCY = 14
 
 # defaults of the specification per build
 TED_DEFAULT = {4: (4, 13, 2048, 16384, 1024), 16: (7, 15, 2048, 8192, 512), 64: (11, 19, 2048, 2048, 256)}
-DC_DEFAULT = {4: 10, 16: 8, 64: 6}
+# dc_leak_shift, iq_step_shift, agc_step_shift
+LOOP_DEFAULT = {4: (10, 8, 10), 16: (8, 6, 8), 64: (6, 4, 6)}
+# los_window_shift, los_set_windows, los_clear_windows
+LOS_DEFAULT = {4: (6, 4, 2), 16: (4, 4, 2), 64: (2, 4, 2)}
 # closed-loop figures stated in the specification
 SETTLE = {4: 1600, 16: 950, 64: 950}
 LOOP_BEATS = {4: 6000, 16: 4000, 64: 3000}
@@ -48,10 +51,11 @@ def check(name, ok, detail=''):
     print(('PASS ' if ok else 'FAIL ') + name + ('  ' + detail if detail else ''))
 
 
-def cfg_list(lanes, delays=(0, 0, 0, 0), fracs=(0, 0, 0, 0), dc=None, iq=4, agc=6, target=32768,
-             los=64, ted=None):
-    dc = DC_DEFAULT[lanes] if dc is None else dc
-    return list(delays) + list(fracs) + [dc, iq, agc, target, los] + list(ted or TED_DEFAULT[lanes])
+def cfg_list(lanes, delays=(0, 0, 0, 0), fracs=(0, 0, 0, 0), dc=None, iq=None, agc=None, target=32768,
+             los=64, ted=None, los_window=None):
+    loop = [default if value is None else value for value, default in zip((dc, iq, agc), LOOP_DEFAULT[lanes])]
+    return (list(delays) + list(fracs) + loop + [target, los] + list(ted or TED_DEFAULT[lanes]) +
+            list(los_window or LOS_DEFAULT[lanes]))
 
 
 def build(top, lanes, build_dir):
@@ -219,7 +223,8 @@ def test_random(binary, lanes, work, seed):
                            iq=rnd.randint(2, 8), agc=rnd.randint(3, 9), target=rnd.randint(1000, 65535),
                            los=rnd.randint(0, 3000),
                            ted=(rnd.randint(0, 15), rnd.randint(0, 31), rnd.randint(0, 20000),
-                                rnd.randint(0, 3000), rnd.randint(0, 40)))
+                                rnd.randint(0, 3000), rnd.randint(0, 40)),
+                           los_window=(rnd.randint(0, 4), rnd.randint(0, 3), rnd.randint(0, 3)))
         stim, valid, enable = [], 0, 1
         amp = rnd.choice([127, 60, 20])
         for _ in range(2500):
@@ -315,7 +320,8 @@ def test_directed(binary, lanes, work):
     iq = ((1.25, math.radians(12)), (0.8, math.radians(-8)))
     noise = 1.0
     beats = rails_from(sig, 50.0, nbeats, lanes, dc=dc, iq=iq, noise=noise, rng=rng)
-    cfgvals = cfg_list(lanes, iq=3 if lanes == 4 else 4)
+    # loops faster than the reset values, so that they settle within the run
+    cfgvals = cfg_list(lanes, iq=3 if lanes == 4 else 4, agc=6)
     outs = run_case(binary, 'iq', lanes, cfgvals, stim_of(beats), work)
     last = [(t, o[1]) for t, o in enumerate(outs[-300:], len(outs) - 300) if o[0]]
     for p in range(2):
@@ -339,14 +345,29 @@ def test_directed(binary, lanes, work):
         check(f'pol {p} residual dc below {bounds[0]:.2f} and {bounds[1]:.2f} LSB',
               all(abs(r) < b for r, b in zip(residual, bounds)), f'{residual[0]:.2f} {residual[1]:.2f}')
 
-    # all-zero input, then the signal again
+    # All-zero input, then the signal again. From the loss-of-signal section: a window of 2^w beats
+    # is decided 5 + n clocks after its last beat and los shows one clock later; it rises at the
+    # latest (set + 1) * 2^w + 4 + n clocks after the input drops and not before (set - 1) * 2^w
+    # + 6 + n, falls exactly clear * 2^w + 5 + n after the first beat following a reset or gap,
+    # and after a return without a gap within the same bounds with the clear count.
+    shift, set_windows, clear_windows = LOS_DEFAULT[lanes]
+    window = 1 << shift
     signal = rails_from(sig, 50.0, 1000, lanes)
-    zero = [[[0] * samples for _ in range(4)] for _ in range(300)]
-    outs = run_case(binary, 'zero', lanes, cfg_list(lanes), stim_of(signal[:400] + zero + signal[400:]), work)
-    delay = 4 + n
-    check('all-zero input gives loss of signal', all(outs[t][2] == 1 for t in range(401 + delay, 700 + delay)))
-    check('loss of signal clears when the signal returns',
-          all(outs[t][2] == 0 for t in range(701 + delay, len(outs) - 2)))
+    drop = 400
+    back = drop + (set_windows + 1) * window + 300
+    zero = [[[0] * samples for _ in range(4)] for _ in range(back - drop)]
+    outs = run_case(binary, 'zero', lanes, cfg_list(lanes, iq=4, agc=6), stim_of(signal[:drop] + zero + signal[drop:]),
+                    work)
+    first_clear = clear_windows * window + 5 + n
+    check(f'loss of signal falls exactly {first_clear} clocks after the first beat',
+          all(outs[t][2] == 1 for t in range(first_clear)) and
+          all(outs[t][2] == 0 for t in range(first_clear, drop + (set_windows - 1) * window + 6 + n)))
+    rise = drop + (set_windows + 1) * window + 4 + n
+    check(f'all-zero input gives loss of signal by {rise - drop} clocks after it starts',
+          all(outs[t][2] == 1 for t in range(rise, back + (clear_windows - 1) * window + 6 + n)))
+    clear = back + (clear_windows + 1) * window + 4 + n
+    check(f'loss of signal clears by {clear - back} clocks after the signal returns',
+          all(outs[t][2] == 0 for t in range(clear, len(outs) - 2)))
     tail = [o[1] for o in outs[-200:] if o[0]]
     power = np.mean([s[0] ** 2 + s[1] ** 2 for o in tail for s in o[0]])
     check('output power back at the target', abs(power / 32768 - 1) < 0.1, f'{power:.0f}')
@@ -357,7 +378,7 @@ def test_directed(binary, lanes, work):
     outs = run_case(binary, 'silent', lanes, cfg_list(lanes), stim_of(signal[:300] + silent + signal[300:600]),
                     work)
     check('one silent polarization is not loss of signal',
-          all(outs[t][2] == 0 for t in range(1 + delay, len(outs) - 2)))
+          all(outs[t][2] == 0 for t in range(first_clear, len(outs) - 2)))
 
     # one-beat gap, long gap, software reset under traffic
     beats = rails_from(sig, 50.0, 600, lanes)
@@ -383,7 +404,10 @@ def test_directed(binary, lanes, work):
     check('tags count accepted beats across gaps and restart at the reset', tags_ok)
     check('no valid beat leaves while the reset clears the pipeline',
           all(not meta[t][0] for t in range(521, 521 + LATENCY)))
-    check('loss of signal during the long gap', all(outs[t][2] == 1 for t in range(355 + n, 450 + n)))
+    check('loss of signal during the long gap', all(outs[t][2] == 1 for t in range(356 + n, 456 + n)))
+    check('a one-beat gap sets loss of signal at once and restarts both counts',
+          all(outs[t][2] == 0 for t in range(first_clear, 206 + n)) and
+          all(outs[t][2] == 1 for t in range(206 + n, 201 + first_clear)) and outs[201 + first_clear][2] == 0)
 
     # timing error detector on a signal, open loop
     beats = rails_from(sig, 50.3, 1500, lanes)

@@ -6,6 +6,11 @@ module tb_timing_loop;
   localparam int NSYM = 1 << 16;
   localparam real PI = 3.141592653589793;
 
+  // ingress settings at the reset values of the build
+  localparam mkb_regs_pkg::word_t LOOP_RESET = mkb_regs_pkg::setting_reset(mkb_regs_pkg::SET_INGRESS_LOOP);
+  localparam mkb_regs_pkg::word_t AGC_RESET = mkb_regs_pkg::setting_reset(mkb_regs_pkg::SET_INGRESS_AGC);
+  localparam mkb_regs_pkg::word_t LOS_RESET = mkb_regs_pkg::setting_reset(mkb_regs_pkg::SET_INGRESS_LOS);
+
   logic clk = 0;
   logic rst_n = 0;
   logic srst = 0, valid = 0, enable = 0;
@@ -120,11 +125,14 @@ module tb_timing_loop;
       end
     end
     icfg = '0;
-    icfg.dc_leak_shift = LANES == 4 ? 4'd10 : LANES == 16 ? 4'd8 : 4'd6;
-    icfg.iq_step_shift = 4'd4;
-    icfg.agc_step_shift = 4'd6;
-    icfg.agc_target = 16'd32768;
-    icfg.los_threshold = 16'd64;
+    icfg.dc_leak_shift = LOOP_RESET[3:0];
+    icfg.iq_step_shift = LOOP_RESET[11:8];
+    icfg.agc_step_shift = LOOP_RESET[19:16];
+    icfg.agc_target = AGC_RESET[15:0];
+    icfg.los_threshold = LOS_RESET[15:0];
+    icfg.los_window_shift = LOS_RESET[19:16];
+    icfg.los_set_windows = LOS_RESET[23:20];
+    icfg.los_clear_windows = LOS_RESET[27:24];
     tcfg.kp_shift = LANES == 4 ? 4'd4 : LANES == 16 ? 4'd7 : 4'd11;
     tcfg.ki_shift = LANES == 4 ? 5'd13 : LANES == 16 ? 5'd15 : 5'd19;
     if (kp >= 0) tcfg.kp_shift = 4'(kp);
