@@ -151,6 +151,17 @@
 /* setting fields */
 #define MKB_MODULATION_QAM16      (1u << 0)
 #define MKB_DELAY_MAX             16u
+#define MKB_INGRESS_DC_LEAK(v)    ((v) & 0xFu)
+#define MKB_INGRESS_IQ_STEP(v)    (((v) & 0xFu) << 8)
+#define MKB_INGRESS_AGC_STEP(v)   (((v) & 0xFu) << 16)
+#define MKB_INGRESS_IQ_STEP_MIN   3u
+#define MKB_INGRESS_AGC_STEP_MIN  4u
+#define MKB_INGRESS_AGC_STEP_MIN_HIGH 5u
+#define MKB_INGRESS_AGC_TARGET_HIGH 32768u
+#define MKB_LOS_THRESHOLD(v)      ((v) & 0xFFFFu)
+#define MKB_LOS_WINDOW_SHIFT(v)   (((v) & 0xFu) << 16)
+#define MKB_LOS_SET_WINDOWS(v)    (((v) & 0xFu) << 20)
+#define MKB_LOS_CLEAR_WINDOWS(v)  (((v) & 0xFu) << 24)
 #define MKB_CPR_ALPHA_MIN         0x2000u
 #define MKB_CPR_ALPHA_ONE         0x8000u
 #define MKB_CPR_WINDOW_MAX        32u

@@ -127,7 +127,13 @@ module mkb_regs
   word_t fixed_word;
   word_t setting_word;
   word_t counter_word;
-  logic  setting_illegal;
+  logic setting_illegal;
+  legal_context_t related;
+
+  assign related = '{
+          agc_step_shift: setting_q[SET_INGRESS_LOOP][AGC_STEP_LSB+:SHIFT_FIELD_W],
+          agc_target: setting_q[SET_INGRESS_AGC][15:0]
+      };
 
   always_comb begin
     fixed_word = '0;
@@ -177,8 +183,9 @@ module mkb_regs
     for (int index = 0; index < SETTINGS; index++) begin
       setting_word = setting_word | ({APB_DATA_W{setting_hit[index]}} & setting_q[index]);
       setting_illegal = setting_illegal |
-          (setting_hit[index] && !setting_legal(
-           index, strobe_merge(setting_q[index], pwdata_i, pstrb_i) & setting_desc(index).mask));
+          (setting_hit[index] &&
+           !setting_legal(index, strobe_merge(setting_q[index], pwdata_i, pstrb_i) &
+                          setting_desc(index).mask, related));
     end
     counter_word = '0;
     for (int index = 0; index < COUNTERS; index++) begin
@@ -273,6 +280,12 @@ module mkb_regs
   for (genvar index = 0; index < SETTINGS; index++) begin : g_setting
     localparam setting_desc_t DESC = setting_desc(index);
     localparam word_t RESET = setting_reset(index);
+    localparam word_t RESET_LOOP = setting_reset(SET_INGRESS_LOOP);
+    localparam word_t RESET_AGC = setting_reset(SET_INGRESS_AGC);
+    localparam legal_context_t RESET_CONTEXT = '{
+        agc_step_shift: RESET_LOOP[AGC_STEP_LSB+:SHIFT_FIELD_W],
+        agc_target: RESET_AGC[15:0]
+    };
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -295,7 +308,7 @@ module mkb_regs
     end
 
     `MKB_ASSERT_INIT(reset_within_mask, (RESET & ~DESC.mask) == '0)
-    `MKB_ASSERT_INIT(reset_legal, setting_legal(index, RESET))
+    `MKB_ASSERT_INIT(reset_legal, setting_legal(index, RESET, RESET_CONTEXT))
   end
 
   // capture address, incremented by every data read
@@ -418,6 +431,9 @@ module mkb_regs
     cfg_o.ingress.agc_step_shift = active_q[SET_INGRESS_LOOP][19:16];
     cfg_o.ingress.agc_target = active_q[SET_INGRESS_AGC][15:0];
     cfg_o.ingress.los_threshold = active_q[SET_INGRESS_LOS][15:0];
+    cfg_o.ingress.los_window_shift = active_q[SET_INGRESS_LOS][LOS_WINDOW_SHIFT_LSB+:SHIFT_FIELD_W];
+    cfg_o.ingress.los_set_windows = active_q[SET_INGRESS_LOS][LOS_SET_WINDOWS_LSB+:LOS_COUNT_W];
+    cfg_o.ingress.los_clear_windows = active_q[SET_INGRESS_LOS][LOS_CLEAR_WINDOWS_LSB+:LOS_COUNT_W];
 
     cfg_o.ted.kp_shift = active_q[SET_TED_GAIN][3:0];
     cfg_o.ted.ki_shift = active_q[SET_TED_GAIN][12:8];

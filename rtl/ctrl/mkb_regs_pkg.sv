@@ -139,6 +139,17 @@ package mkb_regs_pkg;
   localparam int unsigned CAP_TRIGGER_SLIP = 9;
   localparam int unsigned CAP_TRIGGER_LOCK_LOSS = 10;
   localparam int unsigned WINDOW_MAX = 32;
+  localparam int unsigned SHIFT_FIELD_W = 4;
+  localparam int unsigned IQ_STEP_LSB = 8;
+  localparam int unsigned AGC_STEP_LSB = 16;
+  localparam int unsigned IQ_STEP_MIN = 3;
+  localparam int unsigned AGC_STEP_MIN = 4;
+  localparam int unsigned AGC_STEP_MIN_HIGH_TARGET = 5;
+  localparam int unsigned AGC_TARGET_HIGH = 32768;
+  localparam int unsigned LOS_WINDOW_SHIFT_LSB = 16;
+  localparam int unsigned LOS_SET_WINDOWS_LSB = 20;
+  localparam int unsigned LOS_CLEAR_WINDOWS_LSB = 24;
+  localparam int unsigned LOS_COUNT_W = 4;
 
   typedef struct packed {
     addr_t addr;
@@ -153,7 +164,7 @@ package mkb_regs_pkg;
       SET_INGRESS_FRAC: return '{12'h114, 32'hFFFF_FFFF, 1'b0};
       SET_INGRESS_LOOP: return '{12'h118, 32'h000F_0F0F, 1'b0};
       SET_INGRESS_AGC: return '{12'h11C, 32'h0000_FFFF, 1'b0};
-      SET_INGRESS_LOS: return '{12'h120, 32'h0000_FFFF, 1'b0};
+      SET_INGRESS_LOS: return '{12'h120, 32'h0FFF_FFFF, 1'b0};
       SET_TED_GAIN: return '{12'h130, 32'h0000_1F0F, 1'b0};
       SET_TED_LOCK_ERROR: return '{12'h134, 32'h0000_FFFF, 1'b0};
       SET_TED_LOCK_DRIFT: return '{12'h138, 32'h0000_FFFF, 1'b0};
@@ -214,7 +225,7 @@ package mkb_regs_pkg;
     case (index)
       SET_INGRESS_LOOP: return by_build(32'h000A_080A, 32'h0008_0608, 32'h0006_0406);
       SET_INGRESS_AGC: return 32'd32768;
-      SET_INGRESS_LOS: return 32'd64;
+      SET_INGRESS_LOS: return by_build(32'h0246_0040, 32'h0244_0040, 32'h0242_0040);
       SET_TED_GAIN: return by_build(32'h0D04, 32'h0F07, 32'h130B);
       SET_TED_LOCK_ERROR: return 32'd2048;
       SET_TED_LOCK_DRIFT: return by_build(32'd16384, 32'd8192, 32'd2048);
@@ -254,16 +265,35 @@ package mkb_regs_pkg;
     endcase
   endfunction
 
+  // stored values that the check of another register depends on
+  typedef struct packed {
+    logic [SHIFT_FIELD_W-1:0] agc_step_shift;
+    logic [15:0] agc_target;
+  } legal_context_t;
+
   // value checks, PSLVERR when false
-  function automatic logic setting_legal(int unsigned index, word_t value);
+  function automatic logic setting_legal(int unsigned index, word_t value, legal_context_t related);
     logic legal;
+    logic [SHIFT_FIELD_W-1:0] agc_step_shift;
     legal = 1'b1;
+    agc_step_shift = value[AGC_STEP_LSB+:SHIFT_FIELD_W];
     case (index)
       SET_INGRESS_DELAY: begin
         for (int rail = 0; rail < 4; rail++) begin
           if (value[8*rail+:DELAY_FIELD_W] > DELAY_FIELD_W'(DELAY_MAX)) legal = 1'b0;
         end
       end
+      SET_INGRESS_LOOP:
+      legal = value[IQ_STEP_LSB+:SHIFT_FIELD_W] >= SHIFT_FIELD_W'(IQ_STEP_MIN) &&
+          agc_step_shift >= SHIFT_FIELD_W'(AGC_STEP_MIN) &&
+          (agc_step_shift >= SHIFT_FIELD_W'(AGC_STEP_MIN_HIGH_TARGET) ||
+           related.agc_target <= 16'(AGC_TARGET_HIGH));
+      SET_INGRESS_AGC:
+      legal = value[15:0] <= 16'(AGC_TARGET_HIGH) ||
+          related.agc_step_shift >= SHIFT_FIELD_W'(AGC_STEP_MIN_HIGH_TARGET);
+      SET_INGRESS_LOS:
+      legal = value[LOS_SET_WINDOWS_LSB+:LOS_COUNT_W] != '0 &&
+          value[LOS_CLEAR_WINDOWS_LSB+:LOS_COUNT_W] != '0;
       SET_CPR_ALPHA: legal = value[ALPHA_W-1:0] >= ALPHA_MIN && value[ALPHA_W-1:0] <= ALPHA_ONE;
       SET_CPR_WINDOW:
       legal = value[WINDOW_W-1:0] != '0 && value[WINDOW_W-1:0] <= WINDOW_W'(WINDOW_MAX);
