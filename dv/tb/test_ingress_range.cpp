@@ -30,10 +30,10 @@ constexpr uint32_t kDcLeakField = 0xfu;
 constexpr uint32_t kIqShiftField = 0xfu << 8;
 constexpr uint32_t kAgcShiftField = 0xfu << 16;
 
-// A new threshold acts four clocks after it reaches the unit, so the status
-// words around a write mix the two values. This monitor leaves loss of
-// signal unchecked for this many cycles after the write completed, and the
-// model comparison at the ingress tap checks those cycles exactly.
+// A new threshold acts four clocks after it reaches the unit, so the weak
+// flags of the beats around a write mix the two values. This monitor leaves
+// those beats out of its counts for this many cycles after the write
+// completed, and the model comparison at the ingress tap checks them exactly.
 constexpr uint64_t kSettingCycles = 32;
 
 // The DC mean subtracted from the I rail stays below 8 ADC LSB (the channel's
@@ -56,12 +56,8 @@ constexpr uint64_t kWindowBeats = 4096;
 // per beat, so a +12 dB step (about 1 natural-log unit of amplitude gain to
 // shed before the output is within 2T) takes about 2·2^s beats, and the
 // linear loop, whose time constant is 2^s beats, then needs about 4.2 time
-// constants to come within 1 %. 8·2^s beats covers both. From the gain floor
-// the gain grows by at least 2^-(2+s) of itself per beat and has 8.4
-// natural-log units to climb, at most 34·2^s beats, and 40·2^s covers the
-// approach to the target as well.
+// constants to come within 1 %. 8·2^s beats covers both.
 uint64_t settle_beats(uint32_t loop) { return std::max<uint64_t>(2048, uint64_t{8} << ((loop >> 16) & 0xf)); }
-uint64_t floor_recovery_beats(uint32_t loop) { return uint64_t{40} << ((loop >> 16) & 0xf); }
 
 // After an input step up the overload slew leaves the gain above its target
 // (see below) and the linear loop is far inside its stability bound, so no
@@ -83,9 +79,9 @@ struct Span {
   std::array<double, 2> input_power{};
   std::array<double, 2> lowest_block{};
   uint64_t clamped = 0;
-  uint64_t zero_beats = 0;
   uint64_t status_beats = 0;
   uint64_t los_beats = 0;
+  uint64_t weak_beats = 0;
   uint64_t edge_beats = 0;
   std::vector<uint32_t> mean_power;  // mean of the two powers per beat, as loss of signal compares it
 };
@@ -104,7 +100,7 @@ class RangeMonitor {
     bench_.adc.on_beat(nullptr);
   }
 
-  // loss of signal is left unchecked from now until the new value acts
+  // the weak flags are left uncounted from now until the new value acts
   void threshold_pending() { los_known_ = false; }
   void threshold_written(uint32_t value, uint64_t cycle) {
     threshold_ = value;
@@ -152,9 +148,9 @@ class RangeMonitor {
   std::vector<std::array<double, 2>> output_power_;
   std::vector<std::array<uint32_t, 2>> input_power_;
   uint64_t clamped_ = 0;
-  uint64_t zero_beats_ = 0;
   uint64_t status_beats_ = 0;
   uint64_t los_beats_ = 0;
+  uint64_t weak_beats_ = 0;
   uint64_t edge_beats_ = 0;
   uint64_t status_errors_ = 0;
   uint64_t output_errors_ = 0;
@@ -198,15 +194,14 @@ void RangeMonitor::ingress(const IngressCycle& now) {
                       format("power x/y %u/%u, the beat accepted in cycle %llu has %u/%u", now.power_x, now.power_y,
                              static_cast<unsigned long long>(beat.cycle), beat.power[0], beat.power[1]));
     }
-    // loss of signal compares the mean of the two polarizations
-    const uint32_t mean = (beat.power[0] + beat.power[1]) / 2;
+    // The weak flag compares the sum of the two polarizations with twice the
+    // threshold. It reaches no port, and los follows windows of beats, so
+    // the flags are counted here and their effect on the loops is compared
+    // at the ingress tap.
+    const uint32_t sum = beat.power[0] + beat.power[1];
     if (los_known_ && cycle >= los_from_) {
-      const bool expected = mean < threshold_;
-      if (now.los != expected && status_errors_++ < 8)
-        checks().fail(cycle, "ingress status",
-                      format("los %d for powers %u/%u against a threshold of %u", now.los ? 1 : 0, beat.power[0],
-                             beat.power[1], threshold_));
-      if (mean == threshold_) ++edge_beats_;
+      if (sum < 2 * threshold_) ++weak_beats_;
+      if (sum == 2 * threshold_) ++edge_beats_;
     }
     ++status_beats_;
     ++status_total_;
@@ -228,14 +223,11 @@ void RangeMonitor::output(const IngressCycle& now) {
   for (int pol = 0; pol < 2; ++pol) {
     const auto& re = now.re[pol];
     const auto& im = now.im[pol];
-    bool zero = true;
     for (int s = 0; s < kSamples; ++s) {
       power[pol] += re[s] * re[s] + im[s] * im[s];
       clamped_ += (re[s] == kSampleMax || re[s] == kSampleMin) + (im[s] == kSampleMax || im[s] == kSampleMin);
-      zero = zero && re[s] == 0 && im[s] == 0;
     }
     power[pol] /= kSamples;
-    if (zero && found->power[pol] >= threshold_) ++zero_beats_;
 
     // With zero deskew settings output sample s carries input sample s - 1,
     // and within a beat I_out is a non-decreasing function of it: one gain,
@@ -260,9 +252,9 @@ Span RangeMonitor::take() {
   Span span;
   span.beats = output_power_.size();
   span.clamped = clamped_;
-  span.zero_beats = zero_beats_;
   span.status_beats = status_beats_;
   span.los_beats = los_beats_;
+  span.weak_beats = weak_beats_;
   span.edge_beats = edge_beats_;
   for (int pol = 0; pol < 2; ++pol) {
     double sum = 0.0;
@@ -286,9 +278,9 @@ Span RangeMonitor::take() {
   output_power_.clear();
   input_power_.clear();
   clamped_ = 0;
-  zero_beats_ = 0;
   status_beats_ = 0;
   los_beats_ = 0;
+  weak_beats_ = 0;
   edge_beats_ = 0;
   return span;
 }
@@ -303,9 +295,11 @@ bool write_register(Bench& bench, uint32_t address, uint32_t value) {
   return true;
 }
 
+// the threshold field alone, the window fields kept at their reset values
 bool set_threshold(Bench& bench, RangeMonitor& monitor, uint32_t value) {
   monitor.threshold_pending();
-  if (!write_register(bench, MKB_INGRESS_LOS_THRESHOLD, value)) return false;
+  const uint32_t word = (reset_value("INGRESS_LOS_THRESHOLD").value & ~MKB_LOS_THRESHOLD(~0u)) | value;
+  if (!write_register(bench, MKB_INGRESS_LOS_THRESHOLD, word)) return false;
   monitor.threshold_written(value, bench.dut.cycle());
   return true;
 }
@@ -358,8 +352,7 @@ void test_ingress_range(const RunOptions& options) {
   const double adc_gain = channel.adc_gain;
   const uint32_t loop_default = reset_value("INGRESS_LOOP").value;
   const uint64_t kSettleBeats = settle_beats(loop_default);
-  Bench bench(options, channel,
-              2 * kLockCycles + 20 * kSettleBeats + floor_recovery_beats(loop_default) + 4 * kFrameCycles);
+  Bench bench(options, channel, 2 * kLockCycles + 22 * kSettleBeats + 4 * kFrameCycles);
   RangeMonitor monitor(bench);
   StatusWatch watch(bench);
 
@@ -434,35 +427,42 @@ void test_ingress_range(const RunOptions& options) {
   span = run_span(bench, monitor, kWindowBeats);
   check_power(bench, span, {kTargetDefault, kTargetDefault}, kPowerTolerance, "shifts restored");
 
-  // Gain floor. The gain settles where a²·P_in = T, and P_in is at most
-  // 2·128², so for any target of 1 or more the steady gain is above 1/182,
-  // far from the floor of 1/1024. An overloaded beat lowers A_acc by at most
+  // The gain settles where a²·P_in = T, and P_in is at most 2·128², so for
+  // any target of 1 or more the steady gain is above 1/182, far from the
+  // floor of 1/1024. An overloaded beat lowers A_acc by at most
   // A_acc·T·2^-(16 + s_agc), and the loop delay keeps the overload for about
   // 14 beats after the gain has fallen below its overload point, which is at
   // least 2 (sqrt(2T/P_in) with T = 2^16). Falling from there to 1/1024 in 14
-  // beats needs a factor of 0.58 or less per beat, so s_agc of 1 or less, a
-  // step shift below the stable range of the chapter. With s_agc = 0 and
-  // T = 65,535 one overloaded beat divides the gain by about 2^16. At a gain
-  // below 4/1024 every output sample rounds to 0, so the beats scaled there are
-  // all zero.
-  checks().info("case AGC step shift 0 and target 65535, gain floor");
-  if (!write_register(bench, MKB_INGRESS_LOOP, loop_default & ~kAgcShiftField)) return;
+  // beats needs a factor of 0.58 or less per beat, so s_agc of 1 or less,
+  // which the register file refuses. The fastest loop it accepts at the
+  // highest target has s_agc = 5, and the refused write must leave the shift
+  // as it was.
+  checks().info("case AGC step shift 0 refused, shift 5 at target 65535");
   if (!write_register(bench, MKB_INGRESS_AGC_TARGET, kTargetMax)) return;
-  span = run_span(bench, monitor, 1024);
-  checks().info(format("%llu all-zero output beats, %llu clamped samples in 1,024 beats",
-                       static_cast<unsigned long long>(span.zero_beats), static_cast<unsigned long long>(span.clamped)));
-  if (span.zero_beats == 0)
-    checks().fail(bench.dut.cycle(), "agc", "no all-zero output beat, so the gain never came near its floor");
-  if (span.clamped == 0) checks().fail(bench.dut.cycle(), "agc", "no output sample reached the clamp");
+  for (const uint32_t shift : {0u, MKB_INGRESS_AGC_STEP_MIN_HIGH - 1}) {
+    const uint32_t refused = (loop_default & ~kAgcShiftField) | MKB_INGRESS_AGC_STEP(shift);
+    const auto write = bench.apb.write(MKB_INGRESS_LOOP, refused);
+    if (!bench.complete(write)) return;
+    uint32_t loop = 0;
+    if (!read_register(bench, MKB_INGRESS_LOOP, loop)) return;
+    if (!write->error || loop != loop_default)
+      checks().fail(bench.dut.cycle(), "registers",
+                    format("agc_step_shift %u with the target at 65535: PSLVERR %d, INGRESS_LOOP reads 0x%08x", shift,
+                           write->error, loop));
+  }
+  const uint32_t fastest = (loop_default & ~kAgcShiftField) | MKB_INGRESS_AGC_STEP(MKB_INGRESS_AGC_STEP_MIN_HIGH);
+  if (!write_register(bench, MKB_INGRESS_LOOP, fastest)) return;
+  span = run_span(bench, monitor, settle_beats(fastest));
+  span = run_span(bench, monitor, kWindowBeats);
+  checks().info(format("agc_step_shift 5 at target 65535: output power %.0f and %.0f, %llu clamped samples",
+                       span.output_power[0], span.output_power[1], static_cast<unsigned long long>(span.clamped)));
 
-  // Back to the defaults. At the floor the output is 0, so err = T and A_acc
-  // grows by a·2^10, between 2^-8 and 2^-7 of itself per beat. Reaching the
-  // gain of 4.4 from 1/1024 takes 8.4 natural-log units, at most 2,160 beats,
-  // and the approach to the target some 300 more, inside the 4,096 allowed.
-  checks().info("case defaults restored after the floor");
-  if (!write_register(bench, MKB_INGRESS_LOOP, loop_default)) return;
+  // back to the defaults, target first so that the shift of 10 is legal
+  // throughout
+  checks().info("case defaults restored");
   if (!write_register(bench, MKB_INGRESS_AGC_TARGET, kTargetDefault)) return;
-  run_span(bench, monitor, floor_recovery_beats(loop_default));
+  if (!write_register(bench, MKB_INGRESS_LOOP, loop_default)) return;
+  run_span(bench, monitor, kSettleBeats);
   span = run_span(bench, monitor, kWindowBeats);
   check_power(bench, span, {kTargetDefault, kTargetDefault}, kPowerTolerance, "defaults restored");
   const uint64_t restored = bench.dut.cycle();
@@ -478,9 +478,9 @@ void test_ingress_range(const RunOptions& options) {
     return;
   check_ber(bench, modulation, channel.snr_db, 2 * frame_bits(modulation) - kLlrsPerBeat);
 
-  // Threshold at the median of the beats' mean power, so beats
-  // fall on both sides of it and some on it exactly. Every beat's los is
-  // compared above. A beat exactly at the threshold is not below it.
+  // Threshold at the median of the beats' mean power, so beats fall on both
+  // sides of it and some on it exactly, where a beat is not weak. The
+  // windows fall on both sides as well, so los may come and go.
   checks().info("case loss-of-signal threshold at the input power");
   span = run_span(bench, monitor, 1024);
   std::vector<uint32_t> means = span.mean_power;
@@ -489,15 +489,16 @@ void test_ingress_range(const RunOptions& options) {
   const double nominal_power = std::min(span.input_power[0], span.input_power[1]);
   if (!set_threshold(bench, monitor, median)) return;
   span = run_span(bench, monitor, kSettleBeats);
-  checks().info(format("threshold %u: %llu of %llu beats below, %llu exactly at it", median,
-                       static_cast<unsigned long long>(span.los_beats), static_cast<unsigned long long>(span.beats),
-                       static_cast<unsigned long long>(span.edge_beats)));
-  if (span.los_beats == 0 || span.los_beats >= span.status_beats)
+  checks().info(format("threshold %u: %llu of %llu beats weak, %llu exactly at it, los in %llu status words", median,
+                       static_cast<unsigned long long>(span.weak_beats), static_cast<unsigned long long>(span.beats),
+                       static_cast<unsigned long long>(span.edge_beats),
+                       static_cast<unsigned long long>(span.los_beats)));
+  if (span.weak_beats == 0 || span.weak_beats >= span.status_beats)
     checks().fail(bench.dut.cycle(), "los", "the beats did not fall on both sides of the threshold");
 
   // Input 10 dB below the threshold. One beat of 8 samples at two per symbol
-  // never reaches 10 times the mean power, so every beat is below and
-  // acquisition stays in LOS.
+  // never reaches 10 times the mean power, so every beat is weak, every
+  // window is low and acquisition goes to LOS within 1,024 beats.
   checks().info("case input 10 dB below the threshold");
   // loss of signal restarts the timing loop, so the superframe grid may move
   bench.sink.expect_discontinuity();
@@ -518,11 +519,13 @@ void test_ingress_range(const RunOptions& options) {
   bench.adc.channel().set_adc_gain(0.6 * adc_gain);
   run_span(bench, monitor, 2 * kGainDelay);
   span = run_span(bench, monitor, kSettleBeats);
-  if (span.status_beats == 0 || span.los_beats != span.status_beats) {
+  if (span.status_beats == 0 || span.los_beats != span.status_beats || span.weak_beats != span.status_beats) {
     checks().fail(bench.dut.cycle(), "los",
-                  format("%llu of %llu beats above a threshold 10 dB over the input power",
-                         static_cast<unsigned long long>(span.status_beats - span.los_beats),
-                         static_cast<unsigned long long>(span.status_beats)));
+                  format("of %llu beats %llu are weak and %llu status words show los, with a threshold 10 dB over "
+                         "the input power",
+                         static_cast<unsigned long long>(span.status_beats),
+                         static_cast<unsigned long long>(span.weak_beats),
+                         static_cast<unsigned long long>(span.los_beats)));
   } else {
     std::array<double, 2> expected{};
     for (int pol = 0; pol < 2; ++pol)
