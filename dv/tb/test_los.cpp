@@ -351,6 +351,7 @@ void test_los(const RunOptions& options) {
 
   // the signal returns; timing is acquired afresh, so superframes may move
   checks().info("case normal signal restored");
+  bench.sink.expect_discontinuity();
   line.restore_signal();
   const uint64_t restored = bench.dut.cycle() + 1;
   if (!bench.run_until([&] { return !monitor.los(); }, fall_latest + 1, "los never fell after the signal returned"))
