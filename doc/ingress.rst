@@ -604,10 +604,19 @@ causes the excess, because with 9 the same cases measure 0.0082 and 0.0060
 symbol.
 The top-level test ``test-top-ingress-range`` takes the unit to the edges of
 its range in a QPSK link. It checks every status word against the power of
-its beat and the loss-of-signal rule, and every output beat for the sign and
-order of its I samples against the ADC samples. It sets the highest AGC
+its beat, counts the weak beats, and checks every output beat for the sign
+and order of its I samples against the ADC samples. It sets the highest AGC
 target, steps the input up by 12 dB into ADC clipping, changes the DC leak
-and I/Q step shifts under traffic, drives the gain to its floor with ``agc_step_shift`` at 0, and places the loss-of-signal threshold at
-the median beat power and 10 dB above the input. It expects the output power
-at the target, a held gain below the threshold, and lock and the BER limit
-after the defaults are restored.
+and I/Q step shifts under traffic, checks that AGC step shifts below their
+range get PSLVERR, and places the loss-of-signal threshold at the median beat
+power and 10 dB above the input. It expects the output power at the target,
+a held gain below the threshold, and lock and the BER limit after the
+defaults are restored. With the ranges of the register map the floor of
+A\ :sub:`acc` cannot be reached at the top level.
+
+The top-level test ``test-top-los`` drives noise alone at the threshold,
+3 dB above it and 3 dB below it, and then the signal again. It checks every
+``los`` value against the window rule of `Loss of signal`_, that no window is
+low above the threshold, that ``los`` rises within the stated time below it
+and sends acquisition to LOS, and that the block relocks within the BER limit
+when the signal returns.
