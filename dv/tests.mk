@@ -16,10 +16,17 @@ TESTS += test-float-monitor
 TESTS += test-cpr
 test-cpr: cpr-unit
 
-TESTS += test-ingress
-.PHONY: test-ingress
+TESTS += test-ingress test-ingress-16
+.PHONY: test-ingress test-ingress-16 ingress-large
 test-ingress:
 	$(PYTHON) dv/unit/ingress/run_ingress.py --lanes 4 --build $(BUILD_DIR)/unit_ingress
+
+test-ingress-16:
+	$(PYTHON) dv/unit/ingress/run_ingress.py --lanes 16 --build $(BUILD_DIR)/unit_ingress
+
+# the same at 64 lanes, outside CI
+ingress-large:
+	$(PYTHON) dv/unit/ingress/run_ingress.py --lanes 64 --build $(BUILD_DIR)/unit_ingress
 
 # clock offset sweep of the timing loop on every build, outside CI
 .PHONY: ted-pull-in
