@@ -441,11 +441,11 @@ Settings
      - Leak of the DC mean, 2\ :sup:`−k` per beat.
    * - ``iq_step_shift``
      - 4
-     - 8, 6, 4
+     - 9
      - Step of the correlation and balance loops.
    * - ``agc_step_shift``
      - 4
-     - 10, 8, 6
+     - 6
      - Step of the AGC loop.
    * - ``agc_target``
      - 16
@@ -474,14 +474,27 @@ Where three defaults are given they are for the test, small and large
 builds. The ranges that the register file accepts are given in the register
 map chapter. Every loop updates once per beat, so a build with four times the
 lanes takes a shift two smaller to keep the same span in samples. The DC mean
-and the AGC span about 8,192 samples in each build, and the correlation and
-balance loops about 10,000 (see `Loop timing`_ for their gain).
+spans about 8,192 samples in each build.
 
-The loops run under the equalizer, which cannot follow them, so their jitter
-reaches the symbols as noise. The correlation loop is the largest part of it,
-because a sign-based correlation over one beat is a coarse estimate. In the
-test build, with the I/Q and AGC shifts of the large build (4 and 6), 16-QAM
-at 18 dB lost 0.5 dB at the carrier recovery output against these defaults.
+The I/Q and AGC shifts are the same in every build, because the timing loop
+sets them rather than a span. The loops run under the equalizer, which cannot
+follow them, so their jitter reaches the symbols and the timing error
+detector as noise. The correlation loop is the largest part of it, because a
+sign-based correlation over one beat is a coarse estimate, and a wider build,
+whose timing loop has less jitter of its own, is more sensitive to it. With
+``iq_step_shift`` at 9 the strobe jitter stays within the limit of the unit
+testbench in every build (see `Verification`_). The time constant of the correlation and balance
+loops is then about 2,560 beats (see `Loop timing`_ for their gain), which is
+10,240, 40,960 and 163,840 symbols in the test, small and large builds. An
+I/Q imbalance is removed that slowly after a reset, and at the large build
+that is longer than the lock time of 2\ :sup:`17` symbols. In the test build,
+16-QAM at 18 dB lost 0.5 dB at the carrier recovery output with I/Q and AGC
+shifts of 4 and 6 against 8 and 10.
+
+The AGC time constant is 64 beats at the default target. The settling of the
+timing loop that the timing error detector chapter gives, from an input 13 dB
+below the target, holds for this AGC step. A slower AGC makes the timing loop
+settle later, because the detector gain follows the output power.
 
 The settings are registered at the input of the unit. A change of a loop
 setting acts four clocks later, as given in `Loop timing`_. The deskew

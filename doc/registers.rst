@@ -319,11 +319,10 @@ the shift is written first.
    * - ``INGRESS_LOOP``
      - 0x118
      - [3:0] dc_leak_shift, [11:8] iq_step_shift, [19:16] agc_step_shift
-     - 0x000A080A / 0x00080608 / 0x00060406
+     - 0x0006090A / 0x00060908 / 0x00060906
      - no
      - iq_step_shift 3 to 15, agc_step_shift 4 to 15, or 5 to 15 with a target above 32,768
-     - The same loop spans in samples in every build (see the ingress
-       chapter).
+     - The ingress chapter gives the reasons for the reset values.
    * - ``INGRESS_AGC_TARGET``
      - 0x11C
      - [15:0]
