@@ -1,5 +1,7 @@
 #include <algorithm>
 #include <cmath>
+#include <cstdio>
+#include <cstring>
 #include <deque>
 
 #include "../../sw/mkb_regs.h"
@@ -39,9 +41,9 @@ constexpr uint32_t kThreshold = 256;
 // and a phase holds hundreds of them, so 0.2 dB bounds the measured mean.
 constexpr double kLevelToleranceDb = 0.2;
 
-// phase lengths in windows
-constexpr uint64_t kThresholdWindows = 128;
-constexpr uint64_t kAboveWindows = 512;
+// phase lengths, 128 and 512 windows of 256 symbols
+constexpr uint64_t kThresholdCycles = 128 * 256 / kLanes;
+constexpr uint64_t kAboveCycles = 512 * 256 / kLanes;
 
 constexpr uint64_t kStatePollCycles = 128;
 
@@ -185,6 +187,27 @@ class WindowMonitor {
   double power_sum_ = 0.0;
 };
 
+// +los_window=SHIFT,SET,CLEAR replaces the window fields of the reset value.
+// A shift of 0 with counts of 1 decides on every beat, as a unit without
+// windows or counts would, and the checks above the threshold must then fail.
+uint32_t threshold_word(const RunOptions& options) {
+  uint32_t word = (reset_value("INGRESS_LOS_THRESHOLD").value & ~kThresholdField) | kThreshold;
+  for (int i = 1; i < options.argc; ++i) {
+    unsigned shift = 0;
+    unsigned set = 0;
+    unsigned clear = 0;
+    if (std::strncmp(options.argv[i], "+los_window=", 12) != 0) continue;
+    if (std::sscanf(options.argv[i] + 12, "%u,%u,%u", &shift, &set, &clear) != 3) {
+      checks().fail(0, "los", format("cannot read %s", options.argv[i]));
+      continue;
+    }
+    word = MKB_LOS_THRESHOLD(kThreshold) | MKB_LOS_WINDOW_SHIFT(shift) | MKB_LOS_SET_WINDOWS(set) |
+           MKB_LOS_CLEAR_WINDOWS(clear);
+    checks().info(format("window fields from the command line: INGRESS_LOS_THRESHOLD 0x%08x", word));
+  }
+  return word;
+}
+
 bool write_register(Bench& bench, uint32_t address, uint32_t value) {
   const auto write = bench.apb.write(address, value);
   if (!bench.complete(write)) return false;
@@ -233,7 +256,7 @@ uint64_t run_polling(Bench& bench, uint64_t cycles) {
 void test_los(const RunOptions& options) {
   const Modulation modulation = Modulation::qpsk;
   const ChannelConfig channel = traffic_channel(modulation, options.seed);
-  const uint32_t word = (reset_value("INGRESS_LOS_THRESHOLD").value & ~kThresholdField) | kThreshold;
+  const uint32_t word = threshold_word(options);
   const uint64_t window = uint64_t{1} << window_shift_of(word);
   const uint64_t set_windows = std::max<uint32_t>(1, set_windows_of(word));
   const uint64_t clear_windows = std::max<uint32_t>(1, clear_windows_of(word));
@@ -246,7 +269,7 @@ void test_los(const RunOptions& options) {
   const uint64_t fall_latest = (clear_windows + 1) * window + 5 + kShift;
   const uint64_t fall_earliest = (clear_windows - 1) * window;
 
-  const uint64_t limit = 2 * kFirstBeatCycles + (kThresholdWindows + kAboveWindows + 4 * set_windows) * window +
+  const uint64_t limit = 2 * kFirstBeatCycles + kThresholdCycles + kAboveCycles + 4 * set_windows * window +
                          2 * fall_latest + 8 * kFrameCycles;
   Bench bench(options, channel, limit);
   WindowMonitor monitor(bench, word);
@@ -273,7 +296,7 @@ void test_los(const RunOptions& options) {
   line.set_noise_only(kThreshold);
   bench.run(1);
   monitor.take();
-  bench.run(kThresholdWindows * window);
+  bench.run(kThresholdCycles);
   const WindowMonitor::Phase at = monitor.take();
   check_level(bench, at, 0.0, "at the threshold");
   if (at.low_windows == 0 || at.good_windows == 0)
@@ -293,14 +316,14 @@ void test_los(const RunOptions& options) {
   monitor.take();
   uint32_t losses_before = 0;
   if (!read_register(bench, MKB_CNT_LOCK_LOSSES, losses_before)) return;
-  const uint64_t polls_in_los = run_polling(bench, kAboveWindows * window);
+  const uint64_t polls_in_los = run_polling(bench, kAboveCycles);
   const WindowMonitor::Phase above = monitor.take();
   check_level(bench, above, 3.0, "3 dB above");
   uint32_t status = 0;
   uint32_t losses_after = 0;
   if (!read_register(bench, MKB_STATUS, status) || !read_register(bench, MKB_CNT_LOCK_LOSSES, losses_after)) return;
   checks().info(format("3 dB above for %llu symbols: STATUS 0x%04x, %llu STATE reads in LOS, CNT_LOCK_LOSSES %u to %u",
-                       static_cast<unsigned long long>(kAboveWindows * window * kLanes), status,
+                       static_cast<unsigned long long>(kAboveCycles * kLanes), status,
                        static_cast<unsigned long long>(polls_in_los), losses_before, losses_after));
   if (above.rises > 0 || above.low_windows > 0)
     checks().fail(bench.dut.cycle(), "los",
