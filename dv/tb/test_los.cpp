@@ -339,6 +339,7 @@ void test_los(const RunOptions& options) {
 
   // 3 dB below: every window is low
   checks().info("case noise 3 dB below the threshold");
+  if (!write_register(bench, MKB_STATUS, MKB_ST_LOS)) return;
   line.set_noise_only(kThreshold * std::pow(10.0, -0.3));
   const uint64_t lowered = bench.dut.cycle() + 1;
   if (!watch.await(MKB_ST_LOS, rise_latest + 64, "no LOS in STATUS with the input 3 dB below the threshold")) return;
@@ -363,6 +364,8 @@ void test_los(const RunOptions& options) {
   if (MKB_STATE_ACQ(state) != MKB_ACQ_LOS || !(state & MKB_STATE_LOS))
     checks().fail(bench.dut.cycle(), "acquisition",
                   format("STATE 0x%x with the input 3 dB below the threshold", state));
+  // the window open at the drop may still be good, so it is left out here
+  monitor.take();
   bench.run(2 * set_windows * window);
   const WindowMonitor::Phase below = monitor.take();
   check_level(bench, below, -3.0, "3 dB below");
