@@ -15,7 +15,12 @@ module mkb_ted_loop
     localparam int unsigned FILTER_W = 32,
     localparam int unsigned FILTER_LEAK = 11 - LEVELS,
     localparam int unsigned DRIFT_UNIT = 12,
-    localparam int unsigned WINDOW_COUNT_W  = 16
+    localparam int unsigned WINDOW_COUNT_W  = 16,
+    localparam int unsigned ACQUIRE_BEATS = 1024,
+    localparam int unsigned ACQUIRE_COUNT_W = $clog2(ACQUIRE_BEATS + 1),
+    localparam int unsigned PROP_BOOST = 1,
+    localparam int unsigned INC_BOOST = 2,
+    localparam int unsigned KICK_SHIFT = 23
 ) (
     input  logic                         clk_i,
     // the assertions sample the reset synchronously
@@ -33,8 +38,8 @@ module mkb_ted_loop
     output logic                         locked_o
 );
 
-  localparam int unsigned PROP_FULL_W = ERROR_W + PROP_SHIFT;
-  localparam int unsigned INC_FULL_W = ERROR_W + INC_SHIFT;
+  localparam int unsigned PROP_FULL_W = ERROR_W + PROP_SHIFT + PROP_BOOST;
+  localparam int unsigned INC_FULL_W = ERROR_W + INC_SHIFT + INC_BOOST;
   localparam logic signed [PROP_FULL_W-1:0] PROP_LIMIT = PROP_FULL_W'(64'sd1 <<< (FREQ_W + 1));
   localparam logic signed [INC_FULL_W-1:0] INC_LIMIT = INC_FULL_W'(64'sd1 <<< INTEG_W);
   localparam logic signed [INTEG_W-1:0] INTEG_MAX = {1'b0, {(INTEG_W - 1) {1'b1}}};
@@ -43,13 +48,14 @@ module mkb_ted_loop
   localparam logic signed [FREQ_W-1:0] WORD_MIN = {1'b1, {(FREQ_W - 1) {1'b0}}};
 
   localparam logic signed [FILTER_W-1:0] TERM_LIMIT = 1 <<< (2 * SAMPLE_W + 1);
+  localparam logic signed [INTEG_W-1:0] KICK = INTEG_W'(64'sd1 <<< KICK_SHIFT);
 
   typedef struct packed {
     logic valid;
     logic restart;
     logic window_end;
     logic bad;
-    logic signed [INTEG_W:0] drift;
+    logic opening;
   } window_token_t;
 
   typedef struct packed {
@@ -57,51 +63,66 @@ module mkb_ted_loop
     logic restart;
     logic window_end;
     logic bad;
-    logic drift_over;
+    logic opening;
   } window_result_t;
 
+  // acquisition state
+  logic           [ACQUIRE_COUNT_W-1:0] acquire_count_q;
+  logic                                 acquiring;
+  logic                                 filter_negative_q;
+  logic                                 slip_late;
+  logic                                 slip_early;
+  logic                                 kick_up_q;
+  logic                                 kick_down_q;
+  logic signed    [        INTEG_W-1:0] kick;
+
   // stage valid and restart, p1 to p3
-  logic           [               3:1] valid_q;
-  logic           [               3:1] restart_q;
+  logic           [                3:1] valid_q;
+  logic           [                3:1] restart_q;
 
   // p1
-  logic signed    [   PROP_FULL_W-1:0] prop_full;
-  logic signed    [    INC_FULL_W-1:0] inc_full;
-  logic signed    [        PROP_W-1:0] prop_q;
-  logic signed    [         INC_W-1:0] inc_q;
-  logic signed    [      FILTER_W-1:0] term_mean_q;
-  logic signed    [      FILTER_W-1:0] contrast_mean_q;
+  logic signed    [    PROP_FULL_W-1:0] prop_full;
+  logic signed    [     INC_FULL_W-1:0] inc_full;
+  logic signed    [         PROP_W-1:0] prop_q;
+  logic signed    [          INC_W-1:0] inc_q;
+  logic signed    [       FILTER_W-1:0] term_mean_q;
+  logic signed    [       FILTER_W-1:0] contrast_mean_q;
 
   // p2
-  logic signed    [        PROP_W-1:0] prop_s2;
-  logic signed    [       INTEG_W-1:0] integ_q;
-  logic signed    [       INTEG_W-1:0] integ_base;
-  logic signed    [       INTEG_W+2:0] integ_next;
-  logic signed    [      FILTER_W-1:0] filter_q;
-  logic signed    [      FILTER_W-1:0] filter_base;
-  logic signed    [      FILTER_W-1:0] contrast_q;
-  logic signed    [      FILTER_W-1:0] contrast_base;
+  logic signed    [         PROP_W-1:0] prop_s2;
+  logic signed    [        INTEG_W-1:0] integ_q;
+  logic signed    [        INTEG_W-1:0] integ_base;
+  logic signed    [        INTEG_W+2:0] integ_next;
+  logic signed    [       FILTER_W-1:0] filter_q;
+  logic signed    [       FILTER_W-1:0] filter_base;
+  logic signed    [       FILTER_W-1:0] contrast_q;
+  logic signed    [       FILTER_W-1:0] contrast_base;
 
   // p3
-  logic signed    [          PROP_W:0] word_next;
-  logic signed    [       INTEG_W-1:0] integ_s3;
-  logic                                over_s3;
-  logic signed    [      FILTER_W-1:0] error_limit;
-  logic signed    [      FILTER_W-1:0] contrast_floor;
+  logic signed    [           PROP_W:0] word_next;
+  logic signed    [        INTEG_W-1:0] integ_s3;
+  logic                                 over_s3;
+  logic signed    [       FILTER_W-1:0] error_limit;
+  logic signed    [       FILTER_W-1:0] contrast_floor;
 
   // p4 window state
-  logic           [WINDOW_COUNT_W-1:0] count_q;
-  logic signed    [       INTEG_W-1:0] start_q;
-  logic                                first;
-  logic           [  WINDOW_COUNT_W:0] beats;
-  logic           [  WINDOW_COUNT_W:0] window_len;
-  logic signed    [       INTEG_W-1:0] start_value;
-  logic                                window_end;
-  window_token_t                       token_s4;
+  logic           [ WINDOW_COUNT_W-1:0] count_q;
+  logic signed    [        INTEG_W-1:0] start_q;
+  logic                                 first;
+  logic           [   WINDOW_COUNT_W:0] beats;
+  logic           [   WINDOW_COUNT_W:0] window_len;
+  logic signed    [        INTEG_W-1:0] start_value;
+  logic                                 window_end;
+  logic signed    [          INTEG_W:0] drift;
+  logic signed    [          INTEG_W:0] drift_limit;
+  logic                                 drift_over;
+  logic                                 out_of_limits;
+  logic                                 opening_q;
+  logic                                 opening;
+  window_token_t                        token_s4;
 
   // p5
-  window_result_t                      result_s5;
-  logic signed    [         INTEG_W:0] drift_limit;
+  window_result_t                       result_s5;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -116,10 +137,32 @@ module mkb_ted_loop
     end
   end
 
+  // The loop runs with twice the proportional and four times the integral gain
+  // while it is unlocked during the first ACQUIRE_BEATS beats after the enable
+  // or a restart. The count stops there, so a lock lost later in tracking
+  // never brings the wide gains back.
+  assign acquiring = !locked_o && acquire_count_q != ACQUIRE_COUNT_W'(ACQUIRE_BEATS);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acquire_count_q <= '0;
+    end else if (srst_i || !enable_i) begin
+      acquire_count_q <= '0;
+    end else if (valid_i) begin
+      if (restart_i) begin
+        acquire_count_q <= ACQUIRE_COUNT_W'(1);
+      end else if (acquire_count_q != ACQUIRE_COUNT_W'(ACQUIRE_BEATS)) begin
+        acquire_count_q <= acquire_count_q + 1'b1;
+      end
+    end
+  end
+
   // the error filter averages about 2,048 gardner terms in every build
   // p1: proportional term, integrator step and per-term error
-  assign prop_full = (PROP_FULL_W'(error_i) <<< PROP_SHIFT) >>> cfg_i.kp_shift;
-  assign inc_full  = (INC_FULL_W'(error_i) <<< INC_SHIFT) >>> cfg_i.ki_shift;
+  assign prop_full = (PROP_FULL_W'(error_i) <<< (acquiring ? PROP_SHIFT + PROP_BOOST : PROP_SHIFT))
+      >>> cfg_i.kp_shift;
+  assign inc_full = (INC_FULL_W'(error_i) <<< (acquiring ? INC_SHIFT + INC_BOOST : INC_SHIFT))
+      >>> cfg_i.ki_shift;
 
   always_ff @(posedge clk_i) begin
     if (prop_full > PROP_LIMIT) begin
@@ -142,7 +185,8 @@ module mkb_ted_loop
 
   // p2: integrator and filtered error
   assign integ_base = restart_q[1] ? '0 : integ_q;
-  assign integ_next = (INTEG_W + 3)'(integ_base) + (INTEG_W + 3)'(inc_q);
+  assign kick = restart_q[1] ? '0 : kick_up_q ? KICK : kick_down_q ? -KICK : '0;
+  assign integ_next = (INTEG_W + 3)'(integ_base) + (INTEG_W + 3)'(inc_q) + (INTEG_W + 3)'(kick);
   assign filter_base = restart_q[1] ? '0 : filter_q;
   assign contrast_base = restart_q[1] ? '0 : contrast_q;
 
@@ -170,6 +214,34 @@ module mkb_ted_loop
 
   always_ff @(posedge clk_i) begin
     prop_s2 <= prop_q;
+  end
+
+  // A sign change of F while C is negative is a slip past the eye edge. While
+  // acquiring, each slip steps the integrator by KICK towards the clock
+  // offset that caused it, at the next integrator update, which pulls in
+  // offsets that the loop alone would only reach after many slips.
+  assign slip_late = valid_q[2] && !restart_q[2] && acquiring && contrast_q[FILTER_W-1] &&
+      !filter_negative_q && filter_q[FILTER_W-1];
+  assign slip_early = valid_q[2] && !restart_q[2] && acquiring && contrast_q[FILTER_W-1] &&
+      filter_negative_q && !filter_q[FILTER_W-1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      filter_negative_q <= 1'b0;
+      kick_up_q         <= 1'b0;
+      kick_down_q       <= 1'b0;
+    end else if (srst_i || !enable_i) begin
+      filter_negative_q <= 1'b0;
+      kick_up_q         <= 1'b0;
+      kick_down_q       <= 1'b0;
+    end else if (valid_q[2]) begin
+      filter_negative_q <= filter_q[FILTER_W-1];
+      kick_up_q         <= slip_late;
+      kick_down_q       <= slip_early;
+    end else if (valid_q[1]) begin
+      kick_up_q   <= 1'b0;
+      kick_down_q <= 1'b0;
+    end
   end
 
   // p3: frequency word and error limit check
@@ -201,45 +273,57 @@ module mkb_ted_loop
   end
 
   // p4: lock windows
-  // a beat out of limits ends its window at once, so lock comes one window
-  // after the last such beat rather than at the end of the next full window
+  // A beat out of limits ends its window at once, so lock comes one window
+  // after the last such beat rather than at the end of the next full window.
+  // The integrator is checked against the window start at every beat, because
+  // a loop that rings can leave and come back to it within one window.
   assign first = restart_q[3] || count_q == '0;
   assign beats = first ? (WINDOW_COUNT_W + 1)'(1) : (WINDOW_COUNT_W + 1)'(count_q) + 1'b1;
   assign window_len = cfg_i.lock_window == '0 ? (WINDOW_COUNT_W + 1)'(1) : (WINDOW_COUNT_W + 1)'(cfg_i.lock_window);
   assign start_value = restart_q[3] ? '0 : start_q;
-  assign window_end = over_s3 || beats >= window_len;
+  assign drift = (INTEG_W + 1)'(integ_s3) - (INTEG_W + 1)'(start_value);
+  assign drift_limit = (INTEG_W + 1)'({cfg_i.lock_drift_limit, {DRIFT_UNIT{1'b0}}});
+  assign drift_over = drift >= drift_limit || drift <= -drift_limit;
+  assign out_of_limits = over_s3 || drift_over;
+  assign window_end = out_of_limits || beats >= window_len;
+
+  // The window that opens at the enable or a restart never sets lock, because
+  // the loop can pass through the limits slowly while it still settles.
+  assign opening = restart_q[3] || opening_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_q  <= '0;
-      start_q  <= '0;
-      token_s4 <= '0;
+      count_q   <= '0;
+      start_q   <= '0;
+      opening_q <= 1'b1;
+      token_s4  <= '0;
     end else if (srst_i || !enable_i) begin
-      count_q  <= '0;
-      start_q  <= '0;
-      token_s4 <= '0;
+      count_q   <= '0;
+      start_q   <= '0;
+      opening_q <= 1'b1;
+      token_s4  <= '0;
     end else begin
       token_s4 <= '0;
       if (valid_q[3]) begin
         token_s4.valid   <= 1'b1;
         token_s4.restart <= restart_q[3];
-        token_s4.bad     <= over_s3;
-        token_s4.drift   <= (INTEG_W + 1)'(integ_s3) - (INTEG_W + 1)'(start_value);
+        token_s4.bad     <= out_of_limits;
+        token_s4.opening <= opening;
         if (window_end) begin
           token_s4.window_end <= 1'b1;
           count_q <= '0;
           start_q <= integ_s3;
+          opening_q <= 1'b0;
         end else begin
-          count_q <= WINDOW_COUNT_W'(beats);
-          start_q <= start_value;
+          count_q   <= WINDOW_COUNT_W'(beats);
+          start_q   <= start_value;
+          opening_q <= opening;
         end
       end
     end
   end
 
-  // p5: drift check
-  assign drift_limit = (INTEG_W + 1)'({cfg_i.lock_drift_limit, {DRIFT_UNIT{1'b0}}});
-
+  // p5: kept so the lock flag follows its window at the stated latency
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       result_s5 <= '0;
@@ -250,7 +334,7 @@ module mkb_ted_loop
       result_s5.restart    <= token_s4.restart;
       result_s5.window_end <= token_s4.window_end;
       result_s5.bad        <= token_s4.bad;
-      result_s5.drift_over <= token_s4.drift >= drift_limit || token_s4.drift <= -drift_limit;
+      result_s5.opening    <= token_s4.opening;
     end
   end
 
@@ -262,7 +346,7 @@ module mkb_ted_loop
       locked_o <= 1'b0;
     end else if (result_s5.valid) begin
       if (result_s5.window_end) begin
-        locked_o <= !result_s5.bad && !result_s5.drift_over;
+        locked_o <= !result_s5.bad && !result_s5.opening;
       end else if (result_s5.restart) begin
         locked_o <= 1'b0;
       end
@@ -280,7 +364,14 @@ module mkb_ted_loop
               rst_ni)
   `MKB_ASSERT(a_bad_beat_ends_window, !token_s4.bad || token_s4.window_end, clk_i, rst_ni)
   `MKB_ASSERT(a_bad_beat_unlocks, result_s5.valid && result_s5.bad |=> !locked_o, clk_i, rst_ni)
+  `MKB_ASSERT_NEVER(a_kick_both_ways, kick_up_q && kick_down_q, clk_i, rst_ni)
+  `MKB_ASSERT(a_kick_only_acquiring, valid_q[2] && !acquiring |=> !kick_up_q && !kick_down_q,
+              clk_i, rst_ni)
+  `MKB_ASSERT(a_acquire_count_range, acquire_count_q <= ACQUIRE_COUNT_W'(ACQUIRE_BEATS), clk_i,
+              rst_ni)
   `MKB_COVER(c_window_end, result_s5.valid && result_s5.window_end, clk_i, rst_ni)
+  `MKB_COVER(c_kick, kick_up_q || kick_down_q, clk_i, rst_ni)
+  `MKB_COVER(c_acquire_done, acquire_count_q == ACQUIRE_COUNT_W'(ACQUIRE_BEATS), clk_i, rst_ni)
   `MKB_COVER(c_locked, locked_o, clk_i, rst_ni)
 
 endmodule

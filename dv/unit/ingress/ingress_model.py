@@ -15,6 +15,11 @@ class Cfg:
 
 LATENCY = 14
 HISTORY = 19
+# timing loop acquisition: beats with the wide gains, their extra shifts, and the slip step
+ACQUIRE_BEATS = 1024
+PROP_BOOST = 1
+INC_BOOST = 2
+KICK = 1 << 23
 # a loop setting presented in cycle t acts from the edge that ends cycle t + 4
 SETTING_CLOCKS = 4
 
@@ -155,6 +160,7 @@ class Ted:
     def reset_state(self):
         self.R = 0; self.F = 0; self.C = 0; self.w = 0
         self.count = 0; self.start = 0
+        self.acquire_count = 0; self.negative = 0; self.kick = 0; self.opening = 1
         self.p1 = None; self.p2 = None; self.p3 = None; self.tok4 = None; self.res5 = None
         self.lock = 0
 
@@ -179,23 +185,44 @@ class Ted:
         # edge ending t
         ev = self.errors.pop(t, None)
         new_p1 = None
+        acquiring = not self.lock and self.acquire_count != ACQUIRE_BEATS
+        acquire_count = self.acquire_count
         if ev is not None:
             e, c, restart = ev
-            prop = clamp((e << 8) >> self.cfg.kp, -(1 << 25), 1 << 25)
-            inc = clamp((e << 16) >> self.cfg.ki, -(1 << 32), 1 << 32)
+            boost = 1 if acquiring else 0
+            prop = clamp((e << (8 + PROP_BOOST * boost)) >> self.cfg.kp, -(1 << 25), 1 << 25)
+            inc = clamp((e << (16 + INC_BOOST * boost)) >> self.cfg.ki, -(1 << 32), 1 << 32)
             new_p1 = (prop, inc, e >> n, c >> n, restart)
+            if restart:
+                acquire_count = 1
+            elif acquire_count != ACQUIRE_BEATS:
+                acquire_count += 1
         new_p2 = None; new_p3 = None; new_tok4 = None; new_res5 = None
         R, F, C, w = self.R, self.F, self.C, self.w
         count, start, lock = self.count, self.start, self.lock
+        negative, kick, opening = self.negative, self.kick, self.opening
         if self.p1 is not None:
             prop, inc, en, cn, restart = self.p1
             base = 0 if restart else self.R
-            R = clamp(base + inc, -(1 << 31), (1 << 31) - 1)
+            step = 0 if restart else self.kick * KICK
+            R = clamp(base + inc + step, -(1 << 31), (1 << 31) - 1)
             fb = 0 if restart else self.F
             F = fb - (fb >> (11 - n)) + en
             cb = 0 if restart else self.C
             C = cb - (cb >> (11 - n)) + cn
             new_p2 = (prop, restart)
+        # a sign change of F while C is negative is a slip, which steps the integrator at its next update
+        if self.p2 is not None:
+            restart = self.p2[1]
+            slip = not restart and acquiring and self.C < 0
+            kick = 0
+            if slip and not self.negative and self.F < 0:
+                kick = 1
+            elif slip and self.negative and self.F >= 0:
+                kick = -1
+            negative = 1 if self.F < 0 else 0
+        elif self.p1 is not None:
+            kick = 0
         if self.p2 is not None:
             prop, restart = self.p2
             w = clamp(prop + (self.R >> 8), -(1 << 23), (1 << 23) - 1)
@@ -209,19 +236,21 @@ class Ted:
             W = max(self.cfg.window, 1)
             sv = 0 if restart else self.start
             drift = Rb - sv
-            # a beat out of limits ends its window as a failed one
-            if over or beats >= W:
-                new_tok4 = (restart, 1, over, drift); count, start = 0, Rb
-            else:
-                new_tok4 = (restart, 0, over, drift); count, start = beats, sv
-        if self.tok4 is not None:
-            restart, end, bv, drift = self.tok4
             dl = self.cfg.drift_lim << 12
-            new_res5 = (restart, end, bv, 1 if (drift >= dl or drift <= -dl) else 0)
+            # a beat out of limits, or with the integrator moved by the drift limit, ends its window as a failed one
+            bad = 1 if (over or drift >= dl or drift <= -dl) else 0
+            # the window that opens at the enable or a restart never sets lock
+            first_window = 1 if restart else self.opening
+            if bad or beats >= W:
+                new_tok4 = (restart, 1, bad, first_window); count, start, opening = 0, Rb, 0
+            else:
+                new_tok4 = (restart, 0, bad, first_window); count, start, opening = beats, sv, first_window
+        if self.tok4 is not None:
+            new_res5 = self.tok4
         if self.res5 is not None:
-            restart, end, bv, dov = self.res5
+            restart, end, bv, first_window = self.res5
             if end:
-                lock = 1 if (not bv and not dov) else 0
+                lock = 0 if bv or first_window else 1
             elif restart:
                 lock = 0
         # registers without enable clear: p1 and the stage carries
@@ -231,8 +260,11 @@ class Ted:
         elif not enable:
             self.R = self.F = self.C = self.w = 0; self.count = self.start = 0
             self.tok4 = self.res5 = None; self.lock = 0
+            self.acquire_count = self.negative = self.kick = 0; self.opening = 1
         else:
             self.R, self.F, self.C, self.w = R, F, C, w
             self.count, self.start, self.lock = count, start, lock
+            self.acquire_count, self.negative, self.kick = acquire_count, negative, kick
+            self.opening = opening
             self.tok4 = new_tok4; self.res5 = new_res5
         self.word[t + 1] = self.w; self.locked[t + 1] = self.lock

@@ -105,10 +105,13 @@ module tb_ted_lock;
     for (int beat = 1; beat < WINDOW; beat++) @(posedge clk);
     valid <= 1'b0;
     repeat (16) @(posedge clk);
-    check(locked, "quiet first window: locked");
+    check(!locked, "quiet window opened by a restart: not locked");
 
     window(1'b0);
-    check(locked, "quiet window: locked");
+    check(locked, "quiet window after it: locked");
+
+    window(1'b0);
+    check(locked, "next quiet window: locked");
 
     // a beat out of limits clears lock at once and ends its window
     window(1'b1, DROP_BEAT, 1'b0, "beat out of limits: lock cleared at once");
