@@ -21,19 +21,23 @@ TESTS += test-ingress
 test-ingress:
 	$(PYTHON) dv/unit/ingress/run_ingress.py --lanes 4 --build $(BUILD_DIR)/unit_ingress
 
-# clock offset sweep of the timing loop on every build, outside CI
+# clock offset sweep and acquisition times of the timing loop on every build, outside CI; each
+# build runs to its end and the target fails if any build missed a limit
+TED_BUILDS := 4 16 64
+
 .PHONY: ted-pull-in
 ted-pull-in:
-	for lanes in 4 16 64; do \
-	  $(PYTHON) dv/unit/ingress/run_ingress.py --pull-in --lanes $$lanes --build $(BUILD_DIR)/unit_ingress; \
-	done
+	@failed=0; for lanes in $(TED_BUILDS); do \
+	  $(PYTHON) dv/unit/ingress/run_ingress.py --pull-in --lanes $$lanes --jobs $(JOBS) \
+	    --build $(BUILD_DIR)/unit_ingress || failed=1; \
+	done; exit $$failed
 
-# timing acquisition times at the small and large builds, outside CI
 .PHONY: ted-acquire
 ted-acquire:
-	for lanes in 16 64; do \
-	  $(PYTHON) dv/unit/ingress/run_ingress.py --acquire --lanes $$lanes --build $(BUILD_DIR)/unit_ingress; \
-	done
+	@failed=0; for lanes in $(TED_BUILDS); do \
+	  $(PYTHON) dv/unit/ingress/run_ingress.py --acquire --lanes $$lanes --jobs $(JOBS) \
+	    --build $(BUILD_DIR)/unit_ingress || failed=1; \
+	done; exit $$failed
 
 # top level, one shared model built ahead of the run
 TESTS += $(addprefix test-top-,$(TOP_TESTS))

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Unit test of the ingress and the timing error detector against ingress_model.py."""
 import argparse
+import concurrent.futures
 import math
 import os
 import random
@@ -29,13 +30,16 @@ LOOP_BEATS = {4: 6000, 16: 4000, 64: 3000}
 LOOP_DELAY = {4: 40, 16: 40, 64: 40}
 # an offset that each build does not pull in
 SLIPPING = {4: 1000, 16: 300, 64: 300}
-# clock offset sweep, slow to simulate at 64 lanes
-PULL_IN_PPM = {4: (100, 200, 300, 400, 600, 800, 1000), 16: (25, 50, 100, 150, 200, 300),
-               64: (10, 20, 30, 50, 100, 300)}
+# clock offset sweep of both signs, slow to simulate at 64 lanes. Every offset up to the pull-in
+# range of the timing chapter must lock, the larger ones are reported.
+PULL_IN_RANGE = 50
+PULL_IN_PPM = {4: (10, 20, 30, 40, 50, 60, 100, 200, 300, 400, 1000),
+               16: (10, 20, 30, 40, 50, 60, 100, 150, 200, 300),
+               64: (10, 20, 30, 40, 50, 60, 80, 100)}
 PULL_IN_BEATS = {4: 8000, 16: 8000, 64: 4000}
-# acquisition runs: clock offsets within the pulled-in range of each build, and the TIMING budget of
-# the acquisition chapter in beats (77,184 symbols over 64 lanes is 1,206 beats)
-ACQUIRE_PPM = {4: 300, 16: 150, 64: 30}
+# acquisition runs: clock offsets within the pull-in range, and the TIMING budget of the
+# acquisition chapter in beats (77,184 symbols over 64 lanes is 1,206 beats)
+ACQUIRE_PPM = PULL_IN_RANGE
 ACQUIRE_BUDGET = {4: 10496 // 4, 16: 23392 // 16, 64: 77184 // 64}
 ACQUIRE_RUNS = 24
 ENABLE_BEAT = 200
@@ -519,42 +523,52 @@ def test_loop(binary, lanes, work):
           f'{len(missed)} of {len(slips)} slips missed, first at beat {missed[0]}' if missed else '')
 
 
-def test_pull_in(binary, lanes, work):
-    """clock offset sweep, reported per build and checked for the lock flag at every slip"""
+def run_loops(binary, lanes, work, beats, cases, jobs):
+    """closed-loop runs of (name, plusargs) in parallel, logs in the order given"""
+    with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
+        futures = [pool.submit(run_loop, binary, lanes, work, name, beats, args) for name, args in cases]
+        return [f.result() for f in futures]
+
+
+def test_pull_in(binary, lanes, work, jobs):
+    """clock offset sweep of both signs, checked for lock within the pull-in range and the flag at every slip"""
     beats = PULL_IN_BEATS[lanes]
-    pulled = []
-    for ppm in PULL_IN_PPM[lanes]:
-        name = f'pull-in {ppm} ppm'
-        d = run_loop(binary, lanes, work, name, beats, ['+tau=0.3', f'+ppm={ppm}'])
+    offsets = [sign * ppm for ppm in PULL_IN_PPM[lanes] for sign in (1, -1)]
+    cases = [(f'pull-in {ppm} ppm', ['+tau=0.3', f'+ppm={ppm}']) for ppm in offsets]
+    pulled = {}
+    for ppm, (name, _), d in zip(offsets, cases, run_loops(binary, lanes, work, beats, cases, jobs)):
         slips = slips_of(d)
         missed = flag_after_slips(d, lanes)
         unlocked = np.nonzero(d[:, 3] == 0)[0]
         locked_from = unlocked[-1] + 1 if len(unlocked) else 0
-        pulled.append(locked_from <= beats * 3 // 4)
-        print(f'INFO {lanes} lanes {ppm} ppm: {len(slips)} slips, last at beat '
+        pulled[ppm] = locked_from <= beats * 3 // 4
+        print(f'INFO {lanes} lanes {ppm:+d} ppm: {len(slips)} slips, last at beat '
               f'{slips[-1] if len(slips) else "-"}, locked from beat '
               f'{locked_from if locked_from < beats else "-"}')
         check(f'{name}: the lock flag drops after every slip', not missed,
               f'{len(missed)} of {len(slips)} slips missed' if missed else f'{len(slips)} slips')
-    largest = 0
-    for ppm, ok in zip(PULL_IN_PPM[lanes], pulled):
-        if not ok:
-            break
-        largest = ppm
-    print(f'INFO {lanes} lanes: pulled in and locked up to {largest} ppm within {beats * 3 // 4} beats')
+        if abs(ppm) <= PULL_IN_RANGE:
+            check(f'{name}: locked from three quarters of the run to its end', pulled[ppm],
+                  f'locked from beat {locked_from}')
+    for sign, label in ((1, 'positive'), (-1, 'negative')):
+        largest = 0
+        for ppm in PULL_IN_PPM[lanes]:
+            if not pulled[sign * ppm]:
+                break
+            largest = ppm
+        print(f'INFO {lanes} lanes: {label} offsets pulled in up to {largest} ppm within {beats * 3 // 4} beats')
 
 
-def test_acquire(binary, lanes, work, seed):
+def test_acquire(binary, lanes, work, seed, jobs):
     """TIMING duration over random strobe phases and clock offsets, from the enable to the lock flag.
 
-    The budget of the acquisition chapter holds for the design-point detector
-    gain, which the raised-cosine pulse with roll-off 0.5 matches (kappa 1.7
-    against 1.6), so that pulse is checked against it. Roll-off 0.2 has 0.375
-    times the gain and is reported only. A lock must hold to the end of the
-    run. The contrast floor of the lock rule, a quarter of the error limit
-    below zero, bounds the strobe offset of a locked beat, because the
-    contrast term is c0 * P * cos(2 pi tau) with c0 from the timing chapter
-    (0.29 for roll-off 0.5, 0.105 for 0.2).
+    Both raised-cosine pulses are checked against the budget of the acquisition
+    chapter, over clock offsets drawn within the pull-in range. A lock must hold
+    to the end of the run and the loop must not slip after it. The contrast
+    floor of the lock rule, a quarter of the error limit below zero, bounds the
+    strobe offset of a locked beat, because the contrast term is
+    c0 * P * cos(2 pi tau) with c0 from the timing chapter (0.29 for roll-off
+    0.5, 0.105 for 0.2).
     """
     rng = np.random.default_rng(seed)
     beats = PULL_IN_BEATS[lanes]
@@ -562,31 +576,35 @@ def test_acquire(binary, lanes, work, seed):
     floor = TED_DEFAULT[lanes][2] / 4
     for beta, contrast in ((0.5, 0.29), (0.2, 0.105)):
         bound = math.acos(-floor / (contrast * 32768)) / (2 * math.pi)
-        times, worst_offset, lost = [], 0.0, 0
+        cases = []
         for run in range(ACQUIRE_RUNS):
             tau = rng.uniform(-0.5, 0.5)
-            ppm = rng.uniform(-ACQUIRE_PPM[lanes], ACQUIRE_PPM[lanes])
-            name = f'acquire {beta} {run}'
-            d = run_loop(binary, lanes, work, name, beats,
-                         [f'+tau={tau:.4f}', f'+ppm={ppm:.3f}', f'+beta={beta}', f'+seed={run + 1}'])
+            ppm = rng.uniform(-ACQUIRE_PPM, ACQUIRE_PPM)
+            cases.append((f'acquire {beta} {run}',
+                          [f'+tau={tau:.4f}', f'+ppm={ppm:.3f}', f'+beta={beta}', f'+seed={run + 1}']))
+        times, worst_offset, lost, slipped = [], 0.0, 0, 0
+        for (name, args), d in zip(cases, run_loops(binary, lanes, work, beats, cases, jobs)):
             locked = d[ENABLE_BEAT:, 3]
             offset = d[ENABLE_BEAT:, 1] % 1 - 0.5
             on = np.nonzero(locked == 1)[0]
             times.append(on[0] if len(on) else beats)
             if len(on):
                 lost += int(locked[on[0]:].min() == 0)
+                slipped += int(np.any(slips_of(d[ENABLE_BEAT:]) > on[0]))
                 worst_offset = max(worst_offset, np.abs(offset[locked == 1]).max())
             else:
                 lost += 1
+            print(f'INFO {name}: {args[1][1:]} {args[0][1:]}, locked after '
+                  f'{on[0] if len(on) else "-"} beats')
         times = np.array(times)
         print(f'INFO {lanes} lanes, roll-off {beta}: TIMING median {np.median(times):.0f}, 90th percentile '
               f'{np.percentile(times, 90):.0f}, longest {times.max()} beats, budget {budget} beats')
         check(f'roll-off {beta}: every run locks and holds the lock', lost == 0, f'{lost} of {ACQUIRE_RUNS} runs')
+        check(f'roll-off {beta}: no slip after the first lock', slipped == 0, f'{slipped} of {ACQUIRE_RUNS} runs')
         check(f'roll-off {beta}: strobes within {bound:.3f} symbol while locked', worst_offset < bound,
               f'{worst_offset:.3f} symbol')
-        if beta == 0.5:
-            check(f'roll-off {beta}: every run locks within the TIMING budget of {budget} beats',
-                  times.max() <= budget, f'{times.max()} beats')
+        check(f'roll-off {beta}: every run locks within the TIMING budget of {budget} beats',
+              times.max() <= budget, f'{times.max()} beats')
 
 
 def main():
@@ -594,6 +612,7 @@ def main():
     parser.add_argument('--lanes', type=int, default=4, choices=(4, 16, 64))
     parser.add_argument('--build', default=os.path.join(ROOT, 'build', 'unit_ingress'))
     parser.add_argument('--seed', type=int, default=1)
+    parser.add_argument('--jobs', type=int, default=1, help='closed-loop runs in parallel')
     parser.add_argument('--no-loop', action='store_true')
     parser.add_argument('--pull-in', action='store_true', help='clock offset sweep of the timing loop only')
     parser.add_argument('--acquire', action='store_true', help='timing acquisition times of the timing loop only')
@@ -602,12 +621,12 @@ def main():
     work = os.path.join(args.build, 'work')
     os.makedirs(work, exist_ok=True)
     if args.acquire:
-        test_acquire(build('tb_timing_loop', args.lanes, args.build), args.lanes, work, args.seed)
+        test_acquire(build('tb_timing_loop', args.lanes, args.build), args.lanes, work, args.seed, args.jobs)
         passed = sum(results)
         print(f'{passed} passed, {len(results) - passed} failed')
         return 0 if passed == len(results) else 1
     if args.pull_in:
-        test_pull_in(build('tb_timing_loop', args.lanes, args.build), args.lanes, work)
+        test_pull_in(build('tb_timing_loop', args.lanes, args.build), args.lanes, work, args.jobs)
         passed = sum(results)
         print(f'{passed} passed, {len(results) - passed} failed')
         return 0 if passed == len(results) else 1
