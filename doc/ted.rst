@@ -99,16 +99,18 @@ Loop filter
 With e the error of a valid beat, k\ :sub:`p` = ``kp_shift`` and k\ :sub:`i`
 = ``ki_shift``,
 
-   | prop = (e·2\ :sup:`8`) >> k\ :sub:`p`
-   | inc = (e·2\ :sup:`16`) >> k\ :sub:`i`
-   | R ← clamp(R' + inc, −2\ :sup:`31`, 2\ :sup:`31` − 1)
+   | prop = (e·2\ :sup:`8 + a`) >> k\ :sub:`p`
+   | inc = (e·2\ :sup:`16 + 2a`) >> k\ :sub:`i`
+   | R ← clamp(R' + inc + s·2\ :sup:`23`, −2\ :sup:`31`, 2\ :sup:`31` − 1)
    | w ← clamp(prop + (R >> 8), −2\ :sup:`23`, 2\ :sup:`23` − 1)
 
 where R is the 32-bit integrator in units of 2\ :sup:`−8` of a word step and
-w drives ``freq_word_o``. R' is 0 for a restart beat and the current R
-otherwise, so a restart clears the integrator before the beat's own
-increment. The word of the restart beat is its own proportional and integral
-terms. In a gap R and w keep their values.
+w drives ``freq_word_o``. a is 1 while the loop acquires and 0 in tracking,
+and s is the slip step, both defined in `Acquisition`_. R' is 0 for a
+restart beat and the current R otherwise, so a restart clears the integrator
+before the beat's own increment, and s is 0 for a restart beat. The word of
+the restart beat is its own proportional and integral terms. In a gap R and
+w keep their values.
 
 While ``enable_i`` is low, R, w and the lock state of the next section are
 cleared at every clock edge, and an update happens at an edge only when
@@ -118,6 +120,47 @@ clear them as well. The word is held at 0 until acquisition control raises
 
 A positive word raises the sampling frequency, which moves later strobes
 earlier, so a late strobe (e > 0) gives a positive proportional term.
+
+Acquisition
+-----------
+
+The loop acquires while ``locked`` is low and fewer than 1,024 valid beats
+have passed since the enable or the last restart beat. The restart beat
+counts as the first of them. A beat takes the acquisition gains (a = 1) when
+the loop acquires in the cycle it reaches the loop filter, which doubles the
+proportional gain and quadruples the integral gain. The count is not
+restarted when lock is lost, so a loop that loses lock in tracking keeps the
+tracking gains.
+
+A slip past the eye edge changes the sign of the filtered error F of the
+next section while the filtered contrast C is negative. The slip step s is
+set by a valid beat that is not a restart, in a cycle where the loop
+acquires, when C is negative after the beat's update and F has changed sign
+since the previous valid beat. s is +1 when F turned negative (the strobes
+slipped late) and −1 when it turned non-negative. It is applied once, at the
+integrator update of the next valid beat, and dropped if that beat is a
+restart. The step of 2\ :sup:`23` is 2\ :sup:`15` word steps (7.6 ppm) and
+moves the word towards the clock offset that caused the slip, so an offset
+beyond the range held by the proportional path costs a few slips instead of
+a slow build-up of the integrator.
+
+The gear shift shortens acquisition with a pulse of low detector gain. The
+loop delay bounds the tracking bandwidth per beat (see `Pipeline and loop
+timing`_), and with a
+raised-cosine pulse of roll-off 0.2 (κ ≈ 0.6) the tracking loop settles
+2.7 times slower than at the design point and slips above 12 ppm in the
+large build. The wider gains give up phase margin only while the loop
+acquires, and the tracking gains keep the margins of the stability table.
+A fixed rule is used so that no setting is added. The slip step is a simple
+frequency aid that needs only the signs of F and C, in place of a frequency
+detector with its multipliers.
+
+With the acquisition gains the small and large builds are unstable for a
+detector gain above about 1.7 times the design point (κ ≈ 2.6). A pulse such
+as the root-raised-cosine pulse with roll-off 0.5 (κ ≈ 3.7) is therefore
+expected not to lock while the loop acquires, and to lock with the tracking
+gains once the 1,024 beats have passed, later than the TIMING budget. This
+follows from the margins below and has not been simulated with the RTL.
 
 Lock detection
 --------------
@@ -135,25 +178,34 @@ way,
 
 with the same rule for C'. F and C are cleared with R.
 
-A beat is out of limits if \|F\| ≥ 2\ :sup:`f`·``lock_error_limit`` or
-C ≤ −(2\ :sup:`f`·``lock_error_limit`` >> 2) after its update. Lock is
-judged on windows of at most W = max(``lock_window``, 1) valid beats. A
-window starts with the first beat after a reset or a software reset, with a
-restart beat, with the first beat while ``enable_i`` is high after it was
-low, and with the beat after the end of the previous window. It ends with
-its W-th beat or with a beat out of limits, whichever comes first. Its start
-value R\ :sub:`start` is the integrator before its first beat (0 for a window
-that starts at a restart, a reset or after enable) and its end value
-R\ :sub:`end` is the integrator after its last beat.
+Lock is judged on windows of at most W = max(``lock_window``, 1) valid
+beats. A window starts with the first beat after a reset or a software
+reset, with a restart beat, with the first beat while ``enable_i`` is high
+after it was low, and with the beat after the end of the previous window.
+Its start value R\ :sub:`start` is the integrator before its first beat (0
+for a window that starts at a restart, a reset or after enable). A beat is
+out of limits if, after its update,
 
-A window that ends with a beat out of limits clears ``locked``. A window of
-W beats sets ``locked`` if \|R\ :sub:`end` − R\ :sub:`start`\| <
-2\ :sup:`12`·``lock_drift_limit`` (the limit is in units of 16 word steps),
-and clears it otherwise. A restart beat clears ``locked`` when it reaches the
-lock stage, unless it also ends a window, and a low ``enable_i``, ``srst_i``
-and ``rst_ni`` clear it at once. Lock is therefore declared exactly W beats
-after the last beat out of limits once the integrator has stopped moving,
+- \|F\| ≥ 2\ :sup:`f`·``lock_error_limit``, or
+- C ≤ −(2\ :sup:`f`·``lock_error_limit`` >> 2), or
+- \|R − R\ :sub:`start`\| ≥ 2\ :sup:`12`·``lock_drift_limit`` (the limit
+  is in units of 16 word steps).
+
+A window ends with its W-th beat or with a beat out of limits, whichever
+comes first. A window that ends with a beat out of limits clears ``locked``.
+A window of W beats sets ``locked``, except the window that starts at a
+reset, a software reset, a restart or the enable, which clears it. A restart
+beat clears ``locked`` when it reaches the lock stage, unless it also ends a
+window, and a low ``enable_i``, ``srst_i`` and ``rst_ni`` clear it at once.
+Lock is therefore declared exactly W beats after the last beat out of limits,
 and never waits for a window that started before the loop settled.
+
+The integrator is checked at every beat and not only at the window ends,
+because a loop that still rings can leave its start value and return to it
+within one window. The first window is never taken, because the loop can
+pass slowly through the limits while it still settles. Both rules keep
+``locked`` from rising before the loop has settled, so that acquisition
+control does not leave TIMING early.
 
 While the loop slips cycles the strobes pass the eye edge once per slip, and
 C swings around zero with the slip rate. The filter attenuates a swing at
@@ -242,20 +294,64 @@ point κ = 1.6 and P = 32,768, computed from L(z) on the unit circle.
      - 10.9 dB
      - 10.4 dB
 
-The small and large builds stay stable for a detector gain up to about 3.3
-times the design point, which covers the pulses listed above. One step of
-``kp_shift`` changes the loop gain by 6 dB.
+The small and large builds stay stable in tracking for a detector gain up to
+about 3.3 times the design point, which covers the pulses listed above. One
+step of ``kp_shift`` changes the loop gain by 6 dB. The acquisition gains of
+`Acquisition`_ double G\ :sub:`p` and quadruple the integral gain. The next
+table gives the margins for each pulse of the detector section with the
+tracking gains and with the acquisition gains, from L(z) at P = 32,768. A
+negative margin marks an unstable loop.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Phase and gain margin
+     - test (4 lanes)
+     - small (16 lanes)
+     - large (64 lanes)
+   * - κ = 0.6, tracking
+     - 50°, 26.3 dB
+     - 45°, 19.5 dB
+     - 44°, 18.9 dB
+   * - κ = 1.6, tracking
+     - 62°, 17.8 dB
+     - 48°, 10.9 dB
+     - 47°, 10.4 dB
+   * - κ = 1.7, tracking
+     - 62°, 17.3 dB
+     - 48°, 10.4 dB
+     - 46°, 9.9 dB
+   * - κ = 3.7, tracking
+     - 56°, 10.5 dB
+     - 26°, 3.7 dB
+     - 23°, 3.1 dB
+   * - κ = 0.6, acquiring
+     - 45°, 20.0 dB
+     - 34°, 12.7 dB
+     - 32°, 12.1 dB
+   * - κ = 1.6, acquiring
+     - 50°, 11.5 dB
+     - 23°, 4.2 dB
+     - 20°, 3.6 dB
+   * - κ = 1.7, acquiring
+     - 49°, 11.0 dB
+     - 21°, 3.7 dB
+     - 18°, 3.1 dB
+   * - κ = 3.7, acquiring
+     - 30°, 4.2 dB
+     - −30°, −3.1 dB
+     - −37°, −3.7 dB
 
 The loop was simulated closed through the PLL model, with the RTL of both
 units and the default settings, on raised-cosine QPSK with roll-off 0.2 and
-0.5, white noise down to 13 dB SNR per rail, initial phases from −0.45 to 0.3
-symbol and clock offsets up to ±20 ppm. Every build locked. Without noise the
-strobe offset stayed within 0.05 symbol after 1,600 beats (test), 950 (small)
-and 950 (large). With noise of 6 LSB per rail (13 dB) the residual jitter was
-0.016, 0.031 and 0.018 symbol RMS. The linearized loop with the detector
-statistics of that signal predicts 0.009, 0.005 and 0.002 symbol. The excess
-comes from the I/Q loop of the ingress at ``iq_step_shift`` 4: with 9 the test
-build gives 0.008 symbol and no static offset, against 0.016 and 0.03 symbol.
+white noise of 6 LSB per rail (13 dB SNR), by ``make test-ingress`` on the
+test build. Without noise the strobe offset stays within 0.05 symbol after
+1,600 beats. With the noise the residual jitter is 0.016 symbol RMS, where the
+linearized loop with the detector statistics of that signal predicts 0.009
+symbol. The excess comes from the I/Q loop of the ingress at
+``iq_step_shift`` 4. With 9 the test build gave 0.008 symbol and no static
+offset.
 
 Pull-in
 -------
@@ -268,16 +364,22 @@ peak of the S-curve. The loop therefore holds an offset of
 
 without a slip from the proportional path alone, and the integrator then
 takes over. Beyond ε\ :sub:`L` the loop slips while the integrator builds up
-the word, and it locks once the integrator has caught up. For the testbench
-pulse (raised cosine with roll-off 0.2, κ ≈ 0.6) G\ :sub:`p` is 0.375 times
-its design-point value, and ε\ :sub:`L` is 94 ppm in the test build, 47 ppm
-in the small build and 12 ppm in the large build.
+the word, and every slip during acquisition adds the slip step. It locks once
+the integrator has caught up. For the testbench pulse (raised cosine with
+roll-off 0.2, κ ≈ 0.6) G\ :sub:`p` is 0.375 times its design-point value.
+With the acquisition gains ε\ :sub:`L` is then 188 ppm in the test build,
+94 ppm in the small build and 24 ppm in the large build, and half of that
+with the tracking gains.
 
-``make ted-pull-in`` measures the pull-in with the timing-loop testbench on
-every build: no noise, an initial strobe offset of 0.3 symbol, 8,000 beats in
-the test and small builds and 4,000 in the large build. An offset counts as
-pulled in when ``locked`` holds from the first three quarters of the run to
-its end. The table gives the slips and the beat from which ``locked`` held.
+The loop must pull in ±50 ppm in every build, which covers two free-running
+references of ±20 ppm with margin. ``make ted-pull-in`` measures the pull-in
+with the timing-loop testbench on every build: no noise, an initial strobe
+offset of 0.3 symbol, 8,000 beats in the test and small builds and 4,000 in
+the large build, and both signs of every offset. An offset counts as pulled
+in when ``locked`` holds from the first three quarters of the run to its end.
+The target fails if an offset up to ±50 ppm is not pulled in, or if the lock
+flag stays set across a slip. The table gives the slips and the beat from
+which ``locked`` held, for the positive and the negative offset.
 
 .. list-table::
    :header-rows: 1
@@ -286,115 +388,120 @@ its end. The table gives the slips and the beat from which ``locked`` held.
      - test (4 lanes)
      - small (16 lanes)
      - large (64 lanes)
-   * - 10 ppm
+   * - ±10 ppm
+     - 0 slips, beat 2,075 / 0 slips, beat 2,252
      - 
      - 
-     - 0 slips, beat 854
-   * - 20 ppm
+   * - ±20 ppm
+     - 0 slips, beat 1,999 / 0 slips, beat 1,950
      - 
      - 
-     - 0 slips, beat 1,104
-   * - 25 ppm
-     - 
-     - 0 slips, beat 714
-     - 
-   * - 30 ppm
+   * - ±30 ppm
+     - 0 slips, beat 1,932 / 0 slips, beat 2,027
      - 
      - 
-     - 2 slips, beat 2,377
-   * - 50 ppm
-     - 
-     - 0 slips, beat 1,247
-     - 10 slips, not locked
-   * - 100 ppm
-     - 0 slips, beat 2,250
-     - 1 slip, beat 2,149
-     - 25 slips, not locked
-   * - 150 ppm
-     - 
-     - 7 slips, beat 4,247
-     - 
-   * - 200 ppm
-     - 0 slips, beat 2,814
-     - 10 slips, beat 6,152
-     - 
-   * - 300 ppm
-     - 2 slips, beat 5,204
-     - 33 slips, not locked
-     - 77 slips, not locked
-   * - 400 ppm
-     - 13 slips, not locked
+   * - ±40 ppm
+     - 0 slips, beat 1,874 / 0 slips, beat 2,085
      - 
      - 
-   * - 1,000 ppm
-     - 31 slips, not locked
+   * - ±50 ppm
+     - 0 slips, beat 2,227 / 0 slips, beat 2,149
      - 
      - 
+   * - ±60 ppm
+     - 0 slips, beat 2,075 / 0 slips, beat 2,210
+     - 
+     - 
+   * - ±100 ppm
+     - 0 slips, beat 1,800 / 0 slips, beat 2,201
+     - 
+     - 
+   * - ±200 ppm
+     - 0 slips, beat 1,753 / 3 slips, beat 3,177
+     - 
+     - 
+   * - ±300 ppm
+     - 0 slips, beat 2,847 / 1 slip, beat 2,465
+     - 
+     - 
+   * - ±400 ppm
+     - 6 slips, beat 5,014 / 1 slip, beat 3,402
+     - 
+     - 
+   * - ±1,000 ppm
+     - 28 slips, not locked / 30 slips, not locked
+     - 
+     -
 
-The test build pulls in 300 ppm, the small build 150 ppm (200 ppm locks only
-after 6,152 beats) and the large build 30 ppm. Every build is slip-free up to
-at least its ε\ :sub:`L`. In every run ``locked`` was low within one lock
-window and one filter time constant after each slip. ``make test-ingress``
-checks the same on the test build at 1,000 ppm.
+Beats are counted from the start of the run, and the enable is at beat 200.
+The small and large builds have not yet been run with the current loop
+(``make ted-pull-in``), so their columns are empty.
 
 Acquisition time
 ----------------
 
 Acquisition control leaves TIMING at the first ``locked``, so the TIMING
 duration is the time from ``enable_i`` until the last beat out of limits,
-plus one window and the lock pipeline of 9 + n clocks. A window that was already
-open when the loop settled is never waited for, because a beat out of limits
-ends it.
+plus one window and the lock pipeline of 9 + n clocks. A loop that never
+leaves the limits locks after two windows, because the window opened by the
+enable is never taken.
 
-The same gains serve acquisition and tracking. The loop bandwidth per beat
-is bounded by the loop delay D and not by the detector noise, which falls
-with ``LANES``. One step wider ``kp_shift`` and ``ki_shift`` while unlocked
-would leave a phase margin of 33° (small) and 30° (large) and a gain margin
-of 4.9 dB and 4.4 dB at the design point, and a pulse with κ = 3.7 would make
-the loop unstable. The acquisition time therefore scales with 1/κ, and
-pulses below the design point lock later.
-
-``run_ingress.py --acquire`` (``make ted-acquire``) measures the duration
-with the timing-loop testbench, from the enable to the first ``locked``.
-Each pulse gets 24 runs without noise, with an initial strobe phase drawn
-uniformly over the symbol and a clock offset drawn uniformly within the
-pull-in range of the build (±150 ppm small, ±30 ppm large). The raised-cosine
-pulse with roll-off 0.5 (κ ≈ 1.7) stands for the design point and is checked
-against the TIMING budget of the acquisition chapter. Roll-off 0.2 (κ ≈ 0.6)
-is reported only.
+``make ted-acquire`` measures the duration with the timing-loop testbench on
+every build, from the enable to the first ``locked``. Each pulse gets 24 runs
+without noise, with an initial strobe phase drawn uniformly over the symbol
+and a clock offset drawn uniformly within ±50 ppm. The raised-cosine pulses
+with roll-off 0.5 (κ ≈ 1.7, near the design point) and 0.2 (κ ≈ 0.6) are
+both checked against the TIMING budget of the acquisition chapter. The
+target also fails if ``locked`` drops after it was first set, if the loop
+slips after it, or if a locked beat has its strobes beyond the bound that
+the contrast floor sets.
 
 .. list-table::
    :header-rows: 1
 
    * - Beats from enable to lock
+     - test, roll-off 0.5
+     - test, roll-off 0.2
      - small, roll-off 0.5
      - small, roll-off 0.2
      - large, roll-off 0.5
      - large, roll-off 0.2
    * - Median
-     - 1,040
-     - 2,188
-     - 730
-     - 1,282
+     - 1,780
+     - 1,916
+     - not run
+     - not run
+     - not run
+     - not run
    * - 90th percentile
-     - 1,164
-     - 3,221
-     - 874
-     - 1,837
+     - 2,046
+     - 2,080
+     - not run
+     - not run
+     - not run
+     - not run
    * - Longest
-     - 1,334
-     - 3,495
-     - 1,040
-     - 2,065
+     - 2,689
+     - 3,596
+     - not run
+     - not run
+     - not run
+     - not run
    * - Budget
+     - 2,624
+     - 2,624
      - 1,462
      - 1,462
      - 1,206
      - 1,206
 
-At the design point every run locks within the budget. With roll-off 0.2
-the large build slips at offsets above its ε\ :sub:`L` of 12 ppm before it
-locks, and in 4 of 24 runs the flag dropped again after it was first set.
+The test build misses its budget in one run of each pulse, both near
+±48 ppm. With roll-off 0.5 the loop settles near beat 900 of that run, but
+the integrator then still moves by more than the drift limit within a window
+while it takes up the last of the offset with the tracking gains, and lock
+comes at beat 2,689. With roll-off 0.2 one run starts near the eye edge and
+locks at beat 3,596. The small and large builds have not yet been run with
+the current loop.
 
 Settings
 --------
