@@ -469,22 +469,22 @@ the contrast floor sets.
    * - Median
      - 1,780
      - 1,916
-     - not run
-     - not run
+     - 840
+     - 964
      - not run
      - not run
    * - 90th percentile
      - 2,046
      - 2,080
-     - not run
-     - not run
+     - 924
+     - 1,096
      - not run
      - not run
    * - Longest
      - 2,689
      - 3,596
-     - not run
-     - not run
+     - 1,026
+     - 1,251
      - not run
      - not run
    * - Budget
@@ -500,8 +500,8 @@ The test build misses its budget in one run of each pulse, both near
 the integrator then still moves by more than the drift limit within a window
 while it takes up the last of the offset with the tracking gains, and lock
 comes at beat 2,689. With roll-off 0.2 one run starts near the eye edge and
-locks at beat 3,596. The small and large builds have not yet been run with
-the current loop.
+locks at beat 3,596. The small build meets its budget with both pulses. The
+large build has not yet been run with the current loop.
 
 Settings
 --------
