@@ -390,39 +390,43 @@ which ``locked`` held, for the positive and the negative offset.
      - large (64 lanes)
    * - ±10 ppm
      - 0 slips, beat 2,075 / 0 slips, beat 2,252
-     - 
+     - 0 slips, beat 1,114 / 0 slips, beat 1,235
      - 
    * - ±20 ppm
      - 0 slips, beat 1,999 / 0 slips, beat 1,950
-     - 
+     - 0 slips, beat 1,226 / 0 slips, beat 1,182
      - 
    * - ±30 ppm
      - 0 slips, beat 1,932 / 0 slips, beat 2,027
-     - 
+     - 0 slips, beat 1,093 / 0 slips, beat 1,254
      - 
    * - ±40 ppm
      - 0 slips, beat 1,874 / 0 slips, beat 2,085
-     - 
+     - 0 slips, beat 1,006 / 0 slips, beat 1,266
      - 
    * - ±50 ppm
      - 0 slips, beat 2,227 / 0 slips, beat 2,149
-     - 
+     - 0 slips, beat 1,067 / 0 slips, beat 1,368
      - 
    * - ±60 ppm
      - 0 slips, beat 2,075 / 0 slips, beat 2,210
-     - 
+     - 0 slips, beat 982 / 1 slip, beat 1,666
      - 
    * - ±100 ppm
      - 0 slips, beat 1,800 / 0 slips, beat 2,201
+     - 0 slips, beat 1,317 / 1 slip, beat 1,461
      - 
+   * - ±150 ppm
+     - 
+     - 1 slip, beat 1,752 / 1 slip, beat 1,471
      - 
    * - ±200 ppm
      - 0 slips, beat 1,753 / 3 slips, beat 3,177
-     - 
+     - 2 slips, beat 2,048 / 2 slips, beat 1,894
      - 
    * - ±300 ppm
      - 0 slips, beat 2,847 / 1 slip, beat 2,465
-     - 
+     - 26 slips, not locked / 18 slips, not locked
      - 
    * - ±400 ppm
      - 6 slips, beat 5,014 / 1 slip, beat 3,402
@@ -434,8 +438,8 @@ which ``locked`` held, for the positive and the negative offset.
      -
 
 Beats are counted from the start of the run, and the enable is at beat 200.
-The small and large builds have not yet been run with the current loop
-(``make ted-pull-in``), so their columns are empty.
+The test build pulls in ±400 ppm and the small build ±200 ppm. The large
+build has not yet been run with the current loop, so its column is empty.
 
 Acquisition time
 ----------------
