@@ -391,31 +391,35 @@ which ``locked`` held, for the positive and the negative offset.
    * - ±10 ppm
      - 0 slips, beat 2,075 / 0 slips, beat 2,252
      - 0 slips, beat 1,114 / 0 slips, beat 1,235
-     - 
+     - 0 slips, beat 871 / 0 slips, beat 1,095
    * - ±20 ppm
      - 0 slips, beat 1,999 / 0 slips, beat 1,950
      - 0 slips, beat 1,226 / 0 slips, beat 1,182
-     - 
+     - 0 slips, beat 735 / 1 slip, beat 1,022
    * - ±30 ppm
      - 0 slips, beat 1,932 / 0 slips, beat 2,027
      - 0 slips, beat 1,093 / 0 slips, beat 1,254
-     - 
+     - 0 slips, beat 1,093 / 1 slip, beat 1,162
    * - ±40 ppm
      - 0 slips, beat 1,874 / 0 slips, beat 2,085
      - 0 slips, beat 1,006 / 0 slips, beat 1,266
-     - 
+     - 1 slip, beat 1,357 / 1 slip, beat 1,228
    * - ±50 ppm
      - 0 slips, beat 2,227 / 0 slips, beat 2,149
      - 0 slips, beat 1,067 / 0 slips, beat 1,368
-     - 
+     - 1 slip, beat 1,354 / 2 slips, beat 1,473
    * - ±60 ppm
      - 0 slips, beat 2,075 / 0 slips, beat 2,210
      - 0 slips, beat 982 / 1 slip, beat 1,666
+     - 2 slips, beat 1,686 / 3 slips, beat 1,596
+   * - ±80 ppm
      - 
+     - 
+     - 6 slips, beat 3,408 / 5 slips, beat 2,685
    * - ±100 ppm
      - 0 slips, beat 1,800 / 0 slips, beat 2,201
      - 0 slips, beat 1,317 / 1 slip, beat 1,461
-     - 
+     - 13 slips, not locked / 15 slips, not locked
    * - ±150 ppm
      - 
      - 1 slip, beat 1,752 / 1 slip, beat 1,471
@@ -438,8 +442,10 @@ which ``locked`` held, for the positive and the negative offset.
      -
 
 Beats are counted from the start of the run, and the enable is at beat 200.
-The test build pulls in ±400 ppm and the small build ±200 ppm. The large
-build has not yet been run with the current loop, so its column is empty.
+Every build pulls in ±50 ppm. The test build pulls in ±400 ppm, the small
+build ±200 ppm and the large build ±60 ppm (−80 ppm as well, while +80 ppm
+locks only at beat 3,408). In every run ``locked`` was low within one lock
+window and one filter time constant after each slip.
 
 Acquisition time
 ----------------
