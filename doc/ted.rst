@@ -481,22 +481,22 @@ the contrast floor sets.
      - 1,916
      - 840
      - 964
-     - not run
-     - not run
+     - 595
+     - 986
    * - 90th percentile
      - 2,046
      - 2,080
      - 924
      - 1,096
-     - not run
-     - not run
+     - 633
+     - 1,250
    * - Longest
      - 2,689
      - 3,596
      - 1,026
      - 1,251
-     - not run
-     - not run
+     - 705
+     - 1,633
    * - Budget
      - 2,624
      - 2,624
@@ -511,7 +511,13 @@ the integrator then still moves by more than the drift limit within a window
 while it takes up the last of the offset with the tracking gains, and lock
 comes at beat 2,689. With roll-off 0.2 one run starts near the eye edge and
 locks at beat 3,596. The small build meets its budget with both pulses. The
-large build has not yet been run with the current loop.
+large build meets it with roll-off 0.5 and misses it with roll-off 0.2 in 4
+of 24 runs (1,223, 1,262, 1,263 and 1,633 beats), at offsets of −48, 14, 42
+and −49 ppm. In the slowest run the loop slips twice, the word overshoots
+the offset by about 15 ppm, and the tracking gains take it back after the
+1,024 acquisition beats while F stays within the limit but far from zero. In every run of every
+build ``locked`` held from the first lock to the end of the run, and the loop
+did not slip after it.
 
 Settings
 --------
