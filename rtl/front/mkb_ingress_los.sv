@@ -56,6 +56,7 @@ module mkb_ingress_los
   logic los_q;
 
   logic closing;
+  logic [WINDOW_SUM_W-1:0] window_sum_next;
   logic window_low;
   logic [WINDOWS_W-1:0] low_count_next;
   logic [WINDOWS_W-1:0] good_count_next;
@@ -151,8 +152,11 @@ module mkb_ingress_los
     end
   end
 
-  // window sum, restarted after a closed window and after a gap
+  // Window sum, restarted after a closed window and after a gap. The sum is
+  // formed ahead of the restart select, so that the count compare drives only
+  // the mux and not an adder.
   assign closing = sum_valid_q && beat_count_q >= last_beat_q;
+  assign window_sum_next = window_sum_q + WINDOW_SUM_W'(beat_power_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -164,7 +168,7 @@ module mkb_ingress_los
     end else begin
       sum_valid_q <= beat_valid_q;
       if (beat_valid_q) begin
-        window_sum_q <= (sum_valid_q && !closing ? window_sum_q : '0) + WINDOW_SUM_W'(beat_power_q);
+        window_sum_q <= sum_valid_q && !closing ? window_sum_next : WINDOW_SUM_W'(beat_power_q);
       end
     end
   end
