@@ -589,32 +589,35 @@ deviations of its estimate over half the run.
 .. list-table::
    :header-rows: 1
 
-   * - Test build (4 lanes)
-     - Expected
-     - Limit
-     - Measured
-   * - Deskew SNR
-     - 30.6 dB
-     - above 30.3 dB
+   * - Check
+     - Test build (``make test-ingress``)
+     - Small build (``make test-ingress-16``)
+   * - Deskew SNR, expected and limit
+     - 30.6 dB, above 30.3 dB
+     - 30.6 dB, above 30.4 dB
+   * - Deskew SNR, measured
      - 30.7 dB
-   * - Residual DC, X (I, Q)
-     - 
-     - 6.33, 6.52 LSB
-     - −1.77, 1.68 LSB
-   * - Residual DC, Y (I, Q)
-     - 
-     - 6.11, 5.81 LSB
-     - −1.89, 2.36 LSB
-   * - Jitter at 13 dB SNR per rail
-     - 0.0092 symbol
-     - 0.0164 symbol
-     - 0.0163 symbol
+     - 30.6 dB
+   * - Residual DC, X (I, Q), limit and measured
+     - 6.33, 6.52 LSB and −1.77, 1.68 LSB
+     - 5.80, 5.80 LSB and 2.54, −0.05 LSB
+   * - Residual DC, Y (I, Q), limit and measured
+     - 6.11, 5.81 LSB and −1.89, 2.36 LSB
+     - 5.79, 5.80 LSB and 2.48, −0.01 LSB
+   * - Jitter at 13 dB SNR per rail, expected and limit
+     - 0.0092, 0.0164 symbol
+     - 0.0052, 0.0085 symbol
+   * - Jitter, measured
+     - 0.0082 symbol
+     - 0.0060 symbol
+   * - Strobe offset after settling (limit 0.05 symbol), clean and 20 ppm
+     - 0.0483, 0.0476 symbol after 1,600 beats
+     - 0.0449, 0.0307 symbol after 950 beats
 
-The measured jitter is close to its limit and nearly twice the expected
-value. On the small build it is 0.0305 symbol against an expected 0.0052 and
-a limit of 0.0085, and the check fails. The I/Q loop at ``iq_step_shift`` 4
-causes the excess, because with 9 the same cases measure 0.0082 and 0.0060
-symbol.
+Every loop check runs at the reset values of its build. With the former
+testbench setting of ``iq_step_shift`` 4 the jitter was 0.0163 symbol on the
+test build and 0.0305 symbol on the small build.
+
 The top-level test ``test-top-ingress-range`` takes the unit to the edges of
 its range in a QPSK link. It checks every status word against the power of
 its beat, counts the weak beats, and checks every output beat for the sign
