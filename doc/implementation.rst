@@ -40,12 +40,12 @@ Units at the large build
      - Slack, layout estimate
      - Target
    * - ``mkb_regs``
-     - 6,224
-     - 1,342
+     - 6,038
+     - 1,354
      - 0
-     - 952
-     - +8
-     - +47
+     - 941
+     - +32
+     - +34
      - ``make synth SYNTH_TOP=mkb_regs``
    * - ``mkb_acq``
      - 652
@@ -161,10 +161,14 @@ Units at the large build
      - see below
 
 Every unit runs with ``SYNTH_BUILD=large``. ``mkb_rst_sync`` (two registers)
-is left out. The rows of ``mkb_regs`` and ``mkb_monitor``, and the small
-build of ``mkb_cpr`` among the other builds below, were made before the
-changes to ``mkb_regs``, ``mkb_cpr`` and ``mkb_monitor_moment`` at the end
-of the table of changes, and have not been repeated since.
+is left out. The row of ``mkb_monitor``, and the small build of ``mkb_cpr``
+among the other builds below, were made before the changes to ``mkb_cpr``
+and ``mkb_monitor_moment`` at the end of the table of changes, and have not
+been repeated since. The row of ``mkb_ingress`` was made before loss of
+signal was decided on windows of beats. ``mkb_ingress_los`` alone, on the
+current RTL (``make synth-part-mkb_ingress_los``), has 68,619 cells with
+15,995 registers and an area of 10,393 µm², and meets the clock with 107 ps
+to spare by ideal clocks and 177 ps by the layout estimate.
 
 The worst slack of ``mkb_monitor`` by the layout estimate is that of a path
 from the input port ``cpr_z_i`` to the products of ``mkb_monitor_angles``
