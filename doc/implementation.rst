@@ -944,16 +944,16 @@ jobs. Synthesis took under 10 seconds for each.
      - 30, 4
    * -
      - ``mkb_ingress_los``
-     - 4,680
-     - 691
+     - 5,304
+     - 796
      - 43.1 %
-     - +582.3
-     - +43.5
-     - +923.8
-     - +23.1
+     - +438.4
+     - +36.2
+     - +930.4
+     - +19.2
      - 0
      - pass
-     - 29, 2
+     - 287, 19
    * - ``mkb_mimo_eq``
      - ``mkb_eq_fir``
      - 37,770
@@ -1145,3 +1145,6 @@ The following parts are not laid out:
 - ``mkb_cpr_rotate``, which has neither clock nor registers.
 
 The whole ``make pnr`` took 31 to 34 minutes for the 35 units and parts.
+The row of ``mkb_ingress_los`` comes from a later run of
+``make pnr-mkb_ingress_los`` alone with one core on a loaded machine, after
+loss of signal was decided on windows of beats, which explains its time.
