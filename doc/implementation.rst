@@ -729,16 +729,16 @@ jobs. Synthesis took under 10 seconds for each.
      - pass
      - 36, 1
    * - ``mkb_regs``
-     - 7,727
-     - 1,082
-     - 46.8 %
-     - +244.8
-     - +42.3
-     - +530.4
-     - +31.3
+     - 7,871
+     - 1,099
+     - 47.3 %
+     - +366.3
+     - +36.8
+     - +541.5
+     - +34.9
      - 0
      - pass
-     - 42, 2
+     - 132, 7
    * - ``mkb_capture``
      - 2,757
      - 5,984
@@ -1145,6 +1145,7 @@ The following parts are not laid out:
 - ``mkb_cpr_rotate``, which has neither clock nor registers.
 
 The whole ``make pnr`` took 31 to 34 minutes for the 35 units and parts.
-The row of ``mkb_ingress_los`` comes from a later run of
-``make pnr-mkb_ingress_los`` alone with one core on a loaded machine, after
-loss of signal was decided on windows of beats, which explains its time.
+The rows of ``mkb_regs`` and ``mkb_ingress_los`` come from later runs of
+``make pnr-mkb_regs`` and ``make pnr-mkb_ingress_los`` alone, with one or two
+cores on a loaded machine, after the range checks of the register file and
+the loss-of-signal windows were added.
