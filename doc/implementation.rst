@@ -40,12 +40,12 @@ Units at the large build
      - Slack, layout estimate
      - Target
    * - ``mkb_regs``
-     - 6,224
-     - 1,342
+     - 6,038
+     - 1,354
      - 0
-     - 952
-     - +8
-     - +47
+     - 941
+     - +32
+     - +34
      - ``make synth SYNTH_TOP=mkb_regs``
    * - ``mkb_acq``
      - 652
@@ -161,9 +161,13 @@ Units at the large build
      - see below
 
 Every unit runs with ``SYNTH_BUILD=large``. ``mkb_rst_sync`` (two registers)
-is left out. The rows of ``mkb_regs`` and ``mkb_monitor`` were made before
-the changes to ``mkb_regs`` and ``mkb_monitor_moment`` at the end of the
-table of changes, and have not been repeated since.
+is left out. The row of ``mkb_monitor`` was made before the change to
+``mkb_monitor_moment`` at the end of the table of changes, and has not been
+repeated since. The row of ``mkb_ingress`` was made before loss of
+signal was decided on windows of beats. ``mkb_ingress_los`` alone, on the
+current RTL (``make synth-part-mkb_ingress_los``), has 68,619 cells with
+15,995 registers and an area of 10,393 µm², and meets the clock with 107 ps
+to spare by ideal clocks and 177 ps by the layout estimate.
 
 The worst slack of ``mkb_monitor`` by the layout estimate is that of a path
 from the input port ``cpr_z_i`` to the products of ``mkb_monitor_angles``
@@ -1036,16 +1040,16 @@ jobs. Synthesis took under 10 seconds for each.
      - pass
      - 36, 1
    * - ``mkb_regs``
-     - 7,727
-     - 1,082
-     - 46.8 %
-     - +244.8
-     - +42.3
-     - +530.4
-     - +31.3
+     - 7,871
+     - 1,099
+     - 47.3 %
+     - +366.3
+     - +36.8
+     - +541.5
+     - +34.9
      - 0
      - pass
-     - 42, 2
+     - 132, 7
    * - ``mkb_capture``
      - 2,757
      - 5,984
@@ -1251,16 +1255,16 @@ jobs. Synthesis took under 10 seconds for each.
      - 30, 4
    * -
      - ``mkb_ingress_los``
-     - 4,680
-     - 691
+     - 5,304
+     - 796
      - 43.1 %
-     - +582.3
-     - +43.5
-     - +923.8
-     - +23.1
+     - +438.4
+     - +36.2
+     - +930.4
+     - +19.2
      - 0
      - pass
-     - 29, 2
+     - 287, 19
    * - ``mkb_mimo_eq``
      - ``mkb_eq_fir``
      - 37,770
@@ -1452,3 +1456,7 @@ The following parts are not laid out:
 - ``mkb_cpr_rotate``, which has neither clock nor registers.
 
 The whole ``make pnr`` took 31 to 34 minutes for the 35 units and parts.
+The rows of ``mkb_regs`` and ``mkb_ingress_los`` come from later runs of
+``make pnr-mkb_regs`` and ``make pnr-mkb_ingress_los`` alone, with one or two
+cores on a loaded machine, after the range checks of the register file and
+the loss-of-signal windows were added.
