@@ -73,6 +73,7 @@ struct Controls {
   int64_t middle = 256;
   int64_t outer = 461;
   int64_t mu = 0;
+  int64_t mu_dd = 0;
   int leak_shift = 0;
   bool freeze = false;
   bool reseed = false;
@@ -336,6 +337,7 @@ class EqAdaptModel {
     Pending dd = pending(cycle_ + kTakeCpr, cpr.valid, cpr.restart, cpr.tag, cpr_position_, ctl,
                          [&](int pol, int lane) { return dd_error_of(cpr, pol, lane, ctl.qam16); });
     dd.from_cpr = true;
+    dd.mu = ctl.mu_dd;
     cpr_queue_.push_back(dd);
 
     select_dd_prev_q_ = select_dd_q_;

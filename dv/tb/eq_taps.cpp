@@ -283,8 +283,8 @@ extern "C" void mkb_eq_adapt_tap(svBit in_reset, svBit in_srst, const svBitVecVa
                                  const svBitVecVal* in_sample, const svBitVecVal* cpr_meta, const svBitVecVal* cpr_z,
                                  const svBitVecVal* cpr_decision, const svBitVecVal* cpr_phasor, unsigned mode,
                                  svBit qam16, unsigned cma_radius, unsigned radius_inner, unsigned radius_middle,
-                                 unsigned radius_outer, unsigned mu, unsigned leak_shift, svBit freeze, svBit reseed,
-                                 svBit swap_rows, svBit bypass, svBit singular_enable,
+                                 unsigned radius_outer, unsigned mu, unsigned mu_dd, unsigned leak_shift, svBit freeze,
+                                 svBit reseed, svBit swap_rows, svBit bypass, svBit singular_enable,
                                  unsigned singular_threshold, unsigned error_power) {
   namespace m = mkb;
   m::AdaptationPorts ports;
@@ -317,6 +317,7 @@ extern "C" void mkb_eq_adapt_tap(svBit in_reset, svBit in_srst, const svBitVecVa
   controls.middle = radius_middle;
   controls.outer = radius_outer;
   controls.mu = mu;
+  controls.mu_dd = mu_dd;
   controls.leak_shift = static_cast<int>(leak_shift);
   controls.freeze = freeze;
   controls.reseed = reseed;

@@ -34,6 +34,7 @@ module mkb_eq_adapt_taps
     input int unsigned                     radius_middle,
     input int unsigned                     radius_outer,
     input int unsigned                     mu,
+    input int unsigned                     mu_dd,
     input int unsigned                     leak_shift,
     input bit                              freeze,
     input bit                              reseed,
@@ -49,7 +50,7 @@ module mkb_eq_adapt_taps
                      cpr_decision_i, cpr_phasor_i, 32'(cmd_i.adapt_mode),
                      modulation_i == MOD_QAM16, 32'(cfg_i.cma_radius), 32'(cfg_i.rde_radius_inner),
                      32'(cfg_i.rde_radius_middle), 32'(cfg_i.rde_radius_outer), 32'(cfg_i.mu),
-                     32'(cfg_i.leak_shift), cmd_i.adapt_freeze, cmd_i.adapt_reseed,
+                     32'(cfg_i.mu_dd), 32'(cfg_i.leak_shift), cmd_i.adapt_freeze, cmd_i.adapt_reseed,
                      cmd_i.adapt_swap_rows, cfg_i.bypass, cfg_i.singular_enable,
                      32'(cfg_i.singular_threshold), 32'(status_o.error_power));
   end

@@ -60,7 +60,7 @@ std::vector<RegisterValue> reset_values() {
       {"TED_LOCK_ERROR", MKB_TED_LOCK_ERROR, 2048},
       {"TED_LOCK_DRIFT", MKB_TED_LOCK_DRIFT, per_build(16384, 8192, 2048)},
       {"TED_LOCK_WINDOW", MKB_TED_LOCK_WINDOW, per_build(1024, 512, 256)},
-      {"ADAPT_MU", MKB_ADAPT_MU, per_build(1024, 512, 512)},
+      {"ADAPT_MU", MKB_ADAPT_MU, per_build(0x04000400, 0x02000200, 0x02000400)},
       {"ADAPT_LEAK", MKB_ADAPT_LEAK, 0},
       {"ADAPT_BYPASS", MKB_ADAPT_BYPASS, 0},
       {"ADAPT_CMA_RADIUS", MKB_ADAPT_CMA_RADIUS, 256},

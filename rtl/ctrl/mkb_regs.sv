@@ -426,6 +426,7 @@ module mkb_regs
     cfg_o.ted.lock_window = active_q[SET_TED_LOCK_WINDOW][15:0];
 
     cfg_o.adapt.mu = active_q[SET_ADAPT_MU][15:0];
+    cfg_o.adapt.mu_dd = active_q[SET_ADAPT_MU][31:16];
     cfg_o.adapt.leak_shift = active_q[SET_ADAPT_LEAK][4:0];
     cfg_o.adapt.bypass = active_q[SET_ADAPT_BYPASS][0];
     cfg_o.adapt.cma_radius = active_q[SET_ADAPT_CMA_RADIUS][15:0];

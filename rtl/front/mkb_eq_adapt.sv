@@ -170,7 +170,7 @@ module mkb_eq_adapt
             cpr_meta_i.tag,
             dd_position_q,
             cmd_i.adapt_freeze,
-            cfg_i.mu,
+            cfg_i.mu_dd,
             cfg_i.leak_shift
         )
       };

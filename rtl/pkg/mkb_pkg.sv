@@ -221,6 +221,7 @@ package mkb_pkg;
   } ted_cfg_t;
 
   typedef struct packed {
+    logic [15:0] mu_dd;
     logic [15:0] mu;
     logic [4:0] leak_shift;
     logic [15:0] cma_radius;

@@ -57,7 +57,8 @@ constexpr int kInner = 50;
 constexpr int kCma = 66;
 constexpr int kLeakShift = 82;
 constexpr int kMu = 87;
-constexpr int kWidth = 103;
+constexpr int kMuDd = 103;
+constexpr int kWidth = 119;
 }  // namespace cfg
 
 // acq_cmd_t

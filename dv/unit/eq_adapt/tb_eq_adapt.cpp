@@ -152,6 +152,7 @@ int main(int argc, char** argv) {
     if (stim.chance(0.003)) {
       static const int64_t kMus[] = {0, 1, 37, 300, 1200, 5000, 65535};
       ctl.mu = kMus[stim.uniform(0, 6)];
+      ctl.mu_dd = stim.chance(0.5) ? ctl.mu : kMus[stim.uniform(0, 6)];
     }
     if (stim.chance(0.003)) ctl.leak_shift = stim.chance(0.4) ? 0 : static_cast<int>(stim.uniform(1, 31));
     if (stim.chance(0.002)) ctl.cma_radius = stim.chance(0.5) ? 256 : stim.uniform(0, 65535);
@@ -314,6 +315,7 @@ int main(int argc, char** argv) {
     cfg_bits.set(cfg::kCma, 16, ctl.cma_radius);
     cfg_bits.set(cfg::kLeakShift, 5, ctl.leak_shift);
     cfg_bits.set(cfg::kMu, 16, ctl.mu);
+    cfg_bits.set(cfg::kMuDd, 16, ctl.mu_dd);
     to_port(dut->cfg_i, cfg_bits);
     cmd_bits.clear();
     cmd_bits.set(cmd::kSwapRows, 1, ctl.swap_rows);

@@ -257,6 +257,7 @@ int main(int argc, char** argv) {
   Fit dd_fit[kPols];
 
   cfg_bits.set(cfg::kMu, 16, mu);
+  cfg_bits.set(cfg::kMuDd, 16, mu);
   cfg_bits.set(cfg::kLeakShift, 5, leak_shift);
   cfg_bits.set(cfg::kCma, 16, 256);
   cfg_bits.set(cfg::kInner, 16, 51);

@@ -25,7 +25,7 @@ module tb_regs;
       '{"TED_LOCK_ERROR", 'h134, 2048, 'hFFFF, 0},
       '{"TED_LOCK_DRIFT", 'h138, 16384, 'hFFFF, 0},
       '{"TED_LOCK_WINDOW", 'h13C, 1024, 'hFFFF, 0},
-      '{"ADAPT_MU", 'h140, 1024, 'hFFFF, 1},
+      '{"ADAPT_MU", 'h140, 'h0400_0400, 'hFFFFFFFF, 1},
       '{"ADAPT_LEAK", 'h144, 0, 'h1F, 1},
       '{"ADAPT_BYPASS", 'h148, 0, 'h1, 0},
       '{"ADAPT_CMA_RADIUS", 'h14C, 256, 'hFFFF, 0},
@@ -318,7 +318,8 @@ module tb_regs;
     expect_reg(ADDR_CAPTURE_STATUS, 0, "CAPTURE_STATUS");
     check(
         cfg.cpr.alpha == 16'h7333 && cfg.cpr.window == 10 && cfg.ted.ki_shift == 13 &&
-          cfg.frame.detect_threshold == 48 && cfg.slip.enable,
+          cfg.frame.detect_threshold == 48 && cfg.slip.enable && cfg.adapt.mu == 1024 &&
+          cfg.adapt.mu_dd == 1024,
         "cfg_o reset values");
     check(waits == 0, "no wait states");
 
