@@ -237,10 +237,11 @@ coefficient loaded into the shadow bank is
 
    h = min(511, ⌊(\ *A* + 2\ :sup:`21`) / 2\ :sup:`22`\ ⌋)
 
-``cfg_i.mu``, ``cfg_i.leak_shift`` and ``cmd_i.adapt_freeze`` are those
-presented in the clock in which the block's last beat is on
-``eq_out_meta_i`` or ``cpr_meta_i``, for the stream that the block came
-from. A block whose freeze bit was set leaves the accumulators
+μ is ``cfg_i.mu`` for a block of the equalizer stream (CMA and RDE) and
+``cfg_i.mu_dd`` for a block of the CPR stream (DD). The step size,
+``cfg_i.leak_shift`` and ``cmd_i.adapt_freeze`` are those presented in the
+clock in which the block's last beat is on ``eq_out_meta_i`` or
+``cpr_meta_i``, for the stream that the block came from. A block whose freeze bit was set leaves the accumulators
 unchanged. After reset every accumulator holds the centre spike: 2\ :sup:`30`
 in the real part of h\ :sub:`xx` and h\ :sub:`yy` at the centre tap and zero
 elsewhere, which rounds to the equalizer's reset bank.
@@ -456,14 +457,75 @@ its current pipeline.
      - *j* + 129
      - 8,192
 
-The step size must respect this delay. A block update with *G* used symbols
-and *d* blocks in flight is stable only while *G*·μ'·λ < 2·sin(π / (4\ *d* + 2)),
-where μ' = μ·2\ :sup:`−20` and λ is the largest eigenvalue of the input
-correlation, about 0.9 at the ingress's power target. In DD, *d* is 7 in the
-test build, 30 in the small build and 128 in the large build (the table
-above), with *G* of 64, 64 and 16. The default μ of 1,024 in the test build
-and 512 in the small and large builds keeps every build below 0.6 of this
-limit. CMA and RDE have shorter delays and the same default.
+Step size
+---------
+
+The step size must respect the update delay. A block update with *G* used
+symbols and *d* blocks in flight is stable only while
+
+   *G*·μ'·λ < 2·sin(π / (4\ *d* + 2))
+
+where μ' = μ·2\ :sup:`−20` and λ is the largest eigenvalue of the error's
+linear response to the taps, per symbol. *d* is the first block filtered with
+the new taps less *j* + 1, from the table above. In DD, λ is the largest
+eigenvalue of the input correlation. The signal fills half of the band sampled
+at two samples per symbol, so this is twice the power per sample of one input,
+about 1.0 at the ingress's power target. The CMA and RDE errors grow with the
+cube of the output amplitude, so along the output's own gain their response is
+larger by 3·E\|s\|\ :sup:`4` − R at unit power (2.64 in 16-QAM, 2 in QPSK),
+and λ is about 2.64 in 16-QAM. Across polarizations the CMA response is only
+2 − R (0.68 in 16-QAM), which is why the blind modes separate the
+polarizations more slowly than they set the gain.
+
+Each default step is the largest power of two, up to 1,024, that keeps
+*G*·μ'·λ below 0.8 of the limit, with λ of 16-QAM. The tap noise grows with
+μ' per symbol whatever *G* is, and the cap holds it at the test build's
+level.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - *G*
+     - *d*, CMA and RDE
+     - μ
+     - Part of the limit
+     - *d*, DD
+     - μ\ :sub:`DD`
+     - Part of the limit
+   * - test
+     - 64
+     - 2
+     - 1,024
+     - 0.27
+     - 7
+     - 1,024
+     - 0.30
+   * - small
+     - 64
+     - 8
+     - 512
+     - 0.45
+     - 30
+     - 512
+     - 0.61
+   * - large
+     - 16
+     - 29
+     - 1,024
+     - 0.77
+     - 128
+     - 512
+     - 0.64
+
+The large build takes a quarter of the small build's symbols per block and
+waits 29 blocks for its CMA and RDE updates against 8, so no stable step gives
+it the small build's adaptation per block. With the rule its blind modes take
+*G*·μ = 16,384 per block, half the small build's 32,768, where one step for
+every mode would have held them at 8,192 because of the DD limit. Widening
+``GRAD_LANES`` to 64 would not help, because the limit bounds *G*·μ and not μ.
+It would take 15,360 gradient multipliers against 3,840, store the whole beat
+in the delay line (160 macros against 58) and add one clock to the delay.
 
 Error power
 -----------
@@ -505,7 +567,9 @@ Settings
    * - Field of ``adapt_cfg_t``
      - Use
    * - ``mu``
-     - Step size μ, 2\ :sup:`20` is 1.0 per symbol.
+     - Step size μ of CMA and RDE, 2\ :sup:`20` is 1.0 per symbol.
+   * - ``mu_dd``
+     - Step size μ\ :sub:`DD` of DD, in the same units.
    * - ``leak_shift``
      - Leakage 2\ :sup:`−s`, 0 turns it off.
    * - ``cma_radius``
@@ -701,7 +765,7 @@ C++ model written from this chapter: ``coef_load_o``, every coefficient of
 fixed seed: runs of valid beats separated by gaps of 1 to 80 clocks, input
 samples with full-scale outliers, output and CPR symbols near QPSK or 16-QAM
 points with outliers up to full scale, random decisions, carrier phasors,
-quadrants and NCO phases, changes of mode, modulation, radii, step size and
+quadrants and NCO phases, changes of mode, modulation, radii, both step sizes and
 leakage, freeze, reseed pulses and held reseeds, row swaps, bypass windows,
 guard thresholds from 0 to 65,535 with the guard turned on and off, and
 software resets in mid-traffic. The random banks are often singular, so the
@@ -750,8 +814,8 @@ reach 15 dB on different polarizations.
      - Last result
    * - ``test-eq-adapt``, 200,000 clocks, seed 1
      - test
-     - pass, 11,586 blocks (3,912 DD), 6,175 loads, 5,204 banks judged,
-       790 guard re-seeds, 537 determinants checked and 253 skipped at a
+     - pass, 11,539 blocks (3,440 DD), 5,900 loads, 5,000 banks judged,
+       544 guard re-seeds, 354 determinants checked and 190 skipped at a
        clamp, no mismatch
    * - ``test-eq-adapt``, 100,000 clocks, CPR stream 98 clocks behind
      - small
@@ -759,8 +823,9 @@ reach 15 dB on different polarizations.
        mismatch. Not run since.
    * - ``test-eq-adapt``, 50,000 clocks, CPR stream 106 clocks behind
      - large
-     - pass, 47,782 blocks (16,381 DD), 24,473 loads, 291 guard re-seeds,
-       135 determinants checked and 156 skipped at a clamp, no mismatch
+     - pass before the separate DD step size, 47,782 blocks (16,381 DD),
+       24,473 loads, 291 guard re-seeds, 135 determinants checked and 156
+       skipped at a clamp, no mismatch. Not run since.
    * - ``test-eq-loop``
      - test
      - pass, 21.3 and 21.5 dB over blocks 300 to 339 (5.6 and 4.6 dB with

@@ -348,11 +348,11 @@ test, small and large builds.
      - 
    * - ``ADAPT_MU``
      - 0x140
-     - [15:0]
-     - 1024 / 512 / 512
+     - [15:0] mu, [31:16] mu_dd
+     - 0x04000400 / 0x02000200 / 0x02000400
      - yes
-     - Lower in the small and large builds because their DD update delay is
-       longer (see the equalizer adaptation chapter).
+     - Step sizes of CMA and RDE (mu) and of DD (mu_dd), set per build by
+       their update delays (equalizer adaptation chapter, Step size).
    * - ``ADAPT_LEAK``
      - 0x144
      - [4:0] leak_shift
