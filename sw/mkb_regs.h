@@ -166,6 +166,8 @@
 #define MKB_CPR_ALPHA_ONE         0x8000u
 #define MKB_CPR_WINDOW_MAX        32u
 #define MKB_CPR_JOINT             (1u << 8)
+#define MKB_ADAPT_MU_BLIND(v)     ((v) & 0xFFFFu)
+#define MKB_ADAPT_MU_DD(v)        (((v) & 0xFFFFu) << 16)
 #define MKB_ADAPT_SINGULAR_THRESHOLD(v) ((v) & 0xFFFFu)
 #define MKB_ADAPT_SINGULAR_ENABLE (1u << 16)
 #define MKB_FOE_STEP_OVERRIDE     (1u << 31)
