@@ -57,10 +57,16 @@ def unit_results(folder):
         raise Missing(f"{steps} is missing")
     status = {}
     for line in steps.read_text().splitlines():
-        step, code, seconds = line.split()
-        status[step] = (int(code), int(seconds))
+        words = line.split()
+        if len(words) != 3 or not all(word.isdigit() for word in words[1:]):
+            raise Missing(f"{steps}: line not understood: {line!r}")
+        if words[0] in status:
+            raise Missing(f"{steps}: {words[0]} is given twice")
+        status[words[0]] = (int(words[1]), int(words[2]))
     if "layout" not in status or "eqcheck" not in status:
         raise Missing(f"{steps}: a step is missing")
+
+    size = read_lines(folder / "size.txt", ["build"])
 
     slack_keys = [f"{check} {corner}" for corner in CORNERS for check in ("setup", "hold")]
     signoff = read_lines(reports / "signoff.txt", slack_keys + ["wiring_faults"])
@@ -89,6 +95,7 @@ def unit_results(folder):
         "eqcheck_status": status["eqcheck"][0],
         "eqcheck_s": status["eqcheck"][1],
         "golden_x": golden_x.group(1),
+        "size": " ".join([size.pop("build")] + [f"{key}={value}" for key, value in size.items()]),
     }
 
 
@@ -121,7 +128,7 @@ def row(result):
 def main():
     folders = [Path(arg) for arg in sys.argv[1:]]
     print("unit                   cells      area  util   setup    hold   setup    hold  drc  eq"
-          "  layout     eq")
+          "  layout     eq         build")
     print("                                  um2           WC      WC      BC      BC"
           "       exit    s      s")
     failed = False
@@ -134,7 +141,8 @@ def main():
             continue
         (folder / "result.json").write_text(json.dumps(result, indent=1) + "\n")
         found = faults(result)
-        print(row(result) + ("  FAIL: " + "; ".join(found) if found else "  pass"))
+        verdict = "FAIL: " + "; ".join(found) if found else "pass"
+        print(f"{row(result)}  {verdict:<4}  {result['size']}")
         failed |= bool(found)
     sys.exit(1 if failed else 0)
 

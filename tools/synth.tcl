@@ -1,4 +1,13 @@
-lassign $argv build top out_dir threads stages
+lassign $argv file_list top out_dir threads
+set stages ""
+set parameters {}
+foreach {option value} [lrange $argv 4 end] {
+  switch -- $option {
+    -stages { set stages $value }
+    -parameter { lappend parameters $value }
+    default { error "unknown option $option" }
+  }
+}
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 
 # slow corner cells, macros last
@@ -31,7 +40,10 @@ proc read_file_list {path} {
 }
 
 read_rtl -top $top -define SYNTHESIS -define MKB_ASAP7_MACROS
-read_file_list rtl/mkb_$build.f
+foreach parameter $parameters {
+  read_rtl -parameter $parameter
+}
+read_file_list $file_list
 set_design_rules -same_polarity -no_loops
 set_thread_count [expr {$threads eq "" ? 4 : $threads}]
 read_sdc syn/mkb.sdc
