@@ -13,7 +13,7 @@ class Missing(Exception):
     pass
 
 
-def read_lines(path, keys):
+def read_lines(path, keys, others=False):
     if not path.is_file():
         raise Missing(f"{path} is missing")
     values = {}
@@ -25,6 +25,9 @@ def read_lines(path, keys):
         if key in values:
             raise Missing(f"{path}: {key} is given twice")
         values[key] = words[-1]
+    unknown = [key for key in values if key not in keys]
+    if unknown and not others:
+        raise Missing(f"{path}: line not understood: {unknown[0]}")
     absent = [key for key in keys if key not in values]
     if absent:
         raise Missing(f"{path}: no {', '.join(absent)}")
@@ -66,7 +69,7 @@ def unit_results(folder):
     if "layout" not in status or "eqcheck" not in status:
         raise Missing(f"{steps}: a step is missing")
 
-    size = read_lines(folder / "size.txt", ["build"])
+    size = read_lines(folder / "size.txt", ["build"], others=True)
 
     slack_keys = [f"{check} {corner}" for corner in CORNERS for check in ("setup", "hold")]
     signoff = read_lines(reports / "signoff.txt", slack_keys + ["wiring_faults"])

@@ -1,10 +1,12 @@
 lassign $argv file_list top out_dir threads
 set stages ""
 set parameters {}
+set boxes {}
 foreach {option value} [lrange $argv 4 end] {
   switch -- $option {
     -stages { set stages $value }
     -parameter { lappend parameters $value }
+    -blackbox { lappend boxes $value }
     default { error "unknown option $option" }
   }
 }
@@ -42,6 +44,9 @@ proc read_file_list {path} {
 read_rtl -top $top -define SYNTHESIS -define MKB_ASAP7_MACROS
 foreach parameter $parameters {
   read_rtl -parameter $parameter
+}
+foreach box $boxes {
+  read_rtl -blackbox $box
 }
 read_file_list $file_list
 set_design_rules -same_polarity -no_loops

@@ -27,14 +27,15 @@ $(SYNTH_EXE) --run-record $(BUILD_DIR)/elab/$(1).json lint --top $(TOP) \
 endef
 
 # The third argument, if given, is the folder for the stages of synthesis,
-# the fourth a file list in place of that of the build and the fifth the
-# parameters of the top module as NAME=VALUE.
+# the fourth a file list in place of that of the build, the fifth the
+# parameters of the top module as NAME=VALUE and the sixth the modules kept
+# as black boxes.
 define synth_run
 @mkdir -p $(BUILD_DIR)/synth/$(2)-$(1)
 @rm -f $(BUILD_DIR)/synth/$(2)-$(1)/run.json
 $(SYNTH_EXE) --run-record $(BUILD_DIR)/synth/$(2)-$(1)/run.json tools/synth.tcl \
   $(or $(4),rtl/mkb_$(1).f) $(2) $(BUILD_DIR)/synth/$(2)-$(1) $(SYNTH_THREADS) \
-  $(if $(3),-stages $(3)) $(addprefix -parameter ,$(5)) 2>&1 | tee $(BUILD_DIR)/synth/$(2)-$(1)/run.log
+  $(if $(3),-stages $(3)) $(addprefix -parameter ,$(5)) $(addprefix -blackbox ,$(6)) 2>&1 | tee $(BUILD_DIR)/synth/$(2)-$(1)/run.log
 @$(PYTHON) -c "$$synth_record_check" $(BUILD_DIR)/synth/$(2)-$(1)/run.json netlist_written
 @cat $(BUILD_DIR)/synth/$(2)-$(1)/results.txt
 endef
@@ -117,35 +118,41 @@ PNR_EQ_WALL_S ?= 3600
 
 # A unit with PNR_DEFINES_UNIT is built from the common file list with those
 # defines alone, as the build "reduced". PNR_PARAMETERS_UNIT sets parameters
-# of the unit itself.
+# of the unit itself. A unit with PNR_BOXES_UNIT is synthesized with those
+# parts as black boxes, and only the logic around them is laid out.
 pnr_build = $(if $(PNR_DEFINES_$(1)),reduced,$(PNR_BUILD))
-pnr_synth_dir = $(BUILD_DIR)/synth/$(1)-$(call pnr_build,$(1))
+pnr_synth_name = $(call pnr_build,$(1))$(if $(PNR_BOXES_$(1)),-glue)
+pnr_synth_dir = $(BUILD_DIR)/synth/$(1)-$(call pnr_synth_name,$(1))
 pnr_files = $(if $(PNR_DEFINES_$(1)),$(call pnr_synth_dir,$(1))/files.f,rtl/mkb_$(PNR_BUILD).f)
+pnr_netlist = $(if $(PNR_BOXES_$(1)),$(PNR_DIR)/$(1)/glue.v,$(call pnr_synth_dir,$(1))/$(1).v)
 
 # synthesis with the stages that guide the check, the flow from the netlist
 # to the routed design, then the check of the routed netlist against the RTL
 define pnr_run
 $(if $(PNR_DEFINES_$(1)),mkdir -p $(call pnr_synth_dir,$(1)) && \
   printf '%s\n' $(addprefix +define+,$(PNR_DEFINES_$(1))) "-f rtl/mkb_common.f" > $(call pnr_files,$(1)))
-$(call synth_run,$(call pnr_build,$(1)),$(1),$(abspath $(call pnr_synth_dir,$(1))/stages),$(call pnr_files,$(1)),$(PNR_PARAMETERS_$(1)))
+$(call synth_run,$(call pnr_synth_name,$(1)),$(1),$(abspath $(call pnr_synth_dir,$(1))/stages),$(call pnr_files,$(1)),$(PNR_PARAMETERS_$(1)),$(PNR_BOXES_$(1)))
 rm -rf $(PNR_DIR)/$(1)
 mkdir -p $(PNR_DIR)/$(1)/eq
 printf '%s\n' "build $(call pnr_build,$(1))" $(foreach item,$(PNR_DEFINES_$(1)) $(PNR_PARAMETERS_$(1)),"$(subst =, ,$(item))") \
-  > $(PNR_DIR)/$(1)/size.txt
+  $(if $(PNR_BOXES_$(1)),"boxes $(subst $(space),$(comma),$(strip $(PNR_BOXES_$(1))))") > $(PNR_DIR)/$(1)/size.txt
+$(SYNTH_EXE) ref --top $(1) $(addprefix --lib ,$(PNR_EQ_LIBS)) -D MKB_ASAP7_MACROS -f $(call pnr_files,$(1)) \
+  $(addprefix -G ,$(PNR_PARAMETERS_$(1))) $(addprefix --blackbox ,$(PNR_BOXES_$(1))) \
+  -o $(PNR_DIR)/$(1)/eq/ref.v --findings $(PNR_DIR)/$(1)/eq/ref.found > $(PNR_DIR)/$(1)/eq/ref.log 2>&1
+$(if $(PNR_BOXES_$(1)),$(PYTHON) syn/pnr_glue.py $(call pnr_synth_dir,$(1))/$(1).v $(PNR_DIR)/$(1)/eq/ref.v.boxes $(1) \
+  $(PNR_EQ_LIBS) -o $(PNR_DIR)/$(1)/glue.v $(PNR_DIR)/$(1)/wrapper.v)
 start=$$(date +%s); status=0; \
 $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
   DESIGN_NAME=$(1) WORK_HOME=$(abspath $(PNR_DIR)/$(1)) OPENROAD_EXE=$$(command -v $(PNR_EXE)) \
-  SYNTH_NETLIST_FILES=$(abspath $(call pnr_synth_dir,$(1))/$(1).v) NUM_CORES=$(PNR_CORES) \
+  SYNTH_NETLIST_FILES=$(abspath $(call pnr_netlist,$(1))) NUM_CORES=$(PNR_CORES) \
   POST_FINAL_REPORT_TCL=$(abspath tools/pnr_report.tcl) finish > $(PNR_DIR)/$(1)/flow.log 2>&1 || status=$$?; \
 echo "layout $$status $$(( $$(date +%s) - start ))" > $(PNR_DIR)/$(1)/steps.txt; \
 tail -25 $(PNR_DIR)/$(1)/flow.log
-$(SYNTH_EXE) ref --top $(1) $(addprefix --lib ,$(PNR_EQ_LIBS)) -D MKB_ASAP7_MACROS -f $(call pnr_files,$(1)) \
-  $(addprefix -G ,$(PNR_PARAMETERS_$(1))) \
-  -o $(PNR_DIR)/$(1)/eq/ref.v --findings $(PNR_DIR)/$(1)/eq/ref.found > $(PNR_DIR)/$(1)/eq/ref.log 2>&1
-cp $(PNR_DIR)/$(1)/results/asap7/$(1)/base/6_final.v $(PNR_DIR)/$(1)/eq/net.v
+$(if $(PNR_BOXES_$(1)),{ sed 's/^module $(1)\b/module $(1)_glue/' $(PNR_DIR)/$(1)/results/asap7/$(1)/base/6_final.v \
+  && cat $(PNR_DIR)/$(1)/wrapper.v; } > $(PNR_DIR)/$(1)/eq/net.v,cp $(PNR_DIR)/$(1)/results/asap7/$(1)/base/6_final.v $(PNR_DIR)/$(1)/eq/net.v)
 cp -r $(call pnr_synth_dir,$(1))/stages $(PNR_DIR)/$(1)/eq/stages
 golden_x=free; grep -q '^\(x\|undriven\|full_case\|parallel_case\) ' $(PNR_DIR)/$(1)/eq/ref.found && golden_x=dont_care; \
-printf '%s\n' "$$pnr_eq_job" | sed "s/@TOP@/$(1)/; s/@GOLDEN_X@/$$golden_x/" > $(PNR_DIR)/$(1)/job.yaml
+printf '%s\n' "$$pnr_eq_job" | sed "s/@TOP@/$(1)/; s/@GOLDEN_X@/$$golden_x/$(if $(PNR_BOXES_$(1)),; /^hints:/d)" > $(PNR_DIR)/$(1)/job.yaml
 cd $(PNR_DIR)/$(1) && start=$$(date +%s) && status=0 && \
 { $(EQ_EXE) --config job.yaml > eq/run.log 2>&1 || status=$$?; } && \
 echo "eqcheck $$status $$(( $$(date +%s) - start ))" >> steps.txt && tail -1 eq/run.log
