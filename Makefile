@@ -97,23 +97,53 @@ PNR_BUILD ?= test
 PNR_UNITS ?= mkb_acq mkb_slip mkb_gearbox mkb_regs mkb_capture mkb_skid mkb_ted mkb_demap mkb_frame
 
 # Units of over 40,000 cells at the test build run by part. Each part runs
-# alone with its own ports, so the glue of its unit is left out.
+# alone with its own ports. The tentative pass and the phasor of the carrier
+# recovery run whole at 48,481 and 77,212 cells, because the carrier recovery
+# has no smaller build than four lanes and their own logic lies outside their
+# parts.
 PNR_PARTS ?= mkb_monitor_accum mkb_monitor_phase mkb_serial_divide \
   mkb_foe_estimator mkb_nco mkb_derotate \
   mkb_ingress_deskew mkb_farrow mkb_ingress_dc mkb_ingress_gain mkb_ingress_loops mkb_ingress_los \
   mkb_eq_fir \
-  mkb_eq_adapt_error mkb_eq_adapt_power mkb_eq_adapt_dd mkb_eq_guard \
+  mkb_eq_adapt_error mkb_eq_adapt_power mkb_eq_adapt_dd mkb_eq_guard mkb_eq_delay_line \
+  mkb_eq_adapt_grad mkb_eq_adapt_update \
   mkb_cpr_alpha_table mkb_cpr_terms mkb_cpr_scan mkb_cpr_recursion mkb_cpr_relative \
-  mkb_cpr_normalize mkb_cpr_hold mkb_cpr_unwrap mkb_cpr_fourth
+  mkb_cpr_normalize mkb_cpr_hold mkb_cpr_unwrap mkb_cpr_fourth mkb_cpr_tentative mkb_cpr_phasor
+
+# The delay line runs at the depth that the adaptation gives it.
+PNR_PARAMETERS_mkb_eq_delay_line := DEPTH=128
+
+# The gradient and the update run at three taps, the smallest odd filter with
+# taps on both sides of the centre. The gradient also sums two lanes in place
+# of four, and the update keeps four, so that its gradient input has the width
+# of the test build.
+PNR_DEFINES_mkb_eq_adapt_grad := MKB_LANES=4 MKB_NTAPS=3 MKB_GRAD_LANES=2
+PNR_DEFINES_mkb_eq_adapt_update := MKB_LANES=4 MKB_NTAPS=3 MKB_GRAD_LANES=4
+
+# The logic of each split unit around its parts, laid out with the parts cut
+# out. Each pin of a part becomes a port of the glue, and the equivalence
+# check puts the parts back as black boxes.
+PNR_GLUE ?= mkb_monitor mkb_foe mkb_ingress mkb_mimo_eq mkb_eq_adapt mkb_cpr
+PNR_BOXES_mkb_monitor := mkb_monitor_accum mkb_monitor_phase mkb_serial_divide
+PNR_BOXES_mkb_foe := mkb_foe_estimator mkb_nco mkb_derotate
+PNR_BOXES_mkb_ingress := mkb_ingress_deskew mkb_farrow mkb_ingress_dc mkb_ingress_gain \
+  mkb_ingress_loops mkb_ingress_los
+PNR_BOXES_mkb_mimo_eq := mkb_eq_fir
+PNR_BOXES_mkb_eq_adapt := mkb_eq_adapt_error mkb_eq_adapt_dd mkb_eq_delay_line mkb_eq_adapt_grad \
+  mkb_eq_adapt_update mkb_eq_guard mkb_eq_adapt_power
+PNR_BOXES_mkb_cpr := mkb_cpr_alpha_table mkb_cpr_tentative mkb_cpr_terms mkb_cpr_scan \
+  mkb_cpr_recursion mkb_cpr_relative mkb_cpr_phasor
+
 PNR_DIR := $(BUILD_DIR)/pnr
 PNR_CORES ?= 4
+PNR_ALL = $(PNR_UNITS) $(PNR_PARTS) $(PNR_GLUE)
 
 pnr:
 	@mkdir -p $(PNR_DIR); failed=; \
-	for unit in $(PNR_UNITS) $(PNR_PARTS); do \
+	for unit in $(PNR_ALL); do \
 	  $(MAKE) --no-print-directory pnr-$$unit || failed="$$failed $$unit"; \
 	done; \
-	$(PYTHON) tools/pnr_check.py $(addprefix $(PNR_DIR)/,$(PNR_UNITS) $(PNR_PARTS)) | tee $(PNR_DIR)/results.txt; \
+	$(PYTHON) tools/pnr_check.py $(addprefix $(PNR_DIR)/,$(PNR_ALL)) | tee $(PNR_DIR)/results.txt; \
 	if [ -n "$$failed" ]; then echo "error: failed:$$failed" >&2; exit 1; fi
 
 pnr-%:
