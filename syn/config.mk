@@ -20,3 +20,9 @@ export GDS_ALLOW_EMPTY = fake.*
 
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
+
+# The glue of the adaptation and of the equalizer has more ports than a die
+# of its size holds on every second track, so its pins take every track.
+ifneq ($(filter $(DESIGN_NAME),mkb_eq_adapt mkb_mimo_eq),)
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
