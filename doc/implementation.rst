@@ -639,7 +639,8 @@ The layout is timed at two corners, WC (slow cells, 0.63 V, 100 °C) and BC
 (fast cells, 0.77 V, 25 °C), with regular threshold cells at 575 MHz. The
 core is sized for 40 % utilization of the synthesized cells and placed at a
 density of 0.60. The RAM macros are read in every run and are placed with a
-halo of 2 µm. Only ``mkb_capture`` holds macros at the test build.
+halo of 2 µm. At the test build ``mkb_capture`` and the adaptation's
+delay line hold macros.
 
 Every port but the clock has a maximum delay of 30 % and a minimum delay of
 5 % of the period. At the top, ``rst_ni`` reaches only the reset
@@ -669,7 +670,8 @@ also proved with unknown values held as in the reference.
 Results
 ~~~~~~~
 
-Every unit and part below passes, on the RTL as it stands. Cells are the
+Every unit and part below passes, as does the glue of each split unit
+but ``mkb_cpr``. Cells are the
 instances of the routed netlist, macros included and tap and fill cells left out. Area is their
 area in µm², and utilization is that area over the core. Slack is the worst
 of all paths in ps, from ports and the reset included. DRC counts the
@@ -1010,6 +1012,42 @@ jobs. Synthesis took under 10 seconds for each.
      - 0
      - pass
      - 40, 4
+   * -
+     - ``mkb_eq_delay_line``
+     - 9,842
+     - 3,436
+     - 45.9 %
+     - +733.6
+     - +48.5
+     - +981.7
+     - +29.6
+     - 0
+     - pass
+     - 146, 8
+   * -
+     - ``mkb_eq_adapt_grad``
+     - 46,660
+     - 6,576
+     - 42.7 %
+     - +63.0
+     - +55.5
+     - +671.9
+     - +31.4
+     - 0
+     - pass
+     - 631, 126
+   * -
+     - ``mkb_eq_adapt_update``
+     - 46,381
+     - 6,529
+     - 42.4 %
+     - +63.7
+     - +49.7
+     - +591.6
+     - +18.5
+     - 0
+     - pass
+     - 2848, 165
    * - ``mkb_cpr``
      - ``mkb_cpr_alpha_table``
      - 2,063
@@ -1118,26 +1156,209 @@ jobs. Synthesis took under 10 seconds for each.
      - 0
      - pass
      - 43, 6
+   * -
+     - ``mkb_cpr_tentative``
+     - 53,740
+     - 7,636
+     - 42.5 %
+     - +62.4
+     - +35.7
+     - +672.8
+     - +20.3
+     - 0
+     - pass
+     - 576, 170
+   * -
+     - ``mkb_cpr_phasor``
+     - 87,487
+     - 11,976
+     - 43.4 %
+     - +60.0
+     - +48.6
+     - +676.2
+     - +18.4
+     - 0
+     - pass
+     - 911, 556
 
 The units above 40,000 cells at the test build run by part. They are
 ``mkb_monitor`` (71,450 cells), ``mkb_foe`` (51,813) and ``mkb_ingress``
 (93,957), and ``mkb_mimo_eq``, ``mkb_eq_adapt`` and ``mkb_cpr``, which
 hold 43,871, 82,962 and 35,904 registers in the whole block. A part runs
 alone, with its ports on the delays of the constraints, so a path from a
-part's input is timed more strictly than in place, and the logic of the
-unit around its parts is not laid out.
+part's input is timed more strictly than in place. ``mkb_cpr_rotate``, which
+has neither clock nor registers, and the delay lines of the carrier recovery
+are laid out only in its glue.
 
-The following parts are not laid out:
+Parts at another size
+~~~~~~~~~~~~~~~~~~~~~
 
-- ``mkb_eq_adapt_grad`` (421,407 cells) and ``mkb_eq_adapt_update``
-  (220,123 cells). Neither has a smaller build, and their logic lies in
-  the modules themselves.
-- ``mkb_cpr_tentative`` (48,481 cells) and ``mkb_cpr_phasor`` (77,212
-  cells). Of their parts ``mkb_cpr_fourth``, ``mkb_cpr_unwrap``,
-  ``mkb_cpr_normalize`` and ``mkb_cpr_hold`` run above. The CORDIC and the
-  phasor tables take their widths from these parents and do not run alone.
-- ``mkb_eq_delay_line``, whose depth the adaptation sets to 128 against a
-  default of 64.
-- ``mkb_cpr_rotate``, which has neither clock nor registers.
+The delay line runs at the depth of 128 words that the adaptation gives it,
+against its default of 64, so it holds two banks of five
+``fakeregfile_64x64`` macros. The flow's macro placer places them with the
+halo of the configuration.
 
-The whole ``make pnr`` took 31 to 34 minutes for the 35 units and parts.
+The gradient and the update have no build small enough for one layout, so
+each runs at a reduced size, set by defines for its layout alone
+(``PNR_DEFINES_UNIT`` in the Makefile). The product is unchanged. Three taps
+are the smallest odd filter with taps on both sides of the centre. The
+update keeps four gradient lanes, so its gradient input keeps the width of
+the test build (33 bits) and its step-size products keep theirs. The
+gradient sums two lanes, through one level of its adder tree against two.
+Lint of the whole block by Verilator reports nothing at either size. The
+figures of the test build are given in parentheses below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Taps
+     - Gradient lanes
+     - Cells at the test build
+     - Cells synthesized at the reduced size
+   * - ``mkb_eq_adapt_grad``
+     - 3 (15)
+     - 2 (4)
+     - 421,407
+     - 42,418
+   * - ``mkb_eq_adapt_update``
+     - 3 (15)
+     - 4 (4)
+     - 220,123
+     - 42,977
+
+The tentative pass and the phasor of the carrier recovery run whole at the
+test build, although they are above 40,000 cells. The carrier recovery has
+no build below four lanes, because it works on sub-blocks of four lanes,
+and most of their logic lies outside the parts that run alone.
+
+Glue of the split units
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The logic of each split unit around its parts runs as a layout of its own,
+under the name of the unit. The unit is synthesized with its parts as black
+boxes (``PNR_BOXES_UNIT`` in the Makefile), and ``syn/pnr_glue.py`` cuts the
+boxes out of the netlist. Each bit that the glue drives into a part or reads
+from a part becomes a port of the glue, so every register and gate of the
+unit outside its parts is placed and routed. A bit that passes from one part
+to another, from a part to an output of the unit or from an input of the
+unit to a part touches no gate, and it is connected outside the layout. The
+new ports take the delays of the constraints, as the ports of a part do.
+
+For the equivalence check, a wrapper puts the boxes back around the routed
+glue, and the result is compared with the RTL of the unit with the same
+parts as black boxes, compared at their pins. Before the layout, this check
+failed as it should on a glue netlist of ``mkb_foe`` with one gate changed
+and on a wrapper with two pins of a part swapped.
+
+This form was chosen because it needs neither a timing model of each part
+nor a smaller build. The carrier recovery has no smaller build, and the
+adaptation at three taps and one gradient lane would still hold more than
+100,000 cells by the sum of its parts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Ports
+     - Cells
+     - Area
+     - Utilization
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - DRC
+     - Equivalence
+     - Time, s
+   * - ``mkb_monitor``
+     - 795
+     - 3,077
+     - 409
+     - 49.6 %
+     - +201.1
+     - +19.8
+     - +457.5
+     - +39.5
+     - 0
+     - pass
+     - 125, 17
+   * - ``mkb_foe``
+     - 1,167
+     - 6,132
+     - 946
+     - 49.4 %
+     - +649.2
+     - +29.8
+     - +672.4
+     - +16.8
+     - 0
+     - pass
+     - 118, 5
+   * - ``mkb_ingress``
+     - 823
+     - 3,315
+     - 507
+     - 51.2 %
+     - +280.8
+     - +21.6
+     - +660.0
+     - +25.2
+     - 0
+     - pass
+     - 112, 3
+   * - ``mkb_mimo_eq``
+     - 3,778
+     - 19,853
+     - 2,855
+     - 53.6 %
+     - +857.2
+     - +36.5
+     - +1042.0
+     - +26.6
+     - 0
+     - pass
+     - 215, 22
+   * - ``mkb_eq_adapt``
+     - 3,271
+     - 11,269
+     - 1,603
+     - 52.6 %
+     - +436.8
+     - +15.9
+     - +655.0
+     - +22.9
+     - 0
+     - pass
+     - 138, 9
+   * - ``mkb_cpr``
+     - 2,438
+     - 18,945
+     - 4,714
+     - 44.7 %
+     - +528.2
+     - +44.5
+     - +622.3
+     - +12.4
+     - 0
+     - fails (exit 2)
+     - 145, 30
+
+Ports counts the bits of every port of the glue, those of the unit
+included.
+
+The glue of ``mkb_cpr`` is placed and routed and meets every timing check,
+but its equivalence check ends without an answer (exit 2, a difference at
+an input of ``mkb_cpr_tentative`` under a guessed pairing of registers), so
+it fails. The same check proves the netlist of synthesis with the same boxes
+equal to the RTL when the stages of synthesis are given as hints, and with
+the glue in its wrapper the hints did not help. The glue of ``mkb_eq_adapt``
+(3,271 ports) and of ``mkb_mimo_eq`` (3,778 ports) stopped at pin placement
+on every second track, and they are given every track
+(``PLACE_PINS_ARGS`` in the configuration).
+
+The whole ``make pnr`` took 31 to 34 minutes for the 35 units and parts
+first laid out. The delay line, gradient, update, tentative pass, phasor and
+glue were each run alone (``make pnr-UNIT``) on 3 cores of a machine shared
+with other jobs at a load of about 30, and the whole ``make pnr`` has not
+been run with them. Their times are in the tables above.

@@ -95,7 +95,7 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | Coverage of the RTL lines, branches and cover points by the test suite, one exclusion with its reason in `dv/coverage.exclude` | lines 97.8 %, branches 94.4 %, cover points 12 of 12, against 90 % | `make coverage` |
 | Planted faults (deliberate test bugs, `dv/mutants/mutants.csv`) | 30 of 30: 26 killed, m05 and m12 proved equivalent, m11 and m13 waived with their reasons | `make mutants` |
 | Synthesis, timing and area per unit and for the whole block | see `doc/implementation.rst` | `make synth` |
-| Layout of each unit at the test build to the routed design, timed at the slow and fast corners, and the routed netlist proved equal to the RTL | 35 of 35 units and parts routed with no DRC violation, worst setup slack +47.9 ps (WC) and hold slack +15.3 ps (BC), every routed netlist equivalent; per unit in `doc/implementation.rst` | `make pnr` |
+| Layout of each unit at the test build to the routed design, timed at the slow and fast corners, and the routed netlist proved equal to the RTL | 35 of 35 units and parts, and the delay line (depth 128, 10 macros), the tentative pass and phasor whole, and the gradient and update at a reduced size of 3 taps, routed with no DRC violation, worst setup slack +47.9 ps (WC) and hold slack +15.3 ps (BC), every routed netlist equivalent; glue of 5 of the 6 split units passes and that of the carrier recovery is routed and timed but its equivalence check ends without an answer; per unit in `doc/implementation.rst` | `make pnr` |
 
 ## Known issues
 
@@ -106,7 +106,7 @@ Tests that fail today stay in `make test` and are listed here; the test runner r
 - ``test-float-monitor``: the same quarter-turn slips in the float model's carrier recovery at 15 dB in 16-QAM (about 20 in 2^17 symbols) put σp² outside tolerance at 2 of 28 checks (1.27e-3 against 1e-3 ± 2.1e-4, and 4.6e-4 against 1e-4 ± 2.4e-5).
 - Target (b) passes, but its float chain model follows the chapters only in its rules and constants (ring limits, step size, half-band seed, ingress power target, preamble and pilot quadrant rules). It takes its sampling instants from the block's own timing loop and its DC, I/Q and power corrections from the whole record, adapts its equalizer in two passes over the record without the update delay, and leaves out the delay of the frequency-offset estimator. It reaches BER 1e-3 at 17.75 dB, 1.2 dB from the erfc curve (16.54 dB).
 - Timing at 575 MHz by the synthesis layout estimate (`doc/implementation.rst`): every unit meets the clock alone, the adaptation by 17 ps and the frequency-offset unit by 1 ps at the large build and the carrier recovery by 5 ps at the small build, except two. The monitor misses by 231 ps at the large build only on a path from its input port that in place starts at a register. The frequency-offset unit misses by 18 ps at the small build on a derotation product behind the NCO phasor table, outside the estimator. The whole block misses by 49 ps at the test build and by 42 ps at the small build, on the step-size products of the adaptation update at the test build and on the ingress gain products, the monitor error sum and a carrier-recovery CORDIC stage at the small build, in runs that predate the chained pairs of the frequency-offset estimator. The large carrier recovery and the large equalizer were synthesized by part, not whole.
-- `make pnr` lays out the units of up to 40,000 cells at the test build whole and the larger ones by part, and every one of them passes. The adaptation's gradient and update (421,407 and 220,123 cells), the carrier recovery's tentative pass and phasor (48,481 and 77,212 cells), the adaptation's delay line and the logic around the parts of each split unit are not laid out (`doc/implementation.rst`). Gate-level simulation and the start from X of the netlist have not been run.
+- `make pnr` lays out the units of up to 40,000 cells at the test build whole and the larger ones by part. The adaptation's gradient and update run at a reduced size set for the layout alone (3 taps against 15, with 2 and 4 gradient lanes against 4), and the carrier recovery's tentative pass and phasor run whole (48,481 and 77,212 cells). The glue of each split unit runs with its parts cut out as black boxes, so paths across a part's ports are timed against the port delays of the constraints and not in place. The glue of the carrier recovery (18,945 cells) is routed with no DRC violation and meets timing, but its equivalence check ends without an answer (exit 2), which counts as a failure; the netlist of synthesis with the same parts as boxes is proved equal. The added runs were each made alone (`make pnr-UNIT`), and the whole `make pnr` has not been run with them. Gate-level simulation and the start from X of the netlist have not been run.
 - `make test-top-builds`: on the small build the top-level QPSK test (BER 4.8e-4) and slip test (24 of 24) pass with every tap bit exact, the equalizer and frequency-offset taps included. On the large build both pass on seed 1 (QPSK BER 5.5e-4 with one row swap, 24 of 24 slips). A row swap needs 117 clocks to reach the frame unit's search at the large build, longer than its 65-clock superframe, and acquisition control holds the search for that time (acquisition chapter, swap and relock). Still failing on the large build, with every tap bit exact, in runs that predate the lock-window change of the timing loop: `test-top-qam16` on seed 1 at BER 3.4e-3 against 1.05e-3 (monitor SNR 15.4 dB on X and 14.4 dB on Y), QPSK on seeds 3 and 4 and 16-QAM on seeds 2 to 4 at their cycle limits (QPSK passes on seeds 1 and 2 at BER 5.2e-4 and 8.4e-4). In those runs TIMING took up to 1,554 clocks against its budget of 1,206, and 16-QAM lost lock once after locking on seeds 2 and 4 (on seed 2 by the pilot error rate, with the frame unit still locked). The large build takes 16 gradient symbols per block against 64 at the small build with the same default step, so its taps have had a quarter of the adaptation when FRAME starts, which may explain the weaker Y output; this is not proven. The large model takes 25 to 40 minutes to compile.
 - The timing error detector and its loop are modelled only in Python, in the ingress testbench, so the top-level tests do not compare them with a model.
 - The ingress testbench's loop-noise jitter on the test build (0.0163 symbol) is within 0.0001 of its derived limit and nearly twice the expected 0.0092, with the testbench's own I/Q step shift of 4. At 16 lanes (`run_ingress.py --lanes 16`, outside CI) it is 0.0305 against 0.0085 and fails; an I/Q step shift of 9 brings it to 0.0060. Built with coverage counting, the testbench drew a different noise sequence and its loop checks moved (0.0514 against the limit of 0.05 it had then), so it stays out of the coverage pass.
