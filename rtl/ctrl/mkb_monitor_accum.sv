@@ -26,6 +26,7 @@ module mkb_monitor_accum
   localparam int unsigned ERROR_TREE_W = ERROR_POWER_W + LEVELS;
   localparam int unsigned REFERENCE_TREE_W = REFERENCE_POWER_W + LEVELS;
   localparam int unsigned LOW_W = 32;
+  localparam int unsigned HALF_W = LOW_W / 2;
   localparam int unsigned HIGH_W = ACC_W - LOW_W;
   localparam int unsigned LATENCY = 3 + LEVELS;
   localparam int unsigned SPLIT_W = ERROR_POWER_W / 2;
@@ -164,12 +165,18 @@ module mkb_monitor_accum
     end
   end
 
-  // The sums carry out of the low 32 bits into a register, which the high part
-  // takes one cycle later, so the window total is read the cycle after its last beat.
-  logic [LOW_W-1:0] error_low_q;
+  // The sums are kept in a low and a middle part of 16 bits and a high part.
+  // Each part takes the carry of the part below one cycle later, so no
+  // running adder is wider than 17 bits. The carries still in flight are
+  // added when the totals are read, the cycle after the last beat.
+  logic [HALF_W-1:0] error_low_q;
+  logic error_low_carry_q;
+  logic [HALF_W-1:0] error_middle_q;
   logic error_carry_q;
   logic [HIGH_W-1:0] error_high_q;
-  logic [LOW_W-1:0] reference_low_q;
+  logic [HALF_W-1:0] reference_low_q;
+  logic reference_low_carry_q;
+  logic [HALF_W-1:0] reference_middle_q;
   logic reference_carry_q;
   logic [HIGH_W-1:0] reference_high_q;
   logic beat_valid;
@@ -179,6 +186,8 @@ module mkb_monitor_accum
   // beat sums are never negative
   logic [LOW_W-1:0] error_term;
   logic [LOW_W-1:0] reference_term;
+  logic [HALF_W-1:0] error_upper;
+  logic [HALF_W-1:0] reference_upper;
 
   if (ERROR_TREE_W + 1 < LOW_W) begin : g_error_extend
     assign error_term = {{(LOW_W - ERROR_TREE_W - 1) {1'b0}}, error_beat_q};
@@ -194,40 +203,59 @@ module mkb_monitor_accum
 
   assign beat_valid = valid_q[LATENCY-1];
   assign beat_first = first_q[LATENCY-1];
-  assign beat_last  = last_q[LATENCY-1];
+  assign beat_last = last_q[LATENCY-1];
+  assign error_upper = beat_valid ? error_term[LOW_W-1:HALF_W] : '0;
+  assign reference_upper = beat_valid ? reference_term[LOW_W-1:HALF_W] : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      error_low_q       <= '0;
-      error_carry_q     <= 1'b0;
-      error_high_q      <= '0;
-      reference_low_q   <= '0;
-      reference_carry_q <= 1'b0;
-      reference_high_q  <= '0;
+      error_low_q           <= '0;
+      error_low_carry_q     <= 1'b0;
+      error_middle_q        <= '0;
+      error_carry_q         <= 1'b0;
+      error_high_q          <= '0;
+      reference_low_q       <= '0;
+      reference_low_carry_q <= 1'b0;
+      reference_middle_q    <= '0;
+      reference_carry_q     <= 1'b0;
+      reference_high_q      <= '0;
     end else if (srst_i) begin
-      error_low_q       <= '0;
-      error_carry_q     <= 1'b0;
-      error_high_q      <= '0;
-      reference_low_q   <= '0;
-      reference_carry_q <= 1'b0;
-      reference_high_q  <= '0;
+      error_low_q           <= '0;
+      error_low_carry_q     <= 1'b0;
+      error_middle_q        <= '0;
+      error_carry_q         <= 1'b0;
+      error_high_q          <= '0;
+      reference_low_q       <= '0;
+      reference_low_carry_q <= 1'b0;
+      reference_middle_q    <= '0;
+      reference_carry_q     <= 1'b0;
+      reference_high_q      <= '0;
     end else if (beat_valid && beat_first) begin
-      error_low_q       <= error_term;
-      error_carry_q     <= 1'b0;
-      error_high_q      <= '0;
-      reference_low_q   <= reference_term;
-      reference_carry_q <= 1'b0;
-      reference_high_q  <= '0;
+      error_low_q           <= error_term[HALF_W-1:0];
+      error_low_carry_q     <= 1'b0;
+      error_middle_q        <= error_upper;
+      error_carry_q         <= 1'b0;
+      error_high_q          <= '0;
+      reference_low_q       <= reference_term[HALF_W-1:0];
+      reference_low_carry_q <= 1'b0;
+      reference_middle_q    <= reference_upper;
+      reference_carry_q     <= 1'b0;
+      reference_high_q      <= '0;
     end else begin
       if (beat_valid) begin
-        {error_carry_q, error_low_q} <= (LOW_W + 1)'(error_low_q) + (LOW_W + 1)'(error_term);
-        {reference_carry_q, reference_low_q} <= (LOW_W + 1)'(reference_low_q) +
-            (LOW_W + 1)'(reference_term);
+        {error_low_carry_q, error_low_q} <= (HALF_W + 1)'(error_low_q) +
+            (HALF_W + 1)'(error_term[HALF_W-1:0]);
+        {reference_low_carry_q, reference_low_q} <= (HALF_W + 1)'(reference_low_q) +
+            (HALF_W + 1)'(reference_term[HALF_W-1:0]);
       end else begin
-        error_carry_q     <= 1'b0;
-        reference_carry_q <= 1'b0;
+        error_low_carry_q     <= 1'b0;
+        reference_low_carry_q <= 1'b0;
       end
-      error_high_q     <= error_high_q + HIGH_W'(error_carry_q);
+      {error_carry_q, error_middle_q} <= (HALF_W + 1)'(error_middle_q) +
+          (HALF_W + 1)'(error_upper) + (HALF_W + 1)'(error_low_carry_q);
+      {reference_carry_q, reference_middle_q} <= (HALF_W + 1)'(reference_middle_q) +
+          (HALF_W + 1)'(reference_upper) + (HALF_W + 1)'(reference_low_carry_q);
+      error_high_q <= error_high_q + HIGH_W'(error_carry_q);
       reference_high_q <= reference_high_q + HIGH_W'(reference_carry_q);
     end
   end
@@ -244,8 +272,16 @@ module mkb_monitor_accum
   end
 
   assign done_o = done_q;
-  assign error_sum_o = {error_high_q + HIGH_W'(error_carry_q), error_low_q};
-  assign reference_sum_o = {reference_high_q + HIGH_W'(reference_carry_q), reference_low_q};
+  assign error_sum_o = {
+    {error_high_q, error_middle_q} +
+        {(HIGH_W - 1)'(0), error_carry_q, (HALF_W - 1)'(0), error_low_carry_q},
+    error_low_q
+  };
+  assign reference_sum_o = {
+    {reference_high_q, reference_middle_q} +
+        {(HIGH_W - 1)'(0), reference_carry_q, (HALF_W - 1)'(0), reference_low_carry_q},
+    reference_low_q
+  };
 
   `MKB_ASSERT_INIT(a_widths, ERROR_TREE_W < LOW_W && REFERENCE_TREE_W < LOW_W && HIGH_W >= 1)
   `MKB_ASSERT(a_last_valid, beat_last |-> beat_valid, clk_i, rst_ni)
