@@ -48,12 +48,20 @@ Ports
        row of the α table.
    * - ``cpr_meta_i``, ``cpr_z_i``, ``cpr_decision_i``
      - in
-     - Carrier recovery output. Only ``valid`` and ``restart`` of the
-       metadata are used.
+     - Carrier recovery output. Of the metadata ``valid``, ``restart`` and
+       the ``pilot`` and ``preamble`` marks of lanes 0 and 1 are used.
    * - ``cpr_phasor_i``
      - in
      - The unit phasor V̂ of every symbol. Lanes 0 and 1 are used.
-   * - ``slip_meta_i``, ``slip_z_i``, ``slip_decision_i``, ``slip_status_i``
+   * - ``slip_status_i``
+     - in
+     - ``slip_event`` of each polarization, the slips that the slip unit
+       confirms.
+   * - ``slip_meta_i``
+     - in
+     - Only ``valid`` and ``tag``, by an assertion on the delay of the slip
+       reports.
+   * - ``slip_z_i``, ``slip_decision_i``
      - in
      - Not used.
    * - ``status_o``
@@ -76,6 +84,14 @@ window closes with its 2\ :sup:`K` / ``LANES``-th valid beat. A restart beat
 discards the partial window before it. A change of K takes effect on the next
 beat. The open window then closes with its next valid beat if that beat
 reaches or passes the new length.
+
+A window is *measured* when the results of the previous measured window have
+been published by the time its last beat arrives. Only measured windows give
+results, and every update publishes the results of exactly one window, those
+of the sums and of the phase statistics alike. A window that closes earlier is
+dropped by the whole monitor. Windows of at least 512 beats are all
+measured, and shorter windows as often as the sequences allow (see
+`Sequence and timing`_).
 
 Sums
 ----
@@ -153,9 +169,14 @@ of its polarization. With *z* the symbol, V̂ its phasor and *m* the decided
 point, the carrier phase of a symbol is ψ = arg(*z*·V̂·*m*\ :sup:`*`),
 which equals the phase of the carrier recovery input against the decision.
 The residual phase is φ = arg(*z*·*m*\ :sup:`*`). Angles come from a CORDIC
-in units of 2\ :sup:`−16` turn. The unit keeps ψ of lane 0 for the last
-256/``LANES`` beats, so it has the value of 256 symbols earlier. The four
-samples of a beat are:
+in units of 2\ :sup:`−16` turn. The CORDIC of ψ takes both components of
+*z*·V̂·*m*\ :sup:`*` shifted right by two bits (arithmetic), which moves ψ
+by less than five steps for a symbol near its decided point. The unit keeps
+ψ of lane 0 for the last 256/``LANES`` beats, so it has the value of 256
+symbols earlier.
+
+The *sample lane* is lane 0, or lane 1 when ``pilot[0]`` or ``preamble[0]``
+is set. The four samples of a beat are:
 
 .. list-table::
    :header-rows: 1
@@ -164,12 +185,14 @@ samples of a beat are:
    * - Sample
      - Definition
    * - φ
-     - φ of lane 0.
+     - φ of the sample lane. It is left out when ``pilot`` or ``preamble``
+       is set in both lanes.
    * - *a*
-     - The radial error of lane 0 scaled by its point class,
+     - The radial error of the sample lane scaled by its point class,
        ⌊*u*·*G* / 2\ :sup:`13`⌋ with
        *u* = ⌊(Re(*z*·*m*\ :sup:`*`) − \|\ *m*\ \|²) / 64⌋, in the units of
-       *z* and of the decided points. *G* is given below.
+       *z* and of the decided points. *G* is given below. It is never left
+       out.
    * - δ\ :sub:`1`
      - ψ of lane 1 minus ψ of lane 0, wrapped to half a turn, a lag of one
        symbol.
@@ -201,17 +224,18 @@ power of the constellation (65,522 in QPSK and 65,610 in 16-QAM):
      - 9/5
      - 6,106
 
-For each sample the unit sums the sample and its square over the window. A
-window gives phase results only if the history was full for each of its beats.
-It is not full for the first 256/``LANES`` valid beats after a reset, a
-software reset or a restart beat, so the window holding them is skipped and
-the previous phase results are kept.
+δ\ :sub:`1` and δ\ :sub:`257` are left out together. They are left out while
+the history is not full, for the first 256/``LANES`` valid beats after a
+reset, a software reset or a restart beat, and around every slip that the
+slip unit reports (see `Slips`_).
 
-With *n* = 2\ :sup:`K` / ``LANES`` beats, the mean of a sample is
-*μ* = (*S* · 4) >> log2(*n*) (arithmetic shift, two fraction bits) and its
-variance is *v* = min((*Q* · 16) >> log2(*n*), 2\ :sup:`32` − 1) − *μ*\ ²,
-limited to 0, where *S* and *Q* are the sum and the sum of squares. The
-squares run on a serial multiplier with one bit per clock. The results are:
+For each sample the unit sums the sample and its square over the window and
+counts the samples it keeps. With *S*, *Q* and *N* the sum, the sum of
+squares and the count, the mean is *μ* = ±⌊4\|\ *S*\ \| / *N*⌋ with the sign
+of *S* (two fraction bits) and the variance is
+*v* = min(⌊16\ *Q* / *N*⌋, 2\ :sup:`32` − 1) − *μ*\ ², limited to 0. Both
+quotients come from a serial divider with one bit per clock, and the squares
+from a serial multiplier with one bit per clock. The results are:
 
 .. list-table::
    :header-rows: 1
@@ -238,6 +262,12 @@ squares run on a serial multiplier with one bit per clock. The results are:
        16 bits. ``residual_offset`` is the mean of the X and Y drifts, rounded
        toward −∞.
 
+A result whose count is 0 keeps its previous value: ``phase_var`` when no φ
+was kept, and ``sigma_p``, ``drift``, ``length`` and ``alpha`` when no
+increment was kept. This happens only in a window that ends within 256
+symbols of a reset, a restart or a slip report, or that holds nothing but
+pilot and preamble symbols in lanes 0 and 1.
+
 A Wiener phase with increments of variance σ\ :sub:`p`\ ² and a drift ω per
 symbol gives δ\ :sub:`257` a variance of 257σ\ :sub:`p`\ ² and δ\ :sub:`1`
 one of σ\ :sub:`p`\ ², plus the same white term from the additive noise and
@@ -251,29 +281,80 @@ to *P̄*, Re(*w*·*m*\ :sup:`*`) has variance
 σ\ :sub:`n`\ ²·(*P̄* / 2\ :sup:`16`)², within 0.3 % of σ\ :sub:`n`\ ². The
 drift unit matches the frequency word of the NCO (2\ :sup:`20` steps a turn).
 
-The scaling matters because every sample comes from one lane. The superframe
-of 4,160 symbols is a multiple of the lane count at every build, and the pilot
-period of 32 symbols is a multiple of it at the test and small builds and of
-half of it at the large build. Every pilot, a corner point, therefore falls
-into one lane, or into two at the large build. When lane 0 is such a lane,
-pilot and preamble symbols make up about 14 %, 51 % and all of its symbols at
-4, 16 and 64 lanes, and an unscaled radial error would read 11 %, 41 % and
-80 % high.
-
-φ is not scaled, so ``phase_var`` is the phase variance of the symbols of
-lane 0. The additive noise gives it ε per symbol (below) on average over the
-constellation, but (1 − *f*)·ε + *f*·(5/18)·σ\ :sub:`n`\ ² in 16-QAM when
-pilot and preamble symbols make up a share *f* of lane 0, which is 10 %, 36 %
-and 71 % less at 4, 16 and 64 lanes. σ\ :sub:`p`\ ² and the drift do not
-depend on where the pilots fall. Pilots are 32 symbols apart, so lane 0 holds
-one 256 symbols earlier exactly when it holds one now, and the white terms of
-δ\ :sub:`1` and δ\ :sub:`257` still cancel.
+The superframe of 4,160 symbols is a multiple of the lane count at every
+build, and the pilot period of 32 symbols is a multiple of it at the test and
+small builds and of half of it at the large build. Every pilot, a corner point
+in 16-QAM, therefore falls into one lane, or into two lanes 32 apart at the
+large build, so lanes 0 and 1 never both hold a pilot. φ is taken from data
+symbols only, and ``phase_var`` is the phase variance of the data symbols,
+whatever lane the pilots fall into. Only beats in which both lanes hold
+preamble symbols give no φ, 64 symbols in 4,160 or fewer. The radial error
+needs no such care, because *G* makes its variance the same for every point.
+σ\ :sub:`p`\ ² and the drift do not depend on where the pilots fall. Pilots
+are 32 symbols apart, so lane 0 holds one 256 symbols earlier exactly when it
+holds one now, and the white terms of δ\ :sub:`1` and δ\ :sub:`257` still
+cancel.
 
 The drift is measured only while 257 symbols of drift plus four standard
 deviations of δ\ :sub:`257` stay within the clamp, that is while
 257·2π\|ω\| + 4·(257σ\ :sub:`p`\ ² + 2ε)\ :sup:`1/2` < 3π/4, where ε is
-the phase variance that the additive noise gives one symbol (below). Slips and
-quadrant changes during a window disturb its phase results.
+the phase variance that the additive noise gives one symbol (below).
+Quadrant changes of the frame unit do not move ψ, because they turn the
+carrier recovery input and its decisions together.
+
+Slips
+-----
+
+A quarter-turn slip of the carrier recovery turns its decisions, and ψ steps
+by a quarter turn from the slip on. The correction that follows turns the
+carrier recovery input and the decisions together and leaves the step in ψ,
+so every δ\ :sub:`257` whose two symbols lie on either side of the step is
+off by a quarter turn. A slip that the pilots confirm starts at most 63
+symbols before the confirming pilot (slip chapter), so the monitor leaves out
+the increments of the beats around each report, as follows.
+
+``slip_status_i.slip_event`` of a polarization refers to the beat that left
+the carrier recovery ``SLIP_DELAY`` = ``WINDOW_BEATS`` + 10 cycles earlier,
+the latencies of the frame unit and of the slip unit. The samples of a beat
+reach the sample register 23 cycles after the beat is at the input, and then
+pass a look-back delay of ``LINE`` cycles, the sample register included,
+before they are summed. The report is brought to the cycle in which its beat
+is in stage ``OFFSET`` of the delay. In that cycle the increments of every
+beat in the delay are left out, and so are those of the next 256/``LANES``
+valid beats to enter it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - ``SLIP_DELAY``
+     - ``OFFSET``
+     - ``LINE``
+     - Beats left out
+   * - test
+     - 27
+     - 4
+     - 36
+     - *e* − 31 to *e* + 68
+   * - small
+     - 15
+     - 0
+     - 8
+     - *e* − 7 to *e* + 16
+   * - large
+     - 12
+     - 0
+     - 2
+     - *e* − 1 to *e* + 4
+
+``LINE`` is ``OFFSET`` + 128/``LANES``. The last column holds, for a valid
+beat in every cycle, the beats left out around a report on beat *e*. They
+span at least the 128 symbols up to the reported beat and the 256 symbols
+after it. Gaps of invalid beats shorten the part before the report. Slips
+that the preamble result corrects, and slips while slip correction is
+disabled, are not reported and still disturb σ\ :sub:`p`\ ² and the drift.
+φ and the radial error are not affected by slips, because they turn *z* and
+*m* together.
 
 Implied memory length and forgetting factor
 -------------------------------------------
@@ -343,13 +424,14 @@ component. In 16-QAM it is 2.5 % below σ\ :sub:`n`\ ² at 15 dB and 0.002 %
 below at 20 dB, and in QPSK less than 0.02 % below at 12 dB and above. The
 unit testbench takes this mean as the expected σ\ :sub:`n`\ ².
 
-A quarter-turn slip of the carrier recovery reference turns the decisions, and
-with them ψ, by a quarter turn, so every δ\ :sub:`257` that spans the slip is
-off by a quarter turn. σ\ :sub:`p`\ ² and the drift are therefore only valid
-for windows without slips. The float model of the carrier recovery slips
-about 20 times in 2\ :sup:`17` symbols of 16-QAM at 15 dB, and its
-σ\ :sub:`p`\ ² estimate there is 1.3 and 4.6 times the channel value at
-σ\ :sub:`p`\ ² of 10\ :sup:`−3` and 10\ :sup:`−4`.
+The increments left out around slips (see `Slips`_) leave these
+deviations nearly unchanged, because they are a few percent of a window even
+at one slip in 8,000 symbols. The float model of the carrier recovery slips
+about 20 times in 2\ :sup:`17` symbols of 16-QAM at 15 dB. With every 32nd
+symbol taken as a pilot and the same rule, its σ\ :sub:`p`\ ² estimate there
+is 9.8·10\ :sup:`−4` at a channel value of 10\ :sup:`−3` and
+1.16·10\ :sup:`−4` at 10\ :sup:`−4` (``make test-float-monitor``), where
+without the rule it read 1.27·10\ :sup:`−3` and 4.6·10\ :sup:`−4`.
 
 Threshold events
 ----------------
@@ -362,43 +444,49 @@ a one-clock pulse.
 Sequence and timing
 -------------------
 
-The error of a beat is registered one cycle after the beat enters, and the
-sum of its two squares a cycle later. The lane sums of the error powers take
-log2(``LANES``) adder levels, one a cycle, in two trees (the low 12 bits and
-the upper 13 bits of each power), and one more cycle for the add that joins
-them, which keeps every adder narrow at 64 lanes. The reference powers are
-summed in one tree over the same number of cycles. Each accumulator adds
-into its low 32 bits and carries into the upper bits one cycle later, so the
-window sums are ready 4 + log2(``LANES``) cycles after the last beat of the
-window entered.
+``modulation_i`` passes one register, so a change takes effect one clock
+later. The error of a beat is registered one cycle after the beat enters, and
+the sum of its two squares a cycle later. The lane sums of the error powers
+take log2(``LANES``) adder levels, one a cycle, in two trees (the low 12 bits
+and the upper 13 bits of each power), and one more cycle for the add that
+joins them, which keeps every adder narrow at 64 lanes. The reference powers
+are summed in one tree over the same number of cycles. Each accumulator is
+kept in a low and a middle part of 16 bits and a high part of 8 bits, and
+each part takes the carry of the part below one cycle later. The carries
+still in flight are added when the sums are read, so the window sums are
+ready 4 + log2(``LANES``) cycles after the last beat of the window entered.
 
 The serial unit then works through X and then Y, in the order ``noise_var``
 division, square root, ``snr`` division. A division takes *s* + *W* + 4
 cycles, or *s* + 4 when it saturates in step 2, and the square root 18
-cycles. When the last step is done the sequence waits until neither phase unit is
-busy, then the results of both polarizations are written together, and
-``update`` is set for one cycle with the new values. A window that closes while
-the sequence runs is dropped, and its successor is measured as usual. With K
-at its minimum the sequence is longer than a window, so only some windows are
-reported.
+cycles. When the last step is done the sequence waits until both phase units
+have finished the same window, then the results of both polarizations are
+written together, and ``update`` is set for one cycle with the new values.
 
-A phase unit sees a beat 22 cycles after it enters, four for the products,
-17 for the CORDIC and one for the differences, and its sums are complete two
-cycles after the window's last beat. Each sum of squares is kept in parts of
-16, 16 and 12 bits, and each part takes the carry of the part below one
-cycle later. The carries still in flight are added when the sum is read. It then works through the four mean
-squares (26 cycles each), the σ\ :sub:`p`\ ² and ``phase_var`` scalings (26
-cycles each), the ratio division and the L search (up to 32 cycles). A window
-that closes while its unit is busy is skipped by that unit. The whole phase sequence
-takes under 300 cycles, so the published phase results are those of the same
-window whenever a window holds at least 512 beats. That takes K of at least
-11, 13 and 15 on the test, small and large builds.
+A phase unit registers its inputs, and a beat reaches its sample register 23
+cycles after it enters: one for the input register, four for the products,
+17 for the CORDIC and one for the sample register. The samples then pass the
+rest of the look-back delay (see `Slips`_), and the sums of a window are
+complete two cycles after its last beat leaves the delay. Each sum of squares
+is kept in parts of 16, 16 and 12 bits, and each part takes the carry of the
+part below one cycle later. The carries still in flight are added when the sum
+is read. The unit then works through the four samples, each with a mean
+division of 17 quotient bits (19 cycles), a mean-square division of 34
+quotient bits (36 cycles) and the square of the mean (19 cycles), then the
+σ\ :sub:`p`\ ² and ``phase_var`` scalings (19 cycles each), the ratio
+division and the L search (up to 32 cycles). The whole phase sequence takes
+at most about 410 cycles, and the results are out at most 470 cycles after
+the last beat of the window entered. Every window is therefore measured when
+it holds at least 512 beats, which takes K of at least 11, 13 and 15 on the
+test, small and large builds. With K at its minimum, only some windows are
+measured.
 
 Software reset
 --------------
 
 ``srst_i`` clears the open window, the beats already in the pipeline, the
-phase history and any sequence in progress without writing its results. The published results,
+phase history, the look-back delay, a pending slip exclusion and any
+sequence in progress without writing its results. The published results,
 including the LLR scales, keep their last values, so the demapper keeps
 working with the last measurement. The first valid beat after the reset opens
 a new window.

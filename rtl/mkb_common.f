@@ -65,6 +65,7 @@ rtl/ctrl/mkb_serial_divide.sv
 rtl/ctrl/mkb_monitor_accum.sv
 rtl/ctrl/mkb_monitor_table_pkg.sv
 rtl/ctrl/mkb_monitor_multiply.sv
+rtl/ctrl/mkb_monitor_divide.sv
 rtl/ctrl/mkb_monitor_moment.sv
 rtl/ctrl/mkb_monitor_angles.sv
 rtl/ctrl/mkb_monitor_phase.sv

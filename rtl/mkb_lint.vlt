@@ -12,3 +12,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/mkb_top.sv" -match "*cpr_tentative*"
 lint_off -rule UNOPTFLAT -file "*rtl/back/mkb_gearbox*"
 lint_off -rule UNOPTFLAT -file "*rtl/cpr/mkb_cpr_hold.sv"
 lint_off -rule UNOPTFLAT -file "*rtl/front/mkb_ingress_deskew.sv"
+
+// the monitor checks the slip unit's delay on the beat tags, a $past of 10 to 27 cycles
+lint_off -rule TICKCOUNT -file "*rtl/ctrl/mkb_monitor.sv"

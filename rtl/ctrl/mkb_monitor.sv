@@ -31,6 +31,22 @@ module mkb_monitor
   localparam logic [RESULT_W-1:0] LLR_SCALE_RESET = 16'h0A00;
   localparam logic [RESULT_W-1:0] LLR_SCALE_MIN = 16'h0001;
 
+  // cycles from a beat at the carrier recovery output to its status at the
+  // slip unit output, through the frame unit and the slip unit
+  localparam int unsigned SLIP_DELAY = (LANES + 62) / LANES + 1 + 7 + 3;
+
+  // The modulation fans out to every lane, so it passes one register and
+  // takes effect one clock after it changes.
+  modulation_e modulation_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      modulation_q <= MOD_QPSK;
+    end else begin
+      modulation_q <= modulation_i;
+    end
+  end
+
   // window of 2^K symbols, K not below log2(LANES)
   logic [WINDOW_LOG2_W-1:0] window_log2;
   logic [BEATS_W-1:0] window_beats;
@@ -64,6 +80,28 @@ module mkb_monitor
     end
   end
 
+  // A window is measured only if the results of the previous measured window
+  // are out when its last beat arrives, so that every update holds the
+  // results of one window. Its last flag then travels with the beat to the
+  // sums and to the phase units.
+  logic pending_q;
+  logic update_d;
+  logic measured_last;
+
+  assign measured_last = cpr_meta_i.valid && window_last && !pending_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= 1'b0;
+    end else if (srst_i) begin
+      pending_q <= 1'b0;
+    end else if (measured_last) begin
+      pending_q <= 1'b1;
+    end else if (update_d) begin
+      pending_q <= 1'b0;
+    end
+  end
+
   // error and reference power per polarization
   logic [POLS-1:0] window_done;
   logic [POLS-1:0][ACC_W-1:0] error_sum;
@@ -78,8 +116,8 @@ module mkb_monitor
         .srst_i         (srst_i),
         .valid_i        (cpr_meta_i.valid),
         .first_i        (window_first),
-        .last_i         (window_last),
-        .modulation_i   (modulation_i),
+        .last_i         (measured_last),
+        .modulation_i   (modulation_q),
         .z_i            (cpr_z_i[pol]),
         .decision_i     (cpr_decision_i[pol]),
         .done_o         (window_done[pol]),
@@ -91,6 +129,7 @@ module mkb_monitor
   // phase statistics per polarization
   logic [POLS-1:0] phase_busy;
   logic [POLS-1:0] phase_update;
+  logic [POLS-1:0] phase_ready_q;
   logic [POLS-1:0][RESULT_W-1:0] phase_var;
   logic [POLS-1:0][RESULT_W-1:0] sigma_p;
   logic [POLS-1:0][RESULT_W-1:0] sigma_n;
@@ -99,28 +138,31 @@ module mkb_monitor
   logic [POLS-1:0][ALPHA_W-1:0] implied_alpha;
 
   for (genvar pol = 0; pol < POLS; pol++) begin : g_phase
-    mkb_monitor_phase u_phase (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .srst_i        (srst_i),
-        .valid_i       (cpr_meta_i.valid),
-        .restart_i     (cpr_meta_i.restart),
-        .first_i       (window_first),
-        .last_i        (window_last),
-        .modulation_i  (modulation_i),
-        .window_shift_i(4'(window_log2 - WINDOW_LOG2_W'(LANE_W))),
-        .length_i      (cpr_window_i),
-        .z_i           (cpr_z_i[pol][1:0]),
-        .decision_i    (cpr_decision_i[pol][1:0]),
-        .phasor_i      (cpr_phasor_i[pol][1:0]),
-        .busy_o        (phase_busy[pol]),
-        .update_o      (phase_update[pol]),
-        .phase_var_o   (phase_var[pol]),
-        .sigma_p_o     (sigma_p[pol]),
-        .sigma_n_o     (sigma_n[pol]),
-        .drift_o       (drift[pol]),
-        .length_o      (implied_length[pol]),
-        .alpha_o       (implied_alpha[pol])
+    mkb_monitor_phase #(
+        .SLIP_DELAY(SLIP_DELAY)
+    ) u_phase (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .srst_i      (srst_i),
+        .valid_i     (cpr_meta_i.valid),
+        .restart_i   (cpr_meta_i.restart),
+        .first_i     (window_first),
+        .last_i      (measured_last),
+        .reference_i (cpr_meta_i.pilot[1:0] | cpr_meta_i.preamble[1:0]),
+        .slip_i      (slip_status_i.slip_event[pol]),
+        .modulation_i(modulation_q),
+        .length_i    (cpr_window_i),
+        .z_i         (cpr_z_i[pol][1:0]),
+        .decision_i  (cpr_decision_i[pol][1:0]),
+        .phasor_i    (cpr_phasor_i[pol][1:0]),
+        .busy_o      (phase_busy[pol]),
+        .update_o    (phase_update[pol]),
+        .phase_var_o (phase_var[pol]),
+        .sigma_p_o   (sigma_p[pol]),
+        .sigma_n_o   (sigma_n[pol]),
+        .drift_o     (drift[pol]),
+        .length_o    (implied_length[pol]),
+        .alpha_o     (implied_alpha[pol])
     );
   end
 
@@ -140,7 +182,6 @@ module mkb_monitor
   logic issued_q;
   logic issued_d;
   logic update_q;
-  logic update_d;
   logic [POLS-1:0][ACC_W-1:0] error_hold_q;
   logic [POLS-1:0][ACC_W-1:0] reference_hold_q;
   logic [POLS-1:0][RATIO_W-1:0] ratio_q;
@@ -207,7 +248,7 @@ module mkb_monitor
 
       // the phase results of the same window are published with these
       SEQ_WRITE: begin
-        if (phase_busy == '0) begin
+        if (phase_ready_q == '1) begin
           update_d = 1'b1;
           step_d   = SEQ_IDLE;
         end
@@ -256,6 +297,16 @@ module mkb_monitor
       pol_q    <= pol_d;
       issued_q <= issued_d;
       update_q <= update_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_ready_q <= '0;
+    end else if (srst_i || update_d) begin
+      phase_ready_q <= '0;
+    end else begin
+      phase_ready_q <= phase_ready_q | phase_update;
     end
   end
 
@@ -369,13 +420,18 @@ module mkb_monitor
 
   // slip inputs are used by the register file
   logic unused_inputs;
-  assign unused_inputs = ^{cpr_phasor_i, slip_meta_i, slip_z_i, slip_decision_i, slip_status_i, phase_update,
+  assign unused_inputs = ^{cpr_phasor_i, slip_meta_i, slip_z_i, slip_decision_i, slip_status_i,
                            cpr_meta_i.stop, cpr_meta_i.tag, cpr_meta_i.nco_phase,
                            cpr_meta_i.nco_step, cpr_meta_i.quadrant, cpr_meta_i.framed,
                            cpr_meta_i.lock_lost, cpr_meta_i.sf_pos, cpr_meta_i.sf_start,
                            cpr_meta_i.preamble, cpr_meta_i.pilot, divide_busy};
 
   `MKB_ASSERT(a_windows_aligned, window_done[0] == window_done[1], clk_i, rst_ni)
+  `MKB_ASSERT(a_window_when_idle, window_done[0] |-> step_q == SEQ_IDLE, clk_i, rst_ni)
+  `MKB_ASSERT(a_phase_idle, measured_last |-> phase_busy == '0, clk_i, rst_ni)
+  `MKB_ASSERT(a_slip_delay, slip_meta_i.valid |-> slip_meta_i.tag == $past(cpr_meta_i.tag,
+                                                                           SLIP_DELAY), clk_i,
+              rst_ni)
   `MKB_ASSERT(a_start_when_idle, divide_start |-> !divide_busy, clk_i, rst_ni)
   `MKB_ASSERT(a_done_when_issued,
               divide_done |-> issued_q && step_q inside {SEQ_NOISE, SEQ_EVM, SEQ_SCALE}, clk_i,
@@ -390,7 +446,7 @@ module mkb_monitor
               == SEQ_EVM) || (step_q == SEQ_WRITE && $past(step_q) == SEQ_SCALE && $past(pol_q)
               ) || (step_q == SEQ_IDLE && $past(step_q) == SEQ_WRITE), clk_i, rst_ni)
   `MKB_ASSERT_NEVER(a_scale_zero, scale_q[0] == '0 || scale_q[1] == '0, clk_i, rst_ni)
-  `MKB_COVER(c_window_dropped, window_done[0] && step_q != SEQ_IDLE, clk_i, rst_ni)
-  `MKB_COVER(c_write_waits, step_q == SEQ_WRITE && phase_busy != '0, clk_i, rst_ni)
+  `MKB_COVER(c_window_dropped, cpr_meta_i.valid && window_last && pending_q, clk_i, rst_ni)
+  `MKB_COVER(c_write_waits, step_q == SEQ_WRITE && phase_ready_q != '1, clk_i, rst_ni)
 
 endmodule

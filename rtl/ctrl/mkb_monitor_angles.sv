@@ -13,14 +13,18 @@ module mkb_monitor_angles
     input  logic                                    restart_i,
     input  logic                                    first_i,
     input  logic                                    last_i,
+    input  logic                                    residual_keep_i,
     input  modulation_e                             modulation_i,
     input  sym_t        [         1:0]              z_i,
     input  decision_t   [         1:0]              decision_i,
+    input  sym_t                                    residual_z_i,
+    input  decision_t                               residual_decision_i,
     input  phasor_t     [         1:0]              phasor_i,
     output logic                                    valid_o,
     output logic                                    restart_o,
     output logic                                    first_o,
     output logic                                    last_o,
+    output logic                                    residual_keep_o,
     output logic        [         1:0][ANGLE_W-1:0] carrier_angle_o,
     output logic        [ ANGLE_W-1:0]              residual_angle_o,
     output logic signed [RADIAL_W-1:0]              radial_o
@@ -30,6 +34,15 @@ module mkb_monitor_angles
   localparam int unsigned POWER_W = 18;
   localparam int unsigned ROTATED_W = 14;
   localparam int unsigned VECTOR_W = 24;
+
+  // The carrier products stay within 22 bits and the residual products
+  // within 21, because |z V| stays below 2^12 and a point component below
+  // 2^8. The residual CORDIC takes those 21 bits. The carrier CORDIC takes
+  // the products two bits down, 20 bits, to shorten the adders of its
+  // stages, which were the latest paths of the monitor.
+  localparam int unsigned CARRIER_SHIFT = 2;
+  localparam int unsigned CARRIER_W = 22 - CARRIER_SHIFT;
+  localparam int unsigned RESIDUAL_W = 21;
   localparam int unsigned DELAY = ANGLE_W + 1;
   localparam int unsigned RADIAL_SHIFT = 6;
   localparam logic signed [RADIAL_W-1:0] RADIAL_MAX = RADIAL_W'(3 * 2 ** (RADIAL_W - 3));
@@ -60,25 +73,34 @@ module mkb_monitor_angles
     return RADIAL_W'(value);
   endfunction
 
-  // decided points
-  point_t point_re[2];
-  point_t point_im[2];
-  logic [POWER_W-1:0] point_power;
-  logic signed [GAIN_W-1:0] point_gain;
+  // decided points, lanes 0 and 1 and the residual symbol
+  point_t point_re[3];
+  point_t point_im[3];
+  decision_t point_decision[3];
 
-  for (genvar lane = 0; lane < 2; lane++) begin : g_point
+  assign point_decision = '{decision_i[0], decision_i[1], residual_decision_i};
+  logic [POWER_W-1:0] point_power;
+  typedef enum logic [1:0] {
+    CLASS_UNITY,
+    CLASS_INNER,
+    CLASS_CORNER
+  } point_class_e;
+
+  point_class_e point_class;
+
+  for (genvar lane = 0; lane < 3; lane++) begin : g_point
     always_comb begin
       if (modulation_i == MOD_QAM16) begin
-        point_re[lane] = point_t'(decision_i[lane].i_outer ? QAM16_OUTER : QAM16_INNER);
-        point_im[lane] = point_t'(decision_i[lane].q_outer ? QAM16_OUTER : QAM16_INNER);
+        point_re[lane] = point_t'(point_decision[lane].i_outer ? QAM16_OUTER : QAM16_INNER);
+        point_im[lane] = point_t'(point_decision[lane].q_outer ? QAM16_OUTER : QAM16_INNER);
       end else begin
         point_re[lane] = point_t'(QPSK_LEVEL);
         point_im[lane] = point_t'(QPSK_LEVEL);
       end
-      if (decision_i[lane].i_neg) begin
+      if (point_decision[lane].i_neg) begin
         point_re[lane] = -point_re[lane];
       end
-      if (decision_i[lane].q_neg) begin
+      if (point_decision[lane].q_neg) begin
         point_im[lane] = -point_im[lane];
       end
     end
@@ -87,24 +109,24 @@ module mkb_monitor_angles
   always_comb begin
     if (modulation_i == MOD_QAM16) begin
       case ({
-        decision_i[0].i_outer, decision_i[0].q_outer
+        residual_decision_i.i_outer, residual_decision_i.q_outer
       })
         2'b00: begin
           point_power = POWER_W'(2 * QAM16_INNER * QAM16_INNER);
-          point_gain  = GAIN_INNER;
+          point_class = CLASS_INNER;
         end
         2'b11: begin
           point_power = POWER_W'(2 * QAM16_OUTER * QAM16_OUTER);
-          point_gain  = GAIN_CORNER;
+          point_class = CLASS_CORNER;
         end
         default: begin
           point_power = POWER_W'(QAM16_INNER * QAM16_INNER + QAM16_OUTER * QAM16_OUTER);
-          point_gain  = GAIN_UNITY;
+          point_class = CLASS_UNITY;
         end
       endcase
     end else begin
       point_power = POWER_W'(2 * QPSK_LEVEL * QPSK_LEVEL);
-      point_gain  = GAIN_UNITY;
+      point_class = CLASS_UNITY;
     end
   end
 
@@ -114,6 +136,7 @@ module mkb_monitor_angles
   logic [FRONT-1:0] front_restart_q;
   logic [FRONT-1:0] front_first_q;
   logic [FRONT-1:0] front_last_q;
+  logic [FRONT-1:0] front_keep_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -121,16 +144,19 @@ module mkb_monitor_angles
       front_restart_q <= '0;
       front_first_q   <= '0;
       front_last_q    <= '0;
+      front_keep_q    <= '0;
     end else if (srst_i) begin
       front_valid_q   <= '0;
       front_restart_q <= '0;
       front_first_q   <= '0;
       front_last_q    <= '0;
+      front_keep_q    <= '0;
     end else begin
       front_valid_q   <= {front_valid_q[FRONT-2:0], valid_i};
       front_restart_q <= {front_restart_q[FRONT-2:0], valid_i && restart_i};
       front_first_q   <= {front_first_q[FRONT-2:0], valid_i && first_i};
       front_last_q    <= {front_last_q[FRONT-2:0], valid_i && last_i};
+      front_keep_q    <= {front_keep_q[FRONT-2:0], valid_i && residual_keep_i};
     end
   end
 
@@ -142,7 +168,7 @@ module mkb_monitor_angles
   point_t point_re_q[2][2];
   point_t point_im_q[2][2];
   logic [POWER_W-1:0] power_q[2];
-  logic signed [GAIN_W-1:0] gain_q[3];
+  point_class_e class_q[3];
   logic signed [VECTOR_W-1:0] residual_rr_q;
   logic signed [VECTOR_W-1:0] residual_ii_q;
   logic signed [VECTOR_W-1:0] residual_ri_q;
@@ -161,13 +187,13 @@ module mkb_monitor_angles
     end
     power_q[0] <= point_power;
     power_q[1] <= power_q[0];
-    gain_q[0] <= point_gain;
-    gain_q[1] <= gain_q[0];
-    gain_q[2] <= gain_q[1];
-    residual_rr_q <= VECTOR_W'(z_i[0].re * point_re[0]);
-    residual_ii_q <= VECTOR_W'(z_i[0].im * point_im[0]);
-    residual_ri_q <= VECTOR_W'(z_i[0].re * point_im[0]);
-    residual_ir_q <= VECTOR_W'(z_i[0].im * point_re[0]);
+    class_q[0] <= point_class;
+    class_q[1] <= class_q[0];
+    class_q[2] <= class_q[1];
+    residual_rr_q <= VECTOR_W'(residual_z_i.re * point_re[2]);
+    residual_ii_q <= VECTOR_W'(residual_z_i.im * point_im[2]);
+    residual_ri_q <= VECTOR_W'(residual_z_i.re * point_im[2]);
+    residual_ir_q <= VECTOR_W'(residual_z_i.im * point_re[2]);
   end
 
   logic signed [ROTATED_W-1:0] rotated_re_q [2];
@@ -212,7 +238,12 @@ module mkb_monitor_angles
       decided_im_q[lane] <= decided_ir_q[lane] - decided_ri_q[lane];
     end
     radial_q <= clamp_sample((residual_re_q[0] - signed'(VECTOR_W'(power_q[1]))) >>> RADIAL_SHIFT);
-    radial_scaled_q <= radial_q * gain_q[2];
+    // three constant products in place of one general product, for timing
+    case (class_q[2])
+      CLASS_INNER: radial_scaled_q <= radial_q * GAIN_INNER;
+      CLASS_CORNER: radial_scaled_q <= radial_q * GAIN_CORNER;
+      default: radial_scaled_q <= radial_q * GAIN_UNITY;
+    endcase
   end
 
   // angles in turns
@@ -223,28 +254,28 @@ module mkb_monitor_angles
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_carrier_angle
     mkb_cordic #(
-        .IN_W   (VECTOR_W),
+        .IN_W   (CARRIER_W),
         .ANGLE_W(ANGLE_W)
     ) u_cordic (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .valid_i(front_valid_q[FRONT-1]),
-        .x_i    (decided_re_q[lane]),
-        .y_i    (decided_im_q[lane]),
+        .x_i    (CARRIER_W'(decided_re_q[lane] >>> CARRIER_SHIFT)),
+        .y_i    (CARRIER_W'(decided_im_q[lane] >>> CARRIER_SHIFT)),
         .valid_o(carrier_angle_valid[lane]),
         .angle_o(carrier_angle[lane])
     );
   end
 
   mkb_cordic #(
-      .IN_W   (VECTOR_W),
+      .IN_W   (RESIDUAL_W),
       .ANGLE_W(ANGLE_W)
   ) u_residual_cordic (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .valid_i(front_valid_q[FRONT-1]),
-      .x_i    (residual_re_q[2]),
-      .y_i    (residual_im_q[2]),
+      .x_i    (RESIDUAL_W'(residual_re_q[2])),
+      .y_i    (RESIDUAL_W'(residual_im_q[2])),
       .valid_o(residual_angle_valid),
       .angle_o(residual_angle)
   );
@@ -254,6 +285,7 @@ module mkb_monitor_angles
   logic [DELAY-1:0] angle_restart_q;
   logic [DELAY-1:0] angle_first_q;
   logic [DELAY-1:0] angle_last_q;
+  logic [DELAY-1:0] angle_keep_q;
   sample_t radial_delay_q[DELAY];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -262,16 +294,19 @@ module mkb_monitor_angles
       angle_restart_q <= '0;
       angle_first_q   <= '0;
       angle_last_q    <= '0;
+      angle_keep_q    <= '0;
     end else if (srst_i) begin
       angle_valid_q   <= '0;
       angle_restart_q <= '0;
       angle_first_q   <= '0;
       angle_last_q    <= '0;
+      angle_keep_q    <= '0;
     end else begin
       angle_valid_q   <= {angle_valid_q[DELAY-2:0], front_valid_q[FRONT-1]};
       angle_restart_q <= {angle_restart_q[DELAY-2:0], front_restart_q[FRONT-1]};
       angle_first_q   <= {angle_first_q[DELAY-2:0], front_first_q[FRONT-1]};
       angle_last_q    <= {angle_last_q[DELAY-2:0], front_last_q[FRONT-1]};
+      angle_keep_q    <= {angle_keep_q[DELAY-2:0], front_keep_q[FRONT-1]};
     end
   end
 
@@ -296,6 +331,7 @@ module mkb_monitor_angles
   assign restart_o        = angle_restart;
   assign first_o          = angle_first;
   assign last_o           = angle_last;
+  assign residual_keep_o  = angle_keep_q[DELAY-1];
   assign carrier_angle_o  = {carrier_angle[1], carrier_angle[0]};
   assign residual_angle_o = residual_angle;
   assign radial_o         = radial_delay_q[DELAY-1];
@@ -305,5 +341,13 @@ module mkb_monitor_angles
 
   `MKB_ASSERT(a_angles_aligned, angle_valid |-> carrier_angle_valid[0], clk_i, rst_ni)
   `MKB_ASSERT(a_residual_aligned, angle_valid |-> residual_angle_valid, clk_i, rst_ni)
+  `MKB_ASSERT(
+      a_carrier_fits,
+      front_valid_q[FRONT-1] |-> (decided_re_q[0] >>> CARRIER_SHIFT) == VECTOR_W'(CARRIER_W'(decided_re_q[0] >>> CARRIER_SHIFT)) && (decided_im_q[0] >>> CARRIER_SHIFT) == VECTOR_W'(CARRIER_W'(decided_im_q[0] >>> CARRIER_SHIFT)) && (decided_re_q[1] >>> CARRIER_SHIFT) == VECTOR_W'(CARRIER_W'(decided_re_q[1] >>> CARRIER_SHIFT)) && (decided_im_q[1] >>> CARRIER_SHIFT) == VECTOR_W'(CARRIER_W'(decided_im_q[1] >>> CARRIER_SHIFT)),
+      clk_i, rst_ni)
+  `MKB_ASSERT(
+      a_residual_fits,
+      front_valid_q[FRONT-1] |-> residual_re_q[2] == VECTOR_W'(RESIDUAL_W'(residual_re_q[2])) && residual_im_q[2] == VECTOR_W'(RESIDUAL_W'(residual_im_q[2])),
+      clk_i, rst_ni)
 
 endmodule

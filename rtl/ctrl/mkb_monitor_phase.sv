@@ -3,7 +3,9 @@
 module mkb_monitor_phase
   import mkb_pkg::*;
   import mkb_monitor_table_pkg::*;
-(
+#(
+    parameter int unsigned SLIP_DELAY = 27
+) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
     input  logic                       srst_i,
@@ -11,8 +13,9 @@ module mkb_monitor_phase
     input  logic                       restart_i,
     input  logic                       first_i,
     input  logic                       last_i,
+    input  logic        [         1:0] reference_i,
+    input  logic                       slip_i,
     input  modulation_e                modulation_i,
-    input  logic        [         3:0] window_shift_i,
     input  logic        [WINDOW_W-1:0] length_i,
     input  sym_t        [         1:0] z_i,
     input  decision_t   [         1:0] decision_i,
@@ -32,18 +35,40 @@ module mkb_monitor_phase
   localparam int unsigned MOMENT_W = 16;
   localparam int unsigned SUM_W = 32;
   localparam int unsigned SQUARE_W = 44;
+  localparam int unsigned TALLY_W = 16;
   localparam int unsigned MOMENTS = 4;
   localparam int unsigned HISTORY = 256 / LANES;
   localparam int unsigned FILL_W = $clog2(HISTORY + 1);
   localparam int unsigned MEAN_FRACTION = 2;
-  localparam int unsigned MEAN_W = 24;
+  localparam int unsigned MEAN_W = 17;
   localparam int unsigned VAR_W = 32;
   localparam int unsigned PRODUCT_W = VAR_W + MEAN_W;
+  localparam int unsigned DIVIDEND_W = SQUARE_W + 2 * MEAN_FRACTION;
+  localparam int unsigned QUOTIENT_COUNT_W = $clog2(DIVIDEND_W + 1);
+
+  // A mean is below 4 times the clamp and a mean square below 16 times its
+  // square, so the quotients need no more bits than these.
+  localparam int unsigned MEAN_BITS = MEAN_W;
+  localparam int unsigned SECOND_BITS = 2 * (MOMENT_W - 1) + 2 * MEAN_FRACTION;
   localparam int unsigned RATIO_W = 32;
   localparam int unsigned DIVIDE_COUNT_W = $clog2(RATIO_W + 1);
   localparam int unsigned LENGTH_COUNT_W = 5;
   localparam int unsigned CELL_W = $clog2(MONITOR_CELLS);
   localparam int unsigned MSB_W = $clog2(RATIO_W);
+
+  // The sample register is reached SAMPLE_STAGE cycles after the beat is at
+  // the monitor input: the input register, four product stages, the CORDIC
+  // and the sample register itself.
+  localparam int unsigned ANGLE_LATENCY = 4 + ANGLE_W + 1;
+  localparam int unsigned SAMPLE_STAGE = ANGLE_LATENCY + 2;
+
+  // slip reports and the look-back delay
+  localparam int unsigned LOOK_BACK = 128 / LANES;
+  localparam int unsigned AFTER = 256 / LANES;
+  localparam int unsigned AFTER_W = $clog2(AFTER + 1);
+  localparam int unsigned OFFSET = (SLIP_DELAY > SAMPLE_STAGE) ? SLIP_DELAY - SAMPLE_STAGE : 0;
+  localparam int unsigned EVENT_DELAY = (SLIP_DELAY < SAMPLE_STAGE) ? SAMPLE_STAGE - SLIP_DELAY : 0;
+  localparam int unsigned LINE = OFFSET + LOOK_BACK;
 
   // (2 pi)^2 in Q6.10, and the shifts that take the scaled variances to their formats
   localparam logic [MEAN_W-1:0] TWO_PI_SQUARED = MEAN_W'(40426);
@@ -65,11 +90,56 @@ module mkb_monitor_phase
     return MOMENT_W'(value);
   endfunction
 
+  // input register, so no port drives a product
+  logic in_valid_q;
+  logic in_restart_q;
+  logic in_first_q;
+  logic in_last_q;
+  logic in_residual_keep_q;
+  modulation_e in_modulation_q;
+  sym_t [1:0] in_z_q;
+  decision_t [1:0] in_decision_q;
+  phasor_t [1:0] in_phasor_q;
+  sym_t in_residual_z_q;
+  decision_t in_residual_decision_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q   <= 1'b0;
+      in_restart_q <= 1'b0;
+      in_first_q   <= 1'b0;
+      in_last_q    <= 1'b0;
+    end else if (srst_i) begin
+      in_valid_q   <= 1'b0;
+      in_restart_q <= 1'b0;
+      in_first_q   <= 1'b0;
+      in_last_q    <= 1'b0;
+    end else begin
+      in_valid_q   <= valid_i;
+      in_restart_q <= valid_i && restart_i;
+      in_first_q   <= valid_i && first_i;
+      in_last_q    <= valid_i && last_i;
+    end
+  end
+
+  // The sample lane is lane 0, or lane 1 when lane 0 holds a pilot or
+  // preamble symbol. Its symbol is selected here, ahead of the products.
+  always_ff @(posedge clk_i) begin
+    in_residual_keep_q     <= reference_i != 2'b11;
+    in_modulation_q        <= modulation_i;
+    in_z_q                 <= z_i;
+    in_decision_q          <= decision_i;
+    in_phasor_q            <= phasor_i;
+    in_residual_z_q        <= z_i[reference_i[0]];
+    in_residual_decision_q <= decision_i[reference_i[0]];
+  end
+
   // carrier and residual angles, radial error
   logic angle_valid;
   logic angle_restart;
   logic angle_first;
   logic angle_last;
+  logic angle_residual_keep;
   logic [1:0][ANGLE_W-1:0] carrier_angle;
   logic [ANGLE_W-1:0] residual_angle;
   sample_t radial;
@@ -78,24 +148,28 @@ module mkb_monitor_phase
       .ANGLE_W (ANGLE_W),
       .RADIAL_W(MOMENT_W)
   ) u_angles (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .srst_i          (srst_i),
-      .valid_i         (valid_i),
-      .restart_i       (restart_i),
-      .first_i         (first_i),
-      .last_i          (last_i),
-      .modulation_i    (modulation_i),
-      .z_i             (z_i),
-      .decision_i      (decision_i),
-      .phasor_i        (phasor_i),
-      .valid_o         (angle_valid),
-      .restart_o       (angle_restart),
-      .first_o         (angle_first),
-      .last_o          (angle_last),
-      .carrier_angle_o (carrier_angle),
-      .residual_angle_o(residual_angle),
-      .radial_o        (radial)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .srst_i             (srst_i),
+      .valid_i            (in_valid_q),
+      .restart_i          (in_restart_q),
+      .first_i            (in_first_q),
+      .last_i             (in_last_q),
+      .residual_keep_i    (in_residual_keep_q),
+      .modulation_i       (in_modulation_q),
+      .z_i                (in_z_q),
+      .decision_i         (in_decision_q),
+      .residual_z_i       (in_residual_z_q),
+      .residual_decision_i(in_residual_decision_q),
+      .phasor_i           (in_phasor_q),
+      .valid_o            (angle_valid),
+      .restart_o          (angle_restart),
+      .first_o            (angle_first),
+      .last_o             (angle_last),
+      .residual_keep_o    (angle_residual_keep),
+      .carrier_angle_o    (carrier_angle),
+      .residual_angle_o   (residual_angle),
+      .radial_o           (radial)
   );
 
   // lane 0 history, 256 symbols back
@@ -128,13 +202,32 @@ module mkb_monitor_phase
     end
   end
 
+  // slip reports, brought to the cycle in which their beat is in line stage OFFSET
+  logic slip_now;
+
+  if (EVENT_DELAY > 0) begin : g_slip_delay
+    logic slip_delay_q[EVENT_DELAY];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        slip_delay_q <= '{default: 1'b0};
+      end else if (srst_i) begin
+        slip_delay_q <= '{default: 1'b0};
+      end else begin
+        slip_delay_q[0] <= slip_i;
+        for (int stage = 1; stage < EVENT_DELAY; stage++) begin
+          slip_delay_q[stage] <= slip_delay_q[stage-1];
+        end
+      end
+    end
+
+    assign slip_now = slip_delay_q[EVENT_DELAY-1];
+  end else begin : g_slip_direct
+    assign slip_now = slip_i;
+  end
+
   // samples: residual angle, radial error, lag 1 and lag 257 increments
   sample_t sample_d[MOMENTS];
-  sample_t sample_q[MOMENTS];
-  logic sample_valid_q;
-  logic sample_first_q;
-  logic sample_last_q;
-  logic window_complete_q;
   logic signed [ANGLE_W-1:0] lag_one;
   logic signed [ANGLE_W-1:0] lag_long;
 
@@ -148,27 +241,53 @@ module mkb_monitor_phase
     sample_d[3] = clamp_sample(VECTOR_W'(lag_long));
   end
 
+  // Look-back delay. Stage 0 is the sample register. A slip report clears
+  // the increment flags of every stage and of the next AFTER beats to enter,
+  // because the carrier angle steps by a quarter turn some symbols before
+  // the slip unit confirms the slip.
+  sample_t line_sample_q[LINE][MOMENTS];
+  logic [LINE-1:0] line_valid_q;
+  logic [LINE-1:0] line_first_q;
+  logic [LINE-1:0] line_last_q;
+  logic [LINE-1:0] line_residual_keep_q;
+  logic [LINE-1:0] line_lag_keep_q;
+  logic [AFTER_W-1:0] after_q;
+  logic lag_keep;
+
+  assign lag_keep = history_full && !slip_now && after_q == '0;
+
   always_ff @(posedge clk_i) begin
-    sample_q <= sample_d;
+    line_sample_q[0] <= sample_d;
+    for (int stage = 1; stage < LINE; stage++) begin
+      line_sample_q[stage] <= line_sample_q[stage-1];
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sample_valid_q    <= 1'b0;
-      sample_first_q    <= 1'b0;
-      sample_last_q     <= 1'b0;
-      window_complete_q <= 1'b0;
+      line_valid_q         <= '0;
+      line_first_q         <= '0;
+      line_last_q          <= '0;
+      line_residual_keep_q <= '0;
+      line_lag_keep_q      <= '0;
+      after_q              <= '0;
     end else if (srst_i) begin
-      sample_valid_q    <= 1'b0;
-      sample_first_q    <= 1'b0;
-      sample_last_q     <= 1'b0;
-      window_complete_q <= 1'b0;
+      line_valid_q         <= '0;
+      line_first_q         <= '0;
+      line_last_q          <= '0;
+      line_residual_keep_q <= '0;
+      line_lag_keep_q      <= '0;
+      after_q              <= '0;
     end else begin
-      sample_valid_q <= angle_valid;
-      sample_first_q <= angle_valid && angle_first;
-      sample_last_q  <= angle_valid && angle_last;
-      if (angle_valid) begin
-        window_complete_q <= (angle_first || window_complete_q) && history_full;
+      line_valid_q <= {line_valid_q[LINE-2:0], angle_valid};
+      line_first_q <= {line_first_q[LINE-2:0], angle_valid && angle_first};
+      line_last_q <= {line_last_q[LINE-2:0], angle_valid && angle_last};
+      line_residual_keep_q <= {line_residual_keep_q[LINE-2:0], angle_valid && angle_residual_keep};
+      line_lag_keep_q <= {line_lag_keep_q[LINE-2:0], angle_valid && lag_keep} & {LINE{!slip_now}};
+      if (slip_now) begin
+        after_q <= AFTER_W'(AFTER) - AFTER_W'(angle_valid);
+      end else if (angle_valid && after_q != '0) begin
+        after_q <= after_q - 1'b1;
       end
     end
   end
@@ -176,44 +295,49 @@ module mkb_monitor_phase
   // window moments
   logic signed [SUM_W-1:0] sum[MOMENTS];
   logic [SQUARE_W-1:0] square_sum[MOMENTS];
+  logic [TALLY_W-1:0] count[MOMENTS];
+  logic [MOMENTS-1:0] keep;
+
+  assign keep = {{2{line_lag_keep_q[LINE-1] && !slip_now}}, 1'b1, line_residual_keep_q[LINE-1]};
 
   for (genvar index = 0; index < MOMENTS; index++) begin : g_moment
     mkb_monitor_moment #(
         .MOMENT_W(MOMENT_W),
         .SUM_W   (SUM_W),
-        .SQUARE_W(SQUARE_W)
+        .SQUARE_W(SQUARE_W),
+        .COUNT_W (TALLY_W)
     ) u_moment (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .srst_i      (srst_i),
-        .valid_i     (sample_valid_q),
-        .first_i     (sample_first_q),
-        .sample_i    (sample_q[index]),
+        .valid_i     (line_valid_q[LINE-1]),
+        .first_i     (line_first_q[LINE-1]),
+        .keep_i      (keep[index]),
+        .sample_i    (line_sample_q[LINE-1][index]),
         .sum_o       (sum[index]),
-        .square_sum_o(square_sum[index])
+        .square_sum_o(square_sum[index]),
+        .count_o     (count[index])
     );
   end
 
   // totals are complete two cycles after the last sample
   logic [1:0] done_q;
-  logic [1:0] complete_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      done_q     <= '0;
-      complete_q <= '0;
+      done_q <= '0;
     end else if (srst_i) begin
-      done_q     <= '0;
-      complete_q <= '0;
+      done_q <= '0;
     end else begin
-      done_q     <= {done_q[0], sample_last_q};
-      complete_q <= {complete_q[0], window_complete_q};
+      done_q <= {done_q[0], line_valid_q[LINE-1] && line_last_q[LINE-1]};
     end
   end
 
   // result sequence
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     PH_IDLE,
+    PH_MEAN,
+    PH_SECOND,
     PH_SQUARE,
     PH_SIGMA_P,
     PH_PHASE_VAR,
@@ -235,8 +359,14 @@ module mkb_monitor_phase
 
   logic signed [SUM_W-1:0] sum_hold_q[MOMENTS];
   logic [SQUARE_W-1:0] square_hold_q[MOMENTS];
-  logic [3:0] shift_q;
+  logic [TALLY_W-1:0] count_hold_q[MOMENTS];
   logic [WINDOW_W-1:0] length_q;
+  logic [MEAN_W-1:0] mean_magnitude_q[MOMENTS];
+  logic [MEAN_W-1:0] mean_magnitude_d[MOMENTS];
+  logic [MOMENTS-1:0] mean_negative_q;
+  logic [MOMENTS-1:0] mean_negative_d;
+  logic [VAR_W-1:0] second_q;
+  logic [VAR_W-1:0] second_d;
   logic [VAR_W-1:0] variance_q[MOMENTS];
   logic [VAR_W-1:0] variance_d[MOMENTS];
   logic [15:0] sigma_p_next_q;
@@ -246,40 +376,33 @@ module mkb_monitor_phase
   logic [RATIO_W-1:0] ratio_q;
   logic [RATIO_W-1:0] ratio_d;
 
-  assign load = done_q[1] && complete_q[1] && step_q == PH_IDLE;
+  assign load = done_q[1] && step_q == PH_IDLE;
 
-  // mean with two fraction bits, and the mean square at the same scale
-  logic signed [SUM_W+MEAN_FRACTION-1:0] mean;
-  logic [MEAN_W-1:0] mean_magnitude;
-  logic [SQUARE_W+2*MEAN_FRACTION-1:0] second;
-  logic [VAR_W:0] second_clamped;
+  // a result without samples keeps its previous value
+  logic residual_present;
+  logic lag_present;
+  logic moment_empty;
 
-  always_comb begin
-    mean = (signed'((SUM_W + MEAN_FRACTION)'(sum_hold_q[moment_q])) <<< MEAN_FRACTION) >>> shift_q;
-    mean_magnitude = MEAN_W'(mean < 0 ? -mean : mean);
-    second = ((SQUARE_W + 2 * MEAN_FRACTION)'(square_hold_q[moment_q]) << (2 * MEAN_FRACTION)) >>
-        shift_q;
-    second_clamped = (second > (SQUARE_W + 2 * MEAN_FRACTION)'({VAR_W{1'b1}})) ?
-        {1'b0, {VAR_W{1'b1}}} : (VAR_W + 1)'(second);
-  end
+  assign residual_present = count_hold_q[0] != '0;
+  assign lag_present = count_hold_q[2] != '0;
+  assign moment_empty = count_hold_q[moment_q] == '0;
 
   // drift and additive noise come straight from the variances and means
-  logic signed [SUM_W+MEAN_FRACTION-1:0] mean_lag_one;
-  logic signed [SUM_W+MEAN_FRACTION-1:0] mean_lag_long;
-  logic signed [SUM_W+MEAN_FRACTION:0] drift_wide;
+  logic signed [MEAN_W:0] mean_lag_one;
+  logic signed [MEAN_W:0] mean_lag_long;
+  logic signed [MEAN_W+1:0] drift_wide;
   logic signed [15:0] drift_next;
   logic [15:0] sigma_n_next;
   logic signed [VAR_W+1:0] lag_excess;
   logic [VAR_W-1:0] lag_excess_scaled;
 
-  assign mean_lag_one = (signed'((SUM_W + MEAN_FRACTION)'(sum_hold_q[2])) <<< MEAN_FRACTION) >>>
-      shift_q;
-  assign mean_lag_long = (signed'((SUM_W + MEAN_FRACTION)'(sum_hold_q[3])) <<< MEAN_FRACTION) >>>
-      shift_q;
+  assign mean_lag_one = mean_negative_q[2] ? -signed'({1'b0, mean_magnitude_q[2]}) :
+      signed'({1'b0, mean_magnitude_q[2]});
+  assign mean_lag_long = mean_negative_q[3] ? -signed'({1'b0, mean_magnitude_q[3]}) :
+      signed'({1'b0, mean_magnitude_q[3]});
 
   always_comb begin
-    drift_wide = ((SUM_W + MEAN_FRACTION + 1)'(mean_lag_long) -
-                  (SUM_W + MEAN_FRACTION + 1)'(mean_lag_one)) >>> DRIFT_SHIFT;
+    drift_wide = ((MEAN_W + 2)'(mean_lag_long) - (MEAN_W + 2)'(mean_lag_one)) >>> DRIFT_SHIFT;
     if (drift_wide > 32767) begin
       drift_next = 16'sh7FFF;
     end else if (drift_wide < -32768) begin
@@ -295,38 +418,48 @@ module mkb_monitor_phase
     lag_excess_scaled = (lag_excess < 0) ? '0 : VAR_W'(lag_excess >>> LAG_SHIFT);
   end
 
-  // shared serial multiplier and divider
+  // serial units; the scalings run the wide operand through the multiplier
+  // bits, so that neither multiplier adds more than 18 bits a clock
   logic multiply_start;
-  logic [VAR_W-1:0] multiply_a;
-  logic [MEAN_W-1:0] multiply_b;
-  logic multiply_busy;
   logic multiply_done;
+  logic square_busy;
+  logic square_done;
+  logic [2*MEAN_W-1:0] square;
+  logic [VAR_W-1:0] scale_operand;
+  logic scale_busy;
+  logic scale_done;
   logic [PRODUCT_W-1:0] product;
+  logic quotient_start;
+  logic [QUOTIENT_COUNT_W-1:0] quotient_bits;
+  logic [DIVIDEND_W-1:0] quotient_dividend;
+  logic quotient_busy;
+  logic quotient_done;
+  logic [DIVIDEND_W-1:0] quotient;
   logic divide_start;
   logic divide_busy;
   logic divide_done;
   logic [RATIO_W-1:0] divide_result;
-  logic [PRODUCT_W-1:0] difference_source;
-  logic signed [PRODUCT_W:0] difference;
+  logic signed [VAR_W+2:0] difference;
+  logic [SUM_W-1:0] sum_magnitude;
+
+  assign sum_magnitude = sum_hold_q[moment_q] < 0 ? SUM_W'(-sum_hold_q[moment_q]) :
+      SUM_W'(sum_hold_q[moment_q]);
+
+  assign scale_operand = (step_q == PH_SIGMA_P) ? lag_excess_scaled : variance_q[0];
+  assign multiply_done = (step_q == PH_SQUARE) ? square_done : scale_done;
 
   always_comb begin
-    multiply_a = VAR_W'(mean_magnitude);
-    multiply_b = mean_magnitude;
-    case (step_q)
-      PH_SIGMA_P: begin
-        multiply_a = lag_excess_scaled;
-        multiply_b = TWO_PI_SQUARED;
-      end
-      PH_PHASE_VAR: begin
-        multiply_a = variance_q[0];
-        multiply_b = TWO_PI_SQUARED;
-      end
-      default: ;
-    endcase
+    if (step_q == PH_MEAN) begin
+      quotient_bits     = QUOTIENT_COUNT_W'(MEAN_BITS);
+      quotient_dividend = DIVIDEND_W'(sum_magnitude) << MEAN_FRACTION;
+    end else begin
+      quotient_bits     = QUOTIENT_COUNT_W'(SECOND_BITS);
+      quotient_dividend = DIVIDEND_W'(square_hold_q[moment_q]) << (2 * MEAN_FRACTION);
+    end
   end
 
-  assign difference_source = PRODUCT_W'(second_clamped);
-  assign difference = (PRODUCT_W + 1)'(difference_source) - (PRODUCT_W + 1)'(product);
+  // the square of a mean is below 2^34 and the mean square below 2^32
+  assign difference = (VAR_W + 3)'(second_q) - (VAR_W + 3)'(square);
 
   function automatic logic [15:0] saturate_shift(logic [PRODUCT_W-1:0] value, int unsigned shift);
     logic [PRODUCT_W-1:0] shifted;
@@ -339,19 +472,50 @@ module mkb_monitor_phase
     moment_d         = moment_q;
     issued_d         = issued_q;
     length_count_d   = length_count_q;
+    mean_magnitude_d = mean_magnitude_q;
+    mean_negative_d  = mean_negative_q;
+    second_d         = second_q;
     variance_d       = variance_q;
     sigma_p_next_d   = sigma_p_next_q;
     phase_var_next_d = phase_var_next_q;
     ratio_d          = ratio_q;
     multiply_start   = 1'b0;
+    quotient_start   = 1'b0;
     divide_start     = 1'b0;
 
     case (step_q)
       PH_IDLE: begin
         if (load) begin
-          step_d   = PH_SQUARE;
+          step_d   = PH_MEAN;
           moment_d = '0;
           issued_d = 1'b0;
+        end
+      end
+
+      // mean and mean square over the samples kept, by the count
+      PH_MEAN, PH_SECOND: begin
+        if (moment_empty) begin
+          if (step_q == PH_MEAN) begin
+            mean_magnitude_d[moment_q] = '0;
+            mean_negative_d[moment_q] = 1'b0;
+            step_d = PH_SECOND;
+          end else begin
+            second_d = '0;
+            step_d   = PH_SQUARE;
+          end
+        end else if (!issued_q) begin
+          quotient_start = 1'b1;
+          issued_d = 1'b1;
+        end else if (quotient_done) begin
+          issued_d = 1'b0;
+          if (step_q == PH_MEAN) begin
+            mean_magnitude_d[moment_q] = MEAN_W'(quotient);
+            mean_negative_d[moment_q] = sum_hold_q[moment_q] < 0;
+            step_d = PH_SECOND;
+          end else begin
+            second_d = (quotient > DIVIDEND_W'({VAR_W{1'b1}})) ? '1 : VAR_W'(quotient);
+            step_d   = PH_SQUARE;
+          end
         end
       end
 
@@ -365,15 +529,11 @@ module mkb_monitor_phase
             PH_SQUARE: begin
               if (difference < 0) begin
                 variance_d[moment_q] = '0;
-              end else if (difference > (PRODUCT_W + 1)'({VAR_W{1'b1}})) begin
-                variance_d[moment_q] = '1;
               end else begin
                 variance_d[moment_q] = VAR_W'(difference);
               end
               moment_d = moment_q + 1'b1;
-              if (moment_q == 2'(MOMENTS - 1)) begin
-                step_d = PH_SIGMA_P;
-              end
+              step_d   = (moment_q == 2'(MOMENTS - 1)) ? PH_SIGMA_P : PH_MEAN;
             end
             PH_SIGMA_P: begin
               sigma_p_next_d = saturate_shift(product, SIGMA_P_SHIFT);
@@ -417,6 +577,7 @@ module mkb_monitor_phase
       step_d         = PH_IDLE;
       issued_d       = 1'b0;
       multiply_start = 1'b0;
+      quotient_start = 1'b0;
       divide_start   = 1'b0;
     end
   end
@@ -442,9 +603,12 @@ module mkb_monitor_phase
     if (load) begin
       sum_hold_q    <= sum;
       square_hold_q <= square_sum;
-      shift_q       <= window_shift_i;
+      count_hold_q  <= count;
       length_q      <= length_i;
     end
+    mean_magnitude_q <= mean_magnitude_d;
+    mean_negative_q  <= mean_negative_d;
+    second_q         <= second_d;
     variance_q       <= variance_d;
     sigma_p_next_q   <= sigma_p_next_d;
     phase_var_next_q <= phase_var_next_d;
@@ -452,18 +616,49 @@ module mkb_monitor_phase
   end
 
   mkb_monitor_multiply #(
-      .A_W(VAR_W),
+      .A_W(MEAN_W),
       .B_W(MEAN_W)
-  ) u_multiply (
+  ) u_square (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .abort_i  (srst_i),
-      .start_i  (multiply_start),
-      .a_i      (multiply_a),
-      .b_i      (multiply_b),
-      .busy_o   (multiply_busy),
-      .done_o   (multiply_done),
+      .start_i  (multiply_start && step_q == PH_SQUARE),
+      .a_i      (mean_magnitude_q[moment_q]),
+      .b_i      (mean_magnitude_q[moment_q]),
+      .busy_o   (square_busy),
+      .done_o   (square_done),
+      .product_o(square)
+  );
+
+  mkb_monitor_multiply #(
+      .A_W(MEAN_W),
+      .B_W(VAR_W)
+  ) u_scale (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .abort_i  (srst_i),
+      .start_i  (multiply_start && step_q != PH_SQUARE),
+      .a_i      (TWO_PI_SQUARED),
+      .b_i      (scale_operand),
+      .busy_o   (scale_busy),
+      .done_o   (scale_done),
       .product_o(product)
+  );
+
+  mkb_monitor_divide #(
+      .DIVIDEND_W(DIVIDEND_W),
+      .DIVISOR_W (TALLY_W)
+  ) u_quotient (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .abort_i   (srst_i),
+      .start_i   (quotient_start),
+      .bits_i    (quotient_bits),
+      .dividend_i(quotient_dividend),
+      .divisor_i (count_hold_q[moment_q]),
+      .busy_o    (quotient_busy),
+      .done_o    (quotient_done),
+      .quotient_o(quotient)
   );
 
   mkb_serial_divide #(
@@ -483,7 +678,7 @@ module mkb_monitor_phase
       .result_o  (divide_result)
   );
 
-  // ratio ratio_cell: octave from the leading one, quarter from the two bits below it
+  // ratio cell: octave from the leading one, quarter from the two bits below it
   logic [MSB_W-1:0] leading;
   logic [CELL_W-1:0] ratio_cell;
   logic [4:0] row;
@@ -523,6 +718,10 @@ module mkb_monitor_phase
   end
 
   // published results
+  logic write;
+
+  assign write = step_q == PH_WRITE && !srst_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       phase_var_o <= '0;
@@ -531,36 +730,51 @@ module mkb_monitor_phase
       drift_o     <= '0;
       length_o    <= '0;
       alpha_o     <= '0;
-    end else if (step_q == PH_WRITE && !srst_i) begin
-      phase_var_o <= phase_var_next_q;
-      sigma_p_o   <= sigma_p_next_q;
-      sigma_n_o   <= sigma_n_next;
-      drift_o     <= drift_next;
-      length_o    <= 6'(length_count_q) + 6'd1;
-      alpha_o     <= ALPHA_W'(MONITOR_ALPHA[row][ratio_cell]) << ALPHA_SHIFT;
+    end else if (write) begin
+      sigma_n_o <= sigma_n_next;
+      if (residual_present) begin
+        phase_var_o <= phase_var_next_q;
+      end
+      if (lag_present) begin
+        sigma_p_o <= sigma_p_next_q;
+        drift_o   <= drift_next;
+        length_o  <= 6'(length_count_q) + 6'd1;
+        alpha_o   <= ALPHA_W'(MONITOR_ALPHA[row][ratio_cell]) << ALPHA_SHIFT;
+      end
     end
   end
 
   assign busy_o   = step_q != PH_IDLE;
   assign update_o = update_q;
 
-
   `MKB_ASSERT_INIT(a_history_whole, 256 % LANES == 0 && HISTORY >= 1)
-  `MKB_ASSERT(a_multiply_idle, multiply_start |-> !multiply_busy, clk_i, rst_ni)
+  `MKB_ASSERT_INIT(a_line_long, LINE >= 2 && LOOK_BACK >= 2)
+  `MKB_ASSERT(a_window_when_idle, done_q[1] |-> step_q == PH_IDLE, clk_i, rst_ni)
+  `MKB_ASSERT(a_lag_counts_equal, load |-> count[2] == count[3], clk_i, rst_ni)
+  `MKB_ASSERT(a_multiply_idle, multiply_start |-> !square_busy && !scale_busy, clk_i, rst_ni)
+  `MKB_ASSERT(a_quotient_idle, quotient_start |-> !quotient_busy, clk_i, rst_ni)
   `MKB_ASSERT(a_divide_idle, divide_start |-> !divide_busy, clk_i, rst_ni)
-  `MKB_ASSERT(a_multiply_done_in_step,
-              multiply_done |-> issued_q && step_q inside {PH_SQUARE, PH_SIGMA_P, PH_PHASE_VAR},
-              clk_i, rst_ni)
+  `MKB_ASSERT(
+      a_multiply_done_in_step,
+      square_done || scale_done |-> issued_q && step_q inside {PH_SQUARE, PH_SIGMA_P, PH_PHASE_VAR},
+      clk_i, rst_ni)
+  `MKB_ASSERT(a_quotient_done_in_step,
+              quotient_done |-> issued_q && step_q inside {PH_MEAN, PH_SECOND}, clk_i, rst_ni)
   `MKB_ASSERT(a_divide_done_in_step, divide_done |-> issued_q && step_q == PH_RATIO, clk_i, rst_ni)
   `MKB_ASSERT(a_step_order,
-              step_q != $past(step_q) && !$past(srst_i) |-> (step_q == PH_SQUARE && $past(step_q)
-              == PH_IDLE) || (step_q == PH_SIGMA_P && $past(step_q)
+              step_q != $past(step_q) && !$past(srst_i) |-> (step_q == PH_MEAN && $past(step_q)
+              inside {PH_IDLE, PH_SQUARE}) || (step_q == PH_SECOND && $past(step_q)
+              == PH_MEAN) || (step_q == PH_SQUARE && $past(step_q)
+              == PH_SECOND) || (step_q == PH_SIGMA_P && $past(step_q)
               == PH_SQUARE) || (step_q == PH_PHASE_VAR && $past(step_q)
               == PH_SIGMA_P) || (step_q == PH_RATIO && $past(step_q)
               == PH_PHASE_VAR) || (step_q == PH_LENGTH && $past(step_q)
               == PH_RATIO) || (step_q == PH_WRITE && $past(step_q)
               == PH_LENGTH) || (step_q == PH_IDLE && $past(step_q) == PH_WRITE), clk_i, rst_ni)
-  `MKB_ASSERT(a_length_legal, update_q |-> length_o >= 6'd1 && length_o <= 6'd32, clk_i, rst_ni)
-  `MKB_COVER(c_window_skipped, done_q[1] && !complete_q[1], clk_i, rst_ni)
+  `MKB_ASSERT(a_length_legal, update_q && lag_present |-> length_o >= 6'd1 && length_o <= 6'd32,
+              clk_i, rst_ni)
+  `MKB_COVER(c_slip_excluded, slip_now && line_valid_q != '0, clk_i, rst_ni)
+  `MKB_COVER(c_residual_skipped, line_valid_q[LINE-1] && !line_residual_keep_q[LINE-1], clk_i,
+             rst_ni)
 
 endmodule

@@ -4,7 +4,7 @@ module tb_monitor;
 
   localparam int SYM_MAX = (1 << (SYM_W - 1)) - 1;
   localparam int SYM_MIN = -(1 << (SYM_W - 1));
-  localparam int IDLE_GAP = 400;
+  localparam int IDLE_GAP = 1000;
 
   logic clk;
   logic rst_n;
@@ -20,6 +20,7 @@ module tb_monitor;
   phasor_beat_t phasor;
   logic [WINDOW_W-1:0] cpr_window;
   monitor_status_t status;
+  slip_status_t slip_status;
 
   mkb_monitor u_monitor (
       .clk_i          (clk),
@@ -35,7 +36,7 @@ module tb_monitor;
       .slip_meta_i    ('0),
       .slip_z_i       ('0),
       .slip_decision_i('0),
-      .slip_status_i  ('0),
+      .slip_status_i  (slip_status),
       .status_o       (status)
   );
 
@@ -100,6 +101,7 @@ module tb_monitor;
     int snr[POLS];
     int noise[POLS];
     int scale[POLS];
+    int sigma_n[POLS];
   } window_t;
 
   function automatic window_t expect_window(longint unsigned error_sum[POLS],
@@ -179,12 +181,12 @@ module tb_monitor;
     int shift;
     shift = window_log2 - LANE_W;
     for (int pol = 0; pol < POLS; pol++) begin
-      longint mean;
+      longint magnitude;
       longint unsigned mean_magnitude;
       longint unsigned second;
       longint variance;
-      mean = (radial_acc[pol] * 4) >>> shift;
-      mean_magnitude = longint'(mean < 0 ? -mean : mean) & ((64'd1 << 24) - 1);
+      magnitude = radial_acc[pol] < 0 ? -radial_acc[pol] : radial_acc[pol];
+      mean_magnitude = longint'(magnitude * 4) / (64'd1 << shift);
       second = (radial_square_acc[pol] * 16) >> shift;
       if (second > 64'hFFFF_FFFF) second = 64'hFFFF_FFFF;
       variance = longint'(second) - longint'(mean_magnitude * mean_magnitude);
@@ -198,6 +200,7 @@ module tb_monitor;
   localparam real PHASE_LIMIT = 0.375;
   real residual_acc[POLS];
   real residual_square_acc[POLS];
+  int residual_count[POLS];
   typedef real pol_real_t[POLS];
   pol_real_t residual_mean[$];
   pol_real_t residual_variance[$];
@@ -224,18 +227,27 @@ module tb_monitor;
         radial_square_acc[pol] = 0;
         residual_acc[pol] = 0.0;
         residual_square_acc[pol] = 0.0;
+        residual_count[pol] = 0;
       end
       beat_count = 0;
     end
     for (int pol = 0; pol < POLS; pol++) begin
       longint radial;
       real residual;
-      radial = radial_sample(z[pol][0], decision[pol][0]);
+      int radial_lane;
+      radial_lane = (meta.pilot[0] || meta.preamble[0]) ? 1 : 0;
+      radial = radial_sample(z[pol][radial_lane], decision[pol][radial_lane]);
       radial_acc[pol] += radial;
       radial_square_acc[pol] += $unsigned(radial * radial);
-      residual = residual_phase(z[pol][0], decision[pol][0]);
-      residual_acc[pol] += residual;
-      residual_square_acc[pol] += residual * residual;
+      // lane 1 stands in for a pilot or preamble symbol in lane 0
+      if (!(meta.pilot[0] || meta.preamble[0]) || !(meta.pilot[1] || meta.preamble[1])) begin
+        int lane;
+        lane = (meta.pilot[0] || meta.preamble[0]) ? 1 : 0;
+        residual = residual_phase(z[pol][lane], decision[pol][lane]);
+        residual_acc[pol] += residual;
+        residual_square_acc[pol] += residual * residual;
+        residual_count[pol]++;
+      end
     end
     for (int pol = 0; pol < POLS; pol++) begin
       for (int lane = 0; lane < LANES; lane++) begin
@@ -253,14 +265,22 @@ module tb_monitor;
     end
     beat_count++;
     if (beat_count == (1 << window_log2) / LANES) begin
-      expected.push_back(expect_window(error_acc, reference_acc));
-      sigma_n_expected.push_back(expect_sigma_n());
+      begin
+        window_t w;
+        pol_result_t sigma_n;
+        w = expect_window(error_acc, reference_acc);
+        sigma_n = expect_sigma_n();
+        w.sigma_n = sigma_n;
+        expected.push_back(w);
+        sigma_n_expected.push_back(sigma_n);
+      end
       begin
         pol_real_t mean;
         pol_real_t variance;
         for (int pol = 0; pol < POLS; pol++) begin
-          mean[pol] = residual_acc[pol] / real'(beat_count);
-          variance[pol] = residual_square_acc[pol] / real'(beat_count) - mean[pol] * mean[pol];
+          mean[pol] = residual_acc[pol] / real'(residual_count[pol]);
+          variance[pol] = residual_square_acc[pol] / real'(residual_count[pol]) -
+              mean[pol] * mean[pol];
         end
         residual_mean.push_back(mean);
         residual_variance.push_back(variance);
@@ -389,6 +409,7 @@ module tb_monitor;
 
   function automatic bit same_window(window_t w);
     return status.evm_x == 16'(w.evm[0]) && status.evm_y == 16'(w.evm[1]) &&
+        status.sigma_n_x == 16'(w.sigma_n[0]) && status.sigma_n_y == 16'(w.sigma_n[1]) &&
         status.snr_x == 16'(w.snr[0]) && status.snr_y == 16'(w.snr[1]) &&
         status.noise_var_x == 16'(w.noise[0]) && status.noise_var_y == 16'(w.noise[1]) &&
         status.llr_scale_x == 16'(w.scale[0]) && status.llr_scale_y == 16'(w.scale[1]);
@@ -444,7 +465,7 @@ module tb_monitor;
           skipped++;
         end else begin
           check(1'b0, $sformatf(
-                "update: evm %0d/%0d snr %0d/%0d noise %0d/%0d scale %0d/%0d, expected %0d/%0d %0d/%0d %0d/%0d %0d/%0d",
+                "update: evm %0d/%0d snr %0d/%0d noise %0d/%0d scale %0d/%0d sigma_n %0d/%0d, expected %0d/%0d %0d/%0d %0d/%0d %0d/%0d %0d/%0d",
                 status.evm_x,
                 status.evm_y,
                 status.snr_x,
@@ -453,6 +474,8 @@ module tb_monitor;
                 status.noise_var_y,
                 status.llr_scale_x,
                 status.llr_scale_y,
+                status.sigma_n_x,
+                status.sigma_n_y,
                 w.evm[0],
                 w.evm[1],
                 w.snr[0],
@@ -460,7 +483,9 @@ module tb_monitor;
                 w.noise[0],
                 w.noise[1],
                 w.scale[0],
-                w.scale[1]
+                w.scale[1],
+                w.sigma_n[0],
+                w.sigma_n[1]
                 ));
           found = 1'b1;
         end
@@ -695,7 +720,7 @@ module tb_monitor;
           for (int im = 0; im < levels; im++) begin
             real power;
             real radius;
-            power = amplitude[re] ** 2 + amplitude[im] ** 2;
+            power  = amplitude[re] ** 2 + amplitude[im] ** 2;
             radius = $sqrt(power);
             mean += (amplitude[re] * first[sent_re][re] * probability[sent_im][im] +
                      amplitude[im] * first[sent_im][im] * probability[sent_re][re]) / radius;
@@ -715,12 +740,50 @@ module tb_monitor;
   // phase one symbol earlier, so z keeps one phase step and the noise
   real channel_phase[POLS];
 
+  // Carrier slips: the phasor turns by a quarter turn at the onset and stays
+  // there, as after a slip that the slip unit corrects downstream. The slip
+  // unit's report comes SLIP_REPORT beats later, on the status of the slip
+  // unit output, which lags the carrier recovery output by the frame and slip
+  // unit latencies.
+  localparam int SLIP_DELAY = (LANES + 62) / LANES + 1 + 7 + 3;
+  localparam int SLIP_REPORT = 48 / LANES;
+  int slip_beats = 0;
+  int slip_turns[POLS];
+  int slip_report_at[POLS];
+  int slips_sent = 0;
+  int channel_beat = 0;
+  logic [POLS-1:0] slip_in = '0;
+  logic [POLS-1:0] slip_line[SLIP_DELAY];
+
+  initial begin
+    slip_status = '0;
+    for (int stage = 0; stage < SLIP_DELAY; stage++) slip_line[stage] = '0;
+    forever begin
+      @(negedge clk);
+      #1;
+      slip_status.slip_event = slip_line[SLIP_DELAY-1];
+      for (int stage = SLIP_DELAY - 1; stage > 0; stage--) slip_line[stage] = slip_line[stage-1];
+      slip_line[0] = slip_in;
+      slip_in = '0;
+    end
+  end
+
   task automatic send_channel_beat(real sigma_p2, real sigma_n2, real drift, bit restart,
                                    bit pilot);
     @(negedge clk);
     meta = META_IDLE;
     meta.valid = 1'b1;
     meta.restart = restart;
+    meta.pilot[0] = pilot;
+    for (int pol = 0; pol < POLS; pol++) begin
+      if (slip_beats > 0 && channel_beat % slip_beats == slip_beats / 2) begin
+        slip_turns[pol] += (channel_beat / slip_beats) % 2 == 0 ? 1 : -1;
+        slip_report_at[pol] = channel_beat + SLIP_REPORT;
+        slips_sent++;
+      end
+      if (slip_beats > 0 && channel_beat == slip_report_at[pol]) slip_in[pol] = 1'b1;
+    end
+    channel_beat++;
     for (int pol = 0; pol < POLS; pol++) begin
       for (int lane = 0; lane < LANES; lane++) begin
         decision_t sent;
@@ -736,7 +799,7 @@ module tb_monitor;
           sent.i_outer = 1'b1;
           sent.q_outer = 1'b1;
         end
-        previous = channel_phase[pol];
+        previous = channel_phase[pol] + real'(slip_turns[pol]) * PI / 2.0;
         channel_phase[pol] += drift + $sqrt(sigma_p2) * gaussian();
         sent_re = real'(point_re(sent)) / real'(SYM_ONE);
         sent_im = real'(point_im(sent)) / real'(SYM_ONE);
@@ -775,8 +838,8 @@ module tb_monitor;
     rad2_lsb = 4.0 * PI * PI * 2.0 ** 20;
     if (variance < 0.0) variance = 0.0;
     exact = variance * rad2_lsb;
-    tolerance = (2.0 * step * $sqrt(variance) + step * step + (magnitude(mean) + step) * step / 2.0 +
-                 step * step / 8.0) * rad2_lsb +
+    tolerance = (2.0 * step * $sqrt(variance) + step * step +
+                 (magnitude(mean) + step) * step / 2.0 + step * step / 8.0) * rad2_lsb +
         magnitude(40426.0 / 1024.0 / (4.0 * PI * PI) - 1.0) * exact + 1.0;
     low = (exact - tolerance > 65535.0) ? 65535.0 : exact - tolerance;
     high = (exact + tolerance > 65535.0) ? 65535.0 : exact + tolerance;
@@ -790,7 +853,7 @@ module tb_monitor;
   // lane 0 holds a corner point once every 32 symbols, where the frame puts
   // them when the pilots fall into lane 0.
   task automatic phase_case(modulation_e format, real snr_db, real sigma_p2, real offset,
-                            bit pilots = 1'b0);
+                            bit pilots = 1'b0, int slips = 0);
     localparam int Windows = 2;
     localparam int WindowLog2 = 15;
     localparam int PilotPeriod = 32;
@@ -812,9 +875,16 @@ module tb_monitor;
     cfg.window_log2 = 4'(window_log2);
     beats = (1 << window_log2) / LANES;
     pilot_beats = (LANES >= PilotPeriod) ? 1 : PilotPeriod / LANES;
-    for (int pol = 0; pol < POLS; pol++) channel_phase[pol] = 0.3 + pol;
+    for (int pol = 0; pol < POLS; pol++) begin
+      channel_phase[pol] = 0.3 + pol;
+      slip_turns[pol] = 0;
+      slip_report_at[pol] = -1;
+    end
+    slip_beats   = slips;
+    slips_sent   = 0;
+    channel_beat = 0;
 
-    // the window after a restart has no full history and gives no phase results
+    // the window after the restart is left out, its first beats have no history
     first_result = phase_results.size() + 2;
     sigma_n_expected.delete();
     residual_mean.delete();
@@ -824,6 +894,11 @@ module tb_monitor;
       send_channel_beat(sigma_p2, sigma_n2, drift, 1'b0, pilots && beat % pilot_beats == 0);
     end
     send_idle(IDLE_GAP);
+    slip_beats = 0;
+    if (slips > 0) begin
+      $display("  %0d quarter-turn slips sent, one every %0d beats", slips_sent, slips);
+      check(slips_sent >= 2 * POLS * Windows, $sformatf("only %0d slips sent", slips_sent));
+    end
     expect_drained($sformatf("phase %s %0.1f dB", format.name(), snr_db));
     check(phase_results.size() == first_result + Windows - 1, $sformatf(
           "%0d updates in the phase case", phase_results.size() - first_result + 2));
@@ -861,8 +936,8 @@ module tb_monitor;
     for (int window = 1; window <= Windows && window < residual_variance.size(); window++) begin
       for (int pol = 0; pol < POLS; pol++) begin
         check_phase_var(phase_results[first_result+window-2].phase_var[pol],
-                        residual_mean[window][pol], residual_variance[window][pol],
-                        $sformatf("window %0d pol %0d", window, pol));
+                        residual_mean[window][pol], residual_variance[window][pol], $sformatf(
+                        "window %0d pol %0d", window, pol));
       end
     end
 
@@ -985,8 +1060,17 @@ module tb_monitor;
         er = longint'(z[0][lane].re) - longint'(point_re(decided));
         ei = longint'(z[0][lane].im) - longint'(point_im(decided));
         error_total += $unsigned(er * er + ei * ei);
-        reference_total += $unsigned(longint'(point_re(decided)) * longint'(point_re(decided)) +
-                                     longint'(point_im(decided)) * longint'(point_im(decided)));
+        reference_total += $unsigned(
+            longint'(point_re(
+                decided
+            )) * longint'(point_re(
+                decided
+            )) + longint'(point_im(
+                decided
+            )) * longint'(point_im(
+                decided
+            ))
+        );
       end
     end
     @(negedge clk);
@@ -999,11 +1083,15 @@ module tb_monitor;
       if (accum_done) begin
         seen = 1'b1;
         check(accum_reference_sum == 40'(reference_total), $sformatf(
-              "%s full range reference sum %0d, expected %0d", format.name(), accum_reference_sum,
-              reference_total));
-        check(accum_error_sum == 40'(error_total), $sformatf(
-              "%s full range error sum %0d, expected %0d", format.name(), accum_error_sum,
-              error_total));
+              "%s full range reference sum %0d, expected %0d",
+              format.name(),
+              accum_reference_sum,
+              reference_total
+              ));
+        check(
+            accum_error_sum == 40'(error_total), $sformatf(
+            "%s full range error sum %0d, expected %0d", format.name(), accum_error_sum, error_total
+            ));
       end
     end
     check(seen, "full range window never closed");
@@ -1136,6 +1224,10 @@ module tb_monitor;
     // every pilot in lane 0, the lane of the samples
     phase_case(MOD_QAM16, 20.0, 1.0e-3, 1.0e-4, 1'b1);
 
+    // quarter-turn slips reported by the slip unit, several in every window
+    phase_case(MOD_QAM16, 15.0, 1.0e-4, 1.0e-4, 1'b1, 1000);
+    phase_case(MOD_QPSK, 15.0, 1.0e-3, -1.0e-4, 1'b0, 1500);
+
     // threshold events, one of each per update
     snr_low_events = 0;
     phase_high_events = 0;
@@ -1176,6 +1268,21 @@ module tb_monitor;
 
     $display("short windows: %0d updates from %0d windows, %0d skipped", updates, windows_closed,
              skipped);
+
+    // windows of 64 beats back to back, shorter than the sequence; each update
+    // must hold the results of one window, sigma_n included
+    window_log2 = 8;
+    cfg.window_log2 = 4'(window_log2);
+    windows_closed = 0;
+    updates = 0;
+    skipped = 0;
+    repeat (64 * 64) send_beat();
+    send_idle(IDLE_GAP);
+    check(updates >= 3 && updates < windows_closed, $sformatf(
+          "64-beat windows: %0d updates from %0d windows", updates, windows_closed));
+    $display("64-beat windows: %0d updates from %0d windows, %0d skipped", updates, windows_closed,
+             skipped);
+    expected.delete();
     if (errors == 0 && checks > 0) begin
       $display("PASS tb_monitor: %0d checks", checks);
       $finish;
