@@ -460,13 +460,61 @@ def optimum_alpha(window, phase_var, noise_var):
 
 
 MONITOR_LAG = 257
+PILOT_PERIOD = 32
+SAMPLE_STAGE = 23
+LOOK_BACK_SYMBOLS = 128
 
 
-def monitor_estimates(modulation, r, alpha, window, lanes=4):
+def quadrant(points):
+    """Quadrant index of points, counted a quarter turn at a time from (+, +)."""
+    index = np.where(points.real >= 0, np.where(points.imag >= 0, 0, 3), np.where(points.imag >= 0, 1, 2))
+    return index.astype(np.int64)
+
+
+def slip_reports(modulation, decisions, words):
+    """Symbol indices at which the slip unit's rule confirms a slip, with every
+    32nd symbol taken as a pilot: two consecutive pilots with the same
+    non-zero quadrant error confirm it, and the quadrant moves by that error."""
+    pilots = np.arange(0, decisions.size, PILOT_PERIOD)
+    errors = (quadrant(map_symbols(modulation, decisions[pilots]))
+              - quadrant(map_symbols(modulation, words[pilots]))) % 4
+    reports = []
+    turns = 0
+    pending = 0
+    for position, error in zip(pilots, errors):
+        error = (int(error) - turns) % 4
+        if error != 0 and error == pending:
+            turns = (turns + error) % 4
+            pending = 0
+            reports.append(int(position))
+        else:
+            pending = error
+    return reports
+
+
+def excluded_beats(reports, beats, lanes):
+    """Beats whose increments the monitor leaves out after each slip report,
+    with a valid beat in every cycle: the look-back delay, which the report
+    reaches with its own beat or, at the test build, four cycles after it, and
+    the 256/lanes beats that enter after the report."""
+    slip_delay = (lanes + 62) // lanes + 1 + 7 + 3
+    offset = max(0, slip_delay - SAMPLE_STAGE)
+    look_back = LOOK_BACK_SYMBOLS // lanes
+    after = (MONITOR_LAG - 1) // lanes
+    excluded = np.zeros(beats, bool)
+    for symbol in reports:
+        beat = symbol // lanes
+        excluded[max(0, beat - look_back + 1):min(beats, beat + offset + after + 1)] = True
+    return excluded
+
+
+def monitor_estimates(modulation, r, words, alpha, window, lanes=4):
     """Phase statistics of the monitor on the carrier recovery output: lanes 0
     and 1 of every beat, a lag of one and of 257 symbols, and the radial error
-    divided by |m|, so its variance is the same for every point.
-    Returns sigma_p^2, sigma_n^2 and the drift in rad per symbol."""
+    divided by |m|, so its variance is the same for every point. The
+    increments of the beats around each slip that the pilots confirm are left
+    out. Returns sigma_p^2, sigma_n^2, the drift in rad per symbol, the beats
+    after the history fills and the increments kept."""
     estimate, decisions, z = carrier_recovery(modulation, r, alpha, window)
     points = map_symbols(modulation, decisions)
     phasor = np.exp(1j * np.angle(estimate))
@@ -474,10 +522,12 @@ def monitor_estimates(modulation, r, alpha, window, lanes=4):
     radial = np.real(z * np.conj(points)) / np.abs(points) - np.abs(points)
     history = (MONITOR_LAG - 1) // lanes
     beats = np.arange(history, z.size // lanes)
+    excluded = excluded_beats(slip_reports(modulation, decisions, words[: z.size]), z.size // lanes, lanes)
+    kept = beats[~excluded[beats]]
     wrap = lambda x: np.mod(x + math.pi, 2 * math.pi) - math.pi
-    lag_one = wrap(psi[beats * lanes + 1] - psi[beats * lanes])
-    lag_long = wrap(psi[beats * lanes + 1] - psi[(beats - history) * lanes])
+    lag_one = wrap(psi[kept * lanes + 1] - psi[kept * lanes])
+    lag_long = wrap(psi[kept * lanes + 1] - psi[(kept - history) * lanes])
     phase_var = (np.var(lag_long) - np.var(lag_one)) / (MONITOR_LAG - 1)
     noise_var = 2 * np.var(radial[beats * lanes])
     drift = (np.mean(lag_long) - np.mean(lag_one)) / (MONITOR_LAG - 1)
-    return float(phase_var), float(noise_var), float(drift), beats.size
+    return float(phase_var), float(noise_var), float(drift), beats.size, kept.size

@@ -44,11 +44,12 @@ def monitor_estimator():
             for snr_db in (15.0, 20.0):
                 noise_var = 10 ** (-snr_db / 10)
                 drift = 2 * math.pi * 3e-4
-                _, theta, r = mf.channel(modulation, count, snr_db, phase_var, seed=3)
+                words, _, r = mf.channel(modulation, count, snr_db, phase_var, seed=3)
                 r = r * np.exp(1j * drift * np.arange(count))
-                p, n, d, beats = mf.monitor_estimates(modulation, r, 0.7, WINDOW)
+                p, n, d, beats, kept = mf.monitor_estimates(modulation, r, words, 0.7, WINDOW)
                 dev_p, dev_n, dev_d = monitor_deviations(modulation, phase_var, noise_var, beats)
                 name = f"monitor {modulation} {phase_var:g} {snr_db:g} dB"
+                print(f"{name}: {beats - kept} of {beats} increments left out around slips")
                 check(name + " sigma_p^2", abs(p - phase_var) <= 4 * dev_p,
                       f"{p:.4e} against {phase_var:.1e} +- {4 * dev_p:.2e}")
                 check(name + " sigma_n^2", abs(n - noise_var) <= 4 * dev_n,
