@@ -128,12 +128,12 @@ Units at the large build
      - +39
      - ``make synth SYNTH_TOP=mkb_skid``
    * - ``mkb_monitor``
-     - 139,000
-     - 25,692
+     - 134,380
+     - 26,162
      - 0
-     - 20,846
-     - −356
-     - −231
+     - 20,395
+     - −328
+     - +1
      - ``make synth SYNTH_TOP=mkb_monitor``
    * - ``mkb_capture``
      - 16,261
@@ -161,19 +161,18 @@ Units at the large build
      - see below
 
 Every unit runs with ``SYNTH_BUILD=large``. ``mkb_rst_sync`` (two registers)
-is left out. The rows of ``mkb_regs`` and ``mkb_monitor``, and the small
-build of ``mkb_cpr`` among the other builds below, were made before the
-changes to ``mkb_regs``, ``mkb_cpr`` and ``mkb_monitor_moment`` at the end
-of the table of changes, and have not been repeated since.
+is left out. The row of ``mkb_regs``, and the small build of ``mkb_cpr``
+among the other builds below, were made before the changes to ``mkb_regs``
+and ``mkb_cpr`` at the end of the table of changes, and have not been
+repeated since.
 
-The worst slack of ``mkb_monitor`` by the layout estimate is that of a path
-from the input port ``cpr_z_i`` to the products of ``mkb_monitor_angles``
-that undo the carrier phasor. In place the path starts at the output register
-of the carrier recovery, behind the gate that zeroes invalid beats, so the
-port delay of 30 % of the period does not apply. The latest path that starts
-at a register is a CORDIC stage of the phase statistics, with 3 ps to spare,
-and the latest in ``mkb_monitor_accum`` is the sum of squares, with 70 ps to
-spare. The latest path of ``mkb_ted`` is the third level of its eye-contrast
+The phase units of ``mkb_monitor`` register their inputs, so no port of the
+unit drives a product. The layout estimate meets the clock by 1 ps at the
+large build and by 19 ps at the small build, on a stage of the CORDIC of the
+residual phase at the large build and of the carrier phase at the small
+build. The next paths at the large build are the products that undo the
+carrier phasor (+6 ps) and the error powers of ``mkb_monitor_accum``
+(+11 ps). The latest path of ``mkb_ted`` is the third level of its eye-contrast
 sum tree, a single tree of ripple-carry adders of 26 bits, with 3 ps to
 spare.
 
@@ -339,6 +338,13 @@ Other builds of single units
      - −315
      - +58
      - ``make synth SYNTH_BUILD=small SYNTH_TOP=mkb_eq_adapt``
+   * - ``mkb_monitor``, small
+     - 80,804
+     - 17,510
+     - 12,345
+     - −363
+     - +19
+     - ``make synth SYNTH_BUILD=small SYNTH_TOP=mkb_monitor``
 
 Run times
 ~~~~~~~~~
@@ -401,9 +407,11 @@ Changes for timing
 ------------------
 
 Every change below keeps the results bit exact, except that the small and
-large builds of the frequency-offset estimator take half the pairs. Only the
-first changes a latency, that of the frequency-offset estimator. Both are
-described in its chapter.
+large builds of the frequency-offset estimator take half the pairs and that
+the carrier CORDIC of the monitor drops two bits. The first change and the
+registered inputs of the monitor change a latency. The frequency-offset
+changes are described in its chapter and the monitor changes in the monitor
+chapter.
 
 .. list-table::
    :header-rows: 1
@@ -557,6 +565,34 @@ described in its chapter.
        carry of the part below one cycle later, and the carries still in
        flight are added to the upper parts at the output, so the sums that
        are read are unchanged.
+   * - ``mkb_monitor_accum``
+     - The error sum added each beat into its low 32 bits in one 33-bit add,
+       15 ps late in the whole block at the small build.
+     - Both window sums are kept in parts of 16, 16 and 8 bits in the same
+       way as the sums of squares of ``mkb_monitor_moment``. The latency and
+       the sums are unchanged.
+   * - ``mkb_monitor_phase``
+     - The products of ``mkb_monitor_angles`` read ``cpr_z_i``,
+       ``cpr_phasor_i`` and the decisions straight from the ports, and
+       ``modulation_i`` fanned out to every lane, 231 ps late at the large
+       build with the port delay.
+     - The phase units register their inputs and the symbol of the sample
+       lane, and ``modulation_i`` passes one register in ``mkb_monitor``.
+       The monitor chapter gives the latency.
+   * - ``mkb_monitor_angles``
+     - A CORDIC stage of the carrier phase (adders of 28 bits) and the
+       general product that scales the radial error were up to 11 ps and
+       13 ps late at the small build.
+     - The residual CORDIC takes the 21 bits its products can reach, and the
+       carrier CORDIC the products shifted right by two bits, 20 bits, as the
+       monitor chapter states. The radial error is scaled by one of three
+       constant products chosen by the point class.
+   * - ``mkb_monitor_phase``
+     - The serial multiplier added a 32-bit operand each clock, 11 ps late at
+       the large build.
+     - The squares of the means and the two scalings run on two multipliers
+       whose wide operand is the one shifted through, so neither adds more
+       than 18 bits a clock.
 
 The early selection of α\ :sup:`j` and of the weights of the terms is
 safe because a table bank is never written while a beat that uses it is in
@@ -569,7 +605,9 @@ RTL in simulation at 4 and 64 lanes. The detector matched on every cycle,
 and the term matched one clock later on every input, saturated ones
 included. The top-level monitor tests print the same figures before and
 after the change to ``mkb_monitor_accum``, and its unit testbench checks
-both window sums exactly over symbols drawn across their whole range. The changes to ``mkb_regs`` and ``mkb_monitor_moment`` were checked
+both window sums exactly over symbols drawn across their whole range, which
+it also does for the split sums of the later change. The changes to
+``mkb_regs`` and ``mkb_monitor_moment`` were checked
 against the previous RTL in simulation, the first on random APB requests and
 status inputs over 400,000 cycles, the second on random samples and windows
 over 4 million cycles. No output differed on any cycle.
@@ -611,7 +649,9 @@ Whole block at the small build.
    the timing of the whole, the latest path runs from a copy of the
    quadrature gain in ``mkb_ingress_gain`` to its products. The layout
    estimate shows the low error sum of ``mkb_monitor_accum`` 15 ps late and
-   a CORDIC stage of ``mkb_cpr_tentative`` 8 ps late.
+   a CORDIC stage of ``mkb_cpr_tentative`` 8 ps late. That run predates the
+   split sums of ``mkb_monitor_accum``, and the whole block has not been
+   run again since.
 
 Copies of the sign of y in ``mkb_cordic``, marked ``keep``, were tried for
 the CORDIC stages of ``mkb_monitor_angles``. With them synthesis built the
@@ -669,7 +709,10 @@ also proved with unknown values held as in the reference.
 Results
 ~~~~~~~
 
-Every unit and part below passes, on the RTL as it stands. Cells are the
+Every unit and part below passes. The rows of ``mkb_monitor_accum`` and
+``mkb_monitor_phase`` come from the RTL before the changes to the monitor's
+sums and phase statistics in the table of changes, and their layout has not
+been repeated. The other rows are on the RTL as it stands. Cells are the
 instances of the routed netlist, macros included and tap and fill cells left out. Area is their
 area in µm², and utilization is that area over the core. Slack is the worst
 of all paths in ps, from ports and the reset included. DRC counts the
