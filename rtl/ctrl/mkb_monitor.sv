@@ -330,7 +330,8 @@ module mkb_monitor
   logic signed [RESULT_W-1:0] offset_q;
   logic signed [RESULT_W:0] drift_sum;
 
-  assign drift_sum = (RESULT_W + 1)'(drift[0]) + (RESULT_W + 1)'(drift[1]);
+  // the elements of a packed array are unsigned, so each drift is sign-extended here
+  assign drift_sum = (RESULT_W + 1)'(signed'(drift[0])) + (RESULT_W + 1)'(signed'(drift[1]));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
