@@ -1221,6 +1221,9 @@ module tb_monitor;
     phase_case(MOD_QAM16, 15.0, 1.0e-4, -2.0e-4);
     cpr_window = WINDOW_W'(10);
 
+    // no offset, so the drifts of the two polarizations differ in sign
+    phase_case(MOD_QPSK, 20.0, 1.0e-4, 0.0);
+
     // every pilot in lane 0, the lane of the samples
     phase_case(MOD_QAM16, 20.0, 1.0e-3, 1.0e-4, 1'b1);
 
