@@ -128,12 +128,12 @@ Units at the large build
      - +39
      - ``make synth SYNTH_TOP=mkb_skid``
    * - ``mkb_monitor``
-     - 134,380
+     - 134,400
      - 26,162
      - 0
-     - 20,395
-     - −328
-     - +1
+     - 20,398
+     - −299
+     - +10
      - ``make synth SYNTH_TOP=mkb_monitor``
    * - ``mkb_capture``
      - 16,261
@@ -167,12 +167,13 @@ and ``mkb_cpr`` at the end of the table of changes, and have not been
 repeated since.
 
 The phase units of ``mkb_monitor`` register their inputs, so no port of the
-unit drives a product. The layout estimate meets the clock by 1 ps at the
-large build and by 19 ps at the small build, on a stage of the CORDIC of the
-residual phase at the large build and of the carrier phase at the small
-build. The next paths at the large build are the products that undo the
-carrier phasor (+6 ps) and the error powers of ``mkb_monitor_accum``
-(+11 ps). The latest path of ``mkb_ted`` is the third level of its eye-contrast
+unit drives a product. The layout estimate meets the clock by 10 ps at the
+large build, on the products that undo the carrier phasor, with the error
+powers of ``mkb_monitor_accum`` and a stage of the carrier CORDIC next
+(+11 ps and +12 ps). At the small build it meets the clock by 2 ps, on a
+stage of the residual CORDIC, with the products of the decided points next
+(+4 ps). Earlier runs of almost the same RTL gave +1 ps and +19 ps, so the
+margin at either build is within the scatter between runs. The latest path of ``mkb_ted`` is the third level of its eye-contrast
 sum tree, a single tree of ripple-carry adders of 26 bits, with 3 ps to
 spare.
 
@@ -339,11 +340,11 @@ Other builds of single units
      - +58
      - ``make synth SYNTH_BUILD=small SYNTH_TOP=mkb_eq_adapt``
    * - ``mkb_monitor``, small
-     - 80,804
+     - 80,810
      - 17,510
-     - 12,345
-     - −363
-     - +19
+     - 12,344
+     - −379
+     - +2
      - ``make synth SYNTH_BUILD=small SYNTH_TOP=mkb_monitor``
 
 Run times
