@@ -128,12 +128,12 @@ Units at the large build
      - +39
      - ``make synth SYNTH_TOP=mkb_skid``
    * - ``mkb_monitor``
-     - 139,000
-     - 25,692
+     - 134,400
+     - 26,162
      - 0
-     - 20,846
-     - −356
-     - −231
+     - 20,398
+     - −299
+     - +10
      - ``make synth SYNTH_TOP=mkb_monitor``
    * - ``mkb_capture``
      - 16,261
@@ -161,22 +161,20 @@ Units at the large build
      - see below
 
 Every unit runs with ``SYNTH_BUILD=large``. ``mkb_rst_sync`` (two registers)
-is left out. The row of ``mkb_monitor`` was made before the change to
-``mkb_monitor_moment`` at the end of the table of changes, and has not been
-repeated since. The row of ``mkb_ingress`` was made before loss of
+is left out. The row of ``mkb_ingress`` was made before loss of
 signal was decided on windows of beats. ``mkb_ingress_los`` alone, on the
 current RTL (``make synth-part-mkb_ingress_los``), has 68,619 cells with
 15,995 registers and an area of 10,393 µm², and meets the clock with 107 ps
 to spare by ideal clocks and 177 ps by the layout estimate.
 
-The worst slack of ``mkb_monitor`` by the layout estimate is that of a path
-from the input port ``cpr_z_i`` to the products of ``mkb_monitor_angles``
-that undo the carrier phasor. In place the path starts at the output register
-of the carrier recovery, behind the gate that zeroes invalid beats, so the
-port delay of 30 % of the period does not apply. The latest path that starts
-at a register is a CORDIC stage of the phase statistics, with 3 ps to spare,
-and the latest in ``mkb_monitor_accum`` is the sum of squares, with 70 ps to
-spare. The latest path of ``mkb_ted`` is the third level of its eye-contrast
+The phase units of ``mkb_monitor`` register their inputs, so no port of the
+unit drives a product. The layout estimate meets the clock by 10 ps at the
+large build, on the products that undo the carrier phasor, with the error
+powers of ``mkb_monitor_accum`` and a stage of the carrier CORDIC next
+(+11 ps and +12 ps). At the small build it meets the clock by 2 ps, on a
+stage of the residual CORDIC, with the products of the decided points next
+(+4 ps). Earlier runs of almost the same RTL gave +1 ps and +19 ps, so the
+margin at either build is within the scatter between runs. The latest path of ``mkb_ted`` is the third level of its eye-contrast
 sum tree, a single tree of ripple-carry adders of 26 bits, with 3 ps to
 spare.
 
@@ -460,6 +458,13 @@ Other builds of single units
      - −315
      - +58
      - ``make synth SYNTH_BUILD=small SYNTH_TOP=mkb_eq_adapt``
+   * - ``mkb_monitor``, small
+     - 80,810
+     - 17,510
+     - 12,344
+     - −379
+     - +2
+     - ``make synth SYNTH_BUILD=small SYNTH_TOP=mkb_monitor``
 
 The carrier recovery at the small build is run on the RTL as it stands. A
 run before the change to ``mkb_cpr_scan`` and the copies of ê missed by
@@ -671,9 +676,11 @@ Changes for timing
 ------------------
 
 Every change below keeps the results bit exact, except that the small and
-large builds of the frequency-offset estimator take half the pairs. Only the
-first changes a latency, that of the frequency-offset estimator. Both are
-described in its chapter.
+large builds of the frequency-offset estimator take half the pairs and that
+the carrier CORDIC of the monitor drops two bits. The first change and the
+registered inputs of the monitor change a latency. The frequency-offset
+changes are described in its chapter and the monitor changes in the monitor
+chapter.
 
 .. list-table::
    :header-rows: 1
@@ -849,6 +856,34 @@ described in its chapter.
      - Past the first level of the scan the weight of each combine is
        selected one stage ahead, into a register kept in each polarization.
        The first level still selects in the stage of its multiply.
+   * - ``mkb_monitor_accum``
+     - The error sum added each beat into its low 32 bits in one 33-bit add,
+       15 ps late in the whole block at the small build.
+     - Both window sums are kept in parts of 16, 16 and 8 bits in the same
+       way as the sums of squares of ``mkb_monitor_moment``. The latency and
+       the sums are unchanged.
+   * - ``mkb_monitor_phase``
+     - The products of ``mkb_monitor_angles`` read ``cpr_z_i``,
+       ``cpr_phasor_i`` and the decisions straight from the ports, and
+       ``modulation_i`` fanned out to every lane, 231 ps late at the large
+       build with the port delay.
+     - The phase units register their inputs and the symbol of the sample
+       lane, and ``modulation_i`` passes one register in ``mkb_monitor``.
+       The monitor chapter gives the latency.
+   * - ``mkb_monitor_angles``
+     - A CORDIC stage of the carrier phase (adders of 28 bits) and the
+       general product that scales the radial error were up to 11 ps and
+       13 ps late at the small build.
+     - The residual CORDIC takes the 21 bits its products can reach, and the
+       carrier CORDIC the products shifted right by two bits, 20 bits, as the
+       monitor chapter states. The radial error is scaled by one of three
+       constant products chosen by the point class.
+   * - ``mkb_monitor_phase``
+     - The serial multiplier added a 32-bit operand each clock, 11 ps late at
+       the large build.
+     - The squares of the means and the two scalings run on two multipliers
+       whose wide operand is the one shifted through, so neither adds more
+       than 18 bits a clock.
 
 The early selection of α\ :sup:`j` and of the weights of the terms is
 safe because a table bank is never written while a beat that uses it is in
@@ -861,7 +896,9 @@ RTL in simulation at 4 and 64 lanes. The detector matched on every cycle,
 and the term matched one clock later on every input, saturated ones
 included. The top-level monitor tests print the same figures before and
 after the change to ``mkb_monitor_accum``, and its unit testbench checks
-both window sums exactly over symbols drawn across their whole range. The changes to ``mkb_regs`` and ``mkb_monitor_moment`` were checked
+both window sums exactly over symbols drawn across their whole range, which
+it also does for the split sums of the later change. The changes to
+``mkb_regs`` and ``mkb_monitor_moment`` were checked
 against the previous RTL in simulation, the first on random APB requests and
 status inputs over 400,000 cycles, the second on random samples and windows
 over 4 million cycles. No output differed on any cycle.
@@ -903,7 +940,9 @@ Whole block at the small build.
    the timing of the whole, the latest path runs from a copy of the
    quadrature gain in ``mkb_ingress_gain`` to its products. The layout
    estimate shows the low error sum of ``mkb_monitor_accum`` 15 ps late and
-   a CORDIC stage of ``mkb_cpr_tentative`` 8 ps late.
+   a CORDIC stage of ``mkb_cpr_tentative`` 8 ps late. That run predates the
+   split sums of ``mkb_monitor_accum``, and the whole block has not been
+   run again since.
 
 Carrier recovery at the small build.
    The unit misses by 20 ps (``make synth SYNTH_BUILD=small
@@ -986,7 +1025,10 @@ Results
 ~~~~~~~
 
 Every unit and part below passes, as does the glue of each split unit
-but ``mkb_cpr``. Cells are the
+but ``mkb_cpr``. The rows of ``mkb_monitor_accum`` and
+``mkb_monitor_phase`` come from the RTL before the changes to the monitor's
+sums and phase statistics in the table of changes, and their layout has not
+been repeated. Cells are the
 instances of the routed netlist, macros included and tap and fill cells left out. Area is their
 area in µm², and utilization is that area over the core. Slack is the worst
 of all paths in ps, from ports and the reset included. DRC counts the
