@@ -230,8 +230,10 @@ block, in this order:
 where L(*A*) = ⌊\ *A* / 2\ :sup:`s`\ ⌋ for *s* = ``cfg_i.leak_shift`` from 1
 to 31 and L(*A*) = 0 for *s* = 0 (no leakage). This is
 h ← h − μ'·g − 2\ :sup:`−s`·h with μ' = μ·2\ :sup:`−20` per symbol and the
-gradient in units of 1.0. The product μ·g is formed in two parts (μ times the
-high and the low 16 bits of g) and added in the next stage, so the loop itself
+gradient in units of 1.0. The product μ·g is formed in four parts (each byte
+of μ times the high and the low 16 bits of g) and added in the next stage.
+Only the part of the low byte and the low bits of g is truncated, because
+every other part is a multiple of 256. The loop itself
 holds only the shift, one three-input add and the saturation. The
 coefficient loaded into the shadow bank is
 
@@ -579,7 +581,8 @@ Pipeline
    * - 5 + log\ :sub:`2` GRAD_LANES
      - block sum complete
    * - next 3
-     - μ·g in two parts, their sum, saturation to Δ
+     - μ·g in four parts, their sum in a low and a high half, the carry of
+       the low half and saturation to Δ
    * - next
      - accumulator write
    * - next
@@ -621,7 +624,7 @@ fan-out.
 
 The gradient takes 16·NTAPS·GRAD_LANES real multipliers (960 in the test
 build, 2,304 in the small build and 3,840 in the large build), the step size
-two per real accumulator, the CMA and RDE error 8·GRAD_LANES and the DD error
+four per real accumulator, the CMA and RDE error 8·GRAD_LANES and the DD error
 16·GRAD_LANES, with one phasor table per used lane. The guard adds 16
 products of 7 × 7 bits, three of at most 16 × 16 bits and two of the threshold.
 

@@ -27,9 +27,13 @@ module mkb_eq_adapt_update
 
   localparam int unsigned LOW_W = 16;
   localparam int unsigned HIGH_W = GRAD_W - LOW_W;
-  localparam int unsigned PRODUCT_HIGH_W = HIGH_W + MU_W + 1;
-  localparam int unsigned PRODUCT_LOW_W = LOW_W + MU_W;
-  localparam int unsigned STEP_FULL_W = PRODUCT_HIGH_W + LOW_W - MU_SHIFT + 1;
+  localparam int unsigned MU_HALF_W = MU_SHIFT;
+  localparam int unsigned PRODUCT_HIGH_W = HIGH_W + MU_HALF_W + 1;
+  localparam int unsigned PRODUCT_LOW_W = LOW_W + MU_HALF_W;
+  localparam int unsigned STEP_FULL_W = HIGH_W + MU_W + 1 + LOW_W - MU_SHIFT + 1;
+  localparam int unsigned STEP_LOW_W = STEP_FULL_W / 2;
+  localparam int unsigned STEP_HIGH_W = STEP_FULL_W - STEP_LOW_W;
+  localparam int unsigned STEP_CARRY_W = 2;
   localparam int unsigned NEXT_W = TAP_W + 1;
   localparam int unsigned LOW_SUM_W = NEXT_W / 2;
   localparam int unsigned HIGH_SUM_W = NEXT_W - LOW_SUM_W;
@@ -150,9 +154,10 @@ module mkb_eq_adapt_update
   logic [2:0] done_q;
   logic [2:0] freeze_q;
   logic [1:0][LEAK_W-1:0] leak_shift_q;
-  product_high_t [3:0][NTAPS-1:0][1:0] product_high_q;
-  product_low_t [3:0][NTAPS-1:0][1:0] product_low_q;
-  step_full_t [3:0][NTAPS-1:0][1:0] step_full_q;
+  product_high_t [3:0][NTAPS-1:0][1:0][1:0] product_high_q;
+  product_low_t [3:0][NTAPS-1:0][1:0][1:0] product_low_q;
+  logic [3:0][NTAPS-1:0][1:0][STEP_LOW_W+STEP_CARRY_W-1:0] step_low_q;
+  logic [3:0][NTAPS-1:0][1:0][STEP_HIGH_W-1:0] step_high_q;
   tap_value_t [3:0][NTAPS-1:0][1:0] step_q;
   tap_value_t [3:0][NTAPS-1:0][1:0] leaks;
   write_e write_select;
@@ -163,7 +168,7 @@ module mkb_eq_adapt_update
   logic guard_request;
   logic guard_written_q;
 
-  // step size times gradient, split in a high and a low product
+  // step size times gradient in four products
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       done_q <= '0;
@@ -216,17 +221,49 @@ module mkb_eq_adapt_update
       assign gradient[1] = gradient_i[filter][tap].im;
 
       for (genvar part = 0; part < 2; part++) begin : g_part
+        for (genvar half = 0; half < 2; half++) begin : g_half
+          always_ff @(posedge clk_i) begin
+            product_high_q[filter][tap][part][half] <= $signed(
+                {1'b0, mu_q[half*MU_HALF_W+:MU_HALF_W]}
+            ) * $signed(
+                gradient[part][GRAD_W-1:LOW_W]
+            );
+            product_low_q[filter][tap][part][half] <=
+                mu_q[half*MU_HALF_W+:MU_HALF_W] * gradient[part][LOW_W-1:0];
+          end
+        end
+
+        // The step size is split at MU_SHIFT, so only the lowest product has
+        // bits below the shift and truncating it alone gives the same floor.
+        step_full_t [3:0] terms;
+
+        assign terms[0] =
+            step_full_t'(product_high_q[filter][tap][part][1]) <<< (LOW_W + MU_HALF_W - MU_SHIFT);
+        assign terms[1] = step_full_t'(product_high_q[filter][tap][part][0]) <<< (LOW_W - MU_SHIFT);
+        assign terms[2] = step_full_t'({1'b0, product_low_q[filter][tap][part][1]});
+        assign terms[3] = step_full_t'({
+          1'b0, product_low_q[filter][tap][part][0][PRODUCT_LOW_W-1:MU_SHIFT]
+        });
+
+        // The sum of the four terms is split at STEP_LOW_W. The carries of the
+        // low half join the high half in the saturation stage, so that neither
+        // stage holds the whole carry chain.
         always_ff @(posedge clk_i) begin
-          product_high_q[filter][tap][part] <= $signed(
-              {1'b0, mu_q}
-          ) * $signed(
-              gradient[part][GRAD_W-1:LOW_W]
+          step_low_q[filter][tap][part] <=
+              (STEP_LOW_W + STEP_CARRY_W)'(terms[0][STEP_LOW_W-1:0]) +
+              (STEP_LOW_W + STEP_CARRY_W)'(terms[1][STEP_LOW_W-1:0]) +
+              (STEP_LOW_W + STEP_CARRY_W)'(terms[2][STEP_LOW_W-1:0]) +
+              (STEP_LOW_W + STEP_CARRY_W)'(terms[3][STEP_LOW_W-1:0]);
+          step_high_q[filter][tap][part] <=
+              terms[0][STEP_FULL_W-1:STEP_LOW_W] + terms[1][STEP_FULL_W-1:STEP_LOW_W] +
+              terms[2][STEP_FULL_W-1:STEP_LOW_W] + terms[3][STEP_FULL_W-1:STEP_LOW_W];
+          step_q[filter][tap][part] <= saturate_step(
+              step_full_t'({
+                step_high_q[filter][tap][part] +
+                STEP_HIGH_W'(step_low_q[filter][tap][part][STEP_LOW_W+:STEP_CARRY_W]),
+                step_low_q[filter][tap][part][STEP_LOW_W-1:0]
+              })
           );
-          product_low_q[filter][tap][part] <= mu_q * gradient[part][LOW_W-1:0];
-          step_full_q[filter][tap][part] <=
-              (step_full_t'(product_high_q[filter][tap][part]) <<< (LOW_W - MU_SHIFT)) +
-              step_full_t'({1'b0, product_low_q[filter][tap][part][PRODUCT_LOW_W-1:MU_SHIFT]});
-          step_q[filter][tap][part] <= saturate_step(step_full_q[filter][tap][part]);
         end
       end
     end
@@ -325,6 +362,7 @@ module mkb_eq_adapt_update
   end
 
   `MKB_ASSERT_INIT(gradient_splits, GRAD_W > LOW_W)
+  `MKB_ASSERT_INIT(step_size_halves, MU_W == 2 * MU_HALF_W)
   `MKB_ASSERT(load_follows_write, coef_load_o |-> $past(written_q), clk_i, rst_ni)
   `MKB_ASSERT(reseed_is_loaded, reseeded_o |-> coef_load_o, clk_i, rst_ni)
   `MKB_ASSERT(guard_replaces_block, write_select == WRITE_GUARD |-> done_q[2] && !freeze_q[2],
