@@ -40,7 +40,7 @@ module mkb_ingress_gain
 
   // one copy of each coefficient per group of samples keeps the multiplier
   // inputs off a wide fan-out; keep stops synthesis from joining the copies
-  localparam int unsigned GROUP = 8;
+  localparam int unsigned GROUP = 4;
   localparam int unsigned COPIES = (SAMPLES + GROUP - 1) / GROUP;
 
   (* keep *)logic signed [          CROSS_W-1:0] cross_q  [ COPIES];
