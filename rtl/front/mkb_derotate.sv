@@ -3,10 +3,10 @@
 module mkb_derotate
   import mkb_pkg::*;
 (
-    input  logic          clk_i,
-    input  sym_beat_t     sym_i,
-    input  phasor_lanes_t phasor_i,
-    output sym_beat_t     sym_o
+    input  logic         clk_i,
+    input  sym_beat_t    sym_i,
+    input  phasor_beat_t phasor_i,
+    output sym_beat_t    sym_o
 );
 
   localparam int unsigned PRODUCT_W = SYM_W + PHASOR_W;
@@ -43,10 +43,10 @@ module mkb_derotate
       sym_t result_q;
 
       always_ff @(posedge clk_i) begin
-        product_rc_q <= product_t'(sym_i[pol][lane].re) * product_t'(phasor_i[lane].re) + ROUND;
-        product_is_q <= product_t'(sym_i[pol][lane].im) * product_t'(phasor_i[lane].im);
-        product_ic_q <= product_t'(sym_i[pol][lane].im) * product_t'(phasor_i[lane].re) + ROUND;
-        product_rs_q <= product_t'(sym_i[pol][lane].re) * product_t'(phasor_i[lane].im);
+        product_rc_q <= product_t'(sym_i[pol][lane].re) * product_t'(phasor_i[pol][lane].re) + ROUND;
+        product_is_q <= product_t'(sym_i[pol][lane].im) * product_t'(phasor_i[pol][lane].im);
+        product_ic_q <= product_t'(sym_i[pol][lane].im) * product_t'(phasor_i[pol][lane].re) + ROUND;
+        product_rs_q <= product_t'(sym_i[pol][lane].re) * product_t'(phasor_i[pol][lane].im);
       end
 
       always_ff @(posedge clk_i) begin

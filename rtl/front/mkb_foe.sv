@@ -125,7 +125,7 @@ module mkb_foe
   assign status_o.step = step_q;
 
   // oscillator and derotation
-  phasor_lanes_t phasor;
+  phasor_beat_t phasor;
 
   mkb_nco #(
       .TABLE_W(NCO_TABLE_W)

@@ -6,13 +6,13 @@ module mkb_nco
     parameter  int unsigned TABLE_W = 10,
     localparam int unsigned LATENCY = 4
 ) (
-    input  logic          clk_i,
-    input  logic          rst_ni,
-    input  logic          srst_i,
-    input  logic          valid_i,
-    input  nco_t          step_i,
-    output nco_t          phase_o,
-    output phasor_lanes_t phasor_o
+    input  logic         clk_i,
+    input  logic         rst_ni,
+    input  logic         srst_i,
+    input  logic         valid_i,
+    input  nco_t         step_i,
+    output nco_t         phase_o,
+    output phasor_beat_t phasor_o
 );
 
   localparam int unsigned TABLE_SHIFT = NCO_W - TABLE_W;
@@ -45,20 +45,35 @@ module mkb_nco
 
   // lane phases, truncated to the table
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    logic [TABLE_W-1:0] index_q;
+    logic [TABLE_W-1:0] index;
+    phasor_t phasor;
 
-    always_ff @(posedge clk_i) begin
-      index_q <= TABLE_W'((first_q + offset_q[lane]) >> TABLE_SHIFT);
-    end
+    // The lane add feeds the table read in the same clock, which has time to
+    // spare, so that the phasor can be registered again below.
+    assign index = TABLE_W'((first_q + offset_q[lane]) >> TABLE_SHIFT);
 
     mkb_phasor_rom #(
         .PHASE_W(TABLE_W),
         .LATENCY(LATENCY - 2)
     ) u_rom (
         .clk_i   (clk_i),
-        .phase_i (index_q),
-        .phasor_o(phasor_o[lane])
+        .phase_i (index),
+        .phasor_o(phasor)
     );
+
+    // One copy of the phasor per polarization halves the load on each bit
+    // at the derotation products. Keep stops synthesis from joining them.
+    (* keep *) phasor_t [POLS-1:0] phasor_q;
+
+    always_ff @(posedge clk_i) begin
+      for (int pol = 0; pol < POLS; pol++) begin
+        phasor_q[pol] <= phasor;
+      end
+    end
+
+    for (genvar pol = 0; pol < POLS; pol++) begin : g_pol
+      assign phasor_o[pol][lane] = phasor_q[pol];
+    end
   end
 
   `MKB_ASSERT_KNOWN(phase_known, phase_q, clk_i, rst_ni)
