@@ -11,6 +11,7 @@ TEST_JOBS ?= 4
 
 include tools/tools.mk
 include dv/tb/top.mk
+include dv/gate/gate.mk
 include dv/tests.mk
 include dv/verilator.mk
 include dv/formal/formal.mk

@@ -15,6 +15,9 @@ void report_gearbox_tap();
 void report_eq_tap();
 void report_foe_tap();
 void report_ingress_tap();
+void record_stream(const char* path);
+void compare_stream(const char* path);
+void close_stream_record(bool passed);
 }
 
 namespace {
@@ -67,6 +70,8 @@ int main(int argc, char** argv) {
   const char* name = plusarg(argc, argv, "test");
   const char* seed = plusarg(argc, argv, "seed");
   const char* trace = plusarg(argc, argv, "trace");
+  const char* stream_record = plusarg(argc, argv, "stream_record");
+  const char* stream_reference = plusarg(argc, argv, "stream_reference");
   if (trace) mkb::set_trace_level(std::atoi(trace));
   mkb::RunOptions options;
   options.argc = argc;
@@ -78,11 +83,15 @@ int main(int argc, char** argv) {
   for (const auto& test : kTests)
     if (name && std::strcmp(name, test.name) == 0) entry = &test;
   if (!entry) {
-    std::printf("usage: %s +test=NAME [+seed=N] [+trace=LEVEL] [+verilator+rand+reset+2]\ntests:", argv[0]);
+    std::printf("usage: %s +test=NAME [+seed=N] [+trace=LEVEL] [+stream_record=FILE | +stream_reference=FILE]"
+                " [+verilator+rand+reset+2]\ntests:", argv[0]);
     for (const auto& test : kTests) std::printf(" %s", test.name);
     std::printf("\n");
     return 2;
   }
+
+  if (stream_record) mkb::record_stream(stream_record);
+  if (stream_reference) mkb::compare_stream(stream_reference);
 
   const auto start = std::chrono::steady_clock::now();
   entry->function(options);
@@ -95,6 +104,7 @@ int main(int argc, char** argv) {
   mkb::report_gearbox_tap();
   const double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
 
+  mkb::close_stream_record(mkb::checks().errors() == 0);
   const int errors = mkb::checks().errors();
   if (errors == 0) {
     std::printf("PASS top_%s seed %llu (%.1f s)\n", entry->name, static_cast<unsigned long long>(options.seed), seconds);
