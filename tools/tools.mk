@@ -136,3 +136,21 @@ cd $(PNR_DIR)/$(1) && start=$$(date +%s) && status=0 && \
 echo "eqcheck $$status $$(( $$(date +%s) - start ))" >> steps.txt && tail -1 eq/run.log
 $(PYTHON) tools/pnr_check.py $(PNR_DIR)/$(1)
 endef
+
+# The synthesized block from unknown values: the kit's cell models with their
+# specify blocks off, every net unknown at the start, and the testbench's
+# checks of the control outputs after reset. The exit code and the PASS line
+# must both be seen.
+.PHONY: gate-reset-x
+gate-reset-x:
+	@test -f $(GATE_NETLIST) || { echo "error: no netlist at $(GATE_NETLIST); run make synth SYNTH_BUILD=$(GATE_BUILD) first" >&2; exit 1; }
+	@mkdir -p $(GATE_DIR)
+	$(SIM_EXE) sim --top tb_gate_reset --seed $(SEED) --threads $(JOBS) -nospecify --timescale 1ns/1ps $(GATE_DEFINES) \
+	  rtl/pkg/mkb_pkg.sv $(GATE_MACROS) $(GATE_CELLS) $(GATE_NETLIST) dv/gate/tb_gate_reset.sv \
+	  > $(GATE_DIR)/reset-x.log 2>&1 || { tail -30 $(GATE_DIR)/reset-x.log; exit 1; }
+	@tail -5 $(GATE_DIR)/reset-x.log
+	@grep -q '^PASS tb_gate_reset' $(GATE_DIR)/reset-x.log
+
+# the gate-level harness run built by the simulator's verilate mode
+gate-top-%-poppy:
+	$(MAKE) --no-print-directory gate-top-$* GATE_VERILATOR="$(SIM_VERILATE)" GATE_TOP_BUILD=$(GATE_DIR)/top-poppy
