@@ -177,8 +177,11 @@ spare. The latest path of ``mkb_ted`` is the third level of its eye-contrast
 sum tree, a single tree of ripple-carry adders of 26 bits, with 3 ps to
 spare.
 
-The layout estimate of ``mkb_foe`` meets the clock by 1 ps, on a path from
-the phasor table of one NCO lane to a product of the derotation. The path
+The layout estimate of ``mkb_foe`` at the large build meets the clock by
+1 ps, on a path from the phasor table of one NCO lane to a product of the
+derotation, in a run before the phasor copies of ``mkb_nco``. At the small
+build the unit missed by 18 ps on the same kind of path before that change
+and meets the clock by 1 ps after it, on a stage of the estimator's CORDIC. The path
 from the step register to the lane offsets of the NCO has 6 ps to spare, and
 the next path between registers, in another derotation lane, 15 ps. No path
 of the estimator's terms is among them. ``mkb_foe_term`` is built once for
@@ -296,12 +299,12 @@ Whole block
      - Slack, layout estimate
      - Target
    * - test
-     - 1,489,725
-     - 223,992
+     - 1,481,747
+     - 224,343
      - 34
-     - 231,783
-     - −364
-     - −49
+     - 230,781
+     - −416
+     - −40
      - ``make synth SYNTH_BUILD=test``
    * - small
      - 3,633,905
@@ -332,6 +335,13 @@ Other builds of single units
      - −473
      - +5
      - ``make synth SYNTH_BUILD=small SYNTH_TOP=mkb_cpr``
+   * - ``mkb_foe``, small
+     - 128,509
+     - 20,101
+     - 18,662
+     - −223
+     - +1
+     - ``make synth SYNTH_BUILD=small SYNTH_TOP=mkb_foe``
    * - ``mkb_eq_adapt``, small
      - 1,333,864
      - 180,953
@@ -354,10 +364,15 @@ the small build, with a peak of 9.7 GB. A first run of the whole small
 build was ended by the system after 27 minutes, out of memory, while other
 jobs held the rest.
 
-The whole-block runs at the test and small builds predate the chained pairs
-of the frequency-offset estimator and its copy of the input register. The
-registers of the whole block at the test build are listed below by unit.
-The netlist is flat, so other cells cannot be given per unit.
+Both whole-block rows were run on the RTL before the last three changes in
+the table of changes (``mkb_eq_adapt_update``, ``mkb_ingress_gain`` and
+``mkb_nco``). The small row also predates the chained pairs of the
+frequency-offset estimator. A run of the whole small build on the current
+RTL was ended by the system for lack of memory after 15 minutes, while other
+jobs held most of the shared machine, and neither build has been run whole
+since those changes. The registers of the whole block at the test build are
+listed below by unit. The netlist is flat, so other cells cannot be given per
+unit.
 
 .. list-table::
    :header-rows: 1
@@ -377,13 +392,13 @@ The netlist is flat, so other cells cannot be given per unit.
    * - ``u_frame``
      - 7,413
    * - ``u_foe``
-     - 6,389
+     - 6,741
    * - ``u_demap``
      - 2,308
    * - ``u_skid``
      - 2,065
    * - ``u_ted``
-     - 1,810
+     - 1,809
    * - ``u_regs``
      - 1,340
    * - ``u_slip``
@@ -557,6 +572,31 @@ described in its chapter.
        carry of the part below one cycle later, and the carries still in
        flight are added to the upper parts at the output, so the sums that
        are read are unchanged.
+   * - ``mkb_eq_adapt_update``
+     - The product of a step-size copy with the high part of the gradient,
+       17 × 17 bits, was the latest path of the whole block at the test
+       build, 40 ps late by the timing of the whole netlist. A copy of the
+       step size for each part of a tap had left the figure unchanged.
+     - The step size is split into its two bytes, so each part of a tap
+       forms four products of at most 9 × 17 bits. Only the product of the
+       low byte and the low 16 bits of g is truncated, because the other
+       three are multiples of 256. The next stage adds the four products in a
+       low half of 21 bits and a high half of 22 bits, and the saturation
+       stage adds the carries of the low half into the high half first. The
+       update delay and every result are unchanged.
+   * - ``mkb_ingress_gain``
+     - Each bit of a copy of the gains fed the products of eight samples,
+       and the whole block at the small build missed by 42 ps from a copy of
+       the quadrature gain to its products.
+     - One copy of each coefficient is kept per four samples.
+   * - ``mkb_nco``, ``mkb_derotate``
+     - Each bit of the phasor register of an NCO lane fed the four products
+       of both polarizations in the derotation, and ``mkb_foe`` missed the
+       clock by 18 ps at the small build on that path.
+     - The lane add of the NCO feeds the table read in the same clock, which
+       had over 700 ps to spare, and the stage this frees registers the
+       phasor again in one kept copy per polarization. The latency and every
+       result are unchanged.
 
 The early selection of α\ :sup:`j` and of the weights of the terms is
 safe because a table bank is never written while a beat that uses it is in
@@ -595,16 +635,35 @@ slack by ideal clocks is negative in most units, from nets of high fan-out
 before buffering, and is not listed.
 
 Whole block at the test build.
-   The whole block misses by 49 ps (``make synth SYNTH_BUILD=test``). The
-   latest path comes from the timing of the whole netlist that synthesis
-   repeats with longer wires and less repair. It runs from a copy of the
-   step size in ``mkb_eq_adapt_update`` to its high product with the
-   gradient, and the layout estimate shows the same path 14 ps late. The
-   only other path that the estimate shows late is a level of the gradient
-   sum tree of ``mkb_eq_adapt_grad`` (−6 ps). A copy of the step size for
-   each of the two parts of a tap halves the load on each bit, but left the
-   figure of the whole unchanged at −35 ps in a run without the change to
-   ``mkb_monitor_moment``, and it is not part of the design.
+   Before the change to ``mkb_eq_adapt_update`` the whole block missed by
+   40 ps (``make synth SYNTH_BUILD=test``). The figure comes from the timing
+   of the whole netlist that synthesis repeats with longer wires and less
+   repair, on a path from a copy of the step size in ``mkb_eq_adapt_update``
+   to its high product with the gradient. Every path that the layout
+   estimate lists meets the clock, the latest by 4 ps in the CORDIC of
+   ``mkb_cpr_tentative`` and by 12 ps on the step-size products. A copy of
+   the step size for each of the two parts of a tap halves the load on each
+   bit, but left the figure of the whole unchanged at −35 ps in an earlier
+   run, and it is not part of the design. With the four products, the update
+   alone meets the clock by 3 ps on a path from its gradient input port,
+   which in place starts at a register, and its latest path between
+   registers, the leak shift of the tap accumulators, has 8 ps to spare
+   (``make synth-part-mkb_eq_adapt_update SYNTH_BUILD=test``). A first form
+   that added the four products in one stage missed by 16 ps in that sum.
+   The whole block has not been run again since the change.
+
+Whole block at the small build.
+   The whole block missed by 42 ps (``make synth SYNTH_BUILD=small``) in a
+   run before the chained pairs of the frequency-offset estimator. By the
+   timing of the whole, the latest path ran from a copy of the quadrature
+   gain in ``mkb_ingress_gain`` to its products. The layout estimate showed
+   the low error sum of ``mkb_monitor_accum`` 15 ps late and a CORDIC stage
+   of ``mkb_cpr_tentative`` 8 ps late. With one copy of the gains per four
+   samples, ``mkb_ingress_gain`` alone meets the clock by 26 ps at the small
+   build on a path from its input port, and the paths from the gain copies
+   to the products have 39 ps to spare (``make
+   synth-part-mkb_ingress_gain SYNTH_BUILD=small``). The whole block has not
+   been run again since the change.
 
 Whole block at the small build.
    The whole block misses by 42 ps (``make synth SYNTH_BUILD=small``). By
@@ -1141,3 +1200,52 @@ The following parts are not laid out:
 - ``mkb_cpr_rotate``, which has neither clock nor registers.
 
 The whole ``make pnr`` took 31 to 34 minutes for the 35 units and parts.
+
+Gate-level simulation
+---------------------
+
+The netlist of the whole block at the test build (``make synth
+SYNTH_BUILD=test``) is simulated with the cell models of the ASAP7 platform
+and the behavioural models of the RAM macros, without delays. Both runs are
+outside CI, and each fails when the netlist is missing or its check cannot
+run. The simulators for each run are given in ``tools/README.rst``.
+
+``make gate-top-qpsk`` runs the top-level QPSK test on the netlist. The
+netlist keeps only the ports of the block, so the taps inside the units are
+gone and only the tap of the stream port remains. The model's stream is
+therefore recorded first, in a run of the same test and seed on the RTL: there
+the gearbox model runs on the tapped output of the demapper, every other tap
+compares its unit with its model, and the record is kept only if the run
+ends without an error. The run on the netlist compares its stream port with
+the record on every clock, tvalid and, on each beat, tlast, tuser and every
+LLR, and fails if it ends on another clock than the record. The test's own
+checks, the bit error rate over the payload, the superframe structure and
+the monitor read, run as they do on the RTL.
+
+``make gate-reset-x`` starts the netlist with every net unknown, in four
+states, and holds reset for 16 clocks with every input idle and tready high.
+The testbench ``dv/gate/tb_gate_reset.sv`` checks that tvalid, tlast,
+pready, pslverr, irq_o and the PLL word are known in the last clock of reset
+and in each of the 200 clocks after it. It then reads the ``ID`` register,
+which must complete within 32 clocks with the word of the register map and
+no error.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Netlist
+     - Result
+   * - ``make gate-reset-x``
+     - test build, on the RTL before the last three changes for timing
+     - Fails. ``m_axis_tlast_o`` is unknown in the last clock of reset and
+       in every clock after it, because it is read from an entry of the skid
+       buffer that no reset clears and that is not written while the output
+       is idle. tvalid, pready, pslverr, irq_o and the PLL word are known
+       throughout, and the ``ID`` read returns 0x040F0401. The run took under
+       a minute.
+   * - ``make gate-top-qpsk``
+     - test build
+     - Not run. The build of the harness on the netlist of 1.48 million
+       cells could not be started while the shared machine had no memory to
+       spare.
