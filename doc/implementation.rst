@@ -299,12 +299,12 @@ Whole block
      - Slack, layout estimate
      - Target
    * - test
-     - 1,481,747
-     - 224,343
+     - 1,504,731
+     - 228,787
      - 34
-     - 230,781
-     - −416
-     - −40
+     - 233,856
+     - −403
+     - −31
      - ``make synth SYNTH_BUILD=test``
    * - small
      - 3,633,905
@@ -364,15 +364,14 @@ the small build, with a peak of 9.7 GB. A first run of the whole small
 build was ended by the system after 27 minutes, out of memory, while other
 jobs held the rest.
 
-Both whole-block rows were run on the RTL before the last three changes in
-the table of changes (``mkb_eq_adapt_update``, ``mkb_ingress_gain`` and
-``mkb_nco``). The small row also predates the chained pairs of the
+The test row is a run on the current RTL. The small row was run before the
+last three changes in the table of changes (``mkb_eq_adapt_update``,
+``mkb_ingress_gain`` and ``mkb_nco``) and before the chained pairs of the
 frequency-offset estimator. A run of the whole small build on the current
 RTL was ended by the system for lack of memory after 15 minutes, while other
-jobs held most of the shared machine, and neither build has been run whole
-since those changes. The registers of the whole block at the test build are
-listed below by unit. The netlist is flat, so other cells cannot be given per
-unit.
+jobs held most of the shared machine. The registers of the whole block at
+the test build are listed below by unit. The netlist is flat, so other cells
+cannot be given per unit.
 
 .. list-table::
    :header-rows: 1
@@ -380,19 +379,19 @@ unit.
    * - Unit
      - Registers
    * - ``u_eq_adapt``
-     - 88,418
+     - 92,618
    * - ``u_mimo_eq``
      - 43,880
    * - ``u_cpr``
      - 36,833
    * - ``u_ingress``
-     - 16,463
+     - 16,555
    * - ``u_monitor``
      - 15,296
    * - ``u_frame``
      - 7,413
    * - ``u_foe``
-     - 6,741
+     - 6,893
    * - ``u_demap``
      - 2,308
    * - ``u_skid``
@@ -635,22 +634,23 @@ slack by ideal clocks is negative in most units, from nets of high fan-out
 before buffering, and is not listed.
 
 Whole block at the test build.
-   Before the change to ``mkb_eq_adapt_update`` the whole block missed by
-   40 ps (``make synth SYNTH_BUILD=test``). The figure comes from the timing
-   of the whole netlist that synthesis repeats with longer wires and less
-   repair, on a path from a copy of the step size in ``mkb_eq_adapt_update``
-   to its high product with the gradient. Every path that the layout
-   estimate lists meets the clock, the latest by 4 ps in the CORDIC of
-   ``mkb_cpr_tentative`` and by 12 ps on the step-size products. A copy of
-   the step size for each of the two parts of a tap halves the load on each
-   bit, but left the figure of the whole unchanged at −35 ps in an earlier
-   run, and it is not part of the design. With the four products, the update
-   alone meets the clock by 3 ps on a path from its gradient input port,
-   which in place starts at a register, and its latest path between
-   registers, the leak shift of the tap accumulators, has 8 ps to spare
-   (``make synth-part-mkb_eq_adapt_update SYNTH_BUILD=test``). A first form
-   that added the four products in one stage missed by 16 ps in that sum.
-   The whole block has not been run again since the change.
+   The whole block misses by 31 ps (``make synth SYNTH_BUILD=test``). By the
+   timing of the whole netlist that synthesis repeats with longer wires and
+   less repair, the latest path is a stage of the CORDIC of
+   ``mkb_cpr_tentative``. The layout estimate shows three paths late: from
+   the restart flag of ``mkb_cpr_tentative`` to its fourth-power sums
+   (−11 ps), from the delay line of the adaptation to a gradient product of
+   ``mkb_eq_adapt_grad`` (−11 ps) and a CORDIC stage of
+   ``mkb_monitor_angles`` (−2 ps). Before the change to
+   ``mkb_eq_adapt_update`` the whole block missed by 40 ps, on a path from a
+   copy of the step size to its high product with the gradient. A copy of
+   the step size for each of the two parts of a tap had left that figure
+   unchanged at −35 ps in an earlier run, and it is not part of the design.
+   A first form of the change, which added the four products in one stage,
+   missed by 16 ps in that sum in a run of the update alone (``make
+   synth-part-mkb_eq_adapt_update SYNTH_BUILD=test``). In the form now used
+   the update alone meets the clock by 3 ps, on a path from its gradient
+   input port that in place starts at a register.
 
 Whole block at the small build.
    The whole block missed by 42 ps (``make synth SYNTH_BUILD=small``) in a
@@ -1237,7 +1237,7 @@ no error.
      - Netlist
      - Result
    * - ``make gate-reset-x``
-     - test build, on the RTL before the last three changes for timing
+     - test build, current RTL
      - Fails. ``m_axis_tlast_o`` is unknown in the last clock of reset and
        in every clock after it, because it is read from an entry of the skid
        buffer that no reset clears and that is not written while the output
