@@ -369,7 +369,8 @@ last three changes in the table of changes (``mkb_eq_adapt_update``,
 ``mkb_ingress_gain`` and ``mkb_nco``) and before the chained pairs of the
 frequency-offset estimator. A run of the whole small build on the current
 RTL was ended by the system for lack of memory after 15 minutes, while other
-jobs held most of the shared machine. The registers of the whole block at
+jobs held most of the shared machine, and a second was stopped early to leave
+memory for the gate-level build. The registers of the whole block at
 the test build are listed below by unit. The netlist is flat, so other cells
 cannot be given per unit.
 
@@ -1246,6 +1247,9 @@ no error.
        a minute.
    * - ``make gate-top-qpsk``
      - test build
-     - Not run. The build of the harness on the netlist of 1.48 million
-       cells could not be started while the shared machine had no memory to
-       spare.
+     - Not completed. The model's stream was recorded (seed 1, the RTL run
+       passed with every tap bit exact). The build of the harness on the
+       netlist of 1.5 million cells by the simulator's verilate mode held
+       11.5 GB after 6 minutes of processor time, still reading the design,
+       and was stopped for lack of time. A build by Verilator was not tried,
+       because the shared machine had no memory to spare for it.
