@@ -1247,9 +1247,8 @@ no error.
        a minute.
    * - ``make gate-top-qpsk``
      - test build
-     - Not completed. The model's stream was recorded (seed 1, the RTL run
-       passed with every tap bit exact). The build of the harness on the
-       netlist of 1.5 million cells by the simulator's verilate mode held
-       11.5 GB after 6 minutes of processor time, still reading the design,
-       and was stopped for lack of time. A build by Verilator was not tried,
-       because the shared machine had no memory to spare for it.
+     - Passes on seed 1. The stream port equals the record on all 18,752
+       clocks and 3,968 beats, and the bit error rate is 4.88e-4 over
+       126,976 bits, as on the RTL. Built by the simulator's verilate mode,
+       which took about 10 minutes and 11.6 GB, and run in 218 s. A build by
+       Verilator was not tried, for lack of memory on the shared machine.
