@@ -1250,5 +1250,5 @@ no error.
      - Passes on seed 1. The stream port equals the record on all 18,752
        clocks and 3,968 beats, and the bit error rate is 4.88e-4 over
        126,976 bits, as on the RTL. Built by the simulator's verilate mode,
-       which took about 10 minutes and 11.6 GB, and run in 218 s. A build by
+       which took about 7 minutes and over 11.5 GB, and run in 218 s. A build by
        Verilator was not tried, for lack of memory on the shared machine.
