@@ -80,6 +80,7 @@ module formal_skid
   logic [  POINTER_W:0] tracked_sum;
   logic [POINTER_W-1:0] tracked_entry;
   logic [  POINTER_W:0] stored;
+  logic [TDATA_W+TUSER_W:0] stored_beats[ENTRIES];
 
   always_comb begin
     stored = (POINTER_W + 1)'(u_skid.ordinary_q) + (POINTER_W + 1)'(u_skid.closing_q);
@@ -93,6 +94,9 @@ module formal_skid
       occupied[entry] = distance < stored;
       closing_entries[entry] = occupied[entry] && u_skid.closing_entry_q[entry];
       abort_entries[entry] = u_skid.entry_q[entry].user[TUSER_ABORT];
+      stored_beats[entry] = {
+        u_skid.entry_q[entry].data, u_skid.last_entry_q[entry], u_skid.entry_q[entry].user
+      };
     end
     tracked_sum = (POINTER_W + 1)'(u_skid.read_q) + (POINTER_W + 1)'(u_props.ahead_q);
     tracked_entry = (tracked_sum >= (POINTER_W + 1)'(ENTRIES)) ?
@@ -113,12 +117,12 @@ module formal_skid
       closing_single : assert ((closing_entries & (closing_entries - 1'b1)) == '0);
       abort_matches : assert ((abort_entries & occupied) == closing_entries);
       if (u_props.previous_waiting_q) begin
-        head_unchanged : assert (u_props.previous_q == {u_skid.entry_q[u_skid.read_q]});
+        head_unchanged : assert (u_props.previous_q == stored_beats[u_skid.read_q]);
       end
       if (u_props.tracking_q) begin
         tracked_stored :
         assert ((u_props.ahead_q < OCCUPANCY_W'(stored)) &&
-                                (u_skid.entry_q[tracked_entry] == u_props.tracked_q));
+                                (stored_beats[tracked_entry] == u_props.tracked_q));
         tracked_bound :
         assert ((OCCUPANCY_W + 1)'(u_props.ready_cycles_q) +
                                (OCCUPANCY_W + 1)'(u_props.ahead_q) <=

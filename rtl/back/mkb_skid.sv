@@ -29,12 +29,13 @@ module mkb_skid
 
   typedef struct packed {
     logic [TDATA_W-1:0] data;
-    logic last;
     logic [TUSER_W-1:0] user;
   } entry_t;
 
   entry_t [ENTRIES-1:0] entry_q;
   logic [ENTRIES-1:0] closing_entry_q;
+  // tlast flags are reset, so the port is known while the output is idle
+  logic [ENTRIES-1:0] last_entry_q;
   pointer_t write_q;
   pointer_t read_q;
   ordinary_t ordinary_q;
@@ -59,10 +60,12 @@ module mkb_skid
       ordinary_q <= '0;
       closing_q <= 1'b0;
       closing_entry_q <= '0;
+      last_entry_q <= '0;
     end else begin
       if (push_i) begin
         write_q <= next_pointer(write_q);
         closing_entry_q[write_q] <= push_close_i;
+        last_entry_q[write_q] <= push_last_i;
       end
       if (pop) begin
         read_q <= next_pointer(read_q);
@@ -80,14 +83,14 @@ module mkb_skid
   // storage
   always_ff @(posedge clk_i) begin
     if (push_i) begin
-      entry_q[write_q] <= '{data: push_data_i, last: push_last_i, user: push_user_i};
+      entry_q[write_q] <= '{data: push_data_i, user: push_user_i};
     end
   end
 
   assign full_o = (ordinary_q == ordinary_t'(SKID_DEPTH));
   assign reserve_free_o = !closing_q;
   assign m_axis_tdata_o = entry_q[read_q].data;
-  assign m_axis_tlast_o = entry_q[read_q].last;
+  assign m_axis_tlast_o = last_entry_q[read_q];
   assign m_axis_tuser_o = entry_q[read_q].user;
 
   // pointer check
@@ -108,5 +111,6 @@ module mkb_skid
                             ({m_axis_tdata_o, m_axis_tlast_o, m_axis_tuser_o}), clk_i, rst_ni)
   `MKB_ASSERT(closing_has_last, !m_axis_tvalid_o || !pop_closing || m_axis_tlast_o, clk_i, rst_ni)
   `MKB_ASSERT_KNOWN(valid_known, m_axis_tvalid_o, clk_i, rst_ni)
+  `MKB_ASSERT_KNOWN(last_known, m_axis_tlast_o, clk_i, rst_ni)
 
 endmodule
