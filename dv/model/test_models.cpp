@@ -772,7 +772,8 @@ void foe_offset(int lanes, double offset) {
 // and the DC mean held at 0, so every output sample is the deskewed input in
 // ADC LSB. A frac of 0 must give x[j - D - 1] exactly. Otherwise the Farrow
 // roundings and m6 stay within 2/16 LSB of the cubic Lagrange value and the
-// output rounding adds 1/2 LSB.
+// output rounding adds 1/2 LSB. The input powers are checked per beat, and
+// the loss-of-signal windows have their own rule checker in test-top-los.
 void ingress_passthrough(int lanes, bool fractional) {
   const int samples = 2 * lanes;
   int log_samples = 0;
@@ -825,7 +826,7 @@ void ingress_passthrough(int lanes, bool fractional) {
       if (due_status[i] == cycle) {
         const IngressStatus& got = model.status();
         const IngressStatus& want = expected_status[i];
-        wrong += got.los != want.los || got.power_x != want.power_x || got.power_y != want.power_y;
+        wrong += got.power_x != want.power_x || got.power_y != want.power_y;
       }
 
     // gaps of 1 and 5 clocks, each followed by a restart
@@ -871,7 +872,6 @@ void ingress_passthrough(int lanes, bool fractional) {
       IngressStatus status;
       status.power_x = power[0] >> log_samples;
       status.power_y = power[1] >> log_samples;
-      status.los = status.power_x + status.power_y < 2 * input.settings.los_threshold;
       expected_status.push_back(status);
       due_status.push_back(cycle + 4 + log_samples);
       tag += static_cast<uint32_t>(lanes);
