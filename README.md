@@ -19,8 +19,8 @@ and one clock for everything. The large build handles 64 symbols per clock
 ## Features
 
 - Four 8-bit ADC rails at two samples per symbol, `LANES` symbols per clock (4, 16 or 64 by build), one clock for datapath and APB.
-- Ingress with per-rail integer and 4-tap Farrow deskew up to 16 samples, DC removal, Gram-Schmidt I/Q orthogonalization and power balance, per-polarization AGC and loss of signal.
-- Gardner timing error detector summed over all lanes with a PI loop and a 24-bit frequency word to the sampling PLL.
+- Ingress with per-rail integer and 4-tap Farrow deskew up to 16 samples, DC removal, Gram-Schmidt I/Q orthogonalization and power balance, per-polarization AGC, and loss of signal decided on windows of 256 symbols with set and clear counts.
+- Gardner timing error detector summed over all lanes with a PI loop, wider gains and an integrator step per slip while acquiring, and a 24-bit frequency word to the sampling PLL.
 - 2x2 T/2-spaced MIMO equalizer (15 or 9 taps, 10-bit coefficients) with double-buffered banks that swap on 64-symbol blocks.
 - Equalizer adaptation by CMA, radius-directed and decision-directed LMS, with the DD error rotated back through the CPR phasor, the recorded quadrant and the NCO phase; power-of-two leakage; a half-band re-seed; a singularity guard that re-seeds the Y row from the X row when both outputs converge to one polarization; a delay line in 1R1W RAM that keeps only the gradient's samples.
 - Feed-forward fourth-power frequency-offset estimator over the QPSK-like rings, 20-bit parallel NCO, derotation of every lane.
@@ -29,7 +29,7 @@ and one clock for everything. The large build handles 64 symbols per clock
 - Max-log LLRs for Gray QPSK and 16-QAM, 6-bit saturated, sign always equal to the decision.
 - Gearbox with pilot removal and compaction, 8-beat skid buffer with a reserved closing entry; every superframe ends with tlast, an aborted one with tlast and the abort flag.
 - Acquisition control from loss of signal through CMA, frequency offset, RDE (16-QAM), frame and DD to lock, with per-state timeouts, manual mode and relock without reset; a lock-lost flag on the output beats; monitor with EVM, SNR, noise variance, LLR scale, phase-error variance, residual offset, phase-noise and additive-noise estimates with the L and α they imply, and SNR and phase-variance interrupts; 4,096-symbol capture buffer in SRAM.
-- APB4 register file with shadowed settings, W1C status, interrupt and counters; C header in `sw/mkb_regs.h`.
+- APB4 register file with shadowed settings, range checks that answer PSLVERR, W1C status, interrupt and counters; C header in `sw/mkb_regs.h`.
 
 ## Layout
 
@@ -60,8 +60,11 @@ planted fault of `dv/mutants/mutants.csv` against its test) and `make elab`
 and multiply driven nets). `make test` runs the test suite alone.
 `.ci/run` installs what it needs and calls `make ci`, which passed on a
 clean clone in 1,949 s on an 8-core machine. `make synth`, `make pnr`,
-`make foe-settling`, `make ted-pull-in`, `make ted-acquire` and the runs on the small and large builds
-(`make test-top-builds`) run outside CI.
+`make foe-settling`, `make ted-pull-in`, `make ted-acquire`, the gate-level runs
+(`make gate-top-qpsk-poppy`, `make gate-reset-x`) and the top-level cases
+and targets on the small and large builds, seeds 1 to 4, side by side from one
+model per build (`make test-top-builds`, `make test-top-target-ber-large`) run
+outside CI.
 
 ## Measured results
 
@@ -88,13 +91,22 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | Carrier recovery slips, 16-QAM front-end case without skew or offset at 18 dB, block against the float model on the same input symbols | seeds 1 and 2, 1,400 locked superframes: block 37, float model 34, tail probability 0.41 against a limit of 0.01. Seeds 1 to 4, 2,000 superframes: block 52 (0.026 per superframe, 95 % interval 0.019 to 0.034), float model 49 (0.025, 0.018 to 0.032) | `make test-top-slip-rate`; `SLIP_RATE_SEEDS="1 2 3 4" SLIP_RATE_FRAMES=500` for the second |
 | Monitor σn² against the additive noise at the carrier recovery input, 15 and 20 dB, σp² 1e-3 and 1e-4 | QPSK within 1.5 % at every point on seeds 1 to 3 (0.01052 against 0.01057 at 20 dB and 1e-3), 16-QAM within 1.6 % at 20 dB (0.0105 against 0.01051 at 1e-3 on seed 2) and 0.8 % to 2.6 % low at 15 dB on seeds 1 to 3, against a tolerance of about 3 %. Decision errors alone make 16-QAM read 2.5 % low at 15 dB (monitor chapter, Accuracy). The input noise is 4 % to 17 % above the channel's at 20 dB | `make test-top-monitor-qpsk`, `make test-top-monitor-qam16` |
 | Frequency-offset model on the channel's symbols, settling to 1e-3 of the symbol rate and deviation of the step, 16-QAM at 20 dB and QPSK at 12 dB, offsets 0, 0.1 and ±0.124, seeds 1 to 3 (12 runs per point) | settling median (worst) in beats, test 309 (768) and 240.5 (499), small 129.5 (712) and 142 (339), large 58.5 (73) and 74 (121), against FOE budgets of 4,096, 1,024 and 256 beats. Deviation 1.2e-4 and 1.3e-4 (test), 1.5e-4 and 2.3e-4 (small), 1.6e-4 and 1.7e-4 (large) against 1.5e-4 (test) and 2.1e-4 within 32 %. 16 of 16 checks pass | `make foe-settling` (outside CI) |
-| Timing acquisition, enable to lock, 24 runs per pulse with a random strobe phase and a clock offset within ±150 ppm (small) and ±30 ppm (large), no noise | beats median (longest): raised cosine with roll-off 0.5, small 1,040 (1,334) and large 730 (1,040) against TIMING budgets of 1,462 and 1,206; roll-off 0.2, small 2,188 (3,495) and large 1,282 (2,065), reported only. 9 of 10 checks pass | `make ted-acquire` (outside CI) |
-| Residual offset at the top level, frequency-offset unit held at zero, ±3e-4 of the symbol rate | 3.04e-4 and −2.97e-4 (±2.6e-5) | `make test-top-monitor-offset` |
+| Timing acquisition, enable to lock, 24 runs per pulse with a random strobe phase and a clock offset within ±50 ppm, no noise | beats longest (median): raised cosine with roll-off 0.5, test 2,689 (1,780), small 1,026 (840), large 705 (595); roll-off 0.2, test 3,596 (1,916), small 1,251 (964), large 1,633 (986), against TIMING budgets of 2,624, 1,462 and 1,206 beats. Lock held from the first lock to the end in every run. 3 of the checks fail (see Known issues) | `make ted-acquire` (outside CI) |
+| Timing pull-in, both signs, initial strobe offset 0.3 symbol, no noise | pulled in: test ±400 ppm, small ±200 ppm, large ±60 ppm, against ±50 ppm; every check passes | `make ted-pull-in` (outside CI) |
+| Residual offset at the top level, frequency-offset unit held at zero, ±3e-4 of the symbol rate | 3.02e-4 and −2.95e-4 (±2.6e-5) | `make test-top-monitor-offset` |
+| Monitor σp² and residual offset at the top level, 15 and 20 dB, σp² 1e-3 and 1e-4, increments around reported slips left out, pilots left out of phase_var | QPSK 1.11e-4 to 1.13e-3, 16-QAM 1.12e-4 to 1.14e-3 (1.25e-4 ± 3.4e-5 at 15 dB and 1e-4), offset within 1.5e-5 of 0 | `make test-top-monitor-qpsk`, `make test-top-monitor-qam16` |
+| Monitor estimators in the float model, with its carrier recovery's slips, 2^17 symbols | 28 of 28; 16-QAM at 15 dB σp² 9.8e-4 and 1.16e-4 against 1e-3 and 1e-4 | `make test-float-monitor` |
+| Loss of signal on windows of 256 symbols (4 low windows to set, 2 good to clear): noise alone at the threshold, 3 dB above it for 131,072 symbols, 3 dB below it, then the signal again | no low window and no LOS 3 dB above; LOS set 245 clocks after the drop (stated limit 327) and cleared 116 clocks after the return (limit 136); relock after 43,996 symbols, BER 3.2e-4 (seeds 1 and 2) | `make test-top-los` |
+| Setting ranges of the register map: every range written at both edges and just beyond, a refused write answers PSLVERR and keeps the old value | 703 of 703 checks | `make test-regs` |
+| Ingress testbench at the reset values, 4 and 16 lanes | jitter 0.0082 and 0.0060 symbol against 0.0164 and 0.0085, settling 0.0483 and 0.0449 against 0.05, 40 of 40 checks each | `make test-ingress`, `make test-ingress-16` |
 | Capture under traffic and output stalls, re-armed, and after a software reset in mid-fill (design review finding 8) | 3 of 3 captures equal to the carrier recovery tap in all 4,096 symbols, PSLVERR on each read during a fill | `make test-top-capture` |
 | Gearbox and skid: order, no loss or duplication, tlast, progress | proved by k-induction at 4 lanes | `make formal` |
 | Coverage of the RTL lines, branches and cover points by the test suite, one exclusion with its reason in `dv/coverage.exclude` | lines 97.8 %, branches 94.4 %, cover points 12 of 12, against 90 % | `make coverage` |
 | Planted faults (deliberate test bugs, `dv/mutants/mutants.csv`) | 30 of 30: 26 killed, m05 and m12 proved equivalent, m11 and m13 waived with their reasons | `make mutants` |
 | Synthesis, timing and area per unit and for the whole block | see `doc/implementation.rst` | `make synth` |
+| Real multipliers at the large build | equalizer 15,360, adaptation 4,549, carrier recovery 4,277 (about 33 per lane and polarization, was 39), ingress 3,332, frequency offset 1,156, 30,006 in all | `make multipliers SYNTH_BUILD=large` |
+| Gate level: QPSK on the synthesized test-build netlist, stream port against the model's stream recorded by a passing RTL run | 18,752 of 18,752 clocks and 3,968 beats equal, BER 4.88e-4 | `make gate-top-qpsk-poppy` (outside CI) |
+| Gate level: control outputs of the test-build netlist started from unknown values | on the netlist before the skid buffer's tlast flags were reset: tlast unknown, tvalid, pready, pslverr, irq_o and the PLL word known, ID read 0x040F0401. Not run again since | `make gate-reset-x` (outside CI) |
 | Layout of each unit at the test build to the routed design, timed at the slow and fast corners, and the routed netlist proved equal to the RTL | 35 of 35 units and parts, and the delay line (depth 128, 10 macros), the tentative pass and phasor whole, and the gradient and update at a reduced size of 3 taps, routed with no DRC violation, worst setup slack +47.9 ps (WC) and hold slack +15.3 ps (BC), every routed netlist equivalent; glue of 5 of the 6 split units passes and that of the carrier recovery is routed and timed but its equivalence check ends without an answer; per unit in `doc/implementation.rst` | `make pnr` |
 
 ## Known issues
@@ -102,17 +114,14 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 Tests that fail today stay in `make test` and are listed here; the test runner reports them as known failures.
 
 - ``test-top-frontend-qam16``: of seven 16-QAM front-end cases at 18 dB (skew 0 and 16.25 samples, strong I/Q imbalance, offsets 0, ±1/10 and just inside ±1/8), six pass (BER 6.5e-4 to 9.7e-4) and the case without skew or offset fails at 1.51e-3 against 1.05e-3 over three superframes (95,232 bits). 85 of its 144 errors come from one quarter-turn cycle slip of the carrier recovery on X, corrected by the pilots 54 symbols after its onset as the slip chapter specifies; without it the case has 59 errors. In this case the carrier recovery slips about once per 38 locked superframes (52 slips in 2,000 superframes over seeds 1 to 4), and the float model of the same estimator slips as often on the same input symbols (49), so the rate belongs to the algorithm at 18 dB and not to the fixed-point design (`make test-top-slip-rate`). A corrected slip costs about 84 bits, so any slip inside a three-superframe window fails the case. The requirements give no slip-rate target, and the reference papers give no expression for one.
-- ``test-top-monitor-qam16``: in 16-QAM at 15 dB the carrier recovery slips by quarter turns, which adds to the lag-257 phase increments, so σp² reads 1.31e-3 to 1.33e-3 against 1e-3 (2.6e-4 to 4.1e-4 against 1e-4) on seeds 1 to 3, and the residual-offset estimate is off by 1/64 cycle per symbol at one or both of the 15 dB points of each seed. The implied L and α are within one table step of the closed forms at every point, and σn² is within its tolerance at every point of seeds 1 to 3.
-- ``test-float-monitor``: the same quarter-turn slips in the float model's carrier recovery at 15 dB in 16-QAM (about 20 in 2^17 symbols) put σp² outside tolerance at 2 of 28 checks (1.27e-3 against 1e-3 ± 2.1e-4, and 4.6e-4 against 1e-4 ± 2.4e-5).
 - Target (b) passes, but its float chain model follows the chapters only in its rules and constants (ring limits, step size, half-band seed, ingress power target, preamble and pilot quadrant rules). It takes its sampling instants from the block's own timing loop and its DC, I/Q and power corrections from the whole record, adapts its equalizer in two passes over the record without the update delay, and leaves out the delay of the frequency-offset estimator. It reaches BER 1e-3 at 17.75 dB, 1.2 dB from the erfc curve (16.54 dB).
-- Timing at 575 MHz by the synthesis layout estimate (`doc/implementation.rst`): every unit meets the clock alone, the adaptation by 17 ps and the frequency-offset unit by 1 ps at the large build and the carrier recovery by 5 ps at the small build, except two. The monitor misses by 231 ps at the large build only on a path from its input port that in place starts at a register. The frequency-offset unit misses by 18 ps at the small build on a derotation product behind the NCO phasor table, outside the estimator. The whole block misses by 49 ps at the test build and by 42 ps at the small build, on the step-size products of the adaptation update at the test build and on the ingress gain products, the monitor error sum and a carrier-recovery CORDIC stage at the small build, in runs that predate the chained pairs of the frequency-offset estimator. The large carrier recovery and the large equalizer were synthesized by part, not whole.
-- `make pnr` lays out the units of up to 40,000 cells at the test build whole and the larger ones by part. The adaptation's gradient and update run at a reduced size set for the layout alone (3 taps against 15, with 2 and 4 gradient lanes against 4), and the carrier recovery's tentative pass and phasor run whole (48,481 and 77,212 cells). The glue of each split unit runs with its parts cut out as black boxes, so paths across a part's ports are timed against the port delays of the constraints and not in place. The glue of the carrier recovery (18,945 cells) is routed with no DRC violation and meets timing, but its equivalence check ends without an answer (exit 2), which counts as a failure; the netlist of synthesis with the same parts as boxes is proved equal. The added runs were each made alone (`make pnr-UNIT`), and the whole `make pnr` has not been run with them. Gate-level simulation and the start from X of the netlist have not been run.
-- `make test-top-builds`: on the small build the top-level QPSK test (BER 4.8e-4) and slip test (24 of 24) pass with every tap bit exact, the equalizer and frequency-offset taps included. On the large build both pass on seed 1 (QPSK BER 5.5e-4 with one row swap, 24 of 24 slips). A row swap needs 117 clocks to reach the frame unit's search at the large build, longer than its 65-clock superframe, and acquisition control holds the search for that time (acquisition chapter, swap and relock). Still failing on the large build, with every tap bit exact, in runs that predate the lock-window change of the timing loop: `test-top-qam16` on seed 1 at BER 3.4e-3 against 1.05e-3 (monitor SNR 15.4 dB on X and 14.4 dB on Y), QPSK on seeds 3 and 4 and 16-QAM on seeds 2 to 4 at their cycle limits (QPSK passes on seeds 1 and 2 at BER 5.2e-4 and 8.4e-4). In those runs TIMING took up to 1,554 clocks against its budget of 1,206, and 16-QAM lost lock once after locking on seeds 2 and 4 (on seed 2 by the pilot error rate, with the frame unit still locked). The large build takes 16 gradient symbols per block against 64 at the small build with the same default step, so its taps have had a quarter of the adaptation when FRAME starts, which may explain the weaker Y output; this is not proven. The large model takes 25 to 40 minutes to compile.
+- Timing at 575 MHz by the synthesis layout estimate (`doc/implementation.rst`). The whole block misses by 31 ps at the test build, on a CORDIC stage and the restart-to-sum path of the carrier recovery's tentative pass, a gradient product of the adaptation and a monitor CORDIC stage. The small build was last synthesized whole before this session's timing changes (ingress gain copies, NCO phasor stage, adaptation step-size parts, monitor sums), at −42 ps; a run on the current RTL was ended for lack of memory on a shared machine. Alone, the monitor meets the clock by 10 ps at the large build and 2 ps at the small build, the frequency-offset unit by 1 ps at the small build and the adaptation update by 3 ps at the test build. The carrier recovery misses by 20 ps at the small build (a copy of ê to the joint-sum products); at the large build its tentative pass misses by 95 ps from the port of its symbol copy and its phasor step by 23 ps, in part runs whose own module estimates meet the clock, and its terms, scan and relative parts have not been run again since their changes. The large top level has not been synthesized, whole or with its largest units as black boxes, because memory on the shared machine was taken by other runs, so the paths between units at the large build are untimed and its area is a sum of unit and part runs.
+- `make pnr` lays out the units of up to 40,000 cells at the test build whole and the larger ones by part. The adaptation's gradient and update run at a reduced size set for the layout alone (3 taps against 15, with 2 and 4 gradient lanes against 4, still about 42,000 cells), and the carrier recovery's tentative pass and phasor run whole (53,740 and 87,487 cells). The glue of each split unit runs with its parts cut out as black boxes, so paths across a part's ports are timed against the port delays of the constraints and not in place. The glue of the carrier recovery is routed with no DRC violation and meets timing, but its equivalence check ends without an answer (exit 2), which counts as a failure. The new layouts are on the RTL of before this session's timing changes, each run alone (`make pnr-UNIT`); the whole `make pnr` has not been run with them, and the layout check now refuses the 35 earlier result folders until they are run again, because they lack the size record.
+- `make gate-reset-x` found tlast unknown on the test-build netlist started from unknown values, because it was read from a skid-buffer entry that no reset clears. The skid buffer now keeps its tlast flags in reset registers (proved again by `make formal`), but the netlist has not been synthesized and run from unknown values again. The Verilator build of the gate-level harness (`make gate-top-qpsk`) was not tried, for lack of memory.
+- `make test-top-builds` (outside CI) has not been run on this RTL: the large model did not finish compiling on the shared machine. On earlier RTL the small build passed the top-level QPSK and slip tests and the large build passed them on seed 1, and the large build failed `test-top-qam16` on seed 1 (BER 3.4e-3 against 1.05e-3, monitor SNR 15.4 dB on X and 14.4 dB on Y), QPSK on seeds 3 and 4 and 16-QAM on seeds 2 to 4 at their cycle limits, and 16-QAM lost lock after locking on seeds 2 and 4 (on seed 2 by the pilot error rate, with the frame unit still locked; cause not found). The large build sums 16 gradient symbols per block and waits 29 blocks for a CMA or RDE update, against 64 symbols and 8 blocks at the small build, so no stable step gives it the small build's adaptation per block: a closed-loop study of the models found CMA stable at 1,024 and diverging at 2,048. `ADAPT_MU` now holds separate blind and DD steps, 1,024 and 512 at the large build (equalizer adaptation chapter, Step size), which halves the shortfall; the large build still needs more CMA blocks than its budget from a random rotation in that study. The large model takes 25 to 40 minutes to compile.
+- The timing loop acquires with doubled proportional and quadrupled integral gain and a 7.6 ppm integrator step per slip (timing error detector chapter, Acquisition). With a raised-cosine pulse of roll-off 0.2 it misses the TIMING budget in 4 of 24 runs on the large build (longest 1,633 beats against 1,206) and in one run on the test build (3,596 against 2,624), and with roll-off 0.5 the test build misses in one run (2,689), so `make ted-acquire` fails. A pulse with a detector gain above about 2.6 makes the acquiring loop unstable at the small and large builds and should lock only after the 1,024 acquiring beats (from the margin table, not simulated). The opening window no longer sets lock, which adds up to one window to target (c) at every build.
 - The timing error detector and its loop are modelled only in Python, in the ingress testbench, so the top-level tests do not compare them with a model.
-- The ingress testbench's loop-noise jitter on the test build (0.0163 symbol) is within 0.0001 of its derived limit and nearly twice the expected 0.0092, with the testbench's own I/Q step shift of 4. At 16 lanes (`run_ingress.py --lanes 16`, outside CI) it is 0.0305 against 0.0085 and fails; an I/Q step shift of 9 brings it to 0.0060. Built with coverage counting, the testbench drew a different noise sequence and its loop checks moved (0.0514 against the limit of 0.05 it had then), so it stays out of the coverage pass.
-- The timing loop pulls in 300 ppm of clock offset on the test build, 150 ppm on the small build and 30 ppm on the large build (`make ted-pull-in`). Beyond that it slips, and its lock flag drops after every slip. Its gains are the same in acquisition and tracking, because the loop delay and not the detector noise bounds the bandwidth per beat, so a pulse with a lower detector gain than the design point locks later. With a raised-cosine pulse of roll-off 0.2 (`make ted-acquire`), the small and large builds exceed their TIMING budgets in most runs, and on the large build the lock flag dropped again after it was first set in 4 of 24 runs, so acquisition control would leave TIMING too early in those runs.
-- Loss of signal is decided per beat on the mean power of both polarizations, without hysteresis, so an input a few dB above the threshold still flags single beats, and each sends acquisition to LOS. The register file accepts an AGC step shift of 0, below the chapter's stable range, without PSLVERR.
-- Multipliers in the carrier recovery are above the plan's estimate, about 39 per lane and polarization against 30.
+- The ingress I/Q step shift is 9 at every build, as the timing loop's jitter at 16 and 64 lanes needs, which gives the correlation loop a time constant of about 2,560 beats (163,840 symbols at the large build, longer than the 2^17-symbol lock time), so an I/Q imbalance is still being removed after lock at the large build. The ingress testbench settles to 0.0483 and 0.0476 symbol on the test build against 0.05, and `make ingress-large` (64 lanes) has not been run. The AGC gain floor (A_acc = 2^17) cannot be reached with settings the register file accepts, so no test reaches that clamp.
+- Multipliers in the carrier recovery are above the plan, 4,277 at the large build against 3,840 (about 33 per lane and polarization against 30). The rest are complex products in four-multiplier form (the two derotations and the joint mode). The ingress has 3,332 against a plan of 2,500.
 - The adaptation delay line still bounds the carrier recovery latency at 105 clocks. It keeps only the gradient's samples, 58 register-file macros at the large build.
-- The monitor publishes phase results of an earlier window when the window is shorter than 512 beats.
-- The monitor's ``phase_var`` is the phase variance of lane 0. When the pilots fall into lane 0, its additive-noise part in 16-QAM is 10 %, 36 % and 71 % below the constellation's average at 4, 16 and 64 lanes (monitor chapter, Phase statistics). σn², σp² and the drift do not depend on the pilots' lane.
+- The monitor's σp² and drift leave out the increments around the slips that the slip unit reports. Slips corrected by a preamble result, or made while slip correction is disabled, still disturb them. The layout of `mkb_monitor_accum` and `mkb_monitor_phase` and the monitor mutants have not been run again since the changes to the monitor's sums and phase statistics.
