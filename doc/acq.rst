@@ -197,11 +197,11 @@ Budgets
 
 The budget of a state is its expected duration in symbols. The timing loop
 closes in a fixed number of beats, so its cost grows with ``LANES``. The TIMING
-budget is the TED pull-in of its chapter (1,600 beats in the test build, 950
-in the small and large builds) plus one lock window, because the TED declares
-lock one window after the last beat out of its limits. It holds for the
-detector gain of the design point, and a pulse with a lower gain locks later
-(timing error detector chapter, Acquisition time). CMA, RDE and DD take 64
+budget was set from the settling time of the timing loop at the design point
+(1,600 beats in the test build, 950 in the small and large builds) plus one
+lock window, because the TED declares lock one window after the last beat out
+of its limits. The timing error detector chapter (Acquisition time) gives the
+measured times against these budgets for two pulses. CMA, RDE and DD take 64
 blocks each, the FOE average settles in one time constant (16,384 symbols),
 and frame lock needs three superframes at most, one of them for a row swap.
 In the large build the swap passes over one more preamble (see `Swap and
