@@ -299,7 +299,7 @@ of the whole, and the module estimate has every path meet the clock, the
 latest, a product of the reciprocal square root, by 0.2 ps.
 ``mkb_cpr_terms``, ``mkb_cpr_scan`` and ``mkb_cpr_relative`` have not been
 run again since their changes, because the shared machine had less than the
-12 GB that a large run needs free for most of the rest of the session. Their
+12 GB that a large run needs free while the other runs went on. Their
 rows and the others come from earlier runs on the RTL as it stood before
 these changes.
 
@@ -399,8 +399,7 @@ and the top with the largest units as black boxes (``BOXED_TOP=mkb_top``,
 with ``mkb_ingress``, ``mkb_mimo_eq``, ``mkb_eq_adapt``, ``mkb_cpr``,
 ``mkb_foe``, ``mkb_demap`` and ``mkb_frame`` as boxes) have not been run.
 Both were waiting for 12 GB of free memory on the shared machine, which had
-between 0 and 7 GB free from the end of the last part run until the end of
-the session. The large top has therefore not been timed across the ports of
+between 0 and 7 GB free from the end of the last part run onwards. The large top has therefore not been timed across the ports of
 its units, and its total area is known only as the sum in `Area by build`_.
 
 Whole block
