@@ -1821,12 +1821,11 @@ no error.
      - Result
    * - ``make gate-reset-x``
      - test build, current RTL
-     - Fails. ``m_axis_tlast_o`` is unknown in the last clock of reset and
-       in every clock after it, because it is read from an entry of the skid
-       buffer that no reset clears and that is not written while the output
-       is idle. tvalid, pready, pslverr, irq_o and the PLL word are known
-       throughout, and the ``ID`` read returns 0x040F0401. The run took under
-       a minute.
+     - Passes. tvalid, tlast, pready, pslverr, irq_o and the PLL word are
+       known in the last clock of reset and in the 218 clocks after it. An
+       earlier netlist failed, because tlast was read from an entry of the
+       skid buffer that no reset clears. The tlast flags of the entries are
+       now reset registers. The run took under a minute.
    * - ``make gate-top-qpsk``
      - test build
      - Passes on seed 1. The stream port equals the record on all 18,752

@@ -106,7 +106,7 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | Synthesis, timing and area per unit and for the whole block | see `doc/implementation.rst` | `make synth` |
 | Real multipliers at the large build | equalizer 15,360, adaptation 4,549, carrier recovery 4,277 (about 33 per lane and polarization, was 39), ingress 3,332, frequency offset 1,156, 30,006 in all | `make multipliers SYNTH_BUILD=large` |
 | Gate level: QPSK on the synthesized test-build netlist, stream port against the model's stream recorded by a passing RTL run | 18,752 of 18,752 clocks and 3,968 beats equal, BER 4.88e-4 | `make gate-top-qpsk-poppy` (outside CI) |
-| Gate level: control outputs of the test-build netlist started from unknown values | on the netlist before the skid buffer's tlast flags were reset: tlast unknown, tvalid, pready, pslverr, irq_o and the PLL word known, ID read 0x040F0401. Not run again since | `make gate-reset-x` (outside CI) |
+| Gate level: control outputs of the test-build netlist started from unknown values, in the last clock of reset and 218 clocks after it | tvalid, tlast, pready, pslverr, irq_o and the PLL word known, ID read as in the register map (an earlier netlist had tlast unknown, read from an unreset skid-buffer entry) | `make gate-reset-x` (outside CI) |
 | Layout of each unit at the test build to the routed design, timed at the slow and fast corners, and the routed netlist proved equal to the RTL | 35 of 35 units and parts, and the delay line (depth 128, 10 macros), the tentative pass and phasor whole, and the gradient and update at a reduced size of 3 taps, routed with no DRC violation, worst setup slack +47.9 ps (WC) and hold slack +15.3 ps (BC), every routed netlist equivalent; glue of 5 of the 6 split units passes and that of the carrier recovery is routed and timed but its equivalence check ends without an answer; per unit in `doc/implementation.rst` | `make pnr` |
 
 ## Known issues
@@ -115,9 +115,9 @@ Tests that fail today stay in `make test` and are listed here; the test runner r
 
 - ``test-top-frontend-qam16``: of seven 16-QAM front-end cases at 18 dB (skew 0 and 16.25 samples, strong I/Q imbalance, offsets 0, ±1/10 and just inside ±1/8), six pass (BER 6.5e-4 to 9.7e-4) and the case without skew or offset fails at 1.51e-3 against 1.05e-3 over three superframes (95,232 bits). 85 of its 144 errors come from one quarter-turn cycle slip of the carrier recovery on X, corrected by the pilots 54 symbols after its onset as the slip chapter specifies; without it the case has 59 errors. In this case the carrier recovery slips about once per 38 locked superframes (52 slips in 2,000 superframes over seeds 1 to 4), and the float model of the same estimator slips as often on the same input symbols (49), so the rate belongs to the algorithm at 18 dB and not to the fixed-point design (`make test-top-slip-rate`). A corrected slip costs about 84 bits, so any slip inside a three-superframe window fails the case. The requirements give no slip-rate target, and the reference papers give no expression for one.
 - Target (b) passes, but its float chain model follows the chapters only in its rules and constants (ring limits, step size, half-band seed, ingress power target, preamble and pilot quadrant rules). It takes its sampling instants from the block's own timing loop and its DC, I/Q and power corrections from the whole record, adapts its equalizer in two passes over the record without the update delay, and leaves out the delay of the frequency-offset estimator. It reaches BER 1e-3 at 17.75 dB, 1.2 dB from the erfc curve (16.54 dB).
-- Timing at 575 MHz by the synthesis layout estimate (`doc/implementation.rst`). The whole block misses by 31 ps at the test build, on a CORDIC stage and the restart-to-sum path of the carrier recovery's tentative pass, a gradient product of the adaptation and a monitor CORDIC stage. The small build was last synthesized whole before the latest timing changes (ingress gain copies, NCO phasor stage, adaptation step-size parts, monitor sums), at −42 ps; a run on the current RTL was ended for lack of memory on a shared machine. Alone, the monitor meets the clock by 10 ps at the large build and 2 ps at the small build, the frequency-offset unit by 1 ps at the small build and the adaptation update by 3 ps at the test build. The carrier recovery misses by 20 ps at the small build (a copy of ê to the joint-sum products); at the large build its tentative pass misses by 95 ps from the port of its symbol copy and its phasor step by 23 ps, in part runs whose own module estimates meet the clock, and its terms, scan and relative parts have not been run again since their changes. The large top level has not been synthesized, whole or with its largest units as black boxes, because memory on the shared machine was taken by other runs, so the paths between units at the large build are untimed and its area is a sum of unit and part runs.
+- Timing at 575 MHz by the synthesis layout estimate (`doc/implementation.rst`). The whole block misses by 26 ps at the test build on the current RTL (`make synth SYNTH_BUILD=test`), its latest path a Farrow product of the ingress; a run before the monitor and carrier-recovery changes missed by 31 ps on carrier-recovery, gradient and monitor paths. The small build was last synthesized whole before the latest timing changes (ingress gain copies, NCO phasor stage, adaptation step-size parts, monitor sums), at −42 ps; a run on the current RTL was ended for lack of memory on a shared machine. Alone, the monitor meets the clock by 10 ps at the large build and 2 ps at the small build, the frequency-offset unit by 1 ps at the small build and the adaptation update by 3 ps at the test build. The carrier recovery misses by 20 ps at the small build (a copy of ê to the joint-sum products); at the large build its tentative pass misses by 95 ps from the port of its symbol copy and its phasor step by 23 ps, in part runs whose own module estimates meet the clock, and its terms, scan and relative parts have not been run again since their changes. The large top level has not been synthesized, whole or with its largest units as black boxes, because memory on the shared machine was taken by other runs, so the paths between units at the large build are untimed and its area is a sum of unit and part runs.
 - `make pnr` lays out the units of up to 40,000 cells at the test build whole and the larger ones by part. The adaptation's gradient and update run at a reduced size set for the layout alone (3 taps against 15, with 2 and 4 gradient lanes against 4, still about 42,000 cells), and the carrier recovery's tentative pass and phasor run whole (53,740 and 87,487 cells). The glue of each split unit runs with its parts cut out as black boxes, so paths across a part's ports are timed against the port delays of the constraints and not in place. The glue of the carrier recovery is routed with no DRC violation and meets timing, but its equivalence check ends without an answer (exit 2), which counts as a failure. The new layouts are on the RTL before the latest timing changes, each run alone (`make pnr-UNIT`); the whole `make pnr` has not been run with them, and the layout check now refuses the 35 earlier result folders until they are run again, because they lack the size record.
-- `make gate-reset-x` found tlast unknown on the test-build netlist started from unknown values, because it was read from a skid-buffer entry that no reset clears. The skid buffer now keeps its tlast flags in reset registers (proved again by `make formal`), but the netlist has not been synthesized and run from unknown values again. The Verilator build of the gate-level harness (`make gate-top-qpsk`) was not tried, for lack of memory.
+- The gate-level QPSK run (`make gate-top-qpsk-poppy`) was made on the netlist before the last RTL changes, and the Verilator build of the gate-level harness (`make gate-top-qpsk`) was not tried, for lack of memory.
 - `make test-top-builds` (outside CI) has not been run on this RTL: the large model did not finish compiling on the shared machine. On earlier RTL the small build passed the top-level QPSK and slip tests and the large build passed them on seed 1, and the large build failed `test-top-qam16` on seed 1 (BER 3.4e-3 against 1.05e-3, monitor SNR 15.4 dB on X and 14.4 dB on Y), QPSK on seeds 3 and 4 and 16-QAM on seeds 2 to 4 at their cycle limits, and 16-QAM lost lock after locking on seeds 2 and 4 (on seed 2 by the pilot error rate, with the frame unit still locked; cause not found). The large build sums 16 gradient symbols per block and waits 29 blocks for a CMA or RDE update, against 64 symbols and 8 blocks at the small build, so no stable step gives it the small build's adaptation per block: a closed-loop study of the models found CMA stable at 1,024 and diverging at 2,048. `ADAPT_MU` now holds separate blind and DD steps, 1,024 and 512 at the large build (equalizer adaptation chapter, Step size), which halves the shortfall; the large build still needs more CMA blocks than its budget from a random rotation in that study. The large model takes 25 to 40 minutes to compile.
 - The timing loop acquires with doubled proportional and quadrupled integral gain and a 7.6 ppm integrator step per slip (timing error detector chapter, Acquisition). With a raised-cosine pulse of roll-off 0.2 it misses the TIMING budget in 4 of 24 runs on the large build (longest 1,633 beats against 1,206) and in one run on the test build (3,596 against 2,624), and with roll-off 0.5 the test build misses in one run (2,689), so `make ted-acquire` fails. A pulse with a detector gain above about 2.6 makes the acquiring loop unstable at the small and large builds and should lock only after the 1,024 acquiring beats (from the margin table, not simulated). The opening window no longer sets lock, which adds up to one window to target (c) at every build.
 - The timing error detector and its loop are modelled only in Python, in the ingress testbench, so the top-level tests do not compare them with a model.
