@@ -417,12 +417,12 @@ Whole block
      - Slack, layout estimate
      - Target
    * - test
-     - 1,504,731
-     - 228,787
+     - 1,512,020
+     - 234,178
      - 34
-     - 233,856
-     - −403
-     - −31
+     - 235,537
+     - −372
+     - −26
      - ``make synth SYNTH_BUILD=test``
    * - small
      - 3,633,905
@@ -638,7 +638,9 @@ took 4 minutes with 1.9 GB, and the carrier recovery at the small build took
 9 to 13 minutes with 2.3 GB. The run of ``mkb_mimo_eq`` with its filters as black
 boxes took 11 seconds with 0.25 GB.
 
-The test row is a run on the current RTL. The small row was run before the
+The test row is a run on the current RTL, whose latest path by the timing of
+the whole runs from a fraction register of an ingress Farrow filter to its
+products. The small row was run before the
 last three changes in the table of changes (``mkb_eq_adapt_update``,
 ``mkb_ingress_gain`` and ``mkb_nco``) and before the chained pairs of the
 frequency-offset estimator. A run of the whole small build on the current
