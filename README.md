@@ -72,7 +72,7 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 
 | What | Result | Measured by |
 |---|---|---|
-| Target (a) at the top level, equalizer bypassed: std of the phase error of every V(k) against the channel's phase (16-QAM, σp² = 1e-3, L = 10, 20 dB, 10^6 symbols per point and polarization) | α 0.5: 0.0580 rad (+5.9 %), α 0.7: 0.0557 (+4.8 %), α 0.9: 0.0621 (+3.5 %), α 1: 0.0676 (+2.4 %) against Eq. 3 (Eq. 1 at α = 1) of 0.0548, 0.0531, 0.0600, 0.0660 and a limit of 10 % | `make test-top-target-cpr` |
+| Target (a) at the top level, equalizer bypassed: std of the phase error of every V(k) against the channel's phase (16-QAM, σp² = 1e-3, L = 10, 20 dB, 10^6 symbols per point and polarization) | Fails on the current RTL (see Known issues): α 0.5: 0.0629 rad (+14.9 %), α 0.7: 0.0602 (+13.4 %), α 0.9: 0.0659 (+9.8 %), α 1: 0.0711 (+7.9 %) on X against Eq. 3 (Eq. 1 at α = 1) of 0.0548, 0.0531, 0.0600, 0.0660 and a limit of 10 %; before the latest ingress and timing-loop changes +2.4 % to +5.9 % | `make test-top-target-cpr` |
 | Target (a) on the carrier recovery alone (995k symbols per point) | +1.4 % to +4.5 % against Eq. 3 | `make cpr-unit-full` |
 | Target (b), DP-16QAM, linewidth-symbol product 6.35e-5, offset-symbol product 5e-3, 16 to 21 dB, 1.08e6 block bits and 1.02e6 float-model bits per point | BER 1e-3 at 17.87 dB for the block and 17.75 dB for the float chain model, penalty +0.13 dB against a limit of 0.3 dB | `make test-top-target-ber` |
 | Target (c), lock within 2^17 symbols from a random polarization rotation, rail skew up to 16 samples with a fraction and offset up to ±1/10 of the symbol rate, 20 seeds per modulation | 40 of 40 in time. From the first ADC beat: QPSK median 36,176 and worst 40,176 symbols, 16-QAM median 40,752 and worst 47,536 (from the first preamble 33,748 and 37,921, and 37,914 and 46,215) | `make test-top-lock-time` |
@@ -114,6 +114,8 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 Tests that fail today stay in `make test` and are listed here; the test runner reports them as known failures.
 
 - ``test-top-frontend-qam16``: of seven 16-QAM front-end cases at 18 dB (skew 0 and 16.25 samples, strong I/Q imbalance, offsets 0, ±1/10 and just inside ±1/8), six pass (BER 6.5e-4 to 9.7e-4) and the case without skew or offset fails at 1.51e-3 against 1.05e-3 over three superframes (95,232 bits). 85 of its 144 errors come from one quarter-turn cycle slip of the carrier recovery on X, corrected by the pilots 54 symbols after its onset as the slip chapter specifies; without it the case has 59 errors. In this case the carrier recovery slips about once per 38 locked superframes (52 slips in 2,000 superframes over seeds 1 to 4), and the float model of the same estimator slips as often on the same input symbols (49), so the rate belongs to the algorithm at 18 dB and not to the fixed-point design (`make test-top-slip-rate`). A corrected slip costs about 84 bits, so any slip inside a three-superframe window fails the case. The requirements give no slip-rate target, and the reference papers give no expression for one.
+- ``test-top-target-cpr``: target (a) at the top level, which passed before the latest changes at +2.4 % to +5.9 % against Eq. 3, now reads +7.9 % to +16.3 % and fails at α 0.5, 0.7 and 0.9. The carrier recovery passes its own unit test (`make test-cpr`) and every V(k) tap is bit exact against the model, so the extra phase error (about 0.024 rad RMS) enters ahead of it. The changes that act there are the ingress reset values (AGC step shift 10 to 6 and I/Q step shift 8 to 9 at the test build) and the timing loop's acquisition rules; which of them causes it has not been found.
+- ``test-top-monitor-qam16``: σn² at 20 dB reads 0.01159 against 0.01102 ± 0.00036 on seed 1 after the same changes; σp² and the residual offset pass. It has not been found whether the monitor or the noise truth of the test is off for the new input.
 - Target (b) passes, but its float chain model follows the chapters only in its rules and constants (ring limits, step size, half-band seed, ingress power target, preamble and pilot quadrant rules). It takes its sampling instants from the block's own timing loop and its DC, I/Q and power corrections from the whole record, adapts its equalizer in two passes over the record without the update delay, and leaves out the delay of the frequency-offset estimator. It reaches BER 1e-3 at 17.75 dB, 1.2 dB from the erfc curve (16.54 dB).
 - Timing at 575 MHz by the synthesis layout estimate (`doc/implementation.rst`). The whole block misses by 26 ps at the test build on the current RTL (`make synth SYNTH_BUILD=test`), its latest path a Farrow product of the ingress; a run before the monitor and carrier-recovery changes missed by 31 ps on carrier-recovery, gradient and monitor paths. The small build was last synthesized whole before the latest timing changes (ingress gain copies, NCO phasor stage, adaptation step-size parts, monitor sums), at −42 ps; a run on the current RTL was ended for lack of memory on a shared machine. Alone, the monitor meets the clock by 10 ps at the large build and 2 ps at the small build, the frequency-offset unit by 1 ps at the small build and the adaptation update by 3 ps at the test build. The carrier recovery misses by 20 ps at the small build (a copy of ê to the joint-sum products); at the large build its tentative pass misses by 95 ps from the port of its symbol copy and its phasor step by 23 ps, in part runs whose own module estimates meet the clock, and its terms, scan and relative parts have not been run again since their changes. The large top level has not been synthesized, whole or with its largest units as black boxes, because memory on the shared machine was taken by other runs, so the paths between units at the large build are untimed and its area is a sum of unit and part runs.
 - `make pnr` lays out the units of up to 40,000 cells at the test build whole and the larger ones by part. The adaptation's gradient and update run at a reduced size set for the layout alone (3 taps against 15, with 2 and 4 gradient lanes against 4, still about 42,000 cells), and the carrier recovery's tentative pass and phasor run whole (53,740 and 87,487 cells). The glue of each split unit runs with its parts cut out as black boxes, so paths across a part's ports are timed against the port delays of the constraints and not in place. The glue of the carrier recovery is routed with no DRC violation and meets timing, but its equivalence check ends without an answer (exit 2), which counts as a failure. The new layouts are on the RTL before the latest timing changes, each run alone (`make pnr-UNIT`); the whole `make pnr` has not been run with them, and the layout check now refuses the 35 earlier result folders until they are run again, because they lack the size record.
