@@ -58,8 +58,7 @@ testbench and top-level harness in the team's second simulator (see
 planted fault of `dv/mutants/mutants.csv` against its test) and `make elab`
 (synthesis elaboration of the three builds, refusing latches, loops, undriven
 and multiply driven nets). `make test` runs the test suite alone.
-`.ci/run` installs what it needs and calls `make ci`, which passed on a
-clean clone in 1,949 s on an 8-core machine. `make synth`, `make pnr`,
+`.ci/run` installs what it needs and calls `make ci`. `make synth`, `make pnr`,
 `make foe-settling`, `make ted-pull-in`, `make ted-acquire`, the gate-level runs
 (`make gate-top-qpsk-poppy`, `make gate-reset-x`) and the top-level cases
 and targets on the small and large builds, seeds 1 to 4, side by side from one
@@ -89,7 +88,7 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | Slips at the top level, 16-QAM at 18 dB, on each polarization, in joint mode, pilots in the first and last lane, a slip before a pilot, polarization swap | 24 of 24 slips; every back-end case passes | `make test-top-slips`, `make test-top-backend` |
 | Slips corrected within two pilot periods, frame and slip units alone, 2e-3 symbol error rate | 467 of 468 | `make test-frame` |
 | Carrier recovery slips, 16-QAM front-end case without skew or offset at 18 dB, block against the float model on the same input symbols | seeds 1 and 2, 1,400 locked superframes: block 37, float model 34, tail probability 0.41 against a limit of 0.01. Seeds 1 to 4, 2,000 superframes: block 52 (0.026 per superframe, 95 % interval 0.019 to 0.034), float model 49 (0.025, 0.018 to 0.032) | `make test-top-slip-rate`; `SLIP_RATE_SEEDS="1 2 3 4" SLIP_RATE_FRAMES=500` for the second |
-| Monitor σn² against the additive noise at the carrier recovery input, 15 and 20 dB, σp² 1e-3 and 1e-4 | QPSK within 1.5 % at every point on seeds 1 to 3 (0.01052 against 0.01057 at 20 dB and 1e-3), 16-QAM within 1.6 % at 20 dB (0.0105 against 0.01051 at 1e-3 on seed 2) and 0.8 % to 2.6 % low at 15 dB on seeds 1 to 3, against a tolerance of about 3 %. Decision errors alone make 16-QAM read 2.5 % low at 15 dB (monitor chapter, Accuracy). The input noise is 4 % to 17 % above the channel's at 20 dB | `make test-top-monitor-qpsk`, `make test-top-monitor-qam16` |
+| Monitor σn² against the additive noise at the carrier recovery input, 15 and 20 dB, σp² 1e-3 and 1e-4 | QPSK within 1.5 % at every point on seeds 1 to 3 (0.01052 against 0.01057 at 20 dB and 1e-3), 16-QAM within 1.6 % at 20 dB (0.0105 against 0.01051 at 1e-3 on seed 2) and 0.8 % to 2.6 % low at 15 dB on seeds 1 to 3, against a tolerance of about 3 %. Decision errors alone make 16-QAM read 2.5 % low at 15 dB (monitor chapter, Accuracy). The input noise is 4 % to 17 % above the channel's at 20 dB. Measured before the latest ingress and timing-loop changes; 16-QAM now fails at 20 dB (see Known issues) | `make test-top-monitor-qpsk`, `make test-top-monitor-qam16` |
 | Frequency-offset model on the channel's symbols, settling to 1e-3 of the symbol rate and deviation of the step, 16-QAM at 20 dB and QPSK at 12 dB, offsets 0, 0.1 and ±0.124, seeds 1 to 3 (12 runs per point) | settling median (worst) in beats, test 309 (768) and 240.5 (499), small 129.5 (712) and 142 (339), large 58.5 (73) and 74 (121), against FOE budgets of 4,096, 1,024 and 256 beats. Deviation 1.2e-4 and 1.3e-4 (test), 1.5e-4 and 2.3e-4 (small), 1.6e-4 and 1.7e-4 (large) against 1.5e-4 (test) and 2.1e-4 within 32 %. 16 of 16 checks pass | `make foe-settling` (outside CI) |
 | Timing acquisition, enable to lock, 24 runs per pulse with a random strobe phase and a clock offset within ±50 ppm, no noise | beats longest (median): raised cosine with roll-off 0.5, test 2,689 (1,780), small 1,026 (840), large 705 (595); roll-off 0.2, test 3,596 (1,916), small 1,251 (964), large 1,633 (986), against TIMING budgets of 2,624, 1,462 and 1,206 beats. Lock held from the first lock to the end in every run. 3 of the checks fail (see Known issues) | `make ted-acquire` (outside CI) |
 | Timing pull-in, both signs, initial strobe offset 0.3 symbol, no noise | pulled in: test ±400 ppm, small ±200 ppm, large ±60 ppm, against ±50 ppm; every check passes | `make ted-pull-in` (outside CI) |
