@@ -72,6 +72,16 @@ bool read_register(Bench& bench, uint32_t address, uint32_t& value) {
   return true;
 }
 
+bool write_register(Bench& bench, uint32_t address, uint32_t value) {
+  const auto write = bench.apb.write(address, value);
+  if (!bench.complete(write)) return false;
+  if (write->error) {
+    checks().fail(write->end_cycle, "apb", format("the write of 0x%08x to 0x%03x was refused", value, address));
+    return false;
+  }
+  return true;
+}
+
 bool StatusWatch::await(uint32_t bits, uint64_t budget, const std::string& what) {
   status_ = 0;
   if (bits != enabled_) {

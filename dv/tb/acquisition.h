@@ -53,6 +53,9 @@ class StatusWatch {
 // one read to completion; false when it hung
 bool read_register(Bench& bench, uint32_t address, uint32_t& value);
 
+// one write to completion; false when it hung or was refused
+bool write_register(Bench& bench, uint32_t address, uint32_t value);
+
 // output superframes as the sink delivered them
 struct OutputFrame {
   uint64_t first_cycle = 0;

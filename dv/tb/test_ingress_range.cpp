@@ -285,16 +285,6 @@ Span RangeMonitor::take() {
   return span;
 }
 
-bool write_register(Bench& bench, uint32_t address, uint32_t value) {
-  const auto write = bench.apb.write(address, value);
-  if (!bench.complete(write)) return false;
-  if (write->error) {
-    checks().fail(write->end_cycle, "apb", format("the write of 0x%08x to 0x%03x was refused", value, address));
-    return false;
-  }
-  return true;
-}
-
 // the threshold field alone, the window fields kept at their reset values
 bool set_threshold(Bench& bench, RangeMonitor& monitor, uint32_t value) {
   monitor.threshold_pending();

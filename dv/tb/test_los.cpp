@@ -208,16 +208,6 @@ uint32_t threshold_word(const RunOptions& options) {
   return word;
 }
 
-bool write_register(Bench& bench, uint32_t address, uint32_t value) {
-  const auto write = bench.apb.write(address, value);
-  if (!bench.complete(write)) return false;
-  if (write->error) {
-    checks().fail(write->end_cycle, "apb", format("the write of 0x%08x to 0x%03x was refused", value, address));
-    return false;
-  }
-  return true;
-}
-
 void check_level(Bench& bench, const WindowMonitor::Phase& phase, double level_db, const char* name) {
   const double expected = kThreshold * std::pow(10.0, level_db / 10.0);
   const double measured_db = 10.0 * std::log10(phase.mean_power / expected);
