@@ -1,8 +1,12 @@
 VERILATOR ?= verilator
 COVERAGE ?=
 
+# The model's evaluation code and the harness are compiled at -O2; the code
+# that runs once (constructors, coverage-point tables, initial blocks) at -O0,
+# which is where the compiler spent most of the coverage build's time.
+VERILATOR_OPT := -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2 OPT_SLOW=-O0"
 VERILATOR_TEST_FLAGS := -Wall -Wno-fatal --assert --x-assign unique --x-initial unique \
-  -CFLAGS -O2 -j $(JOBS) rtl/mkb_lint.vlt
+  --output-split 20000 $(VERILATOR_OPT) -j $(JOBS) rtl/mkb_lint.vlt
 VERILATOR_RUN_FLAGS := +verilator+rand+reset+2
 
 ifneq ($(COVERAGE),)

@@ -5,7 +5,9 @@ SEED ?= 1
 JOBS ?= 4
 VERILATOR ?= verilator
 # split output so the model compiles in parallel
-VERILATOR_TEST_FLAGS ?= -Wall -Wno-fatal --assert --x-assign unique --x-initial unique --output-split 20000 -CFLAGS -O2 -j $(JOBS)
+VERILATOR_OPT ?= -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2 OPT_SLOW=-O0"
+VERILATOR_TEST_FLAGS ?= -Wall -Wno-fatal --assert --x-assign unique --x-initial unique --output-split 20000 \
+  $(VERILATOR_OPT) -j $(JOBS)
 VERILATOR_RUN_FLAGS ?= +verilator+rand+reset+2
 
 TOP_BUILD ?= $(BUILD_DIR)/top
@@ -26,7 +28,7 @@ TOP_DEPS := $(TOP_CXX) $(TOP_TAPS) $(wildcard dv/tb/*.h dv/model/*.h rtl/*.f rtl
 TOP_BIN := $(TOP_BUILD)/Vmkb_top
 
 # -ffp-contract=off keeps the channel bit-identical on hosts with fused multiply-add
-TOP_CFLAGS := -std=c++17 -O2 -ffp-contract=off -DMKB_LANES=$(TOP_LANES) -DMKB_NTAPS=$(TOP_NTAPS) \
+TOP_CFLAGS := -std=c++17 -ffp-contract=off -DMKB_LANES=$(TOP_LANES) -DMKB_NTAPS=$(TOP_NTAPS) \
   -DMKB_GRAD_LANES=$(TOP_GRAD_LANES)
 
 $(TOP_BIN): $(TOP_DEPS)
