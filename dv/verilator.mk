@@ -1,12 +1,14 @@
 VERILATOR ?= verilator
 COVERAGE ?=
 
-# The model's evaluation code and the harness are compiled at -O2; the code
-# that runs once (constructors, coverage-point tables, initial blocks) at -O0,
-# which is where the compiler spent most of the coverage build's time.
-VERILATOR_OPT := -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2 OPT_SLOW=-O0"
+# The run-once code (constructors, coverage-point tables, initial blocks) is
+# compiled at -O0 and the rest at -O2. Files and functions are split small
+# because the compiler's time grows faster than the size of one function, and
+# one unsplit clocked function of the coverage model took it over 20 minutes.
+VERILATOR_OPT := -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2 OPT_SLOW=-O0" \
+  --output-split 5000 --output-split-cfuncs 2000
 VERILATOR_TEST_FLAGS := -Wall -Wno-fatal --assert --x-assign unique --x-initial unique \
-  --output-split 20000 $(VERILATOR_OPT) -j $(JOBS) rtl/mkb_lint.vlt
+  $(VERILATOR_OPT) -j $(JOBS) rtl/mkb_lint.vlt
 VERILATOR_RUN_FLAGS := +verilator+rand+reset+2
 
 ifneq ($(COVERAGE),)

@@ -4,9 +4,9 @@ BUILD_DIR ?= build
 SEED ?= 1
 JOBS ?= 4
 VERILATOR ?= verilator
-# split output so the model compiles in parallel
-VERILATOR_OPT ?= -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2 OPT_SLOW=-O0"
-VERILATOR_TEST_FLAGS ?= -Wall -Wno-fatal --assert --x-assign unique --x-initial unique --output-split 20000 \
+VERILATOR_OPT ?= -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2 OPT_SLOW=-O0" \
+  --output-split 5000 --output-split-cfuncs 2000
+VERILATOR_TEST_FLAGS ?= -Wall -Wno-fatal --assert --x-assign unique --x-initial unique \
   $(VERILATOR_OPT) -j $(JOBS)
 VERILATOR_RUN_FLAGS ?= +verilator+rand+reset+2
 
