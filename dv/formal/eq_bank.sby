@@ -1,0 +1,26 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 4
+cover: mode cover
+cover: depth 40
+multiclock off
+
+[engines]
+prove: smtbmc bitwuzla
+cover: smtbmc bitwuzla
+
+[script]
+read_slang -DFORMAL -DMKB_FORMAL -DMKB_LANES=4 -DMKB_NTAPS=3 -I. mkb_pkg.sv eq_fir_cut.sv mkb_mimo_eq.sv eq_bank_props.sv formal_eq_bank.sv --top formal_eq_bank
+prep -top formal_eq_bank
+
+[files]
+../../rtl/common/mkb_assert.svh
+../../rtl/pkg/mkb_pkg.sv
+../../rtl/front/mkb_mimo_eq.sv
+eq_fir_cut.sv
+eq_bank_props.sv
+formal_eq_bank.sv
