@@ -1,7 +1,7 @@
 # proofs at four lanes, each by k-induction, with a cover run that shows the
 # properties are not vacuous
 
-FORMAL_PROOFS := skid compact output_stage eq_bank shadow capture
+FORMAL_PROOFS := skid compact output_stage eq_bank shadow capture acq
 SBY ?= sby
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))

@@ -1,0 +1,25 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 3
+cover: mode cover
+cover: depth 16
+multiclock off
+
+[engines]
+prove: smtbmc bitwuzla
+cover: smtbmc bitwuzla
+
+[script]
+read_slang -DFORMAL -DMKB_FORMAL -DMKB_LANES=4 -I. mkb_pkg.sv mkb_acq.sv acq_props.sv formal_acq.sv --top formal_acq
+prep -top formal_acq
+
+[files]
+../../rtl/common/mkb_assert.svh
+../../rtl/pkg/mkb_pkg.sv
+../../rtl/ctrl/mkb_acq.sv
+acq_props.sv
+formal_acq.sv

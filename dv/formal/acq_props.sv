@@ -1,0 +1,119 @@
+module acq_props
+  import mkb_pkg::*;
+(
+    input logic       clk_i,
+    input logic       rst_ni,
+    input logic       srst_i,
+    input acq_cfg_t   cfg_i,
+    input logic       los_i,
+    input logic       singular_event_i,
+    input acq_state_e state_i,
+    input logic       timeout_i
+);
+
+  localparam int unsigned DWELL_W = 20;
+
+  typedef logic [DWELL_W-1:0] dwell_t;
+
+  // timeout of each state, 0 for none
+  dwell_t limit;
+
+  always_comb begin
+    case (state_i)
+      ACQ_TIMING: limit = cfg_i.timeout_timing;
+      ACQ_CMA: limit = cfg_i.timeout_cma;
+      ACQ_FOE: limit = cfg_i.timeout_foe;
+      ACQ_RDE: limit = cfg_i.timeout_rde;
+      ACQ_FRAME: limit = cfg_i.timeout_frame;
+      ACQ_DD: limit = cfg_i.timeout_dd;
+      default: limit = '0;
+    endcase
+  end
+
+  // Clocks spent in the state since it was entered, restarted by a guard
+  // event or released from manual mode. A timeout out of TIMING lands in
+  // TIMING again and counts as leaving it.
+  acq_state_e previous_state_q;
+  logic restart_q;
+  dwell_t dwell_q;
+  dwell_t dwell;
+  logic entered;
+  logic left;
+
+  assign left = (state_i != previous_state_q) || timeout_i;
+  assign entered = left || restart_q;
+  assign dwell = entered ? '0 : ((dwell_q == '1) ? dwell_q : dwell_q + dwell_t'(1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      previous_state_q <= ACQ_LOS;
+      restart_q <= 1'b1;
+      dwell_q <= '0;
+    end else begin
+      previous_state_q <= state_i;
+      restart_q <= srst_i || cfg_i.manual || (singular_event_i && !los_i);
+      dwell_q <= dwell;
+    end
+  end
+
+  // states due to leave in the next clock
+  logic expired;
+  logic los_clear;
+  logic expired_q;
+  logic los_clear_q;
+
+  assign expired   = !cfg_i.manual && (limit != '0) && (dwell >= limit);
+  assign los_clear = !cfg_i.manual && !srst_i && (state_i == ACQ_LOS) && !los_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expired_q   <= 1'b0;
+      los_clear_q <= 1'b0;
+    end else begin
+      expired_q   <= expired;
+      los_clear_q <= los_clear;
+    end
+  end
+
+  // properties
+  logic check_left_in_time;
+  logic check_los_left;
+
+  assign check_left_in_time = !expired_q || left;
+  assign check_los_left = !los_clear_q || (state_i != ACQ_LOS);
+
+`ifdef FORMAL
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      left_in_time : assert (check_left_in_time);
+      los_left : assert (check_los_left);
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      cover_timing_timeout :
+      cover (expired_q && timeout_i && previous_state_q == ACQ_TIMING && dwell_q > dwell_t'(1));
+      cover_cma_timeout : cover (expired_q && previous_state_q == ACQ_CMA && dwell_q > dwell_t'(1));
+      cover_foe_timeout : cover (expired_q && previous_state_q == ACQ_FOE);
+      cover_rde_timeout : cover (expired_q && previous_state_q == ACQ_RDE);
+      cover_frame_timeout : cover (expired_q && previous_state_q == ACQ_FRAME);
+      cover_dd_timeout : cover (expired_q && previous_state_q == ACQ_DD);
+      cover_guard_restart : cover (restart_q && state_i == ACQ_CMA && previous_state_q == ACQ_CMA);
+      cover_left_before_timeout :
+      cover (left && !expired_q && previous_state_q == ACQ_FRAME && state_i == ACQ_DD);
+      cover_los_left : cover (los_clear_q && state_i == ACQ_TIMING);
+    end
+  end
+
+`else
+
+  left_in_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) expired |=> left);
+  los_left :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) los_clear |=> state_i != ACQ_LOS);
+
+`endif
+
+endmodule

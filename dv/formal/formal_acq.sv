@@ -1,0 +1,72 @@
+module formal_acq
+  import mkb_pkg::*;
+(
+    input logic            clk_i,
+    input logic            rst_ni,
+    input logic            srst_i,
+    input acq_cfg_t        cfg_i,
+    input modulation_e     modulation_i,
+    input logic            block_i,
+    input ingress_status_t ingress_status_i,
+    input ted_status_t     ted_status_i,
+    input adapt_status_t   adapt_status_i,
+    input foe_status_t     foe_status_i,
+    input cpr_status_t     cpr_status_i,
+    input frame_status_t   frame_status_i,
+    input slip_status_t    slip_status_i
+);
+
+  acq_cmd_t cmd;
+  acq_status_t status;
+
+  mkb_acq #(
+      .SWAP_HOLD(3)
+  ) u_acq (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .srst_i          (srst_i),
+      .cfg_i           (cfg_i),
+      .modulation_i    (modulation_i),
+      .block_i         (block_i),
+      .ingress_status_i(ingress_status_i),
+      .ted_status_i    (ted_status_i),
+      .adapt_status_i  (adapt_status_i),
+      .foe_status_i    (foe_status_i),
+      .cpr_status_i    (cpr_status_i),
+      .frame_status_i  (frame_status_i),
+      .slip_status_i   (slip_status_i),
+      .cmd_o           (cmd),
+      .status_o        (status)
+  );
+
+  acq_props u_props (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .srst_i          (srst_i),
+      .cfg_i           (cfg_i),
+      .los_i           (ingress_status_i.los),
+      .singular_event_i(adapt_status_i.singular_event),
+      .state_i         (status.state),
+      .timeout_i       (status.timeout)
+  );
+
+  // reset first, then any inputs and settings
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    assume (rst_ni == started_q);
+  end
+
+  // The timer counts at least the clocks that the checker counts, because
+  // it restarts on fewer events.
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      timer_covers_dwell : assert (u_acq.timer_q >= u_props.dwell);
+    end
+  end
+
+endmodule
