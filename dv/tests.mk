@@ -67,6 +67,31 @@ test-acq_F := rtl/mkb_test.f
 test-acq_SRC := dv/unit/acq/tb_acq.sv
 test-acq_FLAGS := --timing
 
+# the proof properties of the equalizer banks, shadowed settings, capture
+# read-back and acquisition timeouts as concurrent assertions on random traffic
+TESTS += test-control-props
+test-control-props_TOP := tb_control_props
+test-control-props_SRC := \
+	rtl/pkg/mkb_pkg.sv \
+	rtl/ctrl/mkb_regs_pkg.sv \
+	rtl/front/mkb_adder_tree.sv \
+	rtl/front/mkb_eq_fir.sv \
+	rtl/front/mkb_mimo_eq.sv \
+	rtl/ctrl/mkb_acq.sv \
+	rtl/common/mkb_ram_sp.sv \
+	rtl/ctrl/mkb_capture.sv \
+	rtl/ctrl/mkb_regs_status.sv \
+	rtl/ctrl/mkb_regs.sv \
+	dv/formal/apb_contract.sv \
+	dv/formal/eq_bank_props.sv \
+	dv/formal/shadow_props.sv \
+	dv/formal/capture_props.sv \
+	dv/formal/acq_props.sv \
+	dv/formal/tb_control_props.sv
+test-control-props_DEFINES := MKB_LANES=4 MKB_NTAPS=15
+test-control-props_FLAGS := +incdir+rtl/common
+test-control-props_ARGS = +seed=$(SEED)
+
 TESTS += test-monitor
 test-monitor_TOP := tb_monitor
 test-monitor_F := rtl/mkb_test.f
