@@ -60,6 +60,15 @@ test-gearbox-props-poppy:
 	  $(addprefix +define+,$(test-gearbox-props_DEFINES)) $(test-gearbox-props_FLAGS) \
 	  $(test-gearbox-props_SRC) $(test-gearbox-props_ARGS)
 
+# The control properties start with every flop unknown, in four states, and
+# reset them by a falling edge at time 0, so a control flop that the reset
+# misses leaves its unknown value in the checks.
+.PHONY: test-control-props-poppy
+test-control-props-poppy:
+	$(SIM_EXE) sim --top $(test-control-props_TOP) --seed $(SEED) \
+	  $(addprefix +define+,$(test-control-props_DEFINES)) $(test-control-props_FLAGS) \
+	  $(test-control-props_SRC) $(test-control-props_ARGS)
+
 # the top-level harness built by the simulator's verilate mode, in its own folder
 SIM_TOP_BUILD := $(BUILD_DIR)/top-poppy
 SIM_TOP_TESTS := smoke qpsk
@@ -74,7 +83,7 @@ test-top-poppy:
 
 # The simulator counts no coverage, so its runs stay out of the coverage pass
 # and CI runs them on their own.
-SIM_TESTS := test-gearbox-props-poppy test-top-poppy
+SIM_TESTS := test-gearbox-props-poppy test-control-props-poppy test-top-poppy
 
 ifeq ($(COVERAGE),)
 test: TESTS += $(SIM_TESTS)
