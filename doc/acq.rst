@@ -284,3 +284,7 @@ rotation and with raised-cosine pulses, so the centre-spike taps suffice. It
 checks that acquisition leaves CMA and FOE, locks within 2\ :sup:`17`
 symbols and delivers superframes within the BER limit of the top-level QPSK
 test.
+
+That every state with a nonzero timeout is left when the timeout runs out,
+and LOS when ``los`` falls, is proved by k-induction for any inputs and
+settings (design overview, Verification, Formal proofs).

@@ -65,6 +65,11 @@ registered and selects the 32-bit slot from the RAM word.
 the read path are not reset, so captured data stays readable during and after
 a software reset.
 
+The refusal of data reads during a fill, and that a read without error
+returns the word last written before its setup phase, are proved by
+k-induction with the register file (design overview, Verification, Formal
+proofs).
+
 The capture unit is tested with the register file in ``make test-regs``:
 a capture of a known stream checked against this format, a trigger while
 not armed, and a slip trigger during read-back.

@@ -128,10 +128,12 @@ says whether that test exists and what it showed at the last run.
        read during a capture gets PSLVERR.
      - Register test with a trigger arriving during read-back. Top-level
        captures under traffic and output stalls, a read during each fill, a
-       re-arm, and a software reset during a fill followed by a capture.
+       re-arm, and a software reset during a fill followed by a capture. A
+       formal proof of the read-back rule.
      - ``test-regs`` passes. ``test-top-capture`` passes, with all 4,096
        symbols of each of its three captures equal to the carrier recovery
-       tap.
+       tap. The capture read-back proof of ``make formal`` passes
+       (k-induction).
    * - 9
      - Top-level tests on the test build do not bound the large build, where
        loops cost sixteen times more symbols and the lock target is tightest.

@@ -215,6 +215,11 @@ Every top-level test also compares the equalizer with the same model, in a
 closed loop with the adaptation model, as the Verification section of the
 design overview describes.
 
+The bank rules of this chapter (one bank per block, swaps only at block
+starts with a pending load, the reset bank and the output flags) are proved
+by k-induction at four lanes and three taps, as the design overview
+describes (Verification, Formal proofs).
+
 Assertions
 ----------
 

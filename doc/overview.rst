@@ -146,3 +146,125 @@ strong frame search or lock check with its lane and its four match counts,
 each with its clock. ``TRACE=2`` adds the pilot errors at every superframe
 boundary and the error power, FOE step and frequency word every 16 blocks, and
 ``TRACE=3`` adds every frame search.
+
+Formal proofs
+~~~~~~~~~~~~~
+
+``make formal`` proves control rules of the block with SymbiYosys and the
+Bitwuzla solver, each by k-induction and therefore for traces of any length.
+Each proof has a cover run that must reach the cases its properties are about,
+so a property that holds only because its condition never occurs fails the
+run. A proof or cover run that ends without an answer also fails. The proofs
+of the skid buffer, the compaction and the output stage are described in the
+gearbox chapter (Verification). The four below read the RTL as it is, with a
+checker beside it that computes the expected behaviour from the ports and the
+chapters.
+
+.. list-table:: Control proofs, times on 8 shared cores under load
+   :header-rows: 1
+   :widths: 18 30 10 14 14 14
+
+   * - Proof
+     - Size and cuts
+     - k
+     - Proof time
+     - Cover depth
+     - Cover time
+   * - Equalizer banks (``make formal-eq_bank``)
+     - 4 lanes, 3 taps, filters cut
+     - 4
+     - 3.6 s
+     - 40 (reached by 10)
+     - 3.9 s
+   * - Shadowed settings (``make formal-shadow``)
+     - register file, status inputs free
+     - 3
+     - 8.4 s
+     - 12 (reached by 7)
+     - 21.0 s
+   * - Capture read-back (``make formal-capture``)
+     - register file and capture unit at 4 lanes, RAM of 1,024 words whole
+     - 3
+     - 7.1 s
+     - 16 (reached by 14)
+     - 18.9 s
+   * - Acquisition timeouts (``make formal-acq``)
+     - whole unit, every input and setting free in every clock
+     - 3
+     - 1.5 s
+     - 16 (reached by 6)
+     - 4.3 s
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Proof
+     - Properties
+   * - Equalizer banks
+     - Every valid beat that does not start a block is filtered with the bank
+       of the valid beat before it, so a block never mixes two banks. The
+       active bank is the centre spike after either reset and changes only
+       with a block-start beat while a load from an earlier clock is
+       pending, to the last bank loaded. ``block_o`` and ``bank_swap_o``
+       follow the block starts and swaps by ``LATENCY`` clocks, and a swap
+       comes with a valid beat.
+   * - Shadowed settings
+     - The shadowed fields of ``cfg_o`` change only in the clock after an
+       application event (a superframe boundary with the frame unit locked,
+       a block tick with it unlocked, or SRST, LOS or TIMING). After an
+       event with a copy pending, every shadowed field equals its software
+       copy as it stood in the clock of the event, so the settings move
+       together and a write in that clock stays pending. With no copy
+       pending every field equals its copy, and a read of ``STATE`` shows
+       in bit 11 the pending mark of its setup phase.
+   * - Capture read-back
+     - A ``CAPTURE_DATA`` read whose setup phase finds ``filling`` high
+       answers PSLVERR and reads 0. A read without error of the watched
+       symbol returns its slot of the word last written to the RAM before
+       the setup phase, so no read returns data of a fill in progress. The
+       RAM is never read in a clock with a write or while ``filling`` is
+       high.
+   * - Acquisition timeouts
+     - A state with a nonzero timeout *L* (TIMING to DD) that has lasted *L*
+       clocks is left in the next clock, by a change of state or, from
+       TIMING, by a timeout pulse. Outside manual mode it therefore lasts at
+       most *L* + 1 clocks. LOS with ``los`` low is left in the next clock.
+
+Each checker works from the ports and the chapters, with its own copy of the
+state it needs. The equalizer checker counts blocks from the restart marks
+and keeps the last loaded bank and the pending mark. A beat on ``meta_i`` in
+clock *t* is filtered with the active bank of clock *t* + 1. The shadow
+checker keeps the software copies of the eight shadowed registers from the
+accepted writes (byte strobes and field mask) and the pending mark. The
+capture checker keeps ``CAPTURE_ADDR`` from the register map and the last
+word written to the RAM at one symbol address, which the solver chooses
+freely and holds. The acquisition checker counts the clocks of the current
+state from its entry, from a guard event that restarts it and from the end
+of manual mode.
+
+The APB requester of the register file proofs is held to the protocol. An
+access phase follows each setup phase with the address, direction, data and
+strobes unchanged, and ``penable_i`` is high only in an access phase. The
+equalizer proof assumes restart marks only on valid beats, as the unit's own
+assertion requires, and replaces the filters by a stand-in with the same
+ports, because the products do not act on the bank. Its rules do not depend
+on the tap count, and the block position and bank registers have the same
+form at every build. The capture unit takes its settings, commands and
+software reset from the register file, and its trigger inputs and tap beats
+are free. A fill takes 1,024 beats at four lanes, longer than the cover run,
+so the covered reads without error follow a fill stopped by a software reset
+or come in the clock of a trigger. Completed fills are read back in
+simulation. In acquisition control LOCKED has no timeout, a zero timeout
+turns the rule off, and a CMA state restarted by repeated guard events stays
+as this rule allows. The timer is 20 bits wide as in the design, so the proof
+holds for every timeout value.
+
+The same properties run as concurrent assertions in a testbench that
+connects the equalizer (15 taps), the register file, the capture unit and
+acquisition control as the top level does, with random APB traffic, short
+timeouts and random status (``make test-control-props`` and
+``make test-control-props-poppy``, 200,000 clocks). It fails unless bank
+swaps, applications at a boundary and at a block tick, refused and accepted
+reads of the chosen symbol, completed fills, timeouts, guard restarts and
+locks all occur.

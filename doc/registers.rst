@@ -636,7 +636,8 @@ after the first of these events:
 ``STATE`` bit 11 shows that a copy is pending. A shadowed write in the clock
 of an application stays pending for the next event. The carrier recovery then
 applies α, L and the joint setting at its own switch point after its table
-recompute.
+recompute. These rules are proved by k-induction (design overview,
+Verification, Formal proofs).
 
 Capture access
 --------------
