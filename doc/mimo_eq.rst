@@ -217,7 +217,7 @@ design overview describes.
 
 The bank rules of this chapter (one bank per block, swaps only at block
 starts with a pending load, the reset bank and the output flags) are proved
-by k-induction at four lanes and three taps, as the design overview
+by k-induction at the size of each build, as the design overview
 describes (Verification, Formal proofs).
 
 Assertions

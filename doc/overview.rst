@@ -157,43 +157,47 @@ so a property that holds only because its condition never occurs fails the
 run. A proof or cover run that ends without an answer also fails. The proofs
 of the skid buffer, the compaction and the output stage are described in the
 gearbox chapter (Verification). The four below read the RTL as it is, with a
-checker beside it that computes the expected behaviour from the ports and the
-chapters.
+checker beside it that computes the expected behaviour from the chapters.
+
+Each control proof runs at the sizes of the test, small and large builds
+(4, 16 and 64 lanes with their tap counts and ``SWAP_HOLD``), and its cover
+run at the test build. k is the induction depth, and the cover depth is the
+bound of the cover run with the deepest step that a cover needed.
 
 .. list-table:: Control proofs, times on 8 shared cores under load
    :header-rows: 1
-   :widths: 18 30 10 14 14 14
+   :widths: 22 26 6 22 12 12
 
    * - Proof
-     - Size and cuts
+     - Scope and cuts
      - k
-     - Proof time
+     - Proof time (test, small, large)
      - Cover depth
      - Cover time
    * - Equalizer banks (``make formal-eq_bank``)
-     - 4 lanes, 3 taps, filters cut
+     - equalizer, filters cut
      - 4
-     - 3.6 s
-     - 40 (reached by 10)
-     - 3.9 s
+     - 18 s, 10 s, 31 s
+     - 40 (12)
+     - 23 s
    * - Shadowed settings (``make formal-shadow``)
      - register file, status inputs free
      - 3
-     - 8.4 s
-     - 12 (reached by 7)
-     - 21.0 s
+     - 7 s, 8 s, 7 s
+     - 12 (7)
+     - 19 s
    * - Capture read-back (``make formal-capture``)
-     - register file and capture unit at 4 lanes, RAM of 1,024 words whole
+     - register file and capture unit, RAM whole (1,024, 256 and 64 words)
      - 3
-     - 7.1 s
-     - 16 (reached by 14)
-     - 18.9 s
+     - 6 s, 11 s, 38 s
+     - 16 (14)
+     - 15 s
    * - Acquisition timeouts (``make formal-acq``)
      - whole unit, every input and setting free in every clock
      - 3
-     - 1.5 s
-     - 16 (reached by 6)
-     - 4.3 s
+     - 1 s each
+     - 16 (8)
+     - 4 s
 
 .. list-table::
    :header-rows: 1
@@ -231,8 +235,10 @@ chapters.
        TIMING, by a timeout pulse. Outside manual mode it therefore lasts at
        most *L* + 1 clocks. LOS with ``los`` low is left in the next clock.
 
-Each checker works from the ports and the chapters, with its own copy of the
-state it needs. The equalizer checker counts blocks from the restart marks
+Each checker keeps its own copy of the state it needs and reads the ports of
+the unit, apart from two internal points. These are the active bank that the
+equalizer gives its filters and the write port of the capture RAM. The
+equalizer checker counts blocks from the restart marks
 and keeps the last loaded bank and the pending mark. A beat on ``meta_i`` in
 clock *t* is filtered with the active bank of clock *t* + 1. The shadow
 checker keeps the software copies of the eight shadowed registers from the
@@ -248,9 +254,7 @@ access phase follows each setup phase with the address, direction, data and
 strobes unchanged, and ``penable_i`` is high only in an access phase. The
 equalizer proof assumes restart marks only on valid beats, as the unit's own
 assertion requires, and replaces the filters by a stand-in with the same
-ports, because the products do not act on the bank. Its rules do not depend
-on the tap count, and the block position and bank registers have the same
-form at every build. The capture unit takes its settings, commands and
+ports, because the products do not act on the bank. The capture unit takes its settings, commands and
 software reset from the register file, and its trigger inputs and tap beats
 are free. A fill takes 1,024 beats at four lanes, longer than the cover run,
 so the covered reads without error follow a fill stopped by a software reset

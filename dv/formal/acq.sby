@@ -1,5 +1,7 @@
 [tasks]
-prove
+prove_test prove
+prove_small prove
+prove_large prove
 cover
 
 [options]
@@ -14,7 +16,10 @@ prove: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL -DMKB_FORMAL -DMKB_LANES=4 -I. mkb_pkg.sv mkb_acq.sv acq_props.sv formal_acq.sv --top formal_acq
+prove_test: read_slang -DFORMAL -DMKB_FORMAL -DMKB_LANES=4 -I. mkb_pkg.sv mkb_acq.sv acq_props.sv formal_acq.sv --top formal_acq -G SWAP_HOLD=132
+prove_small: read_slang -DFORMAL -DMKB_FORMAL -DMKB_LANES=4 -I. mkb_pkg.sv mkb_acq.sv acq_props.sv formal_acq.sv --top formal_acq -G SWAP_HOLD=115
+prove_large: read_slang -DFORMAL -DMKB_FORMAL -DMKB_LANES=4 -I. mkb_pkg.sv mkb_acq.sv acq_props.sv formal_acq.sv --top formal_acq -G SWAP_HOLD=117
+cover: read_slang -DFORMAL -DMKB_FORMAL -DMKB_LANES=4 -I. mkb_pkg.sv mkb_acq.sv acq_props.sv formal_acq.sv --top formal_acq -G SWAP_HOLD=132
 prep -top formal_acq
 
 [files]

@@ -84,6 +84,17 @@ module acq_props
 
 `ifdef FORMAL
 
+  // the covers reach each timeout through the sequence, not by manual mode
+  logic manual_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      manual_seen_q <= 1'b0;
+    end else if (cfg_i.manual) begin
+      manual_seen_q <= 1'b1;
+    end
+  end
+
   always @(posedge clk_i) begin
     if (rst_ni) begin
       left_in_time : assert (check_left_in_time);
@@ -94,16 +105,21 @@ module acq_props
   always @(posedge clk_i) begin
     if (rst_ni) begin
       cover_timing_timeout :
-      cover (expired_q && timeout_i && previous_state_q == ACQ_TIMING && dwell_q > dwell_t'(1));
-      cover_cma_timeout : cover (expired_q && previous_state_q == ACQ_CMA && dwell_q > dwell_t'(1));
-      cover_foe_timeout : cover (expired_q && previous_state_q == ACQ_FOE);
-      cover_rde_timeout : cover (expired_q && previous_state_q == ACQ_RDE);
-      cover_frame_timeout : cover (expired_q && previous_state_q == ACQ_FRAME);
-      cover_dd_timeout : cover (expired_q && previous_state_q == ACQ_DD);
-      cover_guard_restart : cover (restart_q && state_i == ACQ_CMA && previous_state_q == ACQ_CMA);
+      cover (!manual_seen_q && expired_q && timeout_i && previous_state_q == ACQ_TIMING &&
+             dwell_q > dwell_t'(1));
+      cover_cma_timeout :
+      cover (!manual_seen_q && expired_q && previous_state_q == ACQ_CMA && dwell_q > dwell_t'(1));
+      cover_foe_timeout : cover (!manual_seen_q && expired_q && previous_state_q == ACQ_FOE);
+      cover_rde_timeout : cover (!manual_seen_q && expired_q && previous_state_q == ACQ_RDE);
+      cover_frame_timeout : cover (!manual_seen_q && expired_q && previous_state_q == ACQ_FRAME);
+      cover_dd_timeout : cover (!manual_seen_q && expired_q && previous_state_q == ACQ_DD);
+      cover_guard_restart :
+      cover (!manual_seen_q && restart_q && state_i == ACQ_CMA && previous_state_q == ACQ_CMA);
       cover_left_before_timeout :
-      cover (left && !expired_q && previous_state_q == ACQ_FRAME && state_i == ACQ_DD);
-      cover_los_left : cover (los_clear_q && state_i == ACQ_TIMING);
+      cover (!manual_seen_q && left && !expired_q && previous_state_q == ACQ_FRAME &&
+             state_i == ACQ_DD);
+      cover_los_left : cover (!manual_seen_q && los_clear_q && state_i == ACQ_TIMING);
+      cover_after_manual : cover (manual_seen_q && expired_q && previous_state_q == ACQ_DD);
     end
   end
 

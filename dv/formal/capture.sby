@@ -1,5 +1,7 @@
 [tasks]
-prove
+prove_test prove
+prove_small prove
+prove_large prove
 cover
 
 [options]
@@ -14,7 +16,10 @@ prove: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL -DMKB_FORMAL -DMKB_LANES=4 -I. mkb_pkg.sv mkb_regs_pkg.sv mkb_regs_status.sv mkb_regs.sv mkb_ram_sp.sv mkb_capture.sv apb_contract.sv capture_props.sv formal_capture.sv --top formal_capture
+prove_test: read_slang -DFORMAL -DMKB_FORMAL -DMKB_LANES=4 -I. mkb_pkg.sv mkb_regs_pkg.sv mkb_regs_status.sv mkb_regs.sv mkb_ram_sp.sv mkb_capture.sv apb_contract.sv capture_props.sv formal_capture.sv --top formal_capture
+prove_small: read_slang -DFORMAL -DMKB_FORMAL -DMKB_LANES=16 -I. mkb_pkg.sv mkb_regs_pkg.sv mkb_regs_status.sv mkb_regs.sv mkb_ram_sp.sv mkb_capture.sv apb_contract.sv capture_props.sv formal_capture.sv --top formal_capture
+prove_large: read_slang -DFORMAL -DMKB_FORMAL -DMKB_LANES=64 -I. mkb_pkg.sv mkb_regs_pkg.sv mkb_regs_status.sv mkb_regs.sv mkb_ram_sp.sv mkb_capture.sv apb_contract.sv capture_props.sv formal_capture.sv --top formal_capture
+cover: read_slang -DFORMAL -DMKB_FORMAL -DMKB_LANES=4 -I. mkb_pkg.sv mkb_regs_pkg.sv mkb_regs_status.sv mkb_regs.sv mkb_ram_sp.sv mkb_capture.sv apb_contract.sv capture_props.sv formal_capture.sv --top formal_capture
 prep -top formal_capture
 
 [files]

@@ -1,5 +1,7 @@
 [tasks]
-prove
+prove_test prove
+prove_small prove
+prove_large prove
 cover
 
 [options]
@@ -10,11 +12,13 @@ cover: depth 40
 multiclock off
 
 [engines]
-prove: smtbmc bitwuzla
-cover: smtbmc bitwuzla
+smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL -DMKB_FORMAL -DMKB_LANES=4 -DMKB_NTAPS=3 -I. mkb_pkg.sv eq_fir_cut.sv mkb_mimo_eq.sv eq_bank_props.sv formal_eq_bank.sv --top formal_eq_bank
+prove_test: read_slang -DFORMAL -DMKB_FORMAL -DMKB_LANES=4 -DMKB_NTAPS=15 -I. mkb_pkg.sv eq_fir_cut.sv mkb_mimo_eq.sv eq_bank_props.sv formal_eq_bank.sv --top formal_eq_bank
+prove_small: read_slang -DFORMAL -DMKB_FORMAL -DMKB_LANES=16 -DMKB_NTAPS=9 -I. mkb_pkg.sv eq_fir_cut.sv mkb_mimo_eq.sv eq_bank_props.sv formal_eq_bank.sv --top formal_eq_bank
+prove_large: read_slang -DFORMAL -DMKB_FORMAL -DMKB_LANES=64 -DMKB_NTAPS=15 -I. mkb_pkg.sv eq_fir_cut.sv mkb_mimo_eq.sv eq_bank_props.sv formal_eq_bank.sv --top formal_eq_bank
+cover: read_slang -DFORMAL -DMKB_FORMAL -DMKB_LANES=4 -DMKB_NTAPS=15 -I. mkb_pkg.sv eq_fir_cut.sv mkb_mimo_eq.sv eq_bank_props.sv formal_eq_bank.sv --top formal_eq_bank
 prep -top formal_eq_bank
 
 [files]

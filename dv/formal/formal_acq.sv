@@ -1,6 +1,8 @@
 module formal_acq
   import mkb_pkg::*;
-(
+#(
+    parameter int unsigned SWAP_HOLD = 132
+) (
     input logic            clk_i,
     input logic            rst_ni,
     input logic            srst_i,
@@ -20,7 +22,7 @@ module formal_acq
   acq_status_t status;
 
   mkb_acq #(
-      .SWAP_HOLD(3)
+      .SWAP_HOLD(SWAP_HOLD)
   ) u_acq (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),

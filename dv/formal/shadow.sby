@@ -1,5 +1,7 @@
 [tasks]
-prove
+prove_test prove
+prove_small prove
+prove_large prove
 cover
 
 [options]
@@ -14,7 +16,10 @@ prove: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL -DMKB_FORMAL -DMKB_LANES=4 -I. mkb_pkg.sv mkb_regs_pkg.sv mkb_regs_status.sv mkb_regs.sv apb_contract.sv shadow_props.sv formal_shadow.sv --top formal_shadow
+prove_test: read_slang -DFORMAL -DMKB_FORMAL -DMKB_LANES=4 -I. mkb_pkg.sv mkb_regs_pkg.sv mkb_regs_status.sv mkb_regs.sv apb_contract.sv shadow_props.sv formal_shadow.sv --top formal_shadow
+prove_small: read_slang -DFORMAL -DMKB_FORMAL -DMKB_LANES=16 -I. mkb_pkg.sv mkb_regs_pkg.sv mkb_regs_status.sv mkb_regs.sv apb_contract.sv shadow_props.sv formal_shadow.sv --top formal_shadow
+prove_large: read_slang -DFORMAL -DMKB_FORMAL -DMKB_LANES=64 -I. mkb_pkg.sv mkb_regs_pkg.sv mkb_regs_status.sv mkb_regs.sv apb_contract.sv shadow_props.sv formal_shadow.sv --top formal_shadow
+cover: read_slang -DFORMAL -DMKB_FORMAL -DMKB_LANES=4 -I. mkb_pkg.sv mkb_regs_pkg.sv mkb_regs_status.sv mkb_regs.sv apb_contract.sv shadow_props.sv formal_shadow.sv --top formal_shadow
 prep -top formal_shadow
 
 [files]

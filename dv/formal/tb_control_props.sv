@@ -349,7 +349,7 @@ module tb_control_props;
     end
   end
 
-  // Apb transfers, one access phase each. A transfer leaves the bus in its
+  // APB transfers, one access phase each. A transfer leaves the bus in its
   // access phase, so the next one follows back to back unless idle() comes
   // between, and no signal gets two assignments in one clock.
   task automatic transfer(input logic write, input addr_t address, input word_t data,
