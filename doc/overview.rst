@@ -269,6 +269,6 @@ connects the equalizer (15 taps), the register file, the capture unit and
 acquisition control as the top level does, with random APB traffic, short
 timeouts and random status (``make test-control-props`` and
 ``make test-control-props-poppy``, 200,000 clocks). It fails unless bank
-swaps, applications at a boundary and at a block tick, refused and accepted
-reads of the chosen symbol, completed fills, timeouts, guard restarts and
-locks all occur.
+swaps, applications at a boundary and at a block tick, refused reads, reads
+of the chosen symbol (some of them after a completed fill), completed fills,
+timeouts, guard restarts and locks all occur.

@@ -470,6 +470,7 @@ module tb_control_props;
   int unsigned tick_applications = 0;
   int unsigned refused_reads = 0;
   int unsigned watched_reads = 0;
+  int unsigned finished_reads = 0;
   int unsigned fills = 0;
   int unsigned timeouts = 0;
   int unsigned guard_restarts = 0;
@@ -483,6 +484,7 @@ module tb_control_props;
       if (u_capture_props.data_complete && u_capture_props.filling_at_setup_q) refused_reads++;
       if (u_capture_props.data_complete && !pslverr && u_capture_props.watched_at_setup_q) begin
         watched_reads++;
+        if (capture_done) finished_reads++;
       end
       if (u_capture.last_write) fills++;
       if (u_acq_props.expired_q) timeouts++;
@@ -518,18 +520,18 @@ module tb_control_props;
       random_transfer();
     end
     if (bank_swaps == 0 || boundary_applications == 0 || tick_applications == 0 ||
-        refused_reads == 0 || watched_reads == 0 || fills == 0 || timeouts == 0 ||
-        guard_restarts == 0 || locks == 0) begin
+        refused_reads == 0 || watched_reads == 0 || finished_reads == 0 || fills == 0 ||
+        timeouts == 0 || guard_restarts == 0 || locks == 0) begin
       $display(
-          "FAIL tb_control_props: a case was not reached (%0d %0d %0d %0d %0d %0d %0d %0d %0d)",
+          "FAIL tb_control_props: a case was not reached (%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d)",
           bank_swaps, boundary_applications, tick_applications, refused_reads, watched_reads,
-          fills, timeouts, guard_restarts, locks);
+          finished_reads, fills, timeouts, guard_restarts, locks);
       $fatal(1);
     end
     $display(
-        "PASS tb_control_props seed %0d: %0d bank swaps, %0d settings applied at a boundary and %0d at a block tick, %0d refused and %0d watched data reads, %0d fills, %0d timeouts, %0d guard restarts, %0d locks",
+        "PASS tb_control_props seed %0d: %0d bank swaps, %0d settings applied at a boundary and %0d at a block tick, %0d refused data reads, %0d watched reads (%0d of a finished fill), %0d fills, %0d timeouts, %0d guard restarts, %0d locks",
         seed, bank_swaps, boundary_applications, tick_applications, refused_reads, watched_reads,
-        fills, timeouts, guard_restarts, locks);
+        finished_reads, fills, timeouts, guard_restarts, locks);
     $display("1 passed, 0 failed");
     $finish;
   end
