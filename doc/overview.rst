@@ -238,37 +238,36 @@ bound of the cover run with the deepest step that a cover needed.
 Each checker keeps its own copy of the state it needs and reads the ports of
 the unit, apart from two internal points. These are the active bank that the
 equalizer gives its filters and the write port of the capture RAM. The
-equalizer checker counts blocks from the restart marks
-and keeps the last loaded bank and the pending mark. A beat on ``meta_i`` in
-clock *t* is filtered with the active bank of clock *t* + 1. The shadow
-checker keeps the software copies of the eight shadowed registers from the
-accepted writes (byte strobes and field mask) and the pending mark. The
-capture checker keeps ``CAPTURE_ADDR`` from the register map and the last
-word written to the RAM at one symbol address, which the solver chooses
-freely and holds. The acquisition checker counts the clocks of the current
-state from its entry, from a guard event that restarts it and from the end
-of manual mode.
+equalizer checker counts blocks from the restart marks and keeps the last
+loaded bank and the pending mark. A beat on ``meta_i`` in clock *t* is
+filtered with the active bank of clock *t* + 1. The shadow checker keeps the
+software copies of the eight shadowed registers from the accepted writes (byte
+strobes and field mask) and the pending mark. The capture checker keeps
+``CAPTURE_ADDR`` from the register map and the last word written to the RAM at
+one symbol address, the watched symbol, which the solver chooses freely and
+holds. The acquisition checker counts the clocks of the current state from its
+entry, from a guard event that restarts it and from the end of manual mode.
 
 The APB requester of the register file proofs is held to the protocol. An
 access phase follows each setup phase with the address, direction, data and
 strobes unchanged, and ``penable_i`` is high only in an access phase. The
 equalizer proof assumes restart marks only on valid beats, as the unit's own
 assertion requires, and replaces the filters by a stand-in with the same
-ports, because the products do not act on the bank. The capture unit takes its settings, commands and
-software reset from the register file, and its trigger inputs and tap beats
-are free. A fill takes 1,024 beats at four lanes, longer than the cover run,
-so the covered reads without error follow a fill stopped by a software reset
-or come in the clock of a trigger. Completed fills are read back in
-simulation. In acquisition control LOCKED has no timeout, a zero timeout
-turns the rule off, and a CMA state restarted by repeated guard events stays
-as this rule allows. The timer is 20 bits wide as in the design, so the proof
-holds for every timeout value.
+ports, because the products do not act on the bank. The capture unit takes its
+settings, commands and software reset from the register file, and its trigger
+inputs and tap beats are free. A fill takes 1,024 beats at four lanes, longer
+than the cover run, so the covered reads without error follow a fill stopped
+by a software reset or come in the clock of a trigger. Completed fills are
+read back in simulation. In acquisition control LOCKED has no timeout, a zero
+timeout turns the rule off, and guard events that come again and again keep
+the unit in CMA, as the chapter specifies. The timer is 20 bits wide as in the
+design, so the proof holds for every timeout value.
 
-The same properties run as concurrent assertions in a testbench that
-connects the equalizer (15 taps), the register file, the capture unit and
-acquisition control as the top level does, with random APB traffic, short
-timeouts and random status (``make test-control-props`` and
-``make test-control-props-poppy``, 200,000 clocks). It fails unless bank
-swaps, applications at a boundary and at a block tick, refused reads, reads
-of the chosen symbol (some of them after a completed fill), completed fills,
-timeouts, guard restarts and locks all occur.
+The same properties run as concurrent assertions in a testbench that connects
+the equalizer (15 taps), the register file, the capture unit and acquisition
+control as the top level does, with random APB traffic, short timeouts and
+random status (``make test-control-props``, 200,000 clocks, also run in the
+second simulator). It fails unless bank swaps, applications at a boundary and
+at a block tick, refused reads, reads of the watched symbol (some of them
+after a completed fill), completed fills, timeouts, guard restarts and locks
+all occur.
