@@ -33,19 +33,35 @@ def known_issues():
     return names
 
 
-def run(test, timeout, build):
+def make(target, out, timeout):
+    """Exit code of make, or "timeout"."""
+    process = subprocess.Popen(["make", "--no-print-directory", target], cwd=ROOT, stdout=out,
+                               stderr=subprocess.STDOUT, start_new_session=True)
+    try:
+        return process.wait(timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.wait()
+        return "timeout"
+
+
+def has_target(target):
+    return subprocess.run(["make", "--no-print-directory", "-n", target], cwd=ROOT,
+                          stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL).returncode == 0
+
+
+def run(test, timeout, build_timeout, build):
     log = build / test / "run.log"
     log.parent.mkdir(parents=True, exist_ok=True)
     start = time.monotonic()
     with log.open("w") as out:
-        process = subprocess.Popen(["make", "--no-print-directory", test], cwd=ROOT, stdout=out,
-                                   stderr=subprocess.STDOUT, start_new_session=True)
-        try:
-            code = process.wait(timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            code = "timeout"
+        # a test's own model is built first, so the run's time limit covers the run alone
+        code = 0
+        if has_target(f"{test}-build"):
+            code = make(f"{test}-build", out, build_timeout)
+            out.flush()
+        if code == 0:
+            code = make(test, out, timeout)
     text = log.read_text(errors="replace")
     verdicts = re.findall(r"^(PASS|FAIL)\b", text, re.MULTILINE)
     passed = code == 0 and "PASS" in verdicts and "FAIL" not in verdicts
@@ -56,6 +72,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--build-timeout", type=int, default=3600)
     parser.add_argument("--build", type=pathlib.Path, default=BUILD)
     parser.add_argument("tests", nargs="*")
     args = parser.parse_args()
@@ -63,7 +80,7 @@ def main():
     known = known_issues()
     passed = failed = known_failed = 0
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        for test, ok, code, seconds, log in pool.map(lambda t: run(t, args.timeout, ROOT / args.build), args.tests):
+        for test, ok, code, seconds, log in pool.map(lambda t: run(t, args.timeout, args.build_timeout, ROOT / args.build), args.tests):
             where = f"{test:<28} {seconds:7.1f} s  {log.relative_to(ROOT)}"
             if ok:
                 passed += 1
