@@ -258,12 +258,15 @@ void test_dd_quadrants(const RunOptions& options) {
 
 // Transmitted Y loses 6 dB ahead of a 34 degree rotation, so both received
 // rows are mostly transmitted X and CMA from the centre spike takes both
-// outputs there. The equalizer output is captured once acquisition reaches
-// FRAME. Independent sources correlate at about 1/64 over 4,096 symbols and one
-// source with itself at nearly 1, so 0.5 tells the two apart. Without the guard
+// outputs there. Without the guard the equalizer output is captured once
+// acquisition reaches FRAME, with it once the block has locked. Independent
+// sources correlate at about 1/64 over 4,096 symbols and one source with
+// itself at nearly 1, so 0.5 tells the two apart. Without the guard
 // the outputs must show the collapse; with it Y is re-seeded orthogonal to X
 // and the block locks within the target.
 void test_singular(const RunOptions& options) {
+  // capture fill and one APB read per symbol, two clocks each with margin
+  constexpr uint64_t kCaptureCycles = 2 * MKB_CAPTURE_SYMBOLS / kLanes + 4 * MKB_CAPTURE_SYMBOLS;
   // the threshold is Q0.16 of the normalized DC determinant: 1/8
   constexpr uint32_t kThreshold = 0x2000;
   constexpr double kPdlDb = 6.0;
@@ -282,21 +285,29 @@ void test_singular(const RunOptions& options) {
     settings.modulation = modulation;
     settings.adapt_singular = guard ? (MKB_ADAPT_SINGULAR_ENABLE | MKB_ADAPT_SINGULAR_THRESHOLD(kThreshold)) : 0;
 
-    Bench bench(options, channel, kFirstBeatCycles + 8 * kFrameCycles);
+    Bench bench(options, channel, kFirstBeatCycles + 8 * kFrameCycles + kCaptureCycles);
     StatusWatch watch(bench);
     if (!start_case(bench, channel, settings)) continue;
     const uint64_t start = bench.dut.cycle();
 
+    // the capture's APB reads take about as many clocks at every build, so at
+    // 16 and 64 lanes they would eat the lock budget: with the guard the lock
+    // is awaited first and the outputs are captured after it
     double correlation = -1.0;
     std::vector<std::array<cplx, kPols>> symbols;
-    if (await_state(bench, MKB_ACQ_FRAME, kLockCycles) && capture_equalizer(bench, symbols)) {
+    bool locked = false;
+    if (guard) {
+      locked = watch.poll(MKB_ST_LOCKED, kLockCycles);
+      if (locked && capture_equalizer(bench, symbols)) {
+        correlation = output_correlation(symbols);
+        checks().info(format("equalizer outputs correlate at %.3f after lock", correlation));
+      }
+    } else if (await_state(bench, MKB_ACQ_FRAME, kLockCycles) && capture_equalizer(bench, symbols)) {
       correlation = output_correlation(symbols);
       checks().info(format("equalizer outputs correlate at %.3f in FRAME", correlation));
     } else {
       checks().info("acquisition never reached FRAME");
     }
-    const uint64_t spent = bench.dut.cycle() - start;
-    const bool locked = spent < kLockCycles && watch.poll(MKB_ST_LOCKED, kLockCycles - spent);
     const uint32_t status = watch.status();
 
     // Y after equalization carries the loss as extra noise
@@ -326,7 +337,7 @@ void test_singular(const RunOptions& options) {
                            correlation));
     if (!guard) continue;
     if (correlation < 0.0 || correlation >= kCollapsed)
-      checks().fail(bench.dut.cycle(), "singular", format("with the guard the outputs correlate at %.3f in FRAME", correlation));
+      checks().fail(bench.dut.cycle(), "singular", format("with the guard the outputs correlate at %.3f after lock", correlation));
     if (!locked)
       checks().fail(bench.dut.cycle(), "singular",
                     format("with the guard no lock within %llu symbols", static_cast<unsigned long long>(kLockCycles * kLanes)));
