@@ -2,6 +2,7 @@
 
 #include "check.h"
 #include "ingress_watch.h"
+#include "ted_watch.h"
 
 namespace mkb {
 
@@ -35,7 +36,10 @@ Bench::Bench(const RunOptions& options, const ChannelConfig& channel, uint64_t c
   reset.pulse(kResetCycles);
   sink.set_modulation(channel.modulation);
   sink.on_beat([this](const OutputBeat& beat) { score.add(beat); });
-  apb.on_complete([](const ApbTransfer& transfer) { ingress_register_access(transfer); });
+  apb.on_complete([](const ApbTransfer& transfer) {
+    ingress_register_access(transfer);
+    ted_register_access(transfer);
+  });
   reset.on_release([this](uint64_t) {
     adc.restart_tags();
     sink.expect_discontinuity();

@@ -15,6 +15,7 @@ void report_gearbox_tap();
 void report_eq_tap();
 void report_foe_tap();
 void report_ingress_tap();
+void report_ted_tap();
 void record_stream(const char* path);
 void compare_stream(const char* path);
 void close_stream_record(bool passed);
@@ -97,6 +98,7 @@ int main(int argc, char** argv) {
   const auto start = std::chrono::steady_clock::now();
   entry->function(options);
   mkb::report_ingress_tap();
+  mkb::report_ted_tap();
   mkb::report_eq_tap();
   mkb::report_foe_tap();
   mkb::report_taps();
