@@ -81,39 +81,52 @@ void TedModel::detect(const TedInput& input, Flight& beat) {
   if (!fits(beat.error, 22 + log_samples_) || !fits(beat.contrast, 23 + log_samples_)) overflowed_ = true;
 }
 
-// integrator, filters, slip step and window of one beat at its update edge
-TedModel::LockAction TedModel::update(Flight& beat, const TedSettings& settings) {
+// integrator and filters of one beat at its update edge
+void TedModel::update(Flight& beat) {
   const int f = 11 - log_samples_;
   const int64_t integrator_before = beat.restart ? 0 : integrator_;
   const int64_t error_before = beat.restart ? 0 : filtered_error_;
   const int64_t contrast_before = beat.restart ? 0 : filtered_contrast_;
   const int step = beat.restart ? 0 : slip_;
 
-  const int64_t integrator = clamp(integrator_before + beat.inc + step * TedAcquisition::kSlipStep,
-                                   -(int64_t{1} << 31), (int64_t{1} << 31) - 1);
-  const int64_t error = error_before - (error_before >> f) + (beat.error >> log_samples_);
-  const int64_t contrast = contrast_before - (contrast_before >> f) + (beat.contrast >> log_samples_);
-  if (!fits(error, kFilterBits) || !fits(contrast, kFilterBits)) overflowed_ = true;
+  integrator_ = clamp(integrator_before + beat.inc + step * TedAcquisition::kSlipStep, -(int64_t{1} << 31),
+                      (int64_t{1} << 31) - 1);
+  filtered_error_ = error_before - (error_before >> f) + (beat.error >> log_samples_);
+  filtered_contrast_ = contrast_before - (contrast_before >> f) + (beat.contrast >> log_samples_);
+  if (!fits(filtered_error_, kFilterBits) || !fits(filtered_contrast_, kFilterBits)) overflowed_ = true;
   slip_steps_ += step != 0;
+  slip_ = 0;
   beat.error_before = error_before;
+}
 
-  // lock window
+// error and contrast limits on the filters as they stand in the clock after
+// the update, which are cleared when the update did not happen
+void TedModel::check(Flight& beat, const TedSettings& settings) const {
+  const int64_t limit = settings.lock_error_limit << (11 - log_samples_);
+  beat.out_of_limits = magnitude(filtered_error_) >= limit || filtered_contrast_ <= -(limit >> 2);
+  beat.integrator = integrator_;
+}
+
+// Windows are counted two clocks after the update and only while enable_i
+// is high there, so the beats that passed the update stage in the last two
+// clocks with enable_i low count in the window opened by the enable.
+TedModel::LockAction TedModel::close_window(const Flight& beat, const TedSettings& settings) {
   if (beat.restart || fresh_ || !window_open_) {
     opening_window_ = beat.restart || fresh_;
-    window_start_ = opening_window_ ? 0 : integrator_before;
+    if (opening_window_) window_start_ = 0;
     window_beats_ = 0;
     window_open_ = true;
     fresh_ = false;
   }
   ++window_beats_;
   const int64_t window = std::max<int64_t>(settings.lock_window, 1);
-  const int64_t error_limit = settings.lock_error_limit << f;
-  const bool out = magnitude(error) >= error_limit || contrast <= -(error_limit >> 2) ||
-                   magnitude(integrator - window_start_) >= (settings.lock_drift_limit << 12);
+  const bool out =
+      beat.out_of_limits || magnitude(beat.integrator - window_start_) >= (settings.lock_drift_limit << 12);
 
   LockAction action = beat.restart ? LockAction::kClear : LockAction::kNone;
   if (out || window_beats_ >= window) {
     window_open_ = false;
+    window_start_ = beat.integrator;
     if (out) {
       action = LockAction::kClear;
       ++windows_failed_;
@@ -124,17 +137,12 @@ TedModel::LockAction TedModel::update(Flight& beat, const TedSettings& settings)
       ++windows_set_;
     }
   }
-
-  integrator_ = integrator;
-  filtered_error_ = error;
-  filtered_contrast_ = contrast;
-  slip_ = 0;
   return action;
 }
 
 // The slip step is judged in the clock after the beat's update, on F and C
 // as they stand then, so in a gapless stream it reaches the second beat after
-// the one that set it.
+// the one that set it. It waits for the next update, across a gap as well.
 int TedModel::slip_of(const Flight& beat) const {
   if (beat.restart || !acquiring() || filtered_contrast_ >= 0) return 0;
   if (beat.error_before >= 0 && filtered_error_ < 0) return 1;
@@ -150,7 +158,17 @@ void TedModel::clock(const TedInput& input) {
     return;
   }
 
-  // word and slip step from the integrator and filters of the clock
+  // lock window
+  const auto counted = flights_.find(now - stage_window());
+  if (counted != flights_.end()) {
+    if (input.enable) {
+      const LockAction action = close_window(counted->second, input.settings);
+      if (action != LockAction::kNone) actions_[now + stage_lock() - stage_window()] = action;
+    }
+    flights_.erase(counted);
+  }
+
+  // word, slip step and limits from the integrator and filters of the clock
   const auto worded = flights_.find(now - stage_word());
   int slip = 0;
   if (worded != flights_.end()) {
@@ -158,18 +176,13 @@ void TedModel::clock(const TedInput& input) {
       word_ = clamp(worded->second.prop + (integrator_ >> 8), -(int64_t{1} << (kWordBits - 1)),
                     (int64_t{1} << (kWordBits - 1)) - 1);
     slip = slip_of(worded->second);
+    check(worded->second, input.settings);
   }
 
-  // integrator, filters and lock window
+  // integrator and filters
   const auto updated = flights_.find(now - stage_update());
-  if (updated != flights_.end() && input.enable) {
-    const LockAction action = update(updated->second, input.settings);
-    if (action != LockAction::kNone) actions_[now + stage_lock() - stage_update()] = action;
-  }
-  if (worded != flights_.end()) {
-    slip_ = slip;
-    flights_.erase(worded);
-  }
+  if (updated != flights_.end() && input.enable) update(updated->second);
+  if (slip != 0) slip_ = slip;
 
   // loop filter gains, with the lock flag and count of this clock
   const auto filtered = flights_.find(now - stage_filter());
@@ -193,7 +206,10 @@ void TedModel::clock(const TedInput& input) {
     actions_.erase(acted);
   }
 
-  if (!input.enable) clear_loop();
+  if (!input.enable) {
+    clear_loop();
+    actions_.clear();
+  }
 
   if (input.valid) {
     Flight beat;

@@ -84,6 +84,8 @@ class TedModel {
     int64_t prop = 0;
     int64_t inc = 0;
     int64_t error_before = 0;  // F before the beat's update
+    bool out_of_limits = false;  // by F and C, in the clock after the update
+    int64_t integrator = 0;      // in that clock
   };
 
   // the outcome of a beat at the lock stage
@@ -92,14 +94,17 @@ class TedModel {
   int64_t stage_filter() const { return 3 + log_samples_; }
   int64_t stage_update() const { return 4 + log_samples_; }
   int64_t stage_word() const { return 5 + log_samples_; }
+  int64_t stage_window() const { return 6 + log_samples_; }
   int64_t stage_lock() const { return 8 + log_samples_; }
 
   void soft_reset();
   void clear_loop();
   void detect(const TedInput& input, Flight& beat);
   bool acquiring() const { return !locked_ && passed_ < TedAcquisition::kBeats; }
-  LockAction update(Flight& beat, const TedSettings& settings);
+  void update(Flight& beat);
   int slip_of(const Flight& beat) const;
+  void check(Flight& beat, const TedSettings& settings) const;
+  LockAction close_window(const Flight& beat, const TedSettings& settings);
 
   int lanes_;
   int samples_;
