@@ -4,6 +4,7 @@
 #include <complex>
 #include <cstdio>
 #include <cstdlib>
+#include <deque>
 #include <string>
 #include <vector>
 
@@ -18,6 +19,7 @@
 #include "ingress_model.h"
 #include "slip_model.h"
 #include "pll.h"
+#include "ted_model.h"
 #include "rng.h"
 #include "transmitter.h"
 
@@ -768,6 +770,110 @@ void foe_offset(int lanes, double offset) {
   report(name, error <= 1e-3 * 1048576.0 && model.estimates() > 0, text);
 }
 
+// The timing loop model closed through the PLL model and the ingress delay,
+// on noiseless QPSK with a raised-cosine pulse of roll-off 0.5 at the reset
+// settings of each build. The run starts 0.3 symbol off the centres with a
+// clock offset, and the offset counts as pulled in, as the pull-in test of
+// the timing error detector chapter has it, when locked holds from three
+// quarters of the run to its end. The strobes must then sit within 0.05
+// symbol of the centres and the mean word within 2 ppm of the offset, which
+// also checks the sign of the detector and of the word.
+double raised_cosine(double t) {
+  constexpr double kRollOff = 0.5;
+  if (std::fabs(t) < 1e-9) return 1.0;
+  const double edge = 2.0 * kRollOff * t;
+  const double sinc = std::sin(M_PI * t) / (M_PI * t);
+  if (std::fabs(std::fabs(edge) - 1.0) < 1e-9) return sinc * M_PI / 4.0;
+  return sinc * std::cos(M_PI * kRollOff * t) / (1.0 - edge * edge);
+}
+
+void ted_pull_in(int lanes, double ppm) {
+  constexpr int kIngressClocks = 14;
+  constexpr int kEnableBeat = 200;
+  constexpr int kSpan = 8;
+  constexpr double kScale = 128.0;
+  const int samples = 2 * lanes;
+  const int beats = lanes == 64 ? 4000 : 8000;
+
+  TedSettings settings;
+  settings.kp_shift = lanes == 4 ? 4 : (lanes == 16 ? 7 : 11);
+  settings.ki_shift = lanes == 4 ? 13 : (lanes == 16 ? 15 : 19);
+  settings.lock_error_limit = 2048;
+  settings.lock_drift_limit = lanes == 4 ? 16384 : (lanes == 16 ? 8192 : 2048);
+  settings.lock_window = lanes == 4 ? 1024 : (lanes == 16 ? 512 : 256);
+
+  TedModel model(lanes);
+  Pll pll;
+  Rng rng(static_cast<uint64_t>(97 + lanes) + (ppm < 0 ? 1 : 0));
+  std::array<std::vector<std::complex<double>>, 2> symbols;
+  std::deque<TedInput> ingress(kIngressClocks);
+  const double offset = ppm * 1e-6;
+  double time = 0.3;
+  bool lock_held = true;
+  int first_lock = -1;
+  double word_sum = 0.0;
+  double strobe_sum = 0.0;
+  int tail = 0;
+
+  for (int beat = 0; beat < beats; ++beat) {
+    // ADC beat at the rate of the word in force
+    TedInput input;
+    input.valid = true;
+    input.restart = beat == 0;
+    const double step = 0.5 * (1.0 + offset) * pll.sample_period();
+    double strobe = 0.0;
+    for (int pol = 0; pol < 2; ++pol) {
+      input.re[pol].resize(samples);
+      input.im[pol].resize(samples);
+    }
+    for (int s = 0; s < samples; ++s) {
+      const double at = time + step * s;
+      const int64_t centre = std::llround(at);
+      if (s == 0) strobe = at - static_cast<double>(centre);
+      for (int pol = 0; pol < 2; ++pol) {
+        while (static_cast<int64_t>(symbols[pol].size()) <= centre + kSpan)
+          symbols[pol].emplace_back(rng.bit() ? 1.0 : -1.0, rng.bit() ? 1.0 : -1.0);
+        std::complex<double> value;
+        for (int64_t m = std::max<int64_t>(0, centre - kSpan); m <= centre + kSpan; ++m)
+          value += symbols[pol][m] * raised_cosine(at - static_cast<double>(m));
+        input.re[pol][s] = static_cast<int>(std::clamp<long>(std::lround(kScale * value.real()), -512, 511));
+        input.im[pol][s] = static_cast<int>(std::clamp<long>(std::lround(kScale * value.imag()), -512, 511));
+      }
+    }
+    time += step * samples;
+
+    // through the ingress delay to the model, whose word the PLL takes
+    ingress.push_back(input);
+    TedInput seen = ingress.front();
+    ingress.pop_front();
+    seen.enable = beat >= kEnableBeat;
+    seen.settings = settings;
+    model.clock(seen);
+    const TedOutput out = model.output();
+    pll.sample(static_cast<uint32_t>(out.freq_word));
+
+    if (out.locked && first_lock < 0) first_lock = beat;
+    if (beat >= beats * 3 / 4) {
+      lock_held = lock_held && out.locked;
+      word_sum += static_cast<double>(out.freq_word);
+      strobe_sum += std::fabs(strobe);
+      ++tail;
+    }
+  }
+  const double word = word_sum / tail;
+  const double expected = offset * 4294967296.0;
+  const double strobe = strobe_sum / tail;
+  const bool ok = lock_held && strobe < 0.05 && std::fabs(word - expected) < 2e-6 * 4294967296.0;
+  char text[200];
+  std::snprintf(text, sizeof text,
+                "first lock at beat %d, held %d, mean word %.0f for %.0f, mean strobe offset %.4f symbol, %llu slip "
+                "steps",
+                first_lock, lock_held, word, expected, strobe, static_cast<unsigned long long>(model.slip_steps()));
+  char name[64];
+  std::snprintf(name, sizeof name, "ted pull-in %+g ppm at %d lanes", ppm, lanes);
+  report(name, ok, text);
+}
+
 // Ingress with its loops frozen at their reset values (c = 0, g = 1, a = 1)
 // and the DC mean held at 0, so every output sample is the deskewed input in
 // ADC LSB. A frac of 0 must give x[j - D - 1] exactly. Otherwise the Farrow
@@ -920,6 +1026,8 @@ int main() {
   }
   for (int lanes : {4, 16, 64})
     for (bool fractional : {false, true}) ingress_passthrough(lanes, fractional);
+  for (int lanes : {4, 16, 64})
+    for (double ppm : {50.0, -50.0}) ted_pull_in(lanes, ppm);
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
