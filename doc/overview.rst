@@ -99,6 +99,11 @@ unit's observed inputs, so a difference is reported at the unit that made it.
        ``agc_freeze``. The settings are those the testbench wrote over APB.
      - Every output beat with its metadata, and ``los``, ``power_x``,
        ``power_y`` and the settings input in every clock
+   * - Timing error detector
+     - Ingress output beats, ``enable_i`` and ``srst_i``. The settings are
+       those the testbench wrote over APB.
+     - ``freq_word_o``, ``status_o.freq_word``, ``status_o.locked`` and the
+       settings input in every clock
    * - MIMO equalizer and adaptation
      - Equalizer input, carrier recovery output, adaptation settings,
        modulation and acquisition commands
@@ -130,10 +135,9 @@ compared with its model.
 Together these comparisons check the chain bit for bit from the ADC rails to
 the LLRs. The ingress model takes the ADC beats at the unit's input, which the
 channel model has already sampled at the instants of the sampling PLL model.
-The timing error detector and its loop only move those instants, so they have
-no C++ model. They are compared with the Python model of the ingress
-testbench and checked at the top level through the lock and the bit error
-rate.
+The timing loop moves those instants through the frequency word at the PLL
+port, and that word is compared in every clock. The loop's model takes the
+ingress output of the RTL, which is itself compared with the ingress model.
 
 A change of the deskew settings while a beat is in the deskew stages has no
 defined result (see the ingress chapter). The ingress comparison fails and

@@ -583,3 +583,37 @@ Status
    * - ``freq_word``
      - 24
      - Equal to ``freq_word_o``.
+
+Verification
+------------
+
+The ingress testbench drives this unit together with the ingress and
+compares every frequency word and lock flag, clock by clock, with its Python
+model (see the ingress chapter, Verification). ``make ted-pull-in`` and
+``make ted-acquire`` close the loop through the PLL model, as described under
+`Pull-in`_ and `Acquisition time`_.
+
+At the top level a C++ model written from this chapter
+(``dv/model/ted_model.cpp``) runs clock for clock beside the unit in every
+test. It takes the unit's input beats, ``enable_i`` and ``srst_i``, and the
+settings that the testbench wrote over APB. In every clock ``freq_word_o``,
+``status_o.freq_word`` and ``status_o.locked`` must equal the model's, and
+the settings input must equal the written settings. The first differing
+clock is reported with the model's integrator, F and C. The acquisition
+constants of the model (the 1,024 beats, the two gain shifts and the slip
+step) are kept together in ``TedAcquisition``.
+
+The chapter gives no clock for two of its rules, and the model takes them as
+the unit does. The slip step is judged in the clock after the beat's update,
+so in a gapless stream it acts on the second beat after the one that set it.
+Lock windows are counted two clocks after the update, with ``enable_i`` of
+that clock, so the two beats that passed the update stage while ``enable_i``
+was still low count in the window that the enable opens.
+
+``make test-model`` checks the model alone. It closes the model's loop
+through the PLL model and the ingress delay on noiseless QPSK with a
+raised-cosine pulse of roll-off 0.5, at ±50 ppm in every build and the reset
+settings, from a strobe offset of 0.3 symbol. Lock must hold from three
+quarters of the run to its end, and over that part the strobes must lie
+within 0.05 symbol of the centres and the mean word within 2 ppm of the
+offset.
