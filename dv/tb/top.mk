@@ -150,7 +150,7 @@ $(addprefix builds-run/,$(BUILDS_RUNS)): builds-run/%:
 	@mkdir -p $(BUILDS_DIR)
 	@set -- $(subst /, ,$*); log=$(BUILDS_DIR)/$$1-$$2-$$3.log; \
 	$(BUILD_DIR)/top-$$1/Vmkb_top $(VERILATOR_RUN_FLAGS) +verilator+seed+$$3 +seed=$$3 +test=$$(echo $$2 | tr - _) \
-	  > $$log 2>&1; code=$$?; echo "exit $$code" >> $$log; echo "$* exit $$code"
+	  > $$log 2>&1 && code=0 || code=$$?; echo "exit $$code" >> $$log; echo "$* exit $$code"
 
 # target (b) at the large build, one run of the block per SNR
 test-top-target-ber-large:
