@@ -229,6 +229,8 @@ struct Config {
   std::vector<std::pair<long, int>> gaps;
   std::vector<long> restarts;
   std::vector<long> soft_resets;
+  // cycles where a rewrite meets a switch that the rule would otherwise make
+  std::vector<long> collisions;
   bool measure_phase = false;
   double expected_std = 0.0;
   bool check_decisions = false;
@@ -453,6 +455,11 @@ Result Bench::run() {
     const Setting before = model.applied;
     const int switch_lane = soft_reset ? -1
         : model.step(cycle, requested, valid, restart, cfg_.framed, sf_mask);
+    if (std::find(cfg_.collisions.begin(), cfg_.collisions.end(), cycle) != cfg_.collisions.end()) {
+      if (!valid || switch_lane >= 0) result.fail("collision at cycle " + std::to_string(cycle) + " not driven");
+      result.detail += "collision at cycle " + std::to_string(cycle) + ", symbol " + std::to_string(symbol) +
+                       "; ";
+    }
 
     if (valid) {
       drive_symbols(symbol);
@@ -927,6 +934,40 @@ void Bench::measure(Result& result) {
   }
 }
 
+// First cycle from `from` on at which the documented rule switches the banks,
+// for a run with valid beats on every cycle and no restart after cycle 0.
+long switch_cycle(const Config& c, long from) {
+  SwitchModel model;
+  Setting requested{c.alpha, c.window, c.joint};
+  size_t next = 0;
+  for (long cycle = 0; cycle < c.beats; ++cycle) {
+    while (next < c.rewrites.size() && c.rewrites[next].cycle == cycle) {
+      requested = {c.rewrites[next].alpha, c.rewrites[next].window, c.rewrites[next].joint};
+      ++next;
+    }
+    uint64_t sf_mask = 0;
+    const long symbol = cycle * kLanes;
+    if (c.framed)
+      for (int lane = 0; lane < kLanes; ++lane)
+        if (symbol + lane >= c.sf_offset && (symbol + lane - c.sf_offset) % kSuperframe == 0)
+          sf_mask |= 1ull << lane;
+    if (model.step(cycle, requested, true, cycle == 0, c.framed, sf_mask) >= 0 && cycle >= from) return cycle;
+  }
+  return -1;
+}
+
+// Adds a rewrite in the cycle where the rewrite before it would switch, so
+// the new setting reaches the table in the clock of the switch.
+void collide(Config& c, int alpha, int window, bool joint) {
+  const long at = switch_cycle(c, c.rewrites.back().cycle);
+  if (at < 0) {
+    std::printf("FAIL %s: no switch found to collide with\n", c.name.c_str());
+    std::exit(1);
+  }
+  c.rewrites.push_back({at, alpha, window, joint});
+  c.collisions.push_back(at);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -994,6 +1035,44 @@ int main(int argc, char** argv) {
     c.restarts = {1111};
     c.soft_resets = {2400};
     c.random_quadrant = true;
+    runs.push_back(c);
+  }
+
+  // a rewrite that reaches the table in the clock of its switch
+  {
+    Config c;
+    c.name = "rewrite in the switch clock, unframed";
+    c.alpha = 0x7333;
+    c.window = 10;
+    c.beats = 1400;
+    c.seed = 606;
+    c.rewrites = {{400, 0x599a, 20, false}};
+    collide(c, 0x4000, 7, false);
+    c.rewrites.push_back({switch_cycle(c, c.collisions.back() + 1) + 1, 0x6000, 12, false});
+    runs.push_back(c);
+  }
+  {
+    Config c;
+    c.name = "rewrite back to the applied setting in the switch clock";
+    c.alpha = 0x7333;
+    c.window = 10;
+    c.beats = 1000;
+    c.seed = 607;
+    c.rewrites = {{400, 0x599a, 20, false}};
+    collide(c, 0x7333, 10, false);
+    runs.push_back(c);
+  }
+  {
+    Config c;
+    c.name = "rewrite in the switch clock, framed at lane " + std::to_string(kLanes > 2 ? 2 : 0);
+    c.framed = true;
+    c.sf_offset = (kLanes > 2 ? 2 : 0) + 7 * kLanes;
+    c.alpha = 0x7333;
+    c.window = 10;
+    c.beats = 3 * kSuperframe / kLanes + 600;
+    c.seed = 608;
+    c.rewrites = {{kSuperframe / kLanes + 200, 0x599a, 20, false}};
+    collide(c, 0x4000, 7, false);
     runs.push_back(c);
   }
 
