@@ -517,12 +517,71 @@ bool await_lock(Bench& bench, uint64_t budget) {
   return true;
 }
 
-// Arms, triggers and checks that a data read during the fill gets PSLVERR.
+// capture chapter: 4,096 symbols, one RAM word per beat
+constexpr int kCaptureSymbols = 4096;
+constexpr int kCaptureBeats = kCaptureSymbols / kLanes;
+
+// carrier recovery latency, ports to ports, of the test build
+constexpr uint64_t kCprLatency = 75;
+
+// Edges at which valid beats enter the carrier recovery. A beat there is at
+// the capture tap kCprLatency edges later, so the end of a fill is known
+// ahead of time.
+class CprInputClock {
+ public:
+  explicit CprInputClock(Bench& bench) : bench_(bench) {
+    on_cpr_input([this](const CprInput&) { edges_.push_back(bench_.dut.cycle()); });
+  }
+  ~CprInputClock() { on_cpr_input(nullptr); }
+
+  // edge at which the last word of a fill triggered at trigger_edge is
+  // written, or 0 while too few beats have entered
+  uint64_t last_write(uint64_t trigger_edge) const {
+    int count = 0;
+    for (uint64_t edge : edges_) {
+      if (edge + kCprLatency < trigger_edge + 2) continue;
+      if (++count == kCaptureBeats) return edge + kCprLatency + 1;
+    }
+    return 0;
+  }
+
+ private:
+  Bench& bench_;
+  std::vector<uint64_t> edges_;
+};
+
+// A data read in the clock the fill starts: with start_clock the setup phase
+// is the clock in which the trigger reaches the buffer, which must still
+// answer with the old word at CAPTURE_ADDR (old_word, if known); otherwise it
+// is the first clock of the fill, which must get PSLVERR and read 0.
 // Returns the edge at which the trigger write completed.
-uint64_t start_capture(Bench& bench) {
+uint64_t start_capture(Bench& bench, bool start_clock, const uint32_t* old_word) {
   bench.apb.write(MKB_CAPTURE_CMD, MKB_CAPTURE_CMD_ARM);
   const auto trigger = bench.apb.write(MKB_CAPTURE_CMD, MKB_CAPTURE_CMD_TRIGGER);
+  std::shared_ptr<ApbTransfer> edge_read;
+  if (start_clock) edge_read = bench.apb.read(MKB_CAPTURE_DATA);
   if (!bench.complete(trigger)) return 0;
+  if (!start_clock) edge_read = bench.apb.read(MKB_CAPTURE_DATA);
+  if (!bench.complete(edge_read)) return 0;
+  const uint64_t trigger_edge = trigger->end_cycle;
+
+  // the command reaches the buffer in the clock after the access phase
+  const uint64_t setup = trigger_edge + (start_clock ? 1 : 2);
+  if (edge_read->setup_cycle != setup) {
+    checks().fail(edge_read->setup_cycle, "capture",
+                  format("read set up at edge %llu, not %llu", static_cast<unsigned long long>(edge_read->setup_cycle),
+                         static_cast<unsigned long long>(setup)));
+  } else if (start_clock) {
+    if (edge_read->error || (old_word && edge_read->read_data != *old_word))
+      checks().fail(edge_read->end_cycle, "capture",
+                    format("read in the trigger clock returned 0x%08x%s, old word 0x%08x", edge_read->read_data,
+                           edge_read->error ? " with PSLVERR" : "", old_word ? *old_word : 0));
+  } else if (!edge_read->error || edge_read->read_data != 0) {
+    checks().fail(edge_read->end_cycle, "capture",
+                  format("read in the first clock of the fill returned 0x%08x%s", edge_read->read_data,
+                         edge_read->error ? "" : " without PSLVERR"));
+  }
+
   bench.run(4);
   const auto status = bench.apb.read(MKB_CAPTURE_STATUS);
   const auto during = bench.apb.read(MKB_CAPTURE_DATA);
@@ -533,28 +592,66 @@ uint64_t start_capture(Bench& bench) {
     checks().fail(during->end_cycle, "capture",
                   format("data read during the fill returned 0x%08x%s", during->read_data,
                          during->error ? "" : " without PSLVERR"));
-  return trigger->end_cycle;
+  return trigger_edge;
+}
+
+// A data read of the last symbol in the clock of the last write, which must
+// get PSLVERR, or in the clock after it, which must return that word. The
+// word is checked against the tap once the buffer has been read.
+struct EndRead {
+  std::shared_ptr<ApbTransfer> read;
+  bool after = false;
+};
+
+EndRead end_capture(Bench& bench, const CprInputClock& clock, uint64_t trigger_edge, bool after) {
+  EndRead end;
+  end.after = after;
+  const uint64_t limit = bench.dut.cycle() + 4 * kCaptureBeats + 4096;
+  uint64_t last = 0;
+  if (!bench.complete(bench.apb.write(MKB_CAPTURE_ADDR, kCaptureSymbols - 1))) return end;
+  if (!bench.run_until([&] { return (last = clock.last_write(trigger_edge)) != 0; }, limit - bench.dut.cycle(),
+                       "capture: too few beats entered the carrier recovery to end the fill"))
+    return end;
+  const uint64_t setup = last + (after ? 1 : 0);
+  if (bench.dut.cycle() >= setup) {
+    checks().fail(bench.dut.cycle(), "capture", "end of the fill known too late to place the read");
+    return end;
+  }
+  bench.run(setup - 1 - bench.dut.cycle());
+  end.read = bench.apb.read(MKB_CAPTURE_DATA);
+  if (!bench.complete(end.read)) return end;
+  if (end.read->setup_cycle != setup) {
+    checks().fail(end.read->setup_cycle, "capture", "read at the end of the fill not placed");
+    return end;
+  }
+  if (!after && (!end.read->error || end.read->read_data != 0))
+    checks().fail(end.read->end_cycle, "capture",
+                  format("read in the clock of the last write returned 0x%08x%s", end.read->read_data,
+                         end.read->error ? "" : " without PSLVERR"));
+  if (after && end.read->error)
+    checks().fail(end.read->end_cycle, "capture", "read in the clock after the last write got PSLVERR");
+  return end;
 }
 
 // Reads the whole buffer and compares it with the carrier recovery output
-// beats that the tap saw from two edges after the trigger write on.
-void check_capture(Bench& bench, uint64_t trigger_edge, const char* which) {
-  constexpr int kSymbols = 4096;
-  constexpr int kBeats = kSymbols / kLanes;
-  const uint64_t end = bench.dut.cycle() + 4 * kBeats + 4096;
+// beats that the tap saw from two edges after the trigger write on. Returns
+// the expected words.
+std::vector<uint32_t> check_capture(Bench& bench, uint64_t trigger_edge, const char* which,
+                                    const EndRead* end = nullptr) {
+  const uint64_t limit = bench.dut.cycle() + 4 * kCaptureBeats + 4096;
   while ((read_word(bench, MKB_CAPTURE_STATUS) & MKB_CAPTURE_DONE) == 0) {
-    if (!bench.running()) return;
-    if (bench.dut.cycle() >= end) {
+    if (!bench.running()) return {};
+    if (bench.dut.cycle() >= limit) {
       checks().fail(bench.dut.cycle(), "capture", format("%s capture never done", which));
-      return;
+      return {};
     }
     bench.run(kPollCycles);
   }
   bench.complete(bench.apb.write(MKB_CAPTURE_ADDR, 0));
   std::vector<std::shared_ptr<ApbTransfer>> reads;
-  for (int symbol = 0; symbol < kSymbols; ++symbol) {
+  for (int symbol = 0; symbol < kCaptureSymbols; ++symbol) {
     reads.push_back(bench.apb.read(MKB_CAPTURE_DATA));
-    if (symbol % 32 == 31 && !bench.complete(reads.back())) return;
+    if (symbol % 32 == 31 && !bench.complete(reads.back())) return {};
   }
 
   // tap calls of this bench run one per edge, after those of earlier benches
@@ -562,31 +659,51 @@ void check_capture(Bench& bench, uint64_t trigger_edge, const char* which) {
   const auto& beats = cpr_tap_recorded();
   size_t first = 0;
   while (first < beats.size() && beats[first].call - base - 1 < trigger_edge + 2) ++first;
-  if (beats.size() < first + kBeats) {
+  if (beats.size() < first + kCaptureBeats) {
     checks().fail(bench.dut.cycle(), "capture", format("%s capture: only %zu tap beats after the trigger", which,
                                                        beats.size() - first));
-    return;
+    return {};
   }
+  std::vector<uint32_t> expected(kCaptureSymbols);
   int differ = 0;
-  for (int symbol = 0; symbol < kSymbols; ++symbol) {
-    const uint32_t expected = capture_word(beats[first + symbol / kLanes], symbol % kLanes);
+  for (int symbol = 0; symbol < kCaptureSymbols; ++symbol) {
+    expected[symbol] = capture_word(beats[first + symbol / kLanes], symbol % kLanes);
     const auto& read = *reads[symbol];
-    if (read.error || read.read_data != expected) {
+    if (read.error || read.read_data != expected[symbol]) {
       if (differ == 0)
         checks().fail(read.end_cycle, "capture",
                       format("%s capture symbol %d reads 0x%08x%s, tap gives 0x%08x", which, symbol, read.read_data,
-                             read.error ? " with PSLVERR" : "", expected));
+                             read.error ? " with PSLVERR" : "", expected[symbol]));
       ++differ;
     }
   }
-  checks().info(format("%s capture: %d symbols read, %d differ from the tap", which, kSymbols, differ));
+  checks().info(format("%s capture: %d symbols read, %d differ from the tap", which, kCaptureSymbols, differ));
+
+  // the last beat stored is the one the read at the end of the fill was timed on
+  const uint64_t last_edge = beats[first + kCaptureBeats - 1].call - base - 1;
+  if (end && end->read) {
+    const uint64_t setup = end->read->setup_cycle;
+    if (setup != last_edge + 1 + (end->after ? 1 : 0))
+      checks().fail(setup, "capture",
+                    format("%s capture: last beat at the tap at edge %llu, read at the end set up at %llu", which,
+                           static_cast<unsigned long long>(last_edge), static_cast<unsigned long long>(setup)));
+    else if (end->after && end->read->read_data != expected[kCaptureSymbols - 1])
+      checks().fail(end->read->end_cycle, "capture",
+                    format("%s capture: read in the clock after the last write returned 0x%08x, tap gives 0x%08x",
+                           which, end->read->read_data, expected[kCaptureSymbols - 1]));
+    checks().info(format("%s capture: read of the last symbol set up %s the last write", which,
+                         end->after ? "in the clock after" : "in the clock of"));
+  }
+  return expected;
 }
 
 }  // namespace
 
 // Design review finding 8: captures while traffic runs and the output stalls,
-// a read during each fill, a re-arm, and a software reset during a fill.
+// reads in the clocks where a fill starts and ends and during each fill, a
+// re-arm, and a software reset during a fill.
 void test_capture(const RunOptions& options) {
+  constexpr uint32_t kOldSymbol = 1234;
   const MonitorCase traffic{Modulation::qpsk, 20.0, 1e-4, 0.0};
   const ChannelConfig channel = monitor_channel(traffic, options.seed);
   Bench bench(options, channel, 3 * kLockCycles);
@@ -606,13 +723,23 @@ void test_capture(const RunOptions& options) {
   bench.adc.enable(true);
   if (!await_lock(bench, kLockCycles)) return;
 
+  CprInputClock clock(bench);
+  bench.run(2 * kCprLatency);
   cpr_tap_record(true);
-  check_capture(bench, start_capture(bench), "first");
+  uint64_t trigger_edge = start_capture(bench, false, nullptr);
+  EndRead end = end_capture(bench, clock, trigger_edge, false);
+  const std::vector<uint32_t> first = check_capture(bench, trigger_edge, "first", &end);
+  if (first.empty()) return;
+
+  // the read in the trigger clock still sees the first capture
+  bench.complete(bench.apb.write(MKB_CAPTURE_ADDR, kOldSymbol));
   cpr_tap_record(true);
-  check_capture(bench, start_capture(bench), "re-armed");
+  trigger_edge = start_capture(bench, true, &first[kOldSymbol]);
+  end = end_capture(bench, clock, trigger_edge, true);
+  check_capture(bench, trigger_edge, "re-armed", &end);
 
   // a software reset in mid-fill ends it, and the datapath locks again
-  start_capture(bench);
+  start_capture(bench, false, nullptr);
   bench.run(64);
   bench.complete(set_datapath_reset(bench, true));
   bench.run(16);
@@ -623,7 +750,7 @@ void test_capture(const RunOptions& options) {
   bench.sink.expect_discontinuity();
   if (!await_lock(bench, kLockCycles)) return;
   cpr_tap_record(true);
-  check_capture(bench, start_capture(bench), "after reset");
+  check_capture(bench, start_capture(bench, false, nullptr), "after reset");
   cpr_tap_record(false);
 }
 
