@@ -264,31 +264,60 @@ std::vector<RegisterValue> settings_after_sw_reset() {
   return kept;
 }
 
-// software datapath reset in mid-superframe, with an APB read in the first
-// cycle after it ends
+// Software datapath reset in mid-superframe while tready is held low, so
+// beats wait in the skid buffer when SRST rises. A read follows each SRST
+// write back to back, so its setup phase is the first clock of the new SRST
+// level. The buffered beats must still leave, followed by one closing beat,
+// and every later beat must come from symbols accepted after the reset.
 void test_sw_reset(const RunOptions& options) {
   constexpr int kHold = 16;
+  constexpr uint64_t kStall = 40;
   const Modulation modulation = Modulation::qam16;
   const ChannelConfig channel = traffic_channel(modulation, options.seed);
   Bench bench(options, channel, 2 * kFirstBeatCycles + 6 * kFrameCycles);
+  std::vector<OutputBeat> beats;
+  bool recording = false;
+  bench.sink.on_beat([&](const OutputBeat& beat) {
+    bench.score.add(beat);
+    if (recording) beats.push_back({beat.cycle, beat.tag, beat.last, beat.abort, beat.lock_lost, beat.closing,
+                                    beat.frame_tag, beat.index, {}});
+  });
   if (!start_traffic(bench, modulation) || !await_first_beat(bench) || !await_frames(bench, 1)) return;
-  if (!bench.run_until([&] { return bench.sink.frame_open(); }, 2 * kFrameCycles, "no superframe in progress")) return;
+  if (!bench.run_until([&] { return bench.sink.frame_open() && bench.sink.frame_beats() > 4; }, 2 * kFrameCycles,
+                       "no superframe in progress"))
+    return;
 
+  // stall, then enter the reset with a read behind the write
+  const int64_t open_frame = bench.sink.frame_tag();
   const uint64_t aborted = bench.sink.aborted_frames();
+  ReadyPolicy ready;
+  ready.stalls.emplace_back(bench.dut.cycle() + 1, bench.dut.cycle() + 1 + kStall);
+  bench.sink.set_policy(ready);
+  bench.run(2);
+  recording = true;
+  RegisterValue probe = reset_value("MODULATION");
+  probe.value = MKB_MODULATION_QAM16;
   const auto enter = set_datapath_reset(bench, true);
-  if (!enter || !bench.complete(enter)) return;
+  if (!enter) return;
+  const auto during = bench.apb.read(probe.address);
+  if (!bench.complete(enter)) return;
+  if (!bench.dut.top().m_axis_tvalid_o || bench.dut.top().m_axis_tready_i)
+    checks().fail(bench.dut.cycle(), "axi", "no beat waiting on a stalled stream when SRST rose");
+  if (!bench.complete(during)) return;
+  if (during->setup_cycle != enter->end_cycle + 1 || during->end_cycle != during->setup_cycle + 1)
+    checks().fail(during->setup_cycle, "apb", "the read behind the SRST write did not complete without a wait state");
+  check_read(*during, probe, "in the first cycle of the software reset");
   bench.run(kHold);
 
   // the read follows the releasing write back to back
   const auto leave = set_datapath_reset(bench, false);
   if (!leave) return;
-  RegisterValue probe = reset_value("MODULATION");
-  probe.value = MKB_MODULATION_QAM16;
   const auto first = bench.apb.read(probe.address);
   if (!bench.complete(first)) return;
-  if (first->setup_cycle != leave->end_cycle + 1)
-    checks().fail(first->setup_cycle, "apb", "the read after the software reset did not follow it directly");
+  if (first->setup_cycle != leave->end_cycle + 1 || first->end_cycle != first->setup_cycle + 1)
+    checks().fail(first->setup_cycle, "apb", "the read after the software reset did not follow it without a wait state");
   check_read(*first, probe, "in the first cycle after the software reset");
+  const uint64_t released = leave->end_cycle;
   bench.adc.restart_tags();
   bench.sink.expect_discontinuity();
   if (!check_registers(bench, settings_after_sw_reset(), "after the software reset")) return;
@@ -297,6 +326,37 @@ void test_sw_reset(const RunOptions& options) {
                        "no closing beat for the superframe open at the software reset"))
     return;
   if (!await_first_beat(bench) || !await_frames(bench, 2)) return;
+  recording = false;
+
+  // beats of the open superframe, one closing beat, then only symbols
+  // accepted after the reset, whose tags restart at 0
+  size_t index = 0;
+  int buffered = 0;
+  while (index < beats.size() && !beats[index].closing) {
+    if (beats[index].frame_tag != open_frame)
+      checks().fail(beats[index].cycle, "sw reset",
+                    format("beat at tag %u before the closing beat is not from the open superframe", beats[index].tag));
+    ++buffered;
+    ++index;
+  }
+  if (index == beats.size()) {
+    checks().fail(bench.dut.cycle(), "sw reset", "no closing beat recorded");
+    return;
+  }
+  if (beats[index].frame_tag != open_frame || beats[index].cycle <= enter->end_cycle)
+    checks().fail(beats[index].cycle, "sw reset", "closing beat not for the superframe open at the reset");
+  for (++index; index < beats.size(); ++index) {
+    const OutputBeat& beat = beats[index];
+    const uint64_t accepted = beat.cycle > released ? (beat.cycle - released) * kLanes : 0;
+    if (beat.closing || beat.tag >= accepted)
+      checks().fail(beat.cycle, "sw reset",
+                    format("beat at tag %u%s after the closing beat, %llu symbols accepted since the reset", beat.tag,
+                           beat.closing ? " (closing)" : "", static_cast<unsigned long long>(accepted)));
+  }
+  checks().info(format("%d beats of the open superframe left after SRST rose, then its closing beat", buffered));
+  const auto overflows = bench.apb.read(MKB_CNT_OVERFLOWS);
+  if (bench.complete(overflows) && overflows->read_data != 0)
+    checks().fail(overflows->end_cycle, "sw reset", "the stall overflowed the skid buffer, so SRST closed nothing");
   check_ber(bench, modulation, channel.snr_db, 2 * frame_bits(modulation));
 }
 
