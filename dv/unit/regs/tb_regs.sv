@@ -197,6 +197,38 @@ module tb_regs;
   int checks = 0;
   int waits;
 
+  // events present at the edge that completes a write
+  bit write_edge_boundary;
+  bit write_edge_bank_swap;
+  bit write_edge_event;
+  bit irq_dropped;
+  bit watch_irq = 1'b0;
+  int unsigned edge_count = 0;
+  int unsigned lock_lost_edge = 0;
+
+  // by the registering rule, an event sampled at one edge sets its bit at the next
+  int unsigned slip_edge = 0;
+  int unsigned command_edge = 0;
+  int unsigned data_setup_edge = 0;
+  int unsigned srst_edge = 0;
+
+  always @(posedge clk) begin
+    edge_count <= edge_count + 1;
+    if (acq_status.lock_lost) lock_lost_edge <= edge_count;
+    if (trigger_slip) slip_edge <= edge_count;
+    if (psel && penable && pready && pwrite && paddr == 12'(ADDR_CAPTURE_CMD))
+      command_edge <= edge_count;
+    if (psel && penable && pready && pwrite && paddr == 12'h004) srst_edge <= edge_count;
+    if (psel && !penable && !pwrite && paddr == 12'(ADDR_CAPTURE_DATA))
+      data_setup_edge <= edge_count;
+    if (psel && penable && pready && pwrite) begin
+      write_edge_boundary  <= boundary;
+      write_edge_bank_swap <= adapt_status.bank_swap;
+      write_edge_event     <= acq_status.lock_lost === 1'b0 && lock_lost_edge + 1 == edge_count;
+    end
+    if (watch_irq && !irq) irq_dropped <= 1'b1;
+  end
+
   task automatic check(bit condition, string what);
     checks++;
     if (!condition) begin
@@ -269,6 +301,39 @@ module tb_regs;
     expect_reg(addr, limit & mask, $sformatf("%s at the edge", what));
   endtask
 
+  // A shadowed write whose access phase is the clock of an application
+  // event, driven by the boundary or by the block tick.
+  task automatic write_at_event(int unsigned addr, int unsigned data, bit block_tick,
+                                int unsigned lead = 0);
+    fork
+      write_reg(addr, data);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        repeat (lead) @(negedge clk);
+        if (block_tick) adapt_status.bank_swap = 1'b1;
+        else boundary = 1'b1;
+        @(negedge clk);
+        adapt_status.bank_swap = 1'b0;
+        boundary = 1'b0;
+      end
+    join
+  endtask
+
+  task automatic pulse_boundary();
+    @(negedge clk);
+    boundary = 1'b1;
+    @(negedge clk);
+    boundary = 1'b0;
+  endtask
+
+  task automatic expect_pending(bit expected, string what);
+    int unsigned data;
+    read_reg(ADDR_STATE, data);
+    check(data[STATE_PENDING] == expected, $sformatf(
+          "%s: STATE pending %0d", what, data[STATE_PENDING]));
+  endtask
+
   // capture stimulus: component c of symbol time s
   function automatic logic signed [SYM_W-1:0] component(int unsigned s, int unsigned c);
     return SYM_W'(((s * 37 + c * 1013) % 4096) - 2048);
@@ -313,6 +378,7 @@ module tb_regs;
     int unsigned data;
     int unsigned value;
     int unsigned first_symbol;
+    int unsigned previous_symbol;
 
     // an access whose setup phase is the first cycle after reset
     repeat (4) @(negedge clk);
@@ -388,9 +454,8 @@ module tb_regs;
     // not frame-locked: the block tick applies
     frame_status.locked = 1'b0;
     write_reg('h180, 'h8000);
-    boundary = 1'b1;
+    pulse_boundary();
     @(negedge clk);
-    boundary = 1'b0;
     check(cfg.cpr.alpha == 16'h4000, "boundary ignored while not frame-locked");
     adapt_status.bank_swap = 1'b1;
     @(negedge clk);
@@ -404,6 +469,59 @@ module tb_regs;
     @(negedge clk);
     check(cfg.cpr.alpha == 16'h2000, "applied at once in LOS");
     acq_status.state = ACQ_CMA;
+
+    // shadowed write in the clock of a boundary: the boundary applies what
+    // was written before it, and the new value waits for the next one
+    frame_status.locked = 1'b1;
+    write_reg(ADDR_CPR_WINDOW, 'h00C);
+    write_at_event(ADDR_CPR_ALPHA, 'h5000, 0);
+    check(write_edge_boundary, "write completed in the boundary clock");
+    check(cfg.cpr.alpha == 16'h2000 && cfg.cpr.window == 12,
+          "boundary in the write clock applies the earlier window, not the new alpha");
+    expect_reg(ADDR_CPR_ALPHA, 'h5000, "CPR_ALPHA reads the new copy");
+    expect_pending(1, "write in the boundary clock");
+    @(negedge clk);
+    adapt_status.bank_swap = 1'b1;
+    @(negedge clk);
+    adapt_status.bank_swap = 1'b0;
+    @(negedge clk);
+    check(cfg.cpr.alpha == 16'h2000, "block tick ignored while frame-locked");
+    pulse_boundary();
+    check(cfg.cpr.alpha == 16'h5000 && cfg.cpr.window == 12, "new alpha at the next boundary");
+    expect_pending(0, "after the next boundary");
+
+    write_reg(ADDR_CPR_ALPHA, 'h6000);
+    write_at_event(ADDR_CPR_ALPHA, 'h7000, 0);
+    check(write_edge_boundary, "second write completed in the boundary clock");
+    check(cfg.cpr.alpha == 16'h6000, "boundary applies the pending value, not the colliding one");
+    expect_pending(1, "colliding write after a pending one");
+    pulse_boundary();
+    check(cfg.cpr.alpha == 16'h7000, "colliding value at the following boundary");
+
+    // a write one clock ahead of the boundary is applied by it
+    write_at_event(ADDR_CPR_ALPHA, 'h4000, 0, 1);
+    check(!write_edge_boundary, "write completed ahead of the boundary");
+    check(cfg.cpr.alpha == 16'h4000, "write one clock ahead applied at the boundary");
+    expect_pending(0, "write one clock ahead");
+
+    // the same at a block tick while not frame-locked
+    frame_status.locked = 1'b0;
+    write_at_event(ADDR_CPR_ALPHA, 'h3000, 1);
+    check(write_edge_bank_swap, "write completed in the block tick clock");
+    check(cfg.cpr.alpha == 16'h4000, "block tick in the write clock keeps the applied alpha");
+    expect_pending(1, "write in the block tick clock");
+    @(negedge clk);
+    adapt_status.bank_swap = 1'b1;
+    @(negedge clk);
+    adapt_status.bank_swap = 1'b0;
+    check(cfg.cpr.alpha == 16'h3000, "applied at the next block tick");
+    write_reg(ADDR_CPR_ALPHA, 'h2000);
+    write_reg(ADDR_CPR_WINDOW, 'h020);
+    @(negedge clk);
+    adapt_status.bank_swap = 1'b1;
+    @(negedge clk);
+    adapt_status.bank_swap = 1'b0;
+    check(cfg.cpr.alpha == 16'h2000 && cfg.cpr.window == 32, "settings restored");
 
     // byte strobes
     write_reg('h114, 'h1122_3344);
@@ -457,8 +575,8 @@ module tb_regs;
     range_edge("AGC target with agc_step_shift 4", ADDR_INGRESS_AGC_TARGET, 32768, 32769, 'hFFFF);
     write_reg(ADDR_INGRESS_LOOP, 'h0005_080A);
     range_top("AGC target with agc_step_shift 5", ADDR_INGRESS_AGC_TARGET, 65535, 'hFFFF);
-    range_edge("agc_step_shift with a target above 32768", ADDR_INGRESS_LOOP, 'h0005_080A, 'h0004_080A,
-               'h000F0F0F);
+    range_edge("agc_step_shift with a target above 32768", ADDR_INGRESS_LOOP, 'h0005_080A,
+               'h0004_080A, 'h000F0F0F);
     range_top("agc_step_shift with a target above 32768", ADDR_INGRESS_LOOP, 'h000F_080A,
               'h000F0F0F);
     write_reg(ADDR_INGRESS_AGC_TARGET, 32768);
@@ -503,7 +621,17 @@ module tb_regs;
     write_reg(ADDR_STATUS, 1 << BIT_SLIP_X, 4'b0010);
     expect_reg(ADDR_STATUS, 1 << BIT_SLIP_X, "W1C without the byte strobe");
 
-    // W1C in the cycle the event sets the bit: the event wins
+    // W1C in the cycle the event sets the bit: the event wins and irq_o
+    // stays high through it
+    write_reg('h00C, 1 << BIT_LOCK_LOST);
+    @(negedge clk);
+    acq_status.lock_lost = 1'b1;
+    @(negedge clk);
+    acq_status.lock_lost = 1'b0;
+    repeat (2) @(negedge clk);
+    check(irq, "irq set by the first event");
+    irq_dropped = 1'b0;
+    watch_irq   = 1'b1;
     fork
       write_reg(ADDR_STATUS, 1 << BIT_LOCK_LOST);
       begin
@@ -513,9 +641,58 @@ module tb_regs;
         acq_status.lock_lost = 1'b0;
       end
     join
+    check(write_edge_event, "clear and registered event at the same edge");
+    repeat (2) @(negedge clk);
+    watch_irq = 1'b0;
+    check(!irq_dropped, "irq stays high when the event meets its clear");
     expect_reg(ADDR_STATUS, 1 << BIT_SLIP_X | 1 << BIT_LOCK_LOST, "set wins over W1C");
+
+    // a clear of one bit while another bit's event arrives
+    fork
+      write_reg(ADDR_STATUS, 1 << BIT_SLIP_X);
+      begin
+        @(negedge clk);
+        slip_status.slip_event = 2'b10;
+        @(negedge clk);
+        slip_status.slip_event = 2'b00;
+      end
+    join
+    expect_reg(ADDR_STATUS, 1 << 3 | 1 << BIT_LOCK_LOST, "other bit clears while SLIP_Y sets");
+    write_reg(ADDR_SLIP_Y, 0);
+
+    // an event one clock after the clear sets the bit again
+    fork
+      write_reg(ADDR_STATUS, 1 << BIT_LOCK_LOST);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        acq_status.lock_lost = 1'b1;
+        @(negedge clk);
+        acq_status.lock_lost = 1'b0;
+      end
+    join
+    check(!irq, "irq low in the clock between the clear and the next event");
+    repeat (2) @(negedge clk);
+    check(irq, "irq back with the next event");
+    expect_reg(ADDR_STATUS, 1 << 3 | 1 << BIT_LOCK_LOST, "event after the clear sets the bit");
+    write_reg('h00C, 0);
     write_reg(ADDR_STATUS, 'hFFFF);
     expect_reg(ADDR_STATUS, 0, "STATUS cleared");
+
+    // a counter clear in the clock its event is counted keeps that event
+    expect_reg('h060, 4, "CNT_LOCK_LOSSES before the collision");
+    fork
+      write_reg('h060, 0);
+      begin
+        @(negedge clk);
+        acq_status.lock_lost = 1'b1;
+        @(negedge clk);
+        acq_status.lock_lost = 1'b0;
+      end
+    join
+    check(write_edge_event, "counter clear and registered event at the same edge");
+    expect_reg('h060, 1, "CNT_LOCK_LOSSES keeps the event of the clearing clock");
+    write_reg(ADDR_STATUS, 'hFFFF);
 
     // monitor estimates and their threshold events
     monitor_status.sigma_p_x = 16'h1234;
@@ -605,27 +782,110 @@ module tb_regs;
     end
     expect_reg(ADDR_CAPTURE_ADDR, 0, "CAPTURE_ADDR wraps");
 
-    // a slip trigger arriving during read-back
+    // a slip trigger in the setup clock of a data read: the read is taken
+    // and returns the old word, and the next read falls in the fill
     write_reg('h300, 'h301);
     write_reg(ADDR_CAPTURE_CMD, 1 << 0);
     write_reg(ADDR_CAPTURE_ADDR, 100);
     expect_reg(ADDR_CAPTURE_DATA, expected_slot(first_symbol, 100), "read-back before the trigger");
-    @(negedge clk);
-    trigger_slip = 1'b1;
-    @(posedge clk);
-    #1;
-    first_symbol = beat_count * LANES;
-    @(negedge clk);
-    trigger_slip = 1'b0;
+    previous_symbol = first_symbol;
+    fork
+      read_reg(ADDR_CAPTURE_DATA, data);
+      begin
+        @(negedge clk);
+        trigger_slip = 1'b1;
+        @(posedge clk);
+        #1;
+        first_symbol = beat_count * LANES;
+        @(negedge clk);
+        trigger_slip = 1'b0;
+      end
+    join
+    check(data_setup_edge == slip_edge, "read set up in the trigger clock");
+    check(data == expected_slot(previous_symbol, 101), $sformatf(
+          "read in the trigger clock returns 0x%08x", data));
     read_reg(ADDR_CAPTURE_DATA, data, 1);
+    check(data == 0, "refused read returns 0");
     read_reg(ADDR_CAPTURE_ADDR, data);
-    check(data == 101, "refused read leaves CAPTURE_ADDR");
+    check(data == 102, "refused read leaves CAPTURE_ADDR");
+
+    // a read of the last symbol set up in the clock of the last write
+    write_reg(ADDR_CAPTURE_ADDR, CAPTURE_SYMBOLS - 1);
+    wait (edge_count == slip_edge + 1 + CAPTURE_SYMBOLS / LANES);
+    read_reg(ADDR_CAPTURE_DATA, data, 1);
+    check(data_setup_edge == slip_edge + 1 + CAPTURE_SYMBOLS / LANES,
+          "read set up in the clock of the last write");
     wait (!capture_filling);
     write_reg(ADDR_CAPTURE_ADDR, 0);
     for (int s = 0; s < 8; s++) begin
       expect_reg(ADDR_CAPTURE_DATA, expected_slot(first_symbol, s), $sformatf(
                  "second capture %0d", s));
     end
+
+    // ARM and TRIGGER in one write: the trigger finds the state before the
+    // arm, so it arms an idle buffer and starts a fill of an armed one
+    write_reg(ADDR_CAPTURE_CMD, 3);
+    @(negedge clk);
+    expect_reg(ADDR_CAPTURE_STATUS, 1, "ARM and TRIGGER on an idle buffer");
+    write_reg(ADDR_CAPTURE_ADDR, CAPTURE_SYMBOLS - 1);
+    write_reg(ADDR_CAPTURE_CMD, 3);
+    first_symbol = (beat_count + 1) * LANES;
+    @(negedge clk);
+    expect_reg(ADDR_CAPTURE_STATUS, 2, "ARM and TRIGGER on an armed buffer");
+
+    // a read of the last symbol set up in the clock after the last write
+    wait (edge_count == command_edge + 3 + CAPTURE_SYMBOLS / LANES);
+    read_reg(ADDR_CAPTURE_DATA, data);
+    check(data_setup_edge == command_edge + 3 + CAPTURE_SYMBOLS / LANES,
+          "read set up in the clock after the last write");
+    check(data == expected_slot(first_symbol, CAPTURE_SYMBOLS - 1), $sformatf(
+          "read after the last write returns 0x%08x", data));
+    expect_reg(ADDR_CAPTURE_STATUS, 4, "done after the third capture");
+
+    // software and slip triggers in one clock start one fill
+    write_reg(ADDR_CAPTURE_CMD, 1 << 0);
+    fork
+      write_reg(ADDR_CAPTURE_CMD, 1 << 1);
+      begin
+        repeat (3) @(negedge clk);
+        trigger_slip = 1'b1;
+        @(negedge clk);
+        trigger_slip = 1'b0;
+        first_symbol = beat_count * LANES;
+      end
+    join
+    check(slip_edge == command_edge + 1, "slip trigger in the clock of the software trigger");
+    wait (!capture_filling);
+    @(negedge clk);
+    check(edge_count == slip_edge + 2 + CAPTURE_SYMBOLS / LANES, $sformatf(
+          "one fill of %0d beats, filling fell at edge %0d after the trigger",
+          CAPTURE_SYMBOLS / LANES,
+          edge_count - slip_edge
+          ));
+    write_reg(ADDR_CAPTURE_ADDR, 0);
+    expect_reg(ADDR_CAPTURE_DATA, expected_slot(first_symbol, 0), "two triggers, first symbol");
+    write_reg(ADDR_CAPTURE_ADDR, CAPTURE_SYMBOLS - 1);
+    expect_reg(ADDR_CAPTURE_DATA, expected_slot(first_symbol, CAPTURE_SYMBOLS - 1),
+               "two triggers, last symbol");
+
+    // a trigger in the first clock of the software reset starts nothing
+    write_reg(ADDR_CAPTURE_CMD, 1 << 0);
+    @(negedge clk);
+    expect_reg(ADDR_CAPTURE_STATUS, 1, "armed before the software reset");
+    fork
+      write_reg('h004, 1);
+      begin
+        repeat (3) @(negedge clk);
+        trigger_slip = 1'b1;
+        @(negedge clk);
+        trigger_slip = 1'b0;
+      end
+    join
+    check(slip_edge == srst_edge + 1, "slip trigger in the first clock of the software reset");
+    expect_reg(ADDR_CAPTURE_STATUS, 0, "trigger ignored in the software reset");
+    write_reg('h004, 0);
+    repeat (4) @(negedge clk);
+    expect_reg(ADDR_CAPTURE_STATUS, 0, "nothing started after the software reset");
     stream_on = 1'b0;
 
     // a setup phase during reset gets one wait state
@@ -647,6 +907,35 @@ module tb_regs;
     psel = 1'b0;
     penable = 1'b0;
     expect_reg('h180, 'h7333, "reset restores CPR_ALPHA");
+
+    // a write in its access phase when the reset falls is held and
+    // completes after the release, on the reset values
+    write_reg('h184, 'h005);
+    @(negedge clk);
+    psel   = 1'b1;
+    pwrite = 1'b1;
+    paddr  = 12'(ADDR_CPR_ALPHA);
+    pwdata = 'h4000;
+    pstrb  = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    rst_n   = 1'b0;
+    #1;
+    check(!pready, "access phase held in reset");
+    @(negedge clk);
+    rst_n = 1'b1;
+    #1;
+    check(!pready, "access phase held in the clock of the release");
+    @(negedge clk);
+    #1;
+    check(pready && !pslverr, "access phase completes after the release");
+    @(posedge clk);
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    expect_reg(ADDR_CPR_ALPHA, 'h4000, "write completed after the reset");
+    expect_reg(ADDR_CPR_WINDOW, 10, "CPR_WINDOW back at its reset value");
 
     if (errors == 0) begin
       $display("PASS tb_regs: %0d checks", checks);
