@@ -277,8 +277,12 @@ void test_sw_reset(const RunOptions& options) {
   Bench bench(options, channel, 2 * kFirstBeatCycles + 6 * kFrameCycles);
   std::vector<OutputBeat> beats;
   bool recording = false;
+  std::map<int64_t, int> frame_errors[2];
+  bool closed = false;
+  bench.score.on_symbol([&](int64_t symbol, int errors) { frame_errors[closed][symbol / kSuperframe] += errors; });
   bench.sink.on_beat([&](const OutputBeat& beat) {
     bench.score.add(beat);
+    closed = closed || (recording && beat.closing);
     if (recording) beats.push_back({beat.cycle, beat.tag, beat.last, beat.abort, beat.lock_lost, beat.closing,
                                     beat.frame_tag, beat.index, {}});
   });
@@ -354,6 +358,11 @@ void test_sw_reset(const RunOptions& options) {
                            beat.closing ? " (closing)" : "", static_cast<unsigned long long>(accepted)));
   }
   checks().info(format("%d beats of the open superframe left after SRST rose, then its closing beat", buffered));
+  std::string per_frame[2];
+  for (int side = 0; side < 2; ++side)
+    for (const auto& [frame, errors] : frame_errors[side])
+      per_frame[side] += format(" %lld:%d", static_cast<long long>(frame), errors);
+  checks().info("bit errors per superframe, before the closing beat" + per_frame[0] + ", after it" + per_frame[1]);
   const auto overflows = bench.apb.read(MKB_CNT_OVERFLOWS);
   if (bench.complete(overflows) && overflows->read_data != 0)
     checks().fail(overflows->end_cycle, "sw reset", "the stall overflowed the skid buffer, so SRST closed nothing");
