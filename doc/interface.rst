@@ -26,12 +26,14 @@ Ports
    * - ``rst_ni``
      - 1
      - in
-     - Asynchronous active-low reset, released inside through a two-stage
-       synchronizer.
+     - Asynchronous active-low reset. It takes effect at once and is released
+       inside after two rising edges of ``clk_i`` (see `Reset`_).
    * - ``adc_valid_i``
      - 1
      - in
-     - A beat of samples is present. There is no ready.
+     - A beat of samples is present. There is no ready, and a beat presented
+       while either reset is active is dropped. A clock without a beat is a
+       gap, which the block treats as loss of signal.
    * - ``adc_xi_i``, ``adc_xq_i``, ``adc_yi_i``, ``adc_yq_i``
      - 16·LANES
      - in
@@ -40,7 +42,8 @@ Ports
    * - ``pll_freq_word_o``
      - 24
      - out
-     - Signed frequency word to the sampling PLL.
+     - Signed frequency word to the sampling PLL, 0 after either reset (see
+       `Sampling PLL model`_).
    * - ``m_axis_tdata_o``
      - 48·LANES
      - out
@@ -67,11 +70,58 @@ Ports
    * - ``prdata_o[31:0]``, ``pready_o``, ``pslverr_o``
      - 
      - out
-     - APB4 response. ``pready_o`` is high in every access phase.
+     - APB4 response. ``pready_o`` is high in the first cycle of every access
+       phase once the internal reset is released, so there are no wait
+       states in operation.
    * - ``irq_o``
      - 1
      - out
-     - Level interrupt, the OR of the enabled status bits.
+     - Level interrupt, the OR of the ``STATUS`` bits whose ``IRQ_ENABLE`` bit
+       is set. It stays high until software clears those bits or their
+       enables.
+
+Reset
+-----
+
+``rst_ni`` resets the whole block, the register file and the output buffer
+included. The internal reset is asserted as soon as ``rst_ni`` falls and
+released at the second rising edge of ``clk_i`` after ``rst_ni`` rises. While
+it is asserted ``m_axis_tvalid_o``, ``irq_o`` and ``pready_o`` are low and
+``pll_freq_word_o`` is 0. Beats held in the output buffer are lost, so the
+FEC must discard a superframe left without ``tlast`` by a hardware reset. An
+APB transfer that is in progress or set up while the internal reset is
+asserted is held with wait states and completes, with one more wait state,
+after the release. Every register then has its reset value, and a write
+completed that way is applied to the reset values.
+
+The software reset is bit SRST of ``CTRL``, a level. It holds the datapath,
+acquisition control, the monitor and the capture control in reset, and it
+takes effect at the edge that completes the ``CTRL`` write. The register
+file, the gearbox output stage and the output buffer are not reset by it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Interface
+     - While SRST is 1, and after it
+   * - ADC input
+     - Beats presented while SRST is 1 are dropped. Beats already in the
+       pipeline are removed. After SRST clears, the first accepted beat has
+       tag 0.
+   * - AXI4-Stream output
+     - A beat already presented stays until its handshake, with data,
+       ``tlast`` and ``tuser`` unchanged, and the beats already in the output
+       buffer leave in order. A superframe that is open when SRST rises ends
+       with a closing beat behind them. No other beat is sent until a
+       superframe starts while the unit is locked after SRST clears.
+   * - APB
+     - Transfers continue without wait states, including the one that
+       follows the ``CTRL`` write back to back. Settings, status bits,
+       counters and the capture RAM keep their contents.
+   * - ``pll_freq_word_o``
+     - Cleared by SRST and held at 0 until acquisition control enables the
+       timing loop again.
 
 Symbol tags
 -----------
@@ -121,6 +171,21 @@ Beats pushed before it keep the flag clear. The flag is never set in a
 superframe during which lock was held. The superframe then ends with a
 closing beat when framing is lost, which follows every lock loss within a
 few clocks, or with its normal ``tlast`` beat if it completes first.
+
+A closing beat has ``tlast`` and the abort flag (``m_axis_tuser_o[32]``)
+set, zero data and a zero tag. It carries no LLRs and is the only beat with
+the abort flag. After it ``m_axis_tvalid_o`` stays low, once the beats queued
+before it have left, until a superframe starts while the unit is locked.
+Every superframe whose first beat was sent ends with exactly one ``tlast``
+beat, either its last payload beat or a closing beat. A superframe is also
+closed this way by an output overflow, by a gap in ``adc_valid_i`` and by the
+software reset.
+
+The output buffer holds eight beats. ``m_axis_tvalid_o`` comes from its
+registers and never depends on ``m_axis_tready_i`` in the same clock. A stall
+longer than the buffer and the rate slack can absorb aborts the superframe
+with a closing beat, and the superframes that start before the closing beat
+has left are dropped whole and counted (``CNT_DROPPED_SF``).
 
 Constellations
 --------------
@@ -175,6 +240,94 @@ The sampling PLL is outside the block. The frequency word is signed and one
 step is a relative sampling-frequency change of 2\ :sup:`−32`, so the full
 range is about ±1,950 ppm. The word sampled at a rising edge sets the sample
 rate of the ADC beats presented from eight clocks later on. The timing loop
-is designed for this gain and latency.
+is designed for this gain and latency, and its stability depends on both.
+
+The word comes from a register and changes at most once per clock. It is 0
+after either reset and whenever acquisition control is in LOS, where the
+timing loop is disabled, so the PLL returns to its nominal rate while the
+signal is lost. A clock without ``adc_valid_i`` is loss of signal at once,
+so the word also returns to 0 a few clocks into every gap.
+
+Simultaneous requests
+---------------------
+
+The table gives the outcome wherever two requests can meet on one register,
+buffer or setting in the same clock. The APB port takes one transfer at a
+time, so two transfers never meet. The clock of a write is its access phase,
+which ends at the edge where the write takes effect, and a read is decoded in
+its setup phase.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 52 18
+
+   * - Requests in one clock
+     - Outcome
+     - Checked by
+   * - A write to a shadowed register in the clock of an application event
+     - The event applies the software copies as they were before the write,
+       so a value written earlier and still pending is applied. The new value
+       stays pending (``STATE`` bit 11) and is applied by the next event. A
+       write in the clock before the event is applied by it.
+     - ``test-regs``
+   * - A clear of a ``STATUS`` bit (W1C) in the clock its registered event
+       sets it
+     - The event wins and the bit stays set. ``irq_o``, if the bit is
+       enabled, stays high without a gap. The other bits of the write are
+       cleared, and an event in the next clock sets its bit again.
+     - ``test-regs``
+   * - A counter clear in the clock of a counted event
+     - The counter restarts from the increment of that clock, so the event
+       is counted.
+     - ``test-regs``
+   * - A ``CAPTURE_DATA`` read set up in the clock in which a trigger is
+       accepted
+     - The read is taken and returns the word stored before the fill,
+       because the fill writes its first word two clocks after the trigger.
+     - ``test-regs``, ``test-top-capture``
+   * - A ``CAPTURE_DATA`` read set up during a fill
+     - From the clock after the trigger up to and including the clock of the
+       last write, the read gets PSLVERR, reads 0 and leaves
+       ``CAPTURE_ADDR`` unchanged. A read set up in the clock after the last
+       write returns the new word.
+     - ``test-regs``, ``test-top-capture``
+   * - ARM and TRIGGER in one ``CAPTURE_CMD`` write
+     - The trigger finds the buffer as it was before the arm. It is ignored
+       by an idle buffer, which is armed, and starts a fill of a buffer that
+       was already armed.
+     - ``test-regs``
+   * - Several enabled triggers (software, slip, loss of lock)
+     - They start one fill.
+     - ``test-regs`` (software with slip)
+   * - A trigger in the first clock of SRST
+     - SRST wins. The trigger starts nothing and the buffer is no longer
+       armed.
+     - ``test-regs``
+   * - SRST rising while beats are in the pipeline and the stream is stalled
+     - As in `Reset`_: the presented beat and the buffered beats leave
+       unchanged, then the closing beat of the open superframe. The beats in
+       the pipeline are removed, and the next superframe sent starts after
+       SRST clears, with tags counted from 0.
+     - ``test-top-sw-reset``
+   * - An APB transfer set up in the first clock with SRST set or cleared
+     - The transfer completes without a wait state and with the normal
+       response.
+     - ``test-top-sw-reset``
+   * - A transfer set up or in its access phase while the reset is asserted
+     - The transfer is held with wait states and completes after the
+       release, as in `Reset`_.
+     - ``test-regs``
+   * - A new carrier recovery α, L or joint setting at the carrier recovery
+       input in the clock of a table switch
+     - The switch is not made. The new setting restarts the table recompute
+       and is switched in at a later switch point, or ends it when it equals
+       the applied setting (carrier recovery chapter, Forgetting factor and
+       window).
+     - ``test-cpr``
+
+Shadowed registers written in separate transfers can be applied by
+different events when one falls between the transfers, because there is no
+commit bit. Each unit takes every such change in a consistent way. The
+carrier recovery, for example, recomputes its table for each new α or L.
 
 .. include:: registers.rst

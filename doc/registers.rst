@@ -11,12 +11,10 @@ Transfers
 ---------
 
 A transfer is decoded in its setup phase and answered in the first cycle of
-its access phase, so ``pready_o`` is high in every access phase and there are
-no wait states. Read data is the value of the register at the end of the
-setup phase. A write takes effect at the edge that ends the access phase.
-``pready_o`` is low during reset. A transfer whose setup phase falls in reset
-gets one wait state, because its decode happens in the first cycle of its
-access phase.
+its access phase, where ``pready_o`` is high. Read data is the value of the
+register at the end of the setup phase. A write takes effect at the edge
+that ends the access phase. Wait states occur only around a hardware reset
+(see `Reset`_).
 
 Byte strobes are honoured. A byte whose ``pstrb_i`` bit is 0 keeps its old
 value, and the legality check applies to the merged word. A write with no
@@ -100,11 +98,11 @@ Status and interrupt
 --------------------
 
 Each ``STATUS`` bit is set by its event and cleared by writing 1 to it
-(the byte strobe of its byte must be set). An event that arrives in the clock
-of a clear wins, so the bit stays set. Events are registered once, so an event
-present at the inputs in clock *c* sets its bit at the edge that ends clock
-*c* + 1. ``irq_o`` is the OR of the set bits whose ``IRQ_ENABLE`` bit is 1,
-from flops without further delay.
+(the byte strobe of its byte must be set). Events are registered once, so an
+event present at the inputs in clock *c* sets its bit at the edge that ends
+clock *c* + 1. A clear that meets an event is covered in `Simultaneous
+requests`_. ``irq_o`` is the OR of the set bits whose ``IRQ_ENABLE`` bit is
+1, from flops without further delay.
 
 .. list-table::
    :header-rows: 1
@@ -633,10 +631,10 @@ after the first of these events:
 * any clock while SRST is set or acquisition is in LOS or TIMING, where no
   datapath result depends on the settings.
 
-``STATE`` bit 11 shows that a copy is pending. A shadowed write in the clock
-of an application stays pending for the next event. The carrier recovery then
-applies α, L and the joint setting at its own switch point after its table
-recompute. These rules are proved by k-induction (design overview,
+``STATE`` bit 11 shows that a copy is pending, and a write that meets an
+application event is covered in `Simultaneous requests`_. The carrier
+recovery then applies α, L and the joint setting at its own switch point
+after its table recompute. These rules are proved by k-induction (design overview,
 Verification, Formal proofs).
 
 Capture access
