@@ -72,7 +72,9 @@ proofs).
 
 The capture unit is tested with the register file in ``make test-regs``:
 a capture of a known stream checked against this format, a trigger while
-not armed, and a slip trigger during read-back.
+not armed, a slip trigger in the setup clock of a data read, reads of the
+last symbol set up in the clock of the last write and in the clock after it,
+and ARM with TRIGGER in one write on an idle and on an armed buffer.
 
 ``make test-top-capture`` captures the carrier recovery output at the top
 level while QPSK traffic runs and ``m_axis_tready_i`` stalls in bursts of one
@@ -81,7 +83,14 @@ edges after the edge that completes the ``CAPTURE_CMD`` trigger write. Every
 word read back is compared with the beat that the harness saw at the carrier
 recovery output, which its own model checks bit for bit, converted as above.
 A ``CAPTURE_DATA`` read while ``CAPTURE_STATUS`` shows ``filling`` must get
-PSLVERR and read 0. The test captures once, re-arms and captures again, then
+PSLVERR and read 0. The first capture places a data read in the first clock
+of the fill and one in the clock of its last write, and both must get
+PSLVERR. The second places one in the clock in which the trigger reaches the
+buffer, which must return the word of the first capture, and one in the clock
+after the last write, which must return the new last word. The clock of the
+last write is predicted from the beats entering the carrier recovery, whose
+latency is fixed, and compared afterwards with the beats seen at the tap.
+The test captures once, re-arms and captures again, then
 asserts the software reset in mid-fill, checks that ``armed``, ``filling`` and
 ``done`` are clear, and captures once more after the datapath has locked
 again.

@@ -465,13 +465,19 @@ is set from the difference until the switch. The recompute waits, after a
 switch, until no beat that used the old bank is still in the pipeline.
 
 When the recompute has finished, the banks switch at the first valid input
-beat that has
+beat, with the clamped ``cfg_i`` still equal to the settings of the
+finished table, that has
 
 * with ``framed_i`` high, a superframe start (the lowest set lane of
   ``sf_start_i``), or
 * with ``framed_i`` low, a 64-symbol block boundary counted from the latest
   restart beat (lane 0 of a beat whose symbol count since the restart is a
   multiple of 64).
+
+A change of ``cfg_i`` that arrives in the cycle of such a beat therefore
+prevents the switch. It starts the recompute again with the new values, or
+ends it when they equal the applied bank's, and the beat keeps the applied
+bank.
 
 The switch lane *j* is a window restart: symbols before it use the old bank,
 symbols from it on the new bank, the new L and the new joint setting, the
@@ -781,6 +787,12 @@ about 30,000. Joint mode at relative phases of 0, 45, 90 and 180 degrees
 decided both polarizations with symbol error rates from 0 to 5.4·10\ :sup:`−4`
 after the switch to joint mode. The default run (``make cpr-unit``) measures
 Eq. 3 on 200,000 symbols per point.
+
+Three further cases change α and L so that the new setting reaches the unit
+in the cycle where the pending table would switch, unframed, framed, and back
+to the applied setting. The testbench finds that cycle with its own model of
+the switch rule before the run. The default run at 4 lanes passes all 29
+cases on the current RTL.
 
 The default run also passed all 25 cases at 16 lanes (``CPR_LANES=16``),
 with the same Eq. 3 figures to three digits, because V(k) does not depend on
