@@ -83,8 +83,13 @@ says whether that test exists and what it showed at the last run.
        its handshake.
      - Gearbox and skid unit testbench (software reset, long stalls across a
        superframe end, AXI assertions, tlast count) and the formal harness.
+       Top-level software reset entered while the stream is stalled.
      - ``test-gearbox``, ``test-gearbox-16``, ``test-gearbox-props`` and
-       ``make formal`` pass.
+       ``make formal`` pass. ``test-top-sw-reset`` passes on seeds 1, 3 and
+       4: the beat waiting at SRST and the four behind it leave unchanged,
+       then one closing beat, then only beats of symbols accepted after the
+       reset. On seed 2 these checks pass and its BER check fails (see the
+       README's known issues).
    * - 5
      - α and L could take effect before the α-power table was recomputed, so
        V(k) matched Eq. 2 for neither α.
@@ -93,8 +98,10 @@ says whether that test exists and what it showed at the last run.
        switch together at the first superframe start after the recompute,
        with a pending bit and a stated worst-case delay.
      - CPR unit testbench with α and L rewritten at several superframe
-       positions and every V(k) checked.
-     - ``test-cpr`` passes on the test build. Not run on the large build.
+       positions, and in the cycle of a pending switch, with every V(k)
+       checked.
+     - ``test-cpr`` passes on the test build, with the rewrites in the cycle
+       of a switch. Not run on the large build.
    * - 6
      - The tap update h ← h − μg − λh runs every clock at 64 lanes, and λ·h
        plus the add sits in a one-cycle loop. The DC mean and the FOE average
@@ -126,14 +133,15 @@ says whether that test exists and what it showed at the last run.
      - medium
      - One-shot capture armed by software, indirect read-back, and a data
        read during a capture gets PSLVERR.
-     - Register test with a trigger arriving during read-back. Top-level
-       captures under traffic and output stalls, a read during each fill, a
-       re-arm, and a software reset during a fill followed by a capture. A
-       formal proof of the read-back rule.
-     - ``test-regs`` passes. ``test-top-capture`` passes, with all 4,096
-       symbols of each of its three captures equal to the carrier recovery
-       tap. The capture read-back proof of ``make formal`` passes
-       (k-induction).
+     - Register test with a trigger in the setup clock of a read and reads in
+       the clocks of the last write and after it. Top-level captures under
+       traffic and output stalls, reads in the clocks where each fill starts
+       and ends and during it, a re-arm, and a software reset during a fill
+       followed by a capture. A formal proof of the read-back rule.
+     - ``test-regs`` passes. ``test-top-capture`` passes on seeds 1 and 2,
+       with all 4,096 symbols of each of its three captures equal to the
+       carrier recovery tap. The capture read-back proof of ``make formal``
+       passes (k-induction).
    * - 9
      - Top-level tests on the test build do not bound the large build, where
        loops cost sixteen times more symbols and the lock target is tightest.
