@@ -86,7 +86,7 @@ says whether that test exists and what it showed at the last run.
        Top-level software reset entered while the stream is stalled.
      - ``test-gearbox``, ``test-gearbox-16``, ``test-gearbox-props`` and
        ``make formal`` pass. ``test-top-sw-reset`` passes on seeds 1, 3 and
-       4: the beat waiting at SRST and the four behind it leave unchanged,
+       4. The beat waiting at SRST and the four behind it leave unchanged,
        then one closing beat, then only beats of symbols accepted after the
        reset. On seed 2 these checks pass and its BER check fails (see the
        README's known issues).

@@ -91,8 +91,8 @@ it is asserted ``m_axis_tvalid_o``, ``irq_o`` and ``pready_o`` are low and
 FEC must discard a superframe left without ``tlast`` by a hardware reset. An
 APB transfer that is in progress or set up while the internal reset is
 asserted is held with wait states and completes, with one more wait state,
-after the release. Every register then has its reset value, and a write
-completed that way is applied to the reset values.
+after the release. A write held this way is applied after the reset, over
+the reset values.
 
 The software reset is bit SRST of ``CTRL``, a level. It holds the datapath,
 acquisition control, the monitor and the capture control in reset, and it
@@ -176,8 +176,9 @@ A closing beat has ``tlast`` and the abort flag (``m_axis_tuser_o[32]``)
 set, zero data and a zero tag. It carries no LLRs and is the only beat with
 the abort flag. After it ``m_axis_tvalid_o`` stays low, once the beats queued
 before it have left, until a superframe starts while the unit is locked.
-Every superframe whose first beat was sent ends with exactly one ``tlast``
-beat, either its last payload beat or a closing beat. A superframe is also
+Apart from a hardware reset, every superframe whose first beat was sent
+ends with exactly one ``tlast`` beat, either its last payload beat or a
+closing beat. A superframe is also
 closed this way by an output overflow, by a gap in ``adc_valid_i`` and by the
 software reset.
 
@@ -304,7 +305,7 @@ its setup phase.
        armed.
      - ``test-regs``
    * - SRST rising while beats are in the pipeline and the stream is stalled
-     - As in `Reset`_: the presented beat and the buffered beats leave
+     - As in `Reset`_, the presented beat and the buffered beats leave
        unchanged, then the closing beat of the open superframe. The beats in
        the pipeline are removed, and the next superframe sent starts after
        SRST clears, with tags counted from 0.
