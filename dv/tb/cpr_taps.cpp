@@ -220,6 +220,11 @@ std::function<void(const CprInput&)>& input_listener() {
   return listener;
 }
 
+std::function<void(bool, const CprInput&)>& cycle_listener() {
+  static std::function<void(bool, const CprInput&)> listener;
+  return listener;
+}
+
 }  // namespace
 
 void report_taps() { tap().summary(); }
@@ -229,6 +234,7 @@ void on_cpr_entry(std::function<void(const CprEntry&)> listener) { entry_listene
 void on_vtap(std::function<void(const VTap&)> listener) { vtap_listener() = std::move(listener); }
 
 void on_cpr_input(std::function<void(const CprInput&)> listener) { input_listener() = std::move(listener); }
+void on_cpr_cycle(std::function<void(bool, const CprInput&)> listener) { cycle_listener() = std::move(listener); }
 uint64_t cpr_tap_calls() { return tap().calls(); }
 void cpr_tap_record(bool on) { tap().record(on); }
 const std::vector<CprTapBeat>& cpr_tap_recorded() { return tap().recorded(); }
@@ -280,6 +286,7 @@ extern "C" void mkb_cpr_tap(svBit in_reset, svBit in_valid, svBit in_restart, un
     }
   }
   if (!in_reset && input.valid && input_listener()) input_listener()(input);
+  if (cycle_listener()) cycle_listener()(in_reset, input);
   tap().cycle(in_reset, input, observed);
 }
 

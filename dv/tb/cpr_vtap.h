@@ -34,4 +34,7 @@ void on_vtap(std::function<void(const VTap&)> listener);
 // every valid beat at the carrier recovery's input, symbols before the quadrant rotation
 void on_cpr_input(std::function<void(const CprInput&)> listener);
 
+// every cycle at the carrier recovery's input, with its reset (rst_ni or srst_i)
+void on_cpr_cycle(std::function<void(bool, const CprInput&)> listener);
+
 }  // namespace mkb

@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
@@ -338,6 +339,114 @@ void test_target_cpr(const RunOptions& options) {
                          static_cast<unsigned long long>(bench.adc.channel().samples())));
 }
 
+// The carrier recovery's table switch rule (carrier recovery chapter,
+// Forgetting factor and window), replayed from every cycle at the unit's
+// input. It finds the cycle of the next switch, so a rewrite can be timed to
+// reach the unit in that cycle, and counts the cycles where a new setting
+// arrived just as the rule would have switched.
+class SwitchWatch {
+ public:
+  static constexpr uint64_t kRecompute = kLanes == 64 ? 255 : 65;
+  static constexpr uint64_t kGuard = kLanes == 4 ? 53 : (kLanes == 16 ? 60 : 68);
+  static constexpr int kBlockBeats = 64 / kLanes > 1 ? 64 / kLanes : 1;
+
+  explicit SwitchWatch(Bench& bench) : bench_(bench) {
+    on_cpr_cycle([this](bool reset, const CprInput& input) { cycle(reset, input); });
+  }
+  ~SwitchWatch() { on_cpr_cycle(nullptr); }
+
+  uint64_t collisions() const { return collisions_; }
+  uint64_t switches() const { return switches_; }
+  uint64_t last_change() const { return last_change_; }
+
+  // cycle of the next switch when every later cycle holds a valid unframed
+  // beat and the setting stays as it is, or 0 when none is due
+  uint64_t next_switch() const {
+    Rule rule = rule_;
+    for (uint64_t cycle = cycle_ + 1; cycle < cycle_ + 4 * kRecompute + 4 * kBlockBeats; ++cycle)
+      if (rule.step(cycle, requested_, true, false, false, 0)) return cycle;
+    return 0;
+  }
+
+ private:
+  struct Setting {
+    uint32_t alpha = kAlphaOne;
+    int window = 32;
+    bool joint = false;
+    bool operator==(const Setting& other) const {
+      return alpha == other.alpha && window == other.window && joint == other.joint;
+    }
+    bool operator!=(const Setting& other) const { return !(*this == other); }
+  };
+
+  struct Rule {
+    bool busy = false;
+    Setting applied;
+    Setting target;
+    uint64_t ready_at = 0;
+    uint64_t guard_end = 0;
+    int block = 0;
+
+    bool ready(uint64_t cycle, const Setting& requested) const {
+      return busy && cycle >= ready_at && requested == target;
+    }
+
+    bool step(uint64_t cycle, const Setting& requested, bool valid, bool restart, bool framed, uint32_t sf_start) {
+      const int position = restart ? 0 : block;
+      const bool point = framed ? sf_start != 0 : position == 0;
+      const bool switched = valid && ready(cycle, requested) && point;
+      if (valid) block = (position + 1) % kBlockBeats;
+      if (switched) {
+        applied = target;
+        busy = false;
+        guard_end = cycle + 1 + kGuard;
+      } else if (!busy) {
+        if (requested != applied && cycle >= guard_end) {
+          busy = true;
+          target = requested;
+          ready_at = cycle + kRecompute;
+        }
+      } else if (requested != target) {
+        if (cycle >= ready_at && requested == applied) {
+          busy = false;
+        } else {
+          target = requested;
+          ready_at = cycle + kRecompute;
+        }
+      }
+      return switched;
+    }
+  };
+
+  void cycle(bool reset, const CprInput& input) {
+    cycle_ = bench_.dut.cycle();
+    if (reset) {
+      rule_ = Rule();
+      requested_ = Setting();
+      return;
+    }
+    Setting requested;
+    requested.alpha = std::clamp<uint32_t>(input.alpha, 0x2000, kAlphaOne);
+    requested.window = std::clamp(input.window, 1, 32);
+    requested.joint = input.joint;
+    if (requested != requested_) {
+      last_change_ = cycle_;
+      const bool point = input.framed ? input.sf_start != 0 : (input.restart ? 0 : rule_.block) == 0;
+      if (input.valid && rule_.ready(cycle_, requested_) && point) ++collisions_;
+    }
+    requested_ = requested;
+    if (rule_.step(cycle_, requested, input.valid, input.restart, input.framed, input.sf_start)) ++switches_;
+  }
+
+  Bench& bench_;
+  Rule rule_;
+  Setting requested_;
+  uint64_t cycle_ = 0;
+  uint64_t last_change_ = 0;
+  uint64_t collisions_ = 0;
+  uint64_t switches_ = 0;
+};
+
 // alpha and L rewritten under traffic, some writes landing while a table is
 // still pending. Every V(k), phasor and decision is compared with the model by
 // the taps; the test also requires that every setting that settles is
@@ -354,7 +463,8 @@ void test_cpr_rewrite(const RunOptions& options) {
   };
 
   const ChannelConfig channel = bypass_channel(options.seed, 20.0, 1e-3);
-  Bench bench(options, channel, kLockCycles + 40 * kFrameCycles);
+  Bench bench(options, channel, kLockCycles + 44 * kFrameCycles);
+  SwitchWatch watch(bench);
   uint64_t switch_beats = 0;
   uint64_t joint_beats = 0;
   on_vtap([&](const VTap& beat) {
@@ -385,10 +495,51 @@ void test_cpr_rewrite(const RunOptions& options) {
   if (!bench.run_until([&] { return bench.sink.frames() >= frames; }, 3 * kFrameCycles + 512,
                        "output stopped after the rewrites"))
     return;
-  on_vtap(nullptr);
   checks().info(format("%d settled rewrites, %llu V(k) beats with a window restart", settled,
                        static_cast<unsigned long long>(switch_beats)));
   if (joint_beats) checks().fail(bench.dut.cycle(), "rewrite", "joint lanes without the joint setting");
+
+  // A rewrite that reaches the unit in the cycle of the switch of the one
+  // before it. Acquisition is held in TIMING, where every shadowed write
+  // applies at once and the unit is not framed. The taps compare every V(k)
+  // and window restart with the model, and STATE must show the new setting
+  // pending until it is switched in.
+  if (!write_and_wait(bench, MKB_ACQ_CTRL, MKB_ACQ_MANUAL | MKB_ACQ_MANUAL_STATE(MKB_ACQ_TIMING))) return;
+  const uint32_t pairs[][2] = {{0x6000, 0x4000}, {0x5000, 0x7000}, {0x7800, 0x3000}};
+  const uint64_t earlier = watch.collisions();
+  for (const auto& pair : pairs) {
+    if (watch.collisions() > earlier) break;
+    bench.run(kSwitchMargin);
+    if (!await_settings(bench, 4 * kFrameCycles)) return;
+    bench.run(kSwitchMargin);
+    const auto first = bench.apb.write(MKB_CPR_ALPHA, pair[0]);
+    if (!bench.complete(first)) return;
+    if (!bench.run_until([&] { return watch.last_change() > first->end_cycle; }, 64,
+                         "the first alpha did not reach the carrier recovery"))
+      return;
+    const uint64_t latency = watch.last_change() - first->end_cycle;
+    const uint64_t at = watch.next_switch();
+    if (at == 0 || at < bench.dut.cycle() + latency + 2) continue;
+    bench.run(at - latency - 2 - bench.dut.cycle());
+    const auto second = bench.apb.write(MKB_CPR_ALPHA, pair[1]);
+    if (!bench.complete(second)) return;
+    bench.run(latency + 1);
+    if (watch.collisions() == earlier) continue;
+    const auto state = bench.apb.read(MKB_STATE);
+    if (bench.complete(state) && !(state->read_data & MKB_STATE_CPR_PENDING))
+      checks().fail(state->end_cycle, "rewrite", "no setting pending after the rewrite in the switch cycle");
+    if (!await_settings(bench, 4 * kFrameCycles)) return;
+    bench.run(kSwitchMargin);
+    checks().info(format("alpha 0x%04x reached the carrier recovery in the switch cycle of 0x%04x", pair[1],
+                         pair[0]));
+  }
+  on_vtap(nullptr);
+  checks().info(format("%llu switches and %llu rewrites in a switch cycle by the rule at the carrier recovery input",
+                       static_cast<unsigned long long>(watch.switches()),
+                       static_cast<unsigned long long>(watch.collisions())));
+  if (watch.collisions() == earlier)
+    checks().fail(bench.dut.cycle(), "rewrite", "no rewrite reached the carrier recovery in a switch cycle");
+  bench.complete(bench.apb.write(MKB_ACQ_CTRL, 0));
 }
 
 // Design review R2: joint carrier recovery programmed from reset in 16-QAM,
