@@ -792,7 +792,10 @@ Three further cases change α and L so that the new setting reaches the unit
 in the cycle where the pending table would switch, unframed, framed, and back
 to the applied setting. The testbench finds that cycle with its own model of
 the switch rule before the run. The default run at 4 lanes passes all 29
-cases on the current RTL.
+cases on the current RTL. At the top level ``make test-top-cpr-rewrite``
+holds acquisition in TIMING, where a shadowed write applies at once, and
+times a ``CPR_ALPHA`` write from the same rule, replayed at the unit's
+input, so that it arrives in the cycle of a pending switch.
 
 The default run also passed all 25 cases at 16 lanes (``CPR_LANES=16``),
 with the same Eq. 3 figures to three digits, because V(k) does not depend on

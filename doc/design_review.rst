@@ -101,7 +101,10 @@ says whether that test exists and what it showed at the last run.
        positions, and in the cycle of a pending switch, with every V(k)
        checked.
      - ``test-cpr`` passes on the test build, with the rewrites in the cycle
-       of a switch. Not run on the large build.
+       of a switch. ``test-top-cpr-rewrite`` also times one APB write so that
+       it reaches the unit in the cycle of a pending switch, and passes on
+       seeds 1 to 3 with every V(k) and window restart equal to the model.
+       Not run on the large build.
    * - 6
      - The tap update h ← h − μg − λh runs every clock at 64 lanes, and λ·h
        plus the add sits in a one-cycle loop. The DC mean and the FOE average

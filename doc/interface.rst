@@ -324,7 +324,7 @@ its setup phase.
        and is switched in at a later switch point, or ends it when it equals
        the applied setting (carrier recovery chapter, Forgetting factor and
        window).
-     - ``test-cpr``
+     - ``test-cpr``, ``test-top-cpr-rewrite``
 
 Shadowed registers written in separate transfers can be applied by
 different events when one falls between the transfers, because there is no
