@@ -77,8 +77,9 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | Target (c), lock within 2^17 symbols from a random polarization rotation, rail skew up to 16 samples with a fraction and offset up to ±1/10 of the symbol rate, 20 seeds per modulation | 40 of 40 in time. From the first ADC beat: QPSK median 36,176 and worst 40,176 symbols, 16-QAM median 40,752 and worst 47,536 (from the first preamble 33,748 and 37,921, and 37,914 and 46,215) | `make test-top-lock-time` |
 | Target (d), slips corrected within two pilot periods, 1,000 slips of both polarizations per run at the SNR of BER 1e-3 with the impairments of target (b) | seed 1: QPSK at 9.80 dB 1,989 of 2,000 slip events (99.5 %), 16-QAM at 16.54 dB 1,997 of 2,000 (99.9 %). Seed 2: 1,994 and 1,994 of 2,000. Limit 99 % | `make test-top-slip-target-qpsk`, `make test-top-slip-target-qam16` |
 | End-to-end BER with every channel impairment | QPSK at 11 dB 4.9e-4 against a limit of 1.42e-3, 16-QAM at 18 dB 5.9e-4 against 1.05e-3. The 16-QAM traffic, backpressure, overflow, reset, gap and all-zero tests also pass on seeds 2 to 4 | `make test-top-qpsk`, `make test-top-qam16` (`SEED=2` to `4`) |
-| Ingress (deskew, DC removal, Gram-Schmidt, AGC, loss of signal), equalizer with its adaptation and singularity guard, frequency-offset unit, CPR (every V(k), V_J, decisions), frame, slip, demapper, gearbox: bit exact against their models at the top level | no differing beat, status word, coefficient load or step in any top-level test | every `make test-top-*` |
-| Every V(k) against the finite-window Eq. 2 sum, and bit exact against the model (α 0.25 to 1, L 1 to 32, joint mode at 0, 45, 90, 180°, rewrites under traffic) | 26 of 26 cases pass | `make test-cpr`; at the top level `make test-top-cpr-rewrite` |
+| Ingress (deskew, DC removal, Gram-Schmidt, AGC, loss of signal), timing error detector and loop (frequency word and lock flag in every clock), equalizer with its adaptation and singularity guard, frequency-offset unit, CPR (every V(k), V_J, decisions), frame, slip, demapper, gearbox: bit exact against their models at the top level | no differing beat, word, lock flag, status word, coefficient load or step in any top-level test; the timing loop over 5.0 million clocks with 492 slip steps and 4,595 lock windows | every `make test-top-*` |
+| Timing loop model alone, closed through the PLL model, noiseless QPSK with a raised-cosine pulse of roll-off 0.5, ±50 ppm, strobe offset 0.3 symbol, every build | 6 of 6 locked to the end, mean word within 0.02 ppm of the offset | `make test-model` |
+| Every V(k) against the finite-window Eq. 2 sum, and bit exact against the model (α 0.25 to 1, L 1 to 32, joint mode at 0, 45, 90, 180°, rewrites under traffic) | 29 of 29 cases pass | `make test-cpr`; at the top level `make test-top-cpr-rewrite` |
 | Joint mode from reset in 16-QAM with Y at 45° (design review case R2) | BER 4.7e-4 against 1.05e-3, every V(k) and V_J bit exact | `make test-top-joint-r2` |
 | DD acquisition after each of the four preamble quadrants, and a slip during DD (design review finding 1) | no bit error in any case, adaptation error power 120 to 130 against a limit of 145 | `make test-top-dd-quadrants` |
 | Both outputs driven onto one polarization (design review finding 2) | guard off: outputs correlate at 1.000; guard on: 0.025, lock after 75,508 symbols | `make test-top-singular` |
@@ -99,7 +100,16 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | Setting ranges of the register map: every range written at both edges and just beyond, a refused write answers PSLVERR and keeps the old value | 703 of 703 checks | `make test-regs` |
 | Ingress testbench at the reset values, 4 and 16 lanes | jitter 0.0082 and 0.0060 symbol against 0.0164 and 0.0085, settling 0.0483 and 0.0449 against 0.05, 40 of 40 checks each | `make test-ingress`, `make test-ingress-16` |
 | Capture under traffic and output stalls, re-armed, and after a software reset in mid-fill (design review finding 8) | 3 of 3 captures equal to the carrier recovery tap in all 4,096 symbols, PSLVERR on each read during a fill | `make test-top-capture` |
+| Simultaneous requests at the register file and capture buffer: shadowed write in the clock of a boundary or block tick, W1C and counter clear against an event (irq_o), capture reads set up in the trigger clock and at both ends of a fill, two triggers in one clock, a trigger in the first SRST clock, ARM with TRIGGER, an access held by reset | 804 checks pass | `make test-regs` |
+| Capture reads at the fill edges under traffic and output stalls: the trigger clock returns the old word, the first fill clock and the clock of the last write get PSLVERR, the clock after returns the new word | seeds 1 and 2 pass, 3 × 4,096 symbols equal to the carrier recovery tap | `make test-top-capture` |
+| Software reset on a stalled stream: the waiting beat and 4 buffered beats leave unchanged, one closing beat, then only symbols accepted after the reset; reads right after both SRST writes without wait states | seeds 1, 3 and 4 pass, seed 2 fails its BER check (see Known issues) | `make test-top-sw-reset` |
+| α or L reaching the carrier recovery in the clock of a pending table switch | switch withheld, later switch bit exact against the model: 3 unit cases, and the top level on seeds 1 to 3 | `make test-cpr`, `make test-top-cpr-rewrite` |
 | Gearbox and skid: order, no loss or duplication, tlast, progress | proved by k-induction at 4 lanes | `make formal` |
+| Equalizer banks: every beat of a block filtered with one bank, the active bank changed only at a block start with a load pending, to the last bank loaded | proved by k-induction (k = 4) at the test, small and large build sizes, filters cut; every cover reached | `make formal-eq_bank` |
+| Shadowed settings applied only in the clock after an application event (superframe boundary while frame locked, block tick while unlocked, SRST, LOS or TIMING), all together | proved by k-induction (k = 3) at the three build sizes | `make formal-shadow` |
+| Capture read-back: a `CAPTURE_DATA` read during a fill answers PSLVERR and 0; a read without error returns the word last written before its setup phase | proved by k-induction (k = 3) with the register file at the three build sizes | `make formal-capture` |
+| Acquisition progress: a state with a nonzero timeout L is left within L + 1 clocks outside manual mode, LOS when `los` falls | proved by k-induction (k = 3) for any inputs and settings | `make formal-acq` |
+| The four proofs' properties as concurrent assertions on random traffic, 200,000 clocks | pass on seeds 1 to 5 in the second simulator and on seed 1 in Verilator (seed 1: 4,330 bank swaps, 29 fills, 80 reads after a finished fill, 159 timeouts) | `make test-control-props`, `make test-control-props-poppy` |
 | Coverage of the RTL lines, branches and cover points by the test suite, one exclusion with its reason in `dv/coverage.exclude` | lines 97.8 %, branches 94.4 %, cover points 12 of 12, against 90 % | `make coverage` |
 | Planted faults (deliberate test bugs, `dv/mutants/mutants.csv`) | 30 of 30: 26 killed, m05 and m12 proved equivalent, m11 and m13 waived with their reasons | `make mutants` |
 | Synthesis, timing and area per unit and for the whole block | see `doc/implementation.rst` | `make synth` |
@@ -121,8 +131,10 @@ Tests that fail today stay in `make test` and are listed here; the test runner r
 - The gate-level QPSK run (`make gate-top-qpsk-poppy`) was made on the netlist before the last RTL changes, and the Verilator build of the gate-level harness (`make gate-top-qpsk`) was not tried, for lack of memory.
 - `make test-top-builds` (outside CI) has not been run on this RTL: the large model did not finish compiling on the shared machine. On earlier RTL the small build passed the top-level QPSK and slip tests and the large build passed them on seed 1, and the large build failed `test-top-qam16` on seed 1 (BER 3.4e-3 against 1.05e-3, monitor SNR 15.4 dB on X and 14.4 dB on Y), QPSK on seeds 3 and 4 and 16-QAM on seeds 2 to 4 at their cycle limits, and 16-QAM lost lock after locking on seeds 2 and 4 (on seed 2 by the pilot error rate, with the frame unit still locked; cause not found). The large build sums 16 gradient symbols per block and waits 29 blocks for a CMA or RDE update, against 64 symbols and 8 blocks at the small build, so no stable step gives it the small build's adaptation per block: a closed-loop study of the models found CMA stable at 1,024 and diverging at 2,048. `ADAPT_MU` now holds separate blind and DD steps, 1,024 and 512 at the large build (equalizer adaptation chapter, Step size), which halves the shortfall; the large build still needs more CMA blocks than its budget from a random rotation in that study. The large model takes 25 to 40 minutes to compile.
 - The timing loop acquires with doubled proportional and quadrupled integral gain and a 7.6 ppm integrator step per slip (timing error detector chapter, Acquisition). With a raised-cosine pulse of roll-off 0.2 it misses the TIMING budget in 4 of 24 runs on the large build (longest 1,633 beats against 1,206) and in one run on the test build (3,596 against 2,624), and with roll-off 0.5 the test build misses in one run (2,689), so `make ted-acquire` fails. A pulse with a detector gain above about 2.6 makes the acquiring loop unstable at the small and large builds and should lock only after the 1,024 acquiring beats (from the margin table, not simulated). The opening window no longer sets lock, which adds up to one window to target (c) at every build.
-- The timing error detector and its loop are modelled only in Python, in the ingress testbench, so the top-level tests do not compare them with a model.
 - The ingress I/Q step shift is 9 at every build, as the timing loop's jitter at 16 and 64 lanes needs, which gives the correlation loop a time constant of about 2,560 beats (163,840 symbols at the large build, longer than the 2^17-symbol lock time), so an I/Q imbalance is still being removed after lock at the large build. The ingress testbench settles to 0.0483 and 0.0476 symbol on the test build against 0.05, and `make ingress-large` (64 lanes) has not been run. The AGC gain floor (A_acc = 2^17) cannot be reached with settings the register file accepts, so no test reaches that clamp.
 - Multipliers in the carrier recovery are above the plan, 4,277 at the large build against 3,840 (about 33 per lane and polarization against 30). The rest are complex products in four-multiplier form (the two derotations and the joint mode). The ingress has 3,332 against a plan of 2,500.
 - The adaptation delay line still bounds the carrier recovery latency at 105 clocks. It keeps only the gradient's samples, 58 register-file macros at the large build.
 - The monitor's σp² and drift leave out the increments around the slips that the slip unit reports. Slips corrected by a preamble result, or made while slip correction is disabled, still disturb them. The layout of `mkb_monitor_accum` and `mkb_monitor_phase` and the monitor mutants have not been run again since the changes to the monitor's sums and phase statistics.
+- Acquisition control restarts the CMA timer on every guard event, as its chapter specifies, so guard events repeated within the CMA timeout keep the unit in CMA with no timeout. The acquisition proof leaves these restarts out (found by reasoning).
+- The capture read-back proof's cover run reaches error-free reads only after a fill stopped by a software reset or in the clock of a trigger, because a whole fill (1,024 beats at four lanes) is deeper than the cover bound. Reads after a finished fill are checked in simulation only.
+- Shadowed settings have no commit bit, so two settings written in separate transfers can apply at different events (interface chapter, Simultaneous requests).
