@@ -40,6 +40,7 @@ IngressModel::IngressModel(int lanes) : lanes_(lanes), samples_(2 * lanes), log_
 void IngressModel::reset(const IngressSettings& settings) {
   settings_q_ = settings;
   presented_.assign(kSettingClocks, settings);
+  agc_updates_before_.fill(0);
   deskew_defined_ = true;
   cycle_ = 0;
   soft_reset();
@@ -55,6 +56,7 @@ void IngressModel::soft_reset() {
   c_acc_.fill(kCReset);
   g_acc_.fill(kGReset);
   a_acc_.fill(kAReset);
+  agc_updates_ = 0;
   status_ = IngressStatus{};
   restart_windows();
 }
@@ -185,8 +187,11 @@ void IngressModel::update_mean(const Flight& beat, bool freeze, const IngressSet
   }
 }
 
-void IngressModel::update_loops(const Flight& beat, const IngressInput& input, const IngressSettings& settings) {
+void IngressModel::update_loops(const Flight& beat, const IngressInput& input, const IngressSettings& settings,
+                                bool acquiring) {
   if (beat.weak) return;
+  const int agc_shift =
+      acquiring ? std::min(settings.agc_step_shift, kAgcAcquireShift) : settings.agc_step_shift;
   const int64_t scale_up = int64_t{1} << (21 - log_samples_);
   for (int pol = 0; pol < 2; ++pol) {
     if (!input.iq_freeze) {
@@ -198,9 +203,13 @@ void IngressModel::update_loops(const Flight& beat, const IngressInput& input, c
       const int64_t target = settings.agc_target;
       const int64_t power = beat.psum[pol] >> log_samples_;
       const int64_t error = power > 2 * target ? -target : target - power;
-      a_acc_[pol] = clamp(a_acc_[pol] + ((2 * beat.a[pol] * error) >> settings.agc_step_shift), kALow, kAHigh);
+      a_acc_[pol] = clamp(a_acc_[pol] + ((2 * beat.a[pol] * error) >> agc_shift), kALow, kAHigh);
     }
   }
+  if (input.agc_freeze)
+    agc_updates_ = 0;
+  else if (agc_updates_ < kAgcAcquireUpdates)
+    ++agc_updates_;
 }
 
 void IngressModel::clock(const IngressInput& input) {
@@ -213,8 +222,10 @@ void IngressModel::clock(const IngressInput& input) {
   if (scaled != flights_.end()) scale(scaled->second, scaled->first + kLatency);
   const std::array<int64_t, 2> c_now = c_acc_;
 
-  // loop settings presented kSettingClocks clocks ago
+  // loop settings presented kSettingClocks clocks ago, and the AGC step cap from the update count two clocks ago
   const IngressSettings loop_settings = presented_.front();
+  const bool agc_acquiring = agc_updates_before_[0] < kAgcAcquireUpdates;
+  const int agc_updates_now = agc_updates_;
 
   if (input.srst) {
     soft_reset();
@@ -238,7 +249,7 @@ void IngressModel::clock(const IngressInput& input) {
     if (averaged != flights_.end()) update_mean(averaged->second, input.dc_freeze, loop_settings);
     const auto looped = flights_.find(now - stage_loop_update());
     if (looped != flights_.end()) {
-      update_loops(looped->second, input, loop_settings);
+      update_loops(looped->second, input, loop_settings, agc_acquiring);
       flights_.erase(looped);
     }
 
@@ -278,6 +289,7 @@ void IngressModel::clock(const IngressInput& input) {
   presented_.pop_front();
   presented_.push_back(input.settings);
   c_seen_before_ = c_now;
+  agc_updates_before_ = {agc_updates_before_[1], agc_updates_now};
   outputs_.erase(outputs_.begin(), outputs_.upper_bound(now));
   ++cycle_;
 }

@@ -61,6 +61,10 @@ class IngressModel {
   static constexpr int kHistory = 19;
   // a loop setting presented in cycle t acts from the edge that ends cycle t + 4
   static constexpr int kSettingClocks = 4;
+  // the AGC acquires for this many updates after a reset or a frozen beat, with its step shift at most
+  // kAgcAcquireShift
+  static constexpr int kAgcAcquireUpdates = 1024;
+  static constexpr int kAgcAcquireShift = 6;
 
   explicit IngressModel(int lanes);
 
@@ -82,6 +86,10 @@ class IngressModel {
   uint64_t weak_beats() const { return weak_beats_; }
   uint64_t low_windows() const { return low_windows_; }
   uint64_t good_windows() const { return good_windows_; }
+
+  // loop registers, per polarization
+  const std::array<int64_t, 2>& c_acc() const { return c_acc_; }
+  const std::array<int64_t, 2>& a_acc() const { return a_acc_; }
 
  private:
   // one accepted beat until its loop update
@@ -112,7 +120,7 @@ class IngressModel {
   void subtract_mean(Flight& beat);
   void scale(Flight& beat, int64_t visible);
   void update_mean(const Flight& beat, bool freeze, const IngressSettings& settings);
-  void update_loops(const Flight& beat, const IngressInput& input, const IngressSettings& settings);
+  void update_loops(const Flight& beat, const IngressInput& input, const IngressSettings& settings, bool acquiring);
   void decide_los(const Flight* beat, const IngressSettings& settings);
   void restart_windows();
   void soft_reset();
@@ -137,6 +145,8 @@ class IngressModel {
   std::array<int64_t, 2> g_acc_{};
   std::array<int64_t, 2> a_acc_{};
   std::array<int64_t, 2> c_seen_before_{};  // c_acc_ in the clock before
+  int agc_updates_ = 0;
+  std::array<int, 2> agc_updates_before_{};  // agc_updates_ two clocks and one clock before
   IngressStatus status_;
 
   // loss-of-signal window

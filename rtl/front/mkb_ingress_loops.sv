@@ -15,7 +15,9 @@ module mkb_ingress_loops
     localparam int unsigned TERM_SUM_W  = TERM_W + LEVELS,
     localparam int unsigned ERROR_W = SQ_W + 2,
     localparam int unsigned PROD_W  = GAIN_W + ERROR_W + 2,
-    localparam int unsigned STEP_W  = ACC_W + 2
+    localparam int unsigned STEP_W  = ACC_W + 2,
+    localparam int unsigned AGC_ACQUIRE_UPDATES = 1024,
+    localparam int unsigned AGC_COUNT_W = $clog2(AGC_ACQUIRE_UPDATES + 1)
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
@@ -44,12 +46,16 @@ module mkb_ingress_loops
   localparam int unsigned Q_GAIN_PROD_W = GAIN_W + BALANCE_W;
   localparam logic [Q_GAIN_PROD_W:0] Q_GAIN_HALF = 1 << (Q_GAIN_ROUND - 1);
 
+  localparam logic [3:0] AGC_ACQUIRE_SHIFT = 4'd6;
+
   localparam int unsigned STAGES = LEVELS + 5;
   localparam logic signed [ACC_W+1:0] CROSS_MAX = (ACC_W + 2)'(32'sh7fff_ffff);
   localparam logic signed [ACC_W+1:0] CROSS_MIN = -(ACC_W + 2)'(33'sh0_8000_0000);
 
   logic        [                  STAGES-1:0]              valid_q;
   logic        [                         3:0]              agc_step_shift_q  [       2];
+  logic        [             AGC_COUNT_W-1:0]              agc_updates_q;
+  logic                                                    agc_acquiring;
 
   // per-sample terms
   logic        [                 SAMPLES-1:0][POWER_W-1:0] power_s2;
@@ -180,14 +186,36 @@ module mkb_ingress_loops
 
   // The agc target and the i/q step enter three stages ahead of the loop
   // registers, the agc step one. Delay the agc step two clocks so that every
-  // setting first acts at the same edge.
+  // setting first acts at the same edge. While the agc acquires, its step is
+  // capped at the acquisition step in the second of these registers.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       agc_step_shift_q[0] <= '0;
       agc_step_shift_q[1] <= '0;
     end else begin
       agc_step_shift_q[0] <= agc_step_shift_i;
-      agc_step_shift_q[1] <= agc_step_shift_q[0];
+      if (agc_acquiring && agc_step_shift_q[0] > AGC_ACQUIRE_SHIFT) begin
+        agc_step_shift_q[1] <= AGC_ACQUIRE_SHIFT;
+      end else begin
+        agc_step_shift_q[1] <= agc_step_shift_q[0];
+      end
+    end
+  end
+
+  // agc updates since a reset or a frozen beat
+  assign agc_acquiring = agc_updates_q < AGC_COUNT_W'(AGC_ACQUIRE_UPDATES);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      agc_updates_q <= '0;
+    end else if (srst_i) begin
+      agc_updates_q <= '0;
+    end else if (valid_q[STAGES-1] && !weak_i) begin
+      if (agc_freeze_i) begin
+        agc_updates_q <= '0;
+      end else if (agc_acquiring) begin
+        agc_updates_q <= agc_updates_q + 1'b1;
+      end
     end
   end
 
@@ -278,6 +306,12 @@ module mkb_ingress_loops
   `MKB_ASSERT(a_power_bound,
               !valid_q[LEVELS+1] || power_sum <= POWER_SUM_W'(SAMPLES << (2 * SAMPLE_W - 1)),
               clk_i, rst_ni)
+  `MKB_ASSERT(a_agc_updates_bound, agc_updates_q <= AGC_COUNT_W'(AGC_ACQUIRE_UPDATES), clk_i,
+              rst_ni)
+  `MKB_COVER(
+      c_agc_acquired,
+      valid_q[STAGES-1] && !weak_i && !agc_freeze_i && agc_updates_q == AGC_COUNT_W'(AGC_ACQUIRE_UPDATES - 1),
+      clk_i, rst_ni)
   `MKB_COVER(c_gain_floor, valid_q[STAGES-1] && gain_next < $signed({3'b000, GAIN_FLOOR}), clk_i,
              rst_ni)
 

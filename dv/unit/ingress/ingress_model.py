@@ -23,11 +23,15 @@ INC_BOOST = 2
 KICK = 1 << 23
 # a loop setting presented in cycle t acts from the edge that ends cycle t + 4
 SETTING_CLOCKS = 4
+# agc acquisition: updates after a reset or a frozen beat, and the largest step shift meanwhile
+AGC_ACQUIRE_UPDATES = 1024
+AGC_ACQUIRE_SHIFT = 6
 
 class Ingress:
     def __init__(self, lanes, cfg):
         self.L = lanes; self.S = 2 * lanes; self.n = int(math.log2(self.S)); self.cfg = cfg
         self.presented = [cfg] * SETTING_CLOCKS   # settings of the last clocks, oldest first
+        self.agc_before = [0, 0]  # agc update count two clocks and one clock back
         self.reset()
         self.out = {}       # cycle -> (valid, restart, stop, tag, samples[2][S] of (re, im))
         self.status = {}    # cycle -> (los, px, py)
@@ -38,6 +42,7 @@ class Ingress:
         self.hist = [[0] * HISTORY for _ in range(4)]
         self.M = [0] * 4
         self.Cacc = [0, 0]; self.Gacc = [1 << 30] * 2; self.Aacc = [1 << 27] * 2
+        self.agc_updates = 0
         self.beats = {}     # accept cycle -> dict
         self.dc_updates = {}    # edge -> list of (rail, u, accept cycle)
         self.loop_updates = {}  # edge -> list of (pol, C, B, P, a, accept cycle)
@@ -100,8 +105,11 @@ class Ingress:
                 self.loop_updates.setdefault(t - 10 + 19 + n, []).append((p, Cs, Bs, Ps, a, t - 10))
             self.out[t - 10 + LATENCY] = (1, b['restart'], 0, b['tag'], samples)
             del self.beats[t - 10]
-        # updates at the edge ending t, with the settings presented in cycle t - 4
+        # updates at the edge ending t, with the settings presented in cycle t - 4 and the agc
+        # step capped by the update count of cycle t - 2
         loop = self.presented[0]
+        agc_acquiring = self.agc_before[0] < AGC_ACQUIRE_UPDATES
+        agc_updates_now = self.agc_updates
         if not srst:
             los = self.status_state[0]
             ev = self.los_events.pop(t, None)
@@ -132,10 +140,12 @@ class Ingress:
                 if not cmd[0] and not self.weak[c]:
                     k = loop.dc_leak
                     self.M[r] = self.M[r] - (self.M[r] >> k) + (u >> k)
+            updated = False
             for p, Cs, Bs, Ps, a, c in self.loop_updates.pop(t, []):
                 weak = self.weak[c] if p == 0 else self.weak.pop(c)
                 if weak:
                     continue
+                updated = True
                 if not cmd[1]:
                     s = loop.iq_step
                     self.Cacc[p] = clamp(self.Cacc[p] + ((Cs << (21 - n)) >> s), -(1 << 31), (1 << 31) - 1)
@@ -143,7 +153,10 @@ class Ingress:
                 if not cmd[2]:
                     T = loop.agc_target
                     e = -T if (Ps >> n) > 2 * T else T - (Ps >> n)
-                    self.Aacc[p] = clamp(self.Aacc[p] + ((2 * a * e) >> loop.agc_step), 1 << 17, (1 << 32) - 1)
+                    s = min(loop.agc_step, AGC_ACQUIRE_SHIFT) if agc_acquiring else loop.agc_step
+                    self.Aacc[p] = clamp(self.Aacc[p] + ((2 * a * e) >> s), 1 << 17, (1 << 32) - 1)
+            if updated:
+                self.agc_updates = 0 if cmd[2] else min(self.agc_updates + 1, AGC_ACQUIRE_UPDATES)
         accept = valid and not srst
         if srst:
             out_keep = {k: v for k, v in self.out.items() if k <= t}
@@ -168,6 +181,7 @@ class Ingress:
             self.out[t + LATENCY] = (0, 0, 1, 0, None)
         self.accepted_prev = 1 if accept else 0
         self.presented = self.presented[1:] + [self.cfg]
+        self.agc_before = [self.agc_before[1], agc_updates_now]
 
 
 class Ted:
