@@ -223,7 +223,7 @@ package mkb_regs_pkg;
 
   function automatic word_t setting_reset(int unsigned index);
     case (index)
-      SET_INGRESS_LOOP: return by_build(32'h0006_090A, 32'h0006_0908, 32'h0006_0906);
+      SET_INGRESS_LOOP: return by_build(32'h0008_090A, 32'h0006_0908, 32'h0006_0906);
       SET_INGRESS_AGC: return 32'd32768;
       SET_INGRESS_LOS: return by_build(32'h0246_0040, 32'h0244_0040, 32'h0242_0040);
       SET_TED_GAIN: return by_build(32'h0D04, 32'h0F07, 32'h130B);

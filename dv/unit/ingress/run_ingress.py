@@ -23,7 +23,7 @@ LATENCY = 14
 # defaults of the specification per build
 TED_DEFAULT = {4: (4, 13, 2048, 16384, 1024), 16: (7, 15, 2048, 8192, 512), 64: (11, 19, 2048, 2048, 256)}
 # dc_leak_shift, iq_step_shift, agc_step_shift
-LOOP_DEFAULT = {4: (10, 9, 6), 16: (8, 9, 6), 64: (6, 9, 6)}
+LOOP_DEFAULT = {4: (10, 9, 8), 16: (8, 9, 6), 64: (6, 9, 6)}
 # los_window_shift, los_set_windows, los_clear_windows
 LOS_DEFAULT = {4: (6, 4, 2), 16: (4, 4, 2), 64: (2, 4, 2)}
 # closed-loop figures stated in the specification

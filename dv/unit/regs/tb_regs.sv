@@ -18,7 +18,7 @@ module tb_regs;
       '{"MODULATION", 'h100, 'h0, 'h1, 1},
       '{"INGRESS_DELAY", 'h110, 'h0, 'h1F1F1F1F, 0},
       '{"INGRESS_FRAC", 'h114, 'h0, 'hFFFFFFFF, 0},
-      '{"INGRESS_LOOP", 'h118, 'h0006090A, 'h000F0F0F, 0},
+      '{"INGRESS_LOOP", 'h118, 'h0008090A, 'h000F0F0F, 0},
       '{"INGRESS_AGC_TARGET", 'h11C, 32768, 'hFFFF, 0},
       '{"INGRESS_LOS_THRESHOLD", 'h120, 'h0246_0040, 'h0FFF_FFFF, 0},
       '{"TED_GAIN", 'h130, 'h0D04, 'h1F0F, 0},
@@ -462,7 +462,7 @@ module tb_regs;
     range_top("agc_step_shift with a target above 32768", ADDR_INGRESS_LOOP, 'h000F_080A,
               'h000F0F0F);
     write_reg(ADDR_INGRESS_AGC_TARGET, 32768);
-    write_reg(ADDR_INGRESS_LOOP, 'h0006_090A);
+    write_reg(ADDR_INGRESS_LOOP, 'h0008_090A);
     range_edge("set_windows", ADDR_INGRESS_LOS_THRESHOLD, 'h0216_0040, 'h0206_0040, 'h0FFFFFFF);
     range_top("set_windows", ADDR_INGRESS_LOS_THRESHOLD, 'h02F6_0040, 'h0FFFFFFF);
     range_edge("clear_windows", ADDR_INGRESS_LOS_THRESHOLD, 'h0146_0040, 'h0046_0040, 'h0FFFFFFF);
