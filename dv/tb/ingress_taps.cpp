@@ -1,3 +1,6 @@
+#include <algorithm>
+#include <array>
+#include <cmath>
 #include <memory>
 #include <string>
 #include <utility>
@@ -167,6 +170,54 @@ bool same_settings(const IngressSettings& a, const IngressSettings& b) {
          a.los_clear_windows == b.los_clear_windows;
 }
 
+// Spread of the AGC gain and of the correlation coefficient c of the model
+// within blocks of output beats. The median over the blocks leaves out those
+// of acquisition and relock.
+class LoopSpread {
+ public:
+  static constexpr int kBlockBeats = 4096;
+
+  void restart() {
+    count_ = 0;
+    sums_ = {};
+  }
+
+  void add(const std::array<int64_t, 2>& a_acc, const std::array<int64_t, 2>& c_acc) {
+    for (int pol = 0; pol < 2; ++pol) {
+      const double gain = std::ldexp(static_cast<double>(a_acc[pol]), -27);
+      const double coefficient = std::ldexp(static_cast<double>(c_acc[pol]), -30);
+      sums_[pol][0] += gain;
+      sums_[pol][1] += gain * gain;
+      sums_[pol][2] += coefficient;
+      sums_[pol][3] += coefficient * coefficient;
+    }
+    if (++count_ < kBlockBeats) return;
+    for (int pol = 0; pol < 2; ++pol) {
+      const double gain = sums_[pol][0] / count_;
+      const double coefficient = sums_[pol][2] / count_;
+      gain_[pol].push_back(std::sqrt(std::max(0.0, sums_[pol][1] / count_ - gain * gain)) / gain);
+      coefficient_[pol].push_back(std::sqrt(std::max(0.0, sums_[pol][3] / count_ - coefficient * coefficient)));
+    }
+    restart();
+  }
+
+  size_t blocks() const { return gain_[0].size(); }
+  double gain(int pol) const { return median(gain_[pol]); }
+  double coefficient(int pol) const { return median(coefficient_[pol]); }
+
+ private:
+  static double median(std::vector<double> values) {
+    if (values.empty()) return 0.0;
+    std::nth_element(values.begin(), values.begin() + values.size() / 2, values.end());
+    return values[values.size() / 2];
+  }
+
+  int count_ = 0;
+  std::array<std::array<double, 4>, 2> sums_{};
+  std::array<std::vector<double>, 2> gain_;
+  std::array<std::vector<double>, 2> coefficient_;
+};
+
 // The model runs clock for clock beside the unit on the ADC beats and freeze
 // commands at the unit's input and on the settings that the harness wrote,
 // which the unit's settings input must show from the clock after each write.
@@ -178,10 +229,12 @@ class IngressTap {
       if (!model_) model_ = std::make_unique<IngressModel>(kLanes);
       registers_.reset();
       model_->reset(registers_.settings());
+      spread_.restart();
       stopped_ = false;
       return;
     }
     if (!model_ || stopped_) return;
+    if (input.srst) spread_.restart();
     IngressInput written = input;
     written.settings = registers_.settings();
     compare_settings(written.settings, input.settings);
@@ -197,6 +250,7 @@ class IngressTap {
     compare_beat(model_->output(), observed, meta_bits);
     compare_status(model_->status(), observed);
     model_->clock(written);
+    if (observed.valid) spread_.add(model_->a_acc(), model_->c_acc());
   }
 
   void access(const ApbTransfer& transfer) { registers_.access(transfer); }
@@ -213,6 +267,11 @@ class IngressTap {
                          static_cast<unsigned long long>(model_ ? model_->weak_beats() : 0),
                          static_cast<unsigned long long>(model_ ? model_->low_windows() : 0),
                          static_cast<unsigned long long>(model_ ? model_->good_windows() : 0)));
+    if (spread_.blocks() > 0)
+      checks().info(format("ingress tap: AGC gain spread %.2f/%.2f %%, c spread %.5f/%.5f RMS, median over %zu "
+                           "blocks of %d beats",
+                           100.0 * spread_.gain(0), 100.0 * spread_.gain(1), spread_.coefficient(0),
+                           spread_.coefficient(1), spread_.blocks(), LoopSpread::kBlockBeats));
   }
 
  private:
@@ -257,6 +316,7 @@ class IngressTap {
 
   IngressRegisters registers_;
   std::unique_ptr<IngressModel> model_;
+  LoopSpread spread_;
   bool stopped_ = false;
   uint64_t cycles_ = 0;
   uint64_t beats_ = 0;

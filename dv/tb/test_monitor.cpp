@@ -1,6 +1,8 @@
 #include <algorithm>
 #include <array>
 #include <cmath>
+#include <cstdlib>
+#include <cstring>
 #include <deque>
 #include <vector>
 
@@ -307,6 +309,15 @@ class NoiseMeter {
   std::vector<Result> results_;
 };
 
+// +ingress_loop= replaces the INGRESS_LOOP setting for a diagnostic run
+uint32_t ingress_loop(const RunOptions& options) {
+  constexpr const char* kName = "+ingress_loop=";
+  for (int i = 1; i < options.argc; ++i)
+    if (std::strncmp(options.argv[i], kName, std::strlen(kName)) == 0)
+      return static_cast<uint32_t>(std::strtoul(options.argv[i] + std::strlen(kName), nullptr, 0));
+  return 0;
+}
+
 uint32_t read_word(Bench& bench, uint32_t address) {
   const auto read = bench.apb.read(address);
   if (!bench.complete(read) || read->error) {
@@ -412,6 +423,7 @@ void run_case(const RunOptions& options, const MonitorCase& test, bool check_est
 
   bench.run_until([&] { return !bench.reset.active(); }, 4 * Bench::kResetCycles, "rst_ni never released");
   program_modulation(bench, test.modulation);
+  if (const uint32_t loop = ingress_loop(options)) bench.apb.write(MKB_INGRESS_LOOP, loop);
   bench.apb.write(MKB_FOE_STEP, MKB_FOE_STEP_OVERRIDE);
   if (!bench.complete(bench.apb.write(MKB_MONITOR_WINDOW, kWindowLog2))) return;
   bench.run(kSettleCycles);
