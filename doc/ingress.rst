@@ -242,6 +242,14 @@ solution. The balance loop equalizes the mean magnitudes of I and Q, and the
 AGC update is proportional to the gain, so its loop gain is T·2\ :sup:`−(15 +
 s_agc)` per beat whatever the input level.
 
+The AGC acquires with a faster step. A count of A\ :sub:`acc` updates is
+cleared by either reset and by every beat whose A update ``cmd_i.agc_freeze``
+blocks, and it counts the other A updates up to 1,024. While the count is
+below 1,024, s\ :sub:`agc` in the A update is min(``agc_step_shift``, 6). A
+beat below the loss-of-signal threshold neither counts nor clears the count.
+Acquisition control freezes the AGC in its LOS state, so the AGC acquires
+again whenever the block leaves LOS, together with the timing loop.
+
 Loop timing
 -----------
 
@@ -303,6 +311,11 @@ these.
      - *t* − 5 − n
    * - C\ :sub:`acc`, G\ :sub:`acc` and A\ :sub:`acc`
      - *t* − 15 − n
+
+The step cap of an update at the edge that ends cycle *t* follows the count
+as it stood in cycle *t* − 2. With one beat per clock, a beat accepted in
+cycle *c* therefore takes the acquisition step when fewer than 1,024 updates
+came from beats accepted in cycle *c* − 3 or earlier.
 
 For small steps the correlation and balance loops have a gain of about
 E\|I\ :sub:`out`\|·2\ :sup:`−(9 + s_iq)` per beat (0.2·2\ :sup:`−s_iq` at the
@@ -445,8 +458,8 @@ Settings
      - Step of the correlation and balance loops.
    * - ``agc_step_shift``
      - 4
-     - 6
-     - Step of the AGC loop.
+     - 8, 6, 6
+     - Step of the AGC loop after acquisition.
    * - ``agc_target``
      - 16
      - 32768
@@ -476,10 +489,10 @@ map chapter. Every loop updates once per beat, so a build with four times the
 lanes takes a shift two smaller to keep the same span in samples. The DC mean
 spans about 8,192 samples in each build.
 
-The I/Q and AGC shifts are the same in every build, because the timing loop
-sets them rather than a span. The loops run under the equalizer, which cannot
-follow them, so their jitter reaches the symbols and the timing error
-detector as noise. The correlation loop is the largest part of it, because a
+The I/Q shift is the same in every build, because the timing loop sets it
+rather than a span. The loops run under the equalizer, which cannot follow
+them, so their jitter reaches the symbols and the timing error detector as
+noise. The correlation loop is the largest part of it, because a
 sign-based correlation over one beat is a coarse estimate, and a wider build,
 whose timing loop has less jitter of its own, is more sensitive to it. With
 ``iq_step_shift`` at 9 the strobe jitter stays within the limit of the unit
@@ -491,10 +504,55 @@ that is longer than the lock time of 2\ :sup:`17` symbols. In the test build,
 16-QAM at 18 dB lost 0.5 dB at the carrier recovery output with I/Q and AGC
 shifts of 4 and 6 against 8 and 10.
 
-The AGC time constant is 64 beats at the default target. The settling of the
+The AGC measures the power of one beat, a mean of only ``S`` samples per
+polarization, so its gain ripple grows with its step and falls with the lane
+count. The gain scales I and Q together, so the ripple reaches the carrier
+recovery as radial noise. It raises the slip rate of 16-QAM, and because the
+monitor takes σ\ :sub:`n`\ ² from the radial error alone, it reads there at
+twice its share of the noise. The tracking step shift is therefore the
+smallest of at least 6 that gives the AGC a time constant of
+2,048 samples or more at the default target (2\ :sup:`s_agc`·``S`` ≥
+2\ :sup:`11`), which is 8 in the test build and 6 in the small and large
+builds. The limit was found in the test build, where a step shift of 6 (512
+samples) made two top-level tests fail. The table gives both step shifts on
+seed 1, the runs at 6 with the setting written at the start of the test. The
+gain spread is the median over blocks of 4,096 beats of the RMS deviation of
+a from its block mean, relative to that mean, which the top-level ingress tap
+reports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Test build, tracking ``agc_step_shift``
+     - 6
+     - 8
+   * - AGC gain spread at the default target (``make test-top-monitor-qam16``)
+     - 2.2 %
+     - 0.87 %
+   * - Radial and tangential noise at the carrier recovery input, 16-QAM at
+       20 dB, σ\ :sub:`p`\ ² = 10\ :sup:`−3`, polarization X
+     - 0.01164, 0.01040
+     - 0.01054, 0.01039
+   * - σ\ :sub:`n`\ ² of the monitor against that noise (tolerance ±0.00036)
+     - 0.01159 against 0.01102
+     - 0.01055 against 0.01050
+   * - AGC gain spread at the target of 63,734 (``make test-top-target-cpr``)
+     - 3.3 %
+     - 1.35 %
+   * - Carrier recovery slips in that test
+     - 189
+     - 6
+   * - Phase error of V(k) against Eq. 3 (limit 10 %)
+     - +7.9 % to +16.3 %
+     - +1.7 % to +5.1 %
+
+The timing loop settles only as the output power reaches its target, because
+the detector gain follows that power. The acquisition step shift of 6 gives an
+AGC time constant of 64 beats at the default target, and the settling of the
 timing loop that the timing error detector chapter gives, from an input 13 dB
-below the target, holds for this AGC step. A slower AGC makes the timing loop
-settle later, because the detector gain follows the output power.
+below the target, holds for it. With 8 from the start the test build settled
+to 0.062 symbol after 1,600 beats, outside the limit of 0.05.
 
 The settings are registered at the input of the unit. A change of a loop
 setting acts four clocks later, as given in `Loop timing`_. The deskew
@@ -608,11 +666,11 @@ deviations of its estimate over half the run.
      - 0.0092, 0.0164 symbol
      - 0.0052, 0.0085 symbol
    * - Jitter, measured
-     - 0.0082 symbol
-     - 0.0060 symbol
+     - 0.0078 symbol
+     - 0.0058 symbol
    * - Strobe offset after settling (limit 0.05 symbol), clean and 20 ppm
-     - 0.0483, 0.0476 symbol after 1,600 beats
-     - 0.0449, 0.0307 symbol after 950 beats
+     - 0.0153, 0.0170 symbol after 1,600 beats
+     - 0.0079, 0.0037 symbol after 950 beats
 
 Every loop check runs at the reset values of its build. With the former
 testbench setting of ``iq_step_shift`` 4 the jitter was 0.0163 symbol on the

@@ -319,7 +319,7 @@ the shift is written first.
    * - ``INGRESS_LOOP``
      - 0x118
      - [3:0] dc_leak_shift, [11:8] iq_step_shift, [19:16] agc_step_shift
-     - 0x0006090A / 0x00060908 / 0x00060906
+     - 0x0008090A / 0x00060908 / 0x00060906
      - no
      - iq_step_shift 3 to 15, agc_step_shift 4 to 15, or 5 to 15 with a target above 32,768
      - The ingress chapter gives the reasons for the reset values.
