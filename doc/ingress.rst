@@ -551,8 +551,9 @@ The timing loop settles only as the output power reaches its target, because
 the detector gain follows that power. The acquisition step shift of 6 gives an
 AGC time constant of 64 beats at the default target, and the settling of the
 timing loop that the timing error detector chapter gives, from an input 13 dB
-below the target, holds for it. With 8 from the start the test build settled
-to 0.062 symbol after 1,600 beats, outside the limit of 0.05.
+below the target, holds for it. With 8 from the start, the clean case of
+``make test-ingress`` left the strobes 0.062 symbol off after 1,600 beats,
+outside its limit of 0.05.
 
 The settings are registered at the input of the unit. A change of a loop
 setting acts four clocks later, as given in `Loop timing`_. The deskew
