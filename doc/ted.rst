@@ -389,27 +389,27 @@ which ``locked`` held, for the positive and the negative offset.
      - small (16 lanes)
      - large (64 lanes)
    * - ±10 ppm
-     - 0 slips, beat 2,075 / 0 slips, beat 2,252
+     - 0 slips, beat 2,058 / 0 slips, beat 2,227
      - 0 slips, beat 1,114 / 0 slips, beat 1,235
      - 0 slips, beat 871 / 0 slips, beat 1,095
    * - ±20 ppm
-     - 0 slips, beat 1,999 / 0 slips, beat 1,950
+     - 0 slips, beat 1,969 / 0 slips, beat 1,932
      - 0 slips, beat 1,226 / 0 slips, beat 1,182
      - 0 slips, beat 735 / 1 slip, beat 1,022
    * - ±30 ppm
-     - 0 slips, beat 1,932 / 0 slips, beat 2,027
+     - 0 slips, beat 1,916 / 0 slips, beat 1,990
      - 0 slips, beat 1,093 / 0 slips, beat 1,254
      - 0 slips, beat 1,093 / 1 slip, beat 1,162
    * - ±40 ppm
-     - 0 slips, beat 1,874 / 0 slips, beat 2,085
+     - 0 slips, beat 1,839 / 0 slips, beat 2,058
      - 0 slips, beat 1,006 / 0 slips, beat 1,266
      - 1 slip, beat 1,357 / 1 slip, beat 1,228
    * - ±50 ppm
-     - 0 slips, beat 2,227 / 0 slips, beat 2,149
+     - 0 slips, beat 2,167 / 0 slips, beat 2,123
      - 0 slips, beat 1,067 / 0 slips, beat 1,368
      - 1 slip, beat 1,354 / 2 slips, beat 1,473
    * - ±60 ppm
-     - 0 slips, beat 2,075 / 0 slips, beat 2,210
+     - 0 slips, beat 2,051 / 0 slips, beat 2,195
      - 0 slips, beat 982 / 1 slip, beat 1,666
      - 2 slips, beat 1,686 / 3 slips, beat 1,596
    * - ±80 ppm
@@ -417,7 +417,7 @@ which ``locked`` held, for the positive and the negative offset.
      - 
      - 6 slips, beat 3,408 / 5 slips, beat 2,685
    * - ±100 ppm
-     - 0 slips, beat 1,800 / 0 slips, beat 2,201
+     - 0 slips, beat 1,791 / 0 slips, beat 2,195
      - 0 slips, beat 1,317 / 1 slip, beat 1,461
      - 13 slips, not locked / 15 slips, not locked
    * - ±150 ppm
@@ -425,24 +425,26 @@ which ``locked`` held, for the positive and the negative offset.
      - 1 slip, beat 1,752 / 1 slip, beat 1,471
      - 
    * - ±200 ppm
-     - 0 slips, beat 1,753 / 3 slips, beat 3,177
+     - 0 slips, beat 1,753 / 1 slip, beat 3,872
      - 2 slips, beat 2,048 / 2 slips, beat 1,894
      - 
    * - ±300 ppm
-     - 0 slips, beat 2,847 / 1 slip, beat 2,465
+     - 0 slips, beat 1,877 / 1 slip, beat 2,492
      - 26 slips, not locked / 18 slips, not locked
      - 
    * - ±400 ppm
-     - 6 slips, beat 5,014 / 1 slip, beat 3,402
+     - 0 slips, beat 3,679 / 1 slip, beat 3,780
      - 
      - 
    * - ±1,000 ppm
-     - 28 slips, not locked / 30 slips, not locked
+     - 28 slips, not locked / 29 slips, not locked
      - 
      -
 
 Beats are counted from the start of the run, and the enable is at beat 200.
-Every build pulls in ±50 ppm. The test build pulls in ±400 ppm, the small
+In the test build the ingress AGC leaves its acquisition step near beat 1,040
+of every run, after its first 1,024 updates (ingress chapter, Gram-Schmidt
+and AGC). Every build pulls in ±50 ppm. The test build pulls in ±400 ppm, the small
 build ±200 ppm and the large build ±60 ppm (−80 ppm as well, while +80 ppm
 locks only at beat 3,408). In every run ``locked`` was low within one lock
 window and one filter time constant after each slip.
@@ -477,22 +479,22 @@ the contrast floor sets.
      - large, roll-off 0.5
      - large, roll-off 0.2
    * - Median
-     - 1,780
-     - 1,916
+     - 1,706
+     - 1,890
      - 840
      - 964
      - 595
      - 986
    * - 90th percentile
-     - 2,046
-     - 2,080
+     - 2,037
+     - 2,029
      - 924
      - 1,096
      - 633
      - 1,250
    * - Longest
-     - 2,689
-     - 3,596
+     - 2,050
+     - 3,213
      - 1,026
      - 1,251
      - 705
@@ -505,12 +507,11 @@ the contrast floor sets.
      - 1,206
      - 1,206
 
-The test build misses its budget in one run of each pulse, both near
-±48 ppm. With roll-off 0.5 the loop settles near beat 900 of that run, but
-the integrator then still moves by more than the drift limit within a window
-while it takes up the last of the offset with the tracking gains, and lock
-comes at beat 2,689. With roll-off 0.2 one run starts near the eye edge and
-locks at beat 3,596. The small build meets its budget with both pulses. The
+The test build meets its budget with roll-off 0.5 and misses it in one run
+with roll-off 0.2. That run, at −48 ppm, is enabled with its strobes near the
+eye edge, and the integrator overshoots while the loop acquires. The strobes
+swing out to 0.2 symbol and are taken back with the tracking gains, so lock
+comes at beat 3,213. The small build meets its budget with both pulses. The
 large build meets it with roll-off 0.5 and misses it with roll-off 0.2 in 4
 of 24 runs (1,223, 1,262, 1,263 and 1,633 beats), at offsets of −48, 14, 42
 and −49 ppm. In the slowest run the loop slips twice, the word overshoots
