@@ -71,10 +71,10 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 
 | What | Result | Measured by |
 |---|---|---|
-| Target (a) at the top level, equalizer bypassed: std of the phase error of every V(k) against the channel's phase (16-QAM, σp² = 1e-3, L = 10, 20 dB, 10^6 symbols per point and polarization) | Fails on the current RTL (see Known issues): α 0.5: 0.0629 rad (+14.9 %), α 0.7: 0.0602 (+13.4 %), α 0.9: 0.0659 (+9.8 %), α 1: 0.0711 (+7.9 %) on X against Eq. 3 (Eq. 1 at α = 1) of 0.0548, 0.0531, 0.0600, 0.0660 and a limit of 10 %; before the latest ingress and timing-loop changes +2.4 % to +5.9 % | `make test-top-target-cpr` |
+| Target (a) at the top level, equalizer bypassed: std of the phase error of every V(k) against the channel's phase (16-QAM, σp² = 1e-3, L = 10, 20 dB, 10^6 symbols per point and polarization) | α 0.5: 0.0576 rad (+5.1 %), α 0.7: 0.0553 (+4.0 %), α 0.9: 0.0617 (+2.8 %), α 1: 0.0673 (+2.0 %) on the worse polarization, against Eq. 3 (Eq. 1 at α = 1) of 0.0548, 0.0531, 0.0600, 0.0660 and a limit of 10 %. Seed 2 reads +1.8 % to +5.0 % | `make test-top-target-cpr` |
 | Target (a) on the carrier recovery alone (995k symbols per point) | +1.4 % to +4.5 % against Eq. 3 | `make cpr-unit-full` |
 | Target (b), DP-16QAM, linewidth-symbol product 6.35e-5, offset-symbol product 5e-3, 16 to 21 dB, 1.08e6 block bits and 1.02e6 float-model bits per point | BER 1e-3 at 17.87 dB for the block and 17.75 dB for the float chain model, penalty +0.13 dB against a limit of 0.3 dB | `make test-top-target-ber` |
-| Target (c), lock within 2^17 symbols from a random polarization rotation, rail skew up to 16 samples with a fraction and offset up to ±1/10 of the symbol rate, 20 seeds per modulation | 40 of 40 in time. From the first ADC beat: QPSK median 36,176 and worst 40,176 symbols, 16-QAM median 40,752 and worst 47,536 (from the first preamble 33,748 and 37,921, and 37,914 and 46,215) | `make test-top-lock-time` |
+| Target (c), lock within 2^17 symbols from a random polarization rotation, rail skew up to 16 samples with a fraction and offset up to ±1/10 of the symbol rate, 20 seeds per modulation | 40 of 40 in time. From the first ADC beat: QPSK median 39,792 and worst 47,984 symbols, 16-QAM median 43,472 and worst 52,144 (from the first preamble 37,900 and 46,241, and 42,055 and 50,401) | `make test-top-lock-time` |
 | Target (d), slips corrected within two pilot periods, 1,000 slips of both polarizations per run at the SNR of BER 1e-3 with the impairments of target (b) | seed 1: QPSK at 9.80 dB 1,989 of 2,000 slip events (99.5 %), 16-QAM at 16.54 dB 1,997 of 2,000 (99.9 %). Seed 2: 1,994 and 1,994 of 2,000. Limit 99 % | `make test-top-slip-target-qpsk`, `make test-top-slip-target-qam16` |
 | End-to-end BER with every channel impairment | QPSK at 11 dB 4.9e-4 against a limit of 1.42e-3, 16-QAM at 18 dB 5.9e-4 against 1.05e-3. The 16-QAM traffic, backpressure, overflow, reset, gap and all-zero tests also pass on seeds 2 to 4 | `make test-top-qpsk`, `make test-top-qam16` (`SEED=2` to `4`) |
 | Ingress (deskew, DC removal, Gram-Schmidt, AGC, loss of signal), timing error detector and loop (frequency word and lock flag in every clock), equalizer with its adaptation and singularity guard, frequency-offset unit, CPR (every V(k), V_J, decisions), frame, slip, demapper, gearbox: bit exact against their models at the top level | no differing beat, word, lock flag, status word, coefficient load or step in any top-level test; the timing loop over 5.0 million clocks with 492 slip steps and 4,595 lock windows | every `make test-top-*` |
@@ -88,17 +88,17 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | Acquisition with `ADAPT_BYPASS` set | locked after 35,312 symbols, QPSK BER 4.8e-4 | `make test-top-bypass` |
 | Slips at the top level, 16-QAM at 18 dB, on each polarization, in joint mode, pilots in the first and last lane, a slip before a pilot, polarization swap | 24 of 24 slips; every back-end case passes | `make test-top-slips`, `make test-top-backend` |
 | Slips corrected within two pilot periods, frame and slip units alone, 2e-3 symbol error rate | 467 of 468 | `make test-frame` |
-| Carrier recovery slips, 16-QAM front-end case without skew or offset at 18 dB, block against the float model on the same input symbols | seeds 1 and 2, 1,400 locked superframes: block 37, float model 34, tail probability 0.41 against a limit of 0.01. Seeds 1 to 4, 2,000 superframes: block 52 (0.026 per superframe, 95 % interval 0.019 to 0.034), float model 49 (0.025, 0.018 to 0.032) | `make test-top-slip-rate`; `SLIP_RATE_SEEDS="1 2 3 4" SLIP_RATE_FRAMES=500` for the second |
-| Monitor σn² against the additive noise at the carrier recovery input, 15 and 20 dB, σp² 1e-3 and 1e-4 | QPSK within 1.5 % at every point on seeds 1 to 3 (0.01052 against 0.01057 at 20 dB and 1e-3), 16-QAM within 1.6 % at 20 dB (0.0105 against 0.01051 at 1e-3 on seed 2) and 0.8 % to 2.6 % low at 15 dB on seeds 1 to 3, against a tolerance of about 3 %. Decision errors alone make 16-QAM read 2.5 % low at 15 dB (monitor chapter, Accuracy). The input noise is 4 % to 17 % above the channel's at 20 dB. Measured before the latest ingress and timing-loop changes; 16-QAM now fails at 20 dB (see Known issues) | `make test-top-monitor-qpsk`, `make test-top-monitor-qam16` |
+| Carrier recovery slips, 16-QAM front-end case without skew or offset at 18 dB, block against the float model on the same input symbols | seeds 1 and 2, 1,400 locked superframes: block 45, float model 43, tail probability 0.458 against a limit of 0.01. Seeds 1 to 4, 2,000 superframes, on the RTL before the AGC acquisition step: block 52 (0.026 per superframe, 95 % interval 0.019 to 0.034), float model 49 (0.025, 0.018 to 0.032) | `make test-top-slip-rate`; `SLIP_RATE_SEEDS="1 2 3 4" SLIP_RATE_FRAMES=500` for the second |
+| Monitor σn² against the additive noise at the carrier recovery input, 15 and 20 dB, σp² 1e-3 and 1e-4 | 16-QAM within 2.7 % at 20 dB on seeds 1 to 3 (0.01055 against 0.01050 at 1e-3 on seed 1) and 0.5 % to 2.3 % low at 15 dB. QPSK within 0.4 % at every point on seeds 1 and 3, and seed 2 fails at 20 dB and 1e-4 (see Known issues). The tolerance is about 3 %. Decision errors alone make 16-QAM read 2.5 % low at 15 dB (monitor chapter, Accuracy) | `make test-top-monitor-qpsk`, `make test-top-monitor-qam16` |
 | Frequency-offset model on the channel's symbols, settling to 1e-3 of the symbol rate and deviation of the step, 16-QAM at 20 dB and QPSK at 12 dB, offsets 0, 0.1 and ±0.124, seeds 1 to 3 (12 runs per point) | settling median (worst) in beats, test 309 (768) and 240.5 (499), small 129.5 (712) and 142 (339), large 58.5 (73) and 74 (121), against FOE budgets of 4,096, 1,024 and 256 beats. Deviation 1.2e-4 and 1.3e-4 (test), 1.5e-4 and 2.3e-4 (small), 1.6e-4 and 1.7e-4 (large) against 1.5e-4 (test) and 2.1e-4 within 32 %. 16 of 16 checks pass | `make foe-settling` (outside CI) |
 | Timing acquisition, enable to lock, 24 runs per pulse with a random strobe phase and a clock offset within ±50 ppm, no noise | beats longest (median): raised cosine with roll-off 0.5, test 2,689 (1,780), small 1,026 (840), large 705 (595); roll-off 0.2, test 3,596 (1,916), small 1,251 (964), large 1,633 (986), against TIMING budgets of 2,624, 1,462 and 1,206 beats. Lock held from the first lock to the end in every run. 3 of the checks fail (see Known issues) | `make ted-acquire` (outside CI) |
 | Timing pull-in, both signs, initial strobe offset 0.3 symbol, no noise | pulled in: test ±400 ppm, small ±200 ppm, large ±60 ppm, against ±50 ppm; every check passes | `make ted-pull-in` (outside CI) |
 | Residual offset at the top level, frequency-offset unit held at zero, ±3e-4 of the symbol rate | 3.02e-4 and −2.95e-4 (±2.6e-5) | `make test-top-monitor-offset` |
 | Monitor σp² and residual offset at the top level, 15 and 20 dB, σp² 1e-3 and 1e-4, increments around reported slips left out, pilots left out of phase_var | QPSK 1.11e-4 to 1.13e-3, 16-QAM 1.12e-4 to 1.14e-3 (1.25e-4 ± 3.4e-5 at 15 dB and 1e-4), offset within 1.5e-5 of 0 | `make test-top-monitor-qpsk`, `make test-top-monitor-qam16` |
 | Monitor estimators in the float model, with its carrier recovery's slips, 2^17 symbols | 28 of 28; 16-QAM at 15 dB σp² 9.8e-4 and 1.16e-4 against 1e-3 and 1e-4 | `make test-float-monitor` |
-| Loss of signal on windows of 256 symbols (4 low windows to set, 2 good to clear): noise alone at the threshold, 3 dB above it for 131,072 symbols, 3 dB below it, then the signal again | no low window and no LOS 3 dB above; LOS set 245 clocks after the drop (stated limit 327) and cleared 116 clocks after the return (limit 136); relock after 43,996 symbols, BER 3.2e-4 (seeds 1 and 2) | `make test-top-los` |
+| Loss of signal on windows of 256 symbols (4 low windows to set, 2 good to clear): noise alone at the threshold, 3 dB above it for 131,072 symbols, 3 dB below it, then the signal again | no low window and no LOS 3 dB above. LOS set 290 and 286 clocks after the drop (seeds 1 and 2, stated limit 327) and cleared 116 clocks after the return (limit 136). Relock after 47,964 and 43,868 symbols, BER 4.1e-4 and 3.8e-4 | `make test-top-los` |
 | Setting ranges of the register map: every range written at both edges and just beyond, a refused write answers PSLVERR and keeps the old value | 703 of 703 checks | `make test-regs` |
-| Ingress testbench at the reset values, 4 and 16 lanes | jitter 0.0082 and 0.0060 symbol against 0.0164 and 0.0085, settling 0.0483 and 0.0449 against 0.05, 40 of 40 checks each | `make test-ingress`, `make test-ingress-16` |
+| Ingress testbench at the reset values, 4 and 16 lanes | jitter 0.0078 and 0.0058 symbol against 0.0164 and 0.0085, settling 0.0153 and 0.0079 against 0.05, 40 of 40 checks each | `make test-ingress`, `make test-ingress-16` |
 | Capture under traffic and output stalls, re-armed, and after a software reset in mid-fill (design review finding 8) | 3 of 3 captures equal to the carrier recovery tap in all 4,096 symbols, PSLVERR on each read during a fill | `make test-top-capture` |
 | Simultaneous requests at the register file and capture buffer: shadowed write in the clock of a boundary or block tick, W1C and counter clear against an event (irq_o), capture reads set up in the trigger clock and at both ends of a fill, two triggers in one clock, a trigger in the first SRST clock, ARM with TRIGGER, an access held by reset | 804 checks pass | `make test-regs` |
 | Capture reads at the fill edges under traffic and output stalls: the trigger clock returns the old word, the first fill clock and the clock of the last write get PSLVERR, the clock after returns the new word | seeds 1 and 2 pass, 3 × 4,096 symbols equal to the carrier recovery tap | `make test-top-capture` |
@@ -122,19 +122,20 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 
 Tests that fail today stay in `make test` and are listed here; the test runner reports them as known failures.
 
-- ``test-top-frontend-qam16``: of seven 16-QAM front-end cases at 18 dB (skew 0 and 16.25 samples, strong I/Q imbalance, offsets 0, ±1/10 and just inside ±1/8), six pass (BER 6.5e-4 to 9.7e-4) and the case without skew or offset fails at 1.51e-3 against 1.05e-3 over three superframes (95,232 bits). 85 of its 144 errors come from one quarter-turn cycle slip of the carrier recovery on X, corrected by the pilots 54 symbols after its onset as the slip chapter specifies; without it the case has 59 errors. In this case the carrier recovery slips about once per 38 locked superframes (52 slips in 2,000 superframes over seeds 1 to 4), and the float model of the same estimator slips as often on the same input symbols (49), so the rate belongs to the algorithm at 18 dB and not to the fixed-point design (`make test-top-slip-rate`). A corrected slip costs about 84 bits, so any slip inside a three-superframe window fails the case. The requirements give no slip-rate target, and the reference papers give no expression for one.
-- ``test-top-target-cpr``: target (a) at the top level, which passed before the latest changes at +2.4 % to +5.9 % against Eq. 3, now reads +7.9 % to +16.3 % and fails at α 0.5, 0.7 and 0.9. The carrier recovery passes its own unit test (`make test-cpr`) and every V(k) tap is bit exact against the model, so the extra phase error (about 0.024 rad RMS) enters ahead of it. The changes that act there are the ingress reset values (AGC step shift 10 to 6 and I/Q step shift 8 to 9 at the test build) and the timing loop's acquisition rules; which of them causes it has not been found.
-- ``test-top-monitor-qam16``: σn² at 20 dB reads 0.01159 against 0.01102 ± 0.00036 on seed 1 after the same changes; σp² and the residual offset pass. It has not been found whether the monitor or the noise truth of the test is off for the new input.
+- ``test-top-frontend-qam16``: passes on seeds 1 to 4 on the test build (BER 4.5e-4 to 9.2e-4), but the carrier recovery slips about once per 31 locked superframes at 18 dB (45 in 1,400 over seeds 1 and 2, float model 43 on the same input symbols, `make test-top-slip-rate`), so a case fails whenever a slip falls in its three superframes: a corrected slip costs about 84 bits. The rate belongs to the algorithm at 18 dB and not to the fixed-point design. The requirements give no slip-rate target, and the reference papers give no expression for one.
 - Target (b) passes, but its float chain model follows the chapters only in its rules and constants (ring limits, step size, half-band seed, ingress power target, preamble and pilot quadrant rules). It takes its sampling instants from the block's own timing loop and its DC, I/Q and power corrections from the whole record, adapts its equalizer in two passes over the record without the update delay, and leaves out the delay of the frequency-offset estimator. It reaches BER 1e-3 at 17.75 dB, 1.2 dB from the erfc curve (16.54 dB).
 - Timing at 575 MHz by the synthesis layout estimate (`doc/implementation.rst`). The whole block misses by 26 ps at the test build on the current RTL (`make synth SYNTH_BUILD=test`), its latest path a Farrow product of the ingress; a run before the monitor and carrier-recovery changes missed by 31 ps on carrier-recovery, gradient and monitor paths. The small build was last synthesized whole before the latest timing changes (ingress gain copies, NCO phasor stage, adaptation step-size parts, monitor sums), at −42 ps; a run on the current RTL was ended for lack of memory on a shared machine. Alone, the monitor meets the clock by 10 ps at the large build and 2 ps at the small build, the frequency-offset unit by 1 ps at the small build and the adaptation update by 3 ps at the test build. The carrier recovery misses by 20 ps at the small build (a copy of ê to the joint-sum products); at the large build its tentative pass misses by 95 ps from the port of its symbol copy and its phasor step by 23 ps, in part runs whose own module estimates meet the clock, and its terms, scan and relative parts have not been run again since their changes. The large top level has not been synthesized, whole or with its largest units as black boxes, because memory on the shared machine was taken by other runs, so the paths between units at the large build are untimed and its area is a sum of unit and part runs.
 - `make pnr` lays out the units of up to 40,000 cells at the test build whole and the larger ones by part. The adaptation's gradient and update run at a reduced size set for the layout alone (3 taps against 15, with 2 and 4 gradient lanes against 4, still about 42,000 cells), and the carrier recovery's tentative pass and phasor run whole (53,740 and 87,487 cells). The glue of each split unit runs with its parts cut out as black boxes, so paths across a part's ports are timed against the port delays of the constraints and not in place. The glue of the carrier recovery is routed with no DRC violation and meets timing, but its equivalence check ends without an answer (exit 2), which counts as a failure. The new layouts are on the RTL before the latest timing changes, each run alone (`make pnr-UNIT`); the whole `make pnr` has not been run with them, and the layout check now refuses the 35 earlier result folders until they are run again, because they lack the size record.
 - The gate-level QPSK run (`make gate-top-qpsk-poppy`) was made on the netlist before the last RTL changes, and the Verilator build of the gate-level harness (`make gate-top-qpsk`) was not tried, for lack of memory.
 - `make test-top-builds` (outside CI) has not been run on this RTL: the large model did not finish compiling on the shared machine. On earlier RTL the small build passed the top-level QPSK and slip tests and the large build passed them on seed 1, and the large build failed `test-top-qam16` on seed 1 (BER 3.4e-3 against 1.05e-3, monitor SNR 15.4 dB on X and 14.4 dB on Y), QPSK on seeds 3 and 4 and 16-QAM on seeds 2 to 4 at their cycle limits, and 16-QAM lost lock after locking on seeds 2 and 4 (on seed 2 by the pilot error rate, with the frame unit still locked; cause not found). The large build sums 16 gradient symbols per block and waits 29 blocks for a CMA or RDE update, against 64 symbols and 8 blocks at the small build, so no stable step gives it the small build's adaptation per block: a closed-loop study of the models found CMA stable at 1,024 and diverging at 2,048. `ADAPT_MU` now holds separate blind and DD steps, 1,024 and 512 at the large build (equalizer adaptation chapter, Step size), which halves the shortfall; the large build still needs more CMA blocks than its budget from a random rotation in that study. The large model takes 25 to 40 minutes to compile.
 - The timing loop acquires with doubled proportional and quadrupled integral gain and a 7.6 ppm integrator step per slip (timing error detector chapter, Acquisition). With a raised-cosine pulse of roll-off 0.2 it misses the TIMING budget in 4 of 24 runs on the large build (longest 1,633 beats against 1,206) and in one run on the test build (3,596 against 2,624), and with roll-off 0.5 the test build misses in one run (2,689), so `make ted-acquire` fails. A pulse with a detector gain above about 2.6 makes the acquiring loop unstable at the small and large builds and should lock only after the 1,024 acquiring beats (from the margin table, not simulated). The opening window no longer sets lock, which adds up to one window to target (c) at every build.
-- The ingress I/Q step shift is 9 at every build, as the timing loop's jitter at 16 and 64 lanes needs, which gives the correlation loop a time constant of about 2,560 beats (163,840 symbols at the large build, longer than the 2^17-symbol lock time), so an I/Q imbalance is still being removed after lock at the large build. The ingress testbench settles to 0.0483 and 0.0476 symbol on the test build against 0.05, and `make ingress-large` (64 lanes) has not been run. The AGC gain floor (A_acc = 2^17) cannot be reached with settings the register file accepts, so no test reaches that clamp.
+- The ingress I/Q step shift is 9 at every build, as the timing loop's jitter at 16 and 64 lanes needs, which gives the correlation loop a time constant of about 2,560 beats (163,840 symbols at the large build, longer than the 2^17-symbol lock time), so an I/Q imbalance is still being removed after lock at the large build. The ingress testbench settles to 0.0153 and 0.0170 symbol on the test build against 0.05, and `make ingress-large` (64 lanes) has not been run. The AGC gain floor (A_acc = 2^17) cannot be reached with settings the register file accepts, so no test reaches that clamp.
 - Multipliers in the carrier recovery are above the plan, 4,277 at the large build against 3,840 (about 33 per lane and polarization against 30). The rest are complex products in four-multiplier form (the two derotations and the joint mode). The ingress has 3,332 against a plan of 2,500.
 - The adaptation delay line still bounds the carrier recovery latency at 105 clocks. It keeps only the gradient's samples, 58 register-file macros at the large build.
 - The monitor's σp² and drift leave out the increments around the slips that the slip unit reports. Slips corrected by a preamble result, or made while slip correction is disabled, still disturb them. The layout of `mkb_monitor_accum` and `mkb_monitor_phase` and the monitor mutants have not been run again since the changes to the monitor's sums and phase statistics.
 - Acquisition control restarts the CMA timer on every guard event, as its chapter specifies, so guard events repeated within the CMA timeout keep the unit in CMA with no timeout. The acquisition proof leaves these restarts out (found by reasoning).
 - The capture read-back proof's cover run reaches error-free reads only after a fill stopped by a software reset or in the clock of a trigger, because a whole fill (1,024 beats at four lanes) is deeper than the cover bound. Reads after a finished fill are checked in simulation only.
 - Shadowed settings have no commit bit, so two settings written in separate transfers can apply at different events (interface chapter, Simultaneous requests).
+- ``test-top-monitor-qpsk``: on seed 2, σn² at 20 dB and σp² 1e-4 reads 0.01149 against 0.01196 ± 0.00039, with the same result on the RTL before the AGC acquisition step. The noise at the carrier recovery input is 19 % above the channel's, and its tangential part (0.0122) is larger than its radial part (0.0117). The cause has not been found. Seed 1, which `make test` runs, passes.
+- The AGC tracking step rule (a time constant of at least 2,048 samples, ingress chapter) was measured at the test build only. The small and large builds keep a step shift of 6, which the rule also gives, and their top-level target (a) and monitor tests have not been run on this RTL.
+- `mkb_ingress_loops` alone misses 575 MHz by 13 ps at the test build on its accumulator adds (10 ps before the AGC acquisition step), by `make synth-part-mkb_ingress_loops SYNTH_BUILD=test`.
