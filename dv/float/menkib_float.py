@@ -181,23 +181,11 @@ def bit_errors(modulation, words, decisions):
     return best, count * bits_per_symbol(modulation)
 
 
-# whole chain from the ADC samples, in floating point
+# frame and slip units
 
-TAPS = 15
-BLOCK = 64
-CMA_RADIUS = {QPSK: 1.0, QAM16: 1.32}
-QAM16_RINGS = np.array([0.2, 1.0, 1.8])
-FOE_TIME_CONSTANT = 16384
 SUPERFRAME = 4160
 PREAMBLE = 64
 PILOT_PERIOD = 32
-
-# register reset values of the test build: the ingress power target of 0.5
-# per sample, the step size of 1,024 in units of 2^-20 per symbol, and the
-# CMA and FOE states of acquisition, both adapting in CMA
-SAMPLE_POWER = 0.5
-ADAPT_MU = 1024 / 2**20
-CMA_BLOCKS = 64 + 256
 
 # least preamble matches of a check pass, both polarizations
 CHECK_THRESHOLD = 33
@@ -206,118 +194,6 @@ CHECK_THRESHOLD = 33
 def constellation(modulation):
     words = np.arange(1 << bits_per_symbol(modulation))
     return words, map_symbols(modulation, words)
-
-
-def ingress(rails):
-    """DC removal, Gram-Schmidt orthogonalization of Q against I and the
-    ingress power target per polarization. rails is (4, samples) as XI, XQ,
-    YI, YQ."""
-    rails = rails.astype(float)
-    rails -= rails.mean(axis=1, keepdims=True)
-    out = []
-    for i, q in (rails[0:2], rails[2:4]):
-        q = q - (np.dot(i, q) / np.dot(i, i)) * i
-        q *= math.sqrt(np.dot(i, i) / np.dot(q, q))
-        x = i + 1j * q
-        out.append(x * math.sqrt(SAMPLE_POWER / np.mean(np.abs(x) ** 2)))
-    return np.array(out)
-
-
-def half_band_seed():
-    """Taps of the adaptation's reseed: round(362 / (pi d)) / 256 at odd
-    distance d from the centre, alternating in sign, and 181 / 256 at the
-    centre, in the real parts of h_xx and h_yy."""
-    centre = TAPS // 2
-    taps = np.zeros((2, 2, TAPS), complex)
-    for n in range(TAPS):
-        d = abs(n - centre)
-        if d == 0:
-            value = 181
-        elif d % 2:
-            value = round(362 / (math.pi * d)) * (-1) ** ((d - 1) // 2)
-        else:
-            value = 0
-        taps[0, 0, n] = taps[1, 1, n] = value / 256
-    return taps
-
-
-def tap_matrix(x, first, count):
-    """Samples under the taps for symbols first .. first+count-1: symbol k
-    takes samples 2k + TAPS - 1 - n for tap n, so the centre tap is on 2k + 7."""
-    k = np.arange(first, first + count)[:, None]
-    return x[:, 2 * k + TAPS - 1 - np.arange(TAPS)]
-
-
-def equalize(x, modulation, mu, mode_at, taps=None, phase=None):
-    """2x2 T/2-spaced butterfly from the half-band seed, updated once per
-    64-symbol block by mu times the gradient summed over the block.
-    mode_at(block) gives "cma", "rde" or "dd"; DD needs the carrier phase of
-    every symbol (phase) from an earlier pass."""
-    symbols = (x.shape[1] - TAPS) // 2
-    if taps is None:
-        taps = half_band_seed()
-    _, points = constellation(modulation)
-    y = np.zeros((2, symbols), complex)
-    for block in range(symbols // BLOCK):
-        first = block * BLOCK
-        window = tap_matrix(x, first, BLOCK)
-        out = np.einsum("abn,bkn->ak", taps, window)
-        y[:, first : first + BLOCK] = out
-        mode = mode_at(block)
-        power = np.abs(out) ** 2
-        if mode == "cma":
-            error = out * (power - CMA_RADIUS[modulation])
-        elif mode == "rde":
-            rings = QAM16_RINGS if modulation == QAM16 else np.array([1.0])
-            nearest = rings[np.argmin(np.abs(power[..., None] - rings), axis=-1)]
-            error = out * (power - nearest)
-        else:
-            turn = np.exp(1j * phase[:, first : first + BLOCK])
-            z = out * np.conj(turn)
-            decided = points[np.argmin(np.abs(z[..., None] - points), axis=-1)]
-            error = (z - decided) * turn
-        taps -= mu * np.einsum("ak,bkn->abn", error, np.conj(window))
-    return y[:, : symbols - symbols % BLOCK], taps
-
-
-def leaky_sum(terms, time_constant, chunk=2048):
-    """A(k) = (1 - 1/T) A(k-1) + t(k), in chunks so the powers stay bounded."""
-    keep = 1.0 - 1.0 / time_constant
-    out = np.empty_like(terms)
-    carried = 0.0
-    for start in range(0, terms.size, chunk):
-        part = terms[start : start + chunk]
-        n = np.arange(part.size)
-        out[start : start + part.size] = keep**n * (keep * carried + np.cumsum(part * keep ** (-n)))
-        carried = out[start + part.size - 1]
-    return out
-
-
-def frequency_offset(y, modulation):
-    """Differential fourth power over ring pairs of both polarizations, a
-    leaky average, and the NCO phase that its angle steps. Returns the
-    derotated symbols and the NCO phase in rad."""
-    power = np.abs(y) ** 2
-    ring = np.ones(y.shape, bool)
-    if modulation == QAM16:
-        ring = (power < FOE_INNER_BELOW) | ((power >= FOE_OUTER_FROM) & (power < FOE_OUTER_BELOW))
-    pairs = ring[:, 1:] & ring[:, :-1]
-    terms = np.where(pairs, (y[:, 1:] * np.conj(y[:, :-1])) ** 4, 0).sum(axis=0)
-    average = leaky_sum(np.concatenate(([0], terms)), FOE_TIME_CONSTANT)
-    step = np.angle(average) / 4
-    phase = np.concatenate(([0.0], np.cumsum(step[:-1])))
-    return y * np.exp(-1j * phase), phase
-
-
-def recover(modulation, r, alpha, window):
-    """Carrier recovery of both polarizations. Returns z and the carrier phase
-    of every symbol."""
-    z, phase = [], []
-    for pol in range(2):
-        estimate, _, corrected = carrier_recovery(modulation, r[pol], alpha, window)
-        z.append(corrected)
-        phase.append(np.angle(estimate))
-    return np.array(z), np.array(phase)
 
 
 def align(z, reference, positions, expected):
@@ -391,45 +267,6 @@ def max_log_llrs(modulation, z):
         one = ((words >> b) & 1).astype(bool)
         llrs.append(distance[..., one].min(axis=-1) - distance[..., ~one].min(axis=-1))
     return np.stack(llrs, axis=-1)
-
-
-def chain(modulation, rails, first_time, alpha, window, mu=ADAPT_MU, cma_blocks=CMA_BLOCKS):
-    """ADC rails to phase-corrected symbols: a CMA and RDE pass, then a DD pass
-    that starts from its taps and uses its carrier phase. first_time is the
-    symbol time of the first sample, which stands in for timing recovery."""
-    parity = int(round(2 * (first_time % 1.0))) % 2
-    x = ingress(rails)[:, 1 - parity :]
-    y, taps = equalize(x, modulation, mu, lambda block: "cma" if block < cma_blocks or modulation == QPSK else "rde")
-    r, nco = frequency_offset(y, modulation)
-    _, carrier = recover(modulation, r, alpha, window)
-    count = carrier.shape[1]
-    y, _ = equalize(x, modulation, mu, lambda block: "dd", taps, carrier + nco[None, :count])
-    r, _ = frequency_offset(y, modulation)
-    z, _ = recover(modulation, r, alpha, window)
-    return z
-
-
-def chain_bit_errors(modulation, z, symbols, expected, skip=2 * SUPERFRAME):
-    """Aligns z to the transmitted symbols (re, im, word, position per
-    polarization), corrects quadrants and counts payload bit errors after
-    skip symbols. expected is the transmitted symbol of z[0] to within a
-    few symbols, counted from the first row of symbols."""
-    reference = symbols[:, :, 0] + 1j * symbols[:, :, 1]
-    words = symbols[:, :, 2].astype(int)
-    positions = symbols[:, :, 3].astype(int)
-    lag, swap = align(z, reference.T, positions.T, expected)
-    count = min(z.shape[1], reference.shape[0] - lag)
-    z = z[::-1] if swap else z
-    reference = reference[lag : lag + count].T
-    words = words[lag : lag + count].T
-    positions = positions[lag : lag + count].T
-    z = correct_quadrants(z[:, :count], reference, positions)
-    llrs = max_log_llrs(modulation, z)
-    decided = ((llrs < 0) * (1 << np.arange(bits_per_symbol(modulation)))).sum(axis=-1)
-    payload = (words >= 0) & (np.arange(count) >= skip)
-    difference = np.where(payload, decided ^ np.maximum(words, 0), 0)
-    errors = sum(int(((difference >> b) & 1).sum()) for b in range(bits_per_symbol(modulation)))
-    return errors, int(payload.sum()) * bits_per_symbol(modulation)
 
 
 def optimum_length(phase_var, noise_var):

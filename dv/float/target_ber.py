@@ -9,6 +9,7 @@ import sys
 
 import numpy as np
 
+import float_chain as fc
 import menkib_float as mf
 
 TARGET_BER = 1e-3
@@ -25,13 +26,27 @@ def read_point(stem):
         info[key] = float(value)
     lanes = int(info["lanes"])
     beats = int(info["beats"])
+    if lanes != fc.LANES:
+        raise ValueError(f"{stem} comes from a build of {lanes} lanes, the float chain model has {fc.LANES}")
     raw = np.fromfile(f"{stem}.adc", dtype=np.int8)
     if raw.size != beats * 4 * 2 * lanes:
         raise ValueError(f"{stem}.adc holds {raw.size} samples, {beats} beats expected")
-    locked = int(info["locked_beat"])
-    rails = raw.reshape(beats, 4, 2 * lanes)[locked:].transpose(1, 0, 2).reshape(4, -1)
+    rails = raw.reshape(beats, 4, 2 * lanes).transpose(1, 0, 2).reshape(4, -1)
     symbols = np.fromfile(f"{stem}.tx", dtype=np.float32).reshape(-1, 2, 4)
     return info, rails, symbols
+
+
+def float_point(info, rails, symbols):
+    """Bit errors and bits of the float chain model on the ADC samples of one
+    run, counted from the first transmitted symbol at which both the block
+    and the model are locked."""
+    z, delay, plan = fc.run(mf.QAM16, rails, ALPHA, WINDOW)
+    start = plan["locked"] * fc.BLOCK
+    # the first ADC sample is 64 to 65 symbols after the first row of symbols
+    expected = int(round(64.5 + fc.symbol_time(start, delay)))
+    first_row = max(info["locked_time"] - info["first_symbol"], expected + mf.SUPERFRAME)
+    errors, bits, _ = fc.bit_errors(mf.QAM16, z[:, start:], symbols, expected, first_row)
+    return errors, bits
 
 
 def crossing(snrs, bers):
@@ -59,12 +74,7 @@ def main():
     print(f"{'SNR dB':>7} {'block bits':>11} {'block BER':>10} {'float bits':>11} {'float BER':>10} {'erfc':>9}")
     for stem in stems:
         info, rails, symbols = read_point(stem)
-        # The float model starts on the samples from which the block delivered
-        # output, so both see the same sampling instants after timing lock.
-        z = mf.chain(mf.QAM16, rails, info["locked_time"], ALPHA, WINDOW)
-        # z[0] is centred about TAPS + 1 samples, so half that in symbols, into the record
-        expected = int(round(info["locked_time"] + (mf.TAPS + 1) / 4 - info["first_symbol"]))
-        errors, bits = mf.chain_bit_errors(mf.QAM16, z, symbols, expected)
+        errors, bits = float_point(info, rails, symbols)
         snr = info["snr_db"]
         block_bits, block_errors = int(info["block_bits"]), int(info["block_errors"])
         row = (snr, block_bits, block_errors / max(block_bits, 1), bits, errors / max(bits, 1))

@@ -6,6 +6,7 @@ import sys
 
 import numpy as np
 
+import float_chain as fc
 import menkib_float as mf
 
 PHASE_VAR = 1e-3
@@ -93,12 +94,15 @@ def pulse_shaped(modulation, count, snr_db, phase_var, offset, seed):
 
 
 def chain_ber():
-    """The whole float chain in QPSK, on a pulse-shaped signal with target
-    (b)'s linewidth and offset, stays within 1 dB of the erfc curve."""
+    """The whole causal float chain in QPSK, on a pulse-shaped signal with
+    target (b)'s linewidth and offset at the ADC's scale of 40 codes per unit
+    amplitude, stays within 1 dB of the erfc curve from its own lock on."""
     snr_db, count = 9.0, 200_000
     rails, words, _ = pulse_shaped(mf.QPSK, count, snr_db, 2 * math.pi * 6.35e-5, 5e-3, seed=3)
-    z = mf.chain(mf.QPSK, rails, 0.0, 0x7333 / 32768, 10)
-    start, end = 4 * mf.SUPERFRAME, z.shape[1] - 16
+    z, delay, plan = fc.run(mf.QPSK, 40 * rails, 0x7333 / 32768, 10)
+    start, end = plan["locked"] * fc.BLOCK, z.shape[1] - 16
+    # symbol n is on sample 2n, so its time is n
+    centre = int(round(fc.symbol_time(start, delay))) - start
     # There are no pilots here, so the quarter turn is taken from the data per
     # two pilot periods, the time within which the design corrects a slip.
     segment = 64
@@ -106,7 +110,7 @@ def chain_ber():
     errors = 0
     for pol in range(2):
         best = None
-        for lag in range(-4, 8):
+        for lag in range(centre - 4, centre + 5):
             difference = np.array([mf.slice_words(mf.QPSK, z[pol, start:end] * 1j**turn) ^ words[pol, start + lag:end + lag]
                                    for turn in range(4)])
             counts = sum(((difference >> b) & 1) for b in range(2)).reshape(4, -1, segment).sum(axis=2)
@@ -116,7 +120,8 @@ def chain_ber():
     measured = errors / (2 * 2 * (end - start))
     limit = mf.ber_awgn(mf.QPSK, snr_db - 1.0)
     check(f"chain ber qpsk {snr_db:g} dB", measured <= limit,
-          f"{measured:.3e} against erfc {mf.ber_awgn(mf.QPSK, snr_db):.3e}, limit {limit:.3e}")
+          f"{measured:.3e} against erfc {mf.ber_awgn(mf.QPSK, snr_db):.3e}, limit {limit:.3e}, "
+          f"{2 * 2 * (end - start)} bits from symbol {start}")
 
 
 def main():
