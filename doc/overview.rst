@@ -139,6 +139,105 @@ A change of the deskew settings while a beat is in the deskew stages has no
 defined result (see the ingress chapter). The ingress comparison fails and
 stops there, because its model cannot follow.
 
+Float chain model
+~~~~~~~~~~~~~~~~~
+
+Target (b) measures the penalty of the fixed-point design against a
+floating-point model of the whole chain (``dv/float/float_chain.py``). The
+block's run at each SNR records its ADC samples from the first beat, and the
+model processes the same samples once, in order and in double precision. Each
+unit runs the algorithm and the reset values of its chapter without bit
+widths, rounding or saturation, and each feedback keeps the delay of its
+chapter. The model reads no state of the block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Unit
+     - Model
+     - Delay kept
+   * - Ingress
+     - Leaky DC mean, sign-based correlation and balance loops and the AGC,
+       at the reset values of the test build
+     - DC mean 4 beats, c 14 beats, g and a 13 beats
+   * - Timing
+     - Gardner error summed over the beat, PI loop with the acquisition gains
+       for 1,024 beats and the slip step, and a cubic Lagrange interpolator in
+       place of the sampling PLL
+     - 31 beats from the error of a beat to the first beat that it moves
+   * - Equalizer and adaptation
+     - 15 T/2-spaced taps from the half-band seed, CMA, RDE and DD errors of
+       the adaptation chapter, a step of 2\ :sup:`−10` per symbol in every
+       mode and no leakage
+     - The update from block *j* first filters block *j* + 3 (CMA and RDE)
+       or *j* + 8 (DD)
+   * - Frequency offset
+     - Differential fourth power over the ring pairs of both polarizations,
+       average with a leak of 2\ :sup:`−12` per beat, NCO
+     - The step of a beat is the estimate of 33 beats before
+   * - Carrier recovery
+     - Tentative pass over a 16-symbol window and the forgetting-factor
+       estimate (α = 0x7333, L = 10) per polarization
+     - The window ends at symbol *k* − 1
+   * - Frame, slip and demapper
+     - Quadrant from every preamble with 33 matches on both polarizations,
+       the pilot rule of the slip unit, max-log LLRs
+     - None
+
+The DD error of a block is used when the block six blocks later is in DD,
+because the carrier recovery output reaches the adaptation 82 clocks after
+the equalizer output. The record is processed in steps no longer than the
+shortest delay in force (12 beats for the ingress loops, 31 for the timing
+loop, 3 blocks while a blind mode runs and 7 in DD), so no value is used
+before the chain could have formed it.
+
+Acquisition follows a fixed schedule in place of acquisition control. The
+state lengths are those of the acquisition chapter. TIMING lasts two lock
+windows, the shortest the lock rule allows, and FRAME one and a half
+superframes, the mean time to a frame lock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Starts at
+     - Length
+   * - LOS (loops frozen, timing loop off)
+     - beat 0
+     - 136 beats
+   * - TIMING
+     - beat 136
+     - 2,048 beats
+   * - CMA
+     - block 137
+     - 64 blocks
+   * - FOE (frequency-offset step follows the estimate from here on)
+     - block 201
+     - 256 blocks
+   * - RDE and FRAME (CMA in QPSK)
+     - block 457
+     - 162 blocks (98 in QPSK)
+   * - DD
+     - block 619 (555 in QPSK)
+     - 64 blocks
+   * - LOCKED, DD
+     - block 683 (619 in QPSK)
+     - to the end
+
+Bits are counted from the later of the first row counted for the block and
+one superframe after the model enters LOCKED. The model still differs from
+the block as follows.
+
+- Its interpolator works on samples that the block's own timing loop has
+  already placed, so the ADC instants are the block's and the model's loop
+  only follows what the block leaves.
+- The ingress loops run on the ADC samples ahead of the interpolator, while
+  the block samples at the instants of its PLL before its ingress.
+- There is no deskew, singularity guard, weak-beat rule, timing lock
+  detector or frame search. Target (b) has no skew, no polarization rotation
+  and no gap.
+
 A top-level test prints an event trace when its make target is given
 ``TRACE=1``. It lists acquisition state changes, timing lock, swap detection,
 row swaps with the first equalizer beat filtered by the swapped rows, and every
