@@ -1,5 +1,5 @@
-"""Causal floating-point model of the receiver chain of the test build, the
-reference of target (b)."""
+"""Causal floating-point model of the receiver chain, the reference of
+target (b)."""
 
 import math
 
@@ -8,82 +8,90 @@ from scipy.signal import lfilter
 
 import menkib_float as mf
 
-LANES = 4
-BEAT = 2 * LANES
 BLOCK = 64
-BLOCK_BEATS = BLOCK // LANES
+PAD = 16
 
-# acquisition: loss of signal clears after two good windows, the timing loop
-# takes two lock windows, and frame lock is taken on average one and a half
-# superframes into FRAME
-LOS_BEATS = 136
-TIMING_BEATS = 2048
+# acquisition lengths of the acquisition chapter, the mean time to a frame
+# lock of one and a half superframes, and loss of signal cleared after two
+# good windows
 CMA_BLOCKS = 64
 FOE_BLOCKS = 256
 RDE_BLOCKS = 64
 FRAME_BLOCKS = 98
 DD_BLOCKS = 64
+ACQUIRE_BEATS = 1024
 
-# ingress loops at the reset values, loop delays in beats
-DC_SHIFT = 10
+# ingress at the reset values
 IQ_SHIFT = 9
 AGC_SHIFT = 6
 AGC_TARGET = 0.5
-DC_DELAY = 4
-IQ_DELAY = 14
-GAIN_DELAY = 13
 SAMPLE_ONE = 256
 
 # timing loop, in word steps of 2^-32 of the sample rate
-KP_SHIFT = 4
-KI_SHIFT = 13
-TED_DELAY = 31
-ACQUIRE_BEATS = 1024
-FILTER_SHIFT = 8
 SLIP_STEP = 2.0**15
 WORD_LIMIT = 2.0**23
 WORD_STEP = 2.0**-32
 ERROR_SCALE = 2.0**24
 
-# Steps through the record are no longer than the loop delays, so every value
-# a step uses was formed in an earlier step: the gain loops use the beats 12
-# back and the timing loop the words 31 back.
-CHUNK = GAIN_DELAY - 1
-TIMING_CHUNK = TED_DELAY
-PAD = 16
-
-# equalizer and adaptation
-TAPS = 15
-CENTRE_OFFSET = 1
-MU = 1024 / 2**20
-MU_DD = 1024 / 2**20
 CMA_RADIUS = {mf.QPSK: 1.0, mf.QAM16: 338 / 256}
 RDE_RADII = np.array([51, 256, 461]) / 256
-EQ_UPDATE_BLOCKS = 3
-DD_UPDATE_BLOCKS = 8
-
-# The last beat of block j reaches the adaptation on the CPR stream 82 clocks
-# after it leaves the equalizer, while block j + 6 is at the equalizer output,
-# so the mode of that block decides whether its DD error is used.
-DD_ARRIVAL_BLOCKS = 6
-
-# frequency-offset estimator
-FOE_SHIFT = 12
-FOE_DELAY = 33
 
 
-def schedule(modulation):
-    """First block of CMA, of the running frequency-offset estimator, of RDE,
-    of DD and of LOCKED."""
-    cma = -(-(LOS_BEATS + TIMING_BEATS) // BLOCK_BEATS)
-    foe = cma + CMA_BLOCKS
-    rde = foe + FOE_BLOCKS
-    dd = rde + (RDE_BLOCKS if modulation == mf.QAM16 else 0) + FRAME_BLOCKS
-    return {"cma": cma, "foe": foe, "rde": rde, "dd": dd, "locked": dd + DD_BLOCKS}
+class Build:
+    """Settings and delays of one build, from its chapters. Delays of the
+    ingress and timing loops are in beats, those of the adaptation in
+    64-symbol blocks."""
+
+    def __init__(self, lanes):
+        if lanes not in (4, 16, 64):
+            raise ValueError(f"no build of {lanes} lanes")
+        pick = lambda test, small, large: {4: test, 16: small, 64: large}[lanes]
+        self.lanes = lanes
+        self.beat = 2 * lanes
+        self.block_beats = BLOCK // lanes
+        n = int(math.log2(self.beat))
+
+        self.los_beats = pick(136, 42, 20)
+        self.dc_shift = pick(10, 8, 6)
+        self.dc_delay = n + 1
+        self.iq_delay = 11 + n
+        self.gain_delay = 10 + n
+
+        self.kp_shift, self.ki_shift = pick((4, 13), (7, 15), (11, 19))
+        self.ted_delay = 28 + n
+        self.filter_shift = 11 - n
+        self.timing_beats = 2 * pick(1024, 512, 256)
+
+        self.taps = pick(15, 9, 15)
+        self.centre_offset = (self.taps - 1) // 2 % 2
+        self.grad_lanes = pick(4, 16, 16)
+        self.mu = pick(1024, 512, 1024) / 2**20
+        self.mu_dd = pick(1024, 512, 512) / 2**20
+        self.blind_delay = pick(3, 9, 30)
+        self.dd_delay = pick(8, 31, 129)
+
+        # The last beat of a block reaches the adaptation on the CPR stream
+        # this many clocks after it leaves the equalizer, and the mode of the
+        # block then at the equalizer output decides whether its DD error is
+        # used.
+        arrival = pick(82, 89, 97)
+        self.dd_arrival = (self.block_beats - 1 + arrival) // self.block_beats
+
+        self.foe_shift = pick(12, 10, 8)
+        self.foe_delay = 30 + pick(3, 4, 6)
+
+    def schedule(self, modulation):
+        """First block of CMA, of the running frequency-offset estimator, of
+        RDE, of DD and of LOCKED."""
+        cma = -(-(self.los_beats + self.timing_beats) // self.block_beats)
+        foe = cma + CMA_BLOCKS
+        rde = foe + FOE_BLOCKS
+        dd = rde + (RDE_BLOCKS if modulation == mf.QAM16 else 0) + FRAME_BLOCKS
+        return {"cma": cma, "foe": foe, "rde": rde, "dd": dd, "locked": dd + DD_BLOCKS}
 
 
 def interpolate(padded, positions):
-    """Cubic Lagrange interpolation of every rail at fractional sample
+    """Cubic Lagrange interpolation of every row at fractional sample
     positions. padded holds PAD zero samples before and after the record."""
     positions = np.clip(positions, 1 - PAD, padded.shape[1] - 2 * PAD - 3)
     base = np.floor(positions).astype(np.int64)
@@ -104,96 +112,103 @@ def leaky_matrix(shift, count):
     return weights.T.copy(), keep ** (steps + 1)
 
 
-def ingress(rails):
+def ingress(build, rails):
     """DC removal, Gram-Schmidt and gain per polarization. rails is (4,
     samples) as XI, XQ, YI, YQ in ADC codes. Returns X and Y in units of the
     ingress output, 0.5 per sample at the power target."""
-    beats = rails.shape[1] // BEAT
-    beats -= beats % CHUNK
-    y = np.asarray(rails[:, : beats * BEAT], float).reshape(4, beats, BEAT)
+    beat = build.beat
+    chunk_beats = build.gain_delay - 1
+    beats = rails.shape[1] // beat
+    beats -= beats % chunk_beats
+    y = np.asarray(rails[:, : beats * beat], float).reshape(4, beats, beat)
 
     # DC mean before each beat's update, frozen until loss of signal clears
-    step = 2.0**-DC_SHIFT
+    step = 2.0**-build.dc_shift
     mean = np.zeros((4, beats + 1))
-    mean[:, LOS_BEATS + 1 :] = lfilter([step], [1.0, step - 1.0], y[:, LOS_BEATS:].sum(axis=2) / BEAT, axis=1)
-    d = y - mean[:, np.maximum(np.arange(beats) - DC_DELAY + 1, 0), None]
+    start = build.los_beats
+    mean[:, start + 1 :] = lfilter([step], [1.0, step - 1.0], y[:, start:].sum(axis=2) / beat, axis=1)
+    d = y - mean[:, np.maximum(np.arange(beats) - build.dc_delay + 1, 0), None]
 
-    # Gram-Schmidt and gain, updated from the beats IQ_DELAY and GAIN_DELAY
-    # back, with the reset values held ahead of the first beat
+    # Gram-Schmidt and gain, updated from the beats iq_delay and gain_delay
+    # back, with the reset values held ahead of the first beat. A step is one
+    # beat shorter than the gain delay, so every value it uses is already
+    # formed.
     i_in, q_in = d[0::2] / SAMPLE_ONE, d[1::2] / SAMPLE_ONE
-    correlation = np.zeros((2, IQ_DELAY + beats))
-    balance = np.ones((2, IQ_DELAY + beats))
-    gain = np.ones((2, IQ_DELAY + beats))
-    out = np.zeros((2, beats, BEAT), complex)
-    iq_step = 2.0 ** -(1 + IQ_SHIFT) / BEAT
+    lead = build.iq_delay - 1
+    correlation = np.zeros((2, lead + 1 + beats))
+    balance = np.ones((2, lead + 1 + beats))
+    gain = np.ones((2, lead + 1 + beats))
+    out = np.zeros((2, beats, beat), complex)
+    iq_step = 2.0 ** -(1 + IQ_SHIFT) / beat
     agc_step = 2.0**-AGC_SHIFT
-    for first in range(0, beats, CHUNK):
-        last = first + CHUNK
-        c = correlation[:, first : first + CHUNK, None]
+    for first in range(0, beats, chunk_beats):
+        last = first + chunk_beats
+        c = correlation[:, first:last, None]
         g = balance[:, first + 1 : last + 1, None]
         a = gain[:, first + 1 : last + 1, None]
         i_out = a * i_in[:, first:last]
         q_out = a * g * (q_in[:, first:last] - c * i_in[:, first:last])
         out[:, first:last] = i_out + 1j * q_out
-        power = (i_out * i_out + q_out * q_out).sum(axis=2) / BEAT
+        power = (i_out * i_out + q_out * q_out).sum(axis=2) / beat
         updates = np.stack([
             iq_step * np.copysign(q_out, i_out + 0.0).sum(axis=2),
             iq_step * (np.abs(i_out) - np.abs(q_out)).sum(axis=2),
             agc_step * a[..., 0] * np.where(power > 2 * AGC_TARGET, -AGC_TARGET, AGC_TARGET - power)])
-        if first < LOS_BEATS:
-            updates *= np.arange(first, last) >= LOS_BEATS
+        if first < start:
+            updates *= np.arange(first, last) >= start
         updates = np.cumsum(updates, axis=2)
-        now = IQ_DELAY - 1 + first
-        correlation[:, now + 1 : now + CHUNK + 1] = correlation[:, now, None] + updates[0]
-        balance[:, now + 1 : now + CHUNK + 1] = balance[:, now, None] + updates[1]
-        gain[:, now + 1 : now + CHUNK + 1] = gain[:, now, None] + updates[2]
+        now = lead + first
+        correlation[:, now + 1 : now + chunk_beats + 1] = correlation[:, now, None] + updates[0]
+        balance[:, now + 1 : now + chunk_beats + 1] = balance[:, now, None] + updates[1]
+        gain[:, now + 1 : now + chunk_beats + 1] = gain[:, now, None] + updates[2]
     return out.reshape(2, -1)
 
 
-def timing(samples):
-    """Gardner timing recovery through an interpolator. Returns the samples
-    with the symbol strobes on the even ones and the strobe delay in symbols at
-    the start of every beat."""
-    beats = samples.shape[1] // BEAT
-    beats -= beats % TIMING_CHUNK
+def timing(build, samples):
+    """Gardner timing recovery through an interpolator, in steps of the loop
+    delay. Returns the samples with the symbol strobes on the even ones and
+    the strobe delay in symbols at the start of every beat."""
+    beat, lanes, chunk_beats = build.beat, build.lanes, build.ted_delay
+    beats = samples.shape[1] // beat
+    beats -= beats % chunk_beats
     padded = np.zeros((2, samples.shape[1] + 2 * PAD), complex)
     padded[:, PAD:-PAD] = samples
-    out = np.zeros((2, 2 + beats * BEAT), complex)
+    out = np.zeros((2, 2 + beats * beat), complex)
     delay = np.zeros(beats + 1)
-    word = np.zeros(beats + TED_DELAY)
-    lanes = np.arange(BEAT)
-    weights, powers = leaky_matrix(FILTER_SHIFT, TIMING_CHUNK)
+    word = np.zeros(beats + build.ted_delay)
+    offsets = np.arange(beat)
+    weights, powers = leaky_matrix(build.filter_shift, chunk_beats)
     integrator = 0.0
     filtered = np.zeros(2)
     negative = False
     pending_slip = 0.0
 
-    for first in range(0, beats, TIMING_CHUNK):
-        chunk = np.arange(first, first + TIMING_CHUNK)
-        running = chunk >= LOS_BEATS
+    for first in range(0, beats, chunk_beats):
+        chunk = np.arange(first, first + chunk_beats)
+        running = chunk >= build.los_beats
 
-        # strobe delay set by the words of TED_DELAY beats before, one sample
+        # strobe delay set by the words of ted_delay beats before, one sample
         # behind the input as in the ingress deskew at zero settings
-        delay[chunk + 1] = delay[first] - LANES * WORD_STEP * np.cumsum(word[chunk])
-        ramp = delay[chunk, None] + (delay[chunk + 1] - delay[chunk])[:, None] * lanes / BEAT
-        positions = (chunk[:, None] * BEAT + lanes - 1 + 2 * ramp).ravel()
-        out[:, 2 + first * BEAT : 2 + (first + TIMING_CHUNK) * BEAT] = interpolate(padded, positions)
+        delay[chunk + 1] = delay[first] - lanes * WORD_STEP * np.cumsum(word[chunk])
+        ramp = delay[chunk, None] + (delay[chunk + 1] - delay[chunk])[:, None] * offsets / beat
+        positions = (chunk[:, None] * beat + offsets - 1 + 2 * ramp).ravel()
+        out[:, 2 + first * beat : 2 + (first + chunk_beats) * beat] = interpolate(padded, positions)
         if not running.any():
             continue
 
         # Gardner error and eye contrast of every beat
-        stream = out[:, first * BEAT : 2 + (first + TIMING_CHUNK) * BEAT]
+        stream = out[:, first * beat : 2 + (first + chunk_beats) * beat]
         strobe = stream[:, 2::2]
         gardner = np.real(stream[:, 1:-1:2] * np.conj(strobe - stream[:, 0:-2:2]))
         contrast = np.abs(strobe) ** 2 - np.abs(stream[:, 3::2]) ** 2
-        terms = np.stack([gardner, contrast]).sum(axis=1).reshape(2, TIMING_CHUNK, LANES).sum(axis=2) * running
+        terms = np.stack([gardner, contrast]).sum(axis=1).reshape(2, chunk_beats, lanes).sum(axis=2) * running
         error = terms[0]
 
         # loop filter with the acquisition gains and the slip step
-        acquiring = running & (chunk < LOS_BEATS + ACQUIRE_BEATS)
-        proportional = error * ERROR_SCALE * 2.0 ** (acquiring - KP_SHIFT)
-        increment = error * ERROR_SCALE * 2.0 ** (2 * acquiring - KI_SHIFT)
-        error_filtered, eye_filtered = terms / BEAT @ weights + filtered[:, None] * powers
+        acquiring = running & (chunk < build.los_beats + ACQUIRE_BEATS)
+        proportional = error * ERROR_SCALE * 2.0 ** (acquiring - build.kp_shift)
+        increment = error * ERROR_SCALE * 2.0 ** (2 * acquiring - build.ki_shift)
+        error_filtered, eye_filtered = terms / beat @ weights + filtered[:, None] * powers
         filtered = np.array([error_filtered[-1], eye_filtered[-1]])
         now_negative = error_filtered < 0
         changed = now_negative != np.concatenate(([negative], now_negative[:-1]))
@@ -202,18 +217,18 @@ def timing(samples):
         negative, pending_slip = bool(now_negative[-1]), float(slips[-1])
         path = integrator + np.cumsum(increment)
         integrator = float(path[-1])
-        word[chunk + TED_DELAY] = np.clip(proportional + path, -WORD_LIMIT, WORD_LIMIT)
+        word[chunk + build.ted_delay] = np.clip(proportional + path, -WORD_LIMIT, WORD_LIMIT)
 
     return out[:, 2:], delay
 
 
-def half_band_seed():
+def half_band_seed(taps):
     """The adaptation's reseed: 181/256 at the centre and round(362/(πd))/256
     at odd distance d, alternating in sign, in the real parts of h_xx and
     h_yy."""
-    centre = TAPS // 2
-    taps = np.zeros((2, 2, TAPS), complex)
-    for n in range(TAPS):
+    centre = taps // 2
+    seed = np.zeros((2, 2, taps), complex)
+    for n in range(taps):
         d = abs(n - centre)
         if d == 0:
             value = 181
@@ -221,8 +236,8 @@ def half_band_seed():
             value = round(362 / (math.pi * d)) * (-1) ** ((d - 1) // 2)
         else:
             value = 0
-        taps[0, 0, n] = taps[1, 1, n] = value / 256
-    return taps
+        seed[0, 0, n] = seed[1, 1, n] = value / 256
+    return seed
 
 
 def blind_error(modulation, mode, y):
@@ -234,6 +249,30 @@ def blind_error(modulation, mode, y):
     else:
         radius = CMA_RADIUS[modulation]
     return y * (power - radius)
+
+
+def foe_terms(build, modulation, previous, y):
+    """Fourth-power terms summed per beat over the used pairs of both
+    polarizations. In the test build every symbol pairs with the one before,
+    across beats too, and in the others the chain covers the first half of
+    each beat. previous is the last symbol before y, or None at the start."""
+    lanes = build.lanes
+    if lanes == 4:
+        chain = np.concatenate(((previous if previous is not None else np.zeros(2))[:, None], y), axis=1)
+        later, earlier = chain[:, 1:], chain[:, :-1]
+        valid = np.ones(y.shape, bool)
+        if previous is None:
+            valid[:, 0] = False
+    else:
+        beats = y.reshape(2, -1, lanes)[:, :, : lanes // 2 + 1]
+        later, earlier = beats[:, :, 1:].reshape(2, -1), beats[:, :, :-1].reshape(2, -1)
+        valid = np.ones(later.shape, bool)
+    if modulation == mf.QAM16:
+        for r in (later, earlier):
+            power = np.abs(r) ** 2
+            valid &= (power < mf.FOE_INNER_BELOW) | ((power >= mf.FOE_OUTER_FROM) & (power < mf.FOE_OUTER_BELOW))
+    terms = np.where(valid, (later * np.conj(earlier)) ** 4, 0).sum(axis=0)
+    return terms.reshape(-1, terms.size * lanes // y.shape[1]).sum(axis=1)
 
 
 class CarrierRecovery:
@@ -283,26 +322,32 @@ class CarrierRecovery:
         return r * np.conj(phasor), phasor
 
 
-def back_end(modulation, x, alpha, window):
+def back_end(build, modulation, x, alpha, window):
     """Equalizer, adaptation, frequency offset and carrier recovery. A blind
-    update of block j reaches block j + EQ_UPDATE_BLOCKS, and a DD update,
-    whose error the carrier recovery gives one block later, reaches block
-    j + DD_UPDATE_BLOCKS, so that many blocks less one are equalized together.
+    update of block j reaches block j + blind_delay, and a DD update, whose
+    error the carrier recovery gives one block later, reaches block
+    j + dd_delay, so that many blocks less one are equalized together.
     Returns the carrier recovery output z of every symbol that has one."""
-    plan = schedule(modulation)
+    plan = build.schedule(modulation)
+    lanes, block_beats, taps = build.lanes, build.block_beats, build.taps
     blocks = x.shape[1] // 2 // BLOCK
     symbols = blocks * BLOCK
-    padded = np.concatenate((np.zeros((2, TAPS)), x), axis=1)
-    windows = np.lib.stride_tricks.sliding_window_view(padded, TAPS, axis=1)[:, CENTRE_OFFSET + 1 :: 2, ::-1]
-    taps = half_band_seed()
+    padded = np.concatenate((np.zeros((2, taps)), x), axis=1)
+
+    # tap n of symbol k reads sample 2k + c − n
+    windows = np.lib.stride_tricks.sliding_window_view(padded, taps, axis=1)[:, build.centre_offset + 1 :: 2, ::-1]
+    # the gradient takes the last grad_lanes lanes of every beat
+    used_lanes = (np.arange(BLOCK) % lanes >= lanes - build.grad_lanes)[None, :, None]
+
+    bank = half_band_seed(taps)
     changes = {}
     y = np.zeros((2, symbols), complex)
     u = np.zeros((2, symbols), complex)
     nco = np.zeros(symbols)
     z = np.zeros((2, symbols), complex)
-    estimate = np.zeros(blocks * BLOCK_BEATS)
+    estimate = np.zeros(blocks * block_beats)
     recovery = CarrierRecovery(modulation, alpha, window, symbols)
-    lanes = np.arange(LANES)
+    foe_filters = {}
 
     def mode_of(block):
         if block < plan["cma"]:
@@ -311,31 +356,33 @@ def back_end(modulation, x, alpha, window):
             return "dd"
         return "rde" if block >= plan["rde"] and modulation == mf.QAM16 else "cma"
 
+    def gradient(error, block):
+        rows = windows[:, block * BLOCK : (block + 1) * BLOCK]
+        return np.einsum("ak,bkn->abn", error, np.conj(np.where(used_lanes, rows, 0)))
+
     average = 0j
-    last_symbol = np.zeros(2, complex)
+    last_symbol = None
     step = 0.0
     phase = 0.0
     recovered = 0
-
-    foe_filters = {}
     first_block = 0
     while first_block < blocks:
-        blind = any(mode_of(block) in ("cma", "rde") for block in range(first_block, first_block + EQ_UPDATE_BLOCKS + 1))
-        group = min(EQ_UPDATE_BLOCKS if blind else DD_UPDATE_BLOCKS - 1, blocks - first_block)
-        group_beats = group * BLOCK_BEATS
+        blind = any(mode_of(block) in ("cma", "rde") for block in range(first_block, first_block + build.blind_delay + 1))
+        group = min(build.blind_delay if blind else build.dd_delay - 1, blocks - first_block)
+        group_beats = group * block_beats
         if group not in foe_filters:
-            foe_filters[group] = leaky_matrix(FOE_SHIFT, group_beats)
+            foe_filters[group] = leaky_matrix(build.foe_shift, group_beats)
         foe_weights, foe_powers = foe_filters[group]
         span = slice(first_block * BLOCK, (first_block + group) * BLOCK)
-        samples = windows[:, span].reshape(2, group, BLOCK, TAPS)
+        samples = windows[:, span].reshape(2, group, BLOCK, taps)
 
         # equalizer, each block with the taps it would have
-        bank = []
+        banks = []
         for block in range(first_block, first_block + group):
             for change in changes.pop(block, []):
-                taps = taps - change
-            bank.append(taps)
-        out = np.einsum("gabn,bgkn->agk", np.array(bank), samples)
+                bank = bank - change
+            banks.append(bank)
+        out = np.einsum("gabn,bgkn->agk", np.array(banks), samples)
         y[:, span] = out.reshape(2, -1)
 
         # CMA and RDE
@@ -344,31 +391,21 @@ def back_end(modulation, x, alpha, window):
             mode = mode_of(block)
             if mode in ("cma", "rde"):
                 error = blind_error(modulation, mode, out[:, index])
-                changes.setdefault(block + EQ_UPDATE_BLOCKS, []).append(
-                    MU * np.einsum("ak,bkn->abn", error, np.conj(samples[:, index])))
+                changes.setdefault(block + build.blind_delay, []).append(build.mu * gradient(error, block))
 
         # frequency-offset estimator and NCO
         out = y[:, span]
-        chain = np.concatenate((last_symbol[:, None], out), axis=1)
+        sums = foe_terms(build, modulation, last_symbol, out)
         last_symbol = out[:, -1]
-        used = np.ones(out.shape, bool)
-        if modulation == mf.QAM16:
-            power = np.abs(chain) ** 2
-            ring = (power < mf.FOE_INNER_BELOW) | ((power >= mf.FOE_OUTER_FROM) & (power < mf.FOE_OUTER_BELOW))
-            used = ring[:, 1:] & ring[:, :-1]
-        if first_block == 0:
-            used[:, 0] = False
-        fourth = np.where(used, (chain[:, 1:] * np.conj(chain[:, :-1])) ** 4, 0).sum(axis=0)
-        sums = fourth.reshape(group_beats, LANES).sum(axis=1)
         averages = sums.real @ foe_weights + 1j * (sums.imag @ foe_weights) + average * foe_powers
         average = averages[-1]
-        beats = first_block * BLOCK_BEATS + np.arange(group_beats)
+        beats = first_block * block_beats + np.arange(group_beats)
         estimate[beats] = np.angle(averages) / (8 * math.pi)
-        steps = np.where(beats >= plan["foe"] * BLOCK_BEATS, estimate[np.maximum(beats - FOE_DELAY, 0)], step)
+        steps = np.where(beats >= plan["foe"] * block_beats, estimate[np.maximum(beats - build.foe_delay, 0)], step)
         step = float(steps[-1])
-        starts = phase + LANES * np.concatenate(([0.0], np.cumsum(steps)[:-1]))
-        phase = float(np.mod(starts[-1] + LANES * step, 1.0))
-        nco[span] = (starts[:, None] + lanes * steps[:, None]).ravel()
+        starts = phase + lanes * np.concatenate(([0.0], np.cumsum(steps)[:-1]))
+        phase = float(np.mod(starts[-1] + lanes * step, 1.0))
+        nco[span] = (starts[:, None] + np.arange(lanes) * steps[:, None]).ravel()
         u[:, span] = out * np.exp(-2j * math.pi * nco[span])
 
         # carrier recovery up to the block whose tentative window is complete
@@ -384,28 +421,28 @@ def back_end(modulation, x, alpha, window):
         decided = mf.map_symbols(modulation, mf.slice_words(modulation, corrected))
         errors = y[:, current] - decided * phasor * np.exp(2j * math.pi * nco[current])
         for block in range(recovered // BLOCK, end // BLOCK):
-            if mode_of(block + DD_ARRIVAL_BLOCKS) == "dd":
-                part = slice(block * BLOCK - recovered, (block + 1) * BLOCK - recovered)
-                changes.setdefault(block + DD_UPDATE_BLOCKS, []).append(
-                    MU_DD * np.einsum("ak,bkn->abn", errors[:, part], np.conj(windows[:, block * BLOCK : (block + 1) * BLOCK])))
+            if mode_of(block + build.dd_arrival) == "dd":
+                part = errors[:, block * BLOCK - recovered : (block + 1) * BLOCK - recovered]
+                changes.setdefault(block + build.dd_delay, []).append(build.mu_dd * gradient(part, block))
         recovered = end
 
     return z[:, :recovered]
 
 
-def run(modulation, rails, alpha, window):
+def run(build, modulation, rails, alpha, window):
     """The whole chain. Returns z, the strobe delay in symbols per ADC beat and
     the schedule in blocks."""
-    x, delay = timing(ingress(rails))
-    return back_end(modulation, x, alpha, window), delay, schedule(modulation)
+    x, delay = timing(build, ingress(build, rails))
+    return back_end(build, modulation, x, alpha, window), delay, build.schedule(modulation)
 
 
-def symbol_time(symbol, delay):
+def symbol_time(build, symbol, delay):
     """Transmitted-symbol time of output symbol k less the time of ADC sample 0:
-    its centre tap is on sample 2k + c − 7, which the interpolator takes one
-    sample behind the ADC sample of the same index, moved by the strobe delay."""
-    beat = min(symbol // LANES, delay.size - 1)
-    return (2 * symbol + CENTRE_OFFSET - TAPS // 2 - 1) / 2 + delay[beat]
+    its centre tap is on sample 2k + c − (NTAPS − 1)/2, which the interpolator
+    takes one sample behind the ADC sample of the same index, moved by the
+    strobe delay."""
+    beat = min(symbol // build.lanes, delay.size - 1)
+    return (2 * symbol + build.centre_offset - build.taps // 2 - 1) / 2 + delay[beat]
 
 
 def bit_errors(modulation, z, symbols, expected, first_row):

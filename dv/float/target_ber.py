@@ -26,8 +26,6 @@ def read_point(stem):
         info[key] = float(value)
     lanes = int(info["lanes"])
     beats = int(info["beats"])
-    if lanes != fc.LANES:
-        raise ValueError(f"{stem} comes from a build of {lanes} lanes, the float chain model has {fc.LANES}")
     raw = np.fromfile(f"{stem}.adc", dtype=np.int8)
     if raw.size != beats * 4 * 2 * lanes:
         raise ValueError(f"{stem}.adc holds {raw.size} samples, {beats} beats expected")
@@ -40,10 +38,11 @@ def float_point(info, rails, symbols):
     """Bit errors and bits of the float chain model on the ADC samples of one
     run, counted from the first transmitted symbol at which both the block
     and the model are locked."""
-    z, delay, plan = fc.run(mf.QAM16, rails, ALPHA, WINDOW)
+    build = fc.Build(int(info["lanes"]))
+    z, delay, plan = fc.run(build, mf.QAM16, rails, ALPHA, WINDOW)
     start = plan["locked"] * fc.BLOCK
     # the first ADC sample is 64 to 65 symbols after the first row of symbols
-    expected = int(round(64.5 + fc.symbol_time(start, delay)))
+    expected = int(round(64.5 + fc.symbol_time(build, start, delay)))
     first_row = max(info["locked_time"] - info["first_symbol"], expected + mf.SUPERFRAME)
     errors, bits, _ = fc.bit_errors(mf.QAM16, z[:, start:], symbols, expected, first_row)
     return errors, bits

@@ -93,16 +93,18 @@ def pulse_shaped(modulation, count, snr_db, phase_var, offset, seed):
     return rails, words, symbols
 
 
-def chain_ber():
-    """The whole causal float chain in QPSK, on a pulse-shaped signal with
-    target (b)'s linewidth and offset at the ADC's scale of 40 codes per unit
-    amplitude, stays within 1 dB of the erfc curve from its own lock on."""
+def chain_ber(lanes):
+    """The whole causal float chain of a build in QPSK, on a pulse-shaped
+    signal with target (b)'s linewidth and offset at the ADC's scale of 40
+    codes per unit amplitude, stays within 1 dB of the erfc curve from its own
+    lock on."""
     snr_db, count = 9.0, 200_000
     rails, words, _ = pulse_shaped(mf.QPSK, count, snr_db, 2 * math.pi * 6.35e-5, 5e-3, seed=3)
-    z, delay, plan = fc.run(mf.QPSK, 40 * rails, 0x7333 / 32768, 10)
+    build = fc.Build(lanes)
+    z, delay, plan = fc.run(build, mf.QPSK, 40 * rails, 0x7333 / 32768, 10)
     start, end = plan["locked"] * fc.BLOCK, z.shape[1] - 16
     # symbol n is on sample 2n, so its time is n
-    centre = int(round(fc.symbol_time(start, delay))) - start
+    centre = int(round(fc.symbol_time(build, start, delay))) - start
     # There are no pilots here, so the quarter turn is taken from the data per
     # two pilot periods, the time within which the design corrects a slip.
     segment = 64
@@ -119,7 +121,7 @@ def chain_ber():
         errors += best
     measured = errors / (2 * 2 * (end - start))
     limit = mf.ber_awgn(mf.QPSK, snr_db - 1.0)
-    check(f"chain ber qpsk {snr_db:g} dB", measured <= limit,
+    check(f"chain ber qpsk {snr_db:g} dB {lanes} lanes", measured <= limit,
           f"{measured:.3e} against erfc {mf.ber_awgn(mf.QPSK, snr_db):.3e}, limit {limit:.3e}, "
           f"{2 * 2 * (end - start)} bits from symbol {start}")
 
@@ -129,7 +131,8 @@ def main():
     plan_values()
     model_against_eq3()
     ber_curves()
-    chain_ber()
+    for lanes in (4, 16, 64):
+        chain_ber(lanes)
     passed = sum(results)
     failed = len(results) - passed
     print(f"{passed} passed, {failed} failed")
