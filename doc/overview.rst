@@ -146,9 +146,10 @@ Target (b) measures the penalty of the fixed-point design against a
 floating-point model of the whole chain (``dv/float/float_chain.py``). The
 block's run at each SNR records its ADC samples from the first beat, and the
 model processes the same samples once, in order and in double precision. Each
-unit runs the algorithm and the reset values of its chapter without bit
-widths, rounding or saturation, and each feedback keeps the delay of its
-chapter. The model reads no state of the block.
+unit runs the algorithm and the reset values of its chapter for the build
+that made the record, without bit widths, rounding or saturation, and each
+feedback keeps the delay of its chapter. The model reads no state of the
+block. The first table gives the values of the test build.
 
 .. list-table::
    :header-rows: 1
@@ -158,8 +159,7 @@ chapter. The model reads no state of the block.
      - Model
      - Delay kept
    * - Ingress
-     - Leaky DC mean, sign-based correlation and balance loops and the AGC,
-       at the reset values of the test build
+     - Leaky DC mean, sign-based correlation and balance loops and the AGC
      - DC mean 4 beats, c 14 beats, g and a 13 beats
    * - Timing
      - Gardner error summed over the beat, PI loop with the acquisition gains
@@ -168,8 +168,8 @@ chapter. The model reads no state of the block.
      - 31 beats from the error of a beat to the first beat that it moves
    * - Equalizer and adaptation
      - 15 T/2-spaced taps from the half-band seed, CMA, RDE and DD errors of
-       the adaptation chapter, a step of 2\ :sup:`−10` per symbol in every
-       mode and no leakage
+       the adaptation chapter over the gradient lanes, a step of
+       2\ :sup:`−10` per symbol in every mode and no leakage
      - The update from block *j* first filters block *j* + 3 (CMA and RDE)
        or *j* + 8 (DD)
    * - Frequency offset
@@ -185,45 +185,45 @@ chapter. The model reads no state of the block.
        the pilot rule of the slip unit, max-log LLRs
      - None
 
-The DD error of a block is used when the block six blocks later is in DD,
-because the carrier recovery output reaches the adaptation 82 clocks after
-the equalizer output. The record is processed in steps no longer than the
-shortest delay in force (12 beats for the ingress loops, 31 for the timing
-loop, 3 blocks while a blind mode runs and 7 in DD), so no value is used
-before the chain could have formed it.
+The DD error of a block is used when the block then at the equalizer output
+is in DD, because the carrier recovery output reaches the adaptation 82
+clocks after the equalizer output (six blocks in the test build). The record
+is processed in steps no longer than the shortest delay in force, so no value
+is used before the chain could have formed it.
 
 Acquisition follows a fixed schedule in place of acquisition control. The
-state lengths are those of the acquisition chapter. TIMING lasts two lock
-windows, the shortest the lock rule allows, and FRAME one and a half
-superframes, the mean time to a frame lock.
+state lengths are those of the acquisition chapter. LOS lasts until loss of
+signal clears after its two good windows (136 beats in the test build),
+TIMING lasts two lock windows, the shortest the lock rule allows, and FRAME
+one and a half superframes, the mean time to a frame lock.
 
 .. list-table::
    :header-rows: 1
 
    * - State
-     - Starts at
      - Length
+     - Start, test build
    * - LOS (loops frozen, timing loop off)
+     - 136, 42 and 20 beats
      - beat 0
-     - 136 beats
    * - TIMING
+     - 2,048, 1,024 and 512 beats
      - beat 136
-     - 2,048 beats
    * - CMA
+     - 64 blocks
      - block 137
-     - 64 blocks
    * - FOE (frequency-offset step follows the estimate from here on)
-     - block 201
      - 256 blocks
+     - block 201
    * - RDE and FRAME (CMA in QPSK)
-     - block 457
      - 162 blocks (98 in QPSK)
+     - block 457
    * - DD
-     - block 619 (555 in QPSK)
      - 64 blocks
+     - block 619 (555 in QPSK)
    * - LOCKED, DD
-     - block 683 (619 in QPSK)
      - to the end
+     - block 683 (619 in QPSK)
 
 Bits are counted from the later of the first row counted for the block and
 one superframe after the model enters LOCKED. The model still differs from
