@@ -182,7 +182,8 @@ block. The first table gives the values of the test build.
      - The window ends at symbol *k* − 1
    * - Frame, slip and demapper
      - Quadrant from every preamble with 33 matches on both polarizations,
-       the pilot rule of the slip unit, max-log LLRs
+       the pilot rule of the slip unit, and the bits of the nearest point,
+       which are the signs of the max-log LLRs
      - None
 
 The DD error of a block is used when the block then at the equalizer output

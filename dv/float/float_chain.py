@@ -462,8 +462,8 @@ def bit_errors(modulation, z, symbols, expected, first_row):
     z = mf.correct_quadrants(z[:, :count], reference, positions)
     skip = min(max(int(math.ceil(first_row)) - lag, 0), count)
     z, words = z[:, skip:], words[:, skip:]
-    llrs = mf.max_log_llrs(modulation, z)
-    decided = ((llrs < 0) * (1 << np.arange(mf.bits_per_symbol(modulation)))).sum(axis=-1)
+    # the sign of a max-log LLR is the bit of the nearest point
+    decided = mf.slice_words(modulation, z)
     payload = words >= 0
     difference = np.where(payload, decided ^ np.maximum(words, 0), 0)
     errors = sum(int(((difference >> b) & 1).sum()) for b in range(mf.bits_per_symbol(modulation)))

@@ -191,18 +191,16 @@ PILOT_PERIOD = 32
 CHECK_THRESHOLD = 33
 
 
-def constellation(modulation):
-    words = np.arange(1 << bits_per_symbol(modulation))
-    return words, map_symbols(modulation, words)
-
-
 def align(z, reference, positions, expected):
     """Symbol offset and polarization order that match z to the preamble of
     the transmitted symbols, from the first superframes only. Every superframe
     has the same preamble, so the offset is taken within half a superframe of
     the expected one."""
-    preamble = np.where(positions < PREAMBLE, reference, 0)
     span = min(z.shape[1], 3 * SUPERFRAME)
+    low = max(expected - SUPERFRAME // 2, 0)
+    high = expected + SUPERFRAME // 2
+    rows = slice(low, high + span)
+    preamble = np.where(positions[:, rows] < PREAMBLE, reference[:, rows], 0)
     best = (0.0, 0, 0)
     for pol in range(2):
         for tx_pol in range(2):
@@ -210,9 +208,8 @@ def align(z, reference, positions, expected):
             b = z[pol, :span]
             size = 1 << int(math.ceil(math.log2(a.size + b.size)))
             correlation = np.fft.ifft(np.fft.fft(a, size) * np.conj(np.fft.fft(b, size)))
-            low = max(expected - SUPERFRAME // 2, 0)
-            lag = low + int(np.argmax(np.abs(correlation[low : expected + SUPERFRAME // 2])))
-            peak = abs(correlation[lag])
+            lag = low + int(np.argmax(np.abs(correlation[: high - low])))
+            peak = abs(correlation[lag - low])
             if peak > best[0]:
                 best = (peak, lag, pol ^ tx_pol)
     return best[1], best[2]
@@ -256,17 +253,6 @@ def correct_quadrants(z, reference, positions):
                 else:
                     pending[pol] = error
     return z * 1j ** (-turns)
-
-
-def max_log_llrs(modulation, z):
-    """Max-log LLRs, positive for bit 0, shape (..., bits)."""
-    words, points = constellation(modulation)
-    distance = np.abs(z[..., None] - points) ** 2
-    llrs = []
-    for b in range(bits_per_symbol(modulation)):
-        one = ((words >> b) & 1).astype(bool)
-        llrs.append(distance[..., one].min(axis=-1) - distance[..., ~one].min(axis=-1))
-    return np.stack(llrs, axis=-1)
 
 
 def optimum_length(phase_var, noise_var):
