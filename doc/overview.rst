@@ -226,8 +226,9 @@ one and a half superframes, the mean time to a frame lock.
      - to the end
      - block 683 (619 in QPSK)
 
-Bits are counted from the later of the first row counted for the block and
-one superframe after the model enters LOCKED. The model still differs from
+Bits are counted from the row sampled when the block delivered its first
+superframe, or from one superframe after the model enters LOCKED where that is
+later. The model still differs from
 the block as follows.
 
 - Its interpolator works on samples that the block's own timing loop has

@@ -36,8 +36,9 @@ def read_point(stem):
 
 def float_point(info, rails, symbols):
     """Bit errors and bits of the float chain model on the ADC samples of one
-    run, counted from the first transmitted symbol at which both the block
-    and the model are locked."""
+    run. They are counted from the row sampled when the block delivered its
+    first superframe, or from one superframe after the model enters LOCKED
+    where that is later, so that a preamble has set the model's quadrants."""
     build = fc.Build(int(info["lanes"]))
     z, delay, plan = fc.run(build, mf.QAM16, rails, ALPHA, WINDOW)
     start = plan["locked"] * fc.BLOCK
