@@ -239,6 +239,8 @@ the block as follows.
 - There is no deskew, singularity guard, weak-beat rule, timing lock
   detector or frame search. Target (b) has no skew, no polarization rotation
   and no gap.
+- The adaptation drops no block when it changes from the equalizer stream
+  to the carrier recovery stream.
 
 A top-level test prints an event trace when its make target is given
 ``TRACE=1``. It lists acquisition state changes, timing lock, swap detection,
