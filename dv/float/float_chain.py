@@ -11,15 +11,13 @@ import menkib_float as mf
 BLOCK = 64
 PAD = 16
 
-# acquisition lengths of the acquisition chapter, the mean time to a frame
-# lock of one and a half superframes, and loss of signal cleared after two
-# good windows
+# acquisition lengths, FRAME at the mean time to a frame lock of one and a
+# half superframes
 CMA_BLOCKS = 64
 FOE_BLOCKS = 256
 RDE_BLOCKS = 64
 FRAME_BLOCKS = 98
 DD_BLOCKS = 64
-ACQUIRE_BEATS = 1024
 
 # ingress at the reset values
 IQ_SHIFT = 9
@@ -28,6 +26,7 @@ AGC_TARGET = 0.5
 SAMPLE_ONE = 256
 
 # timing loop, in word steps of 2^-32 of the sample rate
+ACQUIRE_BEATS = 1024
 SLIP_STEP = 2.0**15
 WORD_LIMIT = 2.0**23
 WORD_STEP = 2.0**-32
@@ -51,6 +50,7 @@ class Build:
         self.block_beats = BLOCK // lanes
         n = int(math.log2(self.beat))
 
+        # loss of signal clears after two good windows
         self.los_beats = pick(136, 42, 20)
         self.dc_shift = pick(10, 8, 6)
         self.dc_delay = n + 1
@@ -78,6 +78,7 @@ class Build:
         self.dd_arrival = (self.block_beats - 1 + arrival) // self.block_beats
 
         self.foe_shift = pick(12, 10, 8)
+        # an estimate reaches the step 30 + K beats later, 2^K pairs a beat
         self.foe_delay = 30 + pick(3, 4, 6)
 
     def schedule(self, modulation):
