@@ -143,6 +143,109 @@ A change of the deskew settings while a beat is in the deskew stages has no
 defined result (see the ingress chapter). The ingress comparison fails and
 stops there, because its model cannot follow.
 
+Float chain model
+~~~~~~~~~~~~~~~~~
+
+Target (b) measures the penalty of the fixed-point design against a
+floating-point model of the whole chain (``dv/float/float_chain.py``). The
+block's run at each SNR records its ADC samples from the first beat, and the
+model processes the same samples once, in order and in double precision. Each
+unit runs the algorithm and the reset values of its chapter for the build
+that made the record, without bit widths, rounding or saturation, and each
+feedback keeps the delay of its chapter. The model reads no state of the
+block. The first table gives the values of the test build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Unit
+     - Model
+     - Delay kept
+   * - Ingress
+     - Leaky DC mean, sign-based correlation and balance loops and the AGC
+     - DC mean 4 beats, c 14 beats, g and a 13 beats
+   * - Timing
+     - Gardner error summed over the beat, PI loop with the acquisition gains
+       for 1,024 beats and the slip step, and a cubic Lagrange interpolator in
+       place of the sampling PLL
+     - 31 beats from the error of a beat to the first beat that it moves
+   * - Equalizer and adaptation
+     - 15 T/2-spaced taps from the half-band seed, CMA, RDE and DD errors of
+       the adaptation chapter over the gradient lanes, a step of
+       2\ :sup:`−10` per symbol in every mode and no leakage
+     - The update from block *j* first filters block *j* + 3 (CMA and RDE)
+       or *j* + 8 (DD)
+   * - Frequency offset
+     - Differential fourth power over the ring pairs of both polarizations,
+       average with a leak of 2\ :sup:`−12` per beat, NCO
+     - The step of a beat is the estimate of 33 beats before
+   * - Carrier recovery
+     - Tentative pass over a 16-symbol window and the forgetting-factor
+       estimate (α = 0x7333, L = 10) per polarization
+     - The window ends at symbol *k* − 1
+   * - Frame, slip and demapper
+     - Quadrant from every preamble with 33 matches on both polarizations,
+       the pilot rule of the slip unit, and the bits of the nearest point,
+       which are the signs of the max-log LLRs
+     - None
+
+The DD error of a block is used when the block then at the equalizer output
+is in DD, because the carrier recovery output reaches the adaptation 82
+clocks after the equalizer output (six blocks in the test build). The record
+is processed in steps no longer than the shortest delay in force, so no value
+is used before the chain could have formed it.
+
+Acquisition follows a fixed schedule in place of acquisition control. The
+state lengths are those of the acquisition chapter. LOS lasts until loss of
+signal clears after its two good windows (136 beats in the test build),
+TIMING lasts two lock windows, the shortest the lock rule allows, and FRAME
+one and a half superframes, the mean time to a frame lock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Length
+     - Start, test build
+   * - LOS (loops frozen, timing loop off)
+     - 136, 42 and 20 beats
+     - beat 0
+   * - TIMING
+     - 2,048, 1,024 and 512 beats
+     - beat 136
+   * - CMA
+     - 64 blocks
+     - block 137
+   * - FOE (frequency-offset step follows the estimate from here on)
+     - 256 blocks
+     - block 201
+   * - RDE and FRAME (CMA in QPSK)
+     - 162 blocks (98 in QPSK)
+     - block 457
+   * - DD
+     - 64 blocks
+     - block 619 (555 in QPSK)
+   * - LOCKED, DD
+     - to the end
+     - block 683 (619 in QPSK)
+
+Bits are counted from the row sampled when the block delivered its first
+superframe, or from one superframe after the model enters LOCKED where that is
+later. The model still differs from
+the block as follows.
+
+- Its interpolator works on samples that the block's own timing loop has
+  already placed, so the ADC instants are the block's and the model's loop
+  only follows what the block leaves.
+- The ingress loops run on the ADC samples ahead of the interpolator, while
+  the block samples at the instants of its PLL before its ingress.
+- There is no deskew, singularity guard, weak-beat rule, timing lock
+  detector or frame search. Target (b) has no skew, no polarization rotation
+  and no gap.
+- The adaptation drops no block when it changes from the equalizer stream
+  to the carrier recovery stream.
+
 A top-level test prints an event trace when its make target is given
 ``TRACE=1``. It lists acquisition state changes, timing lock, swap detection,
 row swaps with the first equalizer beat filtered by the swapped rows, and every
