@@ -73,7 +73,7 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 |---|---|---|
 | Target (a) at the top level, equalizer bypassed: std of the phase error of every V(k) against the channel's phase (16-QAM, σp² = 1e-3, L = 10, 20 dB, 10^6 symbols per point and polarization) | α 0.5: 0.0576 rad (+5.1 %), α 0.7: 0.0553 (+4.0 %), α 0.9: 0.0617 (+2.8 %), α 1: 0.0673 (+2.0 %) on the worse polarization, against Eq. 3 (Eq. 1 at α = 1) of 0.0548, 0.0531, 0.0600, 0.0660 and a limit of 10 %. Seed 2 reads +1.8 % to +5.0 % | `make test-top-target-cpr` |
 | Target (a) on the carrier recovery alone (995k symbols per point) | +1.4 % to +4.5 % against Eq. 3 | `make cpr-unit-full` |
-| Target (b), DP-16QAM, linewidth-symbol product 6.35e-5, offset-symbol product 5e-3, 16 to 21 dB, 1.08e6 block bits and 1.02e6 float-model bits per point | BER 1e-3 at 17.87 dB for the block and 17.75 dB for the float chain model, penalty +0.13 dB against a limit of 0.3 dB | `make test-top-target-ber` |
+| Target (b), DP-16QAM, linewidth-symbol product 6.35e-5, offset-symbol product 5e-3, 16 to 21 dB, 1.08e6 block bits and 1.07e6 float-model bits per point, against the causal float chain model on the block's ADC samples | BER 1e-3 at 17.80 dB for the block and 17.93 dB for the float chain model, penalty −0.13 dB against a limit of 0.3 dB. Seeds 2 to 4: −0.08, 0.00 and −0.08 dB. Small build, seed 1: 17.68 and 17.69 dB, −0.01 dB | `make test-top-target-ber` (`SEED=2` to `4`; small build with `TOP_FILELIST=rtl/mkb_small.f TOP_BUILD=build/top-small`) |
 | Target (c), lock within 2^17 symbols from a random polarization rotation, rail skew up to 16 samples with a fraction and offset up to ±1/10 of the symbol rate, 20 seeds per modulation | 40 of 40 in time. From the first ADC beat: QPSK median 39,792 and worst 47,984 symbols, 16-QAM median 43,472 and worst 52,144 (from the first preamble 37,900 and 46,241, and 42,055 and 50,401) | `make test-top-lock-time` |
 | Target (d), slips corrected within two pilot periods, 1,000 slips of both polarizations per run at the SNR of BER 1e-3 with the impairments of target (b) | seed 1: QPSK at 9.80 dB 1,989 of 2,000 slip events (99.5 %), 16-QAM at 16.54 dB 1,997 of 2,000 (99.9 %). Seed 2: 1,994 and 1,994 of 2,000. Limit 99 % | `make test-top-slip-target-qpsk`, `make test-top-slip-target-qam16` |
 | End-to-end BER with every channel impairment | QPSK at 11 dB 4.9e-4 against a limit of 1.42e-3, 16-QAM at 18 dB 5.9e-4 against 1.05e-3. The 16-QAM traffic, backpressure, overflow, reset, gap and all-zero tests also pass on seeds 2 to 4 | `make test-top-qpsk`, `make test-top-qam16` (`SEED=2` to `4`) |
@@ -123,7 +123,7 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 Tests that fail today stay in `make test` and are listed here; the test runner reports them as known failures.
 
 - ``test-top-frontend-qam16``: passes on seeds 1 to 4 on the test build (BER 4.5e-4 to 9.2e-4), but the carrier recovery slips about once per 31 locked superframes at 18 dB (45 in 1,400 over seeds 1 and 2, float model 43 on the same input symbols, `make test-top-slip-rate`), so a case fails whenever a slip falls in its three superframes: a corrected slip costs about 84 bits. The rate belongs to the algorithm at 18 dB and not to the fixed-point design. The requirements give no slip-rate target, and the reference papers give no expression for one.
-- Target (b) passes, but its float chain model follows the chapters only in its rules and constants (ring limits, step size, half-band seed, ingress power target, preamble and pilot quadrant rules). It takes its sampling instants from the block's own timing loop and its DC, I/Q and power corrections from the whole record, adapts its equalizer in two passes over the record without the update delay, and leaves out the delay of the frequency-offset estimator. It reaches BER 1e-3 at 17.75 dB, 1.2 dB from the erfc curve (16.54 dB).
+- Target (b) passes against the causal float chain model, but the model is slightly worse than the block (penalty −0.13, −0.08, 0.00 and −0.08 dB on seeds 1 to 4). Above 18 dB a single carrier-recovery slip of the model that the block did not make doubles the model's count (1.7e-4 against 6e-5 at 20 dB on seeds 1 and 2), and over those two seeds the two slip about equally often (51 and 47). The model takes its ADC instants from the block's own timing loop, which its interpolator only follows (0.03 dB on seed 1). It runs the ingress loops ahead of its interpolator, follows a fixed acquisition schedule in place of lock detection and frame search, and has no deskew, singularity guard or weak-beat rule (design overview, Float chain model). At 64 lanes it has been run only on a synthetic signal (`make test-float`), not against the large build.
 - Timing at 575 MHz by the synthesis layout estimate (`doc/implementation.rst`). The whole block misses by 26 ps at the test build on the current RTL (`make synth SYNTH_BUILD=test`), its latest path a Farrow product of the ingress; a run before the monitor and carrier-recovery changes missed by 31 ps on carrier-recovery, gradient and monitor paths. The small build was last synthesized whole before the latest timing changes (ingress gain copies, NCO phasor stage, adaptation step-size parts, monitor sums), at −42 ps; a run on the current RTL was ended for lack of memory on a shared machine. Alone, the monitor meets the clock by 10 ps at the large build and 2 ps at the small build, the frequency-offset unit by 1 ps at the small build and the adaptation update by 3 ps at the test build. The carrier recovery misses by 20 ps at the small build (a copy of ê to the joint-sum products); at the large build its tentative pass misses by 95 ps from the port of its symbol copy and its phasor step by 23 ps, in part runs whose own module estimates meet the clock, and its terms, scan and relative parts have not been run again since their changes. The large top level has not been synthesized, whole or with its largest units as black boxes, because memory on the shared machine was taken by other runs, so the paths between units at the large build are untimed and its area is a sum of unit and part runs.
 - `make pnr` lays out the units of up to 40,000 cells at the test build whole and the larger ones by part. The adaptation's gradient and update run at a reduced size set for the layout alone (3 taps against 15, with 2 and 4 gradient lanes against 4, still about 42,000 cells), and the carrier recovery's tentative pass and phasor run whole (53,740 and 87,487 cells). The glue of each split unit runs with its parts cut out as black boxes, so paths across a part's ports are timed against the port delays of the constraints and not in place. The glue of the carrier recovery is routed with no DRC violation and meets timing, but its equivalence check ends without an answer (exit 2), which counts as a failure. The new layouts are on the RTL before the latest timing changes, each run alone (`make pnr-UNIT`); the whole `make pnr` has not been run with them, and the layout check now refuses the 35 earlier result folders until they are run again, because they lack the size record.
 - The gate-level QPSK run (`make gate-top-qpsk-poppy`) was made on the netlist before the last RTL changes, and the Verilator build of the gate-level harness (`make gate-top-qpsk`) was not tried, for lack of memory.
