@@ -48,9 +48,16 @@ module mkb_skid
     return (pointer == pointer_t'(ENTRIES - 1)) ? '0 : pointer + pointer_t'(1);
   endfunction
 
+  // The entry count is not a power of two, so a pointer code past the last
+  // entry reads entry 0. Such codes are never reached, and the clamp only
+  // keeps the read defined for synthesis.
+  function automatic pointer_t entry_index(input pointer_t pointer);
+    return (pointer < pointer_t'(ENTRIES)) ? pointer : '0;
+  endfunction
+
   assign m_axis_tvalid_o = (ordinary_q != '0) || closing_q;
   assign pop = m_axis_tvalid_o && m_axis_tready_i;
-  assign pop_closing = closing_entry_q[read_q];
+  assign pop_closing = closing_entry_q[entry_index(read_q)];
 
   // occupancy
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -89,9 +96,9 @@ module mkb_skid
 
   assign full_o = (ordinary_q == ordinary_t'(SKID_DEPTH));
   assign reserve_free_o = !closing_q;
-  assign m_axis_tdata_o = entry_q[read_q].data;
-  assign m_axis_tlast_o = last_entry_q[read_q];
-  assign m_axis_tuser_o = entry_q[read_q].user;
+  assign m_axis_tdata_o = entry_q[entry_index(read_q)].data;
+  assign m_axis_tlast_o = last_entry_q[entry_index(read_q)];
+  assign m_axis_tuser_o = entry_q[entry_index(read_q)].user;
 
   // pointer check
   logic [POINTER_W:0] occupied_end;
@@ -106,6 +113,8 @@ module mkb_skid
   `MKB_ASSERT_NEVER(reserve_overrun, push_i && push_close_i && closing_q, clk_i, rst_ni)
   `MKB_ASSERT(ordinary_bounded, ordinary_q <= ordinary_t'(SKID_DEPTH), clk_i, rst_ni)
   `MKB_ASSERT(pointers_agree, write_q == expected_write, clk_i, rst_ni)
+  `MKB_ASSERT(read_in_range, read_q < pointer_t'(ENTRIES), clk_i, rst_ni)
+  `MKB_ASSERT(write_in_range, write_q < pointer_t'(ENTRIES), clk_i, rst_ni)
   `MKB_ASSERT(valid_held, m_axis_tvalid_o && !m_axis_tready_i |=> m_axis_tvalid_o, clk_i, rst_ni)
   `MKB_ASSERT(payload_held, m_axis_tvalid_o && !m_axis_tready_i |=> $stable
                             ({m_axis_tdata_o, m_axis_tlast_o, m_axis_tuser_o}), clk_i, rst_ni)

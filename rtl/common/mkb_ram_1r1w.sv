@@ -49,6 +49,12 @@ module mkb_ram_1r1w #(
 
   logic [WIDTH-1:0] mem_q[DEPTH];
 
+  // A depth that is not a power of two leaves addresses past the end, which
+  // read entry 0 so that the read is defined.
+  function automatic logic [ADDR_W-1:0] read_index(input logic [ADDR_W-1:0] address);
+    return ((ADDR_W + 1)'(address) < (ADDR_W + 1)'(DEPTH)) ? address : '0;
+  endfunction
+
   always_ff @(posedge clk_i) begin
     if (we_i) begin
       mem_q[waddr_i] <= wdata_i;
@@ -58,7 +64,7 @@ module mkb_ram_1r1w #(
   // read returns the old word when a write hits the same address
   always_ff @(posedge clk_i) begin
     if (re_i) begin
-      rdata_o <= mem_q[raddr_i];
+      rdata_o <= mem_q[read_index(raddr_i)];
     end
   end
 
@@ -66,5 +72,7 @@ module mkb_ram_1r1w #(
 
   `MKB_ASSERT_KNOWN(write_enable_known, we_i, clk_i, 1'b1)
   `MKB_ASSERT_KNOWN(read_enable_known, re_i, clk_i, 1'b1)
+  `MKB_ASSERT(write_address_in_range, we_i |-> 32'(waddr_i) < DEPTH, clk_i, 1'b1)
+  `MKB_ASSERT(read_address_in_range, re_i |-> 32'(raddr_i) < DEPTH, clk_i, 1'b1)
 
 endmodule
