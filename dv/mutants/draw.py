@@ -3,6 +3,7 @@
 import argparse
 import csv
 import hashlib
+import json
 import pathlib
 import re
 import subprocess
@@ -16,6 +17,8 @@ PER_CLASS = 15
 UNIT_DIRS = ("rtl/front", "rtl/cpr", "rtl/back", "rtl/ctrl", "rtl/common")
 NOTICE = "# deliberate test bugs: every row is a planted fault, applied only to a copy of the repository"
 FIELDS = ["id", "file", "line", "unit", "class", "operator", "old", "new", "test"]
+# file list whose defines the value check elaborates with
+BUILD_LIST = "rtl/mkb_test.f"
 
 # unit and its own test, first match wins
 UNITS = [
@@ -125,6 +128,208 @@ def mutations(line):
     return found
 
 
+# value check of later draws: a mutant whose line gives the same value as
+# before is refused, so that no row is a survivor by construction
+
+
+def file_list(name, target, replacement):
+    """Arguments of a slang file list, with one source file swapped."""
+    arguments = []
+    for token in (ROOT / name).read_text().split():
+        if arguments and arguments[-1] == "-f":
+            arguments[-1:] = file_list(token, target, replacement)
+        elif token == target:
+            arguments.append(str(replacement))
+        else:
+            arguments.append(token)
+    return arguments
+
+
+def elaborate(path, text, directory, must=True):
+    """slang's tree of the module in path, elaborated from the given text."""
+    top = re.search(r"^module\s+(\w+)", text, re.M).group(1)
+    source = pathlib.Path(directory) / pathlib.Path(path).name
+    source.write_text(text)
+    tree = pathlib.Path(directory) / "tree.json"
+    command = ["slang", "-q", "--top", top, "--ast-json", str(tree), "--ast-json-source-info",
+               "--ast-json-scope", top] + file_list(BUILD_LIST, path, source)
+    result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
+    if result.returncode != 0:
+        if not must:
+            return None, source.name
+        raise SystemExit(f"error: slang could not elaborate {path}:\n{result.stderr}")
+    return json.loads(tree.read_text()), source.name
+
+
+PACKED = re.compile(r"^(?:logic|bit|reg)(\s+signed)?((?:\[-?\d+:-?\d+\])*)$")
+INTEGERS = {"byte": 8, "shortint": 16, "int": 32, "integer": 32, "longint": 64}
+LITERAL = re.compile(r"^(?:(\d+)')?(s)?([bodh])?(-?[0-9a-fA-F_]+)$")
+
+
+def shape(kind):
+    """Dimensions and signedness of a packed type, or None."""
+    words = kind.replace(" unsigned", "").split()
+    if not words:
+        return None
+    if words[0] in INTEGERS:
+        return [(INTEGERS[words[0]] - 1, 0)], "unsigned" not in kind
+    kind = " ".join(words)
+    match = PACKED.match(kind)
+    if not match:
+        return None
+    dims = [tuple(int(n) for n in d.split(":")) for d in re.findall(r"-?\d+:-?\d+", match.group(2))]
+    return dims or [(0, 0)], bool(match.group(1))
+
+
+def width(dims):
+    total = 1
+    for left, right in dims:
+        total *= abs(left - right) + 1
+    return total
+
+
+def position(dims, index):
+    """Place of an element of the first dimension, counted from the right."""
+    left, right = dims[0]
+    return index - right if left >= right else right - index
+
+
+def literal(text, size):
+    match = LITERAL.match(text)
+    if not match:
+        return None
+    base = {"b": 2, "o": 8, "d": 10, "h": 16, None: 10}[match.group(3)]
+    value = int(match.group(4).replace("_", ""), base) % (1 << size)
+    return [("const", (value >> bit) & 1) for bit in range(size)]
+
+
+def bits(node):
+    """Bits of an expression, least significant first, or None if unknown.
+
+    A bit is a constant or a bit of a named value, so two expressions that
+    route the same bits (a cast, select or concatenation) compare equal."""
+    found = routed(node)
+    form = shape(node.get("type", ""))
+    if found is None or form is None or len(found) != width(form[0]):
+        return None
+    return found
+
+
+def routed(node):
+    form = shape(node.get("type", ""))
+    if form is None:
+        return None
+    dims, _ = form
+    size = width(dims)
+    kind = node.get("kind")
+    if "constant" in node:
+        return literal(node["constant"], size)
+    if kind in ("IntegerLiteral", "UnbasedUnsizedIntegerLiteral"):
+        return literal(node["value"], size)
+    if kind == "NamedValue":
+        name = re.sub(r"^\d+ ", "", node["symbol"])
+        return [(name, bit) for bit in range(size)]
+    if kind == "Conversion":
+        inner = bits(node["operand"])
+        inner_form = shape(node["operand"].get("type", ""))
+        if inner is None or inner_form is None:
+            return None
+        fill = inner[-1] if inner_form[1] else ("const", 0)
+        return (inner + [fill] * size)[:size]
+    if kind == "Concatenation":
+        parts = [bits(operand) for operand in node["operands"]]
+        if any(part is None for part in parts):
+            return None
+        return [bit for part in reversed(parts) for bit in part]
+    if kind in ("ElementSelect", "RangeSelect") and node.get("selectionKind", "Simple") == "Simple":
+        if kind == "ElementSelect":
+            index = literal(node["selector"].get("constant", "x"), 64)
+            if index is None:
+                return None
+            first = last = sum(bit << place for place, (_, bit) in enumerate(index))
+        else:
+            ends = [node[side].get("constant") for side in ("left", "right")]
+            if None in ends:
+                return None
+            first, last = (int(end) for end in ends)
+        value_form = shape(node["value"].get("type", ""))
+        if value_form is None:
+            # A value of a named type is taken as one row of bits named by
+            # their indices, which holds only where each index is one bit.
+            if size != abs(first - last) + 1:
+                return None
+            name = json.dumps(strip(node["value"]), sort_keys=True)
+            step = 1 if first >= last else -1
+            return [(name, index) for index in range(last, first + step, step)]
+        value = bits(node["value"])
+        if value is None:
+            return None
+        value_dims = value_form[0]
+        step = width(value_dims[1:])
+        low = min(position(value_dims, first), position(value_dims, last))
+        return value[low * step:low * step + size]
+    return None
+
+
+def strip(node):
+    """Expression tree without source places and symbol addresses."""
+    if isinstance(node, dict):
+        return {key: strip(value) for key, value in node.items() if not key.startswith("source_")}
+    if isinstance(node, list):
+        return [strip(value) for value in node]
+    if isinstance(node, str):
+        return re.sub(r"^\d+ ", "", node)
+    return node
+
+
+def line_values(tree, name, number):
+    """Each assignment and condition that starts on the line, as bits or a tree."""
+    found = []
+
+    def visit(node):
+        if isinstance(node, list):
+            for value in node:
+                visit(value)
+            return
+        if not isinstance(node, dict):
+            return
+        here = (node.get("source_line_start") == number and
+                pathlib.Path(node.get("source_file_start", "")).name == name)
+        if here and node.get("kind") == "Assignment":
+            right = bits(node["right"])
+            found.append((strip(node["left"]), right if right is not None else strip(node["right"])))
+            return
+        if here and "conditions" in node:
+            found.append(strip([condition["expr"] for condition in node["conditions"]]))
+        for value in node.values():
+            visit(value)
+
+    visit(tree)
+    return found
+
+
+def effective(path, number, line, choices, directory):
+    """Operators of the line whose result differs from the line."""
+    text = (ROOT / path).read_text()
+    lines = text.splitlines(keepends=True)
+    tree, name = elaborate(path, text, directory)
+    before = line_values(tree, name, number)
+    if not before:
+        # the test build does not elaborate the line, so no test can see it
+        print(f"{path}:{number}: not elaborated at the test build")
+        return {}
+    kept = {}
+    for operator, new in choices.items():
+        if " ".join(new.split()) == " ".join(line.split()):
+            continue
+        lines_new = lines[:number - 1] + [new + "\n"] + lines[number:]
+        # a mutant that does not elaborate cannot have the line's value
+        tree, _ = elaborate(path, "".join(lines_new), directory, must=False)
+        if tree is None or line_values(tree, name, number) != before:
+            kept[operator] = new
+    return kept
+
+
 def unit_of(path):
     for pattern, unit, test in UNITS:
         if re.search(pattern, path):
@@ -178,10 +383,21 @@ def add_row(pool, kind, label):
     keys = [f"{path}:{number}" for k, path, number, line in pool
             if k == kind and (path, line) not in taken]
     with tempfile.TemporaryDirectory() as directory:
-        key = shuf(keys, 1, f"{label}/{kind}", directory)[0]
-        path, number = key.rsplit(":", 1)
-        line = next(l for _, p, n, l in pool if p == path and n == int(number))
-        choices = {name: new for name, new in mutations(line)}
+        # a line whose every operator gives the same value is dropped and
+        # the draw repeated on the lines that are left
+        while True:
+            if not keys:
+                raise SystemExit(f"error: no {kind} line is left to draw")
+            key = shuf(keys, 1, f"{label}/{kind}", directory)[0]
+            path, number = key.rsplit(":", 1)
+            line = next(l for _, p, n, l in pool if p == path and n == int(number))
+            choices = effective(path, int(number), line, dict(mutations(line)), directory)
+            refused = sorted(set(dict(mutations(line))) - set(choices))
+            if refused:
+                print(f"{key}: refused {', '.join(refused)}, same value as the line")
+            if choices:
+                break
+            keys.remove(key)
         operator = shuf(list(choices), 1, f"{label}/operator/{key}", directory)[0]
     unit, test = unit_of(path)
     row = [f"m{max(numbers) + 1:02d}", path, number, unit, kind, operator, line, choices[operator], test]
