@@ -169,6 +169,10 @@ entry for the next cycle. A push and a pop can happen in the same cycle.
 occupancy registers, never from ``m_axis_tready_i``. The oldest beat is
 presented until its handshake, with data, ``tlast`` and ``tuser`` unchanged.
 
+The read and write pointers count from 0 to 8 and wrap. The four-bit codes 9
+to 15 are never reached, which assertions check on both pointers, and a read
+at such a code would select entry 0, so every read of the ring is defined.
+
 .. list-table::
    :header-rows: 1
    :widths: 26 12 62

@@ -957,6 +957,11 @@ Arrays above 4,096 bits use RAM macros behind the wrappers in
   stay mostly empty, and at 64 lanes the 56 macros it would need take more
   area than its flops.
 
+Without the macros, the 1R1W wrapper holds a register array of its own depth,
+which is 21 to 60 words in some instances. A read address past the last word
+reads word 0, so the read is defined at every depth, and assertions check
+that no read or write address passes the depth.
+
 Failing paths
 -------------
 
