@@ -111,7 +111,8 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | Acquisition progress: a state with a nonzero timeout L is left within L + 1 clocks outside manual mode, LOS when `los` falls | proved by k-induction (k = 3) for any inputs and settings | `make formal-acq` |
 | The four proofs' properties as concurrent assertions on random traffic, 200,000 clocks | pass on seeds 1 to 5 in the second simulator and on seed 1 in Verilator (seed 1: 4,330 bank swaps, 29 fills, 80 reads after a finished fill, 159 timeouts) | `make test-control-props`, `make test-control-props-poppy` |
 | Coverage of the RTL lines, branches and cover points by the test suite, one exclusion with its reason in `dv/coverage.exclude` | lines 97.8 %, branches 94.4 %, cover points 12 of 12, against 90 % | `make coverage` |
-| Planted faults (deliberate test bugs, `dv/mutants/mutants.csv`) | 30 of 30: 26 killed, m05 and m12 proved equivalent, m11 and m13 waived with their reasons | `make mutants` |
+| Planted faults (deliberate test bugs, `dv/mutants/mutants.csv`) | 30 of 30: 26 killed, m05, m11, m12 and m13 proved equivalent, none waived | `make mutants` |
+| Synthesis elaboration of the test, small and large builds | no errors and no warnings | `make elab` |
 | Synthesis, timing and area per unit and for the whole block | see `doc/implementation.rst` | `make synth` |
 | Real multipliers at the large build | equalizer 15,360, adaptation 4,549, carrier recovery 4,277 (about 33 per lane and polarization, was 39), ingress 3,332, frequency offset 1,156, 30,006 in all | `make multipliers SYNTH_BUILD=large` |
 | Gate level: QPSK on the synthesized test-build netlist, stream port against the model's stream recorded by a passing RTL run | 18,752 of 18,752 clocks and 3,968 beats equal, BER 4.88e-4 | `make gate-top-qpsk-poppy` (outside CI) |
@@ -132,10 +133,11 @@ Tests that fail today stay in `make test` and are listed here; the test runner r
 - The ingress I/Q step shift is 9 at every build, as the timing loop's jitter at 16 and 64 lanes needs, which gives the correlation loop a time constant of about 2,560 beats (163,840 symbols at the large build, longer than the 2^17-symbol lock time), so an I/Q imbalance is still being removed after lock at the large build. The ingress testbench settles to 0.0153 and 0.0170 symbol on the test build against 0.05, and `make ingress-large` (64 lanes) has not been run. The AGC gain floor (A_acc = 2^17) cannot be reached with settings the register file accepts, so no test reaches that clamp.
 - Multipliers in the carrier recovery are above the plan, 4,277 at the large build against 3,840 (about 33 per lane and polarization against 30). The rest are complex products in four-multiplier form (the two derotations and the joint mode). The ingress has 3,332 against a plan of 2,500.
 - The adaptation delay line still bounds the carrier recovery latency at 105 clocks. It keeps only the gradient's samples, 58 register-file macros at the large build.
-- The monitor's σp² and drift leave out the increments around the slips that the slip unit reports. Slips corrected by a preamble result, or made while slip correction is disabled, still disturb them. The layout of `mkb_monitor_accum` and `mkb_monitor_phase` and the monitor mutants have not been run again since the changes to the monitor's sums and phase statistics.
+- The monitor's σp² and drift leave out the increments around the slips that the slip unit reports. Slips corrected by a preamble result, or made while slip correction is disabled, still disturb them. The layout of `mkb_monitor_accum` and `mkb_monitor_phase` has not been run again since the changes to the monitor's sums and phase statistics.
 - Acquisition control restarts the CMA timer on every guard event, as its chapter specifies, so guard events repeated within the CMA timeout keep the unit in CMA with no timeout. The acquisition proof leaves these restarts out (found by reasoning).
 - The capture read-back proof's cover run reaches error-free reads only after a fill stopped by a software reset or in the clock of a trigger, because a whole fill (1,024 beats at four lanes) is deeper than the cover bound. Reads after a finished fill are checked in simulation only.
 - Shadowed settings have no commit bit, so two settings written in separate transfers can apply at different events (interface chapter, Simultaneous requests).
 - ``test-top-monitor-qpsk``: on seed 2, σn² at 20 dB and σp² 1e-4 reads 0.01149 against 0.01196 ± 0.00039, with the same result on the RTL before the AGC acquisition step. The noise at the carrier recovery input is 19 % above the channel's, and its tangential part (0.0122) is larger than its radial part (0.0117). The cause has not been found. Seed 1, which `make test` runs, passes.
 - The AGC tracking step rule (a time constant of at least 2,048 samples, ingress chapter) was measured at the test build only. The small and large builds keep a step shift of 6, which the rule also gives, and their top-level target (a) and monitor tests have not been run on this RTL.
 - `mkb_ingress_loops` alone misses 575 MHz by 13 ps at the test build on its accumulator adds (10 ps before the AGC acquisition step), by `make synth-part-mkb_ingress_loops SYNTH_BUILD=test`.
+- The mutant draw script compares a mutated line bit by bit only where it is built from constants, casts, constant selects and concatenations. Any other line that keeps its value (a zero added, say) is refused only if its elaborated tree is unchanged.
