@@ -76,7 +76,7 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | Target (b), DP-16QAM, linewidth-symbol product 6.35e-5, offset-symbol product 5e-3, 16 to 21 dB, 1.08e6 block bits and 1.07e6 float-model bits per point, against the causal float chain model on the block's ADC samples | BER 1e-3 at 17.80 dB for the block and 17.93 dB for the float chain model, penalty −0.13 dB against a limit of 0.3 dB. Seeds 2 to 4: −0.08, 0.00 and −0.08 dB. Small build, seed 1: 17.68 and 17.69 dB, −0.01 dB | `make test-top-target-ber` (`SEED=2` to `4`; small build with `TOP_FILELIST=rtl/mkb_small.f TOP_BUILD=build/top-small`) |
 | Target (c), lock within 2^17 symbols from a random polarization rotation, rail skew up to 16 samples with a fraction and offset up to ±1/10 of the symbol rate, 20 seeds per modulation | 40 of 40 in time. From the first ADC beat: QPSK median 39,792 and worst 47,984 symbols, 16-QAM median 43,472 and worst 52,144 (from the first preamble 37,900 and 46,241, and 42,055 and 50,401) | `make test-top-lock-time` |
 | Target (d), slips corrected within two pilot periods, 1,000 slips of both polarizations per run at the SNR of BER 1e-3 with the impairments of target (b) | seed 1: QPSK at 9.80 dB 1,989 of 2,000 slip events (99.5 %), 16-QAM at 16.54 dB 1,997 of 2,000 (99.9 %). Seed 2: 1,994 and 1,994 of 2,000. Limit 99 % | `make test-top-slip-target-qpsk`, `make test-top-slip-target-qam16` |
-| End-to-end BER with every channel impairment | QPSK at 11 dB 4.9e-4 against a limit of 1.42e-3, 16-QAM at 18 dB 5.9e-4 against 1.05e-3. The 16-QAM traffic, backpressure, overflow, reset, gap and all-zero tests also pass on seeds 2 to 4 | `make test-top-qpsk`, `make test-top-qam16` (`SEED=2` to `4`) |
+| End-to-end BER with every channel impairment | QPSK at 11 dB 4.7e-4 against a limit of 1.42e-3, 16-QAM at 18 dB 6.0e-4 against 1.05e-3. On seeds 2 to 4 the QPSK, 16-QAM, backpressure, hardware and software reset, gap, all-zero, relock and both front-end tests pass; the overflow test fails on seed 3 and the slips test on seed 2 (see Known issues) | `make test-top-qpsk`, `make test-top-qam16` (`SEED=2` to `4`) |
 | Ingress (deskew, DC removal, Gram-Schmidt, AGC, loss of signal), timing error detector and loop (frequency word and lock flag in every clock), equalizer with its adaptation and singularity guard, frequency-offset unit, CPR (every V(k), V_J, decisions), frame, slip, demapper, gearbox: bit exact against their models at the top level | no differing beat, word, lock flag, status word, coefficient load or step in any top-level test; the timing loop over 5.0 million clocks with 492 slip steps and 4,595 lock windows | every `make test-top-*` |
 | Timing loop model alone, closed through the PLL model, noiseless QPSK with a raised-cosine pulse of roll-off 0.5, ±50 ppm, strobe offset 0.3 symbol, every build | 6 of 6 locked to the end, mean word within 0.02 ppm of the offset | `make test-model` |
 | Every V(k) against the finite-window Eq. 2 sum, and bit exact against the model (α 0.25 to 1, L 1 to 32, joint mode at 0, 45, 90, 180°, rewrites under traffic) | 29 of 29 cases pass | `make test-cpr`; at the top level `make test-top-cpr-rewrite` |
@@ -102,7 +102,7 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | Capture under traffic and output stalls, re-armed, and after a software reset in mid-fill (design review finding 8) | 3 of 3 captures equal to the carrier recovery tap in all 4,096 symbols, PSLVERR on each read during a fill | `make test-top-capture` |
 | Simultaneous requests at the register file and capture buffer: shadowed write in the clock of a boundary or block tick, W1C and counter clear against an event (irq_o), capture reads set up in the trigger clock and at both ends of a fill, two triggers in one clock, a trigger in the first SRST clock, ARM with TRIGGER, an access held by reset | 804 checks pass | `make test-regs` |
 | Capture reads at the fill edges under traffic and output stalls: the trigger clock returns the old word, the first fill clock and the clock of the last write get PSLVERR, the clock after returns the new word | seeds 1 and 2 pass, 3 × 4,096 symbols equal to the carrier recovery tap | `make test-top-capture` |
-| Software reset on a stalled stream: the waiting beat and 4 buffered beats leave unchanged, one closing beat, then only symbols accepted after the reset; reads right after both SRST writes without wait states | seeds 1, 3 and 4 pass, seed 2 fails its BER check (see Known issues) | `make test-top-sw-reset` |
+| Software reset on a stalled stream: the waiting beat and 4 buffered beats leave unchanged, one closing beat, then only symbols accepted after the reset; reads right after both SRST writes without wait states | seeds 1 to 4 pass | `make test-top-sw-reset` |
 | α or L reaching the carrier recovery in the clock of a pending table switch | switch withheld, later switch bit exact against the model: 3 unit cases, and the top level on seeds 1 to 3 | `make test-cpr`, `make test-top-cpr-rewrite` |
 | Gearbox and skid: order, no loss or duplication, tlast, progress | proved by k-induction at 4 lanes | `make formal` |
 | Equalizer banks: every beat of a block filtered with one bank, the active bank changed only at a block start with a load pending, to the last bank loaded | proved by k-induction (k = 4) at the test, small and large build sizes, filters cut; every cover reached | `make formal-eq_bank` |
@@ -141,3 +141,4 @@ Tests that fail today stay in `make test` and are listed here; the test runner r
 - The AGC tracking step rule (a time constant of at least 2,048 samples, ingress chapter) was measured at the test build only. The small and large builds keep a step shift of 6, which the rule also gives, and their top-level target (a) and monitor tests have not been run on this RTL.
 - `mkb_ingress_loops` alone misses 575 MHz by 13 ps at the test build on its accumulator adds (10 ps before the AGC acquisition step), by `make synth-part-mkb_ingress_loops SYNTH_BUILD=test`.
 - The mutant draw script compares a mutated line bit by bit only where it is built from constants, casts, constant selects and concatenations. Any other line that keeps its value (a zero added, say) is refused only if its elaborated tree is unchanged.
+- On seeds 2 to 4 of the test build two 16-QAM cases at 18 dB fail: ``test-top-overflow`` on seed 3 (BER 1.54e-3 against 1.05e-3 over three superframes) and ``test-top-slips`` on seed 2 (23 of its 24 planted slips corrected within two pilot periods, where 99 % of 24 leaves no miss). Both belong to the rates measured by the targets: a natural carrier slip in a three-superframe window fails the BER check as in the front-end case above, and target (d) corrects 99.5 % to 99.9 % of slips, so a run of 24 slips misses one in about 2 to 11 % of seeds. `make test` runs seed 1, which passes.
