@@ -185,12 +185,19 @@ chapter).
 Pilot error rate
 ----------------
 
-In DD and LOCKED the unit counts beats with ``pilot_seen[0]`` and sums
+In DD and LOCKED the unit adds the ``pilot_count`` of every beat and sums
 ``pilot_bit_errors`` of both polarizations over windows of
-2\ :sup:`pilot_window_log2` pilot beats. In the clock after a window closes
+2\ :sup:`pilot_window_log2` pilots. A window closes with the beat that brings
+its count to the window size or past it. In the clock after a window closes
 the sum is compared with ``pilot_error_limit``, and a larger sum is a loss of
-lock. The window restarts at every state change. At 64 lanes a beat can
-hold two pilots and the window still counts beats.
+lock. The window restarts at every state change.
+
+The window is counted in pilots and not in beats because a beat holds two
+pilots at 64 lanes. Counted in beats, the large build's window would hold
+twice as many pilots as the others, and the same limit would drop the lock at
+half the error rate. With the reset values (a window of 256 pilots, a limit
+of 100) every build loses lock above about one pilot bit error in five pilots
+per polarization, over 8,192 symbols.
 
 Budgets
 -------

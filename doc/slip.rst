@@ -185,6 +185,9 @@ Status
        per beat and polarization.
    * - ``pilot_seen[p]``
      - The beat holds at least one pilot. Same value on both polarizations.
+   * - ``pilot_count``
+     - Pilots in the beat, 0 to 2. Two only at 64 lanes, one per 32-lane
+       segment.
    * - ``pilot_bit_errors[p]``
      - Sign-bit errors of the corrected pilot decisions of this beat, 0 to
        4. An error of 1 or 3 is one bit and an error of 2 two bits. The outer

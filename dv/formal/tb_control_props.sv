@@ -59,6 +59,7 @@ module tb_control_props;
     slip_status = '0;
     slip_status.slip_event = slip_event;
     slip_status.pilot_seen = {POLS{pilot_seen}};
+    slip_status.pilot_count = PILOTS_PER_BEAT_W'(pilot_seen);
     slip_status.pilot_bit_errors = pilot_bit_errors;
   end
 

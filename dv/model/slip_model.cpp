@@ -85,6 +85,7 @@ SlipOutput SlipModel::process(const SlipInput& input) {
       for (int lane = 0; lane < lanes_; ++lane) {
         if (!((meta.pilot >> lane) & 1)) continue;
         out.status.pilot_seen[pol] = true;
+        if (pol == 0) ++out.status.pilot_count;
         const int position = (meta.sf_pos + lane) % kSuperframe;
         const int j = (position - kPreamble) / kPilotPeriod;
         const int absolute = (decision_quadrant(beat.decision[pol][lane]) + meta.quadrant[pol]) & 3;

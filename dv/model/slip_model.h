@@ -18,6 +18,7 @@ struct SlipInput {
 struct SlipStatus {
   std::array<bool, 2> slip_event{};
   std::array<bool, 2> pilot_seen{};
+  int pilot_count = 0;
   std::array<int, 2> pilot_bit_errors{};
 };
 

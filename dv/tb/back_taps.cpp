@@ -13,6 +13,9 @@ namespace mkb {
 
 namespace {
 
+constexpr int kPilotsPerBeat = kLanes > kPilotPeriod ? kLanes / kPilotPeriod : 1;
+constexpr int kPilotCountBits = kPilotsPerBeat > 1 ? 2 : 1;
+
 std::string compare_symbols(const SymbolBeat& expected, const SymbolBeat& got) {
   for (int pol = 0; pol < 2; ++pol)
     for (int lane = 0; lane < kLanes; ++lane) {
@@ -194,7 +197,8 @@ extern "C" void mkb_slip_tap(svBit in_reset, const svBitVecVal* in_meta, const s
                              const svBitVecVal* in_decision, svBit in_quadrant_valid, const svBitVecVal* in_quadrant,
                              svBit enable, const svBitVecVal* out_quadrant, const svBitVecVal* out_meta,
                              const svBitVecVal* out_z, const svBitVecVal* out_decision, const svBitVecVal* slip_event,
-                             const svBitVecVal* pilot_seen, const svBitVecVal* pilot_bit_errors) {
+                             const svBitVecVal* pilot_seen, const svBitVecVal* pilot_count,
+                             const svBitVecVal* pilot_bit_errors) {
   using namespace mkb;
   SlipTap& tap = slip_tap();
   ++tap.cycles;
@@ -219,6 +223,7 @@ extern "C" void mkb_slip_tap(svBit in_reset, const svBitVecVal* in_meta, const s
     status.pilot_seen[pol] = tap_bits(pilot_seen, pol, 1);
     status.pilot_bit_errors[pol] = static_cast<int>(tap_bits(pilot_bit_errors, 3 * pol, 3));
   }
+  status.pilot_count = static_cast<int>(tap_bits(pilot_count, 0, kPilotCountBits));
   tap.pilots += status.pilot_seen[0];
   tap.slips += status.slip_event[0] + status.slip_event[1];
 
@@ -229,10 +234,11 @@ extern "C" void mkb_slip_tap(svBit in_reset, const svBitVecVal* in_meta, const s
   if (what.empty() && expected.beat.meta.valid) what = compare_symbols(expected.beat, got);
   const SlipStatus& s = expected.status;
   if (what.empty() && (status.slip_event != s.slip_event || status.pilot_seen != s.pilot_seen ||
-                       status.pilot_bit_errors != s.pilot_bit_errors))
-    what = format("status slip %d%d seen %d%d errors %d/%d, model slip %d%d seen %d%d errors %d/%d",
+                       status.pilot_count != s.pilot_count || status.pilot_bit_errors != s.pilot_bit_errors))
+    what = format("status slip %d%d seen %d%d pilots %d errors %d/%d, model slip %d%d seen %d%d pilots %d errors %d/%d",
                   status.slip_event[0], status.slip_event[1], status.pilot_seen[0], status.pilot_seen[1],
-                  status.pilot_bit_errors[0], status.pilot_bit_errors[1], s.slip_event[0], s.slip_event[1],
-                  s.pilot_seen[0], s.pilot_seen[1], s.pilot_bit_errors[0], s.pilot_bit_errors[1]);
+                  status.pilot_count, status.pilot_bit_errors[0], status.pilot_bit_errors[1], s.slip_event[0],
+                  s.slip_event[1], s.pilot_seen[0], s.pilot_seen[1], s.pilot_count, s.pilot_bit_errors[0],
+                  s.pilot_bit_errors[1]);
   tap.comparison.result(tap.cycles, got.meta.tag, what);
 }

@@ -33,13 +33,15 @@ module mkb_slip_taps
     input bit [$bits(decision_beat_t)-1:0] out_decision,
     input bit [                  POLS-1:0] slip_event,
     input bit [                  POLS-1:0] pilot_seen,
+    input bit [     PILOTS_PER_BEAT_W-1:0] pilot_count,
     input bit [                3*POLS-1:0] pilot_bit_errors
   );
 
   always @(posedge clk_i) begin
     mkb_slip_tap(!rst_ni || srst_i, meta_i, z_i, decision_i, preamble_quadrant_valid_i,
                  preamble_quadrant_i, cfg_i.enable, quadrant_o, meta_o, z_o, decision_o,
-                 status_o.slip_event, status_o.pilot_seen, status_o.pilot_bit_errors);
+                 status_o.slip_event, status_o.pilot_seen, status_o.pilot_count,
+                 status_o.pilot_bit_errors);
   end
 
 endmodule

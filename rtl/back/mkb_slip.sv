@@ -22,7 +22,7 @@ module mkb_slip
 );
 
   localparam int unsigned LATENCY = 3;
-  localparam int unsigned SEGMENTS = (LANES > PILOT_PERIOD) ? LANES / PILOT_PERIOD : 1;
+  localparam int unsigned SEGMENTS = PILOTS_PER_BEAT;
   localparam int unsigned SEGMENT_LANES = LANES / SEGMENTS;
   localparam int unsigned PERIOD_W = $clog2(PILOT_PERIOD);
   localparam int unsigned ERRORS_W = 3;
@@ -222,6 +222,15 @@ module mkb_slip
 
   assign quadrant_o = quadrant_q;
 
+  logic [PILOTS_PER_BEAT_W-1:0] pilot_count;
+
+  always_comb begin
+    pilot_count = '0;
+    for (int unsigned segment = 0; segment < SEGMENTS; segment++) begin
+      pilot_count = pilot_count + PILOTS_PER_BEAT_W'(has_pilot_q[segment]);
+    end
+  end
+
   meta_t meta2_q;
   payload_t payload2_q;
   turns_beat_t turns_q;
@@ -238,6 +247,7 @@ module mkb_slip
       meta2_q <= meta1_q;
       status2_q.slip_event <= slip;
       status2_q.pilot_seen <= {POLS{|has_pilot_q}};
+      status2_q.pilot_count <= pilot_count;
       status2_q.pilot_bit_errors <= errors;
     end
   end

@@ -96,18 +96,20 @@ module mkb_acq
   assign guard_restart = adapt_status_i.singular_event && !cfg_i.manual && !ingress_status_i.los &&
       !timed_out;
 
-  // pilot error rate over a window of pilot beats
+  // pilot error rate over a window of pilots
   logic [PILOT_COUNT_W-1:0] pilot_count_q;
+  logic [PILOT_COUNT_W-1:0] pilot_count_next;
   logic [ERROR_SUM_W-1:0] error_sum_q;
   logic check_q;
   logic [BIT_ERRORS_W:0] beat_errors;
-  logic [PILOT_COUNT_W-1:0] window_last;
+  logic [PILOT_COUNT_W-1:0] window_size;
   logic counting;
 
   assign counting = state_q == ACQ_LOCKED || state_q == ACQ_DD;
   assign beat_errors = {1'b0, slip_status_i.pilot_bit_errors[0]} +
       {1'b0, slip_status_i.pilot_bit_errors[1]};
-  assign window_last = PILOT_COUNT_W'((32'd1 << cfg_i.pilot_window_log2) - 1);
+  assign pilot_count_next = pilot_count_q + PILOT_COUNT_W'(slip_status_i.pilot_count);
+  assign window_size = PILOT_COUNT_W'(32'd1 << cfg_i.pilot_window_log2);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -118,10 +120,10 @@ module mkb_acq
       pilot_count_q <= '0;
       error_sum_q <= '0;
       check_q <= 1'b0;
-    end else if (slip_status_i.pilot_seen[0]) begin
-      pilot_count_q <= pilot_count_q + 1'b1;
+    end else if (slip_status_i.pilot_count != '0) begin
+      pilot_count_q <= pilot_count_next;
       error_sum_q <= error_sum_q + ERROR_SUM_W'(beat_errors);
-      check_q <= pilot_count_q == window_last;
+      check_q <= pilot_count_next >= window_size;
     end
   end
 
@@ -309,7 +311,7 @@ module mkb_acq
   logic unused_status;
   assign unused_status = ^{adapt_status_i, foe_status_i, cpr_status_i, frame_status_i.preamble_miss,
                            frame_status_i.sf_boundary, frame_status_i.quadrant,
-                           slip_status_i.slip_event, slip_status_i.pilot_seen[1],
+                           slip_status_i.slip_event, slip_status_i.pilot_seen,
                            ingress_status_i.power_x, ingress_status_i.power_y,
                            ted_status_i.freq_word};
 

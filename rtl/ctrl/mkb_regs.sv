@@ -504,7 +504,8 @@ module mkb_regs
   end
 
   logic unused_inputs;
-  assign unused_inputs = ^{pprot_i, frame_status_i.sf_boundary, frame_status_i.quadrant};
+  assign unused_inputs = ^{pprot_i, frame_status_i.sf_boundary, frame_status_i.quadrant,
+                          slip_status_i.pilot_count};
 
   // apb protocol
   `MKB_ASSERT(access_after_setup, held_q |-> psel_i && penable_i, clk_i, rst_ni)

@@ -55,6 +55,8 @@ package mkb_pkg;
   localparam int unsigned PREAMBLE_LEN = 64;
   localparam int unsigned PILOT_PERIOD = 32;
   localparam int unsigned PILOTS_PER_SF = 128;
+  localparam int unsigned PILOTS_PER_BEAT = (LANES > PILOT_PERIOD) ? LANES / PILOT_PERIOD : 1;
+  localparam int unsigned PILOTS_PER_BEAT_W = $clog2(PILOTS_PER_BEAT + 1);
   localparam int unsigned PAYLOAD_LEN = 3968;
   localparam int unsigned SF_POS_W = 13;
   localparam int unsigned BLOCK_LEN = 64;
@@ -357,6 +359,7 @@ package mkb_pkg;
   typedef struct packed {
     logic [POLS-1:0] slip_event;
     logic [POLS-1:0] pilot_seen;
+    logic [PILOTS_PER_BEAT_W-1:0] pilot_count;
     logic [POLS-1:0][2:0] pilot_bit_errors;
   } slip_status_t;
 

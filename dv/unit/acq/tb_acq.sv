@@ -299,10 +299,11 @@ module tb_acq;
     expect_state(ACQ_LOCKED, "relocked");
     check(relocks == 1 && reseeds == reseeds_before, "relock counted without reseed");
 
-    // pilot errors: window of four pilot beats, limit 5
-    repeat (4) begin
+    // pilot errors: window of four pilots, limit 5
+    repeat (4 / PILOTS_PER_BEAT) begin
       slip_status.pilot_seen = 2'b11;
-      slip_status.pilot_bit_errors[0] = 3'd1;
+      slip_status.pilot_count = PILOTS_PER_BEAT_W'(PILOTS_PER_BEAT);
+      slip_status.pilot_bit_errors[0] = 3'(PILOTS_PER_BEAT);
       slip_status.pilot_bit_errors[1] = 3'd0;
       step();
       slip_status = '0;
@@ -310,10 +311,11 @@ module tb_acq;
     end
     step(2);
     expect_state(ACQ_LOCKED, "4 errors are within the limit");
-    repeat (4) begin
+    repeat (4 / PILOTS_PER_BEAT) begin
       slip_status.pilot_seen = 2'b11;
-      slip_status.pilot_bit_errors[0] = 3'd1;
-      slip_status.pilot_bit_errors[1] = 3'd1;
+      slip_status.pilot_count = PILOTS_PER_BEAT_W'(PILOTS_PER_BEAT);
+      slip_status.pilot_bit_errors[0] = 3'(PILOTS_PER_BEAT);
+      slip_status.pilot_bit_errors[1] = 3'(PILOTS_PER_BEAT);
       step();
       slip_status = '0;
       step();
@@ -391,6 +393,7 @@ module tb_acq;
     expect_state(ACQ_LOCKED, "locked before the polarization jump");
     repeat (4) begin
       slip_status.pilot_seen = 2'b11;
+      slip_status.pilot_count = PILOTS_PER_BEAT_W'(PILOTS_PER_BEAT);
       slip_status.pilot_bit_errors[0] = 3'd2;
       slip_status.pilot_bit_errors[1] = 3'd2;
       step();
