@@ -38,7 +38,7 @@ const FrontEndCase kFrontEndCases[] = {
 
 // lock, the first superframe, then the BER over the next ones
 void locked_traffic(const RunOptions& options, const ChannelConfig& channel, const CaseSettings& settings) {
-  Bench bench(options, channel, kFirstBeatCycles + (kCaseFrames + 3) * kFrameCycles);
+  Bench bench(options, channel, kStartCycles + kFirstBeatCycles + (kCaseFrames + 3) * kFrameCycles);
   StatusWatch watch(bench);
   if (!start_case(bench, channel, settings)) return;
   const int64_t lock = await_lock(bench, watch, kLockCycles);

@@ -100,7 +100,7 @@ void traffic(const RunOptions& options, Modulation modulation, const ReadyPolicy
   constexpr uint64_t kFrames = 8;
   constexpr int kBurstErrors = 16;
   const ChannelConfig channel = traffic_channel(modulation, options.seed);
-  Bench bench(options, channel, kFirstBeatCycles + (kFrames + 3) * kFrameCycles);
+  Bench bench(options, channel, kStartCycles + kFirstBeatCycles + (kFrames + 3) * kFrameCycles);
   bench.sink.set_policy(ready);
 
   // errors per pilot period, to tell bursts from a uniform loss

@@ -18,6 +18,11 @@ constexpr uint64_t kFirstBeatCycles = kLockCycles + 2 * kFrameCycles;
 // ADC starts after it has certainly finished.
 constexpr uint64_t kSettleCycles = 512;
 
+// reset, the register writes and the settle time come before the first ADC
+// beat. They take the same clocks at every build, so a watchdog sized in
+// superframes adds them to stay clear of the lock limit at 64 lanes.
+constexpr uint64_t kStartCycles = kSettleCycles + 256;
+
 // end-to-end allowance over the erfc curve, not the SNR-penalty target
 constexpr double kMarginDb = 1.5;
 
