@@ -16,6 +16,9 @@ namespace {
 constexpr uint64_t kLockCycles = (1u << 17) / kLanes;
 constexpr uint64_t kFrameCycles = kSuperframe / kLanes;
 constexpr uint64_t kSettleCycles = 512;
+// reset, the register writes and the settle time before the first ADC beat,
+// the same clocks at every build
+constexpr uint64_t kStartCycles = kSettleCycles + 256;
 constexpr double kTargetBer = 1e-3;
 constexpr double kTarget = 0.99;
 
@@ -116,7 +119,7 @@ void slip_target(const RunOptions& options, Modulation modulation, int default_s
 
   const uint64_t cycles =
       static_cast<uint64_t>(last_symbol - static_cast<int64_t>(channel.start_symbol)) / kLanes + 4 * kFrameCycles;
-  Bench bench(options, channel, cycles + kFrameCycles);
+  Bench bench(options, channel, kStartCycles + cycles + kFrameCycles);
   bench.score.on_polarization_symbol([&](int64_t symbol, int pol, int errors) {
     if (symbol < first + kCorrectedAfter) return;
     const int64_t segment = (symbol - first) / kSegment;
