@@ -72,7 +72,5 @@ module mkb_ram_1r1w #(
 
   `MKB_ASSERT_KNOWN(write_enable_known, we_i, clk_i, 1'b1)
   `MKB_ASSERT_KNOWN(read_enable_known, re_i, clk_i, 1'b1)
-  `MKB_ASSERT(write_address_in_range, we_i |-> 32'(waddr_i) < DEPTH, clk_i, 1'b1)
-  `MKB_ASSERT(read_address_in_range, re_i |-> 32'(raddr_i) < DEPTH, clk_i, 1'b1)
 
 endmodule

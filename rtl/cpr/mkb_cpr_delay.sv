@@ -60,6 +60,9 @@ module mkb_cpr_delay #(
     logic unused;
     assign unused = clear_i;
 
+    // the wrapper has no reset, so the address range is checked here
+    `MKB_ASSERT(write_in_range, 32'(write_q) < DEPTH, clk_i, rst_ni)
+
   end else if (RESET) begin : g_control
     logic [WIDTH-1:0] stage_q[DEPTH];
 

@@ -123,7 +123,7 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 
 Tests that fail today stay in `make test` and are listed here; the test runner reports them as known failures.
 
-- ``test-top-frontend-qam16``: passes on seeds 1 to 4 on the test build (BER 4.5e-4 to 9.2e-4), but the carrier recovery slips about once per 31 locked superframes at 18 dB (45 in 1,400 over seeds 1 and 2, float model 43 on the same input symbols, `make test-top-slip-rate`), so a case fails whenever a slip falls in its three superframes: a corrected slip costs about 84 bits. The rate belongs to the algorithm at 18 dB and not to the fixed-point design. The requirements give no slip-rate target, and the reference papers give no expression for one.
+- `test-top-frontend-qam16` passes on seeds 1 to 4 on the test build (BER 4.5e-4 to 9.2e-4), but the carrier recovery slips about once per 31 locked superframes at 18 dB (45 in 1,400 over seeds 1 and 2, float model 43 on the same input symbols, `make test-top-slip-rate`), so a case fails whenever a slip falls in its three superframes: a corrected slip costs about 84 bits. The rate belongs to the algorithm at 18 dB and not to the fixed-point design. The requirements give no slip-rate target, and the reference papers give no expression for one.
 - Target (b) passes against the causal float chain model, but the model is slightly worse than the block (penalty −0.13, −0.08, 0.00 and −0.08 dB on seeds 1 to 4). Above 18 dB a single carrier-recovery slip of the model that the block did not make doubles the model's count (1.7e-4 against 6e-5 at 20 dB on seeds 1 and 2), and over those two seeds the two slip about equally often (51 and 47). The model takes its ADC instants from the block's own timing loop, which its interpolator only follows (0.03 dB on seed 1). It runs the ingress loops ahead of its interpolator, follows a fixed acquisition schedule in place of lock detection and frame search, and has no deskew, singularity guard or weak-beat rule (design overview, Float chain model). At 64 lanes it has been run only on a synthetic signal (`make test-float`), not against the large build.
 - Timing at 575 MHz by the synthesis layout estimate (`doc/implementation.rst`). The whole block misses by 26 ps at the test build on the current RTL (`make synth SYNTH_BUILD=test`), its latest path a Farrow product of the ingress; a run before the monitor and carrier-recovery changes missed by 31 ps on carrier-recovery, gradient and monitor paths. The small build was last synthesized whole before the latest timing changes (ingress gain copies, NCO phasor stage, adaptation step-size parts, monitor sums), at −42 ps; a run on the current RTL was ended for lack of memory on a shared machine. Alone, the monitor meets the clock by 10 ps at the large build and 2 ps at the small build, the frequency-offset unit by 1 ps at the small build and the adaptation update by 3 ps at the test build. The carrier recovery misses by 20 ps at the small build (a copy of ê to the joint-sum products); at the large build its tentative pass misses by 95 ps from the port of its symbol copy and its phasor step by 23 ps, in part runs whose own module estimates meet the clock, and its terms, scan and relative parts have not been run again since their changes. The large top level has not been synthesized, whole or with its largest units as black boxes, because memory on the shared machine was taken by other runs, so the paths between units at the large build are untimed and its area is a sum of unit and part runs.
 - `make pnr` lays out the units of up to 40,000 cells at the test build whole and the larger ones by part. The adaptation's gradient and update run at a reduced size set for the layout alone (3 taps against 15, with 2 and 4 gradient lanes against 4, still about 42,000 cells), and the carrier recovery's tentative pass and phasor run whole (53,740 and 87,487 cells). The glue of each split unit runs with its parts cut out as black boxes, so paths across a part's ports are timed against the port delays of the constraints and not in place. The glue of the carrier recovery is routed with no DRC violation and meets timing, but its equivalence check ends without an answer (exit 2), which counts as a failure. The new layouts are on the RTL before the latest timing changes, each run alone (`make pnr-UNIT`); the whole `make pnr` has not been run with them, and the layout check now refuses the 35 earlier result folders until they are run again, because they lack the size record.
@@ -137,8 +137,8 @@ Tests that fail today stay in `make test` and are listed here; the test runner r
 - Acquisition control restarts the CMA timer on every guard event, as its chapter specifies, so guard events repeated within the CMA timeout keep the unit in CMA with no timeout. The acquisition proof leaves these restarts out (found by reasoning).
 - The capture read-back proof's cover run reaches error-free reads only after a fill stopped by a software reset or in the clock of a trigger, because a whole fill (1,024 beats at four lanes) is deeper than the cover bound. Reads after a finished fill are checked in simulation only.
 - Shadowed settings have no commit bit, so two settings written in separate transfers can apply at different events (interface chapter, Simultaneous requests).
-- ``test-top-monitor-qpsk``: on seed 2, σn² at 20 dB and σp² 1e-4 reads 0.01149 against 0.01196 ± 0.00039, with the same result on the RTL before the AGC acquisition step. The noise at the carrier recovery input is 19 % above the channel's, and its tangential part (0.0122) is larger than its radial part (0.0117). The cause has not been found. Seed 1, which `make test` runs, passes.
+- `test-top-monitor-qpsk` on seed 2: σn² at 20 dB and σp² 1e-4 reads 0.01149 against 0.01196 ± 0.00039, with the same result on the RTL before the AGC acquisition step. The noise at the carrier recovery input is 19 % above the channel's, and its tangential part (0.0122) is larger than its radial part (0.0117). The cause has not been found. Seed 1, which `make test` runs, passes.
 - The AGC tracking step rule (a time constant of at least 2,048 samples, ingress chapter) was measured at the test build only. The small and large builds keep a step shift of 6, which the rule also gives, and their top-level target (a) and monitor tests have not been run on this RTL.
 - `mkb_ingress_loops` alone misses 575 MHz by 13 ps at the test build on its accumulator adds (10 ps before the AGC acquisition step), by `make synth-part-mkb_ingress_loops SYNTH_BUILD=test`.
 - The mutant draw script compares a mutated line bit by bit only where it is built from constants, casts, constant selects and concatenations. Any other line that keeps its value (a zero added, say) is refused only if its elaborated tree is unchanged.
-- On seeds 2 to 4 of the test build two 16-QAM cases at 18 dB fail: ``test-top-overflow`` on seed 3 (BER 1.54e-3 against 1.05e-3 over three superframes) and ``test-top-slips`` on seed 2 (23 of its 24 planted slips corrected within two pilot periods, where 99 % of 24 leaves no miss). Both belong to the rates measured by the targets: a natural carrier slip in a three-superframe window fails the BER check as in the front-end case above, and target (d) corrects 99.5 % to 99.9 % of slips, so a run of 24 slips misses one in about 2 to 11 % of seeds. `make test` runs seed 1, which passes.
+- On seeds 2 to 4 of the test build two 16-QAM cases at 18 dB fail: `test-top-overflow` on seed 3 (BER 1.54e-3 against 1.05e-3 over three superframes) and `test-top-slips` on seed 2 (23 of its 24 planted slips corrected within two pilot periods, where 99 % of 24 leaves no miss). Both belong to the rates measured by the targets: a natural carrier slip in a three-superframe window fails the BER check as in the front-end case above, and target (d) corrects 99.5 % to 99.9 % of slips, so a run of 24 slips misses one in about 2 to 11 % of seeds. `make test` runs seed 1, which passes.
