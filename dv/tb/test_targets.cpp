@@ -164,9 +164,15 @@ class PhaseMeter {
   std::array<Sums, kPols> sums_{};
 };
 
+// A table recompute and the guard after a switch take clocks that do not
+// shrink with the superframe, 323 of them at 64 lanes (carrier recovery
+// chapter, Forgetting-factor switch delay), so they come on top of the
+// allowance in superframes.
+constexpr uint64_t kTableCycles = 2 * (2 * kLanes > 33 ? 2 * kLanes : 33) - 1 + 68;
+
 // waits until no shadowed setting and no carrier-recovery table is pending
 bool await_settings(Bench& bench, uint64_t budget) {
-  const uint64_t end = bench.dut.cycle() + budget;
+  const uint64_t end = bench.dut.cycle() + budget + kTableCycles;
   while (bench.running() && bench.dut.cycle() < end) {
     const auto state = bench.apb.read(MKB_STATE);
     if (!bench.complete(state)) return false;
