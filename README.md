@@ -74,8 +74,8 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | Target (a) at the top level, equalizer bypassed: std of the phase error of every V(k) against the channel's phase (16-QAM, σp² = 1e-3, L = 10, 20 dB, 10^6 symbols per point and polarization) | α 0.5: 0.0576 rad (+5.1 %), α 0.7: 0.0553 (+4.0 %), α 0.9: 0.0617 (+2.8 %), α 1: 0.0673 (+2.0 %) on the worse polarization, against Eq. 3 (Eq. 1 at α = 1) of 0.0548, 0.0531, 0.0600, 0.0660 and a limit of 10 %. Seed 2 reads +1.8 % to +5.0 % | `make test-top-target-cpr` |
 | Target (a) on the carrier recovery alone (995k symbols per point) | +1.4 % to +4.5 % against Eq. 3 | `make cpr-unit-full` |
 | Target (b), DP-16QAM, linewidth-symbol product 6.35e-5, offset-symbol product 5e-3, 16 to 21 dB, 1.08e6 block bits and 1.07e6 float-model bits per point, against the causal float chain model on the block's ADC samples | BER 1e-3 at 17.80 dB for the block and 17.93 dB for the float chain model, penalty −0.13 dB against a limit of 0.3 dB. Seeds 2 to 4: −0.08, 0.00 and −0.08 dB. Small build, seed 1: 17.68 and 17.69 dB, −0.01 dB | `make test-top-target-ber` (`SEED=2` to `4`; small build with `TOP_FILELIST=rtl/mkb_small.f TOP_BUILD=build/top-small`) |
-| Target (c), lock within 2^17 symbols from a random polarization rotation, rail skew up to 16 samples with a fraction and offset up to ±1/10 of the symbol rate, 20 seeds per modulation | 40 of 40 in time. From the first ADC beat: QPSK median 39,792 and worst 47,984 symbols, 16-QAM median 43,472 and worst 52,144 (from the first preamble 37,900 and 46,241, and 42,055 and 50,401) | `make test-top-lock-time` |
-| Target (d), slips corrected within two pilot periods, 1,000 slips of both polarizations per run at the SNR of BER 1e-3 with the impairments of target (b) | seed 1: QPSK at 9.80 dB 1,989 of 2,000 slip events (99.5 %), 16-QAM at 16.54 dB 1,997 of 2,000 (99.9 %). Seed 2: 1,994 and 1,994 of 2,000. Limit 99 % | `make test-top-slip-target-qpsk`, `make test-top-slip-target-qam16` |
+| Target (c), lock within 2^17 symbols from a random polarization rotation, rail skew up to 16 samples with a fraction and offset up to ±1/10 of the symbol rate, 20 seeds per modulation | 40 of 40 in time. From the first ADC beat: QPSK median 39,792 and worst 47,984 symbols, 16-QAM median 43,472 and worst 52,144 (from the first preamble 37,900 and 46,241, and 42,055 and 50,401). Small build 40 of 40 (QPSK median 49,024 and worst 57,792, 16-QAM 53,184 and 58,176); large build 38 of 40, two 16-QAM runs without lock in time (see Known issues) | `make test-top-lock-time`, `make test-top-builds` |
+| Target (d), slips corrected within two pilot periods, 1,000 slips of both polarizations per run at the SNR of BER 1e-3 with the impairments of target (b) | seed 1: QPSK at 9.80 dB 1,989 of 2,000 slip events (99.5 %), 16-QAM at 16.54 dB 1,997 of 2,000 (99.9 %). Seed 2: 1,994 and 1,994 of 2,000. Limit 99 %. Small build: 1,988 and 1,994 of 2,000; large build: 1,986 and 1,990 of 2,000 | `make test-top-slip-target-qpsk`, `make test-top-slip-target-qam16` |
 | End-to-end BER with every channel impairment | QPSK at 11 dB 4.7e-4 against a limit of 1.42e-3, 16-QAM at 18 dB 6.0e-4 against 1.05e-3. On seeds 2 to 4 the QPSK, 16-QAM, backpressure, hardware and software reset, gap, all-zero, relock and both front-end tests pass; the overflow test fails on seed 3 and the slips test on seed 2 (see Known issues) | `make test-top-qpsk`, `make test-top-qam16` (`SEED=2` to `4`) |
 | Ingress (deskew, DC removal, Gram-Schmidt, AGC, loss of signal), timing error detector and loop (frequency word and lock flag in every clock), equalizer with its adaptation and singularity guard, frequency-offset unit, CPR (every V(k), V_J, decisions), frame, slip, demapper, gearbox: bit exact against their models at the top level | no differing beat, word, lock flag, status word, coefficient load or step in any top-level test; the timing loop over 5.0 million clocks with 492 slip steps and 4,595 lock windows | every `make test-top-*` |
 | Timing loop model alone, closed through the PLL model, noiseless QPSK with a raised-cosine pulse of roll-off 0.5, ±50 ppm, strobe offset 0.3 symbol, every build | 6 of 6 locked to the end, mean word within 0.02 ppm of the offset | `make test-model` |
@@ -128,7 +128,7 @@ Tests that fail today stay in `make test` and are listed here; the test runner r
 - Timing at 575 MHz by the synthesis layout estimate (`doc/implementation.rst`). The whole block misses by 26 ps at the test build on the current RTL (`make synth SYNTH_BUILD=test`), its latest path a Farrow product of the ingress; a run before the monitor and carrier-recovery changes missed by 31 ps on carrier-recovery, gradient and monitor paths. The small build was last synthesized whole before the latest timing changes (ingress gain copies, NCO phasor stage, adaptation step-size parts, monitor sums), at −42 ps; a run on the current RTL was ended for lack of memory on a shared machine. Alone, the monitor meets the clock by 10 ps at the large build and 2 ps at the small build, the frequency-offset unit by 1 ps at the small build and the adaptation update by 3 ps at the test build. The carrier recovery misses by 20 ps at the small build (a copy of ê to the joint-sum products); at the large build its tentative pass misses by 95 ps from the port of its symbol copy and its phasor step by 23 ps, in part runs whose own module estimates meet the clock, and its terms, scan and relative parts have not been run again since their changes. The large top level has not been synthesized, whole or with its largest units as black boxes, because memory on the shared machine was taken by other runs, so the paths between units at the large build are untimed and its area is a sum of unit and part runs.
 - `make pnr` lays out the units of up to 40,000 cells at the test build whole and the larger ones by part. The adaptation's gradient and update run at a reduced size set for the layout alone (3 taps against 15, with 2 and 4 gradient lanes against 4, still about 42,000 cells), and the carrier recovery's tentative pass and phasor run whole (53,740 and 87,487 cells). The glue of each split unit runs with its parts cut out as black boxes, so paths across a part's ports are timed against the port delays of the constraints and not in place. The glue of the carrier recovery is routed with no DRC violation and meets timing, but its equivalence check ends without an answer (exit 2), which counts as a failure. The new layouts are on the RTL before the latest timing changes, each run alone (`make pnr-UNIT`); the whole `make pnr` has not been run with them, and the layout check now refuses the 35 earlier result folders until they are run again, because they lack the size record.
 - The gate-level QPSK run (`make gate-top-qpsk-poppy`) was made on the netlist before the last RTL changes, and the Verilator build of the gate-level harness (`make gate-top-qpsk`) was not tried, for lack of memory.
-- `make test-top-builds` (outside CI) has not been run on this RTL: the large model did not finish compiling on the shared machine. On earlier RTL the small build passed the top-level QPSK and slip tests and the large build passed them on seed 1, and the large build failed `test-top-qam16` on seed 1 (BER 3.4e-3 against 1.05e-3, monitor SNR 15.4 dB on X and 14.4 dB on Y), QPSK on seeds 3 and 4 and 16-QAM on seeds 2 to 4 at their cycle limits, and 16-QAM lost lock after locking on seeds 2 and 4 (on seed 2 by the pilot error rate, with the frame unit still locked; cause not found). The large build sums 16 gradient symbols per block and waits 29 blocks for a CMA or RDE update, against 64 symbols and 8 blocks at the small build, so no stable step gives it the small build's adaptation per block: a closed-loop study of the models found CMA stable at 1,024 and diverging at 2,048. `ADAPT_MU` now holds separate blind and DD steps, 1,024 and 512 at the large build (equalizer adaptation chapter, Step size), which halves the shortfall; the large build still needs more CMA blocks than its budget from a random rotation in that study. The large model takes 25 to 40 minutes to compile.
+- `make test-top-builds` (outside CI) was run case by case from one model per build, the small build on the RTL before the timing loop's hang-up pulse and the large build on the RTL before the AGC acquisition step, the pilot count of the lock-loss window and the test-harness allowances below, with the harness fixes applied to the runs that needed them. Every tap was bit exact in every run. Small build: QPSK, slips, relock, singularity and QPSK front-end cases pass on seeds 1 to 4; 16-QAM fails on seeds 3 and 4 (1.13e-3 and 1.11e-3 against 1.05e-3, one carrier slip each), backpressure on seeds 3 and 4 (1.12e-3, 1.11e-3), software reset on seed 3 (1.58e-3), and the 16-QAM front-end cases fail one or two of seven cases on every seed (1.06e-3 to 1.68e-3). Large build: QPSK, slips, relock, singularity and QPSK front-end cases pass on seeds 1 to 4; 16-QAM, backpressure and software reset fail on seed 2 (1.70e-3, 1.70e-3, 2.06e-3), and the 16-QAM front-end cases fail 17 of 28 (1.11e-3 to 8.83e-3), the strong I/Q imbalance case on every seed. At the large build the frequency-offset step is often not settled when the FOE state ends (4,186 to 8,924 in 16-QAM and down to 1,617 in QPSK at the end of the state, against 5,243), because the estimator cannot work on polarizations that are not yet separated, the 64 CMA blocks separate them less at 64 lanes (the large build adapts a quarter as much per block, with a 29-block update delay), and the FOE average keeps the terms taken before the state began. The failing 16-QAM runs are those with the largest FOE error at lock. Restarting the FOE average at the entry to the FOE state, or more CMA blocks at the large build, are the candidate fixes; neither has been made. The I/Q loop's time constant at 64 lanes (known issue below) fits the I/Q imbalance case. The adaptation is not the cause: the error power in LOCKED is 75 to 84 in 16-QAM and 323 to 344 in QPSK at 64 lanes, against 79 and 325 at the test build. The monitor SNR at the large build reads 5.5 and 7.8 dB in QPSK on seeds 2 and 4, where the BER (3.1e-4, 3.5e-4) and the error power match the runs reading 10.7 to 10.9 dB; the cause has not been found. The lock-loss window now counts pilots, so the large build, with two pilots in some beats, drops lock at the same error rate as the other builds; this has not been simulated at 64 lanes. Target (c) at the large build locks 20 of 20 QPSK runs in time (median 89,120, worst 112,704 symbols) and 18 of 20 16-QAM runs (median 90,272). The large model takes 60 to 120 minutes to compile on a loaded 8-core machine.
 - The timing loop acquires with doubled proportional and quadrupled integral gain and a 7.6 ppm integrator step per slip (timing error detector chapter, Acquisition). With a raised-cosine pulse of roll-off 0.2 it misses the TIMING budget in 4 of 24 runs on the large build (longest 1,633 beats against 1,206) and in one run on the test build (3,596 against 2,624), and with roll-off 0.5 the test build misses in one run (2,689), so `make ted-acquire` fails. A pulse with a detector gain above about 2.6 makes the acquiring loop unstable at the small and large builds and should lock only after the 1,024 acquiring beats (from the margin table, not simulated). The opening window no longer sets lock, which adds up to one window to target (c) at every build.
 - The ingress I/Q step shift is 9 at every build, as the timing loop's jitter at 16 and 64 lanes needs, which gives the correlation loop a time constant of about 2,560 beats (163,840 symbols at the large build, longer than the 2^17-symbol lock time), so an I/Q imbalance is still being removed after lock at the large build. The ingress testbench settles to 0.0153 and 0.0170 symbol on the test build against 0.05, and `make ingress-large` (64 lanes) has not been run. The AGC gain floor (A_acc = 2^17) cannot be reached with settings the register file accepts, so no test reaches that clamp.
 - Multipliers in the carrier recovery are above the plan, 4,277 at the large build against 3,840 (about 33 per lane and polarization against 30). The rest are complex products in four-multiplier form (the two derotations and the joint mode). The ingress has 3,332 against a plan of 2,500.
