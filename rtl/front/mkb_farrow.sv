@@ -30,36 +30,38 @@ module mkb_farrow
   localparam logic signed [WIDE_W-1:0] FINAL_HALF = 1 <<< (FINAL_ROUND - 1);
 
   logic [7:2] valid_q;
-  // one copy of the settings per group of samples keeps the multiplier
-  // inputs off a wide fan-out; keep stops synthesis from joining the copies
-  localparam int unsigned GROUP = 8;
+  // Each product takes its own copy of the settings per pair of samples, so
+  // that a fraction bit drives few multipliers. Keep stops synthesis from
+  // joining the copies.
+  localparam int unsigned GROUP = 2;
   localparam int unsigned COPIES = (SAMPLES + GROUP - 1) / GROUP;
 
-  (* keep *)logic        [FRAC_W-1:0] frac_q [ COPIES];
-  (* keep *)logic        [  M6_W-1:0] sixth_q[ COPIES];
+  (* keep *)logic        [FRAC_W-1:0] frac_t3_q[ COPIES];
+  (* keep *)logic        [FRAC_W-1:0] frac_t2_q[ COPIES];
+  (* keep *)logic        [  M6_W-1:0] sixth_q  [ COPIES];
   logic        [  M6_W-1:0] sixth;
 
-  logic signed [   V_W-1:0] v1_s2  [SAMPLES];
-  logic signed [   V_W-1:0] v2_s2  [SAMPLES];
-  logic signed [   V_W-1:0] v3_s2  [SAMPLES];
-  logic signed [ ADC_W-1:0] x1_s2  [SAMPLES];
-  logic signed [PROD_W-1:0] prod_s3[SAMPLES];
-  logic signed [   V_W-1:0] v1_s3  [SAMPLES];
-  logic signed [   V_W-1:0] v2_s3  [SAMPLES];
-  logic signed [ ADC_W-1:0] x1_s3  [SAMPLES];
-  logic signed [   T_W-1:0] t2_s4  [SAMPLES];
-  logic signed [   V_W-1:0] v1_s4  [SAMPLES];
-  logic signed [ ADC_W-1:0] x1_s4  [SAMPLES];
-  logic signed [PROD_W-1:0] prod_s5[SAMPLES];
-  logic signed [   V_W-1:0] v1_s5  [SAMPLES];
-  logic signed [ ADC_W-1:0] x1_s5  [SAMPLES];
-  logic signed [   T_W-1:0] t1_s6  [SAMPLES];
-  logic signed [ ADC_W-1:0] x1_s6  [SAMPLES];
-  logic signed [WIDE_W-1:0] prod_s7[SAMPLES];
-  logic signed [ ADC_W-1:0] x1_s7  [SAMPLES];
-  logic signed [   T_W+1:0] t2_sum [SAMPLES];
-  logic signed [   T_W+1:0] t1_sum [SAMPLES];
-  logic signed [   Y_W+1:0] y_sum  [SAMPLES];
+  logic signed [   V_W-1:0] v1_s2    [SAMPLES];
+  logic signed [   V_W-1:0] v2_s2    [SAMPLES];
+  logic signed [   V_W-1:0] v3_s2    [SAMPLES];
+  logic signed [ ADC_W-1:0] x1_s2    [SAMPLES];
+  logic signed [PROD_W-1:0] prod_s3  [SAMPLES];
+  logic signed [   V_W-1:0] v1_s3    [SAMPLES];
+  logic signed [   V_W-1:0] v2_s3    [SAMPLES];
+  logic signed [ ADC_W-1:0] x1_s3    [SAMPLES];
+  logic signed [   T_W-1:0] t2_s4    [SAMPLES];
+  logic signed [   V_W-1:0] v1_s4    [SAMPLES];
+  logic signed [ ADC_W-1:0] x1_s4    [SAMPLES];
+  logic signed [PROD_W-1:0] prod_s5  [SAMPLES];
+  logic signed [   V_W-1:0] v1_s5    [SAMPLES];
+  logic signed [ ADC_W-1:0] x1_s5    [SAMPLES];
+  logic signed [   T_W-1:0] t1_s6    [SAMPLES];
+  logic signed [ ADC_W-1:0] x1_s6    [SAMPLES];
+  logic signed [WIDE_W-1:0] prod_s7  [SAMPLES];
+  logic signed [ ADC_W-1:0] x1_s7    [SAMPLES];
+  logic signed [   T_W+1:0] t2_sum   [SAMPLES];
+  logic signed [   T_W+1:0] t1_sum   [SAMPLES];
+  logic signed [   Y_W+1:0] y_sum    [SAMPLES];
 
   // fraction and fraction / 6, static settings
   assign sixth = M6_W'(((FRAC_W + SIXTH_W)'(frac_i) * (FRAC_W + SIXTH_W)'(SIXTH)
@@ -68,13 +70,15 @@ module mkb_farrow
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int k = 0; k < COPIES; k++) begin
-        frac_q[k]  <= '0;
-        sixth_q[k] <= '0;
+        frac_t3_q[k] <= '0;
+        frac_t2_q[k] <= '0;
+        sixth_q[k]   <= '0;
       end
     end else begin
       for (int k = 0; k < COPIES; k++) begin
-        frac_q[k]  <= frac_i;
-        sixth_q[k] <= sixth;
+        frac_t3_q[k] <= frac_i;
+        frac_t2_q[k] <= frac_i;
+        sixth_q[k]   <= sixth;
       end
     end
   end
@@ -123,7 +127,7 @@ module mkb_farrow
   // m * t3 with t3 = 16 * V3
   always_ff @(posedge clk_i) begin
     for (int j = 0; j < SAMPLES; j++) begin
-      prod_s3[j] <= PROD_W'($signed({1'b0, frac_q[j/GROUP]})) * (PROD_W'(v3_s2[j]) <<< 4);
+      prod_s3[j] <= PROD_W'($signed({1'b0, frac_t3_q[j/GROUP]})) * (PROD_W'(v3_s2[j]) <<< 4);
       v2_s3[j]   <= v2_s2[j];
       v1_s3[j]   <= v1_s2[j];
       x1_s3[j]   <= x1_s2[j];
@@ -149,7 +153,7 @@ module mkb_farrow
   // m * t2
   always_ff @(posedge clk_i) begin
     for (int j = 0; j < SAMPLES; j++) begin
-      prod_s5[j] <= PROD_W'($signed({1'b0, frac_q[j/GROUP]})) * PROD_W'(t2_s4[j]);
+      prod_s5[j] <= PROD_W'($signed({1'b0, frac_t2_q[j/GROUP]})) * PROD_W'(t2_s4[j]);
       v1_s5[j]   <= v1_s4[j];
       x1_s5[j]   <= x1_s4[j];
     end
