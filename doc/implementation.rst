@@ -417,20 +417,20 @@ Whole block
      - Slack, layout estimate
      - Target
    * - test
-     - 1,512,020
-     - 234,178
+     - 1,508,275
+     - 234,582
      - 34
-     - 235,537
+     - 234,810
      - −372
-     - −26
+     - +6
      - ``make synth SYNTH_BUILD=test``
    * - small
-     - 3,633,905
-     - 546,982
+     - 3,664,740
+     - 552,626
      - 83
-     - 563,531
-     - −363
-     - −42
+     - 566,773
+     - −378
+     - −25
      - ``make synth SYNTH_BUILD=small``
 
 Other builds of single units
@@ -500,8 +500,8 @@ Area by build
      - 1,876,942
      - sum of the unit and part runs of `Units at the large build`_
    * - small
-     - 3,633,905
-     - 563,531
+     - 3,664,740
+     - 566,773
      - ``make synth SYNTH_BUILD=small``
 
 The large figures add each unit run whole and each part run once per
@@ -638,15 +638,9 @@ took 4 minutes with 1.9 GB, and the carrier recovery at the small build took
 9 to 13 minutes with 2.3 GB. The run of ``mkb_mimo_eq`` with its filters as black
 boxes took 11 seconds with 0.25 GB.
 
-The test row is a run on the current RTL, whose latest path by the timing of
-the whole runs from a fraction register of an ingress Farrow filter to its
-products. The small row was run before the
-last three changes in the table of changes (``mkb_eq_adapt_update``,
-``mkb_ingress_gain`` and ``mkb_nco``) and before the chained pairs of the
-frequency-offset estimator. A run of the whole small build on the current
-RTL was ended by the system for lack of memory after 15 minutes, while other
-jobs held most of the shared machine, and a second was stopped early to leave
-memory for the gate-level build. The registers of the whole block at
+The test row is a run on the current RTL, which took 11 minutes with four
+threads and a peak of 4.6 GB. The small row is a run on the RTL before the
+change to ``mkb_farrow``, which took 25 minutes with a peak of 9.9 GB. The registers of the whole block at
 the test build are listed below by unit. The netlist is flat, so other cells
 cannot be given per unit.
 
@@ -656,27 +650,27 @@ cannot be given per unit.
    * - Unit
      - Registers
    * - ``u_eq_adapt``
-     - 92,618
+     - 92,714
    * - ``u_mimo_eq``
      - 43,880
    * - ``u_cpr``
-     - 36,833
-   * - ``u_ingress``
-     - 16,555
+     - 36,796
    * - ``u_monitor``
-     - 15,296
+     - 20,438
+   * - ``u_ingress``
+     - 17,123
    * - ``u_frame``
      - 7,413
    * - ``u_foe``
-     - 6,893
+     - 6,892
    * - ``u_demap``
      - 2,308
    * - ``u_skid``
      - 2,065
    * - ``u_ted``
-     - 1,809
+     - 1,792
    * - ``u_regs``
-     - 1,340
+     - 1,384
    * - ``u_slip``
      - 835
    * - ``u_gearbox``
@@ -925,6 +919,15 @@ chapter.
        had over 700 ps to spare, and the stage this frees registers the
        phasor again in one kept copy per polarization. The latency and every
        result are unchanged.
+   * - ``mkb_farrow``
+     - One copy of the fraction and of m6 per eight samples fed both Horner
+       products and the product by m6 of every sample in its group. The
+       whole block missed by 26 ps at the test build, from a fraction copy
+       to a product of t2, and by 25 ps at the small build, from a copy of
+       m6 to its product.
+     - Each of the three products keeps its own copies, one per two
+       samples, marked ``keep``. They load in the same clock as the single
+       copy did, so the latency and every result are unchanged.
 
 The early selection of α\ :sup:`j` and of the weights of the terms is
 safe because a table bank is never written while a beat that uses it is in
@@ -942,7 +945,10 @@ it also does for the split sums of the later change. The changes to
 ``mkb_regs`` and ``mkb_monitor_moment`` were checked
 against the previous RTL in simulation, the first on random APB requests and
 status inputs over 400,000 cycles, the second on random samples and windows
-over 4 million cycles. No output differed on any cycle.
+over 4 million cycles. No output differed on any cycle. After the change to
+``mkb_farrow``, the top-level QPSK and 16-QAM tests at the test build
+(``make test-top-qpsk test-top-qam16``, seed 1) compared 19,252 and 20,292
+beats of the ingress with the model, and none differed.
 
 Storage
 -------
@@ -965,45 +971,31 @@ slack by ideal clocks is negative in most units, from nets of high fan-out
 before buffering, and is not listed.
 
 Whole block at the test build.
-   The whole block misses by 31 ps (``make synth SYNTH_BUILD=test``). By the
-   timing of the whole netlist that synthesis repeats with longer wires and
-   less repair, the latest path is a stage of the CORDIC of
-   ``mkb_cpr_tentative``. The layout estimate shows three paths late: from
-   the restart flag of ``mkb_cpr_tentative`` to its fourth-power sums
-   (−11 ps), from the delay line of the adaptation to a gradient product of
-   ``mkb_eq_adapt_grad`` (−11 ps) and a CORDIC stage of
-   ``mkb_monitor_angles`` (−2 ps). Before the change to
-   ``mkb_eq_adapt_update`` the whole block missed by 40 ps, on a path from a
-   copy of the step size to its high product with the gradient. A copy of
-   the step size for each of the two parts of a tap had left that figure
-   unchanged at −35 ps in an earlier run, and it is not part of the design.
-   A first form of the change, which added the four products in one stage,
-   missed by 16 ps in that sum in a run of the update alone (``make
-   synth-part-mkb_eq_adapt_update SYNTH_BUILD=test``). In the form now used
-   the update alone meets the clock by 3 ps, on a path from its gradient
-   input port that in place starts at a register.
+   The whole block meets the clock by 6 ps (``make synth SYNTH_BUILD=test``).
+   By the timing of the whole, the latest path runs from the restart flag of
+   ``mkb_cpr_tentative`` to its fourth-power sums. The module estimate of
+   ``mkb_cpr_fourth``, which synthesis builds once for all lanes, still
+   shows one path 1.6 ps late, from the difference of the squares to the
+   product that forms the real part of the fourth power, as in the run
+   before. That run missed by 26 ps, from a fraction copy of
+   ``mkb_farrow`` to a product of t2, which the change in the table above
+   removed. An earlier run, before the change to ``mkb_eq_adapt_update``,
+   missed by 40 ps on a path from a copy of the step size to its high
+   product with the gradient. A copy of the step size for each of the two
+   parts of a tap had left that figure unchanged, and it is not part of the
+   design. In the form now used the update alone meets the clock by 3 ps
+   (``make synth-part-mkb_eq_adapt_update SYNTH_BUILD=test``), on a path
+   from its gradient input port that in place starts at a register.
 
 Whole block at the small build.
-   The whole block missed by 42 ps (``make synth SYNTH_BUILD=small``) in a
-   run before the chained pairs of the frequency-offset estimator. By the
-   timing of the whole, the latest path ran from a copy of the quadrature
-   gain in ``mkb_ingress_gain`` to its products. The layout estimate showed
-   the low error sum of ``mkb_monitor_accum`` 15 ps late and a CORDIC stage
-   of ``mkb_cpr_tentative`` 8 ps late. With one copy of the gains per four
-   samples, ``mkb_ingress_gain`` alone meets the clock by 26 ps at the small
-   build on a path from its input port, and the paths from the gain copies
-   to the products have 39 ps to spare (``make
-   synth-part-mkb_ingress_gain SYNTH_BUILD=small``). The whole block has not
-   been run again since the change.
-
-Whole block at the small build.
-   The whole block misses by 42 ps (``make synth SYNTH_BUILD=small``). By
-   the timing of the whole, the latest path runs from a copy of the
-   quadrature gain in ``mkb_ingress_gain`` to its products. The layout
-   estimate shows the low error sum of ``mkb_monitor_accum`` 15 ps late and
-   a CORDIC stage of ``mkb_cpr_tentative`` 8 ps late. That run predates the
-   split sums of ``mkb_monitor_accum``, and the whole block has not been
-   run again since.
+   On the RTL before the change to ``mkb_farrow`` the whole block missed by
+   25 ps (``make synth SYNTH_BUILD=small``). By the timing of the whole, the
+   latest path ran from a copy of m6 in ``mkb_farrow`` to its product. Every
+   module estimate met the clock, the closest by 2.4 ps
+   (``mkb_cpr_normalize``, from the rounded square to the Newton product of
+   the reciprocal square root), 3.5 ps (a stage of a ``mkb_cordic``) and
+   4.0 ps (``mkb_monitor_phase``, from its registered input to a product of
+   the carrier angle).
 
 Carrier recovery at the small build.
    The unit misses by 20 ps (``make synth SYNTH_BUILD=small
