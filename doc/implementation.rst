@@ -425,12 +425,12 @@ Whole block
      - +6
      - ``make synth SYNTH_BUILD=test``
    * - small
-     - 3,664,740
-     - 552,626
+     - 3,653,869
+     - 554,242
      - 83
-     - 566,773
-     - −378
-     - −25
+     - 564,956
+     - −402
+     - −57
      - ``make synth SYNTH_BUILD=small``
 
 Other builds of single units
@@ -500,8 +500,8 @@ Area by build
      - 1,876,942
      - sum of the unit and part runs of `Units at the large build`_
    * - small
-     - 3,664,740
-     - 566,773
+     - 3,653,869
+     - 564,956
      - ``make synth SYNTH_BUILD=small``
 
 The large figures add each unit run whole and each part run once per
@@ -638,9 +638,9 @@ took 4 minutes with 1.9 GB, and the carrier recovery at the small build took
 9 to 13 minutes with 2.3 GB. The run of ``mkb_mimo_eq`` with its filters as black
 boxes took 11 seconds with 0.25 GB.
 
-The test row is a run on the current RTL, which took 11 minutes with four
-threads and a peak of 4.6 GB. The small row is a run on the RTL before the
-change to ``mkb_farrow``, which took 25 minutes with a peak of 9.9 GB. The registers of the whole block at
+Both rows are runs on the current RTL with four threads. The test row took
+11 minutes with a peak of 4.6 GB, and the small row 22 minutes with a peak
+of 10.2 GB. The registers of the whole block at
 the test build are listed below by unit. The netlist is flat, so other cells
 cannot be given per unit.
 
@@ -988,14 +988,26 @@ Whole block at the test build.
    from its gradient input port that in place starts at a register.
 
 Whole block at the small build.
+   The whole block misses by 57 ps (``make synth SYNTH_BUILD=small``). By
+   the timing of the whole, the latest paths are three CORDIC stages of one
+   sub-block of ``mkb_cpr_tentative`` (polarization Y, sub-block 1), late by
+   57, 33 and 13 ps. Synthesis built that one instance of
+   ``mkb_cordic`` flat in the top and formed each 28-bit add of y as a
+   ripple-carry chain of full adders, about 1.5 ns long. The other instances
+   are built once as a module whose latest stage has 3.5 ps to spare. No
+   other path of the top is late. Every module estimate meets the clock, the
+   closest by 2.4 ps (``mkb_cpr_normalize``, from the rounded square to the
+   Newton product of the reciprocal square root) and 4.0 ps
+   (``mkb_monitor_phase``, from its registered input to a product of the
+   carrier angle).
+
    On the RTL before the change to ``mkb_farrow`` the whole block missed by
-   25 ps (``make synth SYNTH_BUILD=small``). By the timing of the whole, the
-   latest path ran from a copy of m6 in ``mkb_farrow`` to its product. Every
-   module estimate met the clock, the closest by 2.4 ps
-   (``mkb_cpr_normalize``, from the rounded square to the Newton product of
-   the reciprocal square root), 3.5 ps (a stage of a ``mkb_cordic``) and
-   4.0 ps (``mkb_monitor_phase``, from its registered input to a product of
-   the carrier angle).
+   25 ps, from a copy of m6 in ``mkb_farrow`` to its product, with the same
+   module estimates, and no CORDIC stage of the top was late. Each stage of
+   the CORDIC forms y ± x·2⁻ⁱ and needs the sign of that result in the next
+   clock, so the add cannot be split over two stages without a clock more
+   per iteration, which would change the latency of the tentative pass and
+   of the carrier recovery. This has not been done.
 
 Carrier recovery at the small build.
    The unit misses by 20 ps (``make synth SYNTH_BUILD=small
