@@ -385,6 +385,14 @@ of the unit.
      - 627,153
      - −174
      - +150
+   * - ``mkb_top``
+     - ``mkb_ingress``, ``mkb_mimo_eq``, ``mkb_eq_adapt``, ``mkb_cpr``,
+       ``mkb_foe``, ``mkb_demap``, ``mkb_frame``
+     - 553,223
+     - 102,912
+     - 1,882,550
+     - −790
+     - −47
 
 The row is measured by ``make synth-boxed BOXED_TOP=mkb_mimo_eq
 BOXES=mkb_eq_fir BOX_AREAS=mkb_eq_fir=4860 SYNTH_BUILD=large``. Its latest
@@ -394,13 +402,30 @@ coefficient registers, each of which feeds the same input of 64 filters
 through the buffers that synthesis adds, by more than 150 ps. The worst
 slack by ideal clocks is that of a coefficient bit before buffering.
 
-The carrier recovery with its parts as black boxes (``BOXED_TOP=mkb_cpr``)
-and the top with the largest units as black boxes (``BOXED_TOP=mkb_top``,
-with ``mkb_ingress``, ``mkb_mimo_eq``, ``mkb_eq_adapt``, ``mkb_cpr``,
-``mkb_foe``, ``mkb_demap`` and ``mkb_frame`` as boxes) have not been run.
-Both were waiting for 12 GB of free memory on the shared machine, which had
-between 0 and 7 GB free from the end of the last part run onwards. The large top has therefore not been timed across the ports of
-its units, and its total area is known only as the sum in `Area by build`_.
+The row of the top is measured by ``make synth-boxed SYNTH_BUILD=large
+BOXED_TOP=mkb_top BOXES="mkb_ingress mkb_mimo_eq mkb_eq_adapt mkb_cpr mkb_foe
+mkb_demap mkb_frame"`` with the areas of the boxes given in ``BOX_AREAS``:
+the rows of `Units at the large build`_, the row of ``mkb_mimo_eq`` above,
+and for ``mkb_cpr`` the 493,455 µm² of its parts counted by instance, which
+leaves out its logic outside the parts. These areas come from runs on
+earlier RTL. The run took 6 minutes with a peak of 2.3 GB.
+
+By the layout estimate the top misses the clock by 47 ps, on a single
+path from the SRST bit of the ``CTRL`` register to the synchronous reset
+input ``srst_i`` of ``mkb_demap``. That net reaches every unit, and on this
+path the last two buffers of its tree drive 167 and 120 pins. A box input must arrive at 30 % of the period, the port
+delay with which the unit met the clock alone, so the top part of the net
+has 30 % of the period less the clock-to-output delay of the register.
+The next paths, all in the units outside the boxes, meet the clock: a
+level of the eye-contrast sum of ``mkb_ted`` by 25 ps and a stage of the
+residual CORDIC of ``mkb_monitor`` by 32 ps. Every path from a box output
+and from an input port meets the clock. The outputs of the carrier
+recovery leave through the gate that zeroes invalid beats, which the model
+of its box leaves out, so the paths from them are timed as from a
+register. A copy of the reset bit per unit, loaded in the same clock as the
+bit itself, would remove the late path without a change of latency, and has
+not been made. The carrier recovery with its parts as black boxes
+(``BOXED_TOP=mkb_cpr``) has not been run.
 
 Whole block
 ~~~~~~~~~~~
@@ -507,8 +532,10 @@ Area by build
 The large figures add each unit run whole and each part run once per
 instance, with the part figures of the carrier recovery before the changes
 of the table above. They leave out the logic of the top and the logic of
-the equalizer and the carrier recovery outside their parts. At the small
-build only the carrier recovery and the adaptation have been run alone (see
+the equalizer and the carrier recovery outside their parts. The top with
+its largest units as black boxes (see `Black boxes`_) comes to
+1,882,550 µm², with the carrier recovery counted by its parts alone. At the
+small build only the carrier recovery and the adaptation have been run alone (see
 `Other builds of single units`_).
 
 Multipliers
@@ -1028,9 +1055,11 @@ Carrier recovery parts at the large build.
    copy of ê to a product of the joint sum, and its module estimate meets
    the clock.
 
-Large build whole.
-   The top has not been synthesized, whole or with its largest units as
-   black boxes, for want of memory (see `Black boxes`_).
+Large build with boxes.
+   The top with its largest units as black boxes misses by 47 ps, from the
+   SRST bit of the ``CTRL`` register to the ``srst_i`` input of the
+   ``mkb_demap`` box (see `Black boxes`_). The top has not been synthesized
+   whole.
 
 Copies of the sign of y in ``mkb_cordic``, marked ``keep``, were tried for
 the CORDIC stages of ``mkb_monitor_angles``. With them synthesis built the
