@@ -1119,11 +1119,8 @@ Results
 ~~~~~~~
 
 Every unit and part below passes, as does the glue of each split unit
-but ``mkb_cpr``. The rows of ``mkb_monitor_accum`` and
-``mkb_monitor_phase`` come from the RTL before the changes to the monitor's
-sums and phase statistics in the table of changes, and their layout has not
-been repeated. Cells are the
-instances of the routed netlist, macros included and tap and fill cells left out. Area is their
+but ``mkb_cpr``. Cells are the instances of the routed netlist, macros
+included and tap and fill cells left out. Area is their
 area in µm², and utilization is that area over the core. Slack is the worst
 of all paths in ps, from ports and the reset included. DRC counts the
 violations left by the detailed router. Time is the wall time of the layout
@@ -1154,7 +1151,7 @@ jobs. Synthesis took under 10 seconds for each.
      - +46.3
      - 0
      - pass
-     - 34, 1
+     - 66, 3
    * - ``mkb_slip``
      - 4,459
      - 626
@@ -1165,7 +1162,7 @@ jobs. Synthesis took under 10 seconds for each.
      - +23.1
      - 0
      - pass
-     - 35, 1
+     - 87, 6
    * - ``mkb_gearbox``
      - 3,358
      - 492
@@ -1176,18 +1173,18 @@ jobs. Synthesis took under 10 seconds for each.
      - +32.8
      - 0
      - pass
-     - 36, 1
+     - 96, 6
    * - ``mkb_regs``
-     - 7,871
-     - 1,099
-     - 47.3 %
-     - +366.3
-     - +36.8
-     - +541.5
-     - +34.9
+     - 7,901
+     - 1,115
+     - 47.0 %
+     - +312.1
+     - +50.3
+     - +530.1
+     - +30.4
      - 0
      - pass
-     - 132, 7
+     - 127, 10
    * - ``mkb_capture``
      - 2,757
      - 5,984
@@ -1198,29 +1195,29 @@ jobs. Synthesis took under 10 seconds for each.
      - +22.2
      - 0
      - pass
-     - 42, 1
+     - 114, 4
    * - ``mkb_skid``
-     - 8,311
-     - 1,180
+     - 8,329
+     - 1,181
      - 43.8 %
-     - +636.4
-     - +16.3
-     - +912.5
-     - +34.4
+     - +649.8
+     - +16.6
+     - +927.5
+     - +34.6
      - 0
      - pass
-     - 41, 2
+     - 103, 13
    * - ``mkb_ted``
-     - 14,914
-     - 2,120
-     - 42.6 %
-     - +115.4
-     - +26.7
-     - +763.9
-     - +21.2
+     - 15,049
+     - 2,125
+     - 42.7 %
+     - +107.4
+     - +32.5
+     - +842.7
+     - +20.5
      - 0
      - pass
-     - 41, 12
+     - 155, 56
    * - ``mkb_demap``
      - 20,918
      - 3,002
@@ -1231,7 +1228,7 @@ jobs. Synthesis took under 10 seconds for each.
      - +25.4
      - 0
      - pass
-     - 51, 13
+     - 193, 50
    * - ``mkb_frame``
      - 29,929
      - 4,791
@@ -1242,7 +1239,7 @@ jobs. Synthesis took under 10 seconds for each.
      - +15.3
      - 0
      - pass
-     - 45, 11
+     - 122, 19
 
 .. list-table::
    :header-rows: 1
@@ -1261,28 +1258,28 @@ jobs. Synthesis took under 10 seconds for each.
      - Time, s
    * - ``mkb_monitor``
      - ``mkb_monitor_accum``
-     - 3,016
-     - 442
-     - 43.4 %
-     - +105.7
-     - +33.0
-     - +809.7
-     - +24.1
+     - 3,111
+     - 452
+     - 43.7 %
+     - +204.4
+     - +39.4
+     - +731.1
+     - +25.1
      - 0
      - pass
-     - 32, 2
+     - 130, 8
    * -
      - ``mkb_monitor_phase``
-     - 34,479
-     - 5,103
-     - 42.0 %
-     - +90.0
-     - +47.0
-     - +691.3
-     - +18.7
+     - 37,066
+     - 5,685
+     - 42.1 %
+     - +165.1
+     - +42.3
+     - +937.4
+     - +14.9
      - 0
      - pass
-     - 54, 18
+     - 233, 70
    * -
      - ``mkb_serial_divide``
      - 1,058
@@ -1294,7 +1291,7 @@ jobs. Synthesis took under 10 seconds for each.
      - +42.2
      - 0
      - pass
-     - 29, 1
+     - 69, 4
    * - ``mkb_foe``
      - ``mkb_foe_estimator``
      - 41,069
@@ -1306,35 +1303,35 @@ jobs. Synthesis took under 10 seconds for each.
      - +18.7
      - 0
      - pass
-     - 88, 13
+     - 234, 55
    * -
      - ``mkb_nco``
-     - 2,483
-     - 296
-     - 43.7 %
-     - +287.8
-     - +49.1
-     - +762.3
-     - +26.4
+     - 2,876
+     - 360
+     - 44.6 %
+     - +276.3
+     - +28.0
+     - +759.2
+     - +26.5
      - 0
      - pass
-     - 30, 2
+     - 70, 5
    * -
      - ``mkb_derotate``
-     - 11,668
-     - 1,590
-     - 43.7 %
-     - +124.9
-     - +63.2
-     - +699.9
-     - +40.3
+     - 12,270
+     - 1,626
+     - 43.9 %
+     - +93.0
+     - +62.6
+     - +681.7
+     - +38.5
      - 0
      - pass
-     - 35, 4
+     - 110, 12
    * - ``mkb_ingress``
      - ``mkb_ingress_deskew``
      - 1,565
-     - 204
+     - 205
      - 45.6 %
      - +749.4
      - +45.2
@@ -1342,19 +1339,19 @@ jobs. Synthesis took under 10 seconds for each.
      - +43.6
      - 0
      - pass
-     - 27, 1
+     - 76, 2
    * -
      - ``mkb_farrow``
-     - 11,438
-     - 1,725
-     - 42.7 %
-     - +125.3
-     - +43.8
-     - +712.8
-     - +17.5
+     - 11,924
+     - 1,780
+     - 42.3 %
+     - +124.2
+     - +49.2
+     - +729.8
+     - +20.0
      - 0
      - pass
-     - 35, 6
+     - 121, 26
    * -
      - ``mkb_ingress_dc``
      - 1,504
@@ -1366,19 +1363,19 @@ jobs. Synthesis took under 10 seconds for each.
      - +33.2
      - 0
      - pass
-     - 24, 0
+     - 78, 3
    * -
      - ``mkb_ingress_gain``
-     - 13,195
-     - 1,821
-     - 44.0 %
-     - +72.5
-     - +32.0
-     - +679.6
-     - +21.7
+     - 13,405
+     - 1,834
+     - 43.9 %
+     - +69.8
+     - +36.3
+     - +673.5
+     - +23.5
      - 0
      - pass
-     - 41, 8
+     - 143, 30
    * -
      - ``mkb_ingress_loops``
      - 7,766
@@ -1390,7 +1387,7 @@ jobs. Synthesis took under 10 seconds for each.
      - +21.3
      - 0
      - pass
-     - 30, 4
+     - 112, 14
    * -
      - ``mkb_ingress_los``
      - 5,304
@@ -1402,7 +1399,7 @@ jobs. Synthesis took under 10 seconds for each.
      - +19.2
      - 0
      - pass
-     - 287, 19
+     - 77, 5
    * - ``mkb_mimo_eq``
      - ``mkb_eq_fir``
      - 37,770
@@ -1414,7 +1411,7 @@ jobs. Synthesis took under 10 seconds for each.
      - +28.9
      - 0
      - pass
-     - 56, 9
+     - 248, 58
    * - ``mkb_eq_adapt``
      - ``mkb_eq_adapt_error``
      - 15,167
@@ -1426,7 +1423,7 @@ jobs. Synthesis took under 10 seconds for each.
      - +20.1
      - 0
      - pass
-     - 40, 6
+     - 126, 24
    * -
      - ``mkb_eq_adapt_power``
      - 4,500
@@ -1438,7 +1435,7 @@ jobs. Synthesis took under 10 seconds for each.
      - +20.2
      - 0
      - pass
-     - 32, 21
+     - 94, 56
    * -
      - ``mkb_eq_adapt_dd``
      - 39,001
@@ -1450,7 +1447,7 @@ jobs. Synthesis took under 10 seconds for each.
      - +20.2
      - 0
      - pass
-     - 56, 27
+     - 352, 68
    * -
      - ``mkb_eq_guard``
      - 11,341
@@ -1513,28 +1510,28 @@ jobs. Synthesis took under 10 seconds for each.
      - 35, 15
    * -
      - ``mkb_cpr_terms``
-     - 19,666
-     - 2,759
-     - 42.8 %
-     - +135.9
-     - +51.3
-     - +703.5
-     - +25.5
+     - 18,339
+     - 2,584
+     - 42.9 %
+     - +151.6
+     - +43.3
+     - +708.0
+     - +28.1
      - 0
      - pass
-     - 78, 28
+     - 113, 21
    * -
      - ``mkb_cpr_scan``
-     - 9,901
-     - 1,400
+     - 9,763
+     - 1,387
      - 44.6 %
-     - +83.0
-     - +40.5
-     - +675.8
-     - +22.9
+     - +87.8
+     - +39.4
+     - +681.4
+     - +20.1
      - 0
      - pass
-     - 48, 3
+     - 100, 13
    * -
      - ``mkb_cpr_recursion``
      - 11,177
@@ -1546,19 +1543,19 @@ jobs. Synthesis took under 10 seconds for each.
      - +23.8
      - 0
      - pass
-     - 45, 3
+     - 113, 9
    * -
      - ``mkb_cpr_relative``
-     - 17,746
-     - 2,564
-     - 42.4 %
-     - +135.1
-     - +45.6
-     - +766.7
-     - +20.1
+     - 17,322
+     - 2,502
+     - 42.5 %
+     - +128.0
+     - +47.6
+     - +771.0
+     - +21.1
      - 0
      - pass
-     - 50, 12
+     - 119, 23
    * -
      - ``mkb_cpr_normalize``
      - 5,855
@@ -1814,10 +1811,14 @@ glue were each run alone (``make pnr-UNIT``) on 3 cores of a machine shared
 with other jobs at a load of about 30, and the whole ``make pnr`` has not
 been run with them. Their times are in the tables above.
 
-The rows of ``mkb_regs`` and ``mkb_ingress_los`` come from later runs of
-``make pnr-mkb_regs`` and ``make pnr-mkb_ingress_los`` alone, with one or two
-cores on a loaded machine, after the range checks of the register file and
-the loss-of-signal windows were added.
+The nine units and 20 of the parts were laid out again on the current RTL,
+each alone by ``make pnr-UNIT`` on 4 cores of the shared machine, and every
+one of them passes. Their rows and times come from these runs, which took
+about twice as long as the first ones. ``mkb_eq_guard``,
+``mkb_cpr_alpha_table``, ``mkb_cpr_normalize``, ``mkb_cpr_hold``,
+``mkb_cpr_unwrap`` and ``mkb_cpr_fourth`` were not run again, and their
+rows come from the first runs, which predate the size record that the
+layout check now requires, so the check refuses their folders.
 
 Gate-level simulation
 ---------------------
