@@ -385,6 +385,14 @@ of the unit.
      - 627,153
      - −174
      - +150
+   * - ``mkb_top``
+     - ``mkb_ingress``, ``mkb_mimo_eq``, ``mkb_eq_adapt``, ``mkb_cpr``,
+       ``mkb_foe``, ``mkb_demap``, ``mkb_frame``
+     - 553,223
+     - 102,912
+     - 1,882,550
+     - −790
+     - −47
 
 The row is measured by ``make synth-boxed BOXED_TOP=mkb_mimo_eq
 BOXES=mkb_eq_fir BOX_AREAS=mkb_eq_fir=4860 SYNTH_BUILD=large``. Its latest
@@ -394,13 +402,30 @@ coefficient registers, each of which feeds the same input of 64 filters
 through the buffers that synthesis adds, by more than 150 ps. The worst
 slack by ideal clocks is that of a coefficient bit before buffering.
 
-The carrier recovery with its parts as black boxes (``BOXED_TOP=mkb_cpr``)
-and the top with the largest units as black boxes (``BOXED_TOP=mkb_top``,
-with ``mkb_ingress``, ``mkb_mimo_eq``, ``mkb_eq_adapt``, ``mkb_cpr``,
-``mkb_foe``, ``mkb_demap`` and ``mkb_frame`` as boxes) have not been run.
-Both were waiting for 12 GB of free memory on the shared machine, which had
-between 0 and 7 GB free from the end of the last part run onwards. The large top has therefore not been timed across the ports of
-its units, and its total area is known only as the sum in `Area by build`_.
+The row of the top is measured by ``make synth-boxed SYNTH_BUILD=large
+BOXED_TOP=mkb_top BOXES="mkb_ingress mkb_mimo_eq mkb_eq_adapt mkb_cpr mkb_foe
+mkb_demap mkb_frame"`` with the areas of the boxes given in ``BOX_AREAS``:
+the rows of `Units at the large build`_, the row of ``mkb_mimo_eq`` above,
+and for ``mkb_cpr`` the 493,455 µm² of its parts counted by instance, which
+leaves out its logic outside the parts. These areas come from runs on
+earlier RTL. The run took 6 minutes with a peak of 2.3 GB.
+
+By the layout estimate the top misses the clock by 47 ps, on a single
+path from the SRST bit of the ``CTRL`` register to the synchronous reset
+input ``srst_i`` of ``mkb_demap``. That net reaches every unit, and on this
+path the last two buffers of its tree drive 167 and 120 pins. A box input must arrive at 30 % of the period, the port
+delay with which the unit met the clock alone, so the top part of the net
+has 30 % of the period less the clock-to-output delay of the register.
+The next paths, all in the units outside the boxes, meet the clock: a
+level of the eye-contrast sum of ``mkb_ted`` by 25 ps and a stage of the
+residual CORDIC of ``mkb_monitor`` by 32 ps. Every path from a box output
+and from an input port meets the clock. The outputs of the carrier
+recovery leave through the gate that zeroes invalid beats, which the model
+of its box leaves out, so the paths from them are timed as from a
+register. A copy of the reset bit per unit, loaded in the same clock as the
+bit itself, would remove the late path without a change of latency, and has
+not been made. The carrier recovery with its parts as black boxes
+(``BOXED_TOP=mkb_cpr``) has not been run.
 
 Whole block
 ~~~~~~~~~~~
@@ -417,20 +442,20 @@ Whole block
      - Slack, layout estimate
      - Target
    * - test
-     - 1,512,020
-     - 234,178
+     - 1,508,275
+     - 234,582
      - 34
-     - 235,537
+     - 234,810
      - −372
-     - −26
+     - +6
      - ``make synth SYNTH_BUILD=test``
    * - small
-     - 3,633,905
-     - 546,982
+     - 3,653,869
+     - 554,242
      - 83
-     - 563,531
-     - −363
-     - −42
+     - 564,956
+     - −402
+     - −57
      - ``make synth SYNTH_BUILD=small``
 
 Other builds of single units
@@ -500,15 +525,17 @@ Area by build
      - 1,876,942
      - sum of the unit and part runs of `Units at the large build`_
    * - small
-     - 3,633,905
-     - 563,531
+     - 3,653,869
+     - 564,956
      - ``make synth SYNTH_BUILD=small``
 
 The large figures add each unit run whole and each part run once per
 instance, with the part figures of the carrier recovery before the changes
 of the table above. They leave out the logic of the top and the logic of
-the equalizer and the carrier recovery outside their parts. At the small
-build only the carrier recovery and the adaptation have been run alone (see
+the equalizer and the carrier recovery outside their parts. The top with
+its largest units as black boxes (see `Black boxes`_) comes to
+1,882,550 µm², with the carrier recovery counted by its parts alone. At the
+small build only the carrier recovery and the adaptation have been run alone (see
 `Other builds of single units`_).
 
 Multipliers
@@ -638,15 +665,9 @@ took 4 minutes with 1.9 GB, and the carrier recovery at the small build took
 9 to 13 minutes with 2.3 GB. The run of ``mkb_mimo_eq`` with its filters as black
 boxes took 11 seconds with 0.25 GB.
 
-The test row is a run on the current RTL, whose latest path by the timing of
-the whole runs from a fraction register of an ingress Farrow filter to its
-products. The small row was run before the
-last three changes in the table of changes (``mkb_eq_adapt_update``,
-``mkb_ingress_gain`` and ``mkb_nco``) and before the chained pairs of the
-frequency-offset estimator. A run of the whole small build on the current
-RTL was ended by the system for lack of memory after 15 minutes, while other
-jobs held most of the shared machine, and a second was stopped early to leave
-memory for the gate-level build. The registers of the whole block at
+Both rows are runs on the current RTL with four threads. The test row took
+11 minutes with a peak of 4.6 GB, and the small row 22 minutes with a peak
+of 10.2 GB. The registers of the whole block at
 the test build are listed below by unit. The netlist is flat, so other cells
 cannot be given per unit.
 
@@ -656,27 +677,27 @@ cannot be given per unit.
    * - Unit
      - Registers
    * - ``u_eq_adapt``
-     - 92,618
+     - 92,714
    * - ``u_mimo_eq``
      - 43,880
    * - ``u_cpr``
-     - 36,833
-   * - ``u_ingress``
-     - 16,555
+     - 36,796
    * - ``u_monitor``
-     - 15,296
+     - 20,438
+   * - ``u_ingress``
+     - 17,123
    * - ``u_frame``
      - 7,413
    * - ``u_foe``
-     - 6,893
+     - 6,892
    * - ``u_demap``
      - 2,308
    * - ``u_skid``
      - 2,065
    * - ``u_ted``
-     - 1,809
+     - 1,792
    * - ``u_regs``
-     - 1,340
+     - 1,384
    * - ``u_slip``
      - 835
    * - ``u_gearbox``
@@ -925,6 +946,15 @@ chapter.
        had over 700 ps to spare, and the stage this frees registers the
        phasor again in one kept copy per polarization. The latency and every
        result are unchanged.
+   * - ``mkb_farrow``
+     - One copy of the fraction and of m6 per eight samples fed both Horner
+       products and the product by m6 of every sample in its group. The
+       whole block missed by 26 ps at the test build, from a fraction copy
+       to a product of t2, and by 25 ps at the small build, from a copy of
+       m6 to its product.
+     - Each of the three products keeps its own copies, one per two
+       samples, marked ``keep``. They load in the same clock as the single
+       copy did, so the latency and every result are unchanged.
 
 The early selection of α\ :sup:`j` and of the weights of the terms is
 safe because a table bank is never written while a beat that uses it is in
@@ -942,7 +972,10 @@ it also does for the split sums of the later change. The changes to
 ``mkb_regs`` and ``mkb_monitor_moment`` were checked
 against the previous RTL in simulation, the first on random APB requests and
 status inputs over 400,000 cycles, the second on random samples and windows
-over 4 million cycles. No output differed on any cycle.
+over 4 million cycles. No output differed on any cycle. After the change to
+``mkb_farrow``, the top-level QPSK and 16-QAM tests at the test build
+(``make test-top-qpsk test-top-qam16``, seed 1) compared 19,252 and 20,292
+beats of the ingress with the model, and none differed.
 
 Storage
 -------
@@ -970,45 +1003,43 @@ slack by ideal clocks is negative in most units, from nets of high fan-out
 before buffering, and is not listed.
 
 Whole block at the test build.
-   The whole block misses by 31 ps (``make synth SYNTH_BUILD=test``). By the
-   timing of the whole netlist that synthesis repeats with longer wires and
-   less repair, the latest path is a stage of the CORDIC of
-   ``mkb_cpr_tentative``. The layout estimate shows three paths late: from
-   the restart flag of ``mkb_cpr_tentative`` to its fourth-power sums
-   (−11 ps), from the delay line of the adaptation to a gradient product of
-   ``mkb_eq_adapt_grad`` (−11 ps) and a CORDIC stage of
-   ``mkb_monitor_angles`` (−2 ps). Before the change to
-   ``mkb_eq_adapt_update`` the whole block missed by 40 ps, on a path from a
-   copy of the step size to its high product with the gradient. A copy of
-   the step size for each of the two parts of a tap had left that figure
-   unchanged at −35 ps in an earlier run, and it is not part of the design.
-   A first form of the change, which added the four products in one stage,
-   missed by 16 ps in that sum in a run of the update alone (``make
-   synth-part-mkb_eq_adapt_update SYNTH_BUILD=test``). In the form now used
-   the update alone meets the clock by 3 ps, on a path from its gradient
-   input port that in place starts at a register.
+   The whole block meets the clock by 6 ps (``make synth SYNTH_BUILD=test``).
+   By the timing of the whole, the latest path runs from the restart flag of
+   ``mkb_cpr_tentative`` to its fourth-power sums. The module estimate of
+   ``mkb_cpr_fourth``, which synthesis builds once for all lanes, still
+   shows one path 1.6 ps late, from the difference of the squares to the
+   product that forms the real part of the fourth power, as in the run
+   before. That run missed by 26 ps, from a fraction copy of
+   ``mkb_farrow`` to a product of t2, which the change in the table above
+   removed. An earlier run, before the change to ``mkb_eq_adapt_update``,
+   missed by 40 ps on a path from a copy of the step size to its high
+   product with the gradient. A copy of the step size for each of the two
+   parts of a tap had left that figure unchanged, and it is not part of the
+   design. In the form now used the update alone meets the clock by 3 ps
+   (``make synth-part-mkb_eq_adapt_update SYNTH_BUILD=test``), on a path
+   from its gradient input port that in place starts at a register.
 
 Whole block at the small build.
-   The whole block missed by 42 ps (``make synth SYNTH_BUILD=small``) in a
-   run before the chained pairs of the frequency-offset estimator. By the
-   timing of the whole, the latest path ran from a copy of the quadrature
-   gain in ``mkb_ingress_gain`` to its products. The layout estimate showed
-   the low error sum of ``mkb_monitor_accum`` 15 ps late and a CORDIC stage
-   of ``mkb_cpr_tentative`` 8 ps late. With one copy of the gains per four
-   samples, ``mkb_ingress_gain`` alone meets the clock by 26 ps at the small
-   build on a path from its input port, and the paths from the gain copies
-   to the products have 39 ps to spare (``make
-   synth-part-mkb_ingress_gain SYNTH_BUILD=small``). The whole block has not
-   been run again since the change.
+   The whole block misses by 57 ps (``make synth SYNTH_BUILD=small``). By
+   the timing of the whole, the latest paths are three CORDIC stages of one
+   sub-block of ``mkb_cpr_tentative`` (polarization Y, sub-block 1), late by
+   57, 33 and 13 ps. Synthesis built that one instance of
+   ``mkb_cordic`` flat in the top and formed each 28-bit add of y as a
+   ripple-carry chain of full adders, about 1.5 ns long. The other instances
+   are built once as a module whose latest stage has 3.5 ps to spare. No
+   other path of the top is late. Every module estimate meets the clock, the
+   closest by 2.4 ps (``mkb_cpr_normalize``, from the rounded square to the
+   Newton product of the reciprocal square root) and 4.0 ps
+   (``mkb_monitor_phase``, from its registered input to a product of the
+   carrier angle).
 
-Whole block at the small build.
-   The whole block misses by 42 ps (``make synth SYNTH_BUILD=small``). By
-   the timing of the whole, the latest path runs from a copy of the
-   quadrature gain in ``mkb_ingress_gain`` to its products. The layout
-   estimate shows the low error sum of ``mkb_monitor_accum`` 15 ps late and
-   a CORDIC stage of ``mkb_cpr_tentative`` 8 ps late. That run predates the
-   split sums of ``mkb_monitor_accum``, and the whole block has not been
-   run again since.
+   On the RTL before the change to ``mkb_farrow`` the whole block missed by
+   25 ps, from a copy of m6 in ``mkb_farrow`` to its product, with the same
+   module estimates, and no CORDIC stage of the top was late. Each stage of
+   the CORDIC forms y ± x·2⁻ⁱ and needs the sign of that result in the next
+   clock, so the add cannot be split over two stages without a clock more
+   per iteration, which would change the latency of the tentative pass and
+   of the carrier recovery. This has not been done.
 
 Carrier recovery at the small build.
    The unit misses by 20 ps (``make synth SYNTH_BUILD=small
@@ -1029,9 +1060,11 @@ Carrier recovery parts at the large build.
    copy of ê to a product of the joint sum, and its module estimate meets
    the clock.
 
-Large build whole.
-   The top has not been synthesized, whole or with its largest units as
-   black boxes, for want of memory (see `Black boxes`_).
+Large build with boxes.
+   The top with its largest units as black boxes misses by 47 ps, from the
+   SRST bit of the ``CTRL`` register to the ``srst_i`` input of the
+   ``mkb_demap`` box (see `Black boxes`_). The top has not been synthesized
+   whole.
 
 Copies of the sign of y in ``mkb_cordic``, marked ``keep``, were tried for
 the CORDIC stages of ``mkb_monitor_angles``. With them synthesis built the
@@ -1091,11 +1124,8 @@ Results
 ~~~~~~~
 
 Every unit and part below passes, as does the glue of each split unit
-but ``mkb_cpr``. The rows of ``mkb_monitor_accum`` and
-``mkb_monitor_phase`` come from the RTL before the changes to the monitor's
-sums and phase statistics in the table of changes, and their layout has not
-been repeated. Cells are the
-instances of the routed netlist, macros included and tap and fill cells left out. Area is their
+but ``mkb_cpr``. Cells are the instances of the routed netlist, macros
+included and tap and fill cells left out. Area is their
 area in µm², and utilization is that area over the core. Slack is the worst
 of all paths in ps, from ports and the reset included. DRC counts the
 violations left by the detailed router. Time is the wall time of the layout
@@ -1126,7 +1156,7 @@ jobs. Synthesis took under 10 seconds for each.
      - +46.3
      - 0
      - pass
-     - 34, 1
+     - 66, 3
    * - ``mkb_slip``
      - 4,459
      - 626
@@ -1137,7 +1167,7 @@ jobs. Synthesis took under 10 seconds for each.
      - +23.1
      - 0
      - pass
-     - 35, 1
+     - 87, 6
    * - ``mkb_gearbox``
      - 3,358
      - 492
@@ -1148,18 +1178,18 @@ jobs. Synthesis took under 10 seconds for each.
      - +32.8
      - 0
      - pass
-     - 36, 1
+     - 96, 6
    * - ``mkb_regs``
-     - 7,871
-     - 1,099
-     - 47.3 %
-     - +366.3
-     - +36.8
-     - +541.5
-     - +34.9
+     - 7,901
+     - 1,115
+     - 47.0 %
+     - +312.1
+     - +50.3
+     - +530.1
+     - +30.4
      - 0
      - pass
-     - 132, 7
+     - 127, 10
    * - ``mkb_capture``
      - 2,757
      - 5,984
@@ -1170,29 +1200,29 @@ jobs. Synthesis took under 10 seconds for each.
      - +22.2
      - 0
      - pass
-     - 42, 1
+     - 114, 4
    * - ``mkb_skid``
-     - 8,311
-     - 1,180
+     - 8,329
+     - 1,181
      - 43.8 %
-     - +636.4
-     - +16.3
-     - +912.5
-     - +34.4
+     - +649.8
+     - +16.6
+     - +927.5
+     - +34.6
      - 0
      - pass
-     - 41, 2
+     - 103, 13
    * - ``mkb_ted``
-     - 14,914
-     - 2,120
-     - 42.6 %
-     - +115.4
-     - +26.7
-     - +763.9
-     - +21.2
+     - 15,049
+     - 2,125
+     - 42.7 %
+     - +107.4
+     - +32.5
+     - +842.7
+     - +20.5
      - 0
      - pass
-     - 41, 12
+     - 155, 56
    * - ``mkb_demap``
      - 20,918
      - 3,002
@@ -1203,7 +1233,7 @@ jobs. Synthesis took under 10 seconds for each.
      - +25.4
      - 0
      - pass
-     - 51, 13
+     - 193, 50
    * - ``mkb_frame``
      - 29,929
      - 4,791
@@ -1214,7 +1244,7 @@ jobs. Synthesis took under 10 seconds for each.
      - +15.3
      - 0
      - pass
-     - 45, 11
+     - 122, 19
 
 .. list-table::
    :header-rows: 1
@@ -1233,28 +1263,28 @@ jobs. Synthesis took under 10 seconds for each.
      - Time, s
    * - ``mkb_monitor``
      - ``mkb_monitor_accum``
-     - 3,016
-     - 442
-     - 43.4 %
-     - +105.7
-     - +33.0
-     - +809.7
-     - +24.1
+     - 3,111
+     - 452
+     - 43.7 %
+     - +204.4
+     - +39.4
+     - +731.1
+     - +25.1
      - 0
      - pass
-     - 32, 2
+     - 130, 8
    * -
      - ``mkb_monitor_phase``
-     - 34,479
-     - 5,103
-     - 42.0 %
-     - +90.0
-     - +47.0
-     - +691.3
-     - +18.7
+     - 37,066
+     - 5,685
+     - 42.1 %
+     - +165.1
+     - +42.3
+     - +937.4
+     - +14.9
      - 0
      - pass
-     - 54, 18
+     - 233, 70
    * -
      - ``mkb_serial_divide``
      - 1,058
@@ -1266,7 +1296,7 @@ jobs. Synthesis took under 10 seconds for each.
      - +42.2
      - 0
      - pass
-     - 29, 1
+     - 69, 4
    * - ``mkb_foe``
      - ``mkb_foe_estimator``
      - 41,069
@@ -1278,35 +1308,35 @@ jobs. Synthesis took under 10 seconds for each.
      - +18.7
      - 0
      - pass
-     - 88, 13
+     - 234, 55
    * -
      - ``mkb_nco``
-     - 2,483
-     - 296
-     - 43.7 %
-     - +287.8
-     - +49.1
-     - +762.3
-     - +26.4
+     - 2,876
+     - 360
+     - 44.6 %
+     - +276.3
+     - +28.0
+     - +759.2
+     - +26.5
      - 0
      - pass
-     - 30, 2
+     - 70, 5
    * -
      - ``mkb_derotate``
-     - 11,668
-     - 1,590
-     - 43.7 %
-     - +124.9
-     - +63.2
-     - +699.9
-     - +40.3
+     - 12,270
+     - 1,626
+     - 43.9 %
+     - +93.0
+     - +62.6
+     - +681.7
+     - +38.5
      - 0
      - pass
-     - 35, 4
+     - 110, 12
    * - ``mkb_ingress``
      - ``mkb_ingress_deskew``
      - 1,565
-     - 204
+     - 205
      - 45.6 %
      - +749.4
      - +45.2
@@ -1314,19 +1344,19 @@ jobs. Synthesis took under 10 seconds for each.
      - +43.6
      - 0
      - pass
-     - 27, 1
+     - 76, 2
    * -
      - ``mkb_farrow``
-     - 11,438
-     - 1,725
-     - 42.7 %
-     - +125.3
-     - +43.8
-     - +712.8
-     - +17.5
+     - 11,924
+     - 1,780
+     - 42.3 %
+     - +124.2
+     - +49.2
+     - +729.8
+     - +20.0
      - 0
      - pass
-     - 35, 6
+     - 121, 26
    * -
      - ``mkb_ingress_dc``
      - 1,504
@@ -1338,19 +1368,19 @@ jobs. Synthesis took under 10 seconds for each.
      - +33.2
      - 0
      - pass
-     - 24, 0
+     - 78, 3
    * -
      - ``mkb_ingress_gain``
-     - 13,195
-     - 1,821
-     - 44.0 %
-     - +72.5
-     - +32.0
-     - +679.6
-     - +21.7
+     - 13,405
+     - 1,834
+     - 43.9 %
+     - +69.8
+     - +36.3
+     - +673.5
+     - +23.5
      - 0
      - pass
-     - 41, 8
+     - 143, 30
    * -
      - ``mkb_ingress_loops``
      - 7,766
@@ -1362,7 +1392,7 @@ jobs. Synthesis took under 10 seconds for each.
      - +21.3
      - 0
      - pass
-     - 30, 4
+     - 112, 14
    * -
      - ``mkb_ingress_los``
      - 5,304
@@ -1374,7 +1404,7 @@ jobs. Synthesis took under 10 seconds for each.
      - +19.2
      - 0
      - pass
-     - 287, 19
+     - 77, 5
    * - ``mkb_mimo_eq``
      - ``mkb_eq_fir``
      - 37,770
@@ -1386,7 +1416,7 @@ jobs. Synthesis took under 10 seconds for each.
      - +28.9
      - 0
      - pass
-     - 56, 9
+     - 248, 58
    * - ``mkb_eq_adapt``
      - ``mkb_eq_adapt_error``
      - 15,167
@@ -1398,7 +1428,7 @@ jobs. Synthesis took under 10 seconds for each.
      - +20.1
      - 0
      - pass
-     - 40, 6
+     - 126, 24
    * -
      - ``mkb_eq_adapt_power``
      - 4,500
@@ -1410,7 +1440,7 @@ jobs. Synthesis took under 10 seconds for each.
      - +20.2
      - 0
      - pass
-     - 32, 21
+     - 94, 56
    * -
      - ``mkb_eq_adapt_dd``
      - 39,001
@@ -1422,7 +1452,7 @@ jobs. Synthesis took under 10 seconds for each.
      - +20.2
      - 0
      - pass
-     - 56, 27
+     - 352, 68
    * -
      - ``mkb_eq_guard``
      - 11,341
@@ -1485,28 +1515,28 @@ jobs. Synthesis took under 10 seconds for each.
      - 35, 15
    * -
      - ``mkb_cpr_terms``
-     - 19,666
-     - 2,759
-     - 42.8 %
-     - +135.9
-     - +51.3
-     - +703.5
-     - +25.5
+     - 18,339
+     - 2,584
+     - 42.9 %
+     - +151.6
+     - +43.3
+     - +708.0
+     - +28.1
      - 0
      - pass
-     - 78, 28
+     - 113, 21
    * -
      - ``mkb_cpr_scan``
-     - 9,901
-     - 1,400
+     - 9,763
+     - 1,387
      - 44.6 %
-     - +83.0
-     - +40.5
-     - +675.8
-     - +22.9
+     - +87.8
+     - +39.4
+     - +681.4
+     - +20.1
      - 0
      - pass
-     - 48, 3
+     - 100, 13
    * -
      - ``mkb_cpr_recursion``
      - 11,177
@@ -1518,19 +1548,19 @@ jobs. Synthesis took under 10 seconds for each.
      - +23.8
      - 0
      - pass
-     - 45, 3
+     - 113, 9
    * -
      - ``mkb_cpr_relative``
-     - 17,746
-     - 2,564
-     - 42.4 %
-     - +135.1
-     - +45.6
-     - +766.7
-     - +20.1
+     - 17,322
+     - 2,502
+     - 42.5 %
+     - +128.0
+     - +47.6
+     - +771.0
+     - +21.1
      - 0
      - pass
-     - 50, 12
+     - 119, 23
    * -
      - ``mkb_cpr_normalize``
      - 5,855
@@ -1786,10 +1816,14 @@ glue were each run alone (``make pnr-UNIT``) on 3 cores of a machine shared
 with other jobs at a load of about 30, and the whole ``make pnr`` has not
 been run with them. Their times are in the tables above.
 
-The rows of ``mkb_regs`` and ``mkb_ingress_los`` come from later runs of
-``make pnr-mkb_regs`` and ``make pnr-mkb_ingress_los`` alone, with one or two
-cores on a loaded machine, after the range checks of the register file and
-the loss-of-signal windows were added.
+The nine units and 20 of the parts were laid out again on the current RTL,
+each alone by ``make pnr-UNIT`` on 4 cores of the shared machine, and every
+one of them passes. Their rows and times come from these runs, which took
+about twice as long as the first ones. ``mkb_eq_guard``,
+``mkb_cpr_alpha_table``, ``mkb_cpr_normalize``, ``mkb_cpr_hold``,
+``mkb_cpr_unwrap`` and ``mkb_cpr_fourth`` were not run again, and their
+rows come from the first runs, which predate the size record that the
+layout check now requires, so the check refuses their folders.
 
 Gate-level simulation
 ---------------------
