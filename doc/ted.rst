@@ -102,14 +102,15 @@ With e the error of a valid beat, k\ :sub:`p` = ``kp_shift`` and k\ :sub:`i`
    | prop = (e·2\ :sup:`8 + a`) >> k\ :sub:`p`
    | inc = (e·2\ :sup:`16 + 2a`) >> k\ :sub:`i`
    | R ← clamp(R' + inc + s·2\ :sup:`23`, −2\ :sup:`31`, 2\ :sup:`31` − 1)
-   | w ← clamp(prop + (R >> 8), −2\ :sup:`23`, 2\ :sup:`23` − 1)
+   | w ← clamp(prop + (R >> 8) + u, −2\ :sup:`23`, 2\ :sup:`23` − 1)
 
 where R is the 32-bit integrator in units of 2\ :sup:`−8` of a word step and
 w drives ``freq_word_o``. a is 1 while the loop acquires and 0 in tracking,
-and s is the slip step, both defined in `Acquisition`_. R' is 0 for a
+s is the slip step and u the hang-up pulse, all three defined in
+`Acquisition`_. R' is 0 for a
 restart beat and the current R otherwise, so a restart clears the integrator
 before the beat's own increment, and s is 0 for a restart beat. The word of
-the restart beat is its own proportional and integral terms. In a gap R and
+the restart beat is its own proportional and integral terms, with u = 0. In a gap R and
 w keep their values.
 
 While ``enable_i`` is low, R, w and the lock state of the next section are
@@ -134,15 +135,44 @@ tracking gains.
 
 A slip past the eye edge changes the sign of the filtered error F of the
 next section while the filtered contrast C is negative. The slip step s is
-set by a valid beat that is not a restart, in a cycle where the loop
-acquires, when C is negative after the beat's update and F has changed sign
-since the previous valid beat. s is +1 when F turned negative (the strobes
+set by a valid beat that is not a restart and not the first valid beat since
+the enable, in a cycle where the loop acquires, when C is negative after the
+beat's update and F has changed sign since the previous valid beat. The
+first beat is left out because F starts from 0 and has no earlier sign. No
+slip step is set while the hang-up hold below is set before the beat, nor by
+a beat that starts a hang-up pulse. s is +1 when F turned negative (the strobes
 slipped late) and −1 when it turned non-negative. It is applied once, at the
 integrator update of the next valid beat, and dropped if that beat is a
 restart. The step of 2\ :sup:`23` is 2\ :sup:`15` word steps (7.6 ppm) and
 moves the word towards the clock offset that caused the slip, so an offset
 beyond the range held by the proportional path costs a few slips instead of
 a slow build-up of the integrator.
+
+Strobes that start near the eye edge, or that the clock offset drives
+there, sit where the detector has almost no gain. The loop alone would take
+many hundreds of beats to leave, while the integrator winds up and then
+overshoots the offset. The strobes are therefore moved by about half a
+symbol with a pulse on the word, which bypasses the integrator. A beat is
+near the edge when, after its update, C is at or below the contrast floor of
+`Lock detection`_, −(2\ :sup:`f`·``lock_error_limit`` >> 2), and
+\|2F\| < −C, that is C + 2F < 0 and C − 2F < 0. The rules are:
+
+- A hang-up count is cleared by a valid beat that is a restart, that is not
+  near the edge, that arrives while the loop does not acquire or while the
+  hold is set, or that starts a pulse. Every other valid beat increments it.
+- A valid beat that would increment the count from 15 (the sixteenth such
+  beat in a row) starts a pulse instead and sets the hold.
+- The pulse is u = −2\ :sup:`22` when F of the starting beat is negative and
+  +2\ :sup:`22` otherwise, on the words of the next 2\ :sup:`10 − n` valid
+  beats (128, 32 and 8 at 4, 16 and 64 lanes), and u = 0 on every other
+  beat. The strobes move by 2\ :sup:`22 + 10 − n`·``LANES``·2\ :sup:`−32`
+  = 0.5 symbol towards the centre that F points to.
+- The hold is cleared by a valid beat that comes after the last beat of the
+  pulse and has C > 0 after its update. Every beat that has the hold set
+  after it counts as out of limits in `Lock detection`_, so lock comes at
+  least one window after the hold ends.
+- A restart beat clears the count, the pulse and the hold, and carries no
+  pulse itself.
 
 The gear shift shortens acquisition with a pulse of low detector gain. The
 loop delay bounds the tracking bandwidth per beat (see `Pipeline and loop

@@ -20,7 +20,12 @@ module mkb_ted_loop
     localparam int unsigned ACQUIRE_COUNT_W = $clog2(ACQUIRE_BEATS + 1),
     localparam int unsigned PROP_BOOST = 1,
     localparam int unsigned INC_BOOST = 2,
-    localparam int unsigned KICK_SHIFT = 23
+    localparam int unsigned KICK_SHIFT = 23,
+    localparam int unsigned HANG_BEATS = 16,
+    localparam int unsigned HANG_COUNT_W = $clog2(HANG_BEATS),
+    localparam int unsigned PULSE_SHIFT = 22,
+    localparam int unsigned PULSE_BEATS = 1 << (32 - PULSE_SHIFT - LEVELS),
+    localparam int unsigned PULSE_COUNT_W = $clog2(PULSE_BEATS + 1)
 ) (
     input  logic                         clk_i,
     // the assertions sample the reset synchronously
@@ -49,6 +54,7 @@ module mkb_ted_loop
 
   localparam logic signed [FILTER_W-1:0] TERM_LIMIT = 1 <<< (2 * SAMPLE_W + 1);
   localparam logic signed [INTEG_W-1:0] KICK = INTEG_W'(64'sd1 <<< KICK_SHIFT);
+  localparam logic signed [FREQ_W-1:0] PULSE = FREQ_W'(64'sd1 <<< PULSE_SHIFT);
 
   typedef struct packed {
     logic valid;
@@ -75,6 +81,21 @@ module mkb_ted_loop
   logic                                 kick_up_q;
   logic                                 kick_down_q;
   logic signed    [        INTEG_W-1:0] kick;
+  logic                                 sign_known_q;
+
+  // hang-up state
+  logic           [   HANG_COUNT_W-1:0] hang_count_q;
+  logic           [  PULSE_COUNT_W-1:0] pulse_count_q;
+  logic                                 pulse_down_q;
+  logic                                 hold_q;
+  logic signed    [       FILTER_W+1:0] edge_sum;
+  logic signed    [       FILTER_W+1:0] edge_diff;
+  logic                                 near_edge;
+  logic                                 hang_beat;
+  logic                                 pulse_start;
+  logic                                 hold_next;
+  logic                                 hold_release;
+  logic signed    [         FREQ_W-1:0] pulse;
 
   // stage valid and restart, p1 to p3
   logic           [                3:1] valid_q;
@@ -99,7 +120,7 @@ module mkb_ted_loop
   logic signed    [       FILTER_W-1:0] contrast_base;
 
   // p3
-  logic signed    [           PROP_W:0] word_next;
+  logic signed    [         PROP_W+1:0] word_next;
   logic signed    [        INTEG_W-1:0] integ_s3;
   logic                                 over_s3;
   logic signed    [       FILTER_W-1:0] error_limit;
@@ -219,23 +240,29 @@ module mkb_ted_loop
   // A sign change of F while C is negative is a slip past the eye edge. While
   // acquiring, each slip steps the integrator by KICK towards the clock
   // offset that caused it, at the next integrator update, which pulls in
-  // offsets that the loop alone would only reach after many slips.
-  assign slip_late = valid_q[2] && !restart_q[2] && acquiring && contrast_q[FILTER_W-1] &&
-      !filter_negative_q && filter_q[FILTER_W-1];
-  assign slip_early = valid_q[2] && !restart_q[2] && acquiring && contrast_q[FILTER_W-1] &&
-      filter_negative_q && !filter_q[FILTER_W-1];
+  // offsets that the loop alone would only reach after many slips. The first
+  // beat after the enable is skipped, because F then leaves zero and has no
+  // earlier sign, and so is every beat from a hang-up pulse until C is
+  // positive again.
+  assign slip_late = valid_q[2] && !restart_q[2] && acquiring && sign_known_q && !hold_q &&
+      !pulse_start && contrast_q[FILTER_W-1] && !filter_negative_q && filter_q[FILTER_W-1];
+  assign slip_early = valid_q[2] && !restart_q[2] && acquiring && sign_known_q && !hold_q &&
+      !pulse_start && contrast_q[FILTER_W-1] && filter_negative_q && !filter_q[FILTER_W-1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       filter_negative_q <= 1'b0;
+      sign_known_q      <= 1'b0;
       kick_up_q         <= 1'b0;
       kick_down_q       <= 1'b0;
     end else if (srst_i || !enable_i) begin
       filter_negative_q <= 1'b0;
+      sign_known_q      <= 1'b0;
       kick_up_q         <= 1'b0;
       kick_down_q       <= 1'b0;
     end else if (valid_q[2]) begin
       filter_negative_q <= filter_q[FILTER_W-1];
+      sign_known_q      <= 1'b1;
       kick_up_q         <= slip_late;
       kick_down_q       <= slip_early;
     end else if (valid_q[1]) begin
@@ -244,8 +271,51 @@ module mkb_ted_loop
     end
   end
 
+  // Strobes held near the eye edge, where the detector has almost no gain, are moved by about
+  // half a symbol with a pulse on the word. The pulse bypasses the integrator, so the slow climb
+  // out of the edge does not wind it up. Lock and slips wait until C is positive again.
+  assign edge_sum = (FILTER_W + 2)'(contrast_q) + ((FILTER_W + 2)'(filter_q) <<< 1);
+  assign edge_diff = (FILTER_W + 2)'(contrast_q) - ((FILTER_W + 2)'(filter_q) <<< 1);
+  assign near_edge = contrast_q <= contrast_floor && edge_sum[FILTER_W+1] && edge_diff[FILTER_W+1];
+  assign hang_beat = acquiring && !hold_q && near_edge;
+  assign pulse_start = valid_q[2] && !restart_q[2] && hang_beat &&
+      hang_count_q == HANG_COUNT_W'(HANG_BEATS - 1);
+  assign hold_release = pulse_count_q == '0 && !contrast_q[FILTER_W-1] && contrast_q != '0;
+  assign hold_next = !restart_q[2] && (pulse_start || hold_q && !hold_release);
+  assign pulse = restart_q[2] || pulse_count_q == '0 ? '0 : pulse_down_q ? -PULSE : PULSE;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hang_count_q  <= '0;
+      pulse_count_q <= '0;
+      pulse_down_q  <= 1'b0;
+      hold_q        <= 1'b0;
+    end else if (srst_i || !enable_i) begin
+      hang_count_q  <= '0;
+      pulse_count_q <= '0;
+      pulse_down_q  <= 1'b0;
+      hold_q        <= 1'b0;
+    end else if (valid_q[2]) begin
+      hold_q <= hold_next;
+      if (restart_q[2] || !hang_beat || pulse_start) begin
+        hang_count_q <= '0;
+      end else begin
+        hang_count_q <= hang_count_q + 1'b1;
+      end
+      if (restart_q[2]) begin
+        pulse_count_q <= '0;
+      end else if (pulse_start) begin
+        pulse_count_q <= PULSE_COUNT_W'(PULSE_BEATS);
+        pulse_down_q  <= filter_q[FILTER_W-1];
+      end else if (pulse_count_q != '0) begin
+        pulse_count_q <= pulse_count_q - 1'b1;
+      end
+    end
+  end
+
   // p3: frequency word and error limit check
-  assign word_next = (PROP_W + 1)'(prop_s2) + (PROP_W + 1)'(integ_q >>> INTEG_FRAC);
+  assign word_next = (PROP_W + 2)'(prop_s2) + (PROP_W + 2)'(integ_q >>> INTEG_FRAC) +
+      (PROP_W + 2)'(pulse);
   assign error_limit = FILTER_W'({cfg_i.lock_error_limit, {FILTER_LEAK{1'b0}}});
   assign contrast_floor = -(error_limit >>> 2);
 
@@ -255,9 +325,9 @@ module mkb_ted_loop
     end else if (srst_i || !enable_i) begin
       freq_word_o <= '0;
     end else if (valid_q[2]) begin
-      if (word_next > (PROP_W + 1)'(WORD_MAX)) begin
+      if (word_next > (PROP_W + 2)'(WORD_MAX)) begin
         freq_word_o <= WORD_MAX;
-      end else if (word_next < (PROP_W + 1)'(WORD_MIN)) begin
+      end else if (word_next < (PROP_W + 2)'(WORD_MIN)) begin
         freq_word_o <= WORD_MIN;
       end else begin
         freq_word_o <= FREQ_W'(word_next);
@@ -268,7 +338,8 @@ module mkb_ted_loop
   // a slip drives the contrast towards its negative peak, while noise on a fast i/q loop can take
   // it a little below zero in lock, so the floor sits at a quarter of the error limit
   always_ff @(posedge clk_i) begin
-    over_s3  <= filter_q >= error_limit || filter_q <= -error_limit || contrast_q <= contrast_floor;
+    over_s3  <= filter_q >= error_limit || filter_q <= -error_limit ||
+        contrast_q <= contrast_floor || hold_next;
     integ_s3 <= integ_q;
   end
 
@@ -369,9 +440,13 @@ module mkb_ted_loop
               clk_i, rst_ni)
   `MKB_ASSERT(a_acquire_count_range, acquire_count_q <= ACQUIRE_COUNT_W'(ACQUIRE_BEATS), clk_i,
               rst_ni)
+  `MKB_ASSERT(a_pulse_held, pulse_count_q == '0 || hold_q, clk_i, rst_ni)
+  `MKB_ASSERT(a_pulse_range, pulse_count_q <= PULSE_COUNT_W'(PULSE_BEATS), clk_i, rst_ni)
+  `MKB_ASSERT_NEVER(a_slip_while_held, hold_q && (slip_late || slip_early), clk_i, rst_ni)
   `MKB_COVER(c_window_end, result_s5.valid && result_s5.window_end, clk_i, rst_ni)
   `MKB_COVER(c_kick, kick_up_q || kick_down_q, clk_i, rst_ni)
   `MKB_COVER(c_acquire_done, acquire_count_q == ACQUIRE_COUNT_W'(ACQUIRE_BEATS), clk_i, rst_ni)
   `MKB_COVER(c_locked, locked_o, clk_i, rst_ni)
+  `MKB_COVER(c_pulse, pulse_start, clk_i, rst_ni)
 
 endmodule

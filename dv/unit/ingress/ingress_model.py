@@ -21,6 +21,9 @@ ACQUIRE_BEATS = 1024
 PROP_BOOST = 1
 INC_BOOST = 2
 KICK = 1 << 23
+# hang-up pulse near the eye edge: beats in a row that start it, and its size on the word
+HANG_BEATS = 16
+PULSE = 1 << 22
 # a loop setting presented in cycle t acts from the edge that ends cycle t + 4
 SETTING_CLOCKS = 4
 
@@ -182,6 +185,7 @@ class Ted:
         self.R = 0; self.F = 0; self.C = 0; self.w = 0
         self.count = 0; self.start = 0
         self.acquire_count = 0; self.negative = 0; self.kick = 0; self.opening = 1
+        self.known = 0; self.hang_count = 0; self.pulse_count = 0; self.pulse_down = 0; self.hold = 0
         self.p1 = None; self.p2 = None; self.p3 = None; self.tok4 = None; self.res5 = None
         self.lock = 0
 
@@ -222,6 +226,10 @@ class Ted:
         R, F, C, w = self.R, self.F, self.C, self.w
         count, start, lock = self.count, self.start, self.lock
         negative, kick, opening = self.negative, self.kick, self.opening
+        known, hang_count, hold = self.known, self.hang_count, self.hold
+        pulse_count, pulse_down = self.pulse_count, self.pulse_down
+        lim = self.cfg.err_lim << (11 - n)
+        hold_next = 0
         if self.p1 is not None:
             prop, inc, en, cn, restart = self.p1
             base = 0 if restart else self.R
@@ -232,23 +240,39 @@ class Ted:
             cb = 0 if restart else self.C
             C = cb - (cb >> (11 - n)) + cn
             new_p2 = (prop, restart)
-        # a sign change of F while C is negative is a slip, which steps the integrator at its next update
+        # a sign change of F while C is negative is a slip, which steps the integrator at its next update;
+        # strobes held near the eye edge get a pulse on the word, and lock and slips wait for C > 0
+        pulse = 0
         if self.p2 is not None:
             restart = self.p2[1]
-            slip = not restart and acquiring and self.C < 0
+            near_edge = self.C <= -(lim >> 2) and self.C + 2 * self.F < 0 and self.C - 2 * self.F < 0
+            hang_beat = acquiring and not self.hold and near_edge
+            pulse_start = not restart and hang_beat and self.hang_count == HANG_BEATS - 1
+            hold_next = 1 if not restart and (pulse_start or (self.hold and not (self.pulse_count == 0 and self.C > 0))) else 0
+            if not restart and self.pulse_count:
+                pulse = -PULSE if self.pulse_down else PULSE
+            slip = not restart and acquiring and self.known and not self.hold and not pulse_start and self.C < 0
             kick = 0
             if slip and not self.negative and self.F < 0:
                 kick = 1
             elif slip and self.negative and self.F >= 0:
                 kick = -1
             negative = 1 if self.F < 0 else 0
+            known = 1
+            hold = hold_next
+            hang_count = 0 if restart or not hang_beat or pulse_start else self.hang_count + 1
+            if restart:
+                pulse_count = 0
+            elif pulse_start:
+                pulse_count = 1 << (10 - n); pulse_down = 1 if self.F < 0 else 0
+            elif self.pulse_count:
+                pulse_count = self.pulse_count - 1
         elif self.p1 is not None:
             kick = 0
         if self.p2 is not None:
             prop, restart = self.p2
-            w = clamp(prop + (self.R >> 8), -(1 << 23), (1 << 23) - 1)
-            lim = self.cfg.err_lim << (11 - n)
-            over = 1 if (self.F >= lim or self.F <= -lim or self.C <= -(lim >> 2)) else 0
+            w = clamp(prop + (self.R >> 8) + pulse, -(1 << 23), (1 << 23) - 1)
+            over = 1 if (self.F >= lim or self.F <= -lim or self.C <= -(lim >> 2) or hold_next) else 0
             new_p3 = (over, self.R, restart)
         if self.p3 is not None:
             over, Rb, restart = self.p3
@@ -282,10 +306,13 @@ class Ted:
             self.R = self.F = self.C = self.w = 0; self.count = self.start = 0
             self.tok4 = self.res5 = None; self.lock = 0
             self.acquire_count = self.negative = self.kick = 0; self.opening = 1
+            self.known = self.hang_count = self.pulse_count = self.pulse_down = self.hold = 0
         else:
             self.R, self.F, self.C, self.w = R, F, C, w
             self.count, self.start, self.lock = count, start, lock
             self.acquire_count, self.negative, self.kick = acquire_count, negative, kick
             self.opening = opening
+            self.known, self.hang_count, self.hold = known, hang_count, hold
+            self.pulse_count, self.pulse_down = pulse_count, pulse_down
             self.tok4 = new_tok4; self.res5 = new_res5
         self.word[t + 1] = self.w; self.locked[t + 1] = self.lock
