@@ -26,6 +26,27 @@ module tb_ted_lock;
   // only have ended at beat WINDOW.
   localparam int unsigned RELOCK_BEAT = 256;
 
+  // Strobes held at the eye edge after a restart: C/2^f settles at -30, below
+  // the floor of -25 (a quarter of the limit), and F/2^f at -10, so |2F| < -C
+  // all along. C passes the floor after about 2^f * ln 6 beats, and sixteen
+  // beats later one pulse of 2^22 word steps starts, negative because F is,
+  // on the next 2^(10 - n) beats. The proportional and integral terms stay
+  // within a few word steps with the slow gains below.
+  localparam longint EDGE_ERROR = -(longint'(10) << LEVELS);
+  localparam longint EDGE_CONTRAST = -(longint'(30) << LEVELS);
+  localparam int PULSE = 1 << 22;
+  localparam int unsigned PULSE_BEATS = 1 << (10 - LEVELS);
+  localparam int unsigned EDGE_BEATS = (4 << FILTER_SHIFT) + 256;
+
+  // Then C/2^f settles at -10 and is back above the floor within 2^f / 2
+  // beats, so only the hold keeps lock off for two windows. At +100 it
+  // passes zero within 2^f / 8 beats, which ends the hold, and lock follows
+  // one window later.
+  localparam longint SHALLOW_CONTRAST = -(longint'(10) << LEVELS);
+  localparam longint OPEN_CONTRAST = longint'(100) << LEVELS;
+  localparam int unsigned SHALLOW_BEATS = 2 * WINDOW + (1 << FILTER_SHIFT);
+  localparam int unsigned OPEN_BEATS = WINDOW + (1 << FILTER_SHIFT) / 8 + 32;
+
   logic clk;
   logic rst_n;
   logic valid;
@@ -120,6 +141,45 @@ module tb_ted_lock;
     // lock returns one window after the last beat out of limits
     window(1'b0, RELOCK_BEAT, 1'b1, "one window after the last beat out of limits: locked");
     check(locked, "quiet window after it: locked again");
+
+    // hang-up pulse after a restart
+    begin
+      int unsigned pulse_beats = 0;
+      int unsigned wrong_beats = 0;
+      int unsigned locked_beats = 0;
+      valid    <= 1'b1;
+      restart  <= 1'b1;
+      error    <= ERROR_W'(EDGE_ERROR);
+      contrast <= CONTRAST_W'(EDGE_CONTRAST);
+      @(posedge clk);
+      restart <= 1'b0;
+      for (int beat = 1; beat < EDGE_BEATS; beat++) begin
+        @(posedge clk);
+        if (freq_word < -(PULSE / 2)) pulse_beats++;
+        if (freq_word > PULSE / 2) wrong_beats++;
+        if (beat > 16 && locked) locked_beats++;
+      end
+      check(pulse_beats == PULSE_BEATS, $sformatf(
+            "one negative pulse of %0d beats at the edge, got %0d", PULSE_BEATS, pulse_beats));
+      check(wrong_beats == 0, "no positive pulse at the edge");
+      check(locked_beats == 0, "no lock at the edge");
+
+      contrast <= CONTRAST_W'(SHALLOW_CONTRAST);
+      for (int beat = 0; beat < SHALLOW_BEATS; beat++) begin
+        @(posedge clk);
+        if (locked) locked_beats++;
+      end
+      check(locked_beats == 0, "no lock while the hold is set and C is above the floor");
+
+      contrast <= CONTRAST_W'(OPEN_CONTRAST);
+      for (int beat = 0; beat < OPEN_BEATS; beat++) begin
+        @(posedge clk);
+        if (beat == WINDOW / 2) check(!locked, "no lock half a window after the hold ends");
+      end
+      check(locked, "lock one window after the hold ends");
+      valid <= 1'b0;
+      repeat (16) @(posedge clk);
+    end
 
     if (errors == 0) $display("PASS tb_ted_lock: %0d checks", checks);
     else $display("FAIL tb_ted_lock: %0d errors in %0d checks", errors, checks);
