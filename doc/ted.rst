@@ -137,16 +137,16 @@ A slip past the eye edge changes the sign of the filtered error F of the
 next section while the filtered contrast C is negative. The slip step s is
 set by a valid beat that is not a restart and not the first valid beat since
 the enable, in a cycle where the loop acquires, when C is negative after the
-beat's update and F has changed sign since the previous valid beat. The
+beat's update and F has changed sign since the previous valid beat. s is +1
+when F turned negative (the strobes slipped late) and −1 when it turned
+non-negative. It is applied once, at the integrator update of the next valid
+beat, and dropped if that beat is a restart. The step of 2\ :sup:`23` is
+2\ :sup:`15` word steps (7.6 ppm) and moves the word towards the clock offset
+that caused the slip, so an offset beyond the range held by the proportional
+path costs a few slips instead of a slow build-up of the integrator. The
 first beat is left out because F starts from 0 and has no earlier sign. No
-slip step is set while the hang-up hold below is set before the beat, nor by
-a beat that starts a hang-up pulse. s is +1 when F turned negative (the strobes
-slipped late) and −1 when it turned non-negative. It is applied once, at the
-integrator update of the next valid beat, and dropped if that beat is a
-restart. The step of 2\ :sup:`23` is 2\ :sup:`15` word steps (7.6 ppm) and
-moves the word towards the clock offset that caused the slip, so an offset
-beyond the range held by the proportional path costs a few slips instead of
-a slow build-up of the integrator.
+slip step is set either while the hang-up hold below is set before the
+beat, or by a beat that starts a hang-up pulse.
 
 Strobes that start near the eye edge, or that the clock offset drives
 there, sit where the detector has almost no gain. The loop alone would take
@@ -166,7 +166,9 @@ near the edge when, after its update, C is at or below the contrast floor of
   +2\ :sup:`22` otherwise, on the words of the next 2\ :sup:`10 − n` valid
   beats (128, 32 and 8 at 4, 16 and 64 lanes), and u = 0 on every other
   beat. The strobes move by 2\ :sup:`22 + 10 − n`·``LANES``·2\ :sup:`−32`
-  = 0.5 symbol towards the centre that F points to.
+  = 0.5 symbol, later when F is negative and earlier otherwise. The
+  sampling PLL is asked for 977 ppm over 512 symbols, within the range of
+  the word.
 - The hold is cleared by a valid beat that comes after the last beat of the
   pulse and has C > 0 after its update. Every beat that has the hold set
   after it counts as out of limits in `Lock detection`_, so lock comes at
@@ -374,14 +376,37 @@ negative margin marks an unstable loop.
      - −37°, −3.7 dB
 
 The loop was simulated closed through the PLL model, with the RTL of both
-units and the default settings, on raised-cosine QPSK with roll-off 0.2 and
-white noise of 6 LSB per rail (13 dB SNR), by ``make test-ingress`` on the
-test build. Without noise the strobe offset stays within 0.05 symbol after
-1,600 beats. With the noise the residual jitter is 0.016 symbol RMS, where the
-linearized loop with the detector statistics of that signal predicts 0.009
-symbol. The excess comes from the I/Q loop of the ingress at
-``iq_step_shift`` 4. With 9 the test build gave 0.008 symbol and no static
-offset.
+units at their reset settings (``iq_step_shift`` 9), on raised-cosine QPSK
+with roll-off 0.2. The offset runs have no noise and start 0.3 symbol from the
+centre, and the jitter run has white noise of 6 LSB per rail (13 dB SNR). The
+jitter is taken over the second half of the run and compared with the
+linearized loop, fed with the detector statistics of that signal, plus three
+standard deviations of the estimate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - test (4 lanes)
+     - small (16 lanes)
+   * - Largest strobe offset after settling, 0 ppm and 20 ppm
+     - 0.015 and 0.016 symbol after 1,600 beats
+     - 0.008 and 0.004 symbol after 950 beats
+   * - Word at 20 ppm
+     - 19.69 ppm
+     - 19.98 ppm
+   * - Jitter RMS at 13 dB
+     - 0.0079 symbol
+     - 0.0058 symbol
+   * - Linearized prediction and limit
+     - 0.0092 and 0.0164 symbol
+     - 0.0052 and 0.0085 symbol
+   * - Make target
+     - ``make test-ingress``
+     - ``make test-ingress-16``
+
+The large build has the same loop per beat as the small build. Its run
+(``make ingress-large``) is outside CI and was not repeated for these figures.
 
 Pull-in
 -------
@@ -419,63 +444,66 @@ which ``locked`` held, for the positive and the negative offset.
      - small (16 lanes)
      - large (64 lanes)
    * - ±10 ppm
-     - 0 slips, beat 2,075 / 0 slips, beat 2,252
-     - 0 slips, beat 1,114 / 0 slips, beat 1,235
-     - 0 slips, beat 871 / 0 slips, beat 1,095
+     - 0 slips, beat 2,058 / 0 slips, beat 2,227
+     - 0 slips, beat 1,080 / 0 slips, beat 1,204
+     - 0 slips, beat 714 / 0 slips, beat 1,001
    * - ±20 ppm
-     - 0 slips, beat 1,999 / 0 slips, beat 1,950
-     - 0 slips, beat 1,226 / 0 slips, beat 1,182
-     - 0 slips, beat 735 / 1 slip, beat 1,022
+     - 0 slips, beat 1,969 / 0 slips, beat 1,932
+     - 0 slips, beat 1,224 / 0 slips, beat 1,254
+     - 0 slips, beat 681 / 2 slips, beat 765
    * - ±30 ppm
-     - 0 slips, beat 1,932 / 0 slips, beat 2,027
-     - 0 slips, beat 1,093 / 0 slips, beat 1,254
-     - 0 slips, beat 1,093 / 1 slip, beat 1,162
+     - 0 slips, beat 1,916 / 0 slips, beat 1,990
+     - 0 slips, beat 1,077 / 0 slips, beat 1,215
+     - 0 slips, beat 1,031 / 1 slip, beat 1,224
    * - ±40 ppm
-     - 0 slips, beat 1,874 / 0 slips, beat 2,085
-     - 0 slips, beat 1,006 / 0 slips, beat 1,266
-     - 1 slip, beat 1,357 / 1 slip, beat 1,228
+     - 0 slips, beat 1,839 / 0 slips, beat 2,058
+     - 0 slips, beat 1,000 / 0 slips, beat 1,216
+     - 2 slips, beat 864 / 1 slip, beat 1,237
    * - ±50 ppm
-     - 0 slips, beat 2,227 / 0 slips, beat 2,149
-     - 0 slips, beat 1,067 / 0 slips, beat 1,368
-     - 1 slip, beat 1,354 / 2 slips, beat 1,473
+     - 0 slips, beat 2,167 / 0 slips, beat 2,123
+     - 0 slips, beat 1,077 / 0 slips, beat 1,279
+     - 2 slips, beat 986 / 1 slip, beat 1,097
    * - ±60 ppm
-     - 0 slips, beat 2,075 / 0 slips, beat 2,210
-     - 0 slips, beat 982 / 1 slip, beat 1,666
-     - 2 slips, beat 1,686 / 3 slips, beat 1,596
+     - 0 slips, beat 2,051 / 0 slips, beat 2,195
+     - 0 slips, beat 976 / 0 slips, beat 933
+     - 4 slips, beat 1,477 / 3 slips, beat 1,292
    * - ±80 ppm
-     - 
-     - 
-     - 6 slips, beat 3,408 / 5 slips, beat 2,685
+     -
+     -
+     - 6 slips, beat 1,598 / 21 slips, not locked
    * - ±100 ppm
-     - 0 slips, beat 1,800 / 0 slips, beat 2,201
-     - 0 slips, beat 1,317 / 1 slip, beat 1,461
-     - 13 slips, not locked / 15 slips, not locked
+     - 0 slips, beat 1,791 / 0 slips, beat 2,186
+     - 0 slips, beat 1,206 / 1 slip, beat 1,362
+     - 33 slips, not locked / 36 slips, not locked
    * - ±150 ppm
-     - 
-     - 1 slip, beat 1,752 / 1 slip, beat 1,471
-     - 
+     -
+     - 2 slips, beat 1,146 / 1 slip, beat 1,458
+     -
    * - ±200 ppm
-     - 0 slips, beat 1,753 / 3 slips, beat 3,177
-     - 2 slips, beat 2,048 / 2 slips, beat 1,894
-     - 
+     - 0 slips, beat 1,753 / 0 slips, beat 2,246
+     - 3 slips, beat 1,730 / 3 slips, beat 1,378
+     -
    * - ±300 ppm
-     - 0 slips, beat 2,847 / 1 slip, beat 2,465
-     - 26 slips, not locked / 18 slips, not locked
-     - 
+     - 0 slips, beat 1,877 / 2 slips, beat 2,740
+     - 57 slips, not locked / 55 slips, not locked
+     -
    * - ±400 ppm
-     - 6 slips, beat 5,014 / 1 slip, beat 3,402
-     - 
-     - 
+     - 0 slips, beat 3,645 / 1 slip, beat 3,737
+     -
+     -
    * - ±1,000 ppm
-     - 28 slips, not locked / 30 slips, not locked
-     - 
+     - 31 slips, not locked / 32 slips, not locked
+     -
      -
 
 Beats are counted from the start of the run, and the enable is at beat 200.
 Every build pulls in ±50 ppm. The test build pulls in ±400 ppm, the small
-build ±200 ppm and the large build ±60 ppm (−80 ppm as well, while +80 ppm
-locks only at beat 3,408). In every run ``locked`` was low within one lock
-window and one filter time constant after each slip.
+build ±200 ppm and the large build ±60 ppm (+80 ppm as well). At −80 ppm the
+large build is still slipping when the 1,024 acquiring beats end, and the
+tracking gains do not catch up within the run. Three hang-up pulses fire in
+that run while the strobes cross the edge zone, and they take no slip step,
+so the frequency aid of those crossings is lost. In every run ``locked`` was
+low within one lock window and one filter time constant after each slip.
 
 Acquisition time
 ----------------
@@ -507,26 +535,26 @@ the contrast floor sets.
      - large, roll-off 0.5
      - large, roll-off 0.2
    * - Median
-     - 1,780
-     - 1,916
-     - 840
-     - 964
-     - 595
-     - 986
+     - 1,607
+     - 1,876
+     - 806
+     - 938
+     - 538
+     - 744
    * - 90th percentile
-     - 2,046
-     - 2,080
-     - 924
-     - 1,096
-     - 633
-     - 1,250
+     - 1,927
+     - 1,981
+     - 878
+     - 1,029
+     - 580
+     - 1,036
    * - Longest
-     - 2,689
-     - 3,596
+     - 2,050
+     - 2,052
      - 1,026
-     - 1,251
-     - 705
-     - 1,633
+     - 1,159
+     - 605
+     - 1,159
    * - Budget
      - 2,624
      - 2,624
@@ -535,19 +563,18 @@ the contrast floor sets.
      - 1,206
      - 1,206
 
-The test build misses its budget in one run of each pulse, both near
-±48 ppm. With roll-off 0.5 the loop settles near beat 900 of that run, but
-the integrator then still moves by more than the drift limit within a window
-while it takes up the last of the offset with the tracking gains, and lock
-comes at beat 2,689. With roll-off 0.2 one run starts near the eye edge and
-locks at beat 3,596. The small build meets its budget with both pulses. The
-large build meets it with roll-off 0.5 and misses it with roll-off 0.2 in 4
-of 24 runs (1,223, 1,262, 1,263 and 1,633 beats), at offsets of −48, 14, 42
-and −49 ppm. In the slowest run the loop slips twice, the word overshoots
-the offset by about 15 ppm, and the tracking gains take it back after the
-1,024 acquisition beats while F stays within the limit but far from zero. In every run of every
-build ``locked`` held from the first lock to the end of the run, and the loop
-did not slip after it.
+Every run of every build locks within its budget. The longest runs of the
+test build lock two windows after the enable, because the window opened by
+the enable is never taken, so they never left the limits after it. A
+hang-up pulse fired in 7 of the 48 runs of the test build, 4 of the small
+build and 11 of the large build (twice in one of them), counted from the
+words of the runs. The slowest run of the large build with roll-off 0.2
+(−48 ppm, 1,159 beats, 47 beats inside the budget) has neither a pulse nor
+a slip. Its offset is twice what the proportional path holds, so the strobes
+drift to about 0.43 symbol from the centre before the integrator catches up,
+and the integrator then overshoots the offset by about 30 ppm. In every run
+of every build ``locked`` held from the first lock to the end of the run,
+and the loop did not slip after it.
 
 Settings
 --------
