@@ -149,13 +149,15 @@ slip step is set either while the hang-up hold below is set before the
 beat, or by a beat that starts a hang-up pulse.
 
 Strobes that start near the eye edge, or that the clock offset drives
-there, sit where the detector has almost no gain. The loop alone would take
+there, sit where the detector has little gain. The loop alone would take
 many hundreds of beats to leave, while the integrator winds up and then
 overshoots the offset. The strobes are therefore moved by about half a
 symbol with a pulse on the word, which bypasses the integrator. A beat is
 near the edge when, after its update, C is at or below the contrast floor of
 `Lock detection`_, −(2\ :sup:`f`·``lock_error_limit`` >> 2), and
-\|2F\| < −C, that is C + 2F < 0 and C − 2F < 0. The rules are:
+\|F\| < −C, that is C + F < 0 and C − F < 0. For the pulses of the detector
+section, whose F and C have about the same peak, that is within about an
+eighth of a symbol of the edge. The rules are:
 
 - A hang-up count is cleared by a valid beat that is a restart, that is not
   near the edge, that arrives while the loop does not acquire or while the

@@ -88,8 +88,8 @@ module mkb_ted_loop
   logic           [  PULSE_COUNT_W-1:0] pulse_count_q;
   logic                                 pulse_down_q;
   logic                                 hold_q;
-  logic signed    [       FILTER_W+1:0] edge_sum;
-  logic signed    [       FILTER_W+1:0] edge_diff;
+  logic signed    [         FILTER_W:0] edge_sum;
+  logic signed    [         FILTER_W:0] edge_diff;
   logic                                 near_edge;
   logic                                 hang_beat;
   logic                                 pulse_start;
@@ -271,12 +271,12 @@ module mkb_ted_loop
     end
   end
 
-  // Strobes held near the eye edge, where the detector has almost no gain, are moved by about
+  // Strobes held near the eye edge, where the detector has little gain, are moved by about
   // half a symbol with a pulse on the word. The pulse bypasses the integrator, so the slow climb
   // out of the edge does not wind it up. Lock and slips wait until C is positive again.
-  assign edge_sum = (FILTER_W + 2)'(contrast_q) + ((FILTER_W + 2)'(filter_q) <<< 1);
-  assign edge_diff = (FILTER_W + 2)'(contrast_q) - ((FILTER_W + 2)'(filter_q) <<< 1);
-  assign near_edge = contrast_q <= contrast_floor && edge_sum[FILTER_W+1] && edge_diff[FILTER_W+1];
+  assign edge_sum = (FILTER_W + 1)'(contrast_q) + (FILTER_W + 1)'(filter_q);
+  assign edge_diff = (FILTER_W + 1)'(contrast_q) - (FILTER_W + 1)'(filter_q);
+  assign near_edge = contrast_q <= contrast_floor && edge_sum[FILTER_W] && edge_diff[FILTER_W];
   assign hang_beat = acquiring && !hold_q && near_edge;
   assign pulse_start = valid_q[2] && !restart_q[2] && hang_beat &&
       hang_count_q == HANG_COUNT_W'(HANG_BEATS - 1);

@@ -245,7 +245,7 @@ class Ted:
         pulse = 0
         if self.p2 is not None:
             restart = self.p2[1]
-            near_edge = self.C <= -(lim >> 2) and self.C + 2 * self.F < 0 and self.C - 2 * self.F < 0
+            near_edge = self.C <= -(lim >> 2) and self.C + self.F < 0 and self.C - self.F < 0
             hang_beat = acquiring and not self.hold and near_edge
             pulse_start = not restart and hang_beat and self.hang_count == HANG_BEATS - 1
             hold_next = 1 if not restart and (pulse_start or (self.hold and not (self.pulse_count == 0 and self.C > 0))) else 0

@@ -27,7 +27,7 @@ module tb_ted_lock;
   localparam int unsigned RELOCK_BEAT = 256;
 
   // Strobes held at the eye edge after a restart: C/2^f settles at -30, below
-  // the floor of -25 (a quarter of the limit), and F/2^f at -10, so |2F| < -C
+  // the floor of -25 (a quarter of the limit), and F/2^f at -10, so |F| < -C
   // all along. C passes the floor after about 2^f * ln 6 beats, and sixteen
   // beats later one pulse of 2^22 word steps starts, negative because F is,
   // on the next 2^(10 - n) beats. The proportional and integral terms stay
