@@ -42,6 +42,11 @@ void TedModel::clear_loop() {
   filtered_contrast_ = 0;
   slip_ = 0;
   passed_ = 0;
+  sign_known_ = false;
+  hang_count_ = 0;
+  pulse_beats_ = 0;
+  pulse_down_ = false;
+  hold_ = false;
   locked_ = false;
   fresh_ = true;
   window_open_ = false;
@@ -99,11 +104,21 @@ void TedModel::update(Flight& beat) {
   beat.error_before = error_before;
 }
 
+int64_t TedModel::contrast_floor(const TedSettings& settings) const {
+  return -((settings.lock_error_limit << (11 - log_samples_)) >> 2);
+}
+
+// |F| < -C with C at or below the contrast floor
+bool TedModel::near_edge(const TedSettings& settings) const {
+  return filtered_contrast_ <= contrast_floor(settings) && filtered_contrast_ + filtered_error_ < 0 &&
+         filtered_contrast_ - filtered_error_ < 0;
+}
+
 // error and contrast limits on the filters as they stand in the clock after
 // the update, which are cleared when the update did not happen
-void TedModel::check(Flight& beat, const TedSettings& settings) const {
+void TedModel::check(Flight& beat, const TedSettings& settings, bool held) const {
   const int64_t limit = settings.lock_error_limit << (11 - log_samples_);
-  beat.out_of_limits = magnitude(filtered_error_) >= limit || filtered_contrast_ <= -(limit >> 2);
+  beat.out_of_limits = held || magnitude(filtered_error_) >= limit || filtered_contrast_ <= contrast_floor(settings);
   beat.integrator = integrator_;
 }
 
@@ -143,8 +158,8 @@ TedModel::LockAction TedModel::close_window(const Flight& beat, const TedSetting
 // The slip step is judged in the clock after the beat's update, on F and C
 // as they stand then, so in a gapless stream it reaches the second beat after
 // the one that set it. It waits for the next update, across a gap as well.
-int TedModel::slip_of(const Flight& beat) const {
-  if (beat.restart || !acquiring() || filtered_contrast_ >= 0) return 0;
+int TedModel::slip_of(const Flight& beat, bool pulse_start) const {
+  if (beat.restart || !acquiring() || !sign_known_ || hold_ || pulse_start || filtered_contrast_ >= 0) return 0;
   if (beat.error_before >= 0 && filtered_error_ < 0) return 1;
   if (beat.error_before < 0 && filtered_error_ >= 0) return -1;
   return 0;
@@ -168,15 +183,38 @@ void TedModel::clock(const TedInput& input) {
     flights_.erase(counted);
   }
 
-  // word, slip step and limits from the integrator and filters of the clock
+  // word, slip step, hang-up state and limits from the integrator and
+  // filters of the clock
   const auto worded = flights_.find(now - stage_word());
   int slip = 0;
   if (worded != flights_.end()) {
+    const Flight& beat = worded->second;
+    const bool hang_beat = acquiring() && !hold_ && near_edge(input.settings);
+    const bool pulse_start = !beat.restart && hang_beat && hang_count_ == TedAcquisition::kHangBeats - 1;
+    const bool released = pulse_beats_ == 0 && filtered_contrast_ > 0;
+    const bool held = !beat.restart && (pulse_start || (hold_ && !released));
+    int64_t pulse = 0;
+    if (!beat.restart && pulse_beats_ != 0)
+      pulse = pulse_down_ ? -(int64_t{1} << TedAcquisition::kPulseShift) : int64_t{1} << TedAcquisition::kPulseShift;
+
     if (input.enable)
-      word_ = clamp(worded->second.prop + (integrator_ >> 8), -(int64_t{1} << (kWordBits - 1)),
+      word_ = clamp(beat.prop + (integrator_ >> 8) + pulse, -(int64_t{1} << (kWordBits - 1)),
                     (int64_t{1} << (kWordBits - 1)) - 1);
-    slip = slip_of(worded->second);
-    check(worded->second, input.settings);
+    slip = slip_of(beat, pulse_start);
+    check(worded->second, input.settings, held);
+
+    hold_ = held;
+    hang_count_ = (beat.restart || !hang_beat || pulse_start) ? 0 : hang_count_ + 1;
+    if (beat.restart) {
+      pulse_beats_ = 0;
+    } else if (pulse_start) {
+      pulse_beats_ = int64_t{1} << (TedAcquisition::kPulseSpan - log_samples_);
+      pulse_down_ = filtered_error_ < 0;
+      if (input.enable) ++pulses_;
+    } else if (pulse_beats_ != 0) {
+      --pulse_beats_;
+    }
+    sign_known_ = true;
   }
 
   // integrator and filters

@@ -23,6 +23,9 @@ struct TedAcquisition {
   static constexpr int kPropBoost = 1;         // extra left shift of prop
   static constexpr int kIncBoost = 2;          // extra left shift of inc
   static constexpr int64_t kSlipStep = int64_t{1} << 23;
+  static constexpr int64_t kHangBeats = 16;    // beats near the edge before a pulse
+  static constexpr int kPulseShift = 22;       // word step of the pulse
+  static constexpr int kPulseSpan = 10;        // pulse beats are 2^(kPulseSpan - n)
 };
 
 // one clock at the unit's inputs; re and im are [pol][sample]
@@ -43,8 +46,8 @@ struct TedOutput {
 };
 
 // bit- and cycle-exact model of the timing error detector: Gardner error and
-// eye contrast, PI loop with the acquisition gains and slip step, and the
-// windowed lock detector
+// eye contrast, PI loop with the acquisition gains, slip step and hang-up
+// pulse, and the windowed lock detector
 class TedModel {
  public:
   static constexpr int kWordBits = 24;
@@ -72,6 +75,7 @@ class TedModel {
   uint64_t beats() const { return beats_; }
   uint64_t acquiring_beats() const { return acquiring_beats_; }
   uint64_t slip_steps() const { return slip_steps_; }
+  uint64_t pulses() const { return pulses_; }
   uint64_t windows_set() const { return windows_set_; }
   uint64_t windows_failed() const { return windows_failed_; }
 
@@ -102,8 +106,10 @@ class TedModel {
   void detect(const TedInput& input, Flight& beat);
   bool acquiring() const { return !locked_ && passed_ < TedAcquisition::kBeats; }
   void update(Flight& beat);
-  int slip_of(const Flight& beat) const;
-  void check(Flight& beat, const TedSettings& settings) const;
+  int slip_of(const Flight& beat, bool pulse_start) const;
+  int64_t contrast_floor(const TedSettings& settings) const;
+  bool near_edge(const TedSettings& settings) const;
+  void check(Flight& beat, const TedSettings& settings, bool held) const;
   LockAction close_window(const Flight& beat, const TedSettings& settings);
 
   int lanes_;
@@ -124,6 +130,13 @@ class TedModel {
   int64_t filtered_contrast_ = 0;
   int slip_ = 0;
   int64_t passed_ = 0;
+  bool sign_known_ = false;  // a valid beat has passed the word stage since the enable
+
+  // hang-up detector
+  int64_t hang_count_ = 0;
+  int64_t pulse_beats_ = 0;  // pulse beats still to come
+  bool pulse_down_ = false;
+  bool hold_ = false;
 
   // lock detector
   bool locked_ = false;
@@ -137,6 +150,7 @@ class TedModel {
   uint64_t beats_ = 0;
   uint64_t acquiring_beats_ = 0;
   uint64_t slip_steps_ = 0;
+  uint64_t pulses_ = 0;
   uint64_t windows_set_ = 0;
   uint64_t windows_failed_ = 0;
 };

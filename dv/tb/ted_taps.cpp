@@ -140,13 +140,14 @@ class TedTap {
     if (!model_) return;
     checks().info(format("ted tap: %llu clocks and %llu beats compared, %llu words and %llu lock flags differ, "
                          "%llu settings differ, %llu clocks locked, %llu acquiring beats, %llu slip steps, "
-                         "%llu windows set lock and %llu ended out of limits",
+                         "%llu hang-up pulses, %llu windows set lock and %llu ended out of limits",
                          static_cast<unsigned long long>(compared_), static_cast<unsigned long long>(model_->beats()),
                          static_cast<unsigned long long>(word_differ_), static_cast<unsigned long long>(lock_differ_),
                          static_cast<unsigned long long>(settings_differ_),
                          static_cast<unsigned long long>(locked_clocks_),
                          static_cast<unsigned long long>(model_->acquiring_beats()),
                          static_cast<unsigned long long>(model_->slip_steps()),
+                         static_cast<unsigned long long>(model_->pulses()),
                          static_cast<unsigned long long>(model_->windows_set()),
                          static_cast<unsigned long long>(model_->windows_failed())));
   }
