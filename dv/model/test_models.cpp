@@ -777,7 +777,8 @@ void foe_offset(int lanes, double offset) {
 // the timing error detector chapter has it, when locked holds from three
 // quarters of the run to its end. The strobes must then sit within 0.05
 // symbol of the centres and the mean word within 2 ppm of the offset, which
-// also checks the sign of the detector and of the word.
+// also checks the sign of the detector and of the word. A run that starts on
+// the eye edge must also take a hang-up pulse.
 double raised_cosine(double t) {
   constexpr double kRollOff = 0.5;
   if (std::fabs(t) < 1e-9) return 1.0;
@@ -787,7 +788,7 @@ double raised_cosine(double t) {
   return sinc * std::cos(M_PI * kRollOff * t) / (1.0 - edge * edge);
 }
 
-void ted_pull_in(int lanes, double ppm) {
+void ted_pull_in(int lanes, double ppm, double start) {
   constexpr int kIngressClocks = 14;
   constexpr int kEnableBeat = 200;
   constexpr int kSpan = 8;
@@ -808,7 +809,7 @@ void ted_pull_in(int lanes, double ppm) {
   std::array<std::vector<std::complex<double>>, 2> symbols;
   std::deque<TedInput> ingress(kIngressClocks);
   const double offset = ppm * 1e-6;
-  double time = 0.3;
+  double time = start;
   bool lock_held = true;
   int first_lock = -1;
   double word_sum = 0.0;
@@ -863,14 +864,17 @@ void ted_pull_in(int lanes, double ppm) {
   const double word = word_sum / tail;
   const double expected = offset * 4294967296.0;
   const double strobe = strobe_sum / tail;
-  const bool ok = lock_held && strobe < 0.05 && std::fabs(word - expected) < 2e-6 * 4294967296.0;
-  char text[200];
+  const bool on_edge = std::fabs(start - 0.5) < 0.01;
+  const bool ok = lock_held && strobe < 0.05 && std::fabs(word - expected) < 2e-6 * 4294967296.0 &&
+                  (!on_edge || model.pulses() > 0);
+  char text[240];
   std::snprintf(text, sizeof text,
                 "first lock at beat %d, held %d, mean word %.0f for %.0f, mean strobe offset %.4f symbol, %llu slip "
-                "steps",
-                first_lock, lock_held, word, expected, strobe, static_cast<unsigned long long>(model.slip_steps()));
-  char name[64];
-  std::snprintf(name, sizeof name, "ted pull-in %+g ppm at %d lanes", ppm, lanes);
+                "steps, %llu hang-up pulses",
+                first_lock, lock_held, word, expected, strobe, static_cast<unsigned long long>(model.slip_steps()),
+                static_cast<unsigned long long>(model.pulses()));
+  char name[80];
+  std::snprintf(name, sizeof name, "ted pull-in %+g ppm at %d lanes from %.2f symbol", ppm, lanes, start);
   report(name, ok, text);
 }
 
@@ -1027,7 +1031,8 @@ int main() {
   for (int lanes : {4, 16, 64})
     for (bool fractional : {false, true}) ingress_passthrough(lanes, fractional);
   for (int lanes : {4, 16, 64})
-    for (double ppm : {50.0, -50.0}) ted_pull_in(lanes, ppm);
+    for (double ppm : {50.0, -50.0}) ted_pull_in(lanes, ppm, 0.3);
+  for (int lanes : {4, 16, 64}) ted_pull_in(lanes, 0.0, 0.5);
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
