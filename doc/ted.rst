@@ -659,15 +659,21 @@ settings that the testbench wrote over APB. In every clock ``freq_word_o``,
 ``status_o.freq_word`` and ``status_o.locked`` must equal the model's, and
 the settings input must equal the written settings. The first differing
 clock is reported with the model's integrator, F and C. The acquisition
-constants of the model (the 1,024 beats, the two gain shifts and the slip
-step) are kept together in ``TedAcquisition``.
+constants of the model (the 1,024 beats, the two gain shifts, the slip step,
+the 16 beats near the edge and the size and length of the hang-up pulse) are
+kept together in ``TedAcquisition``. The test reports the number of hang-up
+pulses that the model took.
 
-The chapter gives no clock for two of its rules, and the model takes them as
-the unit does. The slip step is judged in the clock after the beat's update,
-so in a gapless stream it acts on the second beat after the one that set it.
-Lock windows are counted two clocks after the update, with ``enable_i`` of
-that clock, so the two beats that passed the update stage while ``enable_i``
-was still low count in the window that the enable opens.
+The chapter gives no clock for three of its rules, and the model takes them
+as the unit does. The slip step is judged in the clock after the beat's
+update, so in a gapless stream it acts on the second beat after the one that
+set it. The hang-up count, pulse and hold are judged in that same clock,
+with the acquiring state and the hold of that clock, and the pulse is added
+to the word written at its end. Lock windows are counted two clocks after
+the update, with ``enable_i`` of that clock, so the two beats that passed the
+update stage while ``enable_i`` was still low count in the window that the
+enable opens. A software reset, like a low ``enable_i``, makes the next beat
+the first one after the enable for the slip step.
 
 ``make test-model`` checks the model alone. It closes the model's loop
 through the PLL model and the ingress delay on noiseless QPSK with a
@@ -675,4 +681,5 @@ raised-cosine pulse of roll-off 0.5, at ±50 ppm in every build and the reset
 settings, from a strobe offset of 0.3 symbol. Lock must hold from three
 quarters of the run to its end, and over that part the strobes must lie
 within 0.05 symbol of the centres and the mean word within 2 ppm of the
-offset.
+offset. Three more runs at 0 ppm start on the eye edge, one in every build,
+and must also take at least one hang-up pulse.
