@@ -27,6 +27,7 @@ const mkb::TestEntry kTests[] = {
     {"smoke", mkb::test_smoke},
     {"qpsk", mkb::test_qpsk},
     {"qam16", mkb::test_qam16},
+    {"ted_edge", mkb::test_ted_edge},
     {"backpressure", mkb::test_backpressure},
     {"overflow", mkb::test_overflow},
     {"hw_reset", mkb::test_hw_reset},

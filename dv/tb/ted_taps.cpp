@@ -134,6 +134,8 @@ class TedTap {
 
   void access(const ApbTransfer& transfer) { registers_.access(transfer); }
 
+  uint64_t pulses() const { return model_ ? model_->pulses() : 0; }
+
   void summary() const {
     if (cycles_ > 0 && !model_)
       checks().fail(cycles_, "ted tap", "no reset of the unit was seen, so nothing was compared");
@@ -206,6 +208,8 @@ TedTap& tap() {
 void report_ted_tap() { tap().summary(); }
 
 void ted_register_access(const ApbTransfer& transfer) { tap().access(transfer); }
+
+uint64_t ted_hang_up_pulses() { return tap().pulses(); }
 
 }  // namespace mkb
 

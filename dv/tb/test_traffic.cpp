@@ -5,6 +5,7 @@
 #include "check.h"
 #include "../../sw/mkb_regs.h"
 #include "regmap.h"
+#include "ted_watch.h"
 #include "tests.h"
 #include "traffic.h"
 
@@ -96,10 +97,11 @@ void check_clean_stream(Bench& bench) {
 
 namespace {
 
-void traffic(const RunOptions& options, Modulation modulation, const ReadyPolicy& ready) {
+// the last cycle run
+uint64_t traffic(const RunOptions& options, const ChannelConfig& channel, const ReadyPolicy& ready) {
   constexpr uint64_t kFrames = 8;
   constexpr int kBurstErrors = 16;
-  const ChannelConfig channel = traffic_channel(modulation, options.seed);
+  const Modulation modulation = channel.modulation;
   Bench bench(options, channel, kFirstBeatCycles + (kFrames + 3) * kFrameCycles);
   bench.sink.set_policy(ready);
 
@@ -108,9 +110,9 @@ void traffic(const RunOptions& options, Modulation modulation, const ReadyPolicy
   bench.score.on_symbol([&](int64_t symbol, int errors) {
     if (errors) period_errors[symbol / kPilotPeriod] += errors;
   });
-  if (!start_traffic(bench, modulation) || !await_first_beat(bench)) return;
+  if (!start_traffic(bench, modulation) || !await_first_beat(bench)) return bench.dut.cycle();
   checks().info(format("first beat after %llu cycles", static_cast<unsigned long long>(bench.dut.cycle())));
-  if (!await_frames(bench, kFrames)) return;
+  if (!await_frames(bench, kFrames)) return bench.dut.cycle();
   const auto snr = bench.apb.read(MKB_MON_SNR);
   const auto evm = bench.apb.read(MKB_MON_EVM);
   if (bench.complete(evm))
@@ -125,6 +127,11 @@ void traffic(const RunOptions& options, Modulation modulation, const ReadyPolicy
   }
   checks().info(format("%d of %d bit errors in pilot periods with %d or more", burst_errors, total_errors, kBurstErrors));
   check_ber(bench, modulation, channel.snr_db, (kFrames - 1) * frame_bits(modulation));
+  return bench.dut.cycle();
+}
+
+void traffic(const RunOptions& options, Modulation modulation, const ReadyPolicy& ready) {
+  traffic(options, traffic_channel(modulation, options.seed), ready);
 }
 
 }  // namespace
@@ -179,6 +186,18 @@ void discontinuity(const RunOptions& options, const std::vector<uint64_t>& lengt
 void test_qpsk(const RunOptions& options) { traffic(options, Modulation::qpsk, ReadyPolicy{}); }
 
 void test_qam16(const RunOptions& options) { traffic(options, Modulation::qam16, ReadyPolicy{}); }
+
+// The odd ADC samples are the strobes, so a whole start symbol with no clock
+// offset holds them on the eye edge when the timing loop is enabled. The loop
+// must leave the edge with a hang-up pulse and then carry clean traffic.
+void test_ted_edge(const RunOptions& options) {
+  ChannelConfig channel = traffic_channel(Modulation::qpsk, options.seed);
+  channel.tx_clock_ppm = 0.0;
+  channel.start_symbol = std::floor(channel.start_symbol);
+  const uint64_t last = traffic(options, channel, ReadyPolicy{});
+  if (ted_hang_up_pulses() == 0)
+    checks().fail(last, "ted edge", "the timing loop took no hang-up pulse, so the strobes never stayed on the edge");
+}
 
 // stalls of up to six cycles a few hundred cycles apart stay inside the
 // skid buffer at the 16-QAM output rate of 62 beats in 65.
