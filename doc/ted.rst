@@ -675,6 +675,12 @@ update stage while ``enable_i`` was still low count in the window that the
 enable opens. A software reset, like a low ``enable_i``, makes the next beat
 the first one after the enable for the slip step.
 
+``make test-top-ted-edge`` runs QPSK traffic at 11 dB with no clock offset
+and a whole start symbol, so the strobes sit on the eye edge when the loop is
+enabled. The loop must leave the edge with at least one hang-up pulse, which
+the model comparison then covers, and the traffic must meet the bit error
+limit of the QPSK test.
+
 ``make test-model`` checks the model alone. It closes the model's loop
 through the PLL model and the ingress delay on noiseless QPSK with a
 raised-cosine pulse of roll-off 0.5, at ±50 ppm in every build and the reset
