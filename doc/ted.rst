@@ -107,11 +107,10 @@ With e the error of a valid beat, k\ :sub:`p` = ``kp_shift`` and k\ :sub:`i`
 where R is the 32-bit integrator in units of 2\ :sup:`−8` of a word step and
 w drives ``freq_word_o``. a is 1 while the loop acquires and 0 in tracking,
 s is the slip step and u the hang-up pulse, all three defined in
-`Acquisition`_. R' is 0 for a
-restart beat and the current R otherwise, so a restart clears the integrator
-before the beat's own increment, and s is 0 for a restart beat. The word of
-the restart beat is its own proportional and integral terms, with u = 0. In a gap R and
-w keep their values.
+`Acquisition`_. R' is 0 for a restart beat and the current R otherwise, so a
+restart clears the integrator before the beat's own increment, and s is 0
+for a restart beat. The word of the restart beat is its own proportional and
+integral terms, with u = 0. In a gap R and w keep their values.
 
 While ``enable_i`` is low, R, w and the lock state of the next section are
 cleared at every clock edge, and an update happens at an edge only when
@@ -155,8 +154,8 @@ overshoots the offset. The strobes are therefore moved by about half a
 symbol with a pulse on the word, which bypasses the integrator. A beat is
 near the edge when, after its update, C is at or below the contrast floor of
 `Lock detection`_, −(2\ :sup:`f`·``lock_error_limit`` >> 2), and
-\|F\| < −C, that is C + F < 0 and C − F < 0. For the pulses of the detector
-section, whose F and C have about the same peak, that is within about an
+\|F\| < −C, that is C + F < 0 and C − F < 0. For the pulse shapes of the
+detector section, whose F and C have about the same peak, that is within about an
 eighth of a symbol of the edge. The rules are:
 
 - A hang-up count is cleared by a valid beat that is a restart, that is not
@@ -460,34 +459,34 @@ which ``locked`` held, for the positive and the negative offset.
    * - ±40 ppm
      - 0 slips, beat 1,839 / 0 slips, beat 2,058
      - 0 slips, beat 1,000 / 0 slips, beat 1,216
-     - 2 slips, beat 864 / 1 slip, beat 1,237
+     - 0 slips, beat 862 / 1 slip, beat 1,237
    * - ±50 ppm
      - 0 slips, beat 2,167 / 0 slips, beat 2,123
      - 0 slips, beat 1,077 / 0 slips, beat 1,279
-     - 2 slips, beat 986 / 1 slip, beat 1,097
+     - 2 slips, beat 1,100 / 1 slip, beat 1,020
    * - ±60 ppm
      - 0 slips, beat 2,051 / 0 slips, beat 2,195
-     - 0 slips, beat 976 / 0 slips, beat 933
-     - 4 slips, beat 1,477 / 3 slips, beat 1,292
+     - 0 slips, beat 976 / 0 slips, beat 1,089
+     - 4 slips, beat 1,232 / 3 slips, beat 1,347
    * - ±80 ppm
      -
      -
-     - 6 slips, beat 1,598 / 21 slips, not locked
+     - 5 slips, beat 1,466 / 8 slips, beat 1,977
    * - ±100 ppm
      - 0 slips, beat 1,791 / 0 slips, beat 2,186
      - 0 slips, beat 1,206 / 1 slip, beat 1,362
-     - 33 slips, not locked / 36 slips, not locked
+     - 31 slips, not locked / 40 slips, not locked
    * - ±150 ppm
      -
-     - 2 slips, beat 1,146 / 1 slip, beat 1,458
+     - 0 slips, beat 1,188 / 1 slip, beat 1,458
      -
    * - ±200 ppm
-     - 0 slips, beat 1,753 / 0 slips, beat 2,246
-     - 3 slips, beat 1,730 / 3 slips, beat 1,378
+     - 0 slips, beat 1,753 / 0 slips, beat 1,972
+     - 3 slips, beat 1,730 / 1 slip, beat 1,402
      -
    * - ±300 ppm
      - 0 slips, beat 1,877 / 2 slips, beat 2,740
-     - 57 slips, not locked / 55 slips, not locked
+     - 44 slips, not locked / 50 slips, not locked
      -
    * - ±400 ppm
      - 0 slips, beat 3,645 / 1 slip, beat 3,737
@@ -500,12 +499,8 @@ which ``locked`` held, for the positive and the negative offset.
 
 Beats are counted from the start of the run, and the enable is at beat 200.
 Every build pulls in ±50 ppm. The test build pulls in ±400 ppm, the small
-build ±200 ppm and the large build ±60 ppm (+80 ppm as well). At −80 ppm the
-large build is still slipping when the 1,024 acquiring beats end, and the
-tracking gains do not catch up within the run. Three hang-up pulses fire in
-that run while the strobes cross the edge zone, and they take no slip step,
-so the frequency aid of those crossings is lost. In every run ``locked`` was
-low within one lock window and one filter time constant after each slip.
+build ±200 ppm and the large build ±80 ppm. In every run ``locked`` was low
+within one lock window and one filter time constant after each slip.
 
 Acquisition time
 ----------------
@@ -537,26 +532,26 @@ the contrast floor sets.
      - large, roll-off 0.5
      - large, roll-off 0.2
    * - Median
-     - 1,607
+     - 1,604
      - 1,876
-     - 806
-     - 938
+     - 805
+     - 915
      - 538
-     - 744
+     - 680
    * - 90th percentile
      - 1,927
      - 1,981
-     - 878
-     - 1,029
+     - 865
+     - 1,012
      - 580
-     - 1,036
+     - 942
    * - Longest
      - 2,050
      - 2,052
      - 1,026
-     - 1,159
+     - 1,069
      - 605
-     - 1,159
+     - 989
    * - Budget
      - 2,624
      - 2,624
@@ -567,16 +562,13 @@ the contrast floor sets.
 
 Every run of every build locks within its budget. The longest runs of the
 test build lock two windows after the enable, because the window opened by
-the enable is never taken, so they never left the limits after it. A
-hang-up pulse fired in 7 of the 48 runs of the test build, 4 of the small
-build and 11 of the large build (twice in one of them), counted from the
-words of the runs. The slowest run of the large build with roll-off 0.2
-(−48 ppm, 1,159 beats, 47 beats inside the budget) has neither a pulse nor
-a slip. Its offset is twice what the proportional path holds, so the strobes
-drift to about 0.43 symbol from the centre before the integrator catches up,
-and the integrator then overshoots the offset by about 30 ppm. In every run
-of every build ``locked`` held from the first lock to the end of the run,
-and the loop did not slip after it.
+the enable is never taken, so they never left the limits after it. The
+tightest margin is that of the large build with roll-off 0.2, whose slowest
+run (−44 ppm) locks 217 beats inside the budget. A hang-up pulse fired in 9
+of the 48 runs of the test build, 9 of the small build and 16 of the large
+build (twice in two of them), counted from the words of the runs. In every
+run of every build ``locked`` held from the first lock to the end of the
+run, and the loop did not slip after it.
 
 Settings
 --------
