@@ -64,12 +64,12 @@ Units at the large build
      - +22
      - ``make synth SYNTH_TOP=mkb_ingress``
    * - ``mkb_ted``
-     - 181,290
+     - 181,951
      - 23,488
      - 0
-     - 26,627
-     - −148
-     - +2
+     - 26,730
+     - −143
+     - +11
      - ``make synth SYNTH_TOP=mkb_ted``
    * - ``mkb_eq_adapt``
      - 2,014,033
@@ -174,10 +174,11 @@ powers of ``mkb_monitor_accum`` and a stage of the carrier CORDIC next
 (+11 ps and +12 ps). At the small build it meets the clock by 2 ps, on a
 stage of the residual CORDIC, with the products of the decided points next
 (+4 ps). Earlier runs of almost the same RTL gave +1 ps and +19 ps, so the
-margin at either build is within the scatter between runs. The latest path of ``mkb_ted`` is a level of its eye-contrast
-sum tree, a single tree of ripple-carry adders of 26 bits, with 2 ps to
-spare. The hang-up logic of the loop filter meets the clock by 236 ps, on a
-path from the lock settings.
+margin at either build is within the scatter between runs. The latest path of ``mkb_ted`` is an eye-contrast product of one
+lane, with 11 ps to spare, and an earlier run of almost the same RTL had a
+level of the eye-contrast sum tree, a single tree of ripple-carry adders of
+26 bits, latest at +2 ps. The hang-up logic of the loop filter meets the
+clock by 287 ps, on a path from the lock settings.
 
 The layout estimate of ``mkb_foe`` at the large build meets the clock by
 1 ps, on a path from the phasor table of one NCO lane to a product of the
