@@ -102,15 +102,15 @@ With e the error of a valid beat, k\ :sub:`p` = ``kp_shift`` and k\ :sub:`i`
    | prop = (e·2\ :sup:`8 + a`) >> k\ :sub:`p`
    | inc = (e·2\ :sup:`16 + 2a`) >> k\ :sub:`i`
    | R ← clamp(R' + inc + s·2\ :sup:`23`, −2\ :sup:`31`, 2\ :sup:`31` − 1)
-   | w ← clamp(prop + (R >> 8), −2\ :sup:`23`, 2\ :sup:`23` − 1)
+   | w ← clamp(prop + (R >> 8) + u, −2\ :sup:`23`, 2\ :sup:`23` − 1)
 
 where R is the 32-bit integrator in units of 2\ :sup:`−8` of a word step and
 w drives ``freq_word_o``. a is 1 while the loop acquires and 0 in tracking,
-and s is the slip step, both defined in `Acquisition`_. R' is 0 for a
-restart beat and the current R otherwise, so a restart clears the integrator
-before the beat's own increment, and s is 0 for a restart beat. The word of
-the restart beat is its own proportional and integral terms. In a gap R and
-w keep their values.
+s is the slip step and u the hang-up pulse, all three defined in
+`Acquisition`_. R' is 0 for a restart beat and the current R otherwise, so a
+restart clears the integrator before the beat's own increment, and s is 0
+for a restart beat. The word of the restart beat is its own proportional and
+integral terms, with u = 0. In a gap R and w keep their values.
 
 While ``enable_i`` is low, R, w and the lock state of the next section are
 cleared at every clock edge, and an update happens at an edge only when
@@ -134,15 +134,48 @@ tracking gains.
 
 A slip past the eye edge changes the sign of the filtered error F of the
 next section while the filtered contrast C is negative. The slip step s is
-set by a valid beat that is not a restart, in a cycle where the loop
-acquires, when C is negative after the beat's update and F has changed sign
-since the previous valid beat. s is +1 when F turned negative (the strobes
-slipped late) and −1 when it turned non-negative. It is applied once, at the
-integrator update of the next valid beat, and dropped if that beat is a
-restart. The step of 2\ :sup:`23` is 2\ :sup:`15` word steps (7.6 ppm) and
-moves the word towards the clock offset that caused the slip, so an offset
-beyond the range held by the proportional path costs a few slips instead of
-a slow build-up of the integrator.
+set by a valid beat that is not a restart and not the first valid beat since
+the enable, in a cycle where the loop acquires, when C is negative after the
+beat's update and F has changed sign since the previous valid beat. s is +1
+when F turned negative (the strobes slipped late) and −1 when it turned
+non-negative. It is applied once, at the integrator update of the next valid
+beat, and dropped if that beat is a restart. The step of 2\ :sup:`23` is
+2\ :sup:`15` word steps (7.6 ppm) and moves the word towards the clock offset
+that caused the slip, so an offset beyond the range held by the proportional
+path costs a few slips instead of a slow build-up of the integrator. The
+first beat is left out because F starts from 0 and has no earlier sign. No
+slip step is set either while the hang-up hold below is set before the
+beat, or by a beat that starts a hang-up pulse.
+
+Strobes that start near the eye edge, or that the clock offset drives
+there, sit where the detector has little gain. The loop alone would take
+many hundreds of beats to leave, while the integrator winds up and then
+overshoots the offset. The strobes are therefore moved by about half a
+symbol with a pulse on the word, which bypasses the integrator. A beat is
+near the edge when, after its update, C is at or below the contrast floor of
+`Lock detection`_, −(2\ :sup:`f`·``lock_error_limit`` >> 2), and
+\|F\| < −C, that is C + F < 0 and C − F < 0. For the pulse shapes of the
+detector section, whose F and C have about the same peak, that is within about an
+eighth of a symbol of the edge. The rules are:
+
+- A hang-up count is cleared by a valid beat that is a restart, that is not
+  near the edge, that arrives while the loop does not acquire or while the
+  hold is set, or that starts a pulse. Every other valid beat increments it.
+- A valid beat that would increment the count from 15 (the sixteenth such
+  beat in a row) starts a pulse instead and sets the hold.
+- The pulse is u = −2\ :sup:`22` when F of the starting beat is negative and
+  +2\ :sup:`22` otherwise, on the words of the next 2\ :sup:`10 − n` valid
+  beats (128, 32 and 8 at 4, 16 and 64 lanes), and u = 0 on every other
+  beat. The strobes move by 2\ :sup:`22 + 10 − n`·``LANES``·2\ :sup:`−32`
+  = 0.5 symbol, later when F is negative and earlier otherwise. The
+  sampling PLL is asked for 977 ppm over 512 symbols, within the range of
+  the word.
+- The hold is cleared by a valid beat that comes after the last beat of the
+  pulse and has C > 0 after its update. Every beat that has the hold set
+  after it counts as out of limits in `Lock detection`_, so lock comes at
+  least one window after the hold ends.
+- A restart beat clears the count, the pulse and the hold, and carries no
+  pulse itself.
 
 The gear shift shortens acquisition with a pulse of low detector gain. The
 loop delay bounds the tracking bandwidth per beat (see `Pipeline and loop
@@ -344,14 +377,37 @@ negative margin marks an unstable loop.
      - −37°, −3.7 dB
 
 The loop was simulated closed through the PLL model, with the RTL of both
-units and the default settings, on raised-cosine QPSK with roll-off 0.2 and
-white noise of 6 LSB per rail (13 dB SNR), by ``make test-ingress`` on the
-test build. Without noise the strobe offset stays within 0.05 symbol after
-1,600 beats. With the noise the residual jitter is 0.016 symbol RMS, where the
-linearized loop with the detector statistics of that signal predicts 0.009
-symbol. The excess comes from the I/Q loop of the ingress at
-``iq_step_shift`` 4. With 9 the test build gave 0.008 symbol and no static
-offset.
+units at their reset settings (``iq_step_shift`` 9), on raised-cosine QPSK
+with roll-off 0.2. The offset runs have no noise and start 0.3 symbol from the
+centre, and the jitter run has white noise of 6 LSB per rail (13 dB SNR). The
+jitter is taken over the second half of the run and compared with the
+linearized loop, fed with the detector statistics of that signal, plus three
+standard deviations of the estimate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - test (4 lanes)
+     - small (16 lanes)
+   * - Largest strobe offset after settling, 0 ppm and 20 ppm
+     - 0.015 and 0.016 symbol after 1,600 beats
+     - 0.008 and 0.004 symbol after 950 beats
+   * - Word at 20 ppm
+     - 19.69 ppm
+     - 19.98 ppm
+   * - Jitter RMS at 13 dB
+     - 0.0079 symbol
+     - 0.0058 symbol
+   * - Linearized prediction and limit
+     - 0.0092 and 0.0164 symbol
+     - 0.0052 and 0.0085 symbol
+   * - Make target
+     - ``make test-ingress``
+     - ``make test-ingress-16``
+
+The large build has the same loop per beat as the small build. Its run
+(``make ingress-large``) is outside CI and was not repeated for these figures.
 
 Pull-in
 -------
@@ -390,64 +446,61 @@ which ``locked`` held, for the positive and the negative offset.
      - large (64 lanes)
    * - ±10 ppm
      - 0 slips, beat 2,058 / 0 slips, beat 2,227
-     - 0 slips, beat 1,114 / 0 slips, beat 1,235
-     - 0 slips, beat 871 / 0 slips, beat 1,095
+     - 0 slips, beat 1,080 / 0 slips, beat 1,204
+     - 0 slips, beat 714 / 0 slips, beat 1,001
    * - ±20 ppm
      - 0 slips, beat 1,969 / 0 slips, beat 1,932
-     - 0 slips, beat 1,226 / 0 slips, beat 1,182
-     - 0 slips, beat 735 / 1 slip, beat 1,022
+     - 0 slips, beat 1,224 / 0 slips, beat 1,254
+     - 0 slips, beat 681 / 2 slips, beat 765
    * - ±30 ppm
      - 0 slips, beat 1,916 / 0 slips, beat 1,990
-     - 0 slips, beat 1,093 / 0 slips, beat 1,254
-     - 0 slips, beat 1,093 / 1 slip, beat 1,162
+     - 0 slips, beat 1,077 / 0 slips, beat 1,215
+     - 0 slips, beat 1,031 / 1 slip, beat 1,224
    * - ±40 ppm
      - 0 slips, beat 1,839 / 0 slips, beat 2,058
-     - 0 slips, beat 1,006 / 0 slips, beat 1,266
-     - 1 slip, beat 1,357 / 1 slip, beat 1,228
+     - 0 slips, beat 1,000 / 0 slips, beat 1,216
+     - 0 slips, beat 862 / 1 slip, beat 1,237
    * - ±50 ppm
      - 0 slips, beat 2,167 / 0 slips, beat 2,123
-     - 0 slips, beat 1,067 / 0 slips, beat 1,368
-     - 1 slip, beat 1,354 / 2 slips, beat 1,473
+     - 0 slips, beat 1,077 / 0 slips, beat 1,279
+     - 2 slips, beat 1,100 / 1 slip, beat 1,020
    * - ±60 ppm
      - 0 slips, beat 2,051 / 0 slips, beat 2,195
-     - 0 slips, beat 982 / 1 slip, beat 1,666
-     - 2 slips, beat 1,686 / 3 slips, beat 1,596
+     - 0 slips, beat 976 / 0 slips, beat 1,089
+     - 4 slips, beat 1,232 / 3 slips, beat 1,347
    * - ±80 ppm
-     - 
-     - 
-     - 6 slips, beat 3,408 / 5 slips, beat 2,685
+     -
+     -
+     - 5 slips, beat 1,466 / 8 slips, beat 1,977
    * - ±100 ppm
-     - 0 slips, beat 1,791 / 0 slips, beat 2,195
-     - 0 slips, beat 1,317 / 1 slip, beat 1,461
-     - 13 slips, not locked / 15 slips, not locked
+     - 0 slips, beat 1,791 / 0 slips, beat 2,186
+     - 0 slips, beat 1,206 / 1 slip, beat 1,362
+     - 31 slips, not locked / 40 slips, not locked
    * - ±150 ppm
-     - 
-     - 1 slip, beat 1,752 / 1 slip, beat 1,471
-     - 
+     -
+     - 0 slips, beat 1,188 / 1 slip, beat 1,458
+     -
    * - ±200 ppm
-     - 0 slips, beat 1,753 / 1 slip, beat 3,872
-     - 2 slips, beat 2,048 / 2 slips, beat 1,894
-     - 
+     - 0 slips, beat 1,753 / 0 slips, beat 1,972
+     - 3 slips, beat 1,730 / 1 slip, beat 1,402
+     -
    * - ±300 ppm
-     - 0 slips, beat 1,877 / 1 slip, beat 2,492
-     - 26 slips, not locked / 18 slips, not locked
-     - 
+     - 0 slips, beat 1,877 / 2 slips, beat 2,740
+     - 44 slips, not locked / 50 slips, not locked
+     -
    * - ±400 ppm
-     - 0 slips, beat 3,679 / 1 slip, beat 3,780
-     - 
-     - 
+     - 0 slips, beat 3,645 / 1 slip, beat 3,737
+     -
+     -
    * - ±1,000 ppm
-     - 28 slips, not locked / 29 slips, not locked
-     - 
+     - 31 slips, not locked / 32 slips, not locked
+     -
      -
 
 Beats are counted from the start of the run, and the enable is at beat 200.
-In the test build the ingress AGC leaves its acquisition step near beat 1,040
-of every run, after its first 1,024 updates (ingress chapter, Gram-Schmidt
-and AGC). Every build pulls in ±50 ppm. The test build pulls in ±400 ppm, the small
-build ±200 ppm and the large build ±60 ppm (−80 ppm as well, while +80 ppm
-locks only at beat 3,408). In every run ``locked`` was low within one lock
-window and one filter time constant after each slip.
+Every build pulls in ±50 ppm. The test build pulls in ±400 ppm, the small
+build ±200 ppm and the large build ±80 ppm. In every run ``locked`` was low
+within one lock window and one filter time constant after each slip.
 
 Acquisition time
 ----------------
@@ -479,26 +532,26 @@ the contrast floor sets.
      - large, roll-off 0.5
      - large, roll-off 0.2
    * - Median
-     - 1,706
-     - 1,890
-     - 840
-     - 964
-     - 595
-     - 986
+     - 1,604
+     - 1,876
+     - 805
+     - 915
+     - 538
+     - 680
    * - 90th percentile
-     - 2,037
-     - 2,029
-     - 924
-     - 1,096
-     - 633
-     - 1,250
+     - 1,927
+     - 1,981
+     - 865
+     - 1,012
+     - 580
+     - 942
    * - Longest
      - 2,050
-     - 3,213
+     - 2,052
      - 1,026
-     - 1,251
-     - 705
-     - 1,633
+     - 1,069
+     - 605
+     - 989
    * - Budget
      - 2,624
      - 2,624
@@ -507,18 +560,15 @@ the contrast floor sets.
      - 1,206
      - 1,206
 
-The test build meets its budget with roll-off 0.5 and misses it in one run
-with roll-off 0.2. That run, at −48 ppm, is enabled with its strobes near the
-eye edge, and the integrator overshoots while the loop acquires. The strobes
-swing out to 0.2 symbol and are taken back with the tracking gains, so lock
-comes at beat 3,213. The small build meets its budget with both pulses. The
-large build meets it with roll-off 0.5 and misses it with roll-off 0.2 in 4
-of 24 runs (1,223, 1,262, 1,263 and 1,633 beats), at offsets of −48, 14, 42
-and −49 ppm. In the slowest run the loop slips twice, the word overshoots
-the offset by about 15 ppm, and the tracking gains take it back after the
-1,024 acquisition beats while F stays within the limit but far from zero. In every run of every
-build ``locked`` held from the first lock to the end of the run, and the loop
-did not slip after it.
+Every run of every build locks within its budget. The longest runs of the
+test build lock two windows after the enable, because the window opened by
+the enable is never taken, so they never left the limits after it. The
+tightest margin is that of the large build with roll-off 0.2, whose slowest
+run (−44 ppm) locks 217 beats inside the budget. A hang-up pulse fired in 9
+of the 48 runs of the test build, 9 of the small build and 16 of the large
+build (twice in two of them), counted from the words of the runs. In every
+run of every build ``locked`` held from the first lock to the end of the
+run, and the loop did not slip after it.
 
 Settings
 --------
@@ -601,15 +651,27 @@ settings that the testbench wrote over APB. In every clock ``freq_word_o``,
 ``status_o.freq_word`` and ``status_o.locked`` must equal the model's, and
 the settings input must equal the written settings. The first differing
 clock is reported with the model's integrator, F and C. The acquisition
-constants of the model (the 1,024 beats, the two gain shifts and the slip
-step) are kept together in ``TedAcquisition``.
+constants of the model (the 1,024 beats, the two gain shifts, the slip step,
+the 16 beats near the edge and the size and length of the hang-up pulse) are
+kept together in ``TedAcquisition``. The test reports the number of hang-up
+pulses that the model took.
 
-The chapter gives no clock for two of its rules, and the model takes them as
-the unit does. The slip step is judged in the clock after the beat's update,
-so in a gapless stream it acts on the second beat after the one that set it.
-Lock windows are counted two clocks after the update, with ``enable_i`` of
-that clock, so the two beats that passed the update stage while ``enable_i``
-was still low count in the window that the enable opens.
+The chapter gives no clock for three of its rules, and the model takes them
+as the unit does. The slip step is judged in the clock after the beat's
+update, so in a gapless stream it acts on the second beat after the one that
+set it. The hang-up count, pulse and hold are judged in that same clock,
+with the acquiring state and the hold of that clock, and the pulse is added
+to the word written at its end. Lock windows are counted two clocks after
+the update, with ``enable_i`` of that clock, so the two beats that passed the
+update stage while ``enable_i`` was still low count in the window that the
+enable opens. A software reset, like a low ``enable_i``, makes the next beat
+the first one after the enable for the slip step.
+
+``make test-top-ted-edge`` runs QPSK traffic at 11 dB with no clock offset
+and a whole start symbol, so the strobes sit on the eye edge when the loop is
+enabled. The loop must leave the edge with at least one hang-up pulse, which
+the model comparison then covers, and the traffic must meet the bit error
+limit of the QPSK test.
 
 ``make test-model`` checks the model alone. It closes the model's loop
 through the PLL model and the ingress delay on noiseless QPSK with a
@@ -617,4 +679,5 @@ raised-cosine pulse of roll-off 0.5, at ±50 ppm in every build and the reset
 settings, from a strobe offset of 0.3 symbol. Lock must hold from three
 quarters of the run to its end, and over that part the strobes must lie
 within 0.05 symbol of the centres and the mean word within 2 ppm of the
-offset.
+offset. Three more runs at 0 ppm start on the eye edge, one in every build,
+and must also take at least one hang-up pulse.

@@ -134,19 +134,22 @@ class TedTap {
 
   void access(const ApbTransfer& transfer) { registers_.access(transfer); }
 
+  uint64_t pulses() const { return model_ ? model_->pulses() : 0; }
+
   void summary() const {
     if (cycles_ > 0 && !model_)
       checks().fail(cycles_, "ted tap", "no reset of the unit was seen, so nothing was compared");
     if (!model_) return;
     checks().info(format("ted tap: %llu clocks and %llu beats compared, %llu words and %llu lock flags differ, "
                          "%llu settings differ, %llu clocks locked, %llu acquiring beats, %llu slip steps, "
-                         "%llu windows set lock and %llu ended out of limits",
+                         "%llu hang-up pulses, %llu windows set lock and %llu ended out of limits",
                          static_cast<unsigned long long>(compared_), static_cast<unsigned long long>(model_->beats()),
                          static_cast<unsigned long long>(word_differ_), static_cast<unsigned long long>(lock_differ_),
                          static_cast<unsigned long long>(settings_differ_),
                          static_cast<unsigned long long>(locked_clocks_),
                          static_cast<unsigned long long>(model_->acquiring_beats()),
                          static_cast<unsigned long long>(model_->slip_steps()),
+                         static_cast<unsigned long long>(model_->pulses()),
                          static_cast<unsigned long long>(model_->windows_set()),
                          static_cast<unsigned long long>(model_->windows_failed())));
   }
@@ -205,6 +208,8 @@ TedTap& tap() {
 void report_ted_tap() { tap().summary(); }
 
 void ted_register_access(const ApbTransfer& transfer) { tap().access(transfer); }
+
+uint64_t ted_hang_up_pulses() { return tap().pulses(); }
 
 }  // namespace mkb
 
