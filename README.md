@@ -77,8 +77,9 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | Target (c), lock within 2^17 symbols from a random polarization rotation, rail skew up to 16 samples with a fraction and offset up to ±1/10 of the symbol rate, 20 seeds per modulation | 40 of 40 in time. From the first ADC beat: QPSK median 39,792 and worst 47,984 symbols, 16-QAM median 43,472 and worst 52,144 (from the first preamble 37,900 and 46,241, and 42,055 and 50,401). Small build 40 of 40 (QPSK median 49,024 and worst 57,792, 16-QAM 53,184 and 58,176); large build 38 of 40, two 16-QAM runs without lock in time (see Known issues) | `make test-top-lock-time`, `make test-top-builds` |
 | Target (d), slips corrected within two pilot periods, 1,000 slips of both polarizations per run at the SNR of BER 1e-3 with the impairments of target (b) | seed 1: QPSK at 9.80 dB 1,989 of 2,000 slip events (99.5 %), 16-QAM at 16.54 dB 1,997 of 2,000 (99.9 %). Seed 2: 1,994 and 1,994 of 2,000. Limit 99 %. Small build: 1,988 and 1,994 of 2,000; large build: 1,986 and 1,990 of 2,000 | `make test-top-slip-target-qpsk`, `make test-top-slip-target-qam16` |
 | End-to-end BER with every channel impairment | QPSK at 11 dB 4.7e-4 against a limit of 1.42e-3, 16-QAM at 18 dB 6.0e-4 against 1.05e-3. On seeds 2 to 4 the QPSK, 16-QAM, backpressure, hardware and software reset, gap, all-zero, relock and both front-end tests pass; the overflow test fails on seed 3 and the slips test on seed 2 (see Known issues) | `make test-top-qpsk`, `make test-top-qam16` (`SEED=2` to `4`) |
-| Ingress (deskew, DC removal, Gram-Schmidt, AGC, loss of signal), timing error detector and loop (frequency word and lock flag in every clock), equalizer with its adaptation and singularity guard, frequency-offset unit, CPR (every V(k), V_J, decisions), frame, slip, demapper, gearbox: bit exact against their models at the top level | no differing beat, word, lock flag, status word, coefficient load or step in any top-level test; the timing loop over 5.0 million clocks with 492 slip steps and 4,595 lock windows | every `make test-top-*` |
-| Timing loop model alone, closed through the PLL model, noiseless QPSK with a raised-cosine pulse of roll-off 0.5, ±50 ppm, strobe offset 0.3 symbol, every build | 6 of 6 locked to the end, mean word within 0.02 ppm of the offset | `make test-model` |
+| Ingress (deskew, DC removal, Gram-Schmidt, AGC, loss of signal), timing error detector and loop (frequency word and lock flag in every clock), equalizer with its adaptation and singularity guard, frequency-offset unit, CPR (every V(k), V_J, decisions), frame, slip, demapper, gearbox: bit exact against their models at the top level | no differing beat, word, lock flag, status word, coefficient load or step in any top-level test; the timing loop over 5.0 million clocks with 336 slip steps, 26 hang-up pulses and 4,612 lock windows | every `make test-top-*` |
+| Timing loop leaving the eye edge with a hang-up pulse, QPSK at 11 dB, no clock offset, strobes on the edge at the enable | one pulse and clean traffic on seeds 1 to 4, word and lock flag bit exact | `make test-top-ted-edge` |
+| Timing loop model alone, closed through the PLL model, ±50 ppm from 0.3 symbol and 0 ppm from the eye edge, every build | lock held, strobes within 0.05 symbol, word within 2 ppm, one hang-up pulse in every edge run | `make test-model` |
 | Every V(k) against the finite-window Eq. 2 sum, and bit exact against the model (α 0.25 to 1, L 1 to 32, joint mode at 0, 45, 90, 180°, rewrites under traffic) | 29 of 29 cases pass | `make test-cpr`; at the top level `make test-top-cpr-rewrite` |
 | Joint mode from reset in 16-QAM with Y at 45° (design review case R2) | BER 4.7e-4 against 1.05e-3, every V(k) and V_J bit exact | `make test-top-joint-r2` |
 | DD acquisition after each of the four preamble quadrants, and a slip during DD (design review finding 1) | no bit error in any case, adaptation error power 120 to 130 against a limit of 145 | `make test-top-dd-quadrants` |
@@ -91,8 +92,8 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | Carrier recovery slips, 16-QAM front-end case without skew or offset at 18 dB, block against the float model on the same input symbols | seeds 1 and 2, 1,400 locked superframes: block 45, float model 43, tail probability 0.458 against a limit of 0.01. Seeds 1 to 4, 2,000 superframes, on the RTL before the AGC acquisition step: block 52 (0.026 per superframe, 95 % interval 0.019 to 0.034), float model 49 (0.025, 0.018 to 0.032) | `make test-top-slip-rate`; `SLIP_RATE_SEEDS="1 2 3 4" SLIP_RATE_FRAMES=500` for the second |
 | Monitor σn² against the additive noise at the carrier recovery input, 15 and 20 dB, σp² 1e-3 and 1e-4 | 16-QAM within 2.7 % at 20 dB on seeds 1 to 3 (0.01055 against 0.01050 at 1e-3 on seed 1) and 0.5 % to 2.3 % low at 15 dB. QPSK within 0.4 % at every point on seeds 1 and 3, and seed 2 fails at 20 dB and 1e-4 (see Known issues). The tolerance is about 3 %. Decision errors alone make 16-QAM read 2.5 % low at 15 dB (monitor chapter, Accuracy) | `make test-top-monitor-qpsk`, `make test-top-monitor-qam16` |
 | Frequency-offset model on the channel's symbols, settling to 1e-3 of the symbol rate and deviation of the step, 16-QAM at 20 dB and QPSK at 12 dB, offsets 0, 0.1 and ±0.124, seeds 1 to 3 (12 runs per point) | settling median (worst) in beats, test 309 (768) and 240.5 (499), small 129.5 (712) and 142 (339), large 58.5 (73) and 74 (121), against FOE budgets of 4,096, 1,024 and 256 beats. Deviation 1.2e-4 and 1.3e-4 (test), 1.5e-4 and 2.3e-4 (small), 1.6e-4 and 1.7e-4 (large) against 1.5e-4 (test) and 2.1e-4 within 32 %. 16 of 16 checks pass | `make foe-settling` (outside CI) |
-| Timing acquisition, enable to lock, 24 runs per pulse with a random strobe phase and a clock offset within ±50 ppm, no noise | beats longest (median): raised cosine with roll-off 0.5, test 2,689 (1,780), small 1,026 (840), large 705 (595); roll-off 0.2, test 3,596 (1,916), small 1,251 (964), large 1,633 (986), against TIMING budgets of 2,624, 1,462 and 1,206 beats. Lock held from the first lock to the end in every run. 3 of the checks fail (see Known issues) | `make ted-acquire` (outside CI) |
-| Timing pull-in, both signs, initial strobe offset 0.3 symbol, no noise | pulled in: test ±400 ppm, small ±200 ppm, large ±60 ppm, against ±50 ppm; every check passes | `make ted-pull-in` (outside CI) |
+| Timing acquisition, enable to lock, 24 runs per pulse with a random strobe phase and a clock offset within ±50 ppm, no noise | beats longest (median): raised cosine with roll-off 0.5, test 2,050 (1,604), small 1,026 (805), large 605 (538); roll-off 0.2, test 2,052 (1,876), small 1,069 (915), large 989 (680), against TIMING budgets of 2,624, 1,462 and 1,206 beats. Lock held from the first lock to the end in every run and the loop did not slip after it; every check passes | `make ted-acquire` (outside CI) |
+| Timing pull-in, both signs, initial strobe offset 0.3 symbol, no noise | pulled in: test ±400 ppm, small ±200 ppm, large ±80 ppm, against ±50 ppm; every check passes | `make ted-pull-in` (outside CI) |
 | Residual offset at the top level, frequency-offset unit held at zero, ±3e-4 of the symbol rate | 3.02e-4 and −2.95e-4 (±2.6e-5) | `make test-top-monitor-offset` |
 | Monitor σp² and residual offset at the top level, 15 and 20 dB, σp² 1e-3 and 1e-4, increments around reported slips left out, pilots left out of phase_var | QPSK 1.11e-4 to 1.13e-3, 16-QAM 1.12e-4 to 1.14e-3 (1.25e-4 ± 3.4e-5 at 15 dB and 1e-4), offset within 1.5e-5 of 0 | `make test-top-monitor-qpsk`, `make test-top-monitor-qam16` |
 | Monitor estimators in the float model, with its carrier recovery's slips, 2^17 symbols | 28 of 28; 16-QAM at 15 dB σp² 9.8e-4 and 1.16e-4 against 1e-3 and 1e-4 | `make test-float-monitor` |
@@ -131,7 +132,8 @@ Tests that fail today stay in `make test` and are listed here; the test runner r
 - `make pnr` lays out the units of up to 40,000 cells at the test build whole and the larger ones by part. The adaptation's gradient and update run at a reduced size set for the layout alone (3 taps against 15, with 2 and 4 gradient lanes against 4, still about 42,000 cells), and the carrier recovery's tentative pass and phasor run whole (53,740 and 87,487 cells). The glue of each split unit runs with its parts cut out as black boxes, so paths across a part's ports are timed against the port delays of the constraints and not in place. The glue of the carrier recovery is routed with no DRC violation and meets timing, but its equivalence check ends without an answer (exit 2), which counts as a failure. `mkb_eq_guard`, `mkb_cpr_alpha_table`, `mkb_cpr_normalize`, `mkb_cpr_hold`, `mkb_cpr_unwrap` and `mkb_cpr_fourth` were not laid out again on the current RTL, and the layout check refuses their earlier folders, which lack the size record, so the whole `make pnr` fails until they are run; it has not been run as a whole.
 - The gate-level QPSK run (`make gate-top-qpsk-poppy`) was made on the netlist before the last RTL changes, and the Verilator build of the gate-level harness (`make gate-top-qpsk`) was not tried, for lack of memory.
 - `make test-top-builds` (outside CI) was run case by case from one model per build, the small build on the RTL before the timing loop's hang-up pulse and the large build on the RTL before the AGC acquisition step, the pilot count of the lock-loss window and the test-harness allowances below, with the harness fixes applied to the runs that needed them. Every tap was bit exact in every run. Small build: QPSK, slips, relock, singularity and QPSK front-end cases pass on seeds 1 to 4; 16-QAM fails on seeds 3 and 4 (1.13e-3 and 1.11e-3 against 1.05e-3, one carrier slip each), backpressure on seeds 3 and 4 (1.12e-3, 1.11e-3), software reset on seed 3 (1.58e-3), and the 16-QAM front-end cases fail one or two of seven cases on every seed (1.06e-3 to 1.68e-3). Large build: QPSK, slips, relock, singularity and QPSK front-end cases pass on seeds 1 to 4; 16-QAM, backpressure and software reset fail on seed 2 (1.70e-3, 1.70e-3, 2.06e-3), and the 16-QAM front-end cases fail 17 of 28 (1.11e-3 to 8.83e-3), the strong I/Q imbalance case on every seed. At the large build the frequency-offset step is often not settled when the FOE state ends (4,186 to 8,924 in 16-QAM and down to 1,617 in QPSK at the end of the state, against 5,243), because the estimator cannot work on polarizations that are not yet separated, the 64 CMA blocks separate them less at 64 lanes (the large build adapts a quarter as much per block, with a 29-block update delay), and the FOE average keeps the terms taken before the state began. The failing 16-QAM runs are those with the largest FOE error at lock. Restarting the FOE average at the entry to the FOE state, or more CMA blocks at the large build, are the candidate fixes; neither has been made. The I/Q loop's time constant at 64 lanes (known issue below) fits the I/Q imbalance case. The adaptation is not the cause: the error power in LOCKED is 75 to 84 in 16-QAM and 323 to 344 in QPSK at 64 lanes, against 79 and 325 at the test build. The monitor SNR at the large build reads 5.5 and 7.8 dB in QPSK on seeds 2 and 4, where the BER (3.1e-4, 3.5e-4) and the error power match the runs reading 10.7 to 10.9 dB; the cause has not been found. The lock-loss window now counts pilots, so the large build, with two pilots in some beats, drops lock at the same error rate as the other builds; this has not been simulated at 64 lanes. Target (c) at the large build locks 20 of 20 QPSK runs in time (median 89,120, worst 112,704 symbols) and 18 of 20 16-QAM runs (median 90,272). The large model takes 60 to 120 minutes to compile on a loaded 8-core machine.
-- The timing loop acquires with doubled proportional and quadrupled integral gain and a 7.6 ppm integrator step per slip (timing error detector chapter, Acquisition). With a raised-cosine pulse of roll-off 0.2 it misses the TIMING budget in 4 of 24 runs on the large build (longest 1,633 beats against 1,206) and in one run on the test build (3,596 against 2,624), and with roll-off 0.5 the test build misses in one run (2,689), so `make ted-acquire` fails. A pulse with a detector gain above about 2.6 makes the acquiring loop unstable at the small and large builds and should lock only after the 1,024 acquiring beats (from the margin table, not simulated). The opening window no longer sets lock, which adds up to one window to target (c) at every build.
+- The timing loop acquires with doubled proportional and quadrupled integral gain, a 7.6 ppm integrator step per slip, and a half-symbol pulse on the word while the strobes stay within about an eighth of a symbol of the eye edge (timing error detector chapter, Acquisition). `make ted-acquire` passes at every build on seed 1, and a second draw (seed 2) also passes, but no larger sample has been run. Both were run on the RTL before the test build's AGC acquisition step, and the test-build pull-in and acquisition figures have not been measured again with both changes. A pulse with a detector gain above about 2.6 makes the acquiring loop unstable at the small and large builds and should lock only after the 1,024 acquiring beats (from the margin table, not simulated). The opening window does not set lock, which adds up to one window to target (c) at every build.
+- The hang-up pulse asks the sampling PLL for 977 ppm over up to 512 symbols. The testbench's PLL model follows each word at once, so a PLL with a slower frequency response has not been simulated.
 - The ingress I/Q step shift is 9 at every build, as the timing loop's jitter at 16 and 64 lanes needs, which gives the correlation loop a time constant of about 2,560 beats (163,840 symbols at the large build, longer than the 2^17-symbol lock time), so an I/Q imbalance is still being removed after lock at the large build. The ingress testbench settles to 0.0153 and 0.0170 symbol on the test build against 0.05, and `make ingress-large` (64 lanes) has not been run. The AGC gain floor (A_acc = 2^17) cannot be reached with settings the register file accepts, so no test reaches that clamp.
 - Multipliers in the carrier recovery are above the plan, 4,277 at the large build against 3,840 (about 33 per lane and polarization against 30). The rest are complex products in four-multiplier form (the two derotations and the joint mode). The ingress has 3,332 against a plan of 2,500.
 - The adaptation delay line still bounds the carrier recovery latency at 105 clocks. It keeps only the gradient's samples, 58 register-file macros at the large build.
