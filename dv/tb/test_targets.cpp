@@ -297,7 +297,10 @@ void test_target_cpr(const RunOptions& options) {
   const auto loop = static_cast<uint32_t>(plusarg_number(options, "ingress_loop", 0));
   const uint64_t point_cycles = symbols / kLanes + 4 * kFrameCycles;
   const ChannelConfig channel = bypass_channel(options.seed, kSnrDb, kPhaseVar);
-  Bench bench(options, channel, kLockCycles + 4 * kFrameCycles + 4 * point_cycles);
+  // each point also waits for its settings, the table switch and the margin,
+  // and the run starts some 768 clocks before the first ADC beat
+  const uint64_t switch_cycles = 64 + 4 * kFrameCycles + kTableCycles + kSwitchMargin;
+  Bench bench(options, channel, 768 + kLockCycles + 4 * kFrameCycles + 4 * (point_cycles + switch_cycles));
   PhaseMeter meter(bench.adc);
   if (!start_bypassed(bench, channel, kSnrDb, alphas[0], kWindow, loop)) return;
   if (!await_lock(bench, [&] { return meter.anchored(); }, "no superframe start reached the carrier recovery")) return;
