@@ -111,7 +111,7 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | Capture read-back: a `CAPTURE_DATA` read during a fill answers PSLVERR and 0; a read without error returns the word last written before its setup phase | proved by k-induction (k = 3) with the register file at the three build sizes | `make formal-capture` |
 | Acquisition progress: a state with a nonzero timeout L is left within L + 1 clocks outside manual mode, LOS when `los` falls | proved by k-induction (k = 3) for any inputs and settings | `make formal-acq` |
 | The four proofs' properties as concurrent assertions on random traffic, 200,000 clocks | pass on seeds 1 to 5 in the second simulator and on seed 1 in Verilator (seed 1: 4,330 bank swaps, 29 fills, 80 reads after a finished fill, 159 timeouts) | `make test-control-props`, `make test-control-props-poppy` |
-| Coverage of the RTL lines, branches and cover points by the test suite, one exclusion with its reason in `dv/coverage.exclude` | lines 97.8 %, branches 94.4 %, cover points 12 of 12, against 90 % | `make coverage` |
+| Coverage of the RTL lines, branches and cover points by the test suite, one exclusion with its reason in `dv/coverage.exclude` | lines 97.7 %, branches 94.7 %, cover points 18 of 20 (see Known issues), against 90 % | `make coverage` |
 | Planted faults (deliberate test bugs, `dv/mutants/mutants.csv`) | 30 of 30: 26 killed, m05, m11, m12 and m13 proved equivalent, none waived | `make mutants` |
 | Synthesis elaboration of the test, small and large builds | no errors and no warnings | `make elab` |
 | Synthesis, timing and area per unit and for the whole block | see `doc/implementation.rst` | `make synth` |
@@ -146,3 +146,4 @@ Tests that fail today stay in `make test` and are listed here; the test runner r
 - `mkb_ingress_loops` alone misses 575 MHz by 13 ps at the test build on its accumulator adds (10 ps before the AGC acquisition step), by `make synth-part-mkb_ingress_loops SYNTH_BUILD=test`.
 - The mutant draw script compares a mutated line bit by bit only where it is built from constants, casts, constant selects and concatenations. Any other line that keeps its value (a zero added, say) is refused only if its elaborated tree is unchanged.
 - On seeds 2 to 4 of the test build two 16-QAM cases at 18 dB fail: `test-top-overflow` on seed 3 (BER 1.54e-3 against 1.05e-3 over three superframes) and `test-top-slips` on seed 2 (23 of its 24 planted slips corrected within two pilot periods, where 99 % of 24 leaves no miss). Both belong to the rates measured by the targets: a natural carrier slip in a three-superframe window fails the BER check as in the front-end case above, and target (d) corrects 99.5 % to 99.9 % of slips, so a run of 24 slips misses one in about 2 to 11 % of seeds. `make test` runs seed 1, which passes.
+- ``coverage``: two of the 20 cover points are not reached by the test suite, so `make coverage` reports them as a known failure. `c_gain_floor` in `mkb_ingress_loops` (the AGC gain clamped at its floor) has not been reached since the AGC acquisition step; the AGC gain floor cannot be reached with settings the register file accepts (see the I/Q step item above). `c_residual_skipped` in `mkb_monitor_phase` (a residual-offset increment left out because lanes 0 and 1 both carry pilot or preamble symbols) is reached by no test; whether the monitor is ever given such a beat while a window is open has not been worked out. Lines (97.7 %) and branches (94.7 %) are above their limits.
