@@ -52,9 +52,11 @@ make ci
 
 which runs, in order, `make lint` (Verilator and slang on the three builds),
 `make coverage` (every test in `dv/tests.mk` on the test build, counted for
-line, branch and cover-point coverage of the RTL), the same property
-testbench and top-level harness in the team's second simulator (see
-`tools/README.rst`), `make formal` (SymbiYosys proofs), `make mutants` (every
+line, branch and cover-point coverage of the RTL), the gearbox and control
+property testbenches and the top-level harness in the team's second simulator
+(see `tools/README.rst`), `make formal` (SymbiYosys proofs of the gearbox, skid
+buffer, output stage, equalizer banks, shadowed settings, capture read-back
+and acquisition timeouts), `make mutants` (every
 planted fault of `dv/mutants/mutants.csv` against its test) and `make elab`
 (synthesis elaboration of the three builds, refusing latches, loops, undriven
 and multiply driven nets). `make test` runs the test suite alone.
