@@ -60,7 +60,10 @@ and acquisition timeouts), `make mutants` (every
 planted fault of `dv/mutants/mutants.csv` against its test) and `make elab`
 (synthesis elaboration of the three builds, refusing latches, loops, undriven
 and multiply driven nets). `make test` runs the test suite alone.
-`.ci/run` installs what it needs and calls `make ci`. `make synth`, `make pnr`,
+`.ci/run` installs what it needs, with its Python packages in a virtual
+environment of its own, and calls `make ci`. On a clean clone it took 2,083 s
+(35 minutes) on an 8-core machine with no other load;
+the coverage model of the top level builds in about two minutes. `make synth`, `make pnr`,
 `make foe-settling`, `make ted-pull-in`, `make ted-acquire`, the gate-level runs
 (`make gate-top-qpsk-poppy`, `make gate-reset-x`) and the top-level cases
 and targets on the small and large builds, seeds 1 to 4, side by side from one
@@ -134,7 +137,7 @@ Tests that fail today stay in `make test` and are listed here; the test runner r
 - `make pnr` lays out the units of up to 40,000 cells at the test build whole and the larger ones by part. The adaptation's gradient and update run at a reduced size set for the layout alone (3 taps against 15, with 2 and 4 gradient lanes against 4, still about 42,000 cells), and the carrier recovery's tentative pass and phasor run whole (53,740 and 87,487 cells). The glue of each split unit runs with its parts cut out as black boxes, so paths across a part's ports are timed against the port delays of the constraints and not in place. The glue of the carrier recovery is routed with no DRC violation and meets timing, but its equivalence check ends without an answer (exit 2), which counts as a failure. `mkb_eq_guard`, `mkb_cpr_alpha_table`, `mkb_cpr_normalize`, `mkb_cpr_hold`, `mkb_cpr_unwrap` and `mkb_cpr_fourth` were not laid out again on the current RTL, and the layout check refuses their earlier folders, which lack the size record, so the whole `make pnr` fails until they are run; it has not been run as a whole.
 - The gate-level QPSK run (`make gate-top-qpsk-poppy`) was made on the netlist before the last RTL changes, and the Verilator build of the gate-level harness (`make gate-top-qpsk`) was not tried, for lack of memory.
 - `make test-top-builds` (outside CI) was run case by case from one model per build, the small build on the RTL before the timing loop's hang-up pulse and the large build on the RTL before the AGC acquisition step and the pilot count of the lock-loss window. The harness fixes found on the way (the singularity test awaits lock before its capture, and the watchdogs and settings allowances count the clocks that do not shrink with the superframe) were applied to the runs that needed them, and target (a) and target (d) pass at the large build. Every tap was bit exact in every run. Small build: QPSK, slips, relock, singularity and QPSK front-end cases pass on seeds 1 to 4; 16-QAM fails on seeds 3 and 4 (1.13e-3 and 1.11e-3 against 1.05e-3, one carrier slip each), backpressure on seeds 3 and 4 (1.12e-3, 1.11e-3), software reset on seed 3 (1.58e-3), and the 16-QAM front-end cases fail one or two of seven cases on every seed (1.06e-3 to 1.68e-3). Large build: QPSK, slips, relock, singularity and QPSK front-end cases pass on seeds 1 to 4; 16-QAM, backpressure and software reset fail on seed 2 (1.70e-3, 1.70e-3, 2.06e-3), and the 16-QAM front-end cases fail 17 of 28 (1.11e-3 to 8.83e-3), the strong I/Q imbalance case on every seed. At the large build the frequency-offset step is often not settled when the FOE state ends (4,186 to 8,924 in 16-QAM and down to 1,617 in QPSK at the end of the state, against 5,243), because the estimator cannot work on polarizations that are not yet separated, the 64 CMA blocks separate them less at 64 lanes (the large build adapts a quarter as much per block, with a 29-block update delay), and the FOE average keeps the terms taken before the state began. The failing 16-QAM runs are those with the largest FOE error at lock. Restarting the FOE average at the entry to the FOE state, or more CMA blocks at the large build, are the candidate fixes; neither has been made. The I/Q loop's time constant at 64 lanes (known issue below) fits the I/Q imbalance case. The adaptation is not the cause: the error power in LOCKED is 75 to 84 in 16-QAM and 323 to 344 in QPSK at 64 lanes, against 79 and 325 at the test build. The monitor SNR at the large build reads 5.5 and 7.8 dB in QPSK on seeds 2 and 4, where the BER (3.1e-4, 3.5e-4) and the error power match the runs reading 10.7 to 10.9 dB; the cause has not been found. The lock-loss window now counts pilots, so the large build, with two pilots in some beats, drops lock at the same error rate as the other builds; this has not been simulated at 64 lanes. Target (c) at the large build locks 20 of 20 QPSK runs in time (median 89,120, worst 112,704 symbols) and 18 of 20 16-QAM runs (median 90,272). The large model takes 60 to 120 minutes to compile on a loaded 8-core machine.
-- The timing loop acquires with doubled proportional and quadrupled integral gain, a 7.6 ppm integrator step per slip, and a half-symbol pulse on the word while the strobes stay within about an eighth of a symbol of the eye edge (timing error detector chapter, Acquisition). `make ted-acquire` passes at every build on seed 1, and a second draw (seed 2) also passes, but no larger sample has been run. The small and large builds were measured on the RTL before the test build's AGC acquisition step, which leaves them unchanged; the test build gives the same longest times with both changes (`run_ingress.py --acquire --lanes 4`). A pulse with a detector gain above about 2.6 makes the acquiring loop unstable at the small and large builds and should lock only after the 1,024 acquiring beats (from the margin table, not simulated). The opening window does not set lock, which adds up to one window to target (c) at every build.
+- The timing loop acquires with doubled proportional and quadrupled integral gain, a 7.6 ppm integrator step per slip, and a half-symbol pulse on the word while the strobes stay within about an eighth of a symbol of the eye edge (timing error detector chapter, Acquisition). `make ted-acquire` passes at every build on seed 1, and a second draw (seed 2) also passes, but no larger sample has been run. The small and large builds were measured on the RTL before the test build's AGC acquisition step, which leaves them unchanged; the test build gives the same longest times with both changes and still pulls in ±400 ppm (`run_ingress.py --acquire --lanes 4`, `--pull-in --lanes 4`). A pulse with a detector gain above about 2.6 makes the acquiring loop unstable at the small and large builds and should lock only after the 1,024 acquiring beats (from the margin table, not simulated). The opening window does not set lock, which adds up to one window to target (c) at every build.
 - The hang-up pulse asks the sampling PLL for 977 ppm over up to 512 symbols. The testbench's PLL model follows each word at once, so a PLL with a slower frequency response has not been simulated.
 - The ingress I/Q step shift is 9 at every build, as the timing loop's jitter at 16 and 64 lanes needs, which gives the correlation loop a time constant of about 2,560 beats (163,840 symbols at the large build, longer than the 2^17-symbol lock time), so an I/Q imbalance is still being removed after lock at the large build. The ingress testbench settles to 0.0153 and 0.0170 symbol on the test build against 0.05, and `make ingress-large` (64 lanes) has not been run. The AGC gain floor (A_acc = 2^17) cannot be reached with settings the register file accepts, so no test reaches that clamp.
 - Multipliers in the carrier recovery are above the plan, 4,277 at the large build against 3,840 (about 33 per lane and polarization against 30). The rest are complex products in four-multiplier form (the two derotations and the joint mode). The ingress has 3,332 against a plan of 2,500.
