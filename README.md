@@ -147,7 +147,7 @@ Tests that fail today stay in `make test` and are listed here; the test runner r
 - The capture read-back proof's cover run reaches error-free reads only after a fill stopped by a software reset or in the clock of a trigger, because a whole fill (1,024 beats at four lanes) is deeper than the cover bound. Reads after a finished fill are checked in simulation only.
 - Shadowed settings have no commit bit, so two settings written in separate transfers can apply at different events (interface chapter, Simultaneous requests).
 - `test-top-monitor-qpsk` on seed 2: σn² at 20 dB and σp² 1e-4 reads 0.01149 against 0.01196 ± 0.00039, with the same result on the RTL before the AGC acquisition step. The noise at the carrier recovery input is 19 % above the channel's, and its tangential part (0.0122) is larger than its radial part (0.0117). The cause has not been found. Seed 1, which `make test` runs, passes.
-- The AGC tracking step rule (a time constant of at least 2,048 samples, ingress chapter) was measured at the test build only. The small and large builds keep a step shift of 6, which the rule also gives, and their top-level target (a) and monitor tests have not been run on this RTL.
+- The AGC tracking step rule (a time constant of at least 2,048 samples, ingress chapter) was measured at the test build only. The small and large builds keep a step shift of 6, which the rule also gives. Target (a) passes at the large build (+1.8 % to +3.8 %); the monitor tests have not been run at the small and large builds.
 - `mkb_ingress_loops` alone misses 575 MHz by 13 ps at the test build on its accumulator adds (10 ps before the AGC acquisition step), by `make synth-part-mkb_ingress_loops SYNTH_BUILD=test`.
 - The mutant draw script compares a mutated line bit by bit only where it is built from constants, casts, constant selects and concatenations. Any other line that keeps its value (a zero added, say) is refused only if its elaborated tree is unchanged.
 - On seeds 2 to 4 of the test build two 16-QAM cases at 18 dB fail: `test-top-overflow` on seed 3 (BER 1.54e-3 against 1.05e-3 over three superframes) and `test-top-slips` on seed 2 (23 of its 24 planted slips corrected within two pilot periods, where 99 % of 24 leaves no miss). Both belong to the rates measured by the targets: a natural carrier slip in a three-superframe window fails the BER check as in the front-end case above, and target (d) corrects 99.5 % to 99.9 % of slips, so a run of 24 slips misses one in about 2 to 11 % of seeds. `make test` runs seed 1, which passes.
