@@ -22,6 +22,14 @@ struct ApbTransfer {
   bool error = false;
   uint64_t setup_cycle = 0;  // edge that took the setup phase
   uint64_t end_cycle = 0;    // edge that completed the access
+
+  // a register word after this write, with its byte strobes
+  uint32_t merged(uint32_t old) const {
+    uint32_t bytes = 0;
+    for (int b = 0; b < 4; ++b)
+      if ((strobe >> b) & 1) bytes |= 0xffu << (8 * b);
+    return (old & ~bytes) | (data & bytes);
+  }
 };
 
 // APB4 requester: a setup phase, then an access phase held until pready

@@ -62,10 +62,7 @@ class IngressRegisters {
     bool same = true;
     for (const ApbTransfer& transfer : pending_) {
       uint32_t* target = word(transfer.address);
-      uint32_t bytes = 0;
-      for (int b = 0; b < 4; ++b)
-        if ((transfer.strobe >> b) & 1) bytes |= 0xffu << (8 * b);
-      const uint32_t merged = ((*target & ~bytes) | (transfer.data & bytes)) & mask(transfer.address);
+      const uint32_t merged = transfer.merged(*target) & mask(transfer.address);
       const bool refused = !legal(transfer.address, merged);
       if (refused != transfer.error && same) {
         what = format("the write of 0x%08x to 0x%03x got PSLVERR %d, expected %d", transfer.data, transfer.address,

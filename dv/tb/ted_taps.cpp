@@ -47,10 +47,7 @@ class TedRegisters {
         continue;
       }
       uint32_t* target = word(transfer.address);
-      uint32_t bytes = 0;
-      for (int b = 0; b < 4; ++b)
-        if ((transfer.strobe >> b) & 1) bytes |= 0xffu << (8 * b);
-      *target = ((*target & ~bytes) | (transfer.data & bytes)) & mask(transfer.address);
+      *target = transfer.merged(*target) & mask(transfer.address);
     }
     pending_.clear();
     return same;
