@@ -261,17 +261,18 @@ module mkb_top
 
   // frequency offset
   mkb_foe u_foe (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_sync_n),
-      .srst_i      (srst),
-      .meta_i      (eq_meta),
-      .sym_i       (eq_sym),
-      .cfg_i       (cfg.foe),
-      .modulation_i(cfg.modulation),
-      .freeze_i    (acq_cmd.foe_freeze),
-      .meta_o      (foe_meta),
-      .sym_o       (foe_sym),
-      .status_o    (foe_status)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_sync_n),
+      .srst_i           (srst),
+      .meta_i           (eq_meta),
+      .sym_i            (eq_sym),
+      .cfg_i            (cfg.foe),
+      .modulation_i     (cfg.modulation),
+      .freeze_i         (acq_cmd.foe_freeze),
+      .average_restart_i(acq_cmd.foe_restart),
+      .meta_o           (foe_meta),
+      .sym_o            (foe_sym),
+      .status_o         (foe_status)
   );
 
   // carrier phase recovery

@@ -53,6 +53,7 @@ module mkb_acq
   logic lock_lost_d;
   logic relock_q;
   logic relock_d;
+  logic foe_entry_q;
 
   // timeout of the current state, 0 turns it off
   logic [TIMER_W-1:0] timeout_limit;
@@ -235,6 +236,7 @@ module mkb_acq
       timeout_q <= 1'b0;
       lock_lost_q <= 1'b0;
       relock_q <= 1'b0;
+      foe_entry_q <= 1'b0;
     end else if (srst_i) begin
       state_q <= ACQ_LOS;
       timer_q <= '0;
@@ -247,6 +249,7 @@ module mkb_acq
       timeout_q <= 1'b0;
       lock_lost_q <= 1'b0;
       relock_q <= 1'b0;
+      foe_entry_q <= 1'b0;
     end else begin
       state_q <= state_d;
       swap_wait_q <= swap_wait_d;
@@ -257,6 +260,7 @@ module mkb_acq
       timeout_q <= timeout_d;
       lock_lost_q <= lock_lost_d;
       relock_q <= relock_d;
+      foe_entry_q <= state_d == ACQ_FOE && state_q != ACQ_FOE;
 
       if (state_d != state_q || reseed_d || guard_restart) begin
         timer_q  <= '0;
@@ -287,6 +291,7 @@ module mkb_acq
     cmd_o.locked = state_q == ACQ_LOCKED;
     cmd_o.adapt_reseed = reseed_q;
     cmd_o.adapt_swap_rows = swap_q;
+    cmd_o.foe_restart = foe_entry_q;
 
     case (state_q)
       ACQ_RDE: cmd_o.adapt_mode = ADAPT_RDE;
@@ -307,6 +312,7 @@ module mkb_acq
   assign status_o.lock_lost = lock_lost_q;
   assign status_o.relock = relock_q;
   assign status_o.timeout = timeout_q;
+  assign status_o.guard_limit = 1'b0;
 
   logic unused_status;
   assign unused_status = ^{adapt_status_i, foe_status_i, cpr_status_i, frame_status_i.preamble_miss,

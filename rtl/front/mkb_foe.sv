@@ -13,6 +13,7 @@ module mkb_foe
     input  foe_cfg_t    cfg_i,
     input  modulation_e modulation_i,
     input  logic        freeze_i,
+    input  logic        average_restart_i,
     output meta_t       meta_o,
     output sym_beat_t   sym_o,
     output foe_status_t status_o
@@ -87,6 +88,24 @@ module mkb_foe
     end
   end
 
+  // A restart command waits for the next valid beat, which then restarts the
+  // average as a restart beat does. The step keeps its value until the first
+  // estimate after it.
+  logic restart_request_q;
+  logic estimator_restart;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_request_q <= 1'b0;
+    end else if (srst_i) begin
+      restart_request_q <= 1'b0;
+    end else begin
+      restart_request_q <= average_restart_i || (restart_request_q && !meta_q[0].valid);
+    end
+  end
+
+  assign estimator_restart = meta_q[0].restart || (meta_q[0].valid && restart_request_q);
+
   // offset estimate
   logic estimate_valid;
   logic signed [NCO_W-1:0] estimate;
@@ -96,7 +115,7 @@ module mkb_foe
       .rst_ni           (rst_ni),
       .srst_i           (srst_i),
       .valid_i          (meta_q[0].valid),
-      .restart_i        (meta_q[0].restart),
+      .restart_i        (estimator_restart),
       .sym_i            (sym_q[0]),
       .earlier_i        (earlier_q),
       .leak_shift_i     (cfg_q.leak_shift),

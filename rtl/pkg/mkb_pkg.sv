@@ -195,6 +195,7 @@ package mkb_pkg;
     logic frame_search;
     logic cpr_joint_allowed;
     logic locked;
+    logic foe_restart;
   } acq_cmd_t;
 
   // settings per unit
@@ -298,6 +299,7 @@ package mkb_pkg;
     logic [15:0] dd_blocks;
     logic [15:0] pilot_error_limit;
     logic [3:0] pilot_window_log2;
+    logic [7:0] guard_restarts;
   } acq_cfg_t;
 
   typedef struct packed {
@@ -399,6 +401,7 @@ package mkb_pkg;
     logic lock_lost;
     logic relock;
     logic timeout;
+    logic guard_limit;
   } acq_status_t;
 
 endpackage
