@@ -54,8 +54,8 @@ SIM_VERILATE := poppy verilate
 SIM_RANDOM_START := --two-state=random:$(SEED) --two-state-module mkb_gearbox --two-state-module mkb_skid
 
 # a failed assertion or $error makes the simulator exit 1
-.PHONY: test-gearbox-props-poppy
-test-gearbox-props-poppy:
+.PHONY: test-gearbox-props-4state
+test-gearbox-props-4state:
 	$(SIM_EXE) sim --top $(test-gearbox-props_TOP) --seed $(SEED) $(SIM_RANDOM_START) \
 	  $(addprefix +define+,$(test-gearbox-props_DEFINES)) $(test-gearbox-props_FLAGS) \
 	  $(test-gearbox-props_SRC) $(test-gearbox-props_ARGS)
@@ -63,27 +63,27 @@ test-gearbox-props-poppy:
 # The control properties start with every flop unknown, in four states, and
 # reset them by a falling edge at time 0, so a control flop that the reset
 # misses leaves its unknown value in the checks.
-.PHONY: test-control-props-poppy
-test-control-props-poppy:
+.PHONY: test-control-props-4state
+test-control-props-4state:
 	$(SIM_EXE) sim --top $(test-control-props_TOP) --seed $(SEED) \
 	  $(addprefix +define+,$(test-control-props_DEFINES)) $(test-control-props_FLAGS) \
 	  $(test-control-props_SRC) $(test-control-props_ARGS)
 
 # the top-level harness built by the simulator's verilate mode, in its own folder
-SIM_TOP_BUILD := $(BUILD_DIR)/top-poppy
+SIM_TOP_BUILD := $(BUILD_DIR)/top-cross
 SIM_TOP_TESTS := smoke qpsk
 
-.PHONY: test-top-poppy $(patsubst %,test-top-%-poppy,$(SIM_TOP_TESTS))
-$(patsubst %,test-top-%-poppy,$(SIM_TOP_TESTS)): test-top-%-poppy:
+.PHONY: test-top-cross $(patsubst %,test-top-%-cross,$(SIM_TOP_TESTS))
+$(patsubst %,test-top-%-cross,$(SIM_TOP_TESTS)): test-top-%-cross:
 	$(MAKE) --no-print-directory test-top-$* VERILATOR="$(SIM_VERILATE)" TOP_BUILD=$(SIM_TOP_BUILD)
 
-test-top-poppy:
+test-top-cross:
 	$(MAKE) --no-print-directory $(addprefix test-top-,$(SIM_TOP_TESTS)) \
 	  VERILATOR="$(SIM_VERILATE)" TOP_BUILD=$(SIM_TOP_BUILD)
 
 # The simulator counts no coverage, so its runs stay out of the coverage pass
 # and CI runs them on their own.
-SIM_TESTS := test-gearbox-props-poppy test-control-props-poppy test-top-poppy
+SIM_TESTS := test-gearbox-props-4state test-control-props-4state test-top-cross
 
 ifeq ($(COVERAGE),)
 test: TESTS += $(SIM_TESTS)
@@ -194,5 +194,5 @@ gate-reset-x:
 	@grep -q '^PASS tb_gate_reset' $(GATE_DIR)/reset-x.log
 
 # the gate-level harness run built by the simulator's verilate mode
-gate-top-%-poppy:
-	$(MAKE) --no-print-directory gate-top-$* GATE_VERILATOR="$(SIM_VERILATE)" GATE_TOP_BUILD=$(GATE_DIR)/top-poppy
+gate-top-%-cross:
+	$(MAKE) --no-print-directory gate-top-$* GATE_VERILATOR="$(SIM_VERILATE)" GATE_TOP_BUILD=$(GATE_DIR)/top-cross
