@@ -65,7 +65,7 @@ environment of its own, and calls `make ci`. On a clean clone it took 2,083 s
 (35 minutes) on an 8-core machine with no other load;
 the coverage model of the top level builds in about two minutes. `make synth`, `make pnr`,
 `make foe-settling`, `make ted-pull-in`, `make ted-acquire`, the gate-level runs
-(`make gate-top-qpsk-poppy`, `make gate-reset-x`) and the top-level cases
+(`make gate-top-qpsk-cross`, `make gate-reset-x`) and the top-level cases
 and targets on the small and large builds, seeds 1 to 4, side by side from one
 model per build (`make test-top-builds`, `make test-top-target-ber-large`) run
 outside CI.
@@ -115,7 +115,7 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | Shadowed settings applied only in the clock after an application event (superframe boundary while frame locked, block tick while unlocked, SRST, LOS or TIMING), all together | proved by k-induction (k = 3) at the three build sizes | `make formal-shadow` |
 | Capture read-back: a `CAPTURE_DATA` read during a fill answers PSLVERR and 0; a read without error returns the word last written before its setup phase | proved by k-induction (k = 3) with the register file at the three build sizes | `make formal-capture` |
 | Acquisition progress: a state with a nonzero timeout L is left within L + 1 clocks outside manual mode, LOS when `los` falls | proved by k-induction (k = 3) for any inputs and settings | `make formal-acq` |
-| The four proofs' properties as concurrent assertions on random traffic, 200,000 clocks | pass on seeds 1 to 5 in the second simulator and on seed 1 in Verilator (seed 1: 4,330 bank swaps, 29 fills, 80 reads after a finished fill, 159 timeouts) | `make test-control-props`, `make test-control-props-poppy` |
+| The four proofs' properties as concurrent assertions on random traffic, 200,000 clocks | pass on seeds 1 to 5 in the second simulator and on seed 1 in Verilator (seed 1: 4,330 bank swaps, 29 fills, 80 reads after a finished fill, 159 timeouts) | `make test-control-props`, `make test-control-props-4state` |
 | Coverage of the RTL lines, branches and cover points by the test suite, one exclusion with its reason in `dv/coverage.exclude` | lines 97.7 %, branches 94.7 %, cover points 18 of 20 (see Known issues), against 90 % | `make coverage` |
 | Planted faults (deliberate test bugs, `dv/mutants/mutants.csv`) | 30 of 30: 26 killed, m05, m11, m12 and m13 proved equivalent, none waived | `make mutants` |
 | Synthesis elaboration of the test, small and large builds | no errors and no warnings | `make elab` |
@@ -123,7 +123,7 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | Whole block at 575 MHz, slow corner, by the synthesis layout estimate | test build +6 ps (1,508,275 cells, 234,810 µm²); small build −57 ps (3,653,869 cells, 564,956 µm²) | `make synth SYNTH_BUILD=test`, `make synth SYNTH_BUILD=small` |
 | Large top with the ingress, equalizer, adaptation, carrier recovery, frequency-offset, demapper and frame units as black boxes | −47 ps by the layout estimate, on the soft reset into the demapper box; every other path meets the clock; 553,223 cells outside the boxes, 1,882,550 µm² with them (box areas from earlier unit runs) | `make synth-boxed SYNTH_BUILD=large BOXED_TOP=mkb_top BOXES="mkb_ingress mkb_mimo_eq mkb_eq_adapt mkb_cpr mkb_foe mkb_demap mkb_frame"` with `BOX_AREAS` |
 | Real multipliers at the large build | equalizer 15,360, adaptation 4,549, carrier recovery 4,277 (about 33 per lane and polarization, was 39), ingress 3,332, frequency offset 1,156, 30,006 in all | `make multipliers SYNTH_BUILD=large` |
-| Gate level: QPSK on the synthesized test-build netlist, stream port against the model's stream recorded by a passing RTL run | 18,752 of 18,752 clocks and 3,968 beats equal, BER 4.88e-4 | `make gate-top-qpsk-poppy` (outside CI) |
+| Gate level: QPSK on the synthesized test-build netlist, stream port against the model's stream recorded by a passing RTL run | 18,752 of 18,752 clocks and 3,968 beats equal, BER 4.88e-4 | `make gate-top-qpsk-cross` (outside CI) |
 | Gate level: control outputs of the test-build netlist started from unknown values, in the last clock of reset and 218 clocks after it | tvalid, tlast, pready, pslverr, irq_o and the PLL word known, ID read as in the register map (an earlier netlist had tlast unknown, read from an unreset skid-buffer entry) | `make gate-reset-x` (outside CI) |
 | Layout of each unit at the test build to the routed design, timed at the slow and fast corners, and the routed netlist proved equal to the RTL | 35 units and parts, the delay line (depth 128, 10 macros), the tentative pass and phasor whole, and the gradient and update at a reduced size of 3 taps, routed with no DRC violation. The nine units and 20 parts laid out again on the current RTL all pass, worst setup slack +47.9 ps (WC) and hold slack +14.9 ps (BC), every routed netlist equivalent; six parts were not laid out again (see Known issues). Glue of 5 of the 6 split units passes, and that of the carrier recovery is routed and timed but its equivalence check ends without an answer; per unit in `doc/implementation.rst` | `make pnr` |
 
@@ -135,7 +135,7 @@ Tests that fail today stay in `make test` and are listed here; the test runner r
 - Target (b) passes against the causal float chain model, but the model is slightly worse than the block (penalty −0.13, −0.08, 0.00 and −0.08 dB on seeds 1 to 4). Above 18 dB a single carrier-recovery slip of the model that the block did not make doubles the model's count (1.7e-4 against 6e-5 at 20 dB on seeds 1 and 2), and over those two seeds the two slip about equally often (51 and 47). The model takes its ADC instants from the block's own timing loop, which its interpolator only follows (0.03 dB on seed 1). It runs the ingress loops ahead of its interpolator, follows a fixed acquisition schedule in place of lock detection and frame search, and has no deskew, singularity guard or weak-beat rule (design overview, Float chain model). At 64 lanes it has been run only on a synthetic signal (`make test-float`), not against the large build.
 - Timing at 575 MHz by the synthesis layout estimate (`doc/implementation.rst`). The whole test build meets the clock by 6 ps (`make synth SYNTH_BUILD=test`), but the module estimate of `mkb_cpr_fourth` shows one path 1.6 ps late. The whole small build misses by 57 ps (`make synth SYNTH_BUILD=small`) on three CORDIC stages of one sub-block of the tentative pass, which synthesis built flat with 28-bit ripple-carry adds while the other instances, built once as a module, meet by 3.5 ps; a run before the Farrow copies missed by 25 ps on the Farrow m6 product, with no CORDIC stage late. The large top with its largest units as black boxes misses by 47 ps from the SRST bit to the `srst_i` input of the demapper box, where two buffers drive 167 and 120 pins (one copy of the bit per unit would mend it); the top has not been synthesized whole. The carrier recovery alone misses by 20 ps at the small build, and at the large build its tentative pass misses by 95 ps and its phasor by 23 ps in part runs; its terms, scan and relative parts have not been synthesized again since their changes. The timing error detector alone at the large build meets by 11 ps.
 - `make pnr` lays out the units of up to 40,000 cells at the test build whole and the larger ones by part. The adaptation's gradient and update run at a reduced size set for the layout alone (3 taps against 15, with 2 and 4 gradient lanes against 4, still about 42,000 cells), and the carrier recovery's tentative pass and phasor run whole (53,740 and 87,487 cells). The glue of each split unit runs with its parts cut out as black boxes, so paths across a part's ports are timed against the port delays of the constraints and not in place. The glue of the carrier recovery is routed with no DRC violation and meets timing, but its equivalence check ends without an answer (exit 2), which counts as a failure. `mkb_eq_guard`, `mkb_cpr_alpha_table`, `mkb_cpr_normalize`, `mkb_cpr_hold`, `mkb_cpr_unwrap` and `mkb_cpr_fourth` were not laid out again on the current RTL, and the layout check refuses their earlier folders, which lack the size record, so the whole `make pnr` fails until they are run; it has not been run as a whole.
-- The gate-level QPSK run (`make gate-top-qpsk-poppy`) was made on the netlist before the last RTL changes, and the Verilator build of the gate-level harness (`make gate-top-qpsk`) was not tried, for lack of memory.
+- The gate-level QPSK run (`make gate-top-qpsk-cross`) was made on the netlist before the last RTL changes, and the Verilator build of the gate-level harness (`make gate-top-qpsk`) was not tried, for lack of memory.
 - `make test-top-builds` (outside CI) was run case by case from one model per build, the small build on the RTL before the timing loop's hang-up pulse and the large build on the RTL before the AGC acquisition step and the pilot count of the lock-loss window. The harness fixes found on the way (the singularity test awaits lock before its capture, and the watchdogs and settings allowances count the clocks that do not shrink with the superframe) were applied to the runs that needed them, and target (a) and target (d) pass at the large build. Every tap was bit exact in every run. Small build: QPSK, slips, relock, singularity and QPSK front-end cases pass on seeds 1 to 4; 16-QAM fails on seeds 3 and 4 (1.13e-3 and 1.11e-3 against 1.05e-3, one carrier slip each), backpressure on seeds 3 and 4 (1.12e-3, 1.11e-3), software reset on seed 3 (1.58e-3), and the 16-QAM front-end cases fail one or two of seven cases on every seed (1.06e-3 to 1.68e-3). Large build: QPSK, slips, relock, singularity and QPSK front-end cases pass on seeds 1 to 4; 16-QAM, backpressure and software reset fail on seed 2 (1.70e-3, 1.70e-3, 2.06e-3), and the 16-QAM front-end cases fail 17 of 28 (1.11e-3 to 8.83e-3), the strong I/Q imbalance case on every seed. At the large build the frequency-offset step is often not settled when the FOE state ends (4,186 to 8,924 in 16-QAM and down to 1,617 in QPSK at the end of the state, against 5,243), because the estimator cannot work on polarizations that are not yet separated, the 64 CMA blocks separate them less at 64 lanes (the large build adapts a quarter as much per block, with a 29-block update delay), and the FOE average keeps the terms taken before the state began. The failing 16-QAM runs are those with the largest FOE error at lock. Restarting the FOE average at the entry to the FOE state, or more CMA blocks at the large build, are the candidate fixes; neither has been made. The I/Q loop's time constant at 64 lanes (known issue below) fits the I/Q imbalance case. The adaptation is not the cause: the error power in LOCKED is 75 to 84 in 16-QAM and 323 to 344 in QPSK at 64 lanes, against 79 and 325 at the test build. The monitor SNR at the large build reads 5.5 and 7.8 dB in QPSK on seeds 2 and 4, where the BER (3.1e-4, 3.5e-4) and the error power match the runs reading 10.7 to 10.9 dB; the cause has not been found. The lock-loss window now counts pilots, so the large build, with two pilots in some beats, drops lock at the same error rate as the other builds; this has not been simulated at 64 lanes. Target (c) at the large build locks 20 of 20 QPSK runs in time (median 89,120, worst 112,704 symbols) and 18 of 20 16-QAM runs (median 90,272). The large model takes 60 to 120 minutes to compile on a loaded 8-core machine.
 - The timing loop acquires with doubled proportional and quadrupled integral gain, a 7.6 ppm integrator step per slip, and a half-symbol pulse on the word while the strobes stay within about an eighth of a symbol of the eye edge (timing error detector chapter, Acquisition). `make ted-acquire` passes at every build on seed 1, and a second draw (seed 2) also passes, but no larger sample has been run. The small and large builds were measured on the RTL before the test build's AGC acquisition step, which leaves them unchanged; the test build gives the same longest times with both changes and still pulls in ±400 ppm (`run_ingress.py --acquire --lanes 4`, `--pull-in --lanes 4`). A pulse with a detector gain above about 2.6 makes the acquiring loop unstable at the small and large builds and should lock only after the 1,024 acquiring beats (from the margin table, not simulated). The opening window does not set lock, which adds up to one window to target (c) at every build.
 - The hang-up pulse asks the sampling PLL for 977 ppm over up to 512 symbols. The testbench's PLL model follows each word at once, so a PLL with a slower frequency response has not been simulated.
