@@ -31,6 +31,7 @@ struct FoeInput {
   std::array<std::vector<Complex64>, 2> symbol;  // 12-bit, 1.0 = 256
   FoeSettings settings;
   bool freeze = false;
+  bool average_restart = false;
   bool srst = false;
 };
 

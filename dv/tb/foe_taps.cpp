@@ -102,7 +102,8 @@ void report_foe_tap() { tap().summary(); }
 extern "C" void mkb_foe_tap(svBit in_reset, svBit in_srst, const svBitVecVal* in_meta, const svBitVecVal* in_sym,
                             unsigned leak_shift, unsigned ring_inner_low, unsigned ring_inner_high,
                             unsigned ring_outer_low, unsigned ring_outer_high, svBit step_override,
-                            unsigned step_value, svBit qam16, svBit freeze, const svBitVecVal* out_meta,
+                            unsigned step_value, svBit qam16, svBit freeze, svBit average_restart,
+                            const svBitVecVal* out_meta,
                             const svBitVecVal* out_sym, unsigned status_step) {
   using namespace mkb;
   const BeatMeta in_fields = tap_meta(in_meta);
@@ -121,6 +122,7 @@ extern "C" void mkb_foe_tap(svBit in_reset, svBit in_srst, const svBitVecVal* in
   input.settings.step_value = nco_signed(step_value);
   input.settings.qam16 = qam16;
   input.freeze = freeze;
+  input.average_restart = average_restart;
   input.srst = in_srst;
 
   const BeatMeta out_fields = tap_meta(out_meta);
