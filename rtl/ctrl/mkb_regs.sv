@@ -482,7 +482,7 @@ module mkb_regs
 
     cfg_o.acq.manual = active_q[SET_ACQ_CTRL][0];
     cfg_o.acq.manual_state = acq_state_e'(active_q[SET_ACQ_CTRL][ACQ_STATE_LSB+:ACQ_STATE_W]);
-    cfg_o.acq.guard_restarts = 8'd0;
+    cfg_o.acq.guard_restarts = 8'd8;
     cfg_o.acq.timeout_timing = active_q[SET_ACQ_TIMEOUT_TIMING][19:0];
     cfg_o.acq.timeout_cma = active_q[SET_ACQ_TIMEOUT_CMA][19:0];
     cfg_o.acq.timeout_foe = active_q[SET_ACQ_TIMEOUT_FOE][19:0];
