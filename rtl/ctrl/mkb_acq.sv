@@ -27,6 +27,7 @@ module mkb_acq
   localparam int unsigned PILOT_COUNT_W = 16;
   localparam int unsigned ERROR_SUM_W = 20;
   localparam int unsigned BIT_ERRORS_W = 3;
+  localparam int unsigned GUARD_COUNT_W = $bits(cfg_i.guard_restarts);
   localparam int unsigned SEARCH_HOLD_CLOCKS = 3;
   localparam int unsigned HOLD_MAX = (SWAP_HOLD > SEARCH_HOLD_CLOCKS) ? SWAP_HOLD : SEARCH_HOLD_CLOCKS;
   localparam int unsigned HOLD_W = $clog2(HOLD_MAX + 1);
@@ -54,6 +55,13 @@ module mkb_acq
   logic relock_q;
   logic relock_d;
   logic foe_entry_q;
+  logic [GUARD_COUNT_W-1:0] guard_count_q;
+  logic [GUARD_COUNT_W-1:0] guard_count_d;
+  logic [GUARD_COUNT_W-1:0] guard_count_next;
+  logic guard_refused_q;
+  logic guard_refused_d;
+  logic guard_limit_q;
+  logic guard_limit_d;
 
   // timeout of the current state, 0 turns it off
   logic [TIMER_W-1:0] timeout_limit;
@@ -87,15 +95,23 @@ module mkb_acq
 
   logic timed_out;
   logic blocks_done;
+  logic guard_event;
   logic guard_restart;
+  logic guard_refused;
+  logic attempt_start;
   logic dd_used;
   logic pilot_failed;
+  logic lock_held;
 
   assign timed_out = timeout_limit != '0 && timer_q >= timeout_limit;
   assign blocks_done = blocks_q >= block_limit;
   assign dd_used = cfg_i.dd_blocks != '0;
-  assign guard_restart = adapt_status_i.singular_event && !cfg_i.manual && !ingress_status_i.los &&
+
+  // guard events, accepted while the attempt has restarts left
+  assign guard_event = adapt_status_i.singular_event && !cfg_i.manual && !ingress_status_i.los &&
       !timed_out;
+  assign guard_restart = guard_event && guard_count_q < cfg_i.guard_restarts;
+  assign guard_refused = guard_event && !guard_restart;
 
   // pilot error rate over a window of pilots
   logic [PILOT_COUNT_W-1:0] pilot_count_q;
@@ -129,6 +145,7 @@ module mkb_acq
   end
 
   assign pilot_failed = check_q && error_sum_q > ERROR_SUM_W'(cfg_i.pilot_error_limit);
+  assign lock_held = frame_status_i.locked && !pilot_failed;
 
   // state sequence
   always_comb begin
@@ -157,7 +174,7 @@ module mkb_acq
       swap_wait_d = 1'b0;
       reseed_d = 1'b1;
       timeout_d = 1'b1;
-    end else if (adapt_status_i.singular_event) begin
+    end else if (guard_restart) begin
       // the re-seeded Y row has no source yet, and only CMA converges it blind
       state_d = ACQ_CMA;
       swap_wait_d = 1'b0;
@@ -204,7 +221,7 @@ module mkb_acq
           end
         end
         ACQ_LOCKED: begin
-          if (!frame_status_i.locked || pilot_failed) begin
+          if (!lock_held) begin
             state_d = ACQ_FRAME;
             lock_lost_d = 1'b1;
             lost_d = 1'b1;
@@ -223,6 +240,25 @@ module mkb_acq
     end
   end
 
+  // guard restart count of the attempt
+  assign guard_count_next = guard_count_q + 1'b1;
+
+  always_comb begin
+    attempt_start = (state_d == ACQ_TIMING || state_d == ACQ_LOCKED) &&
+        (state_d != state_q || timeout_d);
+    guard_count_d = guard_count_q;
+    guard_refused_d = guard_refused_q;
+    guard_limit_d = guard_refused && !guard_refused_q;
+    if (attempt_start) begin
+      guard_count_d   = '0;
+      guard_refused_d = 1'b0;
+    end else if (guard_restart) begin
+      guard_count_d = guard_count_next;
+    end else if (guard_refused) begin
+      guard_refused_d = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= ACQ_LOS;
@@ -237,6 +273,9 @@ module mkb_acq
       lock_lost_q <= 1'b0;
       relock_q <= 1'b0;
       foe_entry_q <= 1'b0;
+      guard_count_q <= '0;
+      guard_refused_q <= 1'b0;
+      guard_limit_q <= 1'b0;
     end else if (srst_i) begin
       state_q <= ACQ_LOS;
       timer_q <= '0;
@@ -250,6 +289,9 @@ module mkb_acq
       lock_lost_q <= 1'b0;
       relock_q <= 1'b0;
       foe_entry_q <= 1'b0;
+      guard_count_q <= '0;
+      guard_refused_q <= 1'b0;
+      guard_limit_q <= 1'b0;
     end else begin
       state_q <= state_d;
       swap_wait_q <= swap_wait_d;
@@ -261,6 +303,9 @@ module mkb_acq
       lock_lost_q <= lock_lost_d;
       relock_q <= relock_d;
       foe_entry_q <= state_d == ACQ_FOE && state_q != ACQ_FOE;
+      guard_count_q <= guard_count_d;
+      guard_refused_q <= guard_refused_d;
+      guard_limit_q <= guard_limit_d;
 
       if (state_d != state_q || reseed_d || guard_restart) begin
         timer_q  <= '0;
@@ -312,7 +357,7 @@ module mkb_acq
   assign status_o.lock_lost = lock_lost_q;
   assign status_o.relock = relock_q;
   assign status_o.timeout = timeout_q;
-  assign status_o.guard_limit = 1'b0;
+  assign status_o.guard_limit = guard_limit_q;
 
   logic unused_status;
   assign unused_status = ^{adapt_status_i, foe_status_i, cpr_status_i, frame_status_i.preamble_miss,
@@ -340,5 +385,22 @@ module mkb_acq
       state_q == ACQ_LOCKED && state_d != ACQ_LOCKED && !cfg_i.manual && !srst_i |-> lock_lost_d,
       clk_i, rst_ni)
   `MKB_ASSERT(guard_returns_to_cma, guard_restart |-> state_d == ACQ_CMA, clk_i, rst_ni)
+  `MKB_ASSERT(guard_restart_bounded, guard_restart |-> guard_count_q < cfg_i.guard_restarts, clk_i,
+              rst_ni)
+  `MKB_ASSERT(guard_counted, guard_restart && !srst_i |=> guard_count_q == $past(guard_count_next),
+              clk_i, rst_ni)
+  `MKB_ASSERT(guard_count_cleared,
+              attempt_start && !srst_i |=> guard_count_q == '0 && !guard_refused_q, clk_i, rst_ni)
+  `MKB_ASSERT(guard_refused_keeps_state,
+              guard_refused |-> state_d != ACQ_CMA || state_q == ACQ_CMA || state_q == ACQ_TIMING,
+              clk_i, rst_ni)
+  `MKB_ASSERT(guard_refused_keeps_timer,
+              guard_refused && state_d == state_q && !srst_i |=> timer_q != '0, clk_i, rst_ni)
+  `MKB_ASSERT(guard_refused_keeps_lock,
+              guard_refused && state_q == ACQ_LOCKED && lock_held |-> state_d == ACQ_LOCKED, clk_i,
+              rst_ni)
+  `MKB_ASSERT(guard_limit_once, guard_limit_d |-> guard_refused && !guard_refused_q, clk_i, rst_ni)
+  `MKB_ASSERT(guard_limit_after_restarts, guard_limit_d |-> guard_count_q >= cfg_i.guard_restarts,
+              clk_i, rst_ni)
 
 endmodule
