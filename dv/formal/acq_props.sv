@@ -8,12 +8,15 @@ module acq_props
     input logic       los_i,
     input logic       singular_event_i,
     input acq_state_e state_i,
-    input logic       timeout_i
+    input logic       timeout_i,
+    input logic       guard_limit_i
 );
 
   localparam int unsigned DWELL_W = 20;
+  localparam int unsigned RESTARTS_W = $bits(cfg_i.guard_restarts);
 
   typedef logic [DWELL_W-1:0] dwell_t;
+  typedef logic [RESTARTS_W-1:0] restarts_t;
 
   // timeout of each state, 0 for none
   dwell_t limit;
@@ -30,9 +33,9 @@ module acq_props
     endcase
   end
 
-  // Clocks spent in the state since it was entered, restarted by a guard
-  // event or released from manual mode. A timeout out of TIMING lands in
-  // TIMING again and counts as leaving it.
+  // Clocks spent in the state since it was entered or restarted by an
+  // accepted guard event. A timeout out of TIMING lands in TIMING again and
+  // counts as leaving it.
   acq_state_e previous_state_q;
   logic restart_q;
   dwell_t dwell_q;
@@ -43,18 +46,6 @@ module acq_props
   assign left = (state_i != previous_state_q) || timeout_i;
   assign entered = left || restart_q;
   assign dwell = entered ? '0 : ((dwell_q == '1) ? dwell_q : dwell_q + dwell_t'(1));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      previous_state_q <= ACQ_LOS;
-      restart_q <= 1'b1;
-      dwell_q <= '0;
-    end else begin
-      previous_state_q <= state_i;
-      restart_q <= srst_i || cfg_i.manual || (singular_event_i && !los_i);
-      dwell_q <= dwell;
-    end
-  end
 
   // states due to leave in the next clock
   logic expired;
@@ -75,12 +66,54 @@ module acq_props
     end
   end
 
+  // Guard events accepted in the current attempt, which begins at every
+  // entry to TIMING or LOCKED and at a software reset.
+  logic srst_q;
+  logic attempt_start;
+  restarts_t restarts_q;
+  restarts_t restarts;
+  logic refused_seen_q;
+  logic refused_seen;
+  logic guard_event;
+  logic guard_accepted;
+  logic guard_refused;
+  logic guard_limit_expected_q;
+
+  assign attempt_start = srst_q || (left && (state_i == ACQ_TIMING || state_i == ACQ_LOCKED));
+  assign restarts = attempt_start ? '0 : restarts_q;
+  assign refused_seen = attempt_start ? 1'b0 : refused_seen_q;
+  assign guard_event = singular_event_i && !cfg_i.manual && !los_i && !srst_i && !expired;
+  assign guard_accepted = guard_event && (restarts < cfg_i.guard_restarts);
+  assign guard_refused = guard_event && !guard_accepted;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      previous_state_q <= ACQ_LOS;
+      restart_q <= 1'b1;
+      dwell_q <= '0;
+      srst_q <= 1'b1;
+      restarts_q <= '0;
+      refused_seen_q <= 1'b0;
+      guard_limit_expected_q <= 1'b0;
+    end else begin
+      previous_state_q <= state_i;
+      restart_q <= srst_i || guard_accepted;
+      dwell_q <= dwell;
+      srst_q <= srst_i;
+      restarts_q <= guard_accepted ? restarts + restarts_t'(1) : restarts;
+      refused_seen_q <= refused_seen || guard_refused;
+      guard_limit_expected_q <= guard_refused && !refused_seen;
+    end
+  end
+
   // properties
   logic check_left_in_time;
   logic check_los_left;
+  logic check_guard_limit;
 
   assign check_left_in_time = !expired_q || left;
   assign check_los_left = !los_clear_q || (state_i != ACQ_LOS);
+  assign check_guard_limit = guard_limit_i == guard_limit_expected_q;
 
 `ifdef FORMAL
 
@@ -99,6 +132,7 @@ module acq_props
     if (rst_ni) begin
       left_in_time : assert (check_left_in_time);
       los_left : assert (check_los_left);
+      guard_limit_pulse : assert (check_guard_limit);
     end
   end
 
@@ -115,6 +149,13 @@ module acq_props
       cover_dd_timeout : cover (!manual_seen_q && expired_q && previous_state_q == ACQ_DD);
       cover_guard_restart :
       cover (!manual_seen_q && restart_q && state_i == ACQ_CMA && previous_state_q == ACQ_CMA);
+      cover_guard_limit : cover (!manual_seen_q && guard_limit_i && restarts_q > restarts_t'(1));
+      cover_cma_timeout_after_limit :
+      cover (!manual_seen_q && expired_q && previous_state_q == ACQ_CMA && refused_seen_q &&
+             restarts_q > restarts_t'(1));
+      cover_guard_refused_locked :
+      cover (!manual_seen_q && guard_limit_i && state_i == ACQ_LOCKED &&
+             previous_state_q == ACQ_LOCKED);
       cover_left_before_timeout :
       cover (!manual_seen_q && left && !expired_q && previous_state_q == ACQ_FRAME &&
              state_i == ACQ_DD);
@@ -129,6 +170,8 @@ module acq_props
   assert property (@(posedge clk_i) disable iff (!rst_ni) expired |=> left);
   los_left :
   assert property (@(posedge clk_i) disable iff (!rst_ni) los_clear |=> state_i != ACQ_LOS);
+  guard_limit_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) check_guard_limit);
 
 `endif
 

@@ -49,7 +49,8 @@ module formal_acq
       .los_i           (ingress_status_i.los),
       .singular_event_i(adapt_status_i.singular_event),
       .state_i         (status.state),
-      .timeout_i       (status.timeout)
+      .timeout_i       (status.timeout),
+      .guard_limit_i   (status.guard_limit)
   );
 
   // reset first, then any inputs and settings
@@ -63,11 +64,13 @@ module formal_acq
     assume (rst_ni == started_q);
   end
 
-  // The timer counts at least the clocks that the checker counts, because
-  // it restarts on fewer events.
+  // The checker's dwell and restart count equal the unit's registers, which
+  // makes the bound inductive.
   always @(posedge clk_i) begin
     if (rst_ni) begin
-      timer_covers_dwell : assert (u_acq.timer_q >= u_props.dwell);
+      timer_is_dwell : assert (u_acq.timer_q == u_props.dwell);
+      count_is_restarts : assert (u_acq.guard_count_q == u_props.restarts);
+      refused_is_seen : assert (u_acq.guard_refused_q == u_props.refused_seen);
     end
   end
 

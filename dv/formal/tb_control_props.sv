@@ -149,13 +149,23 @@ module tb_control_props;
   end
 
   // acquisition control
+  // The bound is drawn from 0 to 4 here, in place of the register value,
+  // because only small bounds are used up within the short attempts.
+  acq_cfg_t acq_cfg;
+  logic [7:0] guard_bound;
+
+  always_comb begin
+    acq_cfg = cfg.acq;
+    acq_cfg.guard_restarts = guard_bound;
+  end
+
   mkb_acq #(
       .SWAP_HOLD(SWAP_HOLD)
   ) u_acq (
       .clk_i           (clk),
       .rst_ni          (rst_n),
       .srst_i          (srst),
-      .cfg_i           (cfg.acq),
+      .cfg_i           (acq_cfg),
       .modulation_i    (cfg.modulation),
       .block_i         (eq_block),
       .ingress_status_i(ingress_status),
@@ -269,16 +279,18 @@ module tb_control_props;
       .clk_i           (clk),
       .rst_ni          (rst_n),
       .srst_i          (srst),
-      .cfg_i           (cfg.acq),
+      .cfg_i           (acq_cfg),
       .los_i           (los),
       .singular_event_i(singular_event),
       .state_i         (acq_status.state),
-      .timeout_i       (acq_status.timeout)
+      .timeout_i       (acq_status.timeout),
+      .guard_limit_i   (acq_status.guard_limit)
   );
 
   // datapath and status stimulus
   tag_t tag_q;
   int unsigned los_clocks;
+  int unsigned guard_burst_clocks;
   int unsigned swap_clocks;
 
   function automatic sym_beat_t random_symbols();
@@ -329,7 +341,13 @@ module tb_control_props;
       frame_locked <= !frame_locked;
     end
     sf_boundary <= ($urandom_range(63) == 0);
-    singular_event <= ($urandom_range(4999) == 0);
+    if (guard_burst_clocks != 0) begin
+      guard_burst_clocks <= guard_burst_clocks - 1;
+      singular_event <= ($urandom_range(29) == 0);
+    end else begin
+      singular_event <= ($urandom_range(4999) == 0);
+      if ($urandom_range(3999) == 0) guard_burst_clocks <= $urandom_range(600, 50);
+    end
     slip_event <= ($urandom_range(3999) == 0) ? POLS'($urandom_range(3)) : '0;
     pilot_seen <= ($urandom_range(7) == 0);
     pilot_bit_errors <= {3'($urandom_range(7)), 3'($urandom_range(7))};
@@ -425,6 +443,7 @@ module tb_control_props;
     foreach (BLOCK_COUNTS[index]) begin
       write_setting(BLOCK_COUNTS[index], $urandom_range(4));
     end
+    guard_bound = 8'($urandom_range(4));
   endtask
 
   task automatic random_transfer();
@@ -475,6 +494,8 @@ module tb_control_props;
   int unsigned fills = 0;
   int unsigned timeouts = 0;
   int unsigned guard_restarts = 0;
+  int unsigned guard_refusals = 0;
+  int unsigned guard_limits = 0;
   int unsigned locks = 0;
 
   always @(posedge clk) begin
@@ -490,6 +511,8 @@ module tb_control_props;
       if (u_capture.last_write) fills++;
       if (u_acq_props.expired_q) timeouts++;
       if (u_acq.guard_restart) guard_restarts++;
+      if (u_acq_props.guard_refused) guard_refusals++;
+      if (acq_status.guard_limit) guard_limits++;
       if (acq_status.state == ACQ_LOCKED && u_acq_props.previous_state_q != ACQ_LOCKED) locks++;
     end
   end
@@ -503,6 +526,8 @@ module tb_control_props;
     watched = 12'($urandom);
     tag_q = '0;
     los_clocks = 0;
+    guard_burst_clocks = 0;
+    guard_bound = 8'd0;
     swap_clocks = 0;
     ted_locked = 1'b0;
     frame_locked = 1'b0;
@@ -522,17 +547,18 @@ module tb_control_props;
     end
     if (bank_swaps == 0 || boundary_applications == 0 || tick_applications == 0 ||
         refused_reads == 0 || watched_reads == 0 || finished_reads == 0 || fills == 0 ||
-        timeouts == 0 || guard_restarts == 0 || locks == 0) begin
+        timeouts == 0 || guard_restarts == 0 || guard_refusals == 0 || guard_limits == 0 ||
+        locks == 0) begin
       $display(
-          "FAIL tb_control_props: a case was not reached (%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d)",
+          "FAIL tb_control_props: a case was not reached (%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d)",
           bank_swaps, boundary_applications, tick_applications, refused_reads, watched_reads,
-          finished_reads, fills, timeouts, guard_restarts, locks);
+          finished_reads, fills, timeouts, guard_restarts, guard_refusals, guard_limits, locks);
       $fatal(1);
     end
     $display(
-        "PASS tb_control_props seed %0d: %0d bank swaps, %0d settings applied at a boundary and %0d at a block tick, %0d refused data reads, %0d watched reads (%0d of a finished fill), %0d fills, %0d timeouts, %0d guard restarts, %0d locks",
+        "PASS tb_control_props seed %0d: %0d bank swaps, %0d settings applied at a boundary and %0d at a block tick, %0d refused data reads, %0d watched reads (%0d of a finished fill), %0d fills, %0d timeouts, %0d guard restarts, %0d refused guard events, %0d guard_limit pulses, %0d locks",
         seed, bank_swaps, boundary_applications, tick_applications, refused_reads, watched_reads,
-        finished_reads, fills, timeouts, guard_restarts, locks);
+        finished_reads, fills, timeouts, guard_restarts, guard_refusals, guard_limits, locks);
     $display("1 passed, 0 failed");
     $finish;
   end
