@@ -88,14 +88,16 @@ module tb_acq;
       .status_o        (bypass_status)
   );
 
-  int errors = 0;
-  int checks = 0;
-  int reseeds = 0;
-  int swaps = 0;
-  int timeouts = 0;
-  int lock_losses = 0;
-  int relocks = 0;
-  int unlocked_starts = 0;
+  int   errors = 0;
+  int   checks = 0;
+  int   reseeds = 0;
+  int   swaps = 0;
+  int   timeouts = 0;
+  int   lock_losses = 0;
+  int   relocks = 0;
+  int   unlocked_starts = 0;
+  int   guard_limits = 0;
+  logic guard_limit_last = 1'b0;
 
   task automatic check(bit condition, string what);
     checks++;
@@ -126,6 +128,12 @@ module tb_acq;
       timeouts <= timeouts + int'(status.timeout);
       lock_losses <= lock_losses + int'(status.lock_lost);
       relocks <= relocks + int'(status.relock);
+      guard_limits <= guard_limits + int'(status.guard_limit);
+      guard_limit_last <= status.guard_limit;
+      if (status.guard_limit && guard_limit_last) begin
+        errors++;
+        $display("error at %0t: guard_limit longer than one clock", $time);
+      end
       if (status.lock_lost && cmd.locked) begin
         errors++;
         $display("error at %0t: lock_lost pulse while locked is still commanded", $time);
@@ -178,12 +186,25 @@ module tb_acq;
 
   // one superframe boundary with a failed preamble check
   task automatic preamble_missed();
-    frame_status.sf_boundary = 1'b1;
+    frame_status.sf_boundary   = 1'b1;
     frame_status.preamble_miss = 1'b1;
     step();
-    frame_status.sf_boundary = 1'b0;
+    frame_status.sf_boundary   = 1'b0;
     frame_status.preamble_miss = 1'b0;
     step(3);
+  endtask
+
+  // one guard event, with or without the guard_limit pulse in the next clock
+  task automatic guard_event(bit pulse, string what);
+    int limits_before;
+    limits_before = guard_limits;
+    adapt_status.singular_event = 1'b1;
+    step();
+    adapt_status.singular_event = 1'b0;
+    check(status.guard_limit == pulse, $sformatf(
+          "%s: guard_limit %0s", what, pulse ? "pulse" : "low"));
+    step();
+    check(guard_limits == limits_before + int'(pulse), $sformatf("%s: guard_limit count", what));
   endtask
 
   // acquisition from TIMING to LOCKED in QPSK without DD
@@ -201,6 +222,7 @@ module tb_acq;
     int losses_before;
     int lock_losses_before;
     int relocks_before;
+    int timeouts_before;
 
     cfg = '0;
     cfg.timeout_timing = 20'd200;
@@ -215,6 +237,7 @@ module tb_acq;
     cfg.dd_blocks = 16'd0;
     cfg.pilot_error_limit = 16'd5;
     cfg.pilot_window_log2 = 4'd2;
+    cfg.guard_restarts = 8'd8;
     modulation = MOD_QAM16;
     block = 1'b0;
     ingress_status = '0;
@@ -385,9 +408,9 @@ module tb_acq;
     expect_state(ACQ_LOCKED, "automatic again from LOCKED");
 
     // loss case 1: pilot errors at the full error rate, as after a polarization jump
-    cfg.dd_blocks = 16'd0;
+    cfg.dd_blocks  = 16'd0;
     reseeds_before = reseeds;
-    losses_before = lock_losses;
+    losses_before  = lock_losses;
     relocks_before = relocks;
     step(2);
     expect_state(ACQ_LOCKED, "locked before the polarization jump");
@@ -441,7 +464,7 @@ module tb_acq;
     expect_state(ACQ_LOS, "loss of signal from LOCKED");
     check(!cmd.locked && !cmd.frame_search && !cmd.ted_enable, "loss of signal: locked withdrawn");
     frame_status.locked = 1'b0;
-    ted_status.locked = 1'b0;
+    ted_status.locked   = 1'b0;
     step(50);
     check(lock_losses == losses_before + 3 && relocks == relocks_before + 2,
           "loss of signal counted once");
@@ -464,7 +487,8 @@ module tb_acq;
     adapt_status.singular_event = 1'b0;
     step();
     expect_state(ACQ_CMA, "guard event leaves LOCKED for CMA");
-    check(lock_losses == lock_losses_before + 1 && !cmd.locked && !cmd.cpr_joint_allowed, "guard event loses lock");
+    check(lock_losses == lock_losses_before + 1 && !cmd.locked && !cmd.cpr_joint_allowed,
+          "guard event loses lock");
     check(reseeds == reseeds_before, "guard event sends no centre-spike reseed");
     check(!cmd.adapt_freeze && cmd.adapt_mode == ADAPT_CMA, "CMA commands after guard event");
     blocks(2);
@@ -480,6 +504,78 @@ module tb_acq;
     blocks(2);
     expect_state(ACQ_LOCKED, "locked again after guard event");
     check(relocks == relocks_before + 1, "relock after guard event");
+    check(guard_limits == 0, "two guard events are within the bound");
+
+    // bound of three restarts, the count cleared on entry to LOCKED
+    cfg.guard_restarts = 8'd3;
+    lock_losses_before = lock_losses;
+    relocks_before = relocks;
+    reseeds_before = reseeds;
+    guard_event(1'b0, "bound: first event from LOCKED");
+    expect_state(ACQ_CMA, "bound: first event accepted");
+    check(lock_losses == lock_losses_before + 1, "bound: first event loses lock");
+    blocks(2);
+    guard_event(1'b0, "bound: second event");
+    blocks(2);
+    expect_state(ACQ_CMA, "bound: second event restarts the CMA blocks");
+    guard_event(1'b0, "bound: third event");
+    blocks(2);
+    expect_state(ACQ_CMA, "bound: third event restarts the CMA blocks");
+    guard_event(1'b1, "bound: fourth event refused");
+    expect_state(ACQ_CMA, "bound: refused event stays in CMA");
+    blocks(1);
+    expect_state(ACQ_FOE, "bound: refused event left the CMA block count running");
+    guard_event(1'b0, "bound: second refusal of the attempt");
+    expect_state(ACQ_FOE, "bound: refused event in FOE keeps FOE");
+    check(status.state != ACQ_CMA && reseeds == reseeds_before, "bound: no restart, no reseed");
+    blocks(2);
+    expect_state(ACQ_DD, "bound: FOE settled after the refusal");
+    blocks(2);
+    expect_state(ACQ_LOCKED, "bound: locked");
+    check(relocks == relocks_before + 1, "bound: relock");
+
+    // a new attempt from LOCKED, a refused event, then the CMA timeout
+    lock_losses_before = lock_losses;
+    timeouts_before = timeouts;
+    guard_event(1'b0, "timeout: first event of the new attempt");
+    expect_state(ACQ_CMA, "timeout: count cleared on entry to LOCKED");
+    check(lock_losses == lock_losses_before + 1, "timeout: lock lost");
+    guard_event(1'b0, "timeout: second event");
+    guard_event(1'b0, "timeout: third event");
+    step(100);
+    guard_event(1'b1, "timeout: refused event, one pulse in the new attempt");
+    step(88);
+    expect_state(ACQ_CMA, "timeout: CMA before its timeout");
+    check(timeouts == timeouts_before, "timeout: no timeout within 190 clocks of the last restart");
+    step(20);
+    check(timeouts == timeouts_before + 1, "timeout: CMA timed out on the last accepted restart");
+    check(reseeds == reseeds_before + 1, "timeout: reseed with the timeout");
+    expect_state(ACQ_CMA, "timeout: TIMING passed with the TED locked");
+
+    // the entry to TIMING cleared the count
+    guard_event(1'b0, "TIMING: first event of the attempt");
+    blocks(2);
+    guard_event(1'b0, "TIMING: second event");
+    blocks(2);
+    guard_event(1'b0, "TIMING: third event");
+    blocks(2);
+    expect_state(ACQ_CMA, "TIMING: three restarts accepted");
+    guard_event(1'b1, "TIMING: fourth event refused");
+    blocks(1);
+    expect_state(ACQ_FOE, "TIMING: CMA ends on its blocks");
+    blocks(2);
+    blocks(2);
+    expect_state(ACQ_LOCKED, "TIMING: locked");
+
+    // no restarts at all, a refused event keeps the lock
+    cfg.guard_restarts = 8'd0;
+    lock_losses_before = lock_losses;
+    guard_event(1'b1, "none: event in LOCKED refused");
+    expect_state(ACQ_LOCKED, "none: lock kept");
+    check(cmd.locked && lock_losses == lock_losses_before, "none: no lock loss");
+    guard_event(1'b0, "none: one pulse per attempt");
+    expect_state(ACQ_LOCKED, "none: still locked");
+    cfg.guard_restarts = 8'd8;
 
     // software reset
     srst = 1'b1;
@@ -509,8 +605,8 @@ module tb_acq;
     check(bypass_status.state == ACQ_LOCKED && bypass_cmd.locked, "bypass: locked");
     eq_enable = 1'b0;
     step(20);
-    check(eq_ticks == int'((eq_beats + BLOCK_BEATS - 1) / BLOCK_BEATS),
-          $sformatf("bypass: %0d ticks for %0d beats", eq_ticks, eq_beats));
+    check(eq_ticks == int'((eq_beats + BLOCK_BEATS - 1) / BLOCK_BEATS), $sformatf(
+          "bypass: %0d ticks for %0d beats", eq_ticks, eq_beats));
     check(tick_spacing_errors == 0, "bypass: ticks one block apart at the equalizer output");
     check(eq_swaps == 0, "bypass: no bank swap on the way");
 
