@@ -84,16 +84,69 @@ Rules that apply in every state, in this order of priority:
    clocks goes to TIMING with a reseed pulse and a ``timeout`` pulse. The TED
    keeps its lock, so TIMING passes in one clock when it still holds.
 #. ``adapt_status.singular_event`` sends the unit to CMA and restarts the
-   timer and the block counter, also when it is in CMA already. No reseed
-   pulse goes out, because the adaptation has already re-seeded the Y row
-   from the X row, and CMA is the state that converges that row blind onto
-   the other polarization. Leaving LOCKED this way gives a ``lock_lost``
-   pulse. The event comes only from unfrozen blocks, so it does not arise in
-   LOS or TIMING.
+   timer and the block counter, also when it is in CMA already, as long as
+   the attempt has restarts left (see `Guard restarts`_). No reseed pulse
+   goes out, because the adaptation has already re-seeded the Y row from the
+   X row, and CMA is the state that converges that row blind onto the other
+   polarization. Leaving LOCKED this way gives a ``lock_lost`` pulse. The
+   event comes only from unfrozen blocks, so it does not arise in LOS or
+   TIMING.
 
 ``cpr_joint_allowed`` is high only in LOCKED. It is withdrawn on loss of lock,
 on a reseed and on a row swap, all of which leave LOCKED first, so joint mode
 never starts before the relative phase of a settled lock exists.
+
+Guard restarts
+--------------
+
+An acquisition attempt begins at every entry to TIMING (from LOS, after a
+timeout, after reset or a software reset) and at every entry to LOCKED, and
+the guard restart count is cleared there. While the count is below
+``cfg_i.guard_restarts`` (register ``ACQ_GUARD``), a guard event is accepted:
+it acts as in the rules above and the count goes up by one. Once the count
+has reached ``cfg_i.guard_restarts``, a guard event is refused. A refused
+event changes nothing in acquisition control. The state, the timer, the
+block counter and the lock are kept, and the state's own transitions and
+timeout act in that clock as if there were no event. The first refused event
+of an attempt gives one ``guard_limit`` pulse, registered like the other
+status pulses, and later refused events of the same attempt give none. The
+register file holds the pulse as a sticky status bit and counts it.
+
+A guard event that meets a timeout, loss of signal, manual mode or a
+software reset is neither accepted nor refused. Those rules come first, the
+count is left as it is and no ``guard_limit`` pulse goes out. A value of 0
+refuses every guard event.
+
+Every accepted event restarts the timer, but there are at most
+``cfg_i.guard_restarts`` of them per attempt, so no sequence of states can
+enter CMA through guard events more often than that before the attempt ends
+in TIMING or LOCKED. With the settings held, the unit spends at most
+(``guard_restarts`` + 1)·(T + 1) clocks in CMA in one attempt, T being the
+CMA timeout, and every visit of another state with a nonzero timeout lasts at
+most its timeout plus one clock, since a guard event there leaves the state.
+A refused event in CMA lets the block count run on, so CMA ends on
+``cma_blocks`` or on its timeout. A refused event in LOCKED keeps the lock.
+The adaptation has still re-seeded the Y row, which then reconverges in the
+LOCKED adaptation mode or gives pilot errors that end the lock (see `Swap and
+relock`_). With ``guard_restarts`` at 1 or more, a refused event in LOCKED
+needs the value to have been lowered during the attempt, because the count
+is cleared on entry to LOCKED and the first event there is accepted.
+
+An input whose polarizations stay degenerate (one transmitted polarization
+off, or a very large polarization-dependent loss) makes the guard fire again
+after each re-seed, because blind CMA finds only the one source for both
+rows. Acquisition control spends the attempt's restarts and then goes on
+through FOE to FRAME with both outputs on that source, unless CMA times out
+first. A direct or swap result of the frame unit needs both polarizations
+above its threshold (frame synchronization chapter), so FRAME times out, and
+a new attempt starts from TIMING with a reseed. The block never reaches
+LOCKED and delivers no superframes. Software sees ``CNT_TIMEOUTS`` rise by
+one for every attempt, and the ``guard_limit`` status bit is set by the
+first attempt in which the guard fires more often than ``guard_restarts``.
+
+A channel that locks and then keeps firing the guard is not bounded this
+way, because each entry to LOCKED clears the count. It cycles through lock
+losses and relocks, which ``CNT_LOCK_LOSSES`` and ``CNT_RELOCKS`` count.
 
 Swap and relock
 ---------------
@@ -265,7 +318,12 @@ The unit checks that joint mode is allowed only in LOCKED and never with a
 reseed or row swap, that a reseed is never two clocks long, that loss of
 signal always leads to LOS outside manual mode, that a row swap happens only
 in FRAME and starts the swap hold with the search low, and that a relock
-enters LOCKED.
+enters LOCKED. For the guard it checks that an accepted event goes to CMA
+with the count below ``guard_restarts`` and raises the count by one, that an
+entry to TIMING or LOCKED clears the count and the refusal mark, that a
+refused event sends no state but TIMING or CMA to CMA, restarts no timer in
+the state it keeps and leaves a held lock in LOCKED, and that
+``guard_limit`` comes only with the first refused event of an attempt.
 
 Test
 ----
@@ -274,7 +332,15 @@ Test
 the reseed on leaving LOS, the swap handling, relock from FRAME, loss of lock
 on pilot errors, a FRAME timeout, loss of signal, the DD path, manual mode,
 the return to CMA on a guard event from LOCKED and from CMA, and the joint
-rule in every clock. It then takes each of the three lock losses
+rule in every clock. With ``guard_restarts`` at 3 it checks that three
+events restart the CMA block count and the fourth is refused with one
+``guard_limit`` pulse and lets CMA end on its blocks, that a second refusal
+in FOE gives no pulse and keeps FOE, that the count is cleared on entry to
+LOCKED and to TIMING, and that a refused event 100 clocks after the last
+accepted one leaves the CMA timeout of 200 clocks running from that accepted
+one. With ``guard_restarts`` at 0 an event in LOCKED is refused with a pulse
+and the lock is kept. In every clock it checks that ``guard_limit`` lasts one
+clock. It then takes each of the three lock losses
 from LOCKED (pilot errors at the rate of a polarization jump, four missed
 preambles, loss of signal) and checks the ``lock_lost`` pulse, that
 ``locked`` is withdrawn with it and stays low until the relock, the relock
@@ -293,5 +359,8 @@ symbols and delivers superframes within the BER limit of the top-level QPSK
 test.
 
 That every state with a nonzero timeout is left when the timeout runs out,
-and LOS when ``los`` falls, is proved by k-induction for any inputs and
-settings (design overview, Verification, Formal proofs).
+counted from its entry or from the last accepted guard event, that at most
+``guard_restarts`` events per attempt are accepted, that ``guard_limit``
+pulses after exactly the first refused event of each attempt, and that LOS
+is left when ``los`` falls, is proved by k-induction at depth 3 for any
+inputs and settings (design overview, Verification, Formal proofs).

@@ -304,7 +304,7 @@ bound of the cover run with the deepest step that a cover needed.
      - 3
      - 1 s each
      - 16 (8)
-     - 4 s
+     - 8 s
 
 .. list-table::
    :header-rows: 1
@@ -338,9 +338,14 @@ bound of the cover run with the deepest step that a cover needed.
        high.
    * - Acquisition timeouts
      - A state with a nonzero timeout *L* (TIMING to DD) that has lasted *L*
-       clocks is left in the next clock, by a change of state or, from
-       TIMING, by a timeout pulse. Outside manual mode it therefore lasts at
-       most *L* + 1 clocks. LOS with ``los`` low is left in the next clock.
+       clocks since its entry or since the last accepted guard event is left
+       in the next clock, by a change of state or, from TIMING, by a timeout
+       pulse. A guard event is accepted only while the attempt has had fewer
+       than ``guard_restarts`` of them, so with the settings held CMA lasts
+       at most (``guard_restarts`` + 1)·(*L* + 1) clocks per attempt and
+       every other state *L* + 1 clocks per visit. ``guard_limit`` pulses in
+       exactly the clocks after the first refused event of each attempt. LOS
+       with ``los`` low is left in the next clock.
 
 Each checker keeps its own copy of the state it needs and reads the ports of
 the unit, apart from two internal points. These are the active bank that the
@@ -353,7 +358,12 @@ strobes and field mask) and the pending mark. The capture checker keeps
 ``CAPTURE_ADDR`` from the register map and the last word written to the RAM at
 one symbol address, the watched symbol, which the solver chooses freely and
 holds. The acquisition checker counts the clocks of the current state from its
-entry, from a guard event that restarts it and from the end of manual mode.
+entry and from each accepted guard event. It keeps its own count of accepted
+events and its own mark of a refused one, both cleared on every entry to
+TIMING or LOCKED seen on the state port and at a software reset. Its clock
+count, restart count and mark are also asserted equal to the unit's timer,
+restart count and refusal mark, which makes the properties inductive at
+depth 3.
 
 The APB requester of the register file proofs is held to the protocol. An
 access phase follows each setup phase with the address, direction, data and
@@ -365,16 +375,19 @@ settings, commands and software reset from the register file, and its trigger
 inputs and tap beats are free. A fill takes 1,024 beats at four lanes, longer
 than the cover run, so the covered reads without error follow a fill stopped
 by a software reset or come in the clock of a trigger. Completed fills are
-read back in simulation. In acquisition control LOCKED has no timeout, a zero
-timeout turns the rule off, and guard events that come again and again keep
-the unit in CMA, as the chapter specifies. The timer is 20 bits wide as in the
-design, so the proof holds for every timeout value.
+read back in simulation. In acquisition control LOCKED has no timeout and a
+zero timeout turns the rule off, as the chapter specifies. The timer is 20
+bits wide and the restart count 8 bits as in the design, so the proof holds
+for every timeout and every bound.
 
 The same properties run as concurrent assertions in a testbench that connects
 the equalizer (15 taps), the register file, the capture unit and acquisition
 control as the top level does, with random APB traffic, short timeouts and
 random status (``make test-control-props``, 200,000 clocks, also run in the
-second simulator). It fails unless bank swaps, applications at a boundary and
-at a block tick, refused reads, reads of the watched symbol (some of them
-after a completed fill), completed fills, timeouts, guard restarts and locks
-all occur.
+second simulator). Guard events come rarely and in bursts of one in 30
+clocks, and the guard bound is drawn from 0 to 4 with every set of short
+timeouts in place of the register value, so that bounds run out within an
+attempt. It fails unless bank swaps, applications at a boundary and at a
+block tick, refused reads, reads of the watched symbol (some of them after a
+completed fill), completed fills, timeouts, guard restarts, refused guard
+events, ``guard_limit`` pulses and locks all occur.
