@@ -114,7 +114,7 @@ register file holds the pulse as a sticky status bit and counts it.
 
 A guard event that meets a timeout, loss of signal, manual mode or a
 software reset is neither accepted nor refused. Those rules come first, the
-count is left as it is and no ``guard_limit`` pulse goes out. A value of 0
+event is not counted and no ``guard_limit`` pulse goes out. A value of 0
 refuses every guard event. The reset value of 8 leaves a wide margin over
 the top-level singularity test, which sees exactly one guard event before
 lock on seeds 1 to 4 at the test build.
