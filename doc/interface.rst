@@ -269,7 +269,16 @@ its setup phase.
      - The event applies the software copies as they were before the write,
        so a value written earlier and still pending is applied. The new value
        stays pending (``STATE`` bit 11) and is applied by the next event. A
-       write in the clock before the event is applied by it.
+       write in the clock before the event is applied by it. With HOLD set
+       the same holds for the event of a pending commit, which ends the
+       commit, so the new value waits for the next commit.
+     - ``test-regs``
+   * - A ``CTRL`` write of COMMIT or of a new HOLD in the clock of an
+       application event
+     - The event finds HOLD and the pending commit as they were before the
+       write. A commit written in that clock is not taken by the event and
+       stays pending (``STATE`` bit 15) for the next one, and a new HOLD
+       takes effect from the next event.
      - ``test-regs``
    * - A clear of a ``STATUS`` bit (W1C) in the clock its registered event
        sets it
@@ -326,9 +335,11 @@ its setup phase.
        window).
      - ``test-cpr``, ``test-top-cpr-rewrite``
 
-Shadowed registers written in separate transfers can be applied by
-different events when one falls between the transfers, because there is no
-commit bit. Each unit takes every such change in a consistent way. The
-carrier recovery, for example, recomputes its table for each new α or L.
+With HOLD at 0, shadowed registers written in separate transfers can be
+applied by different events when one falls between the transfers. Each unit
+takes every such change in a consistent way. The carrier recovery, for
+example, recomputes its table for each new α or L. Settings that must reach
+the units together are written with HOLD set and applied by a commit
+(`Shadowed settings`_).
 
 .. include:: registers.rst

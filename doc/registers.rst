@@ -54,7 +54,9 @@ Identification and control
    * - ``CTRL``
      - 0x004
      - RW
-     - [0] SRST, the software datapath reset, reset value 0.
+     - [0] SRST, the software datapath reset, and [1] HOLD, which holds the
+       shadowed settings, both with reset value 0. [2] COMMIT applies the
+       held settings when written with 1 and reads 0.
    * - ``STATUS``
      - 0x008
      - W1C
@@ -69,7 +71,7 @@ Identification and control
      - [3:0] acquisition state, [4] TED locked, [5] frame locked, [6] loss
        of signal, [7] CPR α/L pending, [8] CPR joint active, [9] CPR floor
        hold, [10] swap detected, [11] shadow pending, [12] capture armed,
-       [13] capture filling, [14] capture done.
+       [13] capture filling, [14] capture done, [15] commit pending.
    * - ``TED_FREQ``
      - 0x014
      - RO
@@ -281,11 +283,12 @@ the shift is written first.
      - Notes
    * - ``CTRL``
      - 0x004
-     - [0] SRST
+     - [0] SRST, [1] HOLD, [2] COMMIT
      - 0
      - no
      -
-     - Software datapath reset, level. See below.
+     - Software datapath reset, level, and the shadow hold and commit. See
+       above and `Shadowed settings`_.
    * - ``IRQ_ENABLE``
      - 0x00C
      - [15:0]
@@ -621,8 +624,9 @@ Shadowed settings
 -----------------
 
 A write to a shadowed register goes to its software copy, which is what a
-read returns. Every pending copy moves to the units together, in the clock
-after the first of these events:
+read returns. The copy is pending until it is applied, and every pending copy
+moves to the units together, in the clock after an application event. The
+events are:
 
 * a superframe boundary (``sf_boundary`` of the frame status) while the frame
   unit is locked,
@@ -634,8 +638,35 @@ after the first of these events:
 ``STATE`` bit 11 shows that a copy is pending, and a write that meets an
 application event is covered in `Simultaneous requests`_. The carrier
 recovery then applies α, L and the joint setting at its own switch point
-after its table recompute. These rules are proved by k-induction (design overview,
-Verification, Formal proofs).
+after its table recompute.
+
+With HOLD (``CTRL`` bit 1) at 0 each copy is applied by the first event after
+its write, so settings written in separate transfers are applied by
+different events when one falls between the transfers. To have several
+settings applied together, such as α and L of the carrier recovery, software
+sets HOLD, writes the settings and then writes 1 to COMMIT (``CTRL`` bit 2).
+While HOLD is 1 no event applies a copy unless a commit is pending, and this
+holds for the events of SRST, LOS and TIMING as well. A commit is pending
+from the edge that completes its write up to the next application event.
+That event applies every copy pending at that moment, ends the commit and
+clears ``STATE`` bit 15. A shadowed write that falls between the commit write
+and its event therefore joins the commit. An event ends a commit even when
+no copy is pending, and a commit written while HOLD is 0 changes no setting.
+
+A write of ``CTRL`` also writes SRST and HOLD, so a commit is written as HOLD
+and COMMIT together, with SRST when the datapath is to stay in reset. When
+software clears HOLD while copies are pending, they are applied by the next
+event as with HOLD at 0.
+
+SRST leaves HOLD, the copies and a pending commit as they are. Every clock
+with SRST set is an application event, so a commit pending when SRST rises
+is applied in the first clock of the software reset. With HOLD at 1 and no
+commit the copies stay pending through the software reset. A hardware reset
+clears HOLD and the pending commit and returns every copy and applied value
+to its reset value.
+
+These rules are proved by k-induction (design overview, Verification, Formal
+proofs).
 
 Capture access
 --------------

@@ -104,6 +104,8 @@
 
 /* CTRL */
 #define MKB_CTRL_SRST             (1u << 0)
+#define MKB_CTRL_HOLD             (1u << 1)
+#define MKB_CTRL_COMMIT           (1u << 2)
 
 /* STATUS and IRQ_ENABLE */
 #define MKB_ST_OVERFLOW           (1u << 0)
@@ -137,6 +139,7 @@
 #define MKB_STATE_CAPTURE_ARMED   (1u << 12)
 #define MKB_STATE_CAPTURE_FILLING (1u << 13)
 #define MKB_STATE_CAPTURE_DONE    (1u << 14)
+#define MKB_STATE_COMMIT_PENDING  (1u << 15)
 
 /* acquisition states */
 #define MKB_ACQ_LOS               0u

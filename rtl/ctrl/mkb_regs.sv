@@ -62,6 +62,7 @@ module mkb_regs
   word_t setting_q[SETTINGS];
   word_t active_q[SETTINGS];
   logic shadow_pending_q;
+  logic commit_pending_q;
   logic [CAPTURE_ADDR_W-1:0] capture_addr_q;
   logic [STATUS_BITS-1:0] sticky;
   count_t [COUNTERS-1:0] count;
@@ -153,6 +154,7 @@ module mkb_regs
         fixed_word[12]  = capture_armed_i;
         fixed_word[13]  = capture_filling_i;
         fixed_word[14]  = capture_done_i;
+        fixed_word[15]  = commit_pending_q;
       end
       ADDR_TED_FREQ: fixed_word = word_t'(ted_status_i.freq_word);
       ADDR_FOE_STEP_STATUS: fixed_word = word_t'(foe_status_i.step);
@@ -251,12 +253,17 @@ module mkb_regs
 
   // shadow copies move to the active set together
   logic apply;
+  logic application;
+  logic hold;
   logic shadow_write;
+  logic commit_write;
   logic quiet;
 
   assign quiet = srst_o || acq_status_i.state == ACQ_LOS || acq_status_i.state == ACQ_TIMING;
-  assign apply = shadow_pending_q &&
-      (quiet || (frame_status_i.locked ? boundary_i : adapt_status_i.bank_swap));
+  assign application = quiet || (frame_status_i.locked ? boundary_i : adapt_status_i.bank_swap);
+  assign hold = active_q[SET_CTRL][CTRL_HOLD];
+  assign apply = shadow_pending_q && application && (!hold || commit_pending_q);
+  assign commit_write = write_ok && setting_hit_q[SET_CTRL] && pstrb_i[0] && pwdata_i[CTRL_COMMIT];
 
   always_comb begin
     shadow_write = 1'b0;
@@ -274,6 +281,17 @@ module mkb_regs
       shadow_pending_q <= 1'b1;
     end else if (apply) begin
       shadow_pending_q <= 1'b0;
+    end
+  end
+
+  // a commit waits for the next application event, pending copies or not
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_pending_q <= 1'b0;
+    end else if (commit_write) begin
+      commit_pending_q <= 1'b1;
+    end else if (application) begin
+      commit_pending_q <= 1'b0;
     end
   end
 
@@ -514,6 +532,11 @@ module mkb_regs
   `MKB_ASSERT_NEVER(error_without_ready, pslverr_o && !pready_o, clk_i, rst_ni)
   `MKB_ASSERT_NEVER(read_while_filling, capture_read_o && capture_filling_i, clk_i, rst_ni)
   `MKB_ASSERT_NEVER(apply_during_write, apply && shadow_write && !shadow_pending_q, clk_i, rst_ni)
+
+  // shadow hold and commit
+  `MKB_ASSERT_NEVER(apply_held, apply && hold && !commit_pending_q, clk_i, rst_ni)
+  `MKB_ASSERT(commit_taken, application && !commit_write |=> !commit_pending_q, clk_i, rst_ni)
+  `MKB_ASSERT(commit_kept, commit_write |=> commit_pending_q, clk_i, rst_ni)
   `MKB_ASSERT_KNOWN(ready_known, pready_o, clk_i, rst_ni)
   `MKB_ASSERT_KNOWN(irq_known, irq_o, clk_i, rst_ni)
   `MKB_ASSERT_KNOWN(srst_known, srst_o, clk_i, rst_ni)

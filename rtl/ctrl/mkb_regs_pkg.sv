@@ -128,6 +128,8 @@ package mkb_regs_pkg;
 
   // field positions
   localparam int unsigned CTRL_SRST = 0;
+  localparam int unsigned CTRL_HOLD = 1;
+  localparam int unsigned CTRL_COMMIT = 2;
   localparam int unsigned DELAY_FIELD_W = 5;
   localparam int unsigned DELAY_MAX = 16;
   localparam int unsigned CPR_JOINT_BIT = 8;
@@ -206,7 +208,7 @@ package mkb_regs_pkg;
       SET_ACQ_PILOT_WINDOW: return '{12'h234, 32'h0000_000F, 1'b0};
       SET_CAPTURE_CTRL: return '{12'h300, 32'h0000_0711, 1'b0};
       SET_IRQ_ENABLE: return '{ADDR_IRQ_ENABLE, word_t'((1 << STATUS_BITS) - 1), 1'b0};
-      SET_CTRL: return '{ADDR_CTRL, 32'h0000_0001, 1'b0};
+      SET_CTRL: return '{ADDR_CTRL, 32'h0000_0003, 1'b0};
       default: return '{12'hFFF, 32'h0, 1'b0};
     endcase
   endfunction
