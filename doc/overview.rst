@@ -290,9 +290,9 @@ bound of the cover run with the deepest step that a cover needed.
    * - Shadowed settings (``make formal-shadow``)
      - register file, status inputs free
      - 3
-     - 7 s, 8 s, 7 s
-     - 12 (7)
-     - 19 s
+     - 7 s, 5 s, 6 s
+     - 12 (9)
+     - 38 s
    * - Capture read-back (``make formal-capture``)
      - register file and capture unit, RAM whole (1,024, 256 and 64 words)
      - 3
@@ -323,12 +323,14 @@ bound of the cover run with the deepest step that a cover needed.
    * - Shadowed settings
      - The shadowed fields of ``cfg_o`` change only in the clock after an
        application event (a superframe boundary with the frame unit locked,
-       a block tick with it unlocked, or SRST, LOS or TIMING). After an
-       event with a copy pending, every shadowed field equals its software
-       copy as it stood in the clock of the event, so the settings move
-       together and a write in that clock stays pending. With no copy
-       pending every field equals its copy, and a read of ``STATE`` shows
-       in bit 11 the pending mark of its setup phase.
+       a block tick with it unlocked, or SRST, LOS or TIMING) that finds
+       HOLD at 0 or a commit pending, so with HOLD at 1 nothing changes
+       without a commit. After such an event with a copy pending, every
+       shadowed field equals its software copy as it stood in the clock of
+       the event, so the settings of one commit move together and a write
+       in that clock stays pending. With no copy pending every field equals
+       its copy, and a read of ``STATE`` shows in bits 11 and 15 the pending
+       and commit marks of its setup phase.
    * - Capture read-back
      - A ``CAPTURE_DATA`` read whose setup phase finds ``filling`` high
        answers PSLVERR and reads 0. A read without error of the watched
@@ -349,7 +351,7 @@ equalizer checker counts blocks from the restart marks and keeps the last
 loaded bank and the pending mark. A beat on ``meta_i`` in clock *t* is
 filtered with the active bank of clock *t* + 1. The shadow checker keeps the
 software copies of the eight shadowed registers from the accepted writes (byte
-strobes and field mask) and the pending mark. The capture checker keeps
+strobes and field mask), HOLD, the pending mark and the commit mark. The capture checker keeps
 ``CAPTURE_ADDR`` from the register map and the last word written to the RAM at
 one symbol address, the watched symbol, which the solver chooses freely and
 holds. The acquisition checker counts the clocks of the current state from its

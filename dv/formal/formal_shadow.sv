@@ -146,6 +146,8 @@ module formal_shadow
     if (rst_ni) begin
       copy_agrees : assert (copies_agree);
       pending_agrees : assert (u_regs.shadow_pending_q == u_props.pending_q);
+      hold_agrees : assert (u_regs.hold == u_props.hold_q);
+      commit_agrees : assert (u_regs.commit_pending_q == u_props.commit_q);
       if (!u_props.pending_q) begin
         active_current : assert (actives_current);
       end

@@ -22,6 +22,7 @@ module shadow_props
 );
 
   localparam int unsigned STATE_PENDING_BIT = 11;
+  localparam int unsigned STATE_COMMIT_BIT = 15;
 
   // the shadowed fields as the units see them
   typedef struct packed {
@@ -126,20 +127,49 @@ module shadow_props
     end
   end
 
+  // hold and commit, from accepted CTRL writes
+  logic control_write;
+  logic commit_write;
+  logic hold_q;
+  logic commit_q;
+
+  assign control_write = write_accepted && paddr_i == ADDR_CTRL && pstrb_i[0];
+  assign commit_write  = control_write && pwdata_i[CTRL_COMMIT];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q <= 1'b0;
+    end else if (control_write) begin
+      hold_q <= pwdata_i[CTRL_HOLD];
+    end
+  end
+
   // application events and the pending copies
   logic quiet;
   logic application;
+  logic release_event;
   logic pending_q;
 
   assign quiet = srst_i || acq_state_i == ACQ_LOS || acq_state_i == ACQ_TIMING;
   assign application = quiet || (frame_locked_i ? boundary_i : bank_swap_i);
+  assign release_event = application && (!hold_q || commit_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_q <= 1'b0;
+    end else if (commit_write) begin
+      commit_q <= 1'b1;
+    end else if (application) begin
+      commit_q <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q <= 1'b0;
     end else if (shadow_write) begin
       pending_q <= 1'b1;
-    end else if (application) begin
+    end else if (release_event) begin
       pending_q <= 1'b0;
     end
   end
@@ -148,27 +178,38 @@ module shadow_props
   view_t view;
   view_t previous_view_q;
   view_t applied_view_q;
-  logic  application_q;
+  logic  release_q;
   logic  applied_q;
   logic  applied_boundary_q;
   logic  applied_tick_q;
+  logic  applied_commit_q;
+  logic  held_without_commit_q;
   logic  pending_at_setup_q;
+  logic  commit_at_setup_q;
 
   assign view = cfg_view(cfg_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      application_q <= 1'b1;
+      release_q <= 1'b1;
       applied_q <= 1'b0;
       applied_boundary_q <= 1'b0;
       applied_tick_q <= 1'b0;
+      applied_commit_q <= 1'b0;
+      held_without_commit_q <= 1'b0;
       pending_at_setup_q <= 1'b0;
+      commit_at_setup_q <= 1'b0;
     end else begin
-      application_q <= application;
-      applied_q <= application && pending_q;
-      applied_boundary_q <= pending_q && !quiet && frame_locked_i && boundary_i;
-      applied_tick_q <= pending_q && !quiet && !frame_locked_i && bank_swap_i;
-      if (psel_i && !penable_i) pending_at_setup_q <= pending_q;
+      release_q <= release_event;
+      applied_q <= release_event && pending_q;
+      applied_boundary_q <= release_event && pending_q && !quiet && frame_locked_i && boundary_i;
+      applied_tick_q <= release_event && pending_q && !quiet && !frame_locked_i && bank_swap_i;
+      applied_commit_q <= release_event && pending_q && hold_q;
+      held_without_commit_q <= hold_q && !commit_q;
+      if (psel_i && !penable_i) begin
+        pending_at_setup_q <= pending_q;
+        commit_at_setup_q  <= commit_q;
+      end
     end
   end
 
@@ -183,12 +224,14 @@ module shadow_props
   logic check_together;
   logic check_current;
   logic check_pending_shown;
+  logic check_commit_shown;
 
   assign state_read = complete && !pwrite_i && !pslverr_i && paddr_i == ADDR_STATE;
-  assign check_held = (view == previous_view_q) || application_q;
+  assign check_held = (view == previous_view_q) || release_q;
   assign check_together = !applied_q || (view == applied_view_q);
   assign check_current = pending_q || (view == word_view(copies));
   assign check_pending_shown = !state_read || (prdata_i[STATE_PENDING_BIT] == pending_at_setup_q);
+  assign check_commit_shown = !state_read || (prdata_i[STATE_COMMIT_BIT] == commit_at_setup_q);
 
 `ifdef FORMAL
 
@@ -198,6 +241,10 @@ module shadow_props
       applied_together : assert (check_together);
       current_when_idle : assert (check_current);
       pending_shown : assert (check_pending_shown);
+      commit_shown : assert (check_commit_shown);
+      if (held_without_commit_q) begin
+        held_without_commit : assert (view == previous_view_q);
+      end
     end
   end
 
@@ -211,22 +258,33 @@ module shadow_props
       cover (applied_q && !applied_boundary_q && !applied_tick_q && view != previous_view_q);
       cover_write_at_event : cover (application && pending_q && shadow_write);
       cover_pending_read : cover (state_read && prdata_i[STATE_PENDING_BIT]);
+      cover_commit :
+      cover (applied_commit_q && view.alpha != previous_view_q.alpha &&
+                              view.window != previous_view_q.window);
+      cover_held_event : cover (application && hold_q && !commit_q && pending_q);
+      cover_joined : cover (shadow_write && hold_q && commit_q && !application);
+      cover_commit_at_event : cover (application && hold_q && pending_q && commit_write);
+      cover_commit_read : cover (state_read && prdata_i[STATE_COMMIT_BIT]);
     end
   end
 
 `else
 
   held_between_events :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !application |=> $stable(view));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !release_event |=> $stable(view));
+  held_without_commit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_q && !commit_q |=> $stable(view));
   applied_together :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   application && pending_q |=> view == $past(
+                   release_event && pending_q |=> view == $past(
       word_view(copies)
   ));
   current_when_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) check_current);
   pending_shown :
   assert property (@(posedge clk_i) disable iff (!rst_ni) check_pending_shown);
+  commit_shown :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) check_commit_shown);
 
 `endif
 

@@ -455,8 +455,15 @@ module tb_control_props;
       start = ($urandom_range(1) == 0) ? watched - 12'($urandom_range(3)) : 12'($urandom);
       transfer(1'b1, ADDR_CAPTURE_ADDR, word_t'(start), random_strobe());
       repeat ($urandom_range(8, 1)) transfer(1'b0, ADDR_CAPTURE_DATA, '0, 4'h0);
-    end else if (choice < 90) begin
+    end else if (choice < 86) begin
       transfer(1'b0, ADDR_STATE, '0, 4'h0);
+    end else if (choice < 90) begin
+      // hold on about half the time, a commit in most writes
+      word_t control;
+      control = '0;
+      control[CTRL_HOLD] = $urandom_range(1);
+      control[CTRL_COMMIT] = $urandom_range(3) != 0;
+      transfer(1'b1, ADDR_CTRL, control, random_strobe());
     end else if (choice < 95) begin
       transfer(1'b0, ADDR_CAPTURE_STATUS, '0, 4'h0);
     end else begin
@@ -469,6 +476,8 @@ module tb_control_props;
   int unsigned bank_swaps = 0;
   int unsigned boundary_applications = 0;
   int unsigned tick_applications = 0;
+  int unsigned commit_applications = 0;
+  int unsigned held_events = 0;
   int unsigned refused_reads = 0;
   int unsigned watched_reads = 0;
   int unsigned finished_reads = 0;
@@ -482,6 +491,10 @@ module tb_control_props;
       if (eq_bank_swap) bank_swaps++;
       if (u_shadow_props.applied_boundary_q) boundary_applications++;
       if (u_shadow_props.applied_tick_q) tick_applications++;
+      if (u_shadow_props.applied_commit_q) commit_applications++;
+      if (u_shadow_props.application && u_shadow_props.hold_q && !u_shadow_props.commit_q &&
+          u_shadow_props.pending_q)
+        held_events++;
       if (u_capture_props.data_complete && u_capture_props.filling_at_setup_q) refused_reads++;
       if (u_capture_props.data_complete && !pslverr && u_capture_props.watched_at_setup_q) begin
         watched_reads++;
@@ -521,18 +534,20 @@ module tb_control_props;
       random_transfer();
     end
     if (bank_swaps == 0 || boundary_applications == 0 || tick_applications == 0 ||
-        refused_reads == 0 || watched_reads == 0 || finished_reads == 0 || fills == 0 ||
-        timeouts == 0 || guard_restarts == 0 || locks == 0) begin
+        commit_applications == 0 || held_events == 0 || refused_reads == 0 ||
+        watched_reads == 0 || finished_reads == 0 || fills == 0 || timeouts == 0 ||
+        guard_restarts == 0 || locks == 0) begin
       $display(
-          "FAIL tb_control_props: a case was not reached (%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d)",
-          bank_swaps, boundary_applications, tick_applications, refused_reads, watched_reads,
-          finished_reads, fills, timeouts, guard_restarts, locks);
+          "FAIL tb_control_props: a case was not reached (%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d)",
+          bank_swaps, boundary_applications, tick_applications, commit_applications, held_events,
+          refused_reads, watched_reads, finished_reads, fills, timeouts, guard_restarts, locks);
       $fatal(1);
     end
     $display(
-        "PASS tb_control_props seed %0d: %0d bank swaps, %0d settings applied at a boundary and %0d at a block tick, %0d refused data reads, %0d watched reads (%0d of a finished fill), %0d fills, %0d timeouts, %0d guard restarts, %0d locks",
-        seed, bank_swaps, boundary_applications, tick_applications, refused_reads, watched_reads,
-        finished_reads, fills, timeouts, guard_restarts, locks);
+        "PASS tb_control_props seed %0d: %0d bank swaps, %0d settings applied at a boundary and %0d at a block tick, %0d applied by a commit under hold, %0d events held, %0d refused data reads, %0d watched reads (%0d of a finished fill), %0d fills, %0d timeouts, %0d guard restarts, %0d locks",
+        seed, bank_swaps, boundary_applications, tick_applications, commit_applications,
+        held_events, refused_reads, watched_reads, finished_reads, fills, timeouts, guard_restarts,
+        locks);
     $display("1 passed, 0 failed");
     $finish;
   end
