@@ -83,6 +83,12 @@ module tb_regs;
   localparam int unsigned ADDR_CAPTURE_DATA = 'h310;
   localparam int unsigned ID_TEST_BUILD = 'h040F_0401;
   localparam int unsigned STATE_PENDING = 11;
+  localparam int unsigned STATE_COMMIT = 15;
+  localparam int unsigned ADDR_CTRL = 'h004;
+  localparam int unsigned ADDR_ADAPT_LEAK = 'h144;
+  localparam int unsigned CTRL_SRST = 'h1;
+  localparam int unsigned CTRL_HOLD = 'h2;
+  localparam int unsigned CTRL_COMMIT = 'h4;
   localparam int unsigned BIT_SLIP_X = 2;
   localparam int unsigned BIT_LOCK_LOST = 5;
   localparam int unsigned BIT_CAPTURE_DONE = 9;
@@ -334,6 +340,33 @@ module tb_regs;
           "%s: STATE pending %0d", what, data[STATE_PENDING]));
   endtask
 
+  task automatic expect_commit(bit expected, string what);
+    int unsigned data;
+    read_reg(ADDR_STATE, data);
+    check(data[STATE_COMMIT] == expected, $sformatf(
+          "%s: STATE commit pending %0d", what, data[STATE_COMMIT]));
+  endtask
+
+  // clocks in which any shadowed field of cfg_o changed
+  logic [63:0] shadow_view;
+  logic [63:0] shadow_view_q;
+  int unsigned shadow_changes = 0;
+
+  assign shadow_view = {
+    cfg.modulation,
+    cfg.adapt.leak_shift,
+    cfg.cpr.alpha,
+    cfg.cpr.window,
+    cfg.cpr.joint,
+    cfg.frame.detect_threshold,
+    cfg.demap.scale_x
+  };
+
+  always @(negedge clk) begin
+    shadow_view_q <= shadow_view;
+    if (rst_n && shadow_view !== shadow_view_q) shadow_changes <= shadow_changes + 1;
+  end
+
   // capture stimulus: component c of symbol time s
   function automatic logic signed [SYM_W-1:0] component(int unsigned s, int unsigned c);
     return SYM_W'(((s * 37 + c * 1013) % 4096) - 2048);
@@ -522,6 +555,137 @@ module tb_regs;
     @(negedge clk);
     adapt_status.bank_swap = 1'b0;
     check(cfg.cpr.alpha == 16'h2000 && cfg.cpr.window == 32, "settings restored");
+
+    // hold: separate writes collect and wait for a commit
+    frame_status.locked = 1'b1;
+    write_reg(ADDR_ADAPT_LEAK, 3);
+    pulse_boundary();
+    check(cfg.adapt.leak_shift == 3, "ADAPT_LEAK applied with HOLD 0");
+    write_reg(ADDR_CTRL, CTRL_HOLD);
+    expect_reg(ADDR_CTRL, CTRL_HOLD, "CTRL with HOLD");
+    check(!srst, "HOLD leaves srst_o low");
+    write_reg(ADDR_CPR_ALPHA, 'h5000);
+    pulse_boundary();
+    write_reg(ADDR_CPR_WINDOW, 'h00C);
+    pulse_boundary();
+    check(cfg.cpr.alpha == 16'h2000 && cfg.cpr.window == 32,
+          "boundaries without a commit apply nothing under HOLD");
+    frame_status.locked = 1'b0;
+    @(negedge clk);
+    adapt_status.bank_swap = 1'b1;
+    @(negedge clk);
+    adapt_status.bank_swap = 1'b0;
+    acq_status.state = ACQ_LOS;
+    repeat (3) @(negedge clk);
+    acq_status.state = ACQ_CMA;
+    frame_status.locked = 1'b1;
+    @(negedge clk);
+    check(cfg.cpr.alpha == 16'h2000 && cfg.cpr.window == 32,
+          "block tick and LOS without a commit apply nothing under HOLD");
+    expect_pending(1, "copies held");
+    expect_commit(0, "no commit written");
+
+    // the commit waits for its event, and a later write joins it
+    write_reg(ADDR_CTRL, CTRL_HOLD | CTRL_COMMIT);
+    expect_reg(ADDR_CTRL, CTRL_HOLD, "COMMIT reads 0");
+    expect_commit(1, "commit written");
+    write_reg(ADDR_ADAPT_LEAK, 9);
+    repeat (3) @(negedge clk);
+    check(cfg.cpr.alpha == 16'h2000 && cfg.cpr.window == 32 && cfg.adapt.leak_shift == 3,
+          "commit without an event applies nothing");
+    value = shadow_changes;
+    pulse_boundary();
+    @(negedge clk);
+    check(cfg.cpr.alpha == 16'h5000 && cfg.cpr.window == 12 && cfg.adapt.leak_shift == 9,
+          "commit applies the held copies and the joining write");
+    check(shadow_changes == value + 1, $sformatf(
+          "the commit changes cfg_o in one clock, %0d clocks seen", shadow_changes - value));
+    expect_pending(0, "after the commit");
+    expect_commit(0, "after the event of the commit");
+
+    // the commit is used up, so the next write waits again
+    write_reg(ADDR_CPR_ALPHA, 'h6000);
+    pulse_boundary();
+    check(cfg.cpr.alpha == 16'h5000, "a write after the commit event waits for a new commit");
+
+    // a shadowed write in the clock of the event of a commit stays held
+    write_reg(ADDR_CTRL, CTRL_HOLD | CTRL_COMMIT);
+    write_at_event(ADDR_CPR_WINDOW, 'h010, 0);
+    check(write_edge_boundary, "window write completed in the boundary clock of the commit");
+    check(cfg.cpr.alpha == 16'h6000 && cfg.cpr.window == 12,
+          "commit event applies the copies as they were before the colliding write");
+    expect_pending(1, "colliding write under HOLD");
+    expect_commit(0, "commit ended by its event");
+    pulse_boundary();
+    check(cfg.cpr.window == 12, "colliding write waits for the next commit");
+    write_reg(ADDR_CTRL, CTRL_HOLD | CTRL_COMMIT);
+    pulse_boundary();
+    check(cfg.cpr.window == 16, "colliding write applied by the next commit");
+
+    // a commit written in the clock of an event waits for the next event
+    write_reg(ADDR_CPR_ALPHA, 'h7000);
+    write_at_event(ADDR_CTRL, CTRL_HOLD | CTRL_COMMIT, 0);
+    check(write_edge_boundary, "commit write completed in the boundary clock");
+    check(cfg.cpr.alpha == 16'h6000, "boundary in the clock of the commit write applies nothing");
+    expect_commit(1, "commit written in the boundary clock");
+    pulse_boundary();
+    check(cfg.cpr.alpha == 16'h7000, "commit applied by the following boundary");
+    expect_commit(0, "after the following boundary");
+
+    // HOLD cleared in the clock of an event: the event still holds, the next applies
+    write_reg(ADDR_CPR_ALPHA, 'h4000);
+    write_at_event(ADDR_CTRL, 0, 0);
+    check(write_edge_boundary, "HOLD cleared in the boundary clock");
+    check(cfg.cpr.alpha == 16'h7000, "boundary in the clock of the HOLD write keeps the copy held");
+    pulse_boundary();
+    check(cfg.cpr.alpha == 16'h4000, "copy applied by the next boundary after HOLD cleared");
+
+    // HOLD cleared with copies pending: they apply at the next event
+    write_reg(ADDR_CTRL, CTRL_HOLD);
+    write_reg(ADDR_CPR_ALPHA, 'h3000);
+    write_reg(ADDR_CPR_WINDOW, 'h014);
+    write_reg(ADDR_CTRL, 0);
+    repeat (3) @(negedge clk);
+    check(cfg.cpr.alpha == 16'h4000 && cfg.cpr.window == 16,
+          "clearing HOLD applies nothing at once");
+    expect_pending(1, "copies pending after HOLD cleared");
+    pulse_boundary();
+    check(cfg.cpr.alpha == 16'h3000 && cfg.cpr.window == 20,
+          "copies applied by the next boundary after HOLD cleared");
+
+    // HOLD set in the clock of an event: that event applies
+    write_reg(ADDR_CPR_ALPHA, 'h3800);
+    write_at_event(ADDR_CTRL, CTRL_HOLD, 0);
+    check(write_edge_boundary, "HOLD set in the boundary clock");
+    check(cfg.cpr.alpha == 16'h3800, "boundary in the clock of the HOLD write applies");
+
+    // software reset with a commit pending: its first clock applies the commit
+    write_reg(ADDR_CPR_ALPHA, 'h2800);
+    write_reg(ADDR_CTRL, CTRL_HOLD | CTRL_COMMIT);
+    write_reg(ADDR_CTRL, CTRL_HOLD | CTRL_SRST);
+    check(srst && cfg.cpr.alpha == 16'h3800, "commit not applied before the first clock of SRST");
+    @(posedge clk);
+    #1;
+    check(cfg.cpr.alpha == 16'h2800, "commit applied in the first clock of SRST");
+    expect_commit(0, "commit ended by the software reset");
+    expect_reg(ADDR_CTRL, CTRL_HOLD | CTRL_SRST, "software reset keeps HOLD");
+
+    // in software reset with HOLD and no commit the copies stay pending
+    write_reg(ADDR_CPR_ALPHA, 'h2400);
+    repeat (4) @(negedge clk);
+    check(cfg.cpr.alpha == 16'h2800, "software reset without a commit applies nothing under HOLD");
+    expect_pending(1, "copy held through the software reset");
+    write_reg(ADDR_CTRL, CTRL_HOLD | CTRL_SRST | CTRL_COMMIT);
+    @(posedge clk);
+    #1;
+    check(cfg.cpr.alpha == 16'h2400, "commit in the software reset applied in the next clock");
+    write_reg(ADDR_CTRL, 0);
+    check(!srst, "software reset and HOLD released");
+    write_reg(ADDR_CPR_ALPHA, 'h2000);
+    write_reg(ADDR_CPR_WINDOW, 'h020);
+    pulse_boundary();
+    check(cfg.cpr.alpha == 16'h2000 && cfg.cpr.window == 32, "settings restored after HOLD");
+    frame_status.locked = 1'b0;
 
     // byte strobes
     write_reg('h114, 'h1122_3344);
