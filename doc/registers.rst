@@ -160,6 +160,10 @@ requests`_. ``irq_o`` is the OR of the set bits whose ``IRQ_ENABLE`` bit is
      - PHASE_VAR_HIGH
      - A monitor update with ``phase_var_x`` or ``phase_var_y`` above
        ``MONITOR_LIMITS`` [31:16].
+   * - 16
+     - GUARD_LIMIT
+     - The acquisition control's ``guard_limit`` pulse, at the end of its
+       guard restarts (``ACQ_GUARD``).
 
 Counters
 --------
@@ -207,6 +211,9 @@ counter adds the ``pilot_bit_errors`` of each beat that holds a pilot.
    * - ``CNT_SINGULAR``
      - 0x06C
      - Singularity-guard events.
+   * - ``CNT_GUARD_LIMIT``
+     - 0x070
+     - Guard restart limits reached (``guard_limit`` pulses).
 
 Monitor results
 ---------------
@@ -291,7 +298,7 @@ the shift is written first.
        above and `Shadowed settings`_.
    * - ``IRQ_ENABLE``
      - 0x00C
-     - [15:0]
+     - [16:0]
      - 0
      - no
      -
@@ -612,6 +619,13 @@ the shift is written first.
      - no
      -
      -
+   * - ``ACQ_GUARD``
+     - 0x238
+     - [7:0] guard_restarts
+     - 8
+     - no
+     -
+     - Bound on the guard restarts of the acquisition control.
    * - ``CAPTURE_CTRL``
      - 0x300
      - [0] enable, [4] source_cpr, [8] trigger_software, [9] trigger_slip, [10] trigger_lock_loss

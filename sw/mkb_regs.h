@@ -28,6 +28,7 @@
 #define MKB_CNT_RELOCKS           0x064u
 #define MKB_CNT_TIMEOUTS          0x068u
 #define MKB_CNT_SINGULAR          0x06Cu
+#define MKB_CNT_GUARD_LIMIT       0x070u
 
 /* monitor results */
 #define MKB_MON_EVM               0x080u
@@ -87,6 +88,7 @@
 #define MKB_ACQ_DD_BLOCKS         0x22Cu
 #define MKB_ACQ_PILOT_LIMIT       0x230u
 #define MKB_ACQ_PILOT_WINDOW      0x234u
+#define MKB_ACQ_GUARD             0x238u
 
 /* capture buffer */
 #define MKB_CAPTURE_CTRL          0x300u
@@ -124,7 +126,8 @@
 #define MKB_ST_SF_DROPPED         (1u << 13)
 #define MKB_ST_SNR_LOW            (1u << 14)
 #define MKB_ST_PHASE_VAR_HIGH     (1u << 15)
-#define MKB_ST_ALL                0xFFFFu
+#define MKB_ST_GUARD_LIMIT        (1u << 16)
+#define MKB_ST_ALL                0x1FFFFu
 
 /* STATE */
 #define MKB_STATE_ACQ(v)          ((v) & 0xFu)
@@ -177,6 +180,7 @@
 #define MKB_DEMAP_OVERRIDE        (1u << 0)
 #define MKB_ACQ_MANUAL            (1u << 0)
 #define MKB_ACQ_MANUAL_STATE(s)   (((s) & 0xFu) << 8)
+#define MKB_ACQ_GUARD_RESTARTS(v) ((v) & 0xFFu)
 #define MKB_FRAME_DETECT(v)       ((v) & 0x7Fu)
 #define MKB_FRAME_CHECK(v)        (((v) & 0x7Fu) << 8)
 #define MKB_FRAME_MISS_LIMIT(v)   (((v) & 0xFu) << 16)
