@@ -11,10 +11,10 @@ module tb_regs;
     bit shadowed;
   } reg_entry_t;
 
-  localparam int unsigned SETTING_COUNT = 48;
+  localparam int unsigned SETTING_COUNT = 49;
   reg_entry_t settings[SETTING_COUNT] = '{
       '{"CTRL", 'h004, 'h0, 'h1, 0},
-      '{"IRQ_ENABLE", 'h00C, 'h0, 'hFFFF, 0},
+      '{"IRQ_ENABLE", 'h00C, 'h0, 'h1FFFF, 0},
       '{"MODULATION", 'h100, 'h0, 'h1, 1},
       '{"INGRESS_DELAY", 'h110, 'h0, 'h1F1F1F1F, 0},
       '{"INGRESS_FRAC", 'h114, 'h0, 'hFFFFFFFF, 0},
@@ -60,6 +60,7 @@ module tb_regs;
       '{"ACQ_DD_BLOCKS", 'h22C, 64, 'hFFFF, 0},
       '{"ACQ_PILOT_LIMIT", 'h230, 100, 'hFFFF, 0},
       '{"ACQ_PILOT_WINDOW", 'h234, 8, 'hF, 0},
+      '{"ACQ_GUARD", 'h238, 8, 'hFF, 0},
       '{"CAPTURE_CTRL", 'h300, 'h101, 'h711, 0}
   };
 
@@ -72,6 +73,8 @@ module tb_regs;
   localparam int unsigned ADDR_CPR_WINDOW = 'h184;
   localparam int unsigned ADDR_MONITOR_WINDOW = 'h1D0;
   localparam int unsigned ADDR_ACQ_CTRL = 'h200;
+  localparam int unsigned ADDR_ACQ_GUARD = 'h238;
+  localparam int unsigned ADDR_CNT_GUARD_LIMIT = 'h070;
   localparam int unsigned ADDR_STATUS = 'h008;
   localparam int unsigned ADDR_STATE = 'h010;
   localparam int unsigned ADDR_SLIP_X = 'h040;
@@ -92,6 +95,9 @@ module tb_regs;
   localparam int unsigned BIT_SLIP_X = 2;
   localparam int unsigned BIT_LOCK_LOST = 5;
   localparam int unsigned BIT_CAPTURE_DONE = 9;
+  localparam int unsigned BIT_GUARD_LIMIT = 16;
+  localparam int unsigned STATUS_ALL = 'h1FFFF;
+  localparam int unsigned COUNTER_COUNT = 13;
   localparam int unsigned CAPTURE_SYMBOLS = 4096;
 
   logic clk;
@@ -211,6 +217,8 @@ module tb_regs;
   bit watch_irq = 1'b0;
   int unsigned edge_count = 0;
   int unsigned lock_lost_edge = 0;
+  int unsigned guard_limit_edge = 0;
+  bit write_edge_guard_limit;
 
   // by the registering rule, an event sampled at one edge sets its bit at the next
   int unsigned slip_edge = 0;
@@ -221,6 +229,7 @@ module tb_regs;
   always @(posedge clk) begin
     edge_count <= edge_count + 1;
     if (acq_status.lock_lost) lock_lost_edge <= edge_count;
+    if (acq_status.guard_limit) guard_limit_edge <= edge_count;
     if (trigger_slip) slip_edge <= edge_count;
     if (psel && penable && pready && pwrite && paddr == 12'(ADDR_CAPTURE_CMD))
       command_edge <= edge_count;
@@ -228,9 +237,11 @@ module tb_regs;
     if (psel && !penable && !pwrite && paddr == 12'(ADDR_CAPTURE_DATA))
       data_setup_edge <= edge_count;
     if (psel && penable && pready && pwrite) begin
-      write_edge_boundary  <= boundary;
+      write_edge_boundary <= boundary;
       write_edge_bank_swap <= adapt_status.bank_swap;
-      write_edge_event     <= acq_status.lock_lost === 1'b0 && lock_lost_edge + 1 == edge_count;
+      write_edge_event <= acq_status.lock_lost === 1'b0 && lock_lost_edge + 1 == edge_count;
+      write_edge_guard_limit <= acq_status.guard_limit === 1'b0 &&
+          guard_limit_edge + 1 == edge_count;
     end
     if (watch_irq && !irq) irq_dropped <= 1'b1;
   end
@@ -436,13 +447,15 @@ module tb_regs;
     end
     expect_reg(ADDR_STATUS, 0, "STATUS");
     expect_reg(ADDR_STATE, 0, "STATE");
-    for (int counter = 0; counter < 12; counter++) expect_reg('h040 + 4 * counter, 0, "counter");
+    for (int counter = 0; counter < COUNTER_COUNT; counter++) begin
+      expect_reg('h040 + 4 * counter, 0, "counter");
+    end
     expect_reg(ADDR_CAPTURE_ADDR, 0, "CAPTURE_ADDR");
     expect_reg(ADDR_CAPTURE_STATUS, 0, "CAPTURE_STATUS");
     check(
         cfg.cpr.alpha == 16'h7333 && cfg.cpr.window == 10 && cfg.ted.ki_shift == 13 &&
           cfg.frame.detect_threshold == 48 && cfg.slip.enable && cfg.adapt.mu == 1024 &&
-          cfg.adapt.mu_dd == 1024,
+          cfg.adapt.mu_dd == 1024 && cfg.acq.guard_restarts == 8,
         "cfg_o reset values");
     check(waits == 0, "no wait states");
 
@@ -761,6 +774,18 @@ module tb_regs;
     range_top("MONITOR_WINDOW", ADDR_MONITOR_WINDOW, 15, 'hF);
     range_top("ACQ_CTRL manual_state", ADDR_ACQ_CTRL, 'h0001, 'hF01);
     range_edge("ACQ_CTRL manual_state", ADDR_ACQ_CTRL, 'h0701, 'h0801, 'hF01);
+
+    // the guard bound takes its whole field, and bits above it are dropped
+    range_top("ACQ_GUARD low", ADDR_ACQ_GUARD, 0, 'hFF);
+    check(cfg.acq.guard_restarts == 0, "guard_restarts 0 reaches cfg_o");
+    range_top("ACQ_GUARD high", ADDR_ACQ_GUARD, 255, 'hFF);
+    check(cfg.acq.guard_restarts == 255, "guard_restarts 255 reaches cfg_o");
+    write_reg(ADDR_ACQ_GUARD, 256);
+    expect_reg(ADDR_ACQ_GUARD, 0, "ACQ_GUARD just beyond the top");
+    write_reg(ADDR_ACQ_GUARD, 'hFFFF_FFFF);
+    expect_reg(ADDR_ACQ_GUARD, 255, "ACQ_GUARD just below the bottom");
+    write_reg(ADDR_ACQ_GUARD, 8);
+    check(cfg.acq.guard_restarts == 8, "guard_restarts back at 8");
     write_reg(ADDR_ACQ_CTRL, 0);
     write_reg(ADDR_CPR_WINDOW, 'h020);
 
@@ -857,6 +882,58 @@ module tb_regs;
     check(write_edge_event, "counter clear and registered event at the same edge");
     expect_reg('h060, 1, "CNT_LOCK_LOSSES keeps the event of the clearing clock");
     write_reg(ADDR_STATUS, 'hFFFF);
+
+    // guard limit: its sticky bit, interrupt and counter
+    write_reg('h00C, 1 << BIT_GUARD_LIMIT);
+    check(!irq, "irq low before a guard limit");
+    for (int pulse = 0; pulse < 3; pulse++) begin
+      @(negedge clk);
+      acq_status.guard_limit = 1'b1;
+      @(negedge clk);
+      acq_status.guard_limit = 1'b0;
+    end
+    repeat (2) @(negedge clk);
+    expect_reg(ADDR_STATUS, 1 << BIT_GUARD_LIMIT, "GUARD_LIMIT set");
+    check(irq, "irq follows GUARD_LIMIT");
+    expect_reg(ADDR_CNT_GUARD_LIMIT, 3, "CNT_GUARD_LIMIT counts the pulses");
+    write_reg(ADDR_STATUS, 1 << BIT_GUARD_LIMIT, 4'b1011);
+    expect_reg(ADDR_STATUS, 1 << BIT_GUARD_LIMIT, "GUARD_LIMIT W1C without the byte 2 strobe");
+    irq_dropped = 1'b0;
+    watch_irq   = 1'b1;
+    fork
+      write_reg(ADDR_STATUS, 1 << BIT_GUARD_LIMIT, 4'b0100);
+      begin
+        @(negedge clk);
+        acq_status.guard_limit = 1'b1;
+        @(negedge clk);
+        acq_status.guard_limit = 1'b0;
+      end
+    join
+    check(write_edge_guard_limit, "GUARD_LIMIT clear and registered event at the same edge");
+    repeat (2) @(negedge clk);
+    watch_irq = 1'b0;
+    check(!irq_dropped, "irq stays high when the guard limit meets its clear");
+    expect_reg(ADDR_STATUS, 1 << BIT_GUARD_LIMIT, "GUARD_LIMIT set wins over W1C");
+    expect_reg(ADDR_CNT_GUARD_LIMIT, 4, "CNT_GUARD_LIMIT after the fourth pulse");
+    fork
+      write_reg(ADDR_CNT_GUARD_LIMIT, 0, 4'b1000);
+      begin
+        @(negedge clk);
+        acq_status.guard_limit = 1'b1;
+        @(negedge clk);
+        acq_status.guard_limit = 1'b0;
+      end
+    join
+    check(write_edge_guard_limit, "counter clear and guard limit at the same edge");
+    expect_reg(ADDR_CNT_GUARD_LIMIT, 1, "CNT_GUARD_LIMIT keeps the pulse of the clearing clock");
+    write_reg(ADDR_CNT_GUARD_LIMIT, 0, 4'b0000);
+    expect_reg(ADDR_CNT_GUARD_LIMIT, 1, "CNT_GUARD_LIMIT after a write without strobes");
+    write_reg(ADDR_CNT_GUARD_LIMIT, 0, 4'b0001);
+    expect_reg(ADDR_CNT_GUARD_LIMIT, 0, "CNT_GUARD_LIMIT cleared");
+    write_reg(ADDR_STATUS, STATUS_ALL);
+    expect_reg(ADDR_STATUS, 0, "GUARD_LIMIT cleared");
+    check(!irq, "irq falls after the GUARD_LIMIT clear");
+    write_reg('h00C, 0);
 
     // monitor estimates and their threshold events
     monitor_status.sigma_p_x = 16'h1234;
