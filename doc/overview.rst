@@ -290,9 +290,9 @@ bound of the cover run with the deepest step that a cover needed.
    * - Shadowed settings (``make formal-shadow``)
      - register file, status inputs free
      - 3
-     - 7 s, 5 s, 6 s
+     - 7 s, 8 s, 7 s
      - 12 (9)
-     - 38 s
+     - 35 s
    * - Capture read-back (``make formal-capture``)
      - register file and capture unit, RAM whole (1,024, 256 and 64 words)
      - 3
@@ -376,7 +376,9 @@ The same properties run as concurrent assertions in a testbench that connects
 the equalizer (15 taps), the register file, the capture unit and acquisition
 control as the top level does, with random APB traffic, short timeouts and
 random status (``make test-control-props``, 200,000 clocks, also run in the
-second simulator). It fails unless bank swaps, applications at a boundary and
-at a block tick, refused reads, reads of the watched symbol (some of them
+second simulator). The traffic sets and clears HOLD and writes commits. It
+fails unless bank swaps, applications at a boundary and at a block tick,
+applications by a commit under HOLD, events passed under HOLD without a
+commit, refused reads, reads of the watched symbol (some of them
 after a completed fill), completed fills, timeouts, guard restarts and locks
 all occur.
