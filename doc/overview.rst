@@ -351,8 +351,8 @@ equalizer checker counts blocks from the restart marks and keeps the last
 loaded bank and the pending mark. A beat on ``meta_i`` in clock *t* is
 filtered with the active bank of clock *t* + 1. The shadow checker keeps the
 software copies of the eight shadowed registers from the accepted writes (byte
-strobes and field mask), HOLD, the pending mark and the commit mark. The capture checker keeps
-``CAPTURE_ADDR`` from the register map and the last word written to the RAM at
+strobes and field mask), HOLD, the pending mark and the commit mark. The
+capture checker keeps ``CAPTURE_ADDR`` from the register map and the last word written to the RAM at
 one symbol address, the watched symbol, which the solver chooses freely and
 holds. The acquisition checker counts the clocks of the current state from its
 entry, from a guard event that restarts it and from the end of manual mode.

@@ -162,8 +162,8 @@ requests`_. ``irq_o`` is the OR of the set bits whose ``IRQ_ENABLE`` bit is
        ``MONITOR_LIMITS`` [31:16].
    * - 16
      - GUARD_LIMIT
-     - The acquisition control's ``guard_limit`` pulse, at the end of its
-       guard restarts (``ACQ_GUARD``).
+     - The acquisition control's ``guard_limit`` pulse, whose bound is set
+       by ``ACQ_GUARD``.
 
 Counters
 --------
