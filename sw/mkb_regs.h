@@ -28,6 +28,7 @@
 #define MKB_CNT_RELOCKS           0x064u
 #define MKB_CNT_TIMEOUTS          0x068u
 #define MKB_CNT_SINGULAR          0x06Cu
+#define MKB_CNT_GUARD_LIMIT       0x070u
 
 /* monitor results */
 #define MKB_MON_EVM               0x080u
@@ -87,6 +88,7 @@
 #define MKB_ACQ_DD_BLOCKS         0x22Cu
 #define MKB_ACQ_PILOT_LIMIT       0x230u
 #define MKB_ACQ_PILOT_WINDOW      0x234u
+#define MKB_ACQ_GUARD             0x238u
 
 /* capture buffer */
 #define MKB_CAPTURE_CTRL          0x300u
@@ -104,6 +106,8 @@
 
 /* CTRL */
 #define MKB_CTRL_SRST             (1u << 0)
+#define MKB_CTRL_HOLD             (1u << 1)
+#define MKB_CTRL_COMMIT           (1u << 2)
 
 /* STATUS and IRQ_ENABLE */
 #define MKB_ST_OVERFLOW           (1u << 0)
@@ -122,7 +126,8 @@
 #define MKB_ST_SF_DROPPED         (1u << 13)
 #define MKB_ST_SNR_LOW            (1u << 14)
 #define MKB_ST_PHASE_VAR_HIGH     (1u << 15)
-#define MKB_ST_ALL                0xFFFFu
+#define MKB_ST_GUARD_LIMIT        (1u << 16)
+#define MKB_ST_ALL                0x1FFFFu
 
 /* STATE */
 #define MKB_STATE_ACQ(v)          ((v) & 0xFu)
@@ -137,6 +142,7 @@
 #define MKB_STATE_CAPTURE_ARMED   (1u << 12)
 #define MKB_STATE_CAPTURE_FILLING (1u << 13)
 #define MKB_STATE_CAPTURE_DONE    (1u << 14)
+#define MKB_STATE_COMMIT_PENDING  (1u << 15)
 
 /* acquisition states */
 #define MKB_ACQ_LOS               0u
@@ -174,6 +180,7 @@
 #define MKB_DEMAP_OVERRIDE        (1u << 0)
 #define MKB_ACQ_MANUAL            (1u << 0)
 #define MKB_ACQ_MANUAL_STATE(s)   (((s) & 0xFu) << 8)
+#define MKB_ACQ_GUARD_RESTARTS(v) ((v) & 0xFFu)
 #define MKB_FRAME_DETECT(v)       ((v) & 0x7Fu)
 #define MKB_FRAME_CHECK(v)        (((v) & 0x7Fu) << 8)
 #define MKB_FRAME_MISS_LIMIT(v)   (((v) & 0xFu) << 16)

@@ -11,10 +11,10 @@ module tb_regs;
     bit shadowed;
   } reg_entry_t;
 
-  localparam int unsigned SETTING_COUNT = 48;
+  localparam int unsigned SETTING_COUNT = 49;
   reg_entry_t settings[SETTING_COUNT] = '{
       '{"CTRL", 'h004, 'h0, 'h1, 0},
-      '{"IRQ_ENABLE", 'h00C, 'h0, 'hFFFF, 0},
+      '{"IRQ_ENABLE", 'h00C, 'h0, 'h1FFFF, 0},
       '{"MODULATION", 'h100, 'h0, 'h1, 1},
       '{"INGRESS_DELAY", 'h110, 'h0, 'h1F1F1F1F, 0},
       '{"INGRESS_FRAC", 'h114, 'h0, 'hFFFFFFFF, 0},
@@ -60,6 +60,7 @@ module tb_regs;
       '{"ACQ_DD_BLOCKS", 'h22C, 64, 'hFFFF, 0},
       '{"ACQ_PILOT_LIMIT", 'h230, 100, 'hFFFF, 0},
       '{"ACQ_PILOT_WINDOW", 'h234, 8, 'hF, 0},
+      '{"ACQ_GUARD", 'h238, 8, 'hFF, 0},
       '{"CAPTURE_CTRL", 'h300, 'h101, 'h711, 0}
   };
 
@@ -72,6 +73,8 @@ module tb_regs;
   localparam int unsigned ADDR_CPR_WINDOW = 'h184;
   localparam int unsigned ADDR_MONITOR_WINDOW = 'h1D0;
   localparam int unsigned ADDR_ACQ_CTRL = 'h200;
+  localparam int unsigned ADDR_ACQ_GUARD = 'h238;
+  localparam int unsigned ADDR_CNT_GUARD_LIMIT = 'h070;
   localparam int unsigned ADDR_STATUS = 'h008;
   localparam int unsigned ADDR_STATE = 'h010;
   localparam int unsigned ADDR_SLIP_X = 'h040;
@@ -83,9 +86,18 @@ module tb_regs;
   localparam int unsigned ADDR_CAPTURE_DATA = 'h310;
   localparam int unsigned ID_TEST_BUILD = 'h040F_0401;
   localparam int unsigned STATE_PENDING = 11;
+  localparam int unsigned STATE_COMMIT = 15;
+  localparam int unsigned ADDR_CTRL = 'h004;
+  localparam int unsigned ADDR_ADAPT_LEAK = 'h144;
+  localparam int unsigned CTRL_SRST = 'h1;
+  localparam int unsigned CTRL_HOLD = 'h2;
+  localparam int unsigned CTRL_COMMIT = 'h4;
   localparam int unsigned BIT_SLIP_X = 2;
   localparam int unsigned BIT_LOCK_LOST = 5;
   localparam int unsigned BIT_CAPTURE_DONE = 9;
+  localparam int unsigned BIT_GUARD_LIMIT = 16;
+  localparam int unsigned STATUS_ALL = 'h1FFFF;
+  localparam int unsigned COUNTER_COUNT = 13;
   localparam int unsigned CAPTURE_SYMBOLS = 4096;
 
   logic clk;
@@ -205,6 +217,8 @@ module tb_regs;
   bit watch_irq = 1'b0;
   int unsigned edge_count = 0;
   int unsigned lock_lost_edge = 0;
+  int unsigned guard_limit_edge = 0;
+  bit write_edge_guard_limit;
 
   // by the registering rule, an event sampled at one edge sets its bit at the next
   int unsigned slip_edge = 0;
@@ -215,6 +229,7 @@ module tb_regs;
   always @(posedge clk) begin
     edge_count <= edge_count + 1;
     if (acq_status.lock_lost) lock_lost_edge <= edge_count;
+    if (acq_status.guard_limit) guard_limit_edge <= edge_count;
     if (trigger_slip) slip_edge <= edge_count;
     if (psel && penable && pready && pwrite && paddr == 12'(ADDR_CAPTURE_CMD))
       command_edge <= edge_count;
@@ -222,9 +237,11 @@ module tb_regs;
     if (psel && !penable && !pwrite && paddr == 12'(ADDR_CAPTURE_DATA))
       data_setup_edge <= edge_count;
     if (psel && penable && pready && pwrite) begin
-      write_edge_boundary  <= boundary;
+      write_edge_boundary <= boundary;
       write_edge_bank_swap <= adapt_status.bank_swap;
-      write_edge_event     <= acq_status.lock_lost === 1'b0 && lock_lost_edge + 1 == edge_count;
+      write_edge_event <= acq_status.lock_lost === 1'b0 && lock_lost_edge + 1 == edge_count;
+      write_edge_guard_limit <= acq_status.guard_limit === 1'b0 &&
+          guard_limit_edge + 1 == edge_count;
     end
     if (watch_irq && !irq) irq_dropped <= 1'b1;
   end
@@ -334,6 +351,33 @@ module tb_regs;
           "%s: STATE pending %0d", what, data[STATE_PENDING]));
   endtask
 
+  task automatic expect_commit(bit expected, string what);
+    int unsigned data;
+    read_reg(ADDR_STATE, data);
+    check(data[STATE_COMMIT] == expected, $sformatf(
+          "%s: STATE commit pending %0d", what, data[STATE_COMMIT]));
+  endtask
+
+  // clocks in which any shadowed field of cfg_o changed
+  logic [63:0] shadow_view;
+  logic [63:0] shadow_view_q;
+  int unsigned shadow_changes = 0;
+
+  assign shadow_view = {
+    cfg.modulation,
+    cfg.adapt.leak_shift,
+    cfg.cpr.alpha,
+    cfg.cpr.window,
+    cfg.cpr.joint,
+    cfg.frame.detect_threshold,
+    cfg.demap.scale_x
+  };
+
+  always @(negedge clk) begin
+    shadow_view_q <= shadow_view;
+    if (rst_n && shadow_view !== shadow_view_q) shadow_changes <= shadow_changes + 1;
+  end
+
   // capture stimulus: component c of symbol time s
   function automatic logic signed [SYM_W-1:0] component(int unsigned s, int unsigned c);
     return SYM_W'(((s * 37 + c * 1013) % 4096) - 2048);
@@ -403,13 +447,15 @@ module tb_regs;
     end
     expect_reg(ADDR_STATUS, 0, "STATUS");
     expect_reg(ADDR_STATE, 0, "STATE");
-    for (int counter = 0; counter < 12; counter++) expect_reg('h040 + 4 * counter, 0, "counter");
+    for (int counter = 0; counter < COUNTER_COUNT; counter++) begin
+      expect_reg('h040 + 4 * counter, 0, "counter");
+    end
     expect_reg(ADDR_CAPTURE_ADDR, 0, "CAPTURE_ADDR");
     expect_reg(ADDR_CAPTURE_STATUS, 0, "CAPTURE_STATUS");
     check(
         cfg.cpr.alpha == 16'h7333 && cfg.cpr.window == 10 && cfg.ted.ki_shift == 13 &&
           cfg.frame.detect_threshold == 48 && cfg.slip.enable && cfg.adapt.mu == 1024 &&
-          cfg.adapt.mu_dd == 1024,
+          cfg.adapt.mu_dd == 1024 && cfg.acq.guard_restarts == 8,
         "cfg_o reset values");
     check(waits == 0, "no wait states");
 
@@ -523,6 +569,137 @@ module tb_regs;
     adapt_status.bank_swap = 1'b0;
     check(cfg.cpr.alpha == 16'h2000 && cfg.cpr.window == 32, "settings restored");
 
+    // hold: separate writes collect and wait for a commit
+    frame_status.locked = 1'b1;
+    write_reg(ADDR_ADAPT_LEAK, 3);
+    pulse_boundary();
+    check(cfg.adapt.leak_shift == 3, "ADAPT_LEAK applied with HOLD 0");
+    write_reg(ADDR_CTRL, CTRL_HOLD);
+    expect_reg(ADDR_CTRL, CTRL_HOLD, "CTRL with HOLD");
+    check(!srst, "HOLD leaves srst_o low");
+    write_reg(ADDR_CPR_ALPHA, 'h5000);
+    pulse_boundary();
+    write_reg(ADDR_CPR_WINDOW, 'h00C);
+    pulse_boundary();
+    check(cfg.cpr.alpha == 16'h2000 && cfg.cpr.window == 32,
+          "boundaries without a commit apply nothing under HOLD");
+    frame_status.locked = 1'b0;
+    @(negedge clk);
+    adapt_status.bank_swap = 1'b1;
+    @(negedge clk);
+    adapt_status.bank_swap = 1'b0;
+    acq_status.state = ACQ_LOS;
+    repeat (3) @(negedge clk);
+    acq_status.state = ACQ_CMA;
+    frame_status.locked = 1'b1;
+    @(negedge clk);
+    check(cfg.cpr.alpha == 16'h2000 && cfg.cpr.window == 32,
+          "block tick and LOS without a commit apply nothing under HOLD");
+    expect_pending(1, "copies held");
+    expect_commit(0, "no commit written");
+
+    // the commit waits for its event, and a later write joins it
+    write_reg(ADDR_CTRL, CTRL_HOLD | CTRL_COMMIT);
+    expect_reg(ADDR_CTRL, CTRL_HOLD, "COMMIT reads 0");
+    expect_commit(1, "commit written");
+    write_reg(ADDR_ADAPT_LEAK, 9);
+    repeat (3) @(negedge clk);
+    check(cfg.cpr.alpha == 16'h2000 && cfg.cpr.window == 32 && cfg.adapt.leak_shift == 3,
+          "commit without an event applies nothing");
+    value = shadow_changes;
+    pulse_boundary();
+    @(negedge clk);
+    check(cfg.cpr.alpha == 16'h5000 && cfg.cpr.window == 12 && cfg.adapt.leak_shift == 9,
+          "commit applies the held copies and the joining write");
+    check(shadow_changes == value + 1, $sformatf(
+          "the commit changes cfg_o in one clock, %0d clocks seen", shadow_changes - value));
+    expect_pending(0, "after the commit");
+    expect_commit(0, "after the event of the commit");
+
+    // the commit is used up, so the next write waits again
+    write_reg(ADDR_CPR_ALPHA, 'h6000);
+    pulse_boundary();
+    check(cfg.cpr.alpha == 16'h5000, "a write after the commit event waits for a new commit");
+
+    // a shadowed write in the clock of the event of a commit stays held
+    write_reg(ADDR_CTRL, CTRL_HOLD | CTRL_COMMIT);
+    write_at_event(ADDR_CPR_WINDOW, 'h010, 0);
+    check(write_edge_boundary, "window write completed in the boundary clock of the commit");
+    check(cfg.cpr.alpha == 16'h6000 && cfg.cpr.window == 12,
+          "commit event applies the copies as they were before the colliding write");
+    expect_pending(1, "colliding write under HOLD");
+    expect_commit(0, "commit ended by its event");
+    pulse_boundary();
+    check(cfg.cpr.window == 12, "colliding write waits for the next commit");
+    write_reg(ADDR_CTRL, CTRL_HOLD | CTRL_COMMIT);
+    pulse_boundary();
+    check(cfg.cpr.window == 16, "colliding write applied by the next commit");
+
+    // a commit written in the clock of an event waits for the next event
+    write_reg(ADDR_CPR_ALPHA, 'h7000);
+    write_at_event(ADDR_CTRL, CTRL_HOLD | CTRL_COMMIT, 0);
+    check(write_edge_boundary, "commit write completed in the boundary clock");
+    check(cfg.cpr.alpha == 16'h6000, "boundary in the clock of the commit write applies nothing");
+    expect_commit(1, "commit written in the boundary clock");
+    pulse_boundary();
+    check(cfg.cpr.alpha == 16'h7000, "commit applied by the following boundary");
+    expect_commit(0, "after the following boundary");
+
+    // HOLD cleared in the clock of an event: the event still holds, the next applies
+    write_reg(ADDR_CPR_ALPHA, 'h4000);
+    write_at_event(ADDR_CTRL, 0, 0);
+    check(write_edge_boundary, "HOLD cleared in the boundary clock");
+    check(cfg.cpr.alpha == 16'h7000, "boundary in the clock of the HOLD write keeps the copy held");
+    pulse_boundary();
+    check(cfg.cpr.alpha == 16'h4000, "copy applied by the next boundary after HOLD cleared");
+
+    // HOLD cleared with copies pending: they apply at the next event
+    write_reg(ADDR_CTRL, CTRL_HOLD);
+    write_reg(ADDR_CPR_ALPHA, 'h3000);
+    write_reg(ADDR_CPR_WINDOW, 'h014);
+    write_reg(ADDR_CTRL, 0);
+    repeat (3) @(negedge clk);
+    check(cfg.cpr.alpha == 16'h4000 && cfg.cpr.window == 16,
+          "clearing HOLD applies nothing at once");
+    expect_pending(1, "copies pending after HOLD cleared");
+    pulse_boundary();
+    check(cfg.cpr.alpha == 16'h3000 && cfg.cpr.window == 20,
+          "copies applied by the next boundary after HOLD cleared");
+
+    // HOLD set in the clock of an event: that event applies
+    write_reg(ADDR_CPR_ALPHA, 'h3800);
+    write_at_event(ADDR_CTRL, CTRL_HOLD, 0);
+    check(write_edge_boundary, "HOLD set in the boundary clock");
+    check(cfg.cpr.alpha == 16'h3800, "boundary in the clock of the HOLD write applies");
+
+    // software reset with a commit pending: its first clock applies the commit
+    write_reg(ADDR_CPR_ALPHA, 'h2800);
+    write_reg(ADDR_CTRL, CTRL_HOLD | CTRL_COMMIT);
+    write_reg(ADDR_CTRL, CTRL_HOLD | CTRL_SRST);
+    check(srst && cfg.cpr.alpha == 16'h3800, "commit not applied before the first clock of SRST");
+    @(posedge clk);
+    #1;
+    check(cfg.cpr.alpha == 16'h2800, "commit applied in the first clock of SRST");
+    expect_commit(0, "commit ended by the software reset");
+    expect_reg(ADDR_CTRL, CTRL_HOLD | CTRL_SRST, "software reset keeps HOLD");
+
+    // in software reset with HOLD and no commit the copies stay pending
+    write_reg(ADDR_CPR_ALPHA, 'h2400);
+    repeat (4) @(negedge clk);
+    check(cfg.cpr.alpha == 16'h2800, "software reset without a commit applies nothing under HOLD");
+    expect_pending(1, "copy held through the software reset");
+    write_reg(ADDR_CTRL, CTRL_HOLD | CTRL_SRST | CTRL_COMMIT);
+    @(posedge clk);
+    #1;
+    check(cfg.cpr.alpha == 16'h2400, "commit in the software reset applied in the next clock");
+    write_reg(ADDR_CTRL, 0);
+    check(!srst, "software reset and HOLD released");
+    write_reg(ADDR_CPR_ALPHA, 'h2000);
+    write_reg(ADDR_CPR_WINDOW, 'h020);
+    pulse_boundary();
+    check(cfg.cpr.alpha == 16'h2000 && cfg.cpr.window == 32, "settings restored after HOLD");
+    frame_status.locked = 1'b0;
+
     // byte strobes
     write_reg('h114, 'h1122_3344);
     write_reg('h114, 'hAABB_CCDD, 4'b0010);
@@ -597,6 +774,18 @@ module tb_regs;
     range_top("MONITOR_WINDOW", ADDR_MONITOR_WINDOW, 15, 'hF);
     range_top("ACQ_CTRL manual_state", ADDR_ACQ_CTRL, 'h0001, 'hF01);
     range_edge("ACQ_CTRL manual_state", ADDR_ACQ_CTRL, 'h0701, 'h0801, 'hF01);
+
+    // the guard bound takes its whole field, and bits above it are dropped
+    range_top("ACQ_GUARD low", ADDR_ACQ_GUARD, 0, 'hFF);
+    check(cfg.acq.guard_restarts == 0, "guard_restarts 0 reaches cfg_o");
+    range_top("ACQ_GUARD high", ADDR_ACQ_GUARD, 255, 'hFF);
+    check(cfg.acq.guard_restarts == 255, "guard_restarts 255 reaches cfg_o");
+    write_reg(ADDR_ACQ_GUARD, 256);
+    expect_reg(ADDR_ACQ_GUARD, 0, "ACQ_GUARD just beyond the top");
+    write_reg(ADDR_ACQ_GUARD, 'hFFFF_FFFF);
+    expect_reg(ADDR_ACQ_GUARD, 255, "ACQ_GUARD just below the bottom");
+    write_reg(ADDR_ACQ_GUARD, 8);
+    check(cfg.acq.guard_restarts == 8, "guard_restarts back at 8");
     write_reg(ADDR_ACQ_CTRL, 0);
     write_reg(ADDR_CPR_WINDOW, 'h020);
 
@@ -693,6 +882,58 @@ module tb_regs;
     check(write_edge_event, "counter clear and registered event at the same edge");
     expect_reg('h060, 1, "CNT_LOCK_LOSSES keeps the event of the clearing clock");
     write_reg(ADDR_STATUS, 'hFFFF);
+
+    // guard limit: its sticky bit, interrupt and counter
+    write_reg('h00C, 1 << BIT_GUARD_LIMIT);
+    check(!irq, "irq low before a guard limit");
+    for (int pulse = 0; pulse < 3; pulse++) begin
+      @(negedge clk);
+      acq_status.guard_limit = 1'b1;
+      @(negedge clk);
+      acq_status.guard_limit = 1'b0;
+    end
+    repeat (2) @(negedge clk);
+    expect_reg(ADDR_STATUS, 1 << BIT_GUARD_LIMIT, "GUARD_LIMIT set");
+    check(irq, "irq follows GUARD_LIMIT");
+    expect_reg(ADDR_CNT_GUARD_LIMIT, 3, "CNT_GUARD_LIMIT counts the pulses");
+    write_reg(ADDR_STATUS, 1 << BIT_GUARD_LIMIT, 4'b1011);
+    expect_reg(ADDR_STATUS, 1 << BIT_GUARD_LIMIT, "GUARD_LIMIT W1C without the byte 2 strobe");
+    irq_dropped = 1'b0;
+    watch_irq   = 1'b1;
+    fork
+      write_reg(ADDR_STATUS, 1 << BIT_GUARD_LIMIT, 4'b0100);
+      begin
+        @(negedge clk);
+        acq_status.guard_limit = 1'b1;
+        @(negedge clk);
+        acq_status.guard_limit = 1'b0;
+      end
+    join
+    check(write_edge_guard_limit, "GUARD_LIMIT clear and registered event at the same edge");
+    repeat (2) @(negedge clk);
+    watch_irq = 1'b0;
+    check(!irq_dropped, "irq stays high when the guard limit meets its clear");
+    expect_reg(ADDR_STATUS, 1 << BIT_GUARD_LIMIT, "GUARD_LIMIT set wins over W1C");
+    expect_reg(ADDR_CNT_GUARD_LIMIT, 4, "CNT_GUARD_LIMIT after the fourth pulse");
+    fork
+      write_reg(ADDR_CNT_GUARD_LIMIT, 0, 4'b1000);
+      begin
+        @(negedge clk);
+        acq_status.guard_limit = 1'b1;
+        @(negedge clk);
+        acq_status.guard_limit = 1'b0;
+      end
+    join
+    check(write_edge_guard_limit, "counter clear and guard limit at the same edge");
+    expect_reg(ADDR_CNT_GUARD_LIMIT, 1, "CNT_GUARD_LIMIT keeps the pulse of the clearing clock");
+    write_reg(ADDR_CNT_GUARD_LIMIT, 0, 4'b0000);
+    expect_reg(ADDR_CNT_GUARD_LIMIT, 1, "CNT_GUARD_LIMIT after a write without strobes");
+    write_reg(ADDR_CNT_GUARD_LIMIT, 0, 4'b0001);
+    expect_reg(ADDR_CNT_GUARD_LIMIT, 0, "CNT_GUARD_LIMIT cleared");
+    write_reg(ADDR_STATUS, STATUS_ALL);
+    expect_reg(ADDR_STATUS, 0, "GUARD_LIMIT cleared");
+    check(!irq, "irq falls after the GUARD_LIMIT clear");
+    write_reg('h00C, 0);
 
     // monitor estimates and their threshold events
     monitor_status.sigma_p_x = 16'h1234;
