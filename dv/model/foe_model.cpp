@@ -38,6 +38,8 @@ void FoeModel::reset() {
 
 void FoeModel::soft_reset() {
   entry_ = FoeInput{};
+  entry_average_restart_ = false;
+  average_restart_waiting_ = false;
   for (auto& beat : flight_) beat.valid = false;
   for (auto& out : pipe_) out = idle_output(lanes_);
   estimate_due_.clear();
@@ -135,7 +137,7 @@ void FoeModel::clock(const FoeInput& input) {
   Flight entering;
   entering.entry = cycle_;
   entering.valid = entry_.valid;
-  entering.restart = entry_.restart;
+  entering.restart = entry_.restart || entry_average_restart_;
   if (entry_.valid) entering.symbol = entry_.symbol;
   flight_.push_back(std::move(entering));
   const uint32_t next_phase =
@@ -173,6 +175,11 @@ void FoeModel::clock(const FoeInput& input) {
   phase_ = next_phase;
   step_ = next_step;
   pipe_.pop_front();
+
+  // average restart, taken by the first valid beat from its clock on
+  const bool restart_request = input.average_restart || average_restart_waiting_;
+  entry_average_restart_ = input.valid && restart_request;
+  average_restart_waiting_ = !input.valid && restart_request;
   entry_ = input;
   settings_q_ = input.settings;
   if (input.srst) soft_reset();

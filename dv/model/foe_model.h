@@ -31,6 +31,7 @@ struct FoeInput {
   std::array<std::vector<Complex64>, 2> symbol;  // 12-bit, 1.0 = 256
   FoeSettings settings;
   bool freeze = false;
+  bool average_restart = false;
   bool srst = false;
 };
 
@@ -72,7 +73,7 @@ class FoeModel {
   struct Flight {
     int64_t entry = 0;
     bool valid = false;
-    bool restart = false;
+    bool restart = false;  // meta restart or an average restart
     std::array<std::vector<Complex64>, 2> symbol;
     int64_t sum_re = 0;
     int64_t sum_im = 0;
@@ -101,6 +102,10 @@ class FoeModel {
 
   FoeSettings settings_q_;
   FoeInput entry_;
+  bool entry_average_restart_ = false;
+
+  // average restart requested and not yet taken by a valid beat
+  bool average_restart_waiting_ = false;
   std::deque<Flight> flight_;
   std::deque<FoeOutput> pipe_;
   std::map<int64_t, int64_t> estimate_due_;

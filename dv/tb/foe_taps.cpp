@@ -31,7 +31,8 @@ std::array<std::vector<Complex64>, 2> symbols_of(const svBitVecVal* vector) {
 }
 
 // The model runs clock for clock beside the unit, so the estimator delay,
-// the settings register and freeze are checked along with the arithmetic.
+// the settings register, freeze and the average restart are checked along
+// with the arithmetic.
 class FoeTap {
  public:
   void cycle(bool reset, const FoeInput& input, const FoeOutput& observed, int64_t observed_step) {
@@ -102,8 +103,8 @@ void report_foe_tap() { tap().summary(); }
 extern "C" void mkb_foe_tap(svBit in_reset, svBit in_srst, const svBitVecVal* in_meta, const svBitVecVal* in_sym,
                             unsigned leak_shift, unsigned ring_inner_low, unsigned ring_inner_high,
                             unsigned ring_outer_low, unsigned ring_outer_high, svBit step_override,
-                            unsigned step_value, svBit qam16, svBit freeze, const svBitVecVal* out_meta,
-                            const svBitVecVal* out_sym, unsigned status_step) {
+                            unsigned step_value, svBit qam16, svBit freeze, svBit average_restart,
+                            const svBitVecVal* out_meta, const svBitVecVal* out_sym, unsigned status_step) {
   using namespace mkb;
   const BeatMeta in_fields = tap_meta(in_meta);
   FoeInput input;
@@ -121,6 +122,7 @@ extern "C" void mkb_foe_tap(svBit in_reset, svBit in_srst, const svBitVecVal* in
   input.settings.step_value = nco_signed(step_value);
   input.settings.qam16 = qam16;
   input.freeze = freeze;
+  input.average_restart = average_restart;
   input.srst = in_srst;
 
   const BeatMeta out_fields = tap_meta(out_meta);

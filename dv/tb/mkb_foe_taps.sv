@@ -11,6 +11,7 @@ module mkb_foe_taps
     input foe_cfg_t    cfg_i,
     input modulation_e modulation_i,
     input logic        freeze_i,
+    input logic        average_restart_i,
     input meta_t       meta_o,
     input sym_beat_t   sym_o,
     input foe_status_t status_o
@@ -30,6 +31,7 @@ module mkb_foe_taps
     input int unsigned                step_value,
     input bit                         qam16,
     input bit                         freeze,
+    input bit                         average_restart,
     input bit [    $bits(meta_t)-1:0] out_meta,
     input bit [$bits(sym_beat_t)-1:0] out_sym,
     input int unsigned                status_step
@@ -39,7 +41,7 @@ module mkb_foe_taps
     mkb_foe_tap(!rst_ni, srst_i, meta_i, sym_i, 32'(cfg_i.leak_shift), 32'(cfg_i.ring_inner_low),
                 32'(cfg_i.ring_inner_high), 32'(cfg_i.ring_outer_low), 32'(cfg_i.ring_outer_high),
                 cfg_i.step_override, 32'(cfg_i.step_value), modulation_i == MOD_QAM16, freeze_i,
-                meta_o, sym_o, 32'(status_o.step));
+                average_restart_i, meta_o, sym_o, 32'(status_o.step));
   end
 
 endmodule
