@@ -42,7 +42,7 @@ extern "C" void mkb_acq_tap(svBit in_reset, unsigned state, svBit block, svBit l
                             unsigned error_power, svBit singular_event, int foe_step, svBit frame_locked,
                             svBit frame_swap, svBit frame_miss, svBit frame_boundary, unsigned frame_quadrant,
                             unsigned pilot_errors, svBit frame_search, svBit swap_rows, svBit reseed,
-                            unsigned adapt_mode, svBit timeout) {
+                            svBit foe_restart, unsigned adapt_mode, svBit timeout) {
   using namespace mkb;
   AcqTrace& t = acq_trace();
   ++t.cycles;
@@ -70,6 +70,7 @@ extern "C" void mkb_acq_tap(svBit in_reset, unsigned state, svBit block, svBit l
     trace(cycle, "acq", format("superframe boundary, pilot errors 0x%x", pilot_errors));
   if (swap_rows) trace(cycle, "acq", format("row swap command, error power %u", error_power));
   if (reseed) trace(cycle, "acq", "reseed command");
+  if (foe_restart) trace(cycle, "acq", "foe average restart command");
   if (timeout) trace(cycle, "acq", format("timeout in %s", state_name(t.state)));
   if (singular_event) trace(cycle, "acq", "singular event");
   if (block) {

@@ -36,6 +36,7 @@ module mkb_acq_taps
     input bit          frame_search,
     input bit          swap_rows,
     input bit          reseed,
+    input bit          foe_restart,
     input int unsigned adapt_mode,
     input bit          timeout
   );
@@ -48,7 +49,7 @@ module mkb_acq_taps
                 frame_status_i.preamble_miss, frame_status_i.sf_boundary,
                 32'(frame_status_i.quadrant), 32'(slip_status_i.pilot_bit_errors),
                 cmd_o.frame_search, cmd_o.adapt_swap_rows, cmd_o.adapt_reseed,
-                32'(cmd_o.adapt_mode), status_o.timeout);
+                cmd_o.foe_restart, 32'(cmd_o.adapt_mode), status_o.timeout);
   end
 
 endmodule
