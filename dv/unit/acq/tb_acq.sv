@@ -142,6 +142,41 @@ module tb_acq;
     end
   end
 
+  // FOE average restart in exactly the first clock of each FOE state
+  acq_state_e state_before;
+  acq_state_e bypass_state_before;
+  int foe_entries = 0;
+  int foe_restarts = 0;
+  int bypass_foe_restarts = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_before <= ACQ_LOS;
+      bypass_state_before <= ACQ_LOS;
+    end else begin
+      // A software reset sends the state to LOS at the edge, so the clock
+      // with srst high is left out and the state before is taken as LOS.
+      if (!srst) begin
+        if (cmd.foe_restart != (status.state == ACQ_FOE && state_before != ACQ_FOE)) begin
+          errors++;
+          $display("error at %0t: foe_restart %0d with state %s after %s", $time, cmd.foe_restart,
+                   status.state.name(), state_before.name());
+        end
+        foe_entries <= foe_entries + int'(status.state == ACQ_FOE && state_before != ACQ_FOE);
+      end
+      foe_restarts <= foe_restarts + int'(cmd.foe_restart);
+      state_before <= srst ? ACQ_LOS : status.state;
+      if (bypass_cmd.foe_restart != (bypass_status.state == ACQ_FOE &&
+                                     bypass_state_before != ACQ_FOE)) begin
+        errors++;
+        $display("error at %0t: bypass foe_restart %0d with state %s after %s", $time,
+                 bypass_cmd.foe_restart, bypass_status.state.name(), bypass_state_before.name());
+      end
+      bypass_foe_restarts <= bypass_foe_restarts + int'(bypass_cmd.foe_restart);
+      bypass_state_before <= bypass_status.state;
+    end
+  end
+
   // one contiguous run of equalizer input beats, the first one a restart
   logic eq_enable = 1'b0;
   int unsigned eq_beats = 0;
@@ -201,6 +236,7 @@ module tb_acq;
     int losses_before;
     int lock_losses_before;
     int relocks_before;
+    int restarts_before;
 
     cfg = '0;
     cfg.timeout_timing = 20'd200;
@@ -260,6 +296,7 @@ module tb_acq;
     blocks(1);
     expect_state(ACQ_FOE, "CMA blocks done");
     check(!cmd.foe_freeze && cmd.adapt_mode == ADAPT_CMA, "FOE commands");
+    check(foe_restarts == 1 && !cmd.foe_restart, "one FOE restart pulse on entry");
     blocks(2);
     expect_state(ACQ_RDE, "FOE settled in 16-QAM");
     check(cmd.adapt_mode == ADAPT_RDE, "RDE mode");
@@ -368,8 +405,10 @@ module tb_acq;
     // manual mode
     cfg.manual = 1'b1;
     cfg.manual_state = ACQ_FOE;
+    restarts_before = foe_restarts;
     step(2);
     expect_state(ACQ_FOE, "manual FOE");
+    check(foe_restarts == restarts_before + 1, "FOE restart pulse on manual entry");
     check(!cmd.cpr_joint_allowed && !cmd.foe_freeze, "manual FOE commands");
     ingress_status.los = 1'b1;
     step(2);
@@ -487,6 +526,8 @@ module tb_acq;
     srst = 1'b0;
     step(1);
     check(status.state inside {ACQ_LOS, ACQ_TIMING}, "software reset restarts");
+    check(foe_restarts == foe_entries && foe_entries >= 4, $sformatf(
+          "%0d FOE restart pulses for %0d entries to FOE", foe_restarts, foe_entries));
 
     // Block ticks are counted at the equalizer output whether or not the
     // taps load, so the sequence goes on with the adaptation bypassed.
@@ -513,6 +554,7 @@ module tb_acq;
           $sformatf("bypass: %0d ticks for %0d beats", eq_ticks, eq_beats));
     check(tick_spacing_errors == 0, "bypass: ticks one block apart at the equalizer output");
     check(eq_swaps == 0, "bypass: no bank swap on the way");
+    check(bypass_foe_restarts == 1, "bypass: one FOE restart pulse");
 
     if (errors == 0) begin
       $display("PASS tb_acq: %0d checks", checks);
