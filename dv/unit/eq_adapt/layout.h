@@ -63,15 +63,16 @@ constexpr int kWidth = 119;
 
 // acq_cmd_t
 namespace cmd {
-constexpr int kLocked = 0;
-constexpr int kCprJointAllowed = 1;
-constexpr int kFrameSearch = 2;
-constexpr int kFoeFreeze = 3;
-constexpr int kSwapRows = 4;
-constexpr int kReseed = 5;
-constexpr int kMode = 6;
-constexpr int kFreeze = 8;
-constexpr int kWidth = 13;
+constexpr int kFoeRestart = 0;
+constexpr int kLocked = 1;
+constexpr int kCprJointAllowed = 2;
+constexpr int kFrameSearch = 3;
+constexpr int kFoeFreeze = 4;
+constexpr int kSwapRows = 5;
+constexpr int kReseed = 6;
+constexpr int kMode = 7;
+constexpr int kFreeze = 9;
+constexpr int kWidth = 14;
 }  // namespace cmd
 
 // adapt_status_t
