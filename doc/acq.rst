@@ -28,7 +28,7 @@ States
      - adaptation in CMA, FOE frozen
      - ``cma_blocks`` block ticks: FOE
    * - FOE
-     - FOE running, adaptation in CMA
+     - FOE running, adaptation in CMA, ``foe_restart`` in the first clock
      - ``foe_settle_blocks`` ticks: RDE in 16-QAM, else FRAME
    * - RDE
      - adaptation in RDE
@@ -90,6 +90,13 @@ Rules that apply in every state, in this order of priority:
    the other polarization. Leaving LOCKED this way gives a ``lock_lost``
    pulse. The event comes only from unfrozen blocks, so it does not arise in
    LOS or TIMING.
+
+``foe_restart`` is high for exactly one clock, the first clock in which the
+state register holds FOE after holding another state in the clock before.
+Manual entry to FOE raises it too, and a software reset clears it. It
+restarts the average of the frequency-offset unit (see the frequency-offset
+chapter, Reset and restart), so in the FOE state the average holds that
+state's terms only.
 
 ``cpr_joint_allowed`` is high only in LOCKED. It is withdrawn on loss of lock,
 on a reseed and on a row swap, all of which leave LOCKED first, so joint mode
@@ -280,10 +287,13 @@ preambles, loss of signal) and checks the ``lock_lost`` pulse, that
 ``locked`` is withdrawn with it and stays low until the relock, the relock
 path with or without a reseed, and the ``relock`` pulse and counts. In every
 clock it checks that ``lock_lost`` never comes while ``locked`` is commanded
-and ``relock`` never without it. A second instance takes its block ticks from
-an equalizer that never loads taps, as with the adaptation bypassed, and must
-pass from CMA through FOE and FRAME to LOCKED on the equalizer's block marks
-alone, one mark per block of valid output beats and no bank swap.
+and ``relock`` never without it, and that ``foe_restart`` is high exactly in
+the first clock of each FOE state, automatic or manual. Clocks with
+``srst_i`` high are left out of that check. A second instance takes its
+block ticks from an equalizer that never loads taps, as with the adaptation
+bypassed, and must pass from CMA through FOE and FRAME to LOCKED on the
+equalizer's block marks alone, one mark per block of valid output beats, one
+``foe_restart`` pulse and no bank swap.
 
 ``make test-top-bypass`` sets ``ADAPT_BYPASS`` before the ADC starts and
 runs QPSK at a symbol SNR of 11 dB through a channel without polarization

@@ -61,6 +61,11 @@ Ports
      - logic
      - in
      - Holds the step, from acquisition control.
+   * - ``average_restart_i``
+     - logic
+     - in
+     - Restarts the average, from acquisition control on entry to the FOE
+       state, see `Reset and restart`_.
    * - ``meta_o``, ``sym_o``
      - ``meta_t``, ``sym_beat_t``
      - out
@@ -96,8 +101,9 @@ Pairs
 In the test build, every symbol r(k) of a polarization forms a pair with the
 symbol before it, r(k − 1). For lane 0 that is lane ``LANES`` − 1 of the beat
 in the previous clock. The pair of lane 0 is valid only when the beat is
-valid, is not a restart and the beat in the previous clock was valid. The
-pairs of the other lanes are valid whenever the beat is valid.
+valid, is not a restart beat (see `Reset and restart`_) and the beat in the
+previous clock was valid. The pairs of the other lanes are valid whenever the
+beat is valid.
 
 In the small and large builds the pairs form a chain over the first half of
 the beat. Lane *k* + 1 forms a pair with lane *k* for *k* = 0 …
@@ -241,6 +247,19 @@ flight, and CORDIC results of averages formed before the reset are discarded.
 A restart beat restarts the average as above and leaves the step and the
 phase accumulator running. The step keeps its old value until the first
 estimate after the restart, so a gap does not disturb the NCO.
+
+A restart beat is a valid beat with ``restart`` set in its metadata, or the
+first valid beat presented at ``meta_i`` in the clock in which
+``average_restart_i`` is high or in any later clock. Acquisition control
+raises ``average_restart_i`` for one clock on entry to the FOE state, because
+the average still holds terms from timing acquisition and from CMA, when the
+polarizations are not yet separated, and its time constant is as long as the
+FOE state in the large build. Only the estimator treats that beat as a
+restart. Its metadata leaves the unit unchanged, the step and the phase
+accumulator keep running, and the estimates of the old average still in the
+CORDIC reach the step as usual while ``freeze_i`` is low. A request waits
+through invalid beats until a valid beat takes it, and ``rst_ni`` or
+``srst_i`` clears a waiting request.
 
 Settings
 --------
@@ -412,9 +431,10 @@ Verification
 The unit has no testbench of its own. A C++ model written from this chapter
 (``dv/model/foe_model.cpp``) runs clock for clock beside the unit in every
 top-level test, fed with the unit's input beat, settings, modulation,
-``freeze_i`` and ``srst_i``. On every clock the valid, restart and stop marks
-and ``status_o.step`` must match the model, and on every valid output beat
-the tag, the derotated symbols, ``nco_phase`` and ``nco_step`` as well.
+``freeze_i``, ``average_restart_i`` and ``srst_i``. On every clock the valid,
+restart and stop marks and ``status_o.step`` must match the model, and on
+every valid output beat the tag, the derotated symbols, ``nco_phase`` and
+``nco_step`` as well.
 
 ``make test-model`` checks the model alone. With noiseless QPSK at offsets of
 0.01, 0.1 and −0.124 of the symbol rate and the recommended leak, the step

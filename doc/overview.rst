@@ -110,7 +110,8 @@ unit's observed inputs, so a difference is reported at the unit that made it.
      - Every output beat and ``bank_swap_o``, every coefficient load,
        ``error_power``
    * - Frequency offset
-     - Equalizer output, settings, modulation, ``freeze_i``
+     - Equalizer output, settings, modulation, ``freeze_i``,
+       ``average_restart_i``
      - Derotated symbols, ``nco_phase`` and ``nco_step``, the step register
    * - Carrier recovery
      - Input beat, quadrant, settings, superframe marks
