@@ -440,6 +440,12 @@ every valid output beat the tag, the derotated symbols, ``nco_phase`` and
 0.01, 0.1 and −0.124 of the symbol rate and the recommended leak, the step
 must settle within 10\ :sup:`−3` of the symbol rate in 3,000 beats in all
 three builds.
+It also checks the average restart in every build. Noiseless QPSK changes
+its offset from −0.05 to 0.05 of the symbol rate across a gap of three
+invalid beats. A request in the first clock of the gap, or in the clock of
+the first beat after it, must give exactly the steps of a ``restart`` mark on
+that beat, the output must carry only the marks that were presented, and a
+run with neither must give other steps.
 
 ``make foe-settling`` produces the second table of `Behaviour`_. It runs
 outside the test suite because it takes about 1.5 minutes, and its limits

@@ -770,6 +770,69 @@ void foe_offset(int lanes, double offset) {
   report(name, error <= 1e-3 * 1048576.0 && model.estimates() > 0, text);
 }
 
+// An average restart turns the first valid beat from its clock on into a
+// restart beat for the estimator alone. Noiseless QPSK changes its offset
+// from -0.05 to 0.05 across a gap of three invalid beats. A request in the
+// gap's first clock or with the first beat after it must give the steps of a
+// restart mark on that beat, while the output keeps the marks as presented,
+// and a run without either must differ from them.
+void foe_average_restart(int lanes) {
+  constexpr int kSwitch = 400;
+  constexpr int kGap = 3;
+  constexpr int kClocks = 1200;
+  enum Start { mark, request_in_gap, request_on_beat, none };
+  int log_lanes = 0;
+  while ((1 << log_lanes) < lanes) ++log_lanes;
+
+  auto run = [&](Start start, std::vector<int64_t>& steps, int& output_marks) {
+    FoeModel model(lanes);
+    Rng rng(6);
+    FoeInput input;
+    input.settings.leak_shift = 14 - log_lanes;
+    for (auto& pol : input.symbol) pol.assign(lanes, Complex64{});
+    steps.clear();
+    output_marks = 0;
+    int64_t symbol = 0;
+    for (int clock = 0; clock < kClocks; ++clock) {
+      const bool gap = clock >= kSwitch && clock < kSwitch + kGap;
+      const double offset = clock < kSwitch ? -0.05 : 0.05;
+      input.valid = !gap;
+      input.restart = clock == 0 || (start == mark && clock == kSwitch + kGap);
+      input.average_restart =
+          (start == request_in_gap && clock == kSwitch) || (start == request_on_beat && clock == kSwitch + kGap);
+      input.tag = static_cast<uint32_t>(clock * lanes);
+      for (int lane = 0; lane < lanes && !gap; ++lane, ++symbol) {
+        const std::complex<double> point(rng.bit() ? 181.0 : -181.0, rng.bit() ? 181.0 : -181.0);
+        const auto r = point * std::polar(1.0, 2.0 * M_PI * offset * static_cast<double>(symbol));
+        for (auto& pol : input.symbol) pol[lane] = {std::lround(r.real()), std::lround(r.imag())};
+      }
+      output_marks += model.output().valid && model.output().restart;
+      model.clock(input);
+      steps.push_back(model.step());
+    }
+  };
+
+  std::vector<int64_t> marked, in_gap, on_beat, plain;
+  int marked_marks = 0;
+  int in_gap_marks = 0;
+  int on_beat_marks = 0;
+  int plain_marks = 0;
+  run(mark, marked, marked_marks);
+  run(request_in_gap, in_gap, in_gap_marks);
+  run(request_on_beat, on_beat, on_beat_marks);
+  run(none, plain, plain_marks);
+  const bool ok = in_gap == marked && on_beat == marked && plain != marked && marked_marks == 2 && in_gap_marks == 1 &&
+                  on_beat_marks == 1 && plain_marks == 1;
+  char text[160];
+  std::snprintf(text, sizeof text,
+                "final step %lld with the request, %lld with the mark, %lld without, %d/%d/%d/%d marks out",
+                static_cast<long long>(in_gap.back()), static_cast<long long>(marked.back()),
+                static_cast<long long>(plain.back()), marked_marks, in_gap_marks, on_beat_marks, plain_marks);
+  char name[64];
+  std::snprintf(name, sizeof name, "foe average restart at %d lanes", lanes);
+  report(name, ok, text);
+}
+
 // The timing loop model closed through the PLL model and the ingress delay,
 // on noiseless QPSK with a raised-cosine pulse of roll-off 0.5 at the reset
 // settings of each build. The run starts 0.3 symbol off the centres with a
@@ -1021,6 +1084,7 @@ int main() {
   rsqrt_accuracy();
   for (int lanes : {4, 16, 64})
     for (double offset : {0.01, 0.1, -0.124}) foe_offset(lanes, offset);
+  for (int lanes : {4, 16, 64}) foe_average_restart(lanes);
   for (int lanes : {4, 16}) {
     window_sums({1.0, 10, true, 3000, 0.01}, lanes);
     window_sums({1.0, 32, false, 3000, 0.01}, lanes);
