@@ -68,6 +68,7 @@ rtl/ctrl/mkb_monitor_multiply.sv
 rtl/ctrl/mkb_monitor_divide.sv
 rtl/ctrl/mkb_monitor_moment.sv
 rtl/ctrl/mkb_monitor_angles.sv
+rtl/ctrl/mkb_monitor_phase_results.sv
 rtl/ctrl/mkb_monitor_phase.sv
 rtl/ctrl/mkb_monitor.sv
 rtl/ctrl/mkb_capture.sv
