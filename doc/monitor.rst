@@ -287,8 +287,11 @@ small builds and of half of it at the large build. Every pilot, a corner point
 in 16-QAM, therefore falls into one lane, or into two lanes 32 apart at the
 large build, so lanes 0 and 1 never both hold a pilot. φ is taken from data
 symbols only, and ``phase_var`` is the phase variance of the data symbols,
-whatever lane the pilots fall into. Only beats in which both lanes hold
-preamble symbols give no φ, 64 symbols in 4,160 or fewer. The radial error
+whatever lane the pilots fall into. Only beats in which lanes 0 and 1 both
+hold preamble symbols, or the last preamble symbol and the first pilot (a
+superframe that starts at lane 1), give no φ. Because the preamble is at
+least as long as a beat, every superframe holds such a beat at every build
+and for every start lane, 64 symbols in 4,160 or fewer. The radial error
 needs no such care, because *G* makes its variance the same for every point.
 σ\ :sub:`p`\ ² and the drift do not depend on where the pilots fall. Pilots
 are 32 symbols apart, so lane 0 holds one 256 symbols earlier exactly when it
@@ -470,7 +473,8 @@ rest of the look-back delay (see `Slips`_), and the sums of a window are
 complete two cycles after its last beat leaves the delay. Each sum of squares
 is kept in parts of 16, 16 and 12 bits, and each part takes the carry of the
 part below one cycle later. The carries still in flight are added when the sum
-is read. The unit then works through the four samples, each with a mean
+is read. The result sequence of the unit (``mkb_monitor_phase_results``)
+then loads the sums and works through the four samples, each with a mean
 division of 17 quotient bits (19 cycles), a mean-square division of 34
 quotient bits (36 cycles) and the square of the mean (19 cycles), then the
 σ\ :sub:`p`\ ² and ``phase_var`` scalings (19 cycles each), the ratio

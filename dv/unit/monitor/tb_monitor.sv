@@ -204,6 +204,7 @@ module tb_monitor;
   typedef real pol_real_t[POLS];
   pol_real_t residual_mean[$];
   pol_real_t residual_variance[$];
+  pol_result_t residual_counts[$];
 
   function automatic real residual_phase(sym_t value, decision_t d);
     real mr;
@@ -284,6 +285,7 @@ module tb_monitor;
         end
         residual_mean.push_back(mean);
         residual_variance.push_back(variance);
+        residual_counts.push_back(residual_count);
       end
       windows_closed++;
       beat_count = 0;
@@ -509,6 +511,7 @@ module tb_monitor;
     int length[POLS];
     int alpha[POLS];
     int offset;
+    int residual_count[POLS];
   } phase_result_t;
 
   phase_result_t phase_results[$];
@@ -530,6 +533,8 @@ module tb_monitor;
       result.alpha[0] = int'(status.alpha_x);
       result.alpha[1] = int'(status.alpha_y);
       result.offset = int'(status.residual_offset);
+      result.residual_count[0] = int'(u_monitor.g_phase[0].u_phase.u_results.count_hold_q[0]);
+      result.residual_count[1] = int'(u_monitor.g_phase[1].u_phase.u_results.count_hold_q[0]);
       phase_results.push_back(result);
     end
     if (rst_n && status.snr_low) snr_low_events++;
@@ -768,13 +773,27 @@ module tb_monitor;
     end
   end
 
-  task automatic send_channel_beat(real sigma_p2, real sigma_n2, real drift, bit restart,
-                                   bit pilot);
+  localparam int SUPERFRAME = 4160;
+  localparam int PREAMBLE = 64;
+  localparam int PILOT_PERIOD = 32;
+
+  // frame_offset places symbol 0 of the case at that superframe position, or
+  // leaves the beat unmarked when negative
+  task automatic send_channel_beat(real sigma_p2, real sigma_n2, real drift, bit restart, bit pilot,
+                                   int frame_offset = -1);
     @(negedge clk);
     meta = META_IDLE;
     meta.valid = 1'b1;
     meta.restart = restart;
     meta.pilot[0] = pilot;
+    if (frame_offset >= 0) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        int position;
+        position = (channel_beat * LANES + lane + frame_offset) % SUPERFRAME;
+        meta.preamble[lane] = position < PREAMBLE;
+        meta.pilot[lane] = position >= PREAMBLE && position % PILOT_PERIOD == 0;
+      end
+    end
     for (int pol = 0; pol < POLS; pol++) begin
       if (slip_beats > 0 && channel_beat % slip_beats == slip_beats / 2) begin
         slip_turns[pol] += (channel_beat / slip_beats) % 2 == 0 ? 1 : -1;
@@ -795,7 +814,7 @@ module tb_monitor;
         real z_re;
         real z_im;
         sent = random_point();
-        if (pilot && lane == 0 && modulation == MOD_QAM16) begin
+        if (((pilot && lane == 0) || meta.pilot[lane]) && modulation == MOD_QAM16) begin
           sent.i_outer = 1'b1;
           sent.q_outer = 1'b1;
         end
@@ -853,7 +872,7 @@ module tb_monitor;
   // lane 0 holds a corner point once every 32 symbols, where the frame puts
   // them when the pilots fall into lane 0.
   task automatic phase_case(modulation_e format, real snr_db, real sigma_p2, real offset,
-                            bit pilots = 1'b0, int slips = 0);
+                            bit pilots = 1'b0, int slips = 0, int frame_offset = -1);
     localparam int Windows = 2;
     localparam int WindowLog2 = 15;
     localparam int PilotPeriod = 32;
@@ -880,7 +899,7 @@ module tb_monitor;
       slip_turns[pol] = 0;
       slip_report_at[pol] = -1;
     end
-    slip_beats   = slips;
+    slip_beats   = slips / LANES;
     slips_sent   = 0;
     channel_beat = 0;
 
@@ -889,14 +908,16 @@ module tb_monitor;
     sigma_n_expected.delete();
     residual_mean.delete();
     residual_variance.delete();
-    send_channel_beat(sigma_p2, sigma_n2, drift, 1'b1, pilots);
+    residual_counts.delete();
+    send_channel_beat(sigma_p2, sigma_n2, drift, 1'b1, pilots, frame_offset);
     for (int beat = 1; beat < (Windows + 1) * beats; beat++) begin
-      send_channel_beat(sigma_p2, sigma_n2, drift, 1'b0, pilots && beat % pilot_beats == 0);
+      send_channel_beat(sigma_p2, sigma_n2, drift, 1'b0, pilots && beat % pilot_beats == 0,
+                        frame_offset);
     end
     send_idle(IDLE_GAP);
     slip_beats = 0;
     if (slips > 0) begin
-      $display("  %0d quarter-turn slips sent, one every %0d beats", slips_sent, slips);
+      $display("  %0d quarter-turn slips sent, one every %0d beats", slips_sent, slips / LANES);
       check(slips_sent >= 2 * POLS * Windows, $sformatf("only %0d slips sent", slips_sent));
     end
     expect_drained($sformatf("phase %s %0.1f dB", format.name(), snr_db));
@@ -939,6 +960,33 @@ module tb_monitor;
                         residual_mean[window][pol], residual_variance[window][pol], $sformatf(
                         "window %0d pol %0d", window, pol));
       end
+    end
+
+    // Kept phi samples against the model. Beats with pilot or preamble
+    // symbols in both lanes 0 and 1 give none, and a framed case must hold some.
+    for (int window = 1; window <= Windows && window < residual_counts.size(); window++) begin
+      for (int pol = 0; pol < POLS; pol++) begin
+        check(
+            phase_results[first_result+window-2].residual_count[pol] ==
+                  residual_counts[window][pol],
+            $sformatf(
+            "window %0d pol %0d keeps %0d phi samples, expected %0d",
+            window,
+            pol,
+            phase_results[first_result+window-2].residual_count[pol],
+            residual_counts[window][pol]
+            ));
+        if (frame_offset >= 0) begin
+          check(
+              residual_counts[window][pol] < beats, $sformatf(
+              "window %0d pol %0d has no beat with reference symbols in lanes 0 and 1", window, pol
+              ));
+        end
+      end
+    end
+    if (frame_offset >= 0) begin
+      $display("  framed: %0d of %0d beats keep phi in the first measured window",
+               residual_counts[1][0], beats);
     end
 
     sum_p = 0.0;
@@ -1120,8 +1168,8 @@ module tb_monitor;
   initial begin
     rst_n = 1'b0;
     srst = 1'b0;
-    cfg.window_log2 = 4'd6;
-    window_log2 = 6;
+    window_log2 = LANE_W + 4;
+    cfg.window_log2 = 4'(window_log2);
     modulation = MOD_QPSK;
     meta = META_IDLE;
     z = '0;
@@ -1152,7 +1200,7 @@ module tb_monitor;
     repeat (3) send_window();
     expect_drained("qpsk pattern");
     modulation = MOD_QAM16;
-    window_log2 = 4;
+    window_log2 = LANE_W + 2;
     cfg.window_log2 = 4'(window_log2);
     repeat (3) begin
       repeat ((1 << window_log2) / LANES) begin
@@ -1181,7 +1229,7 @@ module tb_monitor;
 
     // software reset keeps results and drops the partial window
     pattern = 1;
-    window_log2 = 5;
+    window_log2 = LANE_W + 3;
     cfg.window_log2 = 4'(window_log2);
     send_beat();
     send_beat();
@@ -1228,8 +1276,13 @@ module tb_monitor;
     phase_case(MOD_QAM16, 20.0, 1.0e-3, 1.0e-4, 1'b1);
 
     // quarter-turn slips reported by the slip unit, several in every window
-    phase_case(MOD_QAM16, 15.0, 1.0e-4, 1.0e-4, 1'b1, 1000);
-    phase_case(MOD_QPSK, 15.0, 1.0e-3, -1.0e-4, 1'b0, 1500);
+    phase_case(MOD_QAM16, 15.0, 1.0e-4, 1.0e-4, 1'b1, 4000);
+    phase_case(MOD_QPSK, 15.0, 1.0e-3, -1.0e-4, 1'b0, 6000);
+
+    // superframes starting at lane 1, so that lanes 0 and 1 hold preamble
+    // symbols, or the last preamble symbol and the first pilot, in one or
+    // more beats of every superframe
+    phase_case(MOD_QAM16, 20.0, 1.0e-4, 1.0e-4, 1'b0, 0, SUPERFRAME - 1);
 
     // threshold events, one of each per update
     snr_low_events = 0;
@@ -1238,7 +1291,7 @@ module tb_monitor;
     cfg.phase_var_high = '0;
     pattern = 2;
     noise_sd = 20.0;
-    window_log2 = 8;
+    window_log2 = LANE_W + 6;
     cfg.window_log2 = 4'(window_log2);
     send_window();
     expect_drained("threshold window");
@@ -1274,7 +1327,7 @@ module tb_monitor;
 
     // windows of 64 beats back to back, shorter than the sequence; each update
     // must hold the results of one window, sigma_n included
-    window_log2 = 8;
+    window_log2 = LANE_W + 6;
     cfg.window_log2 = 4'(window_log2);
     windows_closed = 0;
     updates = 0;
