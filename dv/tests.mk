@@ -97,3 +97,10 @@ test-monitor_TOP := tb_monitor
 test-monitor_F := rtl/mkb_test.f
 test-monitor_SRC := dv/unit/monitor/tb_monitor.sv
 test-monitor_FLAGS := --timing
+
+# the same at the large build, outside CI
+TESTS_FULL += test-monitor-large
+test-monitor-large_TOP := tb_monitor
+test-monitor-large_F := rtl/mkb_large.f
+test-monitor-large_SRC := dv/unit/monitor/tb_monitor.sv
+test-monitor-large_FLAGS := --timing
