@@ -1,5 +1,6 @@
 #pragma once
 
+#include <algorithm>
 #include <array>
 #include <cstdint>
 #include <deque>
@@ -41,6 +42,14 @@ struct SymbolSpan {
   double to;
 };
 
+// a transmitted polarization sent as zero over transmitted-symbol times
+// [from, to), as with its modulator switched off
+struct PolarizationOff {
+  int pol;
+  double from;
+  double to;
+};
+
 // unit-energy root-raised-cosine pulse, t in symbol periods
 double root_raised_cosine(double t, double beta);
 
@@ -70,6 +79,7 @@ struct ChannelConfig {
   std::vector<SnrStep> snr_steps;
   std::vector<SymbolSpan> zero_spans;       // all-zero ADC codes
   std::vector<SymbolSpan> false_preambles;  // preambles sent with random signs
+  std::vector<PolarizationOff> polarization_off;
   std::array<double, kRails> skew{};  // rail delay in samples, integer and fraction
   double y_phase = 0.0;  // phase of Y against X after the rotation, rad
   std::array<double, kPols> iq_gain{1.0, 1.0};
@@ -105,6 +115,11 @@ class Channel {
   void add_snr_step(const SnrStep& step) { config_.snr_steps.push_back(step); }
   void add_zero_span(const SymbolSpan& span) { config_.zero_spans.push_back(span); }
   void add_false_preambles(const SymbolSpan& span) { config_.false_preambles.push_back(span); }
+  void add_polarization_off(const PolarizationOff& span) { config_.polarization_off.push_back(span); }
+  void end_polarization_off(int pol, double symbol) {
+    for (PolarizationOff& span : config_.polarization_off)
+      if (span.pol == pol && span.to > symbol) span.to = std::max(span.from, symbol);
+  }
   // codes per unit amplitude from the next sample on
   void set_adc_gain(double gain) { config_.adc_gain = gain; }
   // noise alone from the next sample on, with a mean |n|^2 of power ADC
