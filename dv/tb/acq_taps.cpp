@@ -1,6 +1,8 @@
 #include <cstdint>
+#include <functional>
 #include <string>
 
+#include "acq_watch.h"
 #include "check.h"
 #include "svdpi.h"
 
@@ -34,7 +36,14 @@ AcqTrace& acq_trace() {
   return instance;
 }
 
+std::function<void(const AcqCycle&)>& cycle_listener() {
+  static std::function<void(const AcqCycle&)> listener;
+  return listener;
+}
+
 }  // namespace
+
+void on_acq_cycle(std::function<void(const AcqCycle&)> listener) { cycle_listener() = std::move(listener); }
 
 }  // namespace mkb
 
@@ -42,8 +51,29 @@ extern "C" void mkb_acq_tap(svBit in_reset, unsigned state, svBit block, svBit l
                             unsigned error_power, svBit singular_event, int foe_step, svBit frame_locked,
                             svBit frame_swap, svBit frame_miss, svBit frame_boundary, unsigned frame_quadrant,
                             unsigned pilot_errors, svBit frame_search, svBit swap_rows, svBit reseed,
-                            unsigned adapt_mode, svBit timeout) {
+                            unsigned adapt_mode, svBit timeout, svBit lock_lost, svBit relock,
+                            svBit guard_limit, svBit locked, svBit manual, unsigned guard_restarts) {
   using namespace mkb;
+  if (cycle_listener()) {
+    AcqCycle now;
+    now.reset = in_reset;
+    now.state = state;
+    now.block = block;
+    now.los = los;
+    now.ted_locked = ted_locked;
+    now.singular_event = singular_event;
+    now.frame_locked = frame_locked;
+    now.sf_boundary = frame_boundary;
+    now.reseed = reseed;
+    now.timeout = timeout;
+    now.lock_lost = lock_lost;
+    now.relock = relock;
+    now.guard_limit = guard_limit;
+    now.locked = locked;
+    now.manual = manual;
+    now.guard_restarts = guard_restarts;
+    cycle_listener()(now);
+  }
   AcqTrace& t = acq_trace();
   ++t.cycles;
   if (trace_level() == 0) return;
@@ -72,6 +102,7 @@ extern "C" void mkb_acq_tap(svBit in_reset, unsigned state, svBit block, svBit l
   if (reseed) trace(cycle, "acq", "reseed command");
   if (timeout) trace(cycle, "acq", format("timeout in %s", state_name(t.state)));
   if (singular_event) trace(cycle, "acq", "singular event");
+  if (guard_limit) trace(cycle, "acq", "guard limit");
   if (block) {
     if (trace_level() >= 2 && t.blocks % 16 == 0)
       trace(cycle, "acq", format("block %llu in %s, error power %u, foe step %d, freq word %d",

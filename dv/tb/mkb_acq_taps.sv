@@ -6,6 +6,7 @@ module mkb_acq_taps
     input logic            clk_i,
     input logic            rst_ni,
     input logic            srst_i,
+    input acq_cfg_t        cfg_i,
     input logic            block_i,
     input ingress_status_t ingress_status_i,
     input ted_status_t     ted_status_i,
@@ -37,18 +38,25 @@ module mkb_acq_taps
     input bit          swap_rows,
     input bit          reseed,
     input int unsigned adapt_mode,
-    input bit          timeout
+    input bit          timeout,
+    input bit          lock_lost,
+    input bit          relock,
+    input bit          guard_limit,
+    input bit          locked,
+    input bit          manual,
+    input int unsigned guard_restarts
   );
 
   always @(posedge clk_i) begin
     mkb_acq_tap(!rst_ni || srst_i, 32'(status_o.state), block_i, ingress_status_i.los,
-                ted_status_i.locked, 32'(ted_status_i.freq_word),
-                32'(adapt_status_i.error_power), adapt_status_i.singular_event,
-                32'(foe_status_i.step), frame_status_i.locked, frame_status_i.swap_detected,
-                frame_status_i.preamble_miss, frame_status_i.sf_boundary,
-                32'(frame_status_i.quadrant), 32'(slip_status_i.pilot_bit_errors),
-                cmd_o.frame_search, cmd_o.adapt_swap_rows, cmd_o.adapt_reseed,
-                32'(cmd_o.adapt_mode), status_o.timeout);
+                ted_status_i.locked, 32'(ted_status_i.freq_word), 32'(adapt_status_i.error_power),
+                adapt_status_i.singular_event, 32'(foe_status_i.step), frame_status_i.locked,
+                frame_status_i.swap_detected, frame_status_i.preamble_miss,
+                frame_status_i.sf_boundary, 32'(frame_status_i.quadrant),
+                32'(slip_status_i.pilot_bit_errors), cmd_o.frame_search, cmd_o.adapt_swap_rows,
+                cmd_o.adapt_reseed, 32'(cmd_o.adapt_mode), status_o.timeout, status_o.lock_lost,
+                status_o.relock, status_o.guard_limit, cmd_o.locked, cfg_i.manual,
+                32'(cfg_i.guard_restarts));
   end
 
 endmodule
