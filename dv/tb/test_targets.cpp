@@ -9,6 +9,7 @@
 #include <string>
 #include <vector>
 
+#include "acq_watch.h"
 #include "carrier_truth.h"
 #include "check.h"
 #include "cpr_vtap.h"
@@ -364,9 +365,17 @@ class SwitchWatch {
   }
   ~SwitchWatch() { on_cpr_cycle(nullptr); }
 
+  // a new setting at the unit's input
+  struct Change {
+    uint64_t cycle;
+    uint32_t alpha;
+    int window;
+  };
+
   uint64_t collisions() const { return collisions_; }
   uint64_t switches() const { return switches_; }
   uint64_t last_change() const { return last_change_; }
+  const std::vector<Change>& changes() const { return changes_; }
 
   // cycle of the next switch when every later cycle holds a valid unframed
   // beat and the setting stays as it is, or 0 when none is due
@@ -440,6 +449,7 @@ class SwitchWatch {
     requested.joint = input.joint;
     if (requested != requested_) {
       last_change_ = cycle_;
+      changes_.push_back({cycle_, input.alpha, input.window});
       const bool point = input.framed ? input.sf_start != 0 : (input.restart ? 0 : rule_.block) == 0;
       if (input.valid && rule_.ready(cycle_, requested_) && point) ++collisions_;
     }
@@ -454,7 +464,151 @@ class SwitchWatch {
   uint64_t last_change_ = 0;
   uint64_t collisions_ = 0;
   uint64_t switches_ = 0;
+  std::vector<Change> changes_;
 };
+
+// superframe boundaries while the frame unit is locked, as acquisition
+// control sees them, which are the application events of the shadowed
+// settings in traffic
+class BoundaryWatch {
+ public:
+  explicit BoundaryWatch(Bench& bench) : bench_(bench) {
+    on_acq_cycle([this](const AcqCycle& now) {
+      if (!now.reset && now.frame_locked && now.sf_boundary) boundaries_.push_back(bench_.dut.cycle());
+    });
+  }
+  ~BoundaryWatch() { on_acq_cycle(nullptr); }
+
+  uint64_t last() const { return boundaries_.empty() ? 0 : boundaries_.back(); }
+
+  // the first boundary after a cycle, or 0 when none came yet
+  uint64_t after(uint64_t cycle) const {
+    for (uint64_t boundary : boundaries_)
+      if (boundary > cycle) return boundary;
+    return 0;
+  }
+
+  // runs to a third of the way through a superframe, away from both boundaries
+  bool mid_frame() {
+    const uint64_t before = last();
+    if (!bench_.run_until([&] { return last() != before; }, 2 * kFrameCycles, "no superframe boundary while framed"))
+      return false;
+    bench_.run(kFrameCycles / 3);
+    return bench_.running();
+  }
+
+ private:
+  Bench& bench_;
+  std::vector<uint64_t> boundaries_;
+};
+
+namespace {
+
+// alpha and L written in separate transfers under HOLD with a superframe
+// boundary between them, then one commit. Nothing may reach the carrier
+// recovery before the commit. Both must reach it in one cycle, as many cycles
+// after the first boundary that follows the commit as a write without HOLD
+// takes from its boundary, and the unit must switch to the pair once.
+void held_commit(Bench& bench, SwitchWatch& watch, const uint64_t& switch_beats) {
+  constexpr uint32_t kReferenceAlpha = 0x6000;
+  constexpr uint32_t kAlpha = 0x4ccd;
+  constexpr uint32_t kWindow = 24;
+  constexpr uint64_t kMaxDelay = 8;
+  BoundaryWatch boundaries(bench);
+  if (!await_settings(bench, 4 * kFrameCycles)) return;
+  bench.run(kSwitchMargin);
+
+  // delay from the boundary to the unit's input without HOLD
+  if (!boundaries.mid_frame()) return;
+  const auto reference = bench.apb.write(MKB_CPR_ALPHA, kReferenceAlpha);
+  if (!bench.complete(reference)) return;
+  size_t seen = watch.changes().size();
+  if (!bench.run_until([&] { return watch.changes().size() > seen; }, 2 * kFrameCycles,
+                       "alpha written without HOLD did not reach the carrier recovery"))
+    return;
+  const uint64_t reference_event = boundaries.after(reference->end_cycle);
+  const uint64_t reached = watch.changes()[seen].cycle;
+  if (reference_event == 0 || reached < reference_event || reached > reference_event + kMaxDelay) {
+    checks().fail(reached, "commit",
+                  format("alpha written without HOLD at cycle %llu reached the carrier recovery at %llu, boundary at "
+                         "%llu",
+                         static_cast<unsigned long long>(reference->end_cycle), static_cast<unsigned long long>(reached),
+                         static_cast<unsigned long long>(reference_event)));
+    return;
+  }
+  const uint64_t delay = reached - reference_event;
+  if (!await_settings(bench, 4 * kFrameCycles)) return;
+  bench.run(kSwitchMargin);
+
+  // the pair under HOLD, one boundary after each write
+  if (!write_and_wait(bench, MKB_CTRL, MKB_CTRL_HOLD)) return;
+  const auto ctrl = bench.apb.read(MKB_CTRL);
+  if (!bench.complete(ctrl)) return;
+  if (ctrl->error || ctrl->read_data != MKB_CTRL_HOLD)
+    checks().fail(ctrl->end_cycle, "commit", format("CTRL reads 0x%08x with HOLD written", ctrl->read_data));
+  const uint64_t switches = watch.switches();
+  const uint64_t restarts = switch_beats;
+  seen = watch.changes().size();
+  if (!boundaries.mid_frame()) return;
+  if (!write_and_wait(bench, MKB_CPR_ALPHA, kAlpha)) return;
+  if (!boundaries.mid_frame()) return;
+  if (!write_and_wait(bench, MKB_CPR_WINDOW, kWindow)) return;
+  if (!boundaries.mid_frame()) return;
+  const auto held = bench.apb.read(MKB_STATE);
+  const auto copy = bench.apb.read(MKB_CPR_ALPHA);
+  if (!bench.complete(copy)) return;
+  if ((held->read_data & (MKB_STATE_SHADOW_PENDING | MKB_STATE_COMMIT_PENDING)) != MKB_STATE_SHADOW_PENDING ||
+      copy->read_data != kAlpha)
+    checks().fail(copy->end_cycle, "commit",
+                  format("under HOLD after two boundaries STATE reads 0x%04x and CPR_ALPHA 0x%04x", held->read_data,
+                         copy->read_data));
+  if (watch.changes().size() != seen)
+    checks().fail(bench.dut.cycle(), "commit",
+                  format("a setting reached the carrier recovery at cycle %llu under HOLD before the commit",
+                         static_cast<unsigned long long>(watch.changes()[seen].cycle)));
+  seen = watch.changes().size();
+
+  // the commit
+  const auto commit = bench.apb.write(MKB_CTRL, MKB_CTRL_HOLD | MKB_CTRL_COMMIT);
+  const auto pending = bench.apb.read(MKB_STATE);
+  if (!bench.complete(pending)) return;
+  if (!(pending->read_data & MKB_STATE_COMMIT_PENDING))
+    checks().fail(pending->end_cycle, "commit", format("STATE 0x%04x after the commit write", pending->read_data));
+  if (!bench.run_until([&] { return watch.changes().size() > seen; }, 2 * kFrameCycles,
+                       "the committed pair did not reach the carrier recovery"))
+    return;
+  if (!await_settings(bench, 4 * kFrameCycles)) return;
+  bench.run(kSwitchMargin);
+  const auto after = bench.apb.read(MKB_STATE);
+  if (!bench.complete(after)) return;
+
+  const uint64_t event = boundaries.after(commit->end_cycle);
+  const SwitchWatch::Change& change = watch.changes()[seen];
+  checks().info(format("pair alpha 0x%04x L %u committed at cycle %llu, boundary at %llu, at the carrier recovery "
+                       "at %llu (%llu cycles after its boundary, as without HOLD), %llu switches",
+                       kAlpha, kWindow, static_cast<unsigned long long>(commit->end_cycle),
+                       static_cast<unsigned long long>(event), static_cast<unsigned long long>(change.cycle),
+                       static_cast<unsigned long long>(delay),
+                       static_cast<unsigned long long>(watch.switches() - switches)));
+  if (watch.changes().size() != seen + 1 || change.alpha != kAlpha || change.window != static_cast<int>(kWindow))
+    checks().fail(change.cycle, "commit",
+                  format("%zu setting changes at the carrier recovery after the commit, the first alpha 0x%04x L %d",
+                         watch.changes().size() - seen, change.alpha, change.window));
+  if (change.cycle != event + delay)
+    checks().fail(change.cycle, "commit",
+                  format("the pair reached the carrier recovery at cycle %llu, expected %llu",
+                         static_cast<unsigned long long>(change.cycle), static_cast<unsigned long long>(event + delay)));
+  if (watch.switches() != switches + 1 || switch_beats != restarts + 1)
+    checks().fail(bench.dut.cycle(), "commit",
+                  format("%llu switches by the rule and %llu V(k) beats with a window restart for one committed pair",
+                         static_cast<unsigned long long>(watch.switches() - switches),
+                         static_cast<unsigned long long>(switch_beats - restarts)));
+  if (after->read_data & (MKB_STATE_SHADOW_PENDING | MKB_STATE_COMMIT_PENDING | MKB_STATE_CPR_PENDING))
+    checks().fail(after->end_cycle, "commit", format("STATE 0x%04x after the pair was switched in", after->read_data));
+  write_and_wait(bench, MKB_CTRL, 0);
+}
+
+}  // namespace
 
 // alpha and L rewritten under traffic, some writes landing while a table is
 // still pending. Every V(k), phasor and decision is compared with the model by
@@ -472,7 +626,7 @@ void test_cpr_rewrite(const RunOptions& options) {
   };
 
   const ChannelConfig channel = bypass_channel(options.seed, 20.0, 1e-3);
-  Bench bench(options, channel, kLockCycles + 44 * kFrameCycles);
+  Bench bench(options, channel, kLockCycles + 60 * kFrameCycles);
   SwitchWatch watch(bench);
   uint64_t switch_beats = 0;
   uint64_t joint_beats = 0;
@@ -507,6 +661,9 @@ void test_cpr_rewrite(const RunOptions& options) {
   checks().info(format("%d settled rewrites, %llu V(k) beats with a window restart", settled,
                        static_cast<unsigned long long>(switch_beats)));
   if (joint_beats) checks().fail(bench.dut.cycle(), "rewrite", "joint lanes without the joint setting");
+
+  held_commit(bench, watch, switch_beats);
+  if (!bench.running()) return;
 
   // A rewrite that reaches the unit in the cycle of the switch of the one
   // before it. Acquisition is held in TIMING, where every shadowed write
