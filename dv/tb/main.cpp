@@ -57,6 +57,7 @@ const mkb::TestEntry kTests[] = {
     {"bypass", mkb::test_bypass},
     {"ingress_range", mkb::test_ingress_range},
     {"los", mkb::test_los},
+    {"pol_off", mkb::test_pol_off},
 };
 
 const char* plusarg(int argc, char** argv, const char* name) {

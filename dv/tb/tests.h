@@ -46,5 +46,6 @@ void test_capture(const RunOptions& options);
 void test_bypass(const RunOptions& options);
 void test_ingress_range(const RunOptions& options);
 void test_los(const RunOptions& options);
+void test_pol_off(const RunOptions& options);
 
 }  // namespace mkb
