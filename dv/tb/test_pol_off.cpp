@@ -171,14 +171,14 @@ class GuardWatch {
   uint64_t last_pulse_ = 0;
 };
 
-// The longest attempt that never locks: every state with a timeout for its
-// timeout and one clock, and CMA for its bound
-uint64_t attempt_clocks(uint64_t cma_bound) {
-  uint64_t clocks = cma_bound;
-  for (const char* name : {"ACQ_TIMEOUT_TIMING", "ACQ_TIMEOUT_FOE", "ACQ_TIMEOUT_RDE", "ACQ_TIMEOUT_FRAME",
-                           "ACQ_TIMEOUT_DD"})
-    clocks += reset_value(name).value + 1;
-  return clocks;
+// The longest attempt that never locks. TIMING comes once, and each guard
+// restart can take the unit once more through CMA to DD, every visit ending
+// by its timeout and one clock at the latest.
+uint64_t attempt_clocks(uint32_t restarts) {
+  uint64_t pass = 0;
+  for (const char* name : {"ACQ_TIMEOUT_CMA", "ACQ_TIMEOUT_FOE", "ACQ_TIMEOUT_RDE", "ACQ_TIMEOUT_FRAME", "ACQ_TIMEOUT_DD"})
+    pass += reset_value(name).value + 1;
+  return reset_value("ACQ_TIMEOUT_TIMING").value + 1 + (uint64_t{restarts} + 1) * pass;
 }
 
 }  // namespace
@@ -204,7 +204,7 @@ void test_pol_off(const RunOptions& options) {
 
   const uint32_t restarts = reset_value("ACQ_GUARD").value;
   const uint64_t cma_timeout = reset_value("ACQ_TIMEOUT_CMA").value;
-  const uint64_t attempt = attempt_clocks((uint64_t{restarts} + 1) * (cma_timeout + 1));
+  const uint64_t attempt = attempt_clocks(restarts);
   const uint64_t lock_limit = attempt + kLockCycles;
   Bench bench(options, channel, kStartCycles + (kAttempts + 2) * attempt + lock_limit + 6 * kFrameCycles);
   GuardWatch watch(bench, cma_timeout);
