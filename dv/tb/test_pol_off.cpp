@@ -36,6 +36,9 @@ class GuardWatch {
   };
 
   GuardWatch(Bench& bench, uint64_t cma_timeout) : bench_(bench), cma_timeout_(cma_timeout) {
+    const char* const names[] = {"ACQ_TIMEOUT_TIMING", "ACQ_TIMEOUT_CMA", "ACQ_TIMEOUT_FOE",
+                                 "ACQ_TIMEOUT_RDE",    "ACQ_TIMEOUT_FRAME", "ACQ_TIMEOUT_DD"};
+    for (int i = 0; i < 6; ++i) timeouts_of_[kTiming + i] = reset_value(names[i]).value;
     on_acq_cycle([this](const AcqCycle& now) { cycle(now); });
   }
   ~GuardWatch() { on_acq_cycle(nullptr); }
@@ -99,6 +102,14 @@ class GuardWatch {
       event_pending_ = false;
       return;
     }
+
+    // a visit outside CMA ends by its timeout and one clock at the latest
+    visit_ = now.state == state_ ? visit_ + 1 : 1;
+    if (now.state != kCma && now.state > kLos && now.state < kLocked && timeouts_of_[now.state] != 0 &&
+        visit_ == timeouts_of_[now.state] + 2)
+      checks().fail(clock, "acq",
+                    format("state %u held for more than its timeout of %llu clocks and one", now.state,
+                           static_cast<unsigned long long>(timeouts_of_[now.state])));
 
     if (now.state == kCma) {
       ++current_.cma_clocks;
@@ -165,6 +176,8 @@ class GuardWatch {
   unsigned state_ = kLos;
   unsigned restarts_ = 0;
   uint64_t cma_run_ = 0;
+  uint64_t visit_ = 0;
+  uint64_t timeouts_of_[8] = {};
   uint64_t pulses_ = 0;
   uint64_t timeouts_ = 0;
   uint64_t locked_clocks_ = 0;
