@@ -796,6 +796,12 @@ cases on the current RTL. At the top level ``make test-top-cpr-rewrite``
 holds acquisition in TIMING, where a shadowed write applies at once, and
 times a ``CPR_ALPHA`` write from the same rule, replayed at the unit's
 input, so that it arrives in the cycle of a pending switch.
+In traffic it also writes α and L in separate transfers with HOLD set and a
+superframe boundary after each, then commits them. Neither may reach the
+unit before the commit. Both must reach it in one cycle, as many cycles after
+the first boundary that follows the commit as a write without HOLD takes from
+its boundary, and the unit must switch to the pair once, with one window
+restart at the V(k) taps.
 
 The default run also passed all 25 cases at 16 lanes (``CPR_LANES=16``),
 with the same Eq. 3 figures to three digits, because V(k) does not depend on
