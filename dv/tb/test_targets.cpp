@@ -536,7 +536,12 @@ void held_commit(Bench& bench, SwitchWatch& watch, const uint64_t& switch_beats)
                          static_cast<unsigned long long>(reference_event)));
     return;
   }
+  // the copies move to the units in the clock after the event
   const uint64_t delay = reached - reference_event;
+  if (delay != 1)
+    checks().fail(reached, "commit",
+                  format("alpha written without HOLD reached the carrier recovery %llu cycles after its boundary",
+                         static_cast<unsigned long long>(delay)));
   if (!await_settings(bench, 4 * kFrameCycles)) return;
   bench.run(kSwitchMargin);
 
