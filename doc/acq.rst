@@ -360,6 +360,22 @@ checks that acquisition leaves CMA and FOE, locks within 2\ :sup:`17`
 symbols and delivers superframes within the BER limit of the top-level QPSK
 test.
 
+``make test-top-pol-off`` runs QPSK at 11 dB with the transmitted Y
+polarization switched off and a fixed rotation of 0.6 rad, so that both
+received rows carry X alone, for three acquisition attempts. It replays the
+attempts from the unit's ports and checks in each attempt at most
+``guard_restarts`` entries to CMA on guard events, at most
+(``guard_restarts`` + 1)·(T + 1) clocks in CMA, every other timed visit
+within its timeout and one clock, one ``guard_limit`` pulse in the clock
+after the first refused event and none without one, and an end by a timeout
+to TIMING. It checks that GUARD_LIMIT in ``STATUS`` and ``irq_o`` follow
+every pulse with the same delay, that ``CNT_GUARD_LIMIT`` and
+``CNT_TIMEOUTS`` equal the pulses seen, and that the unit never locks and
+sends no output beat. Y is then switched on again, and the block must lock
+within the longest attempt (TIMING once and one pass through every timed
+state per restart) plus 2\ :sup:`17` symbols and deliver within the BER
+limit of the top-level QPSK test.
+
 That every state with a nonzero timeout is left when the timeout runs out,
 counted from its entry or from the last accepted guard event, that at most
 ``guard_restarts`` events per attempt are accepted, that ``guard_limit``
