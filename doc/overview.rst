@@ -291,8 +291,8 @@ bound of the cover run with the deepest step that a cover needed.
      - register file, status inputs free
      - 3
      - 7 s, 8 s, 7 s
-     - 12 (7)
-     - 19 s
+     - 12 (9)
+     - 35 s
    * - Capture read-back (``make formal-capture``)
      - register file and capture unit, RAM whole (1,024, 256 and 64 words)
      - 3
@@ -323,12 +323,14 @@ bound of the cover run with the deepest step that a cover needed.
    * - Shadowed settings
      - The shadowed fields of ``cfg_o`` change only in the clock after an
        application event (a superframe boundary with the frame unit locked,
-       a block tick with it unlocked, or SRST, LOS or TIMING). After an
-       event with a copy pending, every shadowed field equals its software
-       copy as it stood in the clock of the event, so the settings move
-       together and a write in that clock stays pending. With no copy
-       pending every field equals its copy, and a read of ``STATE`` shows
-       in bit 11 the pending mark of its setup phase.
+       a block tick with it unlocked, or SRST, LOS or TIMING) that finds
+       HOLD at 0 or a commit pending, so with HOLD at 1 nothing changes
+       without a commit. After such an event with a copy pending, every
+       shadowed field equals its software copy as it stood in the clock of
+       the event, so the settings of one commit move together and a write
+       in that clock stays pending. With no copy pending every field equals
+       its copy, and a read of ``STATE`` shows in bits 11 and 15 the pending
+       and commit marks of its setup phase.
    * - Capture read-back
      - A ``CAPTURE_DATA`` read whose setup phase finds ``filling`` high
        answers PSLVERR and reads 0. A read without error of the watched
@@ -354,8 +356,8 @@ equalizer checker counts blocks from the restart marks and keeps the last
 loaded bank and the pending mark. A beat on ``meta_i`` in clock *t* is
 filtered with the active bank of clock *t* + 1. The shadow checker keeps the
 software copies of the eight shadowed registers from the accepted writes (byte
-strobes and field mask) and the pending mark. The capture checker keeps
-``CAPTURE_ADDR`` from the register map and the last word written to the RAM at
+strobes and field mask), HOLD, the pending mark and the commit mark. The
+capture checker keeps ``CAPTURE_ADDR`` from the register map and the last word written to the RAM at
 one symbol address, the watched symbol, which the solver chooses freely and
 holds. The acquisition checker counts the clocks of the current state from its
 entry and from each accepted guard event. It keeps its own count of accepted
@@ -384,10 +386,12 @@ The same properties run as concurrent assertions in a testbench that connects
 the equalizer (15 taps), the register file, the capture unit and acquisition
 control as the top level does, with random APB traffic, short timeouts and
 random status (``make test-control-props``, 200,000 clocks, also run in the
-second simulator). Guard events come rarely and in bursts of one in 30
-clocks, and the guard bound is drawn from 0 to 4 with every set of short
-timeouts in place of the register value, so that bounds run out within an
-attempt. It fails unless bank swaps, applications at a boundary and at a
-block tick, refused reads, reads of the watched symbol (some of them after a
-completed fill), completed fills, timeouts, guard restarts, refused guard
-events, ``guard_limit`` pulses and locks all occur.
+second simulator). The traffic sets and clears HOLD and writes commits.
+Guard events come rarely and in bursts of one in 30 clocks, and the guard
+bound is drawn from 0 to 4 with every set of short timeouts in place of the
+register value, so that bounds run out within an attempt. It fails unless
+bank swaps, applications at a boundary and at a block tick, applications by a
+commit under HOLD, events passed under HOLD without a commit, refused reads,
+reads of the watched symbol (some of them after a completed fill), completed
+fills, timeouts, guard restarts, refused guard events, ``guard_limit`` pulses
+and locks all occur.
