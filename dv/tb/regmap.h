@@ -8,26 +8,6 @@
 #include "../model/frame.h"
 #include "bench.h"
 
-// settings commit, guard restart bound and its status bit and counter, for a
-// register header that does not list them yet
-#ifndef MKB_CTRL_HOLD
-#define MKB_CTRL_HOLD (1u << 1)
-#define MKB_CTRL_COMMIT (1u << 2)
-#endif
-#ifndef MKB_STATE_COMMIT_PENDING
-#define MKB_STATE_COMMIT_PENDING (1u << 15)
-#endif
-#ifndef MKB_ACQ_GUARD
-#define MKB_ACQ_GUARD 0x238u
-#define MKB_ACQ_GUARD_RESTARTS(v) ((v) & 0xFFu)
-#endif
-#ifndef MKB_ST_GUARD_LIMIT
-#define MKB_ST_GUARD_LIMIT (1u << 16)
-#endif
-#ifndef MKB_CNT_GUARD_LIMIT
-#define MKB_CNT_GUARD_LIMIT 0x070u
-#endif
-
 namespace mkb {
 
 // constant-modulus radius for 16-QAM, as the register chapter gives it
