@@ -37,6 +37,7 @@ module mkb_acq_taps
     input bit          frame_search,
     input bit          swap_rows,
     input bit          reseed,
+    input bit          foe_restart,
     input int unsigned adapt_mode,
     input bit          timeout,
     input bit          lock_lost,
@@ -54,9 +55,9 @@ module mkb_acq_taps
                 frame_status_i.swap_detected, frame_status_i.preamble_miss,
                 frame_status_i.sf_boundary, 32'(frame_status_i.quadrant),
                 32'(slip_status_i.pilot_bit_errors), cmd_o.frame_search, cmd_o.adapt_swap_rows,
-                cmd_o.adapt_reseed, 32'(cmd_o.adapt_mode), status_o.timeout, status_o.lock_lost,
-                status_o.relock, status_o.guard_limit, cmd_o.locked, cfg_i.manual,
-                32'(cfg_i.guard_restarts));
+                cmd_o.adapt_reseed, cmd_o.foe_restart, 32'(cmd_o.adapt_mode), status_o.timeout,
+                status_o.lock_lost, status_o.relock, status_o.guard_limit, cmd_o.locked,
+                cfg_i.manual, 32'(cfg_i.guard_restarts));
   end
 
 endmodule
