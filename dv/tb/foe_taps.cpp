@@ -104,12 +104,7 @@ extern "C" void mkb_foe_tap(svBit in_reset, svBit in_srst, const svBitVecVal* in
                             unsigned leak_shift, unsigned ring_inner_low, unsigned ring_inner_high,
                             unsigned ring_outer_low, unsigned ring_outer_high, svBit step_override,
                             unsigned step_value, svBit qam16, svBit freeze, svBit average_restart,
-<<<<<<< HEAD
-                            const svBitVecVal* out_meta,
-                            const svBitVecVal* out_sym, unsigned status_step) {
-=======
                             const svBitVecVal* out_meta, const svBitVecVal* out_sym, unsigned status_step) {
->>>>>>> wip-foe-model
   using namespace mkb;
   const BeatMeta in_fields = tap_meta(in_meta);
   FoeInput input;
