@@ -4,6 +4,7 @@
 #include <string>
 #include <vector>
 
+#include "../../sw/mkb_regs.h"
 #include "../model/frame.h"
 #include "bench.h"
 
