@@ -271,8 +271,8 @@ budget was set from the settling time of the timing loop at the design point
 lock window, because the TED declares lock one window after the last beat out
 of its limits. The timing error detector chapter (Acquisition time) gives the
 measured times against these budgets for two pulses. CMA, RDE and DD take 64
-blocks each, the FOE average settles in one time constant (16,384 symbols),
-and frame lock needs three superframes at most, one of them for a row swap.
+blocks each, the FOE state lasts one and a half time constants of the
+average (24,576 symbols, see `FOE state length`_), and frame lock needs three superframes at most, one of them for a row swap.
 In the large build the swap passes over one more preamble (see `Swap and
 relock`_), so frame lock needs four. The default timeouts are
 about twice the budgets, counted in clocks.
@@ -293,9 +293,9 @@ about twice the budgets, counted in clocks.
      - 4,096
      - 4,096
    * - FOE
-     - 16,384
-     - 16,384
-     - 16,384
+     - 24,576
+     - 24,576
+     - 24,576
    * - RDE (16-QAM)
      - 4,096
      - 4,096
@@ -309,16 +309,34 @@ about twice the budgets, counted in clocks.
      - 4,096
      - 4,096
    * - Sum
-     - 51,648
-     - 64,544
-     - 122,496
+     - 59,840
+     - 72,736
+     - 130,688
 
 The lock time is counted in symbols from the first valid ADC beat after the
 settings are written to the entry to LOCKED, which includes the search for
 the first preamble. Every sum is under the lock target of 2\ :sup:`17`
 (131,072) symbols. The
-large build has 8,576 symbols of margin, which is the tightest. The default
+large build has 384 symbols of margin, which is the tightest. The default
 register values of each build are in the register map chapter.
+
+FOE state length
+----------------
+
+The average of the frequency-offset estimator is restarted on entry to FOE
+and has a time constant of 16,384 symbols in every build. The state lasts
+384 blocks, one and a half time constants, because the large build needs the
+extra half. Its equalizer makes half the adaptation per block of the other
+builds (the equalizer adaptation chapter, Step size), so its outputs are
+still separating during the first part of FOE, and the terms of those blocks
+are the noisiest in the average. With 256 blocks the step at the entry to
+LOCKED was off by up to 15,000 NCO units (1.4 % of the symbol rate) in the
+large build's 16-QAM front-end cases at offsets of ±1/10 and ±1/8, and those
+cases slipped 65 times in 21 superframes (seed 2). With 384 blocks the step at the entry to
+LOCKED was within 910 units (0.09 % of the symbol rate) of the offset of
+±1/10 on seeds 1 to 4, and ``test-top-qam16`` (16-QAM at 18 dB) passed on
+seeds 1 to 4 in the large build (``make test-top-builds``). The longer state costs 8,192 symbols
+of the lock budget in every build.
 
 Assertions
 ----------

@@ -402,12 +402,15 @@ BER of 10\ :sup:`−3` at a symbol SNR of 16.5 dB, a noise variance of
 0.03 dB at L = 32, within the 0.3 dB of target (b). The deviation was
 measured at 20 dB, and the larger noise at 16.5 dB raises it.
 
-The FOE budget of the acquisition chapter is 16,384 symbols, which is
-4,096 beats in the test build, 1,024 in the small build and 256 in the large
-build. The slowest run of every point settles within it. The closest are
+The settling limit is one time constant of the average, 16,384 symbols,
+which is 4,096 beats in the test build, 1,024 in the small build and 256 in
+the large build. The slowest run of every point settles within it. The FOE
+state of acquisition lasts one and a half time constants (acquisition
+chapter, FOE state length), because at the top level the equalizer output
+is still separating at the start of the state. The closest are
 16-QAM in the small build at 712 beats and QPSK in the large build at
 121 beats, and no run left the band in the second half. The FOE state ends
-on its count of 256 blocks and not on the estimate, and the estimator keeps
+on its count of 384 blocks and not on the estimate, and the estimator keeps
 running in the later states, so a step outside the band would reach the
 carrier recovery as a residual offset until the average brought it back.
 
@@ -458,7 +461,7 @@ are listed below.
    * - Check
      - Limit
    * - Settling, every build
-     - The slowest of the twelve runs within the FOE budget of 16,384 symbols
+     - The slowest of the twelve runs within one time constant of the average, 16,384 symbols
        (4,096, 1,024 and 256 beats).
    * - Deviation
      - Root mean square of the twelve runs within 32 % of

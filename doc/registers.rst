@@ -552,7 +552,7 @@ the shift is written first.
    * - ``ACQ_TIMEOUT_FOE``
      - 0x20C
      - [19:0] clocks
-     - 8192 / 2048 / 512
+     - 12288 / 3072 / 768
      - no
      -
      -
@@ -587,7 +587,7 @@ the shift is written first.
    * - ``ACQ_FOE_BLOCKS``
      - 0x224
      - [15:0]
-     - 256
+     - 384
      - no
      -
      -

@@ -14,7 +14,7 @@ PAD = 16
 # acquisition lengths, FRAME at the mean time to a frame lock of one and a
 # half superframes
 CMA_BLOCKS = 64
-FOE_BLOCKS = 256
+FOE_BLOCKS = 384
 RDE_BLOCKS = 64
 FRAME_BLOCKS = 98
 DD_BLOCKS = 64
