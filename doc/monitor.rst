@@ -482,8 +482,11 @@ division and the L search (up to 32 cycles). The whole phase sequence takes
 at most about 410 cycles, and the results are out at most 470 cycles after
 the last beat of the window entered. Every window is therefore measured when
 it holds at least 512 beats, which takes K of at least 11, 13 and 15 on the
-test, small and large builds. With K at its minimum, only some windows are
-measured.
+test, small and large builds. A shorter window is measured only when the previous results are
+out. At the large build with the reset value K = 12 (64 beats), one window in
+seven or eight is measured, so a result can describe symbols about 1,000
+cycles before the read. Software that needs a window after an event (a lock,
+for example) must wait for a second ``MONITOR`` update after it.
 
 Software reset
 --------------

@@ -95,6 +95,22 @@ void check_clean_stream(Bench& bench) {
                   format("%llu beats flagged lock lost", static_cast<unsigned long long>(bench.sink.lock_lost_beats())));
 }
 
+// An update every two windows of 2^12 symbols at four lanes, with its latency
+constexpr uint64_t kMonitorUpdateCycles = 2 * (1u << 12) / 4 + 512;
+
+bool await_monitor_update(Bench& bench) {
+  const uint64_t limit = bench.dut.cycle() + kMonitorUpdateCycles;
+  if (!bench.complete(bench.apb.write(MKB_STATUS, MKB_ST_MONITOR_UPDATE))) return false;
+  while (bench.dut.cycle() < limit) {
+    const auto status = bench.apb.read(MKB_STATUS);
+    if (!bench.complete(status)) return false;
+    if (status->read_data & MKB_ST_MONITOR_UPDATE) return true;
+    bench.run(16);
+  }
+  checks().fail(bench.dut.cycle(), "monitor", "no monitor update in time");
+  return false;
+}
+
 namespace {
 
 // the last cycle run
@@ -102,7 +118,8 @@ uint64_t traffic(const RunOptions& options, const ChannelConfig& channel, const 
   constexpr uint64_t kFrames = 8;
   constexpr int kBurstErrors = 16;
   const Modulation modulation = channel.modulation;
-  Bench bench(options, channel, kStartCycles + kFirstBeatCycles + (kFrames + 3) * kFrameCycles);
+  Bench bench(options, channel,
+              kStartCycles + kFirstBeatCycles + (kFrames + 3) * kFrameCycles + 2 * kMonitorUpdateCycles);
   bench.sink.set_policy(ready);
 
   // errors per pilot period, to tell bursts from a uniform loss
@@ -113,6 +130,11 @@ uint64_t traffic(const RunOptions& options, const ChannelConfig& channel, const 
   if (!start_traffic(bench, modulation) || !await_first_beat(bench)) return bench.dut.cycle();
   checks().info(format("first beat after %llu cycles", static_cast<unsigned long long>(bench.dut.cycle())));
   if (!await_frames(bench, kFrames)) return bench.dut.cycle();
+
+  // The last update can hold a window from before lock, because at 64 lanes
+  // only one window in seven is measured. The second update from here holds
+  // a window that closed after this point.
+  if (!await_monitor_update(bench) || !await_monitor_update(bench)) return bench.dut.cycle();
   const auto snr = bench.apb.read(MKB_MON_SNR);
   const auto evm = bench.apb.read(MKB_MON_EVM);
   if (bench.complete(evm))
