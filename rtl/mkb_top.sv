@@ -30,8 +30,8 @@ module mkb_top
 );
 
   // reset
-  logic rst_sync_n;
-  logic srst;
+  logic  rst_sync_n;
+  srst_t srst;
 
   mkb_rst_sync u_rst_sync (
       .clk_i (clk_i),
@@ -177,7 +177,7 @@ module mkb_top
   ) u_acq (
       .clk_i           (clk_i),
       .rst_ni          (rst_sync_n),
-      .srst_i          (srst),
+      .srst_i          (srst.acq),
       .cfg_i           (cfg.acq),
       .modulation_i    (cfg.modulation),
       .block_i         (eq_block),
@@ -196,7 +196,7 @@ module mkb_top
   mkb_ingress u_ingress (
       .clk_i      (clk_i),
       .rst_ni     (rst_sync_n),
-      .srst_i     (srst),
+      .srst_i     (srst.ingress),
       .adc_valid_i(adc_valid_i),
       .adc_xi_i   (adc_xi_i),
       .adc_xq_i   (adc_xq_i),
@@ -213,7 +213,7 @@ module mkb_top
   mkb_ted u_ted (
       .clk_i      (clk_i),
       .rst_ni     (rst_sync_n),
-      .srst_i     (srst),
+      .srst_i     (srst.ted),
       .meta_i     (ingress_meta),
       .sample_i   (ingress_sample),
       .cfg_i      (cfg.ted),
@@ -226,7 +226,7 @@ module mkb_top
   mkb_mimo_eq u_mimo_eq (
       .clk_i      (clk_i),
       .rst_ni     (rst_sync_n),
-      .srst_i     (srst),
+      .srst_i     (srst.mimo_eq),
       .meta_i     (ingress_meta),
       .sample_i   (ingress_sample),
       .coef_load_i(coef_load),
@@ -241,7 +241,7 @@ module mkb_top
   mkb_eq_adapt u_eq_adapt (
       .clk_i         (clk_i),
       .rst_ni        (rst_sync_n),
-      .srst_i        (srst),
+      .srst_i        (srst.eq_adapt),
       .eq_in_meta_i  (ingress_meta),
       .eq_in_sample_i(ingress_sample),
       .eq_out_meta_i (eq_meta),
@@ -263,7 +263,7 @@ module mkb_top
   mkb_foe u_foe (
       .clk_i            (clk_i),
       .rst_ni           (rst_sync_n),
-      .srst_i           (srst),
+      .srst_i           (srst.foe),
       .meta_i           (eq_meta),
       .sym_i            (eq_sym),
       .cfg_i            (cfg.foe),
@@ -279,7 +279,7 @@ module mkb_top
   mkb_cpr u_cpr (
       .clk_i          (clk_i),
       .rst_ni         (rst_sync_n),
-      .srst_i         (srst),
+      .srst_i         (srst.cpr),
       .meta_i         (foe_meta),
       .sym_i          (foe_sym),
       .quadrant_i     (slip_quadrant),
@@ -300,7 +300,7 @@ module mkb_top
   mkb_frame u_frame (
       .clk_i                    (clk_i),
       .rst_ni                   (rst_sync_n),
-      .srst_i                   (srst),
+      .srst_i                   (srst.frame),
       .meta_i                   (cpr_meta),
       .z_i                      (cpr_z),
       .decision_i               (cpr_decision),
@@ -321,7 +321,7 @@ module mkb_top
   mkb_slip u_slip (
       .clk_i                    (clk_i),
       .rst_ni                   (rst_sync_n),
-      .srst_i                   (srst),
+      .srst_i                   (srst.slip),
       .meta_i                   (frame_meta),
       .z_i                      (frame_z),
       .decision_i               (frame_decision),
@@ -340,7 +340,7 @@ module mkb_top
   mkb_demap u_demap (
       .clk_i       (clk_i),
       .rst_ni      (rst_sync_n),
-      .srst_i      (srst),
+      .srst_i      (srst.demap),
       .meta_i      (slip_meta),
       .z_i         (slip_z),
       .decision_i  (slip_decision),
@@ -364,7 +364,7 @@ module mkb_top
   mkb_gearbox u_gearbox (
       .clk_i              (clk_i),
       .rst_ni             (rst_sync_n),
-      .srst_i             (srst),
+      .srst_i             (srst.gearbox),
       .meta_i             (gearbox_meta),
       .llr_i              (demap_llr),
       .modulation_i       (cfg.modulation),
@@ -401,7 +401,7 @@ module mkb_top
   mkb_monitor u_monitor (
       .clk_i          (clk_i),
       .rst_ni         (rst_sync_n),
-      .srst_i         (srst),
+      .srst_i         (srst.monitor),
       .cfg_i          (cfg.monitor),
       .modulation_i   (cfg.modulation),
       .cpr_window_i   (cfg.cpr.window),
@@ -420,7 +420,7 @@ module mkb_top
   mkb_capture u_capture (
       .clk_i              (clk_i),
       .rst_ni             (rst_sync_n),
-      .srst_i             (srst),
+      .srst_i             (srst.capture),
       .cfg_i              (capture_cfg),
       .arm_i              (capture_arm),
       .trigger_software_i (capture_trigger),

@@ -35,7 +35,7 @@ module formal_capture
   logic pready;
   logic pslverr;
   logic irq;
-  logic srst;
+  srst_t srst;
   cfg_t cfg;
   capture_cfg_t capture_cfg;
   logic capture_arm;
@@ -100,7 +100,7 @@ module formal_capture
   mkb_capture u_capture (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .srst_i             (srst),
+      .srst_i             (srst.capture),
       .cfg_i              (capture_cfg),
       .arm_i              (capture_arm),
       .trigger_software_i (capture_trigger),

@@ -32,7 +32,7 @@ module formal_shadow
   logic pready;
   logic pslverr;
   logic irq;
-  logic srst;
+  srst_t srst;
   cfg_t cfg;
   capture_cfg_t capture_cfg;
   logic capture_arm;
@@ -102,7 +102,7 @@ module formal_shadow
       .prdata_i      (prdata),
       .pready_i      (pready),
       .pslverr_i     (pslverr),
-      .srst_i        (srst),
+      .srst_i        (srst.acq),
       .acq_state_i   (acq_status_i.state),
       .frame_locked_i(frame_status_i.locked),
       .boundary_i    (boundary_i),

@@ -26,7 +26,7 @@ module tb_control_props;
   logic irq;
 
   // unit status, driven by the stimulus
-  logic srst;
+  srst_t srst;
   logic ted_locked;
   logic los;
   logic singular_event;
@@ -128,7 +128,7 @@ module tb_control_props;
   mkb_mimo_eq u_eq (
       .clk_i      (clk),
       .rst_ni     (rst_n),
-      .srst_i     (srst),
+      .srst_i     (srst.mimo_eq),
       .meta_i     (eq_in_meta),
       .sample_i   (eq_in_sample),
       .coef_load_i(coef_load),
@@ -154,7 +154,7 @@ module tb_control_props;
   ) u_acq (
       .clk_i           (clk),
       .rst_ni          (rst_n),
-      .srst_i          (srst),
+      .srst_i          (srst.acq),
       .cfg_i           (cfg.acq),
       .modulation_i    (cfg.modulation),
       .block_i         (eq_block),
@@ -176,7 +176,7 @@ module tb_control_props;
   mkb_capture u_capture (
       .clk_i              (clk),
       .rst_ni             (rst_n),
-      .srst_i             (srst),
+      .srst_i             (srst.capture),
       .cfg_i              (capture_cfg),
       .arm_i              (capture_arm),
       .trigger_software_i (capture_trigger),
@@ -214,7 +214,7 @@ module tb_control_props;
   eq_bank_props u_eq_props (
       .clk_i      (clk),
       .rst_ni     (rst_n),
-      .srst_i     (srst),
+      .srst_i     (srst.mimo_eq),
       .valid_i    (eq_in_meta.valid),
       .restart_i  (eq_in_meta.restart),
       .coef_load_i(coef_load),
@@ -237,7 +237,7 @@ module tb_control_props;
       .prdata_i      (prdata),
       .pready_i      (pready),
       .pslverr_i     (pslverr),
-      .srst_i        (srst),
+      .srst_i        (srst.acq),
       .acq_state_i   (acq_status.state),
       .frame_locked_i(frame_locked),
       .boundary_i    (sf_boundary),
@@ -268,7 +268,7 @@ module tb_control_props;
   acq_props u_acq_props (
       .clk_i           (clk),
       .rst_ni          (rst_n),
-      .srst_i          (srst),
+      .srst_i          (srst.acq),
       .cfg_i           (cfg.acq),
       .los_i           (los),
       .singular_event_i(singular_event),

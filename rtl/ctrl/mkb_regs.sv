@@ -17,7 +17,7 @@ module mkb_regs
     output logic                             pready_o,
     output logic                             pslverr_o,
     output logic                             irq_o,
-    output logic                             srst_o,
+    output srst_t                            srst_o,
     input  logic                             boundary_i,
     output cfg_t                             cfg_o,
     output capture_cfg_t                     capture_cfg_o,
@@ -254,7 +254,8 @@ module mkb_regs
   logic shadow_write;
   logic quiet;
 
-  assign quiet = srst_o || acq_status_i.state == ACQ_LOS || acq_status_i.state == ACQ_TIMING;
+  assign quiet = active_q[SET_CTRL][CTRL_SRST] ||
+      acq_status_i.state == ACQ_LOS || acq_status_i.state == ACQ_TIMING;
   assign apply = shadow_pending_q &&
       (quiet || (frame_status_i.locked ? boundary_i : adapt_status_i.bank_swap));
 
@@ -410,8 +411,28 @@ module mkb_regs
       .count_o      (count)
   );
 
-  assign irq_o  = |(sticky & active_q[SET_IRQ_ENABLE][STATUS_BITS-1:0]);
-  assign srst_o = active_q[SET_CTRL][CTRL_SRST];
+  assign irq_o = |(sticky & active_q[SET_IRQ_ENABLE][STATUS_BITS-1:0]);
+
+  // software reset copies
+  // Each unit reads its own copy, loaded in the same clock as the CTRL bit, so
+  // that no single register drives the reset of the whole datapath. The keep
+  // attribute stops synthesis from merging the equal copies.
+  localparam word_t CTRL_RESET = setting_reset(SET_CTRL);
+
+  word_t ctrl_write;
+  (* keep *)srst_t srst_q;
+
+  assign ctrl_write = strobe_merge(setting_q[SET_CTRL], pwdata_i, pstrb_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      srst_q <= {$bits(srst_t) {CTRL_RESET[CTRL_SRST]}};
+    end else if (write_ok && setting_hit_q[SET_CTRL]) begin
+      srst_q <= {$bits(srst_t) {ctrl_write[CTRL_SRST]}};
+    end
+  end
+
+  assign srst_o = srst_q;
 
   // settings to the units
   always_comb begin
@@ -517,5 +538,8 @@ module mkb_regs
   `MKB_ASSERT_KNOWN(ready_known, pready_o, clk_i, rst_ni)
   `MKB_ASSERT_KNOWN(irq_known, irq_o, clk_i, rst_ni)
   `MKB_ASSERT_KNOWN(srst_known, srst_o, clk_i, rst_ni)
+  `MKB_ASSERT(srst_copies_equal, srst_q == {$bits(srst_t) {active_q[SET_CTRL][CTRL_SRST]}}, clk_i,
+              rst_ni)
+  `MKB_ASSERT_INIT(ctrl_not_shadowed, !setting_desc(SET_CTRL).shadowed)
 
 endmodule

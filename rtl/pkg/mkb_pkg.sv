@@ -324,6 +324,23 @@ package mkb_pkg;
     acq_cfg_t acq;
   } cfg_t;
 
+  // software reset, one copy per unit
+  typedef struct packed {
+    logic acq;
+    logic ingress;
+    logic ted;
+    logic mimo_eq;
+    logic eq_adapt;
+    logic foe;
+    logic cpr;
+    logic frame;
+    logic slip;
+    logic demap;
+    logic gearbox;
+    logic monitor;
+    logic capture;
+  } srst_t;
+
   // status per unit
   typedef struct packed {
     logic los;

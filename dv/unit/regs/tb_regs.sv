@@ -104,7 +104,7 @@ module tb_regs;
   logic pready;
   logic pslverr;
   logic irq;
-  logic srst;
+  srst_t srst;
 
   // status inputs
   logic boundary = 1'b0;
@@ -175,7 +175,7 @@ module tb_regs;
   mkb_capture u_capture (
       .clk_i              (clk),
       .rst_ni             (rst_n),
-      .srst_i             (srst),
+      .srst_i             (srst.capture),
       .cfg_i              (capture_cfg),
       .arm_i              (capture_arm),
       .trigger_software_i (capture_trigger),
@@ -742,10 +742,10 @@ module tb_regs;
 
     // software reset: the register file keeps answering
     write_reg('h004, 1);
-    check(srst, "srst_o follows CTRL");
+    check(&srst, "every copy of srst_o follows CTRL");
     expect_reg('h184, 'h020, "register during software reset");
     write_reg('h004, 0);
-    check(!srst, "srst_o released");
+    check(srst == '0, "every copy of srst_o released");
 
     // capture: arm, software trigger, fill, read back
     write_reg('h300, 'h101);
