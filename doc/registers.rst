@@ -87,11 +87,13 @@ Identification and control
      - RO
      - [15:0] ``error_power`` of the last block.
 
-SRST is a level. While it is 1 ``srst_o`` is high and every datapath unit,
-acquisition control, the monitor and the capture control are held in reset,
-and the output stage closes an open superframe as the output chapter
-describes. Software clears the bit to end the reset. The register file keeps
-every setting, status bit and counter, and the capture RAM keeps its
+SRST is a level. While it is 1 every bit of ``srst_o`` is high and every
+datapath unit, acquisition control, the monitor and the capture control are
+held in reset, and the output stage closes an open superframe as the output
+chapter describes. Software clears the bit to end the reset. ``srst_o`` holds
+one register per unit (``srst_t``), each loaded in the same clock as the bit,
+and every unit enters and leaves the reset in that clock. The register file
+keeps every setting, status bit and counter, and the capture RAM keeps its
 contents and can be read.
 
 Status and interrupt

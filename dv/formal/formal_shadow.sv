@@ -153,6 +153,7 @@ module formal_shadow
       if (u_regs.held_q) begin
         request_agrees : assert (hits_agree);
       end
+      srst_agrees : assert (srst == {$bits(srst_t) {u_regs.setting_q[SET_CTRL][CTRL_SRST]}});
     end
   end
 
