@@ -390,11 +390,11 @@ of the unit.
    * - ``mkb_top``
      - ``mkb_ingress``, ``mkb_mimo_eq``, ``mkb_eq_adapt``, ``mkb_cpr``,
        ``mkb_foe``, ``mkb_demap``, ``mkb_frame``
-     - 553,223
-     - 102,912
-     - 1,882,550
-     - −790
-     - −47
+     - 554,930
+     - 102,941
+     - 1,882,578
+     - −356
+     - +39
 
 The row is measured by ``make synth-boxed BOXED_TOP=mkb_mimo_eq
 BOXES=mkb_eq_fir BOX_AREAS=mkb_eq_fir=4860 SYNTH_BUILD=large``. Its latest
@@ -412,21 +412,26 @@ and for ``mkb_cpr`` the 493,455 µm² of its parts counted by instance, which
 leaves out its logic outside the parts. These areas come from runs on
 earlier RTL. The run took 6 minutes with a peak of 2.3 GB.
 
-By the layout estimate the top misses the clock by 47 ps, on a single
-path from the SRST bit of the ``CTRL`` register to the synchronous reset
-input ``srst_i`` of ``mkb_demap``. That net reaches every unit, and on this
-path the last two buffers of its tree drive 167 and 120 pins. A box input must arrive at 30 % of the period, the port
-delay with which the unit met the clock alone, so the top part of the net
-has 30 % of the period less the clock-to-output delay of the register.
-The next paths, all in the units outside the boxes, meet the clock: a
-level of the eye-contrast sum of ``mkb_ted`` by 25 ps and a stage of the
-residual CORDIC of ``mkb_monitor`` by 32 ps. Every path from a box output
-and from an input port meets the clock. The outputs of the carrier
+By the layout estimate the top meets the clock by 39 ps, on a level of the
+eye-contrast sum of ``mkb_ted``, with two more levels of that sum and a
+term of the detector next (+42 ps and +43 ps). Every path from a box
+output and from an input port meets the clock. The outputs of the carrier
 recovery leave through the gate that zeroes invalid beats, which the model
 of its box leaves out, so the paths from them are timed as from a
-register. A copy of the reset bit per unit, loaded in the same clock as the
-bit itself, would remove the late path without a change of latency, and has
-not been made. The carrier recovery with its parts as black boxes
+register. The worst slack by ideal clocks is a word of the gearbox's
+compaction before buffering.
+
+A run before the copies of the reset bit missed by 47 ps, on a single path
+from the SRST bit of the ``CTRL`` register to the synchronous reset input
+``srst_i`` of ``mkb_demap``. That net reached every unit, and the last two
+buffers of its tree drove 167 and 120 pins. A box input must arrive at
+30 % of the period, the port delay with which the unit met the clock
+alone, so the net had 30 % of the period less the clock-to-output delay of
+the register. The register file now keeps one copy of the bit per unit,
+marked ``keep`` and loaded in the same clock as the bit (see the table of
+changes), and no path from these copies is among the latest. The netlist
+holds all 13 copies.
+The carrier recovery with its parts as black boxes
 (``BOXED_TOP=mkb_cpr``) has not been run.
 
 Whole block
@@ -536,7 +541,7 @@ instance, with the part figures of the carrier recovery before the changes
 of the table above. They leave out the logic of the top and the logic of
 the equalizer and the carrier recovery outside their parts. The top with
 its largest units as black boxes (see `Black boxes`_) comes to
-1,882,550 µm², with the carrier recovery counted by its parts alone. At the
+1,882,578 µm², with the carrier recovery counted by its parts alone. At the
 small build only the carrier recovery and the adaptation have been run alone (see
 `Other builds of single units`_).
 
@@ -948,6 +953,14 @@ chapter.
        had over 700 ps to spare, and the stage this frees registers the
        phasor again in one kept copy per polarization. The latency and every
        result are unchanged.
+   * - ``mkb_regs``
+     - The SRST bit of ``CTRL`` drove the synchronous reset of every unit,
+       and the top with its largest units as black boxes missed by 47 ps at
+       the large build, on the reset of the ``mkb_demap`` box.
+     - The register file keeps one copy of the bit per unit (``srst_t``),
+       each marked ``keep`` and loaded in the same clock as the bit, so every
+       unit sees the reset in the same clock as before. The top meets the
+       clock by 39 ps.
    * - ``mkb_farrow``
      - One copy of the fraction and of m6 per eight samples fed both Horner
        products and the product by m6 of every sample in its group. The
@@ -978,6 +991,17 @@ over 4 million cycles. No output differed on any cycle. After the change to
 ``mkb_farrow``, the top-level QPSK and 16-QAM tests at the test build
 (``make test-top-qpsk test-top-qam16``, seed 1) compared 19,252 and 20,292
 beats of the ingress with the model, and none differed.
+
+The copies of the reset bit were checked by ``make test-regs``, which reads
+every copy after each write of SRST, by the shadow proof at all three sizes
+(``make formal-shadow``) and the capture proof (``make formal-capture``), and
+by an assertion that every copy equals the bit on every clock. That
+assertion held in ``make test-top-qpsk`` and ``make test-top-sw-reset``
+(seed 1), where every tap but that of the frequency-offset unit matched the
+model on every beat and the QPSK bit error rate was 4.88e-4, as before. The
+tap of the frequency-offset unit differs from the model in both runs,
+because the model does not restart the offset average on entry to the
+FOE state of acquisition, which the RTL does, so both tests fail.
 
 Storage
 -------
@@ -1011,7 +1035,10 @@ Whole block at the test build.
    ``mkb_cpr_fourth``, which synthesis builds once for all lanes, still
    shows one path 1.6 ps late, from the difference of the squares to the
    product that forms the real part of the fourth power, as in the run
-   before. That run missed by 26 ps, from a fraction copy of
+   before. Alone at the test build (the synthesis of ``make
+   pnr-mkb_cpr_fourth``) the part meets the clock with 0 ps to spare by the
+   layout estimate, and its layout meets setup at WC by 71.6 ps, so the RTL
+   of that path is unchanged. That run missed by 26 ps, from a fraction copy of
    ``mkb_farrow`` to a product of t2, which the change in the table above
    removed. An earlier run, before the change to ``mkb_eq_adapt_update``,
    missed by 40 ps on a path from a copy of the step size to its high
@@ -1061,12 +1088,6 @@ Carrier recovery parts at the large build.
    synth-part-mkb_cpr_phasor SYNTH_BUILD=large``) after two changes, from a
    copy of ê to a product of the joint sum, and its module estimate meets
    the clock.
-
-Large build with boxes.
-   The top with its largest units as black boxes misses by 47 ps, from the
-   SRST bit of the ``CTRL`` register to the ``srst_i`` input of the
-   ``mkb_demap`` box (see `Black boxes`_). The top has not been synthesized
-   whole.
 
 Copies of the sign of y in ``mkb_cordic``, marked ``keep``, were tried for
 the CORDIC stages of ``mkb_monitor_angles``. With them synthesis built the
@@ -1466,7 +1487,7 @@ jobs. Synthesis took under 10 seconds for each.
      - +19.2
      - 0
      - pass
-     - 40, 4
+     - 252, 40
    * -
      - ``mkb_eq_delay_line``
      - 9,842
@@ -1514,7 +1535,7 @@ jobs. Synthesis took under 10 seconds for each.
      - +39.8
      - 0
      - pass
-     - 35, 15
+     - 183, 54
    * -
      - ``mkb_cpr_terms``
      - 18,339
@@ -1565,16 +1586,16 @@ jobs. Synthesis took under 10 seconds for each.
      - 119, 23
    * -
      - ``mkb_cpr_normalize``
-     - 5,855
-     - 826
-     - 42.5 %
-     - +139.8
-     - +48.3
-     - +773.1
-     - +22.7
+     - 5,616
+     - 790
+     - 42.6 %
+     - +121.8
+     - +49.2
+     - +767.3
+     - +21.3
      - 0
      - pass
-     - 41, 7
+     - 136, 18
    * -
      - ``mkb_cpr_hold``
      - 671
@@ -1586,7 +1607,7 @@ jobs. Synthesis took under 10 seconds for each.
      - +44.0
      - 0
      - pass
-     - 29, 1
+     - 81, 3
    * -
      - ``mkb_cpr_unwrap``
      - 186
@@ -1598,19 +1619,19 @@ jobs. Synthesis took under 10 seconds for each.
      - +45.7
      - 0
      - pass
-     - 33, 1
+     - 72, 5
    * -
      - ``mkb_cpr_fourth``
-     - 9,464
-     - 1,257
+     - 10,781
+     - 1,399
      - 43.0 %
-     - +57.3
-     - +60.5
-     - +695.5
-     - +28.3
+     - +71.6
+     - +60.8
+     - +667.6
+     - +31.2
      - 0
      - pass
-     - 43, 6
+     - 259, 30
    * -
      - ``mkb_cpr_tentative``
      - 53,740
@@ -1823,9 +1844,12 @@ each alone by ``make pnr-UNIT`` on 4 cores of the shared machine, and every
 one of them passes. Their rows and times come from these runs, which took
 about twice as long as the first ones. ``mkb_eq_guard``,
 ``mkb_cpr_alpha_table``, ``mkb_cpr_normalize``, ``mkb_cpr_hold``,
-``mkb_cpr_unwrap`` and ``mkb_cpr_fourth`` were not run again, and their
-rows come from the first runs, which predate the size record that the
-layout check now requires, so the check refuses their folders.
+``mkb_cpr_unwrap`` and ``mkb_cpr_fourth`` were laid out again later in the
+same way, and the layout check (``tools/pnr_check.py`` over their six
+folders) passes all six. Their rows come from these runs. Against the first
+runs, ``mkb_cpr_normalize`` has 5,616 cells in place of 5,855 and 18 ps less
+setup slack at WC, and ``mkb_cpr_fourth`` 10,781 cells in place of 9,464
+and 14 ps more. The other four have the figures of their first runs.
 
 Gate-level simulation
 ---------------------
