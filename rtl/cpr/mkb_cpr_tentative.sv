@@ -287,6 +287,9 @@ module mkb_cpr_tentative
 
   for (genvar pol = 0; pol < POLS; pol++) begin : g_cordic_pol
     for (genvar sub = 0; sub < SUBS; sub++) begin : g_cordic
+      // Every instance is kept as a module. In the whole small build synthesis
+      // built one of them flat, with ripple-carry adds, and missed the clock.
+      (* keep_hierarchy *)
       mkb_cordic #(
           .IN_W   (WINSUM_W),
           .ANGLE_W(ANGLE_W),
