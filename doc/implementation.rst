@@ -449,12 +449,12 @@ Whole block
      - Slack, layout estimate
      - Target
    * - test
-     - 1,508,275
-     - 234,582
+     - 1,506,069
+     - 233,920
      - 34
-     - 234,810
-     - −372
-     - +6
+     - 234,536
+     - −353
+     - +23
      - ``make synth SYNTH_BUILD=test``
    * - small
      - 3,653,869
@@ -672,11 +672,13 @@ took 4 minutes with 1.9 GB, and the carrier recovery at the small build took
 9 to 13 minutes with 2.3 GB. The run of ``mkb_mimo_eq`` with its filters as black
 boxes took 11 seconds with 0.25 GB.
 
-Both rows are runs on the current RTL with four threads. The test row took
-11 minutes with a peak of 4.6 GB, and the small row 22 minutes with a peak
-of 10.2 GB. The registers of the whole block at
-the test build are listed below by unit. The netlist is flat, so other cells
-cannot be given per unit.
+Both rows are runs with four threads. The test row, on the current RTL,
+took 10 minutes with a peak of 5.2 GB. The small row, on the RTL before the
+copies of the reset bit and the kept CORDIC instances, took 22 minutes with
+a peak of 10.2 GB. The registers of the whole block at the test build are
+listed below by unit, those of the two kept CORDIC instances (1,057 each)
+counted in ``u_cpr``. The netlist is flat but for those instances, so other
+cells cannot be given per unit.
 
 .. list-table::
    :header-rows: 1
@@ -684,35 +686,35 @@ cannot be given per unit.
    * - Unit
      - Registers
    * - ``u_eq_adapt``
-     - 92,714
+     - 92,313
    * - ``u_mimo_eq``
      - 43,880
    * - ``u_cpr``
-     - 36,796
+     - 36,646
    * - ``u_monitor``
-     - 20,438
+     - 19,772
    * - ``u_ingress``
-     - 17,123
+     - 17,127
    * - ``u_frame``
-     - 7,413
+     - 7,677
    * - ``u_foe``
-     - 6,892
+     - 7,136
    * - ``u_demap``
-     - 2,308
+     - 2,311
    * - ``u_skid``
      - 2,065
    * - ``u_ted``
-     - 1,792
+     - 1,816
    * - ``u_regs``
-     - 1,384
+     - 1,397
    * - ``u_slip``
      - 835
    * - ``u_gearbox``
-     - 692
+     - 694
    * - ``u_capture``
      - 156
    * - ``u_acq``
-     - 92
+     - 93
    * - ``u_rst_sync``
      - 2
 
@@ -1029,24 +1031,29 @@ slack by ideal clocks is negative in most units, from nets of high fan-out
 before buffering, and is not listed.
 
 Whole block at the test build.
-   The whole block meets the clock by 6 ps (``make synth SYNTH_BUILD=test``).
-   By the timing of the whole, the latest path runs from the restart flag of
-   ``mkb_cpr_tentative`` to its fourth-power sums. The module estimate of
-   ``mkb_cpr_fourth``, which synthesis builds once for all lanes, still
-   shows one path 1.6 ps late, from the difference of the squares to the
-   product that forms the real part of the fourth power, as in the run
-   before. Alone at the test build (the synthesis of ``make
-   pnr-mkb_cpr_fourth``) the part meets the clock with 0 ps to spare by the
-   layout estimate, and its layout meets setup at WC by 71.6 ps, so the RTL
-   of that path is unchanged. That run missed by 26 ps, from a fraction copy of
-   ``mkb_farrow`` to a product of t2, which the change in the table above
-   removed. An earlier run, before the change to ``mkb_eq_adapt_update``,
-   missed by 40 ps on a path from a copy of the step size to its high
-   product with the gradient. A copy of the step size for each of the two
-   parts of a tap had left that figure unchanged, and it is not part of the
-   design. In the form now used the update alone meets the clock by 3 ps
-   (``make synth-part-mkb_eq_adapt_update SYNTH_BUILD=test``), on a path
-   from its gradient input port that in place starts at a register.
+   The whole block meets the clock by 23 ps (``make synth SYNTH_BUILD=test``,
+   on the RTL with the CORDIC instances of ``mkb_cpr_tentative`` kept as
+   modules, see the small build below). The latest path runs from a copy of
+   the error register of ``mkb_eq_adapt`` to a gradient product, and the
+   next from the first stage of the estimator's CORDIC in ``mkb_foe`` (+26 ps).
+   In this run no module is built apart, so there are no module estimates,
+   and the netlist holds the top and the two kept CORDIC instances as
+   modules of their own. The run took 10 minutes with a peak of 5.2 GB.
+
+   The run before met the clock by 6 ps, with its latest path from the
+   restart flag of ``mkb_cpr_tentative`` to its fourth-power sums, and the
+   module estimate of ``mkb_cpr_fourth``, which synthesis then built once for
+   all lanes, showed one path 1.6 ps late, from the difference of the squares
+   to the product that forms the real part of the fourth power. Alone at the
+   test build (the synthesis of ``make pnr-mkb_cpr_fourth``) the part meets
+   the clock with 0 ps to spare by the layout estimate, and its layout meets
+   setup at WC by 71.6 ps, so the RTL of that path is unchanged. Earlier runs
+   missed by 26 ps, from a fraction copy of ``mkb_farrow`` to a product of
+   t2, and by 40 ps, from a copy of the step size to its high product with
+   the gradient, and the changes in the table above removed both paths. In
+   the form now used the update alone meets the clock by 3 ps (``make
+   synth-part-mkb_eq_adapt_update SYNTH_BUILD=test``), on a path from its
+   gradient input port that in place starts at a register.
 
 Whole block at the small build.
    The whole block misses by 57 ps (``make synth SYNTH_BUILD=small``). By
@@ -1061,6 +1068,23 @@ Whole block at the small build.
    Newton product of the reciprocal square root) and 4.0 ps
    (``mkb_monitor_phase``, from its registered input to a product of the
    carrier angle).
+
+   The instances are alike in the RTL: the same parameters, inputs from
+   registers of the part, and the same readers of their outputs. The part
+   alone at the small build (``make synth-part-mkb_cpr_tentative
+   SYNTH_BUILD=small``) is built flat, with every instance alike (1,057
+   registers each) and its latest path on a CORDIC stage of X, sub-block 1,
+   with 7 ps to spare. Why the whole block built one instance apart from the
+   others could not be found without its run, which needs more memory than
+   the shared machine leaves. Each instance is now kept as a module
+   (``keep_hierarchy``), so that synthesis builds all eight alike. Alone at
+   the small build the part then meets the clock by 28 ps, on a joint
+   product, and no CORDIC stage is among its latest paths. The whole small
+   build has not been run again with this change, because its last run
+   peaked at 10.2 GB and an earlier one was ended by the system out of
+   memory. Note that the kept instances changed how the whole test build is
+   built (see above), and the same change at the small build can cost more
+   time and memory than before.
 
    On the RTL before the change to ``mkb_farrow`` the whole block missed by
    25 ps, from a copy of m6 in ``mkb_farrow`` to its product, with the same
