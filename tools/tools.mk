@@ -142,6 +142,10 @@ pnr_netlist = $(if $(PNR_BOXES_$(1)),$(PNR_DIR)/$(1)/glue.v,$(call pnr_synth_dir
 
 # synthesis with the stages that guide the check, the flow from the netlist
 # to the routed design, then the check of the routed netlist against the RTL
+# The glue of a unit with boxes is checked in two jobs, the RTL against the
+# netlist of synthesis with the stages as hints, and that netlist against the
+# routed glue in its wrapper. In one job the registers of the glue, one level
+# down in the wrapper, found no partner by name and the check gave no answer.
 define pnr_run
 $(if $(PNR_DEFINES_$(1)),mkdir -p $(call pnr_synth_dir,$(1)) && \
   printf '%s\n' $(addprefix +define+,$(PNR_DEFINES_$(1))) "-f rtl/mkb_common.f" > $(call pnr_files,$(1)))
@@ -166,9 +170,16 @@ $(if $(PNR_BOXES_$(1)),{ sed 's/^module $(1)\b/module $(1)_glue/' $(PNR_DIR)/$(1
   && cat $(PNR_DIR)/$(1)/wrapper.v; } > $(PNR_DIR)/$(1)/eq/net.v,cp $(PNR_DIR)/$(1)/results/asap7/$(1)/base/6_final.v $(PNR_DIR)/$(1)/eq/net.v)
 cp -r $(call pnr_synth_dir,$(1))/stages $(PNR_DIR)/$(1)/eq/stages
 golden_x=free; grep -q '^\(x\|undriven\|full_case\|parallel_case\) ' $(PNR_DIR)/$(1)/eq/ref.found && golden_x=dont_care; \
-printf '%s\n' "$$pnr_eq_job" | sed "s/@TOP@/$(1)/; s/@GOLDEN_X@/$$golden_x/$(if $(PNR_BOXES_$(1)),; /^hints:/d)" > $(PNR_DIR)/$(1)/job.yaml
+printf '%s\n' "$$pnr_eq_job" | sed "s/@TOP@/$(1)/; s/@GOLDEN_X@/$$golden_x/" \
+  $(if $(PNR_BOXES_$(1)),| sed "s#eq/net.v'#eq/synth.v'#; s#eq/report.json#eq/synth_report.json#; s#eq/eqcheck.log#eq/synth_eqcheck.log#") \
+  > $(PNR_DIR)/$(1)/$(if $(PNR_BOXES_$(1)),job_synth.yaml,job.yaml)
+$(if $(PNR_BOXES_$(1)),cp $(call pnr_synth_dir,$(1))/$(1).v $(PNR_DIR)/$(1)/eq/synth.v && \
+  printf '%s\n' "$$pnr_eq_job" | sed "s/@TOP@/$(1)/; s/@GOLDEN_X@/free/; s#eq/ref.v'#eq/synth.v'#; /^hints:/d; s/^coarse_cells: true/coarse_cells: false/" \
+  > $(PNR_DIR)/$(1)/job.yaml)
 cd $(PNR_DIR)/$(1) && start=$$(date +%s) && status=0 && \
-{ $(EQ_EXE) --config job.yaml > eq/run.log 2>&1 || status=$$?; } && \
+$(if $(PNR_BOXES_$(1)),{ $(EQ_EXE) --config job_synth.yaml > eq/synth_run.log 2>&1 || status=$$?; } && tail -1 eq/synth_run.log && \
+{ $(EQ_EXE) --config job.yaml > eq/run.log 2>&1 || { code=$$?; [ $$status -ne 0 ] || status=$$code; }; } && ,\
+{ $(EQ_EXE) --config job.yaml > eq/run.log 2>&1 || status=$$?; } && )\
 echo "eqcheck $$status $$(( $$(date +%s) - start ))" >> steps.txt && tail -1 eq/run.log
 $(PYTHON) tools/pnr_check.py $(PNR_DIR)/$(1)
 endef
