@@ -140,6 +140,10 @@ pnr_synth_dir = $(BUILD_DIR)/synth/$(1)-$(call pnr_synth_name,$(1))
 pnr_files = $(if $(PNR_DEFINES_$(1)),$(call pnr_synth_dir,$(1))/files.f,rtl/mkb_$(PNR_BUILD).f)
 pnr_netlist = $(if $(PNR_BOXES_$(1)),$(PNR_DIR)/$(1)/glue.v,$(call pnr_synth_dir,$(1))/$(1).v)
 
+# The check refuses parameters on an instance, so they are taken off the
+# boxes of the netlist, as the reference and the wrapper have them.
+pnr_unparameter := /\#(/s/ \#(.*) / /
+
 # synthesis with the stages that guide the check, the flow from the netlist
 # to the routed design, then the check of the routed netlist against the RTL
 # The glue of a unit with boxes is checked in two jobs, the RTL against the
@@ -173,7 +177,7 @@ golden_x=free; grep -q '^\(x\|undriven\|full_case\|parallel_case\) ' $(PNR_DIR)/
 printf '%s\n' "$$pnr_eq_job" | sed "s/@TOP@/$(1)/; s/@GOLDEN_X@/$$golden_x/" \
   $(if $(PNR_BOXES_$(1)),| sed "s#eq/net.v'#eq/synth.v'#; s#eq/report.json#eq/synth_report.json#; s#eq/eqcheck.log#eq/synth_eqcheck.log#") \
   > $(PNR_DIR)/$(1)/$(if $(PNR_BOXES_$(1)),job_synth.yaml,job.yaml)
-$(if $(PNR_BOXES_$(1)),cp $(call pnr_synth_dir,$(1))/$(1).v $(PNR_DIR)/$(1)/eq/synth.v && \
+$(if $(PNR_BOXES_$(1)),sed '$(pnr_unparameter)' $(call pnr_synth_dir,$(1))/$(1).v > $(PNR_DIR)/$(1)/eq/synth.v && \
   printf '%s\n' "$$pnr_eq_job" | sed "s/@TOP@/$(1)/; s/@GOLDEN_X@/free/; s#eq/ref.v'#eq/synth.v'#; /^hints:/d; s/^coarse_cells: true/coarse_cells: false/" \
   > $(PNR_DIR)/$(1)/job.yaml)
 cd $(PNR_DIR)/$(1) && start=$$(date +%s) && status=0 && \
