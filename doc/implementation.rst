@@ -1170,10 +1170,10 @@ also proved with unknown values held as in the reference.
 Results
 ~~~~~~~
 
-Every unit and part below passes, as does the glue of each split unit
-but ``mkb_cpr``. Cells are the instances of the routed netlist, macros
-included and tap and fill cells left out. Area is their
-area in µm², and utilization is that area over the core. Slack is the worst
+Every unit and part below passes, as does the glue of each split unit.
+Cells are the instances of the routed netlist, macros included and tap and
+fill cells left out. Area is their area in µm², and utilization is that
+area over the core. Slack is the worst
 of all paths in ps, from ports and the reset included. DRC counts the
 violations left by the detailed router. Time is the wall time of the layout
 and of the equivalence check, on 4 cores of a machine shared with other
@@ -1746,10 +1746,17 @@ unit to a part touches no gate, and it is connected outside the layout. The
 new ports take the delays of the constraints, as the ports of a part do.
 
 For the equivalence check, a wrapper puts the boxes back around the routed
-glue, and the result is compared with the RTL of the unit with the same
-parts as black boxes, compared at their pins. Before the layout, this check
-failed as it should on a glue netlist of ``mkb_foe`` with one gate changed
-and on a wrapper with two pins of a part swapped.
+glue, and the boxes are compared at their pins. The check runs in two
+steps. The netlist of synthesis, with the parts as black boxes, is proved
+equal to the RTL of the unit with the same boxes, with the stages of
+synthesis as hints. The routed glue in its wrapper is then proved equal to
+that netlist. Each step shows that every power-up of its candidate acts as
+one of its golden design, so the two together prove the routed glue
+against the RTL. Before the layout, the check of the wrapped glue failed as
+it should on a glue netlist of ``mkb_foe`` with one gate changed and on a
+wrapper with two pins of a part swapped. The routed glue of ``mkb_cpr``
+with one AND gate turned into an OR gate was found unequal to its
+unrouted glue.
 
 This form was chosen because it needs neither a timing model of each part
 nor a smaller build. The carrier recovery has no smaller build, and the
@@ -1784,17 +1791,17 @@ adaptation at three taps and one gradient lane would still hold more than
      - pass
      - 125, 17
    * - ``mkb_foe``
-     - 1,167
-     - 6,132
-     - 946
+     - 1,168
+     - 6,183
+     - 947
      - 49.4 %
-     - +649.2
-     - +29.8
-     - +672.4
-     - +16.8
+     - +653.4
+     - +27.8
+     - +675.2
+     - +20.4
      - 0
      - pass
-     - 118, 5
+     - 62, 4
    * - ``mkb_ingress``
      - 823
      - 3,315
@@ -1832,27 +1839,30 @@ adaptation at three taps and one gradient lane would still hold more than
      - pass
      - 138, 9
    * - ``mkb_cpr``
-     - 2,438
-     - 18,945
-     - 4,714
-     - 44.7 %
-     - +528.2
-     - +44.5
-     - +622.3
-     - +12.4
+     - 2,630
+     - 20,122
+     - 4,813
+     - 45.6 %
+     - +589.7
+     - +34.2
+     - +653.0
+     - +11.5
      - 0
-     - fails (exit 2)
-     - 145, 30
+     - pass
+     - 99, 31
 
 Ports counts the bits of every port of the glue, those of the unit
 included.
 
-The glue of ``mkb_cpr`` is placed and routed and meets every timing check,
-but its equivalence check ends without an answer (exit 2, a difference at
-an input of ``mkb_cpr_tentative`` under a guessed pairing of registers), so
-it fails. The same check proves the netlist of synthesis with the same boxes
-equal to the RTL when the stages of synthesis are given as hints, and with
-the glue in its wrapper the hints did not help. The glue of ``mkb_eq_adapt``
+A single check of the wrapped glue against the RTL ended without an answer
+for ``mkb_cpr`` (exit 2). Its registers lie one level down in the wrapper,
+none of the 11,982 found a partner by name, and the check reported a
+difference at an input of ``mkb_cpr_tentative`` under a guessed pairing.
+With the check in two steps the glue of ``mkb_cpr`` passes, and so does
+that of ``mkb_foe``, whose netlist names a parameter on a box that the
+check refuses and that is taken off, as the reference and the wrapper have
+it. Their rows come from these runs. The other rows of the table come from
+runs of the single check. The glue of ``mkb_eq_adapt``
 (3,271 ports) and of ``mkb_mimo_eq`` (3,778 ports) stopped at pin placement
 on every second track, and they are given every track
 (``PLACE_PINS_ARGS`` in the configuration).
