@@ -963,6 +963,13 @@ chapter.
        each marked ``keep`` and loaded in the same clock as the bit, so every
        unit sees the reset in the same clock as before. The top meets the
        clock by 39 ps.
+   * - ``mkb_cpr_tentative``
+     - In the whole block at the small build synthesis built one of the
+       eight instances of ``mkb_cordic`` flat, with ripple-carry adds of 28
+       bits, and missed by 57 ps on three of its stages.
+     - Each instance is kept as a module (``keep_hierarchy``). The logic and
+       the latency are unchanged. The whole small build has not been run
+       again (see `Failing paths`_).
    * - ``mkb_farrow``
      - One copy of the fraction and of m6 per eight samples fed both Horner
        products and the product by m6 of every sample in its group. The
@@ -1859,9 +1866,9 @@ for ``mkb_cpr`` (exit 2). Its registers lie one level down in the wrapper,
 none of the 11,982 found a partner by name, and the check reported a
 difference at an input of ``mkb_cpr_tentative`` under a guessed pairing.
 With the check in two steps the glue of ``mkb_cpr`` passes, and so does
-that of ``mkb_foe``, whose netlist names a parameter on a box that the
-check refuses and that is taken off, as the reference and the wrapper have
-it. Their rows come from these runs. The other rows of the table come from
+that of ``mkb_foe``. The netlist of ``mkb_foe`` sets a parameter on one box,
+which the check refuses, so the parameter is taken off that instance, as in
+the reference and the wrapper. Their rows come from these runs. The other rows of the table come from
 runs of the single check. The glue of ``mkb_eq_adapt``
 (3,271 ports) and of ``mkb_mimo_eq`` (3,778 ports) stopped at pin placement
 on every second track, and they are given every track
