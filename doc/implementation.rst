@@ -1786,17 +1786,17 @@ adaptation at three taps and one gradient lane would still hold more than
      - Equivalence
      - Time, s
    * - ``mkb_monitor``
-     - 795
-     - 3,077
-     - 409
-     - 49.6 %
-     - +201.1
-     - +19.8
-     - +457.5
-     - +39.5
+     - 799
+     - 3,072
+     - 412
+     - 49.9 %
+     - +142.7
+     - +35.2
+     - +435.4
+     - +38.5
      - 0
      - pass
-     - 125, 17
+     - 70, 18
    * - ``mkb_foe``
      - 1,168
      - 6,183
@@ -1810,17 +1810,17 @@ adaptation at three taps and one gradient lane would still hold more than
      - pass
      - 62, 4
    * - ``mkb_ingress``
-     - 823
-     - 3,315
-     - 507
-     - 51.2 %
-     - +280.8
-     - +21.6
-     - +660.0
-     - +25.2
+     - 847
+     - 3,378
+     - 518
+     - 51.0 %
+     - +237.0
+     - +20.0
+     - +656.9
+     - +25.4
      - 0
      - pass
-     - 112, 3
+     - 71, 3
    * - ``mkb_mimo_eq``
      - 3,778
      - 19,853
@@ -1832,19 +1832,19 @@ adaptation at three taps and one gradient lane would still hold more than
      - +26.6
      - 0
      - pass
-     - 215, 22
+     - 89, 10
    * - ``mkb_eq_adapt``
-     - 3,271
-     - 11,269
-     - 1,603
-     - 52.6 %
-     - +436.8
-     - +15.9
-     - +655.0
-     - +22.9
+     - 3,287
+     - 11,520
+     - 1,652
+     - 52.2 %
+     - +431.4
+     - +12.9
+     - +631.7
+     - +23.4
      - 0
      - pass
-     - 138, 9
+     - 75, 10
    * - ``mkb_cpr``
      - 2,630
      - 20,122
@@ -1865,12 +1865,12 @@ A single check of the wrapped glue against the RTL ended without an answer
 for ``mkb_cpr`` (exit 2). Its registers lie one level down in the wrapper,
 none of the 11,982 found a partner by name, and the check reported a
 difference at an input of ``mkb_cpr_tentative`` under a guessed pairing.
-With the check in two steps the glue of ``mkb_cpr`` passes, and so does
-that of ``mkb_foe``. The netlist of ``mkb_foe`` sets a parameter on one box,
-which the check refuses, so the parameter is taken off that instance, as in
-the reference and the wrapper. Their rows come from these runs. The other rows of the table come from
-runs of the single check. The glue of ``mkb_eq_adapt``
-(3,271 ports) and of ``mkb_mimo_eq`` (3,778 ports) stopped at pin placement
+With the check in two steps the glue of every split unit passes, and the
+rows of the table come from these runs, each on the current RTL by ``make
+pnr-UNIT``. The netlist of ``mkb_foe`` sets a parameter on one box, which
+the check refuses, so the parameter is taken off that instance, as in the
+reference and the wrapper. The glue of ``mkb_eq_adapt`` (3,287 ports) and
+of ``mkb_mimo_eq`` (3,778 ports) stopped at pin placement
 on every second track, and they are given every track
 (``PLACE_PINS_ARGS`` in the configuration).
 
