@@ -1665,16 +1665,16 @@ jobs. Synthesis took under 10 seconds for each.
      - 259, 30
    * -
      - ``mkb_cpr_tentative``
-     - 53,740
-     - 7,636
-     - 42.5 %
-     - +62.4
-     - +35.7
-     - +672.8
-     - +20.3
+     - 56,285
+     - 7,986
+     - 42.8 %
+     - +85.5
+     - +37.9
+     - +871.5
+     - +13.4
      - 0
      - pass
-     - 576, 170
+     - 180, 70
    * -
      - ``mkb_cpr_phasor``
      - 87,487
@@ -1891,6 +1891,8 @@ folders) passes all six. Their rows come from these runs. Against the first
 runs, ``mkb_cpr_normalize`` has 5,616 cells in place of 5,855 and 18 ps less
 setup slack at WC, and ``mkb_cpr_fourth`` 10,781 cells in place of 9,464
 and 14 ps more. The other four have the figures of their first runs.
+``mkb_cpr_tentative`` was laid out again with its CORDIC instances kept as
+modules, and its row comes from that run.
 
 Gate-level simulation
 ---------------------
