@@ -390,11 +390,11 @@ of the unit.
    * - ``mkb_top``
      - ``mkb_ingress``, ``mkb_mimo_eq``, ``mkb_eq_adapt``, ``mkb_cpr``,
        ``mkb_foe``, ``mkb_demap``, ``mkb_frame``
-     - 553,223
-     - 102,912
-     - 1,882,550
-     - −790
-     - −47
+     - 554,930
+     - 102,941
+     - 1,882,578
+     - −356
+     - +39
 
 The row is measured by ``make synth-boxed BOXED_TOP=mkb_mimo_eq
 BOXES=mkb_eq_fir BOX_AREAS=mkb_eq_fir=4860 SYNTH_BUILD=large``. Its latest
@@ -412,21 +412,26 @@ and for ``mkb_cpr`` the 493,455 µm² of its parts counted by instance, which
 leaves out its logic outside the parts. These areas come from runs on
 earlier RTL. The run took 6 minutes with a peak of 2.3 GB.
 
-By the layout estimate the top misses the clock by 47 ps, on a single
-path from the SRST bit of the ``CTRL`` register to the synchronous reset
-input ``srst_i`` of ``mkb_demap``. That net reaches every unit, and on this
-path the last two buffers of its tree drive 167 and 120 pins. A box input must arrive at 30 % of the period, the port
-delay with which the unit met the clock alone, so the top part of the net
-has 30 % of the period less the clock-to-output delay of the register.
-The next paths, all in the units outside the boxes, meet the clock: a
-level of the eye-contrast sum of ``mkb_ted`` by 25 ps and a stage of the
-residual CORDIC of ``mkb_monitor`` by 32 ps. Every path from a box output
-and from an input port meets the clock. The outputs of the carrier
+By the layout estimate the top meets the clock by 39 ps, on a level of the
+eye-contrast sum of ``mkb_ted``, with two more levels of that sum and a
+term of the detector next (+42 ps and +43 ps). Every path from a box
+output and from an input port meets the clock. The outputs of the carrier
 recovery leave through the gate that zeroes invalid beats, which the model
 of its box leaves out, so the paths from them are timed as from a
-register. A copy of the reset bit per unit, loaded in the same clock as the
-bit itself, would remove the late path without a change of latency, and has
-not been made. The carrier recovery with its parts as black boxes
+register. The worst slack by ideal clocks is a word of the gearbox's
+compaction before buffering.
+
+A run before the copies of the reset bit missed by 47 ps, on a single path
+from the SRST bit of the ``CTRL`` register to the synchronous reset input
+``srst_i`` of ``mkb_demap``. That net reached every unit, and the last two
+buffers of its tree drove 167 and 120 pins. A box input must arrive at
+30 % of the period, the port delay with which the unit met the clock
+alone, so the net had 30 % of the period less the clock-to-output delay of
+the register. The register file now keeps one copy of the bit per unit,
+marked ``keep`` and loaded in the same clock as the bit (see the table of
+changes), and no path from these copies is among the latest. The netlist
+holds all 13 copies.
+The carrier recovery with its parts as black boxes
 (``BOXED_TOP=mkb_cpr``) has not been run.
 
 Whole block
@@ -444,12 +449,12 @@ Whole block
      - Slack, layout estimate
      - Target
    * - test
-     - 1,508,275
-     - 234,582
+     - 1,506,069
+     - 233,920
      - 34
-     - 234,810
-     - −372
-     - +6
+     - 234,536
+     - −353
+     - +23
      - ``make synth SYNTH_BUILD=test``
    * - small
      - 3,653,869
@@ -536,7 +541,7 @@ instance, with the part figures of the carrier recovery before the changes
 of the table above. They leave out the logic of the top and the logic of
 the equalizer and the carrier recovery outside their parts. The top with
 its largest units as black boxes (see `Black boxes`_) comes to
-1,882,550 µm², with the carrier recovery counted by its parts alone. At the
+1,882,578 µm², with the carrier recovery counted by its parts alone. At the
 small build only the carrier recovery and the adaptation have been run alone (see
 `Other builds of single units`_).
 
@@ -667,11 +672,13 @@ took 4 minutes with 1.9 GB, and the carrier recovery at the small build took
 9 to 13 minutes with 2.3 GB. The run of ``mkb_mimo_eq`` with its filters as black
 boxes took 11 seconds with 0.25 GB.
 
-Both rows are runs on the current RTL with four threads. The test row took
-11 minutes with a peak of 4.6 GB, and the small row 22 minutes with a peak
-of 10.2 GB. The registers of the whole block at
-the test build are listed below by unit. The netlist is flat, so other cells
-cannot be given per unit.
+Both rows are runs with four threads. The test row, on the current RTL,
+took 10 minutes with a peak of 5.2 GB. The small row, on the RTL before the
+copies of the reset bit and the kept CORDIC instances, took 22 minutes with
+a peak of 10.2 GB. The registers of the whole block at the test build are
+listed below by unit, those of the two kept CORDIC instances (1,057 each)
+counted in ``u_cpr``. The netlist is flat but for those instances, so other
+cells cannot be given per unit.
 
 .. list-table::
    :header-rows: 1
@@ -679,35 +686,35 @@ cannot be given per unit.
    * - Unit
      - Registers
    * - ``u_eq_adapt``
-     - 92,714
+     - 92,313
    * - ``u_mimo_eq``
      - 43,880
    * - ``u_cpr``
-     - 36,796
+     - 36,646
    * - ``u_monitor``
-     - 20,438
+     - 19,772
    * - ``u_ingress``
-     - 17,123
+     - 17,127
    * - ``u_frame``
-     - 7,413
+     - 7,677
    * - ``u_foe``
-     - 6,892
+     - 7,136
    * - ``u_demap``
-     - 2,308
+     - 2,311
    * - ``u_skid``
      - 2,065
    * - ``u_ted``
-     - 1,792
+     - 1,816
    * - ``u_regs``
-     - 1,384
+     - 1,397
    * - ``u_slip``
      - 835
    * - ``u_gearbox``
-     - 692
+     - 694
    * - ``u_capture``
      - 156
    * - ``u_acq``
-     - 92
+     - 93
    * - ``u_rst_sync``
      - 2
 
@@ -948,6 +955,21 @@ chapter.
        had over 700 ps to spare, and the stage this frees registers the
        phasor again in one kept copy per polarization. The latency and every
        result are unchanged.
+   * - ``mkb_regs``
+     - The SRST bit of ``CTRL`` drove the synchronous reset of every unit,
+       and the top with its largest units as black boxes missed by 47 ps at
+       the large build, on the reset of the ``mkb_demap`` box.
+     - The register file keeps one copy of the bit per unit (``srst_t``),
+       each marked ``keep`` and loaded in the same clock as the bit, so every
+       unit sees the reset in the same clock as before. The top meets the
+       clock by 39 ps.
+   * - ``mkb_cpr_tentative``
+     - In the whole block at the small build synthesis built one of the
+       eight instances of ``mkb_cordic`` flat, with ripple-carry adds of 28
+       bits, and missed by 57 ps on three of its stages.
+     - Each instance is kept as a module (``keep_hierarchy``). The logic and
+       the latency are unchanged. The whole small build has not been run
+       again (see `Failing paths`_).
    * - ``mkb_farrow``
      - One copy of the fraction and of m6 per eight samples fed both Horner
        products and the product by m6 of every sample in its group. The
@@ -979,6 +1001,17 @@ over 4 million cycles. No output differed on any cycle. After the change to
 (``make test-top-qpsk test-top-qam16``, seed 1) compared 19,252 and 20,292
 beats of the ingress with the model, and none differed.
 
+The copies of the reset bit were checked by ``make test-regs``, which reads
+every copy after each write of SRST, by the shadow proof at all three sizes
+(``make formal-shadow``) and the capture proof (``make formal-capture``), and
+by an assertion that every copy equals the bit on every clock. That
+assertion held in ``make test-top-qpsk`` and ``make test-top-sw-reset``
+(seed 1), where every tap but that of the frequency-offset unit matched the
+model on every beat and the QPSK bit error rate was 4.88e-4, as before. The
+tap of the frequency-offset unit differs from the model in both runs,
+because the model does not restart the offset average on entry to the
+FOE state of acquisition, which the RTL does, so both tests fail.
+
 Storage
 -------
 
@@ -1005,21 +1038,29 @@ slack by ideal clocks is negative in most units, from nets of high fan-out
 before buffering, and is not listed.
 
 Whole block at the test build.
-   The whole block meets the clock by 6 ps (``make synth SYNTH_BUILD=test``).
-   By the timing of the whole, the latest path runs from the restart flag of
-   ``mkb_cpr_tentative`` to its fourth-power sums. The module estimate of
-   ``mkb_cpr_fourth``, which synthesis builds once for all lanes, still
-   shows one path 1.6 ps late, from the difference of the squares to the
-   product that forms the real part of the fourth power, as in the run
-   before. That run missed by 26 ps, from a fraction copy of
-   ``mkb_farrow`` to a product of t2, which the change in the table above
-   removed. An earlier run, before the change to ``mkb_eq_adapt_update``,
-   missed by 40 ps on a path from a copy of the step size to its high
-   product with the gradient. A copy of the step size for each of the two
-   parts of a tap had left that figure unchanged, and it is not part of the
-   design. In the form now used the update alone meets the clock by 3 ps
-   (``make synth-part-mkb_eq_adapt_update SYNTH_BUILD=test``), on a path
-   from its gradient input port that in place starts at a register.
+   The whole block meets the clock by 23 ps (``make synth SYNTH_BUILD=test``,
+   on the RTL with the CORDIC instances of ``mkb_cpr_tentative`` kept as
+   modules, see the small build below). The latest path runs from a copy of
+   the error register of ``mkb_eq_adapt`` to a gradient product, and the
+   next from the first stage of the estimator's CORDIC in ``mkb_foe`` (+26 ps).
+   In this run no module is built apart, so there are no module estimates,
+   and the netlist holds the top and the two kept CORDIC instances as
+   modules of their own. The run took 10 minutes with a peak of 5.2 GB.
+
+   The run before met the clock by 6 ps, with its latest path from the
+   restart flag of ``mkb_cpr_tentative`` to its fourth-power sums, and the
+   module estimate of ``mkb_cpr_fourth``, which synthesis then built once for
+   all lanes, showed one path 1.6 ps late, from the difference of the squares
+   to the product that forms the real part of the fourth power. Alone at the
+   test build (the synthesis of ``make pnr-mkb_cpr_fourth``) the part meets
+   the clock with 0 ps to spare by the layout estimate, and its layout meets
+   setup at WC by 71.6 ps, so the RTL of that path is unchanged. Earlier runs
+   missed by 26 ps, from a fraction copy of ``mkb_farrow`` to a product of
+   t2, and by 40 ps, from a copy of the step size to its high product with
+   the gradient, and the changes in the table above removed both paths. In
+   the form now used the update alone meets the clock by 3 ps (``make
+   synth-part-mkb_eq_adapt_update SYNTH_BUILD=test``), on a path from its
+   gradient input port that in place starts at a register.
 
 Whole block at the small build.
    The whole block misses by 57 ps (``make synth SYNTH_BUILD=small``). By
@@ -1034,6 +1075,23 @@ Whole block at the small build.
    Newton product of the reciprocal square root) and 4.0 ps
    (``mkb_monitor_phase``, from its registered input to a product of the
    carrier angle).
+
+   The instances are alike in the RTL: the same parameters, inputs from
+   registers of the part, and the same readers of their outputs. The part
+   alone at the small build (``make synth-part-mkb_cpr_tentative
+   SYNTH_BUILD=small``) is built flat, with every instance alike (1,057
+   registers each) and its latest path on a CORDIC stage of X, sub-block 1,
+   with 7 ps to spare. Why the whole block built one instance apart from the
+   others could not be found without its run, which needs more memory than
+   the shared machine leaves. Each instance is now kept as a module
+   (``keep_hierarchy``), so that synthesis builds all eight alike. Alone at
+   the small build the part then meets the clock by 28 ps, on a joint
+   product, and no CORDIC stage is among its latest paths. The whole small
+   build has not been run again with this change, because its last run
+   peaked at 10.2 GB and an earlier one was ended by the system out of
+   memory. Note that the kept instances changed how the whole test build is
+   built (see above), and the same change at the small build can cost more
+   time and memory than before.
 
    On the RTL before the change to ``mkb_farrow`` the whole block missed by
    25 ps, from a copy of m6 in ``mkb_farrow`` to its product, with the same
@@ -1061,12 +1119,6 @@ Carrier recovery parts at the large build.
    synth-part-mkb_cpr_phasor SYNTH_BUILD=large``) after two changes, from a
    copy of ê to a product of the joint sum, and its module estimate meets
    the clock.
-
-Large build with boxes.
-   The top with its largest units as black boxes misses by 47 ps, from the
-   SRST bit of the ``CTRL`` register to the ``srst_i`` input of the
-   ``mkb_demap`` box (see `Black boxes`_). The top has not been synthesized
-   whole.
 
 Copies of the sign of y in ``mkb_cordic``, marked ``keep``, were tried for
 the CORDIC stages of ``mkb_monitor_angles``. With them synthesis built the
@@ -1125,10 +1177,10 @@ also proved with unknown values held as in the reference.
 Results
 ~~~~~~~
 
-Every unit and part below passes, as does the glue of each split unit
-but ``mkb_cpr``. Cells are the instances of the routed netlist, macros
-included and tap and fill cells left out. Area is their
-area in µm², and utilization is that area over the core. Slack is the worst
+Every unit and part below passes, as does the glue of each split unit.
+Cells are the instances of the routed netlist, macros included and tap and
+fill cells left out. Area is their area in µm², and utilization is that
+area over the core. Slack is the worst
 of all paths in ps, from ports and the reset included. DRC counts the
 violations left by the detailed router. Time is the wall time of the layout
 and of the equivalence check, on 4 cores of a machine shared with other
@@ -1466,7 +1518,7 @@ jobs. Synthesis took under 10 seconds for each.
      - +19.2
      - 0
      - pass
-     - 40, 4
+     - 252, 40
    * -
      - ``mkb_eq_delay_line``
      - 9,842
@@ -1514,7 +1566,7 @@ jobs. Synthesis took under 10 seconds for each.
      - +39.8
      - 0
      - pass
-     - 35, 15
+     - 183, 54
    * -
      - ``mkb_cpr_terms``
      - 18,339
@@ -1565,16 +1617,16 @@ jobs. Synthesis took under 10 seconds for each.
      - 119, 23
    * -
      - ``mkb_cpr_normalize``
-     - 5,855
-     - 826
-     - 42.5 %
-     - +139.8
-     - +48.3
-     - +773.1
-     - +22.7
+     - 5,616
+     - 790
+     - 42.6 %
+     - +121.8
+     - +49.2
+     - +767.3
+     - +21.3
      - 0
      - pass
-     - 41, 7
+     - 136, 18
    * -
      - ``mkb_cpr_hold``
      - 671
@@ -1586,7 +1638,7 @@ jobs. Synthesis took under 10 seconds for each.
      - +44.0
      - 0
      - pass
-     - 29, 1
+     - 81, 3
    * -
      - ``mkb_cpr_unwrap``
      - 186
@@ -1598,31 +1650,31 @@ jobs. Synthesis took under 10 seconds for each.
      - +45.7
      - 0
      - pass
-     - 33, 1
+     - 72, 5
    * -
      - ``mkb_cpr_fourth``
-     - 9,464
-     - 1,257
+     - 10,781
+     - 1,399
      - 43.0 %
-     - +57.3
-     - +60.5
-     - +695.5
-     - +28.3
+     - +71.6
+     - +60.8
+     - +667.6
+     - +31.2
      - 0
      - pass
-     - 43, 6
+     - 259, 30
    * -
      - ``mkb_cpr_tentative``
-     - 53,740
-     - 7,636
-     - 42.5 %
-     - +62.4
-     - +35.7
-     - +672.8
-     - +20.3
+     - 56,285
+     - 7,986
+     - 42.8 %
+     - +85.5
+     - +37.9
+     - +871.5
+     - +13.4
      - 0
      - pass
-     - 576, 170
+     - 180, 70
    * -
      - ``mkb_cpr_phasor``
      - 87,487
@@ -1701,10 +1753,17 @@ unit to a part touches no gate, and it is connected outside the layout. The
 new ports take the delays of the constraints, as the ports of a part do.
 
 For the equivalence check, a wrapper puts the boxes back around the routed
-glue, and the result is compared with the RTL of the unit with the same
-parts as black boxes, compared at their pins. Before the layout, this check
-failed as it should on a glue netlist of ``mkb_foe`` with one gate changed
-and on a wrapper with two pins of a part swapped.
+glue, and the boxes are compared at their pins. The check runs in two
+steps. The netlist of synthesis, with the parts as black boxes, is proved
+equal to the RTL of the unit with the same boxes, with the stages of
+synthesis as hints. The routed glue in its wrapper is then proved equal to
+that netlist. Each step shows that every power-up of its candidate acts as
+one of its golden design, so the two together prove the routed glue
+against the RTL. Before the layout, the check of the wrapped glue failed as
+it should on a glue netlist of ``mkb_foe`` with one gate changed and on a
+wrapper with two pins of a part swapped. The routed glue of ``mkb_cpr``
+with one AND gate turned into an OR gate was found unequal to its
+unrouted glue.
 
 This form was chosen because it needs neither a timing model of each part
 nor a smaller build. The carrier recovery has no smaller build, and the
@@ -1727,41 +1786,41 @@ adaptation at three taps and one gradient lane would still hold more than
      - Equivalence
      - Time, s
    * - ``mkb_monitor``
-     - 795
-     - 3,077
-     - 409
-     - 49.6 %
-     - +201.1
-     - +19.8
-     - +457.5
-     - +39.5
+     - 799
+     - 3,072
+     - 412
+     - 49.9 %
+     - +142.7
+     - +35.2
+     - +435.4
+     - +38.5
      - 0
      - pass
-     - 125, 17
+     - 70, 18
    * - ``mkb_foe``
-     - 1,167
-     - 6,132
-     - 946
+     - 1,168
+     - 6,183
+     - 947
      - 49.4 %
-     - +649.2
-     - +29.8
-     - +672.4
-     - +16.8
+     - +653.4
+     - +27.8
+     - +675.2
+     - +20.4
      - 0
      - pass
-     - 118, 5
+     - 62, 4
    * - ``mkb_ingress``
-     - 823
-     - 3,315
-     - 507
-     - 51.2 %
-     - +280.8
-     - +21.6
-     - +660.0
-     - +25.2
+     - 847
+     - 3,378
+     - 518
+     - 51.0 %
+     - +237.0
+     - +20.0
+     - +656.9
+     - +25.4
      - 0
      - pass
-     - 112, 3
+     - 71, 3
    * - ``mkb_mimo_eq``
      - 3,778
      - 19,853
@@ -1773,42 +1832,45 @@ adaptation at three taps and one gradient lane would still hold more than
      - +26.6
      - 0
      - pass
-     - 215, 22
+     - 89, 10
    * - ``mkb_eq_adapt``
-     - 3,271
-     - 11,269
-     - 1,603
-     - 52.6 %
-     - +436.8
-     - +15.9
-     - +655.0
-     - +22.9
+     - 3,287
+     - 11,520
+     - 1,652
+     - 52.2 %
+     - +431.4
+     - +12.9
+     - +631.7
+     - +23.4
      - 0
      - pass
-     - 138, 9
+     - 75, 10
    * - ``mkb_cpr``
-     - 2,438
-     - 18,945
-     - 4,714
-     - 44.7 %
-     - +528.2
-     - +44.5
-     - +622.3
-     - +12.4
+     - 2,630
+     - 20,122
+     - 4,813
+     - 45.6 %
+     - +589.7
+     - +34.2
+     - +653.0
+     - +11.5
      - 0
-     - fails (exit 2)
-     - 145, 30
+     - pass
+     - 99, 31
 
 Ports counts the bits of every port of the glue, those of the unit
 included.
 
-The glue of ``mkb_cpr`` is placed and routed and meets every timing check,
-but its equivalence check ends without an answer (exit 2, a difference at
-an input of ``mkb_cpr_tentative`` under a guessed pairing of registers), so
-it fails. The same check proves the netlist of synthesis with the same boxes
-equal to the RTL when the stages of synthesis are given as hints, and with
-the glue in its wrapper the hints did not help. The glue of ``mkb_eq_adapt``
-(3,271 ports) and of ``mkb_mimo_eq`` (3,778 ports) stopped at pin placement
+A single check of the wrapped glue against the RTL ended without an answer
+for ``mkb_cpr`` (exit 2). Its registers lie one level down in the wrapper,
+none of the 11,982 found a partner by name, and the check reported a
+difference at an input of ``mkb_cpr_tentative`` under a guessed pairing.
+With the check in two steps the glue of every split unit passes, and the
+rows of the table come from these runs, each on the current RTL by ``make
+pnr-UNIT``. The netlist of ``mkb_foe`` sets a parameter on one box, which
+the check refuses, so the parameter is taken off that instance, as in the
+reference and the wrapper. The glue of ``mkb_eq_adapt`` (3,287 ports) and
+of ``mkb_mimo_eq`` (3,778 ports) stopped at pin placement
 on every second track, and they are given every track
 (``PLACE_PINS_ARGS`` in the configuration).
 
@@ -1823,9 +1885,14 @@ each alone by ``make pnr-UNIT`` on 4 cores of the shared machine, and every
 one of them passes. Their rows and times come from these runs, which took
 about twice as long as the first ones. ``mkb_eq_guard``,
 ``mkb_cpr_alpha_table``, ``mkb_cpr_normalize``, ``mkb_cpr_hold``,
-``mkb_cpr_unwrap`` and ``mkb_cpr_fourth`` were not run again, and their
-rows come from the first runs, which predate the size record that the
-layout check now requires, so the check refuses their folders.
+``mkb_cpr_unwrap`` and ``mkb_cpr_fourth`` were laid out again later in the
+same way, and the layout check (``tools/pnr_check.py`` over their six
+folders) passes all six. Their rows come from these runs. Against the first
+runs, ``mkb_cpr_normalize`` has 5,616 cells in place of 5,855 and 18 ps less
+setup slack at WC, and ``mkb_cpr_fourth`` 10,781 cells in place of 9,464
+and 14 ps more. The other four have the figures of their first runs.
+``mkb_cpr_tentative`` was laid out again with its CORDIC instances kept as
+modules, and its row comes from that run.
 
 Gate-level simulation
 ---------------------
