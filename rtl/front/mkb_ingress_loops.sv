@@ -17,7 +17,9 @@ module mkb_ingress_loops
     localparam int unsigned PROD_W  = GAIN_W + ERROR_W + 2,
     localparam int unsigned STEP_W  = ACC_W + 2,
     localparam int unsigned AGC_ACQUIRE_UPDATES = 1024,
-    localparam int unsigned AGC_COUNT_W = $clog2(AGC_ACQUIRE_UPDATES + 1)
+    localparam int unsigned AGC_COUNT_W = $clog2(AGC_ACQUIRE_UPDATES + 1),
+    localparam int unsigned IQ_ACQUIRE_UPDATES = 512,
+    localparam int unsigned IQ_COUNT_W = $clog2(IQ_ACQUIRE_UPDATES + 1)
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
@@ -47,6 +49,7 @@ module mkb_ingress_loops
   localparam logic [Q_GAIN_PROD_W:0] Q_GAIN_HALF = 1 << (Q_GAIN_ROUND - 1);
 
   localparam logic [3:0] AGC_ACQUIRE_SHIFT = 4'd6;
+  localparam logic [3:0] IQ_ACQUIRE_SHIFT = 4'd4;
 
   localparam int unsigned STAGES = LEVELS + 5;
   localparam logic signed [ACC_W+1:0] CROSS_MAX = (ACC_W + 2)'(32'sh7fff_ffff);
@@ -56,6 +59,9 @@ module mkb_ingress_loops
   logic        [                         3:0]              agc_step_shift_q  [       2];
   logic        [             AGC_COUNT_W-1:0]              agc_updates_q;
   logic                                                    agc_acquiring;
+  logic        [              IQ_COUNT_W-1:0]              iq_updates_q;
+  logic                                                    iq_acquiring;
+  logic        [                         3:0]              iq_step_shift;
 
   // per-sample terms
   logic        [                 SAMPLES-1:0][POWER_W-1:0] power_s2;
@@ -171,10 +177,30 @@ module mkb_ingress_loops
     end
   end
 
-  // correlation and balance steps
+  // i/q updates since a reset or a frozen beat
+  assign iq_acquiring = iq_updates_q < IQ_COUNT_W'(IQ_ACQUIRE_UPDATES);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      iq_updates_q <= '0;
+    end else if (srst_i) begin
+      iq_updates_q <= '0;
+    end else if (valid_q[STAGES-1] && !weak_i) begin
+      if (iq_freeze_i) begin
+        iq_updates_q <= '0;
+      end else if (iq_acquiring) begin
+        iq_updates_q <= iq_updates_q + 1'b1;
+      end
+    end
+  end
+
+  // correlation and balance steps, capped while the i/q loops acquire
+  assign iq_step_shift = iq_acquiring && iq_step_shift_i > IQ_ACQUIRE_SHIFT ?
+      IQ_ACQUIRE_SHIFT : iq_step_shift_i;
+
   always_ff @(posedge clk_i) begin
-    corr_step_q <= (ACC_W'(corr_sum) <<< (STEP_SCALE - LEVELS)) >>> iq_step_shift_i;
-    bal_step_q  <= (ACC_W'(bal_sum) <<< (STEP_SCALE - LEVELS)) >>> iq_step_shift_i;
+    corr_step_q <= (ACC_W'(corr_sum) <<< (STEP_SCALE - LEVELS)) >>> iq_step_shift;
+    bal_step_q  <= (ACC_W'(bal_sum) <<< (STEP_SCALE - LEVELS)) >>> iq_step_shift;
   end
 
   // gain times error
@@ -308,6 +334,11 @@ module mkb_ingress_loops
               clk_i, rst_ni)
   `MKB_ASSERT(a_agc_updates_bound, agc_updates_q <= AGC_COUNT_W'(AGC_ACQUIRE_UPDATES), clk_i,
               rst_ni)
+  `MKB_ASSERT(a_iq_updates_bound, iq_updates_q <= IQ_COUNT_W'(IQ_ACQUIRE_UPDATES), clk_i, rst_ni)
+  `MKB_COVER(
+      c_iq_acquired,
+      valid_q[STAGES-1] && !weak_i && !iq_freeze_i && iq_updates_q == IQ_COUNT_W'(IQ_ACQUIRE_UPDATES - 1),
+      clk_i, rst_ni)
   `MKB_COVER(
       c_agc_acquired,
       valid_q[STAGES-1] && !weak_i && !agc_freeze_i && agc_updates_q == AGC_COUNT_W'(AGC_ACQUIRE_UPDATES - 1),
