@@ -230,8 +230,9 @@ scaled this beat's I rail,
 with err = −T when (Psum >> n) > 2T and err = T − (Psum >> n) otherwise,
 arithmetic shifts and the ranges of the table. The clamp of err makes an
 overloaded output slew the gain down by at most 2\ :sup:`−s_agc`·T/2\ :sup:`16`
-of its value per beat, so the loop delay cannot drive the gain far below its
-target. ``cmd_i.iq_freeze`` blocks the C and G updates and
+of the value of a that scaled the beat. That value is 10 + n beats old, so a
+long overload can still carry the gain well below its target (see
+`Settings`_ for the floor). ``cmd_i.iq_freeze`` blocks the C and G updates and
 ``cmd_i.agc_freeze`` the A update in the cycle the update would happen. A
 beat below the loss-of-signal threshold updates none of the three.
 
@@ -620,6 +621,25 @@ below the target, holds for it. With 8 from the start, the clean case of
 ``make test-ingress`` left the strobes 0.062 symbol off after 1,600 beats,
 outside its limit of 0.05.
 
+The floor of A\ :sub:`acc` is part of the function in the small and large
+builds, not only a guard. The overload slew acts on the gain of a beat 10 + n
+beats old, so after a large rise of the input the gain keeps falling for that
+long once the output has come down, and the longer delay of the wider builds
+lets it overshoot to the floor. Runs of the equations of this chapter, with
+the gain at its largest on a weak input (±6 ADC LSB per rail) and then a
+step to ±127 LSB, took A\ :sub:`acc` to the floor within 70 beats in the
+large build with ``agc_step_shift`` 4 and a target of 32,768, and in the
+small build with 5 and a target of 65,535, both accepted by the register
+file. A search of the same step over targets, starting gains and input
+levels, with a constant-envelope input, reached the floor in the small and
+large builds with a shift of 4 at targets up to 32,768 and of 5 at higher
+targets. It never reached the floor with shifts of 5 and 6 in those two
+cases, nor in the test build. To keep the gain off
+the floor in every build, ``agc_step_shift`` must therefore be at least 5 in
+the small and large builds, or 6 with a target above 32,768. From the floor
+the gain climbs back by 2\ :sup:`−s_agc`·T/2\ :sup:`16` of its value per
+beat.
+
 The settings are registered at the input of the unit. A change of a loop
 setting acts four clocks later, as given in `Loop timing`_. The deskew
 settings are taken as static, and the beats in flight when they change may
@@ -751,8 +771,9 @@ and I/Q step shifts under traffic, checks that AGC step shifts below their
 range get PSLVERR, and places the loss-of-signal threshold at the median beat
 power and 10 dB above the input. It expects the output power at the target,
 a held gain below the threshold, and lock and the BER limit after the
-defaults are restored. With the ranges of the register map the floor of
-A\ :sub:`acc` cannot be reached at the top level.
+defaults are restored. The top-level tests run the test build, whose
+accepted settings keep A\ :sub:`acc` off its floor (see `Settings`_), so no
+top-level test reaches it.
 
 The top-level test ``test-top-los`` drives noise alone at the threshold,
 3 dB above it and 3 dB below it, and then the signal again. It checks every
