@@ -194,13 +194,15 @@ module mkb_ingress_loops
     end
   end
 
-  // correlation and balance steps, capped while the i/q loops acquire
+  // only the correlation step takes the acquisition cap. with the balance loop
+  // acquiring too, the coefficient errors left at the switch raise the strobe
+  // jitter of the wider builds past its limit.
   assign iq_step_shift = iq_acquiring && iq_step_shift_i > IQ_ACQUIRE_SHIFT ?
       IQ_ACQUIRE_SHIFT : iq_step_shift_i;
 
   always_ff @(posedge clk_i) begin
     corr_step_q <= (ACC_W'(corr_sum) <<< (STEP_SCALE - LEVELS)) >>> iq_step_shift;
-    bal_step_q  <= (ACC_W'(bal_sum) <<< (STEP_SCALE - LEVELS)) >>> iq_step_shift;
+    bal_step_q  <= (ACC_W'(bal_sum) <<< (STEP_SCALE - LEVELS)) >>> iq_step_shift_i;
   end
 
   // gain times error
