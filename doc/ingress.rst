@@ -251,14 +251,15 @@ beat below the loss-of-signal threshold neither counts nor clears the count.
 Acquisition control freezes the AGC in its LOS state, so the AGC acquires
 again whenever the block leaves LOS, together with the timing loop.
 
-The correlation and balance loops acquire in the same way. A second count, of
-C\ :sub:`acc` and G\ :sub:`acc` updates, is cleared by either reset and by
-every beat whose C and G updates ``cmd_i.iq_freeze`` blocks, and it counts
-the other C and G updates up to 512. While the count is below 512, s\ :sub:`iq`
-in the C and G updates is min(``iq_step_shift``, 4). A beat below the
-loss-of-signal threshold neither counts nor clears the count, and an update
-that is clamped counts like any other. Acquisition control freezes the I/Q
-loops in its LOS state as well, so they acquire again on every exit from LOS.
+The correlation loop acquires in the same way. A second count, of I/Q
+updates, is cleared by either reset and by every beat whose C and G updates
+``cmd_i.iq_freeze`` blocks, and it counts the other I/Q updates up to 512.
+While the count is below 512, s\ :sub:`iq` in the C update is
+min(``iq_step_shift``, 4). The G update always takes ``iq_step_shift``. A beat
+below the loss-of-signal threshold neither counts nor clears the count, and
+an update that is clamped counts like any other. Acquisition control freezes
+the I/Q loops in its LOS state as well, so the correlation loop acquires again
+on every exit from LOS.
 
 Loop timing
 -----------
@@ -323,12 +324,12 @@ these.
      - *t* − 15 − n
 
 The AGC step cap of an update at the edge that ends cycle *t* follows the
-count of A updates as it stood in cycle *t* − 2, and the I/Q step cap follows
-the count of C and G updates as it stood in cycle *t* − 3, where the I/Q step
-is applied. With one beat per clock, a beat accepted in cycle *c* therefore
+count of A updates as it stood in cycle *t* − 2, and the correlation step cap
+follows the count of I/Q updates as it stood in cycle *t* − 3, where the I/Q
+step is applied. With one beat per clock, a beat accepted in cycle *c* therefore
 takes the AGC acquisition step when fewer than 1,024 updates came from beats
-accepted in cycle *c* − 3 or earlier, and the I/Q acquisition step when fewer
-than 512 came from beats accepted in cycle *c* − 4 or earlier.
+accepted in cycle *c* − 3 or earlier, and the correlation acquisition step
+when fewer than 512 came from beats accepted in cycle *c* − 4 or earlier.
 
 For small steps the correlation and balance loops have a gain of about
 E\|I\ :sub:`out`\|·2\ :sup:`−(9 + s_iq)` per beat (0.2·2\ :sup:`−s_iq` at the
@@ -509,7 +510,7 @@ noise. The correlation loop is the largest part of it, because a
 sign-based correlation over one beat is a coarse estimate, and a wider build,
 whose timing loop has less jitter of its own, is more sensitive to it. With
 ``iq_step_shift`` at 9 the strobe jitter stays within the limit of the unit
-testbench in every build (see `Verification`_). The time constant of the correlation and balance
+testbench in the test and small builds (see `Verification`_). The time constant of the correlation and balance
 loops is then about 2,560 beats (see `Loop timing`_ for their gain), which is
 10,240, 40,960 and 163,840 symbols in the test, small and large builds. In the
 test build, 16-QAM at 18 dB lost 0.5 dB at the carrier recovery output with
@@ -517,16 +518,16 @@ I/Q and AGC shifts of 4 and 6 against 8 and 10.
 
 At the tracking step alone, an I/Q imbalance present at the start would still
 be removed after lock in the large build, whose lock budget of
-2\ :sup:`17` symbols is 2,048 beats. The acquisition step therefore takes a
+2\ :sup:`17` symbols is 2,048 beats. The correlation loop therefore takes a
 shift of 4 for the first 512 updates in every build. At the default target
-the loops then have a time constant of 80 beats, so 512 updates are 6.4 time
+it then has a time constant of 80 beats, so 512 updates are 6.4 time
 constants and leave about 0.2 % of the initial imbalance (e\ :sup:`−6.4`).
-Before the AGC has settled the output is smaller and the loops are slower, so
+Before the AGC has settled the output is smaller and the loop is slower, so
 an input 13 dB below the target leaves about 1 %. These figures are from
 the linearized loops. The loop gain at a shift of
 4 is 0.0125 per beat at the default target and 0.018 at the highest, well
 below the stability limit of `Loop timing`_ in every build (0.085 at the
-large build). The count is the same in every build because the loops settle
+large build). The count is the same in every build because the loop settles
 in beats. The 512 beats end before the timing loop settles (1,600 beats in
 the test build and 950 in the others) and inside the TIMING state of
 acquisition in every build, so the equalizer starts on corrected samples.
@@ -535,7 +536,7 @@ acquisition in every build, so the equalizer starts on corrected samples.
    :header-rows: 1
    :widths: 52 16 16 16
 
-   * - I/Q acquisition
+   * - Correlation acquisition
      - test
      - small
      - large
@@ -560,15 +561,43 @@ The last row is the settling without an acquisition step, against a lock
 budget of 131,072 symbols.
 
 The jitter requirement of the timing loop applies once the tracking step has
-taken over. From the 513th update the coefficients move with the tracking
-step only, so their fluctuation is that of a shift of 9 from then on. What is
-left of the acquisition is a small coefficient offset that decays with the
-tracking time constant of 2,560 beats. Over the bandwidth of the timing loop
-that offset is static, and a static c or g is a fixed linear distortion of
-the constellation that adds no jitter. The wider strobe jitter during the
-first 512 beats falls within the pull-in of the timing loop, and the unit
-testbench measures the jitter over the second half of its run, which starts
-at 1,500 beats or later.
+taken over. From the 513th update c moves with the tracking step only, and the
+wider strobe jitter of the first 512 beats falls within the pull-in of the
+timing loop. The coefficient error left at the switch is that of the
+acquisition step, and it decays only with the tracking time constant of 2,560
+beats, so it still raises the jitter that the unit testbench measures over the
+second half of its run (from 3,000, 2,000 and 1,500 beats in the test, small
+and large builds). The testbench's noise case, at its own seed, gave the
+figures below. The large build misses its limit with and without the
+acquisition step. The balance loop keeps its tracking step because, with both
+loops acquiring, the small build's jitter was 0.0204 symbol against a limit
+of 0.0085. The amplitude part of an I/Q imbalance is therefore still removed
+with a time constant of 2,560 beats, after lock at the large build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Strobe jitter in the noise case, symbol
+     - test
+     - small
+     - large
+   * - Limit
+     - 0.0164
+     - 0.0085
+     - 0.0040
+   * - Without an acquisition step
+     - 0.0078
+     - 0.0058
+     - 0.0043
+   * - Correlation loop acquiring
+     - 0.0092
+     - 0.0082
+     - 0.0087
+   * - Correlation and balance loops acquiring
+     - 0.0153
+     - 0.0204
+     - not run
 
 The AGC measures the power of one beat, a mean of only ``S`` samples per
 polarization, so its gain ripple grows with its step and falls with the lane
