@@ -781,11 +781,11 @@ deviations of its estimate over half the run.
      - 0.0092, 0.0164 symbol
      - 0.0052, 0.0085 symbol
    * - Jitter, measured
-     - 0.0078 symbol
-     - 0.0058 symbol
+     - 0.0092 symbol
+     - 0.0082 symbol
    * - Strobe offset after settling (limit 0.05 symbol), clean and 20 ppm
-     - 0.0153, 0.0170 symbol after 1,600 beats
-     - 0.0079, 0.0037 symbol after 950 beats
+     - 0.0138, 0.0148 symbol after 1,600 beats
+     - 0.0098, 0.0042 symbol after 950 beats
 
 Every loop check runs at the reset values of its build. With the former
 testbench setting of ``iq_step_shift`` 4 the jitter was 0.0163 symbol on the
