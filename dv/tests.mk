@@ -19,31 +19,33 @@ test-cpr: cpr-unit
 TESTS += test-ingress test-ingress-16
 .PHONY: test-ingress test-ingress-16 ingress-large
 test-ingress:
-	$(PYTHON) dv/unit/ingress/run_ingress.py --lanes 4 --build $(BUILD_DIR)/unit_ingress
+	$(PYTHON) dv/unit/ingress/run_ingress.py --lanes 4 --pll-lag $(PLL_LAG) --build $(BUILD_DIR)/unit_ingress
 
 test-ingress-16:
-	$(PYTHON) dv/unit/ingress/run_ingress.py --lanes 16 --build $(BUILD_DIR)/unit_ingress
+	$(PYTHON) dv/unit/ingress/run_ingress.py --lanes 16 --pll-lag $(PLL_LAG) --build $(BUILD_DIR)/unit_ingress
 
 # the same at 64 lanes, outside CI
 ingress-large:
-	$(PYTHON) dv/unit/ingress/run_ingress.py --lanes 64 --build $(BUILD_DIR)/unit_ingress
+	$(PYTHON) dv/unit/ingress/run_ingress.py --lanes 64 --pll-lag $(PLL_LAG) --build $(BUILD_DIR)/unit_ingress
 
 # clock offset sweep and acquisition times of the timing loop on every build, outside CI; each
-# build runs to its end and the target fails if any build missed a limit
+# build runs to its end and the target fails if any build missed a limit. PLL_LAG applies to
+# these and to the ingress targets.
 TED_BUILDS := 4 16 64
+PLL_LAG ?= 0
 
 .PHONY: ted-pull-in
 ted-pull-in:
 	@failed=0; for lanes in $(TED_BUILDS); do \
 	  $(PYTHON) dv/unit/ingress/run_ingress.py --pull-in --lanes $$lanes --jobs $(JOBS) \
-	    --build $(BUILD_DIR)/unit_ingress || failed=1; \
+	    --pll-lag $(PLL_LAG) --build $(BUILD_DIR)/unit_ingress || failed=1; \
 	done; exit $$failed
 
 .PHONY: ted-acquire
 ted-acquire:
 	@failed=0; for lanes in $(TED_BUILDS); do \
 	  $(PYTHON) dv/unit/ingress/run_ingress.py --acquire --lanes $$lanes --jobs $(JOBS) \
-	    --build $(BUILD_DIR)/unit_ingress || failed=1; \
+	    --pll-lag $(PLL_LAG) --build $(BUILD_DIR)/unit_ingress || failed=1; \
 	done; exit $$failed
 
 # top level, one shared model built ahead of the run

@@ -19,6 +19,7 @@ struct RunOptions {
   uint64_t seed = 1;       // stimulus
   uint64_t init_seed = 1;  // random initial state of the flops
   int rand_reset = 2;
+  double pll_lag = 0.0;  // time constant of the sampling PLL, clocks
 };
 
 // drives rst_ni; a pulse starts on the next clock

@@ -75,18 +75,20 @@ int main(int argc, char** argv) {
   const char* trace = plusarg(argc, argv, "trace");
   const char* stream_record = plusarg(argc, argv, "stream_record");
   const char* stream_reference = plusarg(argc, argv, "stream_reference");
+  const char* pll_lag = plusarg(argc, argv, "pll_lag");
   if (trace) mkb::set_trace_level(std::atoi(trace));
   mkb::RunOptions options;
   options.argc = argc;
   options.argv = argv;
   options.seed = seed ? std::strtoull(seed, nullptr, 0) : 1;
   options.init_seed = options.seed;
+  if (pll_lag) options.pll_lag = std::strtod(pll_lag, nullptr);
 
   const mkb::TestEntry* entry = nullptr;
   for (const auto& test : kTests)
     if (name && std::strcmp(name, test.name) == 0) entry = &test;
   if (!entry) {
-    std::printf("usage: %s +test=NAME [+seed=N] [+trace=LEVEL] [+stream_record=FILE | +stream_reference=FILE]"
+    std::printf("usage: %s +test=NAME [+seed=N] [+trace=LEVEL] [+pll_lag=CLOCKS] [+stream_record=FILE | +stream_reference=FILE]"
                 " [+verilator+rand+reset+2]\ntests:", argv[0]);
     for (const auto& test : kTests) std::printf(" %s", test.name);
     std::printf("\n");

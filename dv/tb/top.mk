@@ -37,13 +37,15 @@ $(TOP_BIN): $(TOP_DEPS)
 	  --top-module mkb_top --Mdir $(TOP_BUILD) -o Vmkb_top -CFLAGS "$(TOP_CFLAGS)" \
 	  -f $(TOP_FILELIST) $(TOP_TAPS) $(abspath $(TOP_CXX))
 
-# every test starts from a random flop state, TRACE=1 to 3 prints an event trace
+# every test starts from a random flop state, TRACE=1 to 3 prints an event trace, and
+# PLL_LAG gives the sampling PLL a first-order lag of that many clocks
+PLL_LAG ?= 0
 .PHONY: top-build test-top $(addprefix test-top-,$(TOP_TESTS))
 top-build: $(TOP_BIN)
 
 $(addprefix test-top-,$(filter-out target-ber slip-rate,$(TOP_TESTS))): test-top-%: $(TOP_BIN)
 	$(TOP_BIN) $(VERILATOR_RUN_FLAGS) +verilator+seed+$(SEED) +seed=$(SEED) +test=$(subst -,_,$*) \
-	  $(if $(TRACE),+trace=$(TRACE)) $(if $(COVERAGE),+verilator+coverage+file+$(TOP_BUILD)/coverage-$*.dat)
+	  +pll_lag=$(PLL_LAG) $(if $(TRACE),+trace=$(TRACE)) $(if $(COVERAGE),+verilator+coverage+file+$(TOP_BUILD)/coverage-$*.dat)
 
 test-top: $(addprefix test-top-,$(TOP_TESTS))
 
@@ -59,7 +61,7 @@ test-top-target-ber: $(TOP_BIN)
 	mkdir -p $(TARGET_B_DIR)
 	for snr in $(TARGET_B_SNRS); do \
 	  $(TOP_BIN) $(VERILATOR_RUN_FLAGS) +verilator+seed+$(SEED) +seed=$(SEED) +test=target_ber \
-	    +snr=$$snr +frames=$(TARGET_B_FRAMES) +dump=$(TARGET_B_DIR) $(TARGET_B_ARGS) \
+	    +snr=$$snr +frames=$(TARGET_B_FRAMES) +dump=$(TARGET_B_DIR) +pll_lag=$(PLL_LAG) $(TARGET_B_ARGS) \
 	    $(if $(COVERAGE),+verilator+coverage+file+$(TOP_BUILD)/coverage-target-ber-$$snr.dat) || exit 1; \
 	done
 	$(PYTHON) dv/float/target_ber.py $(TARGET_B_DIR)
@@ -76,7 +78,7 @@ test-top-slip-rate: $(TOP_BIN)
 	mkdir -p $(SLIP_RATE_DIR)
 	for seed in $(SLIP_RATE_SEEDS); do \
 	  $(TOP_BIN) $(VERILATOR_RUN_FLAGS) +verilator+seed+$$seed +seed=$$seed +test=slip_rate \
-	    +frames=$(SLIP_RATE_FRAMES) +dump=$(SLIP_RATE_DIR) \
+	    +frames=$(SLIP_RATE_FRAMES) +dump=$(SLIP_RATE_DIR) +pll_lag=$(PLL_LAG) \
 	    $(if $(COVERAGE),+verilator+coverage+file+$(TOP_BUILD)/coverage-slip-rate-$$seed.dat) || exit 1; \
 	done
 	$(PYTHON) dv/float/slip_rate.py $(SLIP_RATE_DIR)

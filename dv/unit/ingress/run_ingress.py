@@ -46,6 +46,8 @@ ACQUIRE_PPM = PULL_IN_RANGE
 ACQUIRE_BUDGET = {4: 10496 // 4, 16: 23392 // 16, 64: 77184 // 64}
 ACQUIRE_RUNS = 24
 ENABLE_BEAT = 200
+# time constant of the first-order lag of the sampling PLL model in clocks, 0 follows every word at once
+pll_lag = 0.0
 
 results = []
 
@@ -473,11 +475,14 @@ def loop_jitter(lanes, noise, beats, rms=40.0, seed=5, nsym=24000, step=0.01):
     tau = np.zeros(length + 1)
     word = np.zeros(length)
     integral = 0.0
+    rate_word = 0.0
+    follow = 1.0 - math.exp(-1.0 / pll_lag) if pll_lag > 0 else 1.0
     for b in range(length):
         e = gain * tau[b] + (1.0 if b == 0 else 0.0)
         integral += e * 2.0 ** (16 - ki)
         word[b] = e * 2.0 ** (8 - kp) + integral / 256
-        tau[b + 1] = tau[b] - lanes * 2.0 ** -32 * (word[b - delay] if b >= delay else 0.0)
+        rate_word += follow * ((word[b - delay] if b >= delay else 0.0) - rate_word)
+        tau[b + 1] = tau[b] - lanes * 2.0 ** -32 * rate_word
     h = tau[1:]
     energy = (h * h).sum()
     sigma = nu * math.sqrt(energy)
@@ -490,7 +495,8 @@ def loop_jitter(lanes, noise, beats, rms=40.0, seed=5, nsym=24000, step=0.01):
 
 def run_loop(binary, lanes, work, name, beats, args):
     log = os.path.join(work, f'{name.replace(" ", "_")}_{lanes}.txt')
-    subprocess.run([binary, f'+beats={beats}', f'+log={log}'] + args, check=True, stdout=subprocess.DEVNULL)
+    subprocess.run([binary, f'+beats={beats}', f'+log={log}', f'+pll_lag={pll_lag}'] + args, check=True,
+                   stdout=subprocess.DEVNULL)
     return np.loadtxt(log)
 
 
@@ -518,10 +524,7 @@ def test_loop(binary, lanes, work):
     cases = [('loop clean', ['+tau=0.3']), ('loop noise', ['+tau=-0.45', '+noise=6', '+seed=3']),
              ('loop 20 ppm', ['+tau=0.3', '+ppm=20'])]
     for name, args in cases:
-        log = os.path.join(work, f'{name.replace(" ", "_")}_{lanes}.txt')
-        subprocess.run([binary, f'+beats={beats}', f'+log={log}'] + args, check=True,
-                       stdout=subprocess.DEVNULL)
-        d = np.loadtxt(log)
+        d = run_loop(binary, lanes, work, name, beats, args)
         tau = ((d[:, 1] - 0.5) + 0.5) % 1 - 0.5
         locked = d[:, 3]
         if name == 'loop noise':
@@ -640,7 +643,13 @@ def main():
     parser.add_argument('--no-loop', action='store_true')
     parser.add_argument('--pull-in', action='store_true', help='clock offset sweep of the timing loop only')
     parser.add_argument('--acquire', action='store_true', help='timing acquisition times of the timing loop only')
+    parser.add_argument('--pll-lag', type=float, default=0.0,
+                        help='first-order lag of the sampling PLL model, time constant in clocks')
     args = parser.parse_args()
+    global pll_lag
+    pll_lag = args.pll_lag
+    if pll_lag:
+        print(f'INFO sampling PLL lag {pll_lag:g} clocks')
     os.makedirs(args.build, exist_ok=True)
     work = os.path.join(args.build, 'work')
     os.makedirs(work, exist_ok=True)

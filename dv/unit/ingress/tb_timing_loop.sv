@@ -26,7 +26,7 @@ module tb_timing_loop;
 
   real sym_re[2][NSYM];
   real sym_im[2][NSYM];
-  real t_now, ppm, tau0, beta, rms, noise;
+  real t_now, ppm, tau0, beta, rms, noise, lag, follow, rate_word;
   logic signed [FREQ_W-1:0] word_hist[PLL_DELAY+1];
   int beats, fout, kp, ki, seed;
   string path_log;
@@ -114,6 +114,9 @@ module tb_timing_loop;
     if (!$value$plusargs("ki=%d", ki)) ki = -1;
     if (!$value$plusargs("noise=%f", noise)) noise = 0.0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("pll_lag=%f", lag)) lag = 0.0;
+    follow = lag > 0.0 ? 1.0 - $exp(-1.0 / lag) : 1.0;
+    rate_word = 0.0;
     void'($urandom(seed));
     rms = 40.0;
     if (!$value$plusargs("log=%s", path_log)) path_log = "loop.txt";
@@ -147,8 +150,9 @@ module tb_timing_loop;
     rst_n = 1;
     for (int b = 0; b < beats; b++) begin
       @(negedge clk);
-      // the word sampled at the edge eight clocks back sets this beat's rate
-      rate   = (1.0 + ppm * 1e-6) / (1.0 + $itor(word_hist[PLL_DELAY-1]) * (2.0 ** -32));
+      // the word sampled at the edge eight clocks back sets this beat's rate, through the lag
+      rate_word += follow * ($itor(word_hist[PLL_DELAY-1]) - rate_word);
+      rate = (1.0 + ppm * 1e-6) / (1.0 + rate_word * (2.0 ** -32));
       valid  = 1;
       enable = b >= 200;
       // strobe offset of ADC sample 0 of this beat against the nearest symbol
