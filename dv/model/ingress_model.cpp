@@ -41,6 +41,7 @@ void IngressModel::reset(const IngressSettings& settings) {
   settings_q_ = settings;
   presented_.assign(kSettingClocks, settings);
   agc_updates_before_.fill(0);
+  iq_updates_before_.fill(0);
   deskew_defined_ = true;
   cycle_ = 0;
   soft_reset();
@@ -57,6 +58,7 @@ void IngressModel::soft_reset() {
   g_acc_.fill(kGReset);
   a_acc_.fill(kAReset);
   agc_updates_ = 0;
+  iq_updates_ = 0;
   status_ = IngressStatus{};
   restart_windows();
 }
@@ -188,14 +190,15 @@ void IngressModel::update_mean(const Flight& beat, bool freeze, const IngressSet
 }
 
 void IngressModel::update_loops(const Flight& beat, const IngressInput& input, const IngressSettings& settings,
-                                bool acquiring) {
+                                bool iq_acquiring, bool agc_acquiring) {
   if (beat.weak) return;
+  const int iq_shift = iq_acquiring ? std::min(settings.iq_step_shift, kIqAcquireShift) : settings.iq_step_shift;
   const int agc_shift =
-      acquiring ? std::min(settings.agc_step_shift, kAgcAcquireShift) : settings.agc_step_shift;
+      agc_acquiring ? std::min(settings.agc_step_shift, kAgcAcquireShift) : settings.agc_step_shift;
   const int64_t scale_up = int64_t{1} << (21 - log_samples_);
   for (int pol = 0; pol < 2; ++pol) {
     if (!input.iq_freeze) {
-      const int s = settings.iq_step_shift;
+      const int s = iq_shift;
       c_acc_[pol] = clamp(c_acc_[pol] + ((beat.csum[pol] * scale_up) >> s), kCLow, kCHigh);
       g_acc_[pol] = clamp(g_acc_[pol] + ((beat.bsum[pol] * scale_up) >> s), kGLow, kGHigh);
     }
@@ -210,6 +213,10 @@ void IngressModel::update_loops(const Flight& beat, const IngressInput& input, c
     agc_updates_ = 0;
   else if (agc_updates_ < kAgcAcquireUpdates)
     ++agc_updates_;
+  if (input.iq_freeze)
+    iq_updates_ = 0;
+  else if (iq_updates_ < kIqAcquireUpdates)
+    ++iq_updates_;
 }
 
 void IngressModel::clock(const IngressInput& input) {
@@ -222,10 +229,13 @@ void IngressModel::clock(const IngressInput& input) {
   if (scaled != flights_.end()) scale(scaled->second, scaled->first + kLatency);
   const std::array<int64_t, 2> c_now = c_acc_;
 
-  // loop settings presented kSettingClocks clocks ago, and the AGC step cap from the update count two clocks ago
+  // loop settings presented kSettingClocks clocks ago, the AGC step cap from its update count two clocks ago
+  // and the I/Q step cap from its count three clocks ago
   const IngressSettings loop_settings = presented_.front();
   const bool agc_acquiring = agc_updates_before_[0] < kAgcAcquireUpdates;
+  const bool iq_acquiring = iq_updates_before_[0] < kIqAcquireUpdates;
   const int agc_updates_now = agc_updates_;
+  const int iq_updates_now = iq_updates_;
 
   if (input.srst) {
     soft_reset();
@@ -249,7 +259,7 @@ void IngressModel::clock(const IngressInput& input) {
     if (averaged != flights_.end()) update_mean(averaged->second, input.dc_freeze, loop_settings);
     const auto looped = flights_.find(now - stage_loop_update());
     if (looped != flights_.end()) {
-      update_loops(looped->second, input, loop_settings, agc_acquiring);
+      update_loops(looped->second, input, loop_settings, iq_acquiring, agc_acquiring);
       flights_.erase(looped);
     }
 
@@ -290,6 +300,7 @@ void IngressModel::clock(const IngressInput& input) {
   presented_.push_back(input.settings);
   c_seen_before_ = c_now;
   agc_updates_before_ = {agc_updates_before_[1], agc_updates_now};
+  iq_updates_before_ = {iq_updates_before_[1], iq_updates_before_[2], iq_updates_now};
   outputs_.erase(outputs_.begin(), outputs_.upper_bound(now));
   ++cycle_;
 }

@@ -65,6 +65,9 @@ class IngressModel {
   // kAgcAcquireShift
   static constexpr int kAgcAcquireUpdates = 1024;
   static constexpr int kAgcAcquireShift = 6;
+  // the correlation and balance loops likewise, for their own count of C and G updates
+  static constexpr int kIqAcquireUpdates = 512;
+  static constexpr int kIqAcquireShift = 4;
 
   explicit IngressModel(int lanes);
 
@@ -120,7 +123,8 @@ class IngressModel {
   void subtract_mean(Flight& beat);
   void scale(Flight& beat, int64_t visible);
   void update_mean(const Flight& beat, bool freeze, const IngressSettings& settings);
-  void update_loops(const Flight& beat, const IngressInput& input, const IngressSettings& settings, bool acquiring);
+  void update_loops(const Flight& beat, const IngressInput& input, const IngressSettings& settings,
+                    bool iq_acquiring, bool agc_acquiring);
   void decide_los(const Flight* beat, const IngressSettings& settings);
   void restart_windows();
   void soft_reset();
@@ -147,6 +151,8 @@ class IngressModel {
   std::array<int64_t, 2> c_seen_before_{};  // c_acc_ in the clock before
   int agc_updates_ = 0;
   std::array<int, 2> agc_updates_before_{};  // agc_updates_ two clocks and one clock before
+  int iq_updates_ = 0;
+  std::array<int, 3> iq_updates_before_{};  // iq_updates_ three, two and one clocks before
   IngressStatus status_;
 
   // loss-of-signal window

@@ -29,12 +29,16 @@ SETTING_CLOCKS = 4
 # agc acquisition: updates after a reset or a frozen beat, and the largest step shift meanwhile
 AGC_ACQUIRE_UPDATES = 1024
 AGC_ACQUIRE_SHIFT = 6
+# the correlation and balance loops likewise, for their own count of C and G updates
+IQ_ACQUIRE_UPDATES = 512
+IQ_ACQUIRE_SHIFT = 4
 
 class Ingress:
     def __init__(self, lanes, cfg):
         self.L = lanes; self.S = 2 * lanes; self.n = int(math.log2(self.S)); self.cfg = cfg
         self.presented = [cfg] * SETTING_CLOCKS   # settings of the last clocks, oldest first
         self.agc_before = [0, 0]  # agc update count two clocks and one clock back
+        self.iq_before = [0, 0, 0]  # i/q update count three, two and one clocks back
         self.reset()
         self.out = {}       # cycle -> (valid, restart, stop, tag, samples[2][S] of (re, im))
         self.status = {}    # cycle -> (los, px, py)
@@ -46,6 +50,7 @@ class Ingress:
         self.M = [0] * 4
         self.Cacc = [0, 0]; self.Gacc = [1 << 30] * 2; self.Aacc = [1 << 27] * 2
         self.agc_updates = 0
+        self.iq_updates = 0
         self.beats = {}     # accept cycle -> dict
         self.dc_updates = {}    # edge -> list of (rail, u, accept cycle)
         self.loop_updates = {}  # edge -> list of (pol, C, B, P, a, accept cycle)
@@ -108,11 +113,13 @@ class Ingress:
                 self.loop_updates.setdefault(t - 10 + 19 + n, []).append((p, Cs, Bs, Ps, a, t - 10))
             self.out[t - 10 + LATENCY] = (1, b['restart'], 0, b['tag'], samples)
             del self.beats[t - 10]
-        # updates at the edge ending t, with the settings presented in cycle t - 4 and the agc
-        # step capped by the update count of cycle t - 2
+        # updates at the edge ending t, with the settings presented in cycle t - 4, the agc
+        # step capped by its update count of cycle t - 2 and the i/q step by its count of t - 3
         loop = self.presented[0]
         agc_acquiring = self.agc_before[0] < AGC_ACQUIRE_UPDATES
+        iq_acquiring = self.iq_before[0] < IQ_ACQUIRE_UPDATES
         agc_updates_now = self.agc_updates
+        iq_updates_now = self.iq_updates
         if not srst:
             los = self.status_state[0]
             ev = self.los_events.pop(t, None)
@@ -150,7 +157,7 @@ class Ingress:
                     continue
                 updated = True
                 if not cmd[1]:
-                    s = loop.iq_step
+                    s = min(loop.iq_step, IQ_ACQUIRE_SHIFT) if iq_acquiring else loop.iq_step
                     self.Cacc[p] = clamp(self.Cacc[p] + ((Cs << (21 - n)) >> s), -(1 << 31), (1 << 31) - 1)
                     self.Gacc[p] = clamp(self.Gacc[p] + ((Bs << (21 - n)) >> s), 0, (1 << 32) - 1)
                 if not cmd[2]:
@@ -160,6 +167,7 @@ class Ingress:
                     self.Aacc[p] = clamp(self.Aacc[p] + ((2 * a * e) >> s), 1 << 17, (1 << 32) - 1)
             if updated:
                 self.agc_updates = 0 if cmd[2] else min(self.agc_updates + 1, AGC_ACQUIRE_UPDATES)
+                self.iq_updates = 0 if cmd[1] else min(self.iq_updates + 1, IQ_ACQUIRE_UPDATES)
         accept = valid and not srst
         if srst:
             out_keep = {k: v for k, v in self.out.items() if k <= t}
@@ -185,6 +193,7 @@ class Ingress:
         self.accepted_prev = 1 if accept else 0
         self.presented = self.presented[1:] + [self.cfg]
         self.agc_before = [self.agc_before[1], agc_updates_now]
+        self.iq_before = self.iq_before[1:] + [iq_updates_now]
 
 
 class Ted:
