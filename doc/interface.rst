@@ -43,7 +43,7 @@ Ports
      - 24
      - out
      - Signed frequency word to the sampling PLL, 0 after either reset (see
-       `Sampling PLL model`_).
+       `Sampling PLL`_).
    * - ``m_axis_tdata_o``
      - 48·LANES
      - out
@@ -234,20 +234,118 @@ quadrant of the polarization from 0 to 3, and records the Q in force in the
 beat. A received constellation turned by j\ :sup:`k` against the transmitted
 one is therefore corrected by raising Q by *k* modulo 4.
 
-Sampling PLL model
-------------------
+Sampling PLL
+------------
 
 The sampling PLL is outside the block. The frequency word is signed and one
 step is a relative sampling-frequency change of 2\ :sup:`−32`, so the full
-range is about ±1,950 ppm. The word sampled at a rising edge sets the sample
-rate of the ADC beats presented from eight clocks later on. The timing loop
-is designed for this gain and latency, and its stability depends on both.
+range is about ±1,950 ppm. The word comes from a register and changes at most
+once per clock. It is 0 after either reset and whenever acquisition control
+is in LOS, where the timing loop is disabled, so the PLL returns to its
+nominal rate while the signal is lost. A clock without ``adc_valid_i`` is loss
+of signal at once, so the word also returns to 0 a few clocks into every gap.
 
-The word comes from a register and changes at most once per clock. It is 0
-after either reset and whenever acquisition control is in LOS, where the
-timing loop is disabled, so the PLL returns to its nominal rate while the
-signal is lost. A clock without ``adc_valid_i`` is loss of signal at once,
-so the word also returns to 0 a few clocks into every gap.
+The timing loop closes through the PLL, and its stability depends on the gain
+and on the response of the PLL. The word sampled at a rising edge must reach
+the sample rate of the ADC beats presented from eight clocks later. From that
+point the rate may follow the word as a first-order lag, with a time constant
+of at most four clocks in every build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - PLL response
+     - test
+     - small
+     - large
+   * - Delay from the word to the sample rate
+     - 8 clocks
+     - 8 clocks
+     - 8 clocks
+   * - Longest time constant of the lag
+     - 4 clocks (16 symbols)
+     - 4 clocks (64 symbols)
+     - 4 clocks (256 symbols)
+   * - Phase margin of the acquiring loop at κ = 1.7, without and with the lag
+     - 49°, 47°
+     - 21°, 16°
+     - 18°, 13°
+   * - Phase margin of the tracking loop at κ = 1.6, without and with the lag
+     - 62°, 60°
+     - 48°, 46°
+     - 47°, 44°
+
+At 575 MHz four clocks are 7.0 ns, which is a −3 dB bandwidth of about
+23 MHz for the frequency response. A shorter delay or a faster response meets
+the requirement. The phase margins are those of the timing error detector
+chapter (Pipeline and loop timing), with the lag (1 − r)/(1 − r·z\ :sup:`−1`), r = e\ :sup:`−1/4`, added to the
+loop gain per clock. The acquiring loop of the small and large builds has the
+least margin, so it sets the limit. The hang-up pulse of the timing loop
+asks for 977 ppm (2\ :sup:`22` word steps) over 2\ :sup:`10−n` beats, which
+is 512 symbols and only eight clocks in the large build. The lag spreads the
+pulse over a few more clocks and keeps its area, so the strobes still move
+by half a symbol.
+
+The limit was found by closing the timing loop through a PLL model with the
+lag. At a time constant of eight clocks the large build took up to 1,085
+beats from enable to lock with the raised-cosine pulse of roll-off 0.5 (15
+of 24 runs before the sweep was stopped), against 605 beats without a lag and
+a TIMING budget of 1,206 beats, so eight clocks was not taken. The results at
+four clocks are given below, with seed 1 and the settings at their reset
+values.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Result at a lag of four clocks
+     - test
+     - small
+     - large
+   * - Beats from enable to lock, roll-off 0.5, median and longest
+     - 1,634, 2,050
+     - 842, 1,026
+     - 696, 837
+   * - Beats from enable to lock, roll-off 0.2, median and longest
+     - 1,906, 2,067
+     - 935, 1,117
+     - 798, 1,031
+   * - TIMING budget in beats
+     - 2,624
+     - 1,462
+     - 1,206
+   * - Clock offsets pulled in, positive and negative
+     - 400 and 200 ppm
+     - 200 and 200 ppm
+     - 80 and 80 ppm
+   * - Make target
+     - ``make ted-acquire PLL_LAG=4``, ``make ted-pull-in PLL_LAG=4``
+     -
+     -
+
+Every run of ``make ted-acquire`` locked within its budget, held the lock
+and did not slip after it, and ``make ted-pull-in`` pulled in ±50 ppm in
+every build. Against the runs without a lag in the timing error detector
+chapter, the longest acquisition of the large build grew from 605 to 837
+beats with roll-off 0.5 and from 989 to 1,031 beats with roll-off 0.2, and
+the test build no longer pulled in −300 and −400 ppm within the 6,000 beats
+of the sweep. The runs at four clocks include the acquisition step of the
+ingress I/Q loops. The large-build runs without a lag were repeated only on
+the RTL before that step, where they gave the figures of that chapter.
+
+At the top level, with ``PLL_LAG=4``, ``make test-top-ted-edge`` left the eye
+edge with one hang-up pulse at a BER of 5.1·10\ :sup:`−4` and
+``make test-top-qpsk`` gave 5.0·10\ :sup:`−4`, against the limit of
+1.42·10\ :sup:`−3`, with the timing-loop words and lock flags equal to the
+model in every clock. Both tests still failed, on a mismatch between the
+frequency-offset unit and its model that the same tests also show without a
+lag.
+
+The testbenches model the PLL with the delay of eight clocks. The make
+variable ``PLL_LAG`` sets the time constant of the lag in clocks for the
+ingress, timing-loop and top-level targets, and 0, its default, follows
+every word at once.
 
 Simultaneous requests
 ---------------------
