@@ -351,6 +351,20 @@ def test_directed(binary, lanes, work):
         check(f'pol {p} residual dc below {bounds[0]:.2f} and {bounds[1]:.2f} LSB',
               all(abs(r) < b for r, b in zip(residual, bounds)), f'{residual[0]:.2f} {residual[1]:.2f}')
 
+    # the same imbalance at the reset values. The tracking step alone has a time constant of about
+    # 2,560 beats and would leave most of it after 900 beats, the acquisition step leaves about 1 %.
+    beats = rails_from(sig, 50.0, 900, lanes, iq=iq, noise=noise, rng=rng)
+    outs = run_case(binary, 'iq_acquire', lanes, cfg_list(lanes), stim_of(beats), work)
+    last = [o[1] for o in outs[-300:] if o[0]]
+    for p in range(2):
+        i = np.array([s[0] for o in last for s in o[p]], float)
+        q = np.array([s[1] for o in last for s in o[p]], float)
+        rho = (i * q).mean() / math.sqrt((i * i).mean() * (q * q).mean())
+        ratio = (q * q).mean() / (i * i).mean()
+        check(f'pol {p} i/q correlation below 0.03 after the acquisition step', abs(rho) < 0.03, f'{rho:.4f}')
+        check(f'pol {p} q/i power ratio within 5 % after the acquisition step', abs(ratio - 1) < 0.05,
+              f'{ratio:.4f}')
+
     # All-zero input, then the signal again. From the loss-of-signal section: a window of 2^w beats
     # is decided 5 + n clocks after its last beat and los shows one clock later; it rises at the
     # latest (set + 1) * 2^w + 4 + n clocks after the input drops and not before (set - 1) * 2^w
