@@ -152,7 +152,7 @@ module tb_timing_loop;
       @(negedge clk);
       // the word sampled at the edge eight clocks back sets this beat's rate, through the lag
       rate_word += follow * ($itor(word_hist[PLL_DELAY-1]) - rate_word);
-      rate = (1.0 + ppm * 1e-6) / (1.0 + rate_word * (2.0 ** -32));
+      rate   = (1.0 + ppm * 1e-6) / (1.0 + rate_word * (2.0 ** -32));
       valid  = 1;
       enable = b >= 200;
       // strobe offset of ADC sample 0 of this beat against the nearest symbol
