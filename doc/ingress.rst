@@ -230,8 +230,9 @@ scaled this beat's I rail,
 with err = −T when (Psum >> n) > 2T and err = T − (Psum >> n) otherwise,
 arithmetic shifts and the ranges of the table. The clamp of err makes an
 overloaded output slew the gain down by at most 2\ :sup:`−s_agc`·T/2\ :sup:`16`
-of its value per beat, so the loop delay cannot drive the gain far below its
-target. ``cmd_i.iq_freeze`` blocks the C and G updates and
+of the value of a that scaled the beat. That value is 10 + n beats old, so a
+long overload can still carry the gain well below its target (see
+`Settings`_ for the floor). ``cmd_i.iq_freeze`` blocks the C and G updates and
 ``cmd_i.agc_freeze`` the A update in the cycle the update would happen. A
 beat below the loss-of-signal threshold updates none of the three.
 
@@ -249,6 +250,16 @@ below 1,024, s\ :sub:`agc` in the A update is min(``agc_step_shift``, 6). A
 beat below the loss-of-signal threshold neither counts nor clears the count.
 Acquisition control freezes the AGC in its LOS state, so the AGC acquires
 again whenever the block leaves LOS, together with the timing loop.
+
+The correlation loop acquires in the same way. A second count, of I/Q
+updates, is cleared by either reset and by every beat whose C and G updates
+``cmd_i.iq_freeze`` blocks, and it counts the other I/Q updates up to 512.
+While the count is below 512, s\ :sub:`iq` in the C update is
+min(``iq_step_shift``, 4). The G update always takes ``iq_step_shift``. A beat
+below the loss-of-signal threshold neither counts nor clears the count, and
+an update that is clamped counts like any other. Acquisition control freezes
+the I/Q loops in its LOS state as well, so the correlation loop acquires again
+on every exit from LOS.
 
 Loop timing
 -----------
@@ -312,10 +323,13 @@ these.
    * - C\ :sub:`acc`, G\ :sub:`acc` and A\ :sub:`acc`
      - *t* − 15 − n
 
-The step cap of an update at the edge that ends cycle *t* follows the count
-as it stood in cycle *t* − 2. With one beat per clock, a beat accepted in
-cycle *c* therefore takes the acquisition step when fewer than 1,024 updates
-came from beats accepted in cycle *c* − 3 or earlier.
+The AGC step cap of an update at the edge that ends cycle *t* follows the
+count of A updates as it stood in cycle *t* − 2, and the correlation step cap
+follows the count of I/Q updates as it stood in cycle *t* − 3, where the I/Q
+step is applied. With one beat per clock, a beat accepted in cycle *c* therefore
+takes the AGC acquisition step when fewer than 1,024 updates came from beats
+accepted in cycle *c* − 3 or earlier, and the correlation acquisition step
+when fewer than 512 came from beats accepted in cycle *c* − 4 or earlier.
 
 For small steps the correlation and balance loops have a gain of about
 E\|I\ :sub:`out`\|·2\ :sup:`−(9 + s_iq)` per beat (0.2·2\ :sup:`−s_iq` at the
@@ -455,7 +469,7 @@ Settings
    * - ``iq_step_shift``
      - 4
      - 9
-     - Step of the correlation and balance loops.
+     - Step of the correlation and balance loops after acquisition.
    * - ``agc_step_shift``
      - 4
      - 8, 6, 6
@@ -496,13 +510,94 @@ noise. The correlation loop is the largest part of it, because a
 sign-based correlation over one beat is a coarse estimate, and a wider build,
 whose timing loop has less jitter of its own, is more sensitive to it. With
 ``iq_step_shift`` at 9 the strobe jitter stays within the limit of the unit
-testbench in every build (see `Verification`_). The time constant of the correlation and balance
+testbench in the test and small builds (see `Verification`_). The time constant of the correlation and balance
 loops is then about 2,560 beats (see `Loop timing`_ for their gain), which is
-10,240, 40,960 and 163,840 symbols in the test, small and large builds. An
-I/Q imbalance is removed that slowly after a reset, and at the large build
-that is longer than the lock time of 2\ :sup:`17` symbols. In the test build,
-16-QAM at 18 dB lost 0.5 dB at the carrier recovery output with I/Q and AGC
-shifts of 4 and 6 against 8 and 10.
+10,240, 40,960 and 163,840 symbols in the test, small and large builds. In the
+test build, 16-QAM at 18 dB lost 0.5 dB at the carrier recovery output with
+I/Q and AGC shifts of 4 and 6 against 8 and 10.
+
+At the tracking step alone, an I/Q imbalance present at the start would still
+be removed after lock in the large build, whose lock budget of
+2\ :sup:`17` symbols is 2,048 beats. The correlation loop therefore takes a
+shift of 4 for the first 512 updates in every build. At the default target
+it then has a time constant of 80 beats, so 512 updates are 6.4 time
+constants and leave about 0.2 % of the initial imbalance (e\ :sup:`−6.4`).
+Before the AGC has settled the output is smaller and the loop is slower, so
+an input 13 dB below the target leaves about 1 %. These figures are from
+the linearized loops. The loop gain at a shift of
+4 is 0.0125 per beat at the default target and 0.018 at the highest, well
+below the stability limit of `Loop timing`_ in every build (0.085 at the
+large build). The count is the same in every build because the loop settles
+in beats. The 512 beats end before the timing loop settles (1,600 beats in
+the test build and 950 in the others) and inside the TIMING state of
+acquisition in every build, so the equalizer starts on corrected samples.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Correlation acquisition
+     - test
+     - small
+     - large
+   * - Shift and number of updates
+     - 4, 512
+     - 4, 512
+     - 4, 512
+   * - Acquisition span in symbols
+     - 2,048
+     - 8,192
+     - 32,768
+   * - TIMING budget of acquisition in symbols
+     - 10,496
+     - 23,392
+     - 77,184
+   * - Four time constants at the tracking step, in symbols
+     - 40,960
+     - 163,840
+     - 655,360
+
+The last row is the settling without an acquisition step, against a lock
+budget of 131,072 symbols.
+
+The jitter requirement of the timing loop applies once the tracking step has
+taken over. From the 513th update c moves with the tracking step only, and the
+wider strobe jitter of the first 512 beats falls within the pull-in of the
+timing loop. The coefficient error left at the switch is that of the
+acquisition step, and it decays only with the tracking time constant of 2,560
+beats, so it still raises the jitter that the unit testbench measures over the
+second half of its run (from 3,000, 2,000 and 1,500 beats in the test, small
+and large builds). The testbench's noise case, at its own seed, gave the
+figures below. The large build misses its limit with and without the
+acquisition step. The balance loop keeps its tracking step because, with both
+loops acquiring, the small build's jitter was 0.0204 symbol against a limit
+of 0.0085. The amplitude part of an I/Q imbalance is therefore still removed
+with a time constant of 2,560 beats, after lock at the large build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Strobe jitter in the noise case, symbol
+     - test
+     - small
+     - large
+   * - Limit
+     - 0.0164
+     - 0.0085
+     - 0.0040
+   * - Without an acquisition step
+     - 0.0078
+     - 0.0058
+     - 0.0043
+   * - Correlation loop acquiring
+     - 0.0092
+     - 0.0082
+     - 0.0087
+   * - Correlation and balance loops acquiring
+     - 0.0153
+     - 0.0204
+     - not run
 
 The AGC measures the power of one beat, a mean of only ``S`` samples per
 polarization, so its gain ripple grows with its step and falls with the lane
@@ -554,6 +649,25 @@ timing loop that the timing error detector chapter gives, from an input 13 dB
 below the target, holds for it. With 8 from the start, the clean case of
 ``make test-ingress`` left the strobes 0.062 symbol off after 1,600 beats,
 outside its limit of 0.05.
+
+The floor of A\ :sub:`acc` is part of the function in the small and large
+builds, not only a guard. The overload slew acts on the gain of a beat 10 + n
+beats old, so after a large rise of the input the gain keeps falling for that
+long once the output has come down, and the longer delay of the wider builds
+lets it overshoot to the floor. Runs of the equations of this chapter, with
+the gain at its largest on a weak input (±6 ADC LSB per rail) and then a
+step to ±127 LSB, took A\ :sub:`acc` to the floor within 70 beats in the
+large build with ``agc_step_shift`` 4 and a target of 32,768, and in the
+small build with 5 and a target of 65,535, both accepted by the register
+file. A search of the same step over targets, starting gains and input
+levels, with a constant-envelope input, reached the floor in the small and
+large builds with a shift of 4 at targets up to 32,768 and of 5 at higher
+targets. It never reached the floor with shifts of 5 and 6 in those two
+cases, nor in the test build. To keep the gain off
+the floor in every build, ``agc_step_shift`` must therefore be at least 5 in
+the small and large builds, or 6 with a target above 32,768. From the floor
+the gain climbs back by 2\ :sup:`−s_agc`·T/2\ :sup:`16` of its value per
+beat.
 
 The settings are registered at the input of the unit. A change of a loop
 setting acts four clocks later, as given in `Loop timing`_. The deskew
@@ -667,11 +781,11 @@ deviations of its estimate over half the run.
      - 0.0092, 0.0164 symbol
      - 0.0052, 0.0085 symbol
    * - Jitter, measured
-     - 0.0078 symbol
-     - 0.0058 symbol
+     - 0.0092 symbol
+     - 0.0082 symbol
    * - Strobe offset after settling (limit 0.05 symbol), clean and 20 ppm
-     - 0.0153, 0.0170 symbol after 1,600 beats
-     - 0.0079, 0.0037 symbol after 950 beats
+     - 0.0138, 0.0148 symbol after 1,600 beats
+     - 0.0098, 0.0042 symbol after 950 beats
 
 Every loop check runs at the reset values of its build. With the former
 testbench setting of ``iq_step_shift`` 4 the jitter was 0.0163 symbol on the
@@ -686,8 +800,9 @@ and I/Q step shifts under traffic, checks that AGC step shifts below their
 range get PSLVERR, and places the loss-of-signal threshold at the median beat
 power and 10 dB above the input. It expects the output power at the target,
 a held gain below the threshold, and lock and the BER limit after the
-defaults are restored. With the ranges of the register map the floor of
-A\ :sub:`acc` cannot be reached at the top level.
+defaults are restored. The top-level tests run the test build, whose
+accepted settings keep A\ :sub:`acc` off its floor (see `Settings`_), so no
+top-level test reaches it.
 
 The top-level test ``test-top-los`` drives noise alone at the threshold,
 3 dB above it and 3 dB below it, and then the signal again. It checks every
