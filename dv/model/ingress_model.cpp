@@ -200,7 +200,7 @@ void IngressModel::update_loops(const Flight& beat, const IngressInput& input, c
     if (!input.iq_freeze) {
       const int s = iq_shift;
       c_acc_[pol] = clamp(c_acc_[pol] + ((beat.csum[pol] * scale_up) >> s), kCLow, kCHigh);
-      g_acc_[pol] = clamp(g_acc_[pol] + ((beat.bsum[pol] * scale_up) >> s), kGLow, kGHigh);
+      g_acc_[pol] = clamp(g_acc_[pol] + ((beat.bsum[pol] * scale_up) >> settings.iq_step_shift), kGLow, kGHigh);
     }
     if (!input.agc_freeze) {
       const int64_t target = settings.agc_target;

@@ -159,7 +159,7 @@ class Ingress:
                 if not cmd[1]:
                     s = min(loop.iq_step, IQ_ACQUIRE_SHIFT) if iq_acquiring else loop.iq_step
                     self.Cacc[p] = clamp(self.Cacc[p] + ((Cs << (21 - n)) >> s), -(1 << 31), (1 << 31) - 1)
-                    self.Gacc[p] = clamp(self.Gacc[p] + ((Bs << (21 - n)) >> s), 0, (1 << 32) - 1)
+                    self.Gacc[p] = clamp(self.Gacc[p] + ((Bs << (21 - n)) >> loop.iq_step), 0, (1 << 32) - 1)
                 if not cmd[2]:
                     T = loop.agc_target
                     e = -T if (Ps >> n) > 2 * T else T - (Ps >> n)
