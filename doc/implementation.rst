@@ -449,12 +449,12 @@ Whole block
      - Slack, layout estimate
      - Target
    * - test
-     - 1,506,069
-     - 233,920
+     - 1,510,961
+     - 233,997
      - 34
-     - 234,536
-     - −353
-     - +23
+     - 235,353
+     - −326
+     - +16
      - ``make synth SYNTH_BUILD=test``
    * - small
      - 3,653,869
@@ -673,7 +673,7 @@ took 4 minutes with 1.9 GB, and the carrier recovery at the small build took
 boxes took 11 seconds with 0.25 GB.
 
 Both rows are runs with four threads. The test row, on the current RTL,
-took 10 minutes with a peak of 5.2 GB. The small row, on the RTL before the
+took 6 minutes with a peak of 5.6 GB. The small row, on the RTL before the
 copies of the reset bit and the kept CORDIC instances, took 22 minutes with
 a peak of 10.2 GB. The registers of the whole block at the test build are
 listed below by unit, those of the two kept CORDIC instances (1,057 each)
@@ -694,7 +694,7 @@ cells cannot be given per unit.
    * - ``u_monitor``
      - 19,772
    * - ``u_ingress``
-     - 17,127
+     - 17,147
    * - ``u_frame``
      - 7,677
    * - ``u_foe``
@@ -706,7 +706,7 @@ cells cannot be given per unit.
    * - ``u_ted``
      - 1,816
    * - ``u_regs``
-     - 1,397
+     - 1,444
    * - ``u_slip``
      - 835
    * - ``u_gearbox``
@@ -714,7 +714,7 @@ cells cannot be given per unit.
    * - ``u_capture``
      - 156
    * - ``u_acq``
-     - 93
+     - 103
    * - ``u_rst_sync``
      - 2
 
@@ -1038,16 +1038,26 @@ slack by ideal clocks is negative in most units, from nets of high fan-out
 before buffering, and is not listed.
 
 Whole block at the test build.
-   The whole block meets the clock by 23 ps (``make synth SYNTH_BUILD=test``,
-   on the RTL with the CORDIC instances of ``mkb_cpr_tentative`` kept as
-   modules, see the small build below). The latest path runs from a copy of
-   the error register of ``mkb_eq_adapt`` to a gradient product, and the
-   next from the first stage of the estimator's CORDIC in ``mkb_foe`` (+26 ps).
-   In this run no module is built apart, so there are no module estimates,
-   and the netlist holds the top and the two kept CORDIC instances as
-   modules of their own. The run took 10 minutes with a peak of 5.2 GB.
+   The whole block meets the clock by 16 ps (``make synth SYNTH_BUILD=test``,
+   on the current RTL with the CORDIC instances of ``mkb_cpr_tentative`` kept
+   as modules, see the small build below). The four latest paths lie in the
+   adder trees of ``mkb_eq_adapt_grad`` that sum a gradient term over the
+   lanes of a beat, each from the first level of a tree to the second, with
+   16 to 28 ps to spare. Each is a ripple-carry chain of full adders about
+   1.6 ns long. In this run no module is built apart, so there are no module
+   estimates, and the netlist holds the top and the two kept CORDIC
+   instances as modules of their own. The run took 6 minutes with a peak of
+   5.6 GB.
 
-   The run before met the clock by 6 ps, with its latest path from the
+   The run before, on the RTL before the guard bound and the longer FOE
+   state of the acquisition, the shadowed settings of the register file, the
+   acquisition step of the ingress loops and the result sequence of the
+   monitor phase in a module of its own, met the clock by 23 ps. Its latest path ran from a copy of the
+   error register of ``mkb_eq_adapt`` to a gradient product, and the next
+   from the first stage of the estimator's CORDIC in ``mkb_foe`` (+26 ps).
+   The RTL of the gradient is the same in both runs.
+
+   A run before that met the clock by 6 ps, with its latest path from the
    restart flag of ``mkb_cpr_tentative`` to its fourth-power sums, and the
    module estimate of ``mkb_cpr_fourth``, which synthesis then built once for
    all lanes, showed one path 1.6 ps late, from the difference of the squares
@@ -1932,14 +1942,23 @@ no error.
    * - ``make gate-reset-x``
      - test build, current RTL
      - Passes. tvalid, tlast, pready, pslverr, irq_o and the PLL word are
-       known in the last clock of reset and in the 218 clocks after it. An
-       earlier netlist failed, because tlast was read from an entry of the
-       skid buffer that no reset clears. The tlast flags of the entries are
-       now reset registers. The run took under a minute.
+       known in the last clock of reset and in the 218 clocks after it, and
+       the ``ID`` register reads as in the register map. An earlier netlist
+       failed, because tlast was read from an entry of the skid buffer that
+       no reset clears. The tlast flags of the entries are now reset
+       registers. The run took 17 s.
    * - ``make gate-top-qpsk``
-     - test build
+     - test build, RTL before the last changes
      - Passes on seed 1. The stream port equals the record on all 18,752
        clocks and 3,968 beats, and the bit error rate is 4.88e-4 over
        126,976 bits, as on the RTL. Built by the simulator's verilate mode,
        which took about 7 minutes and over 11.5 GB, and run in 218 s. A build by
        Verilator was not tried, for lack of memory on the shared machine.
+   * - ``make gate-top-qpsk-cross``
+     - test build, current RTL
+     - Not run to a result. The build in the simulator's verilate mode was
+       stopped twice at 8 GB, the memory left to it on the shared machine,
+       within a minute of its start and before the netlist model was
+       compiled. With one compile job the simulator alone held 7.9 GB, so
+       fewer jobs do not bring the build within that limit. The run on this
+       netlist remains open.
