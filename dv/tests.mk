@@ -16,8 +16,8 @@ TESTS += test-float-monitor
 TESTS += test-cpr
 test-cpr: cpr-unit
 
-TESTS += test-ingress test-ingress-16
-.PHONY: test-ingress test-ingress-16 ingress-large
+TESTS += test-ingress test-ingress-16 test-ingress-iq-acquire
+.PHONY: test-ingress test-ingress-16 test-ingress-iq-acquire ingress-large
 test-ingress:
 	$(PYTHON) dv/unit/ingress/run_ingress.py --lanes 4 --pll-lag $(PLL_LAG) --build $(BUILD_DIR)/unit_ingress
 

@@ -281,6 +281,27 @@ def dc_bounds(lanes, leak, imbalance, dc, noise, window, scales, rms=40.0):
     return (scales[0] * (abs(drift_i) + 4 * sigma_i), scales[1] * (abs(drift_q) + 4 * sigma_q))
 
 
+def test_iq_acquire(binary, lanes, work):
+    """The imbalance of the directed dc and i/q case at the reset values. The tracking step alone
+    has a time constant of about 2,560 beats and would leave most of it after 900 beats, the
+    acquisition step leaves about 1 %."""
+    sig = Signal(1, 120000)
+    rng = np.random.default_rng(3)
+    iq = ((1.25, math.radians(12)), (0.8, math.radians(-8)))
+    noise = 1.0
+    beats = rails_from(sig, 50.0, 900, lanes, iq=iq, noise=noise, rng=rng)
+    outs = run_case(binary, 'iq_acquire', lanes, cfg_list(lanes), stim_of(beats), work)
+    last = [o[1] for o in outs[-300:] if o[0]]
+    for p in range(2):
+        i = np.array([s[0] for o in last for s in o[p]], float)
+        q = np.array([s[1] for o in last for s in o[p]], float)
+        rho = (i * q).mean() / math.sqrt((i * i).mean() * (q * q).mean())
+        ratio = (q * q).mean() / (i * i).mean()
+        check(f'pol {p} i/q correlation below 0.03 after the acquisition step', abs(rho) < 0.03, f'{rho:.4f}')
+        check(f'pol {p} q/i power ratio within 5 % after the acquisition step', abs(ratio - 1) < 0.05,
+              f'{ratio:.4f}')
+
+
 def test_directed(binary, lanes, work):
     samples = 2 * lanes
     n = int(math.log2(samples))
@@ -350,20 +371,6 @@ def test_directed(binary, lanes, work):
         bounds = dc_bounds(lanes, cfgvals[8], iq[p], dc[2 * p:2 * p + 2], noise, [t for t, _ in last], scales)
         check(f'pol {p} residual dc below {bounds[0]:.2f} and {bounds[1]:.2f} LSB',
               all(abs(r) < b for r, b in zip(residual, bounds)), f'{residual[0]:.2f} {residual[1]:.2f}')
-
-    # the same imbalance at the reset values. The tracking step alone has a time constant of about
-    # 2,560 beats and would leave most of it after 900 beats, the acquisition step leaves about 1 %.
-    beats = rails_from(sig, 50.0, 900, lanes, iq=iq, noise=noise, rng=rng)
-    outs = run_case(binary, 'iq_acquire', lanes, cfg_list(lanes), stim_of(beats), work)
-    last = [o[1] for o in outs[-300:] if o[0]]
-    for p in range(2):
-        i = np.array([s[0] for o in last for s in o[p]], float)
-        q = np.array([s[1] for o in last for s in o[p]], float)
-        rho = (i * q).mean() / math.sqrt((i * i).mean() * (q * q).mean())
-        ratio = (q * q).mean() / (i * i).mean()
-        check(f'pol {p} i/q correlation below 0.03 after the acquisition step', abs(rho) < 0.03, f'{rho:.4f}')
-        check(f'pol {p} q/i power ratio within 5 % after the acquisition step', abs(ratio - 1) < 0.05,
-              f'{ratio:.4f}')
 
     # All-zero input, then the signal again. From the loss-of-signal section: a window of 2^w beats
     # is decided 5 + n clocks after its last beat and los shows one clock later; it rises at the
@@ -657,6 +664,7 @@ def main():
     parser.add_argument('--no-loop', action='store_true')
     parser.add_argument('--pull-in', action='store_true', help='clock offset sweep of the timing loop only')
     parser.add_argument('--acquire', action='store_true', help='timing acquisition times of the timing loop only')
+    parser.add_argument('--iq-acquire', action='store_true', help='i/q acquisition step at the reset values only')
     parser.add_argument('--pll-lag', type=float, default=0.0,
                         help='first-order lag of the sampling PLL model, time constant in clocks')
     args = parser.parse_args()
@@ -678,6 +686,11 @@ def main():
         print(f'{passed} passed, {len(results) - passed} failed')
         return 0 if passed == len(results) else 1
     tb = build('tb_ingress', args.lanes, args.build)
+    if args.iq_acquire:
+        test_iq_acquire(tb, args.lanes, work)
+        passed = sum(results)
+        print(f'{passed} passed, {len(results) - passed} failed')
+        return 0 if passed == len(results) else 1
     test_random(tb, args.lanes, work, args.seed)
     test_directed(tb, args.lanes, work)
     if not args.no_loop:
