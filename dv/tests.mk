@@ -24,6 +24,10 @@ test-ingress:
 test-ingress-16:
 	$(PYTHON) dv/unit/ingress/run_ingress.py --lanes 16 --pll-lag $(PLL_LAG) --build $(BUILD_DIR)/unit_ingress
 
+# I/Q imbalance removed by the acquisition step at the reset values, 4 lanes
+test-ingress-iq-acquire:
+	$(PYTHON) dv/unit/ingress/run_ingress.py --lanes 4 --iq-acquire --pll-lag $(PLL_LAG) --build $(BUILD_DIR)/unit_ingress
+
 # the same at 64 lanes, outside CI
 ingress-large:
 	$(PYTHON) dv/unit/ingress/run_ingress.py --lanes 64 --pll-lag $(PLL_LAG) --build $(BUILD_DIR)/unit_ingress
