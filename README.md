@@ -131,6 +131,8 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 
 Tests that fail today stay in `make test` and are listed here; the test runner reports them as known failures.
 
+- ``test-ingress-iq-acquire``: the I/Q imbalance of the ingress testbench (gain 1.25 and 12°, 0.8 and −8°) at the reset values leaves a Q/I power ratio of 1.37 and 0.70 after 900 beats against a limit of 5 %, while the correlation passes (0.008 and 0.016 against 0.03). Only the correlation loop takes the acquisition step (shift 4 for 512 updates). With the balance loop acquiring as well, the timing loop's jitter at 16 lanes rose to 0.0204 symbol against its limit of 0.0085 in every variant tried, so the balance loop removes an amplitude imbalance at its tracking time constant of about 2,560 beats, which is after lock at the large build (ingress chapter, Gram-Schmidt and AGC).
+
 - `test-top-frontend-qam16` passes on seeds 1 to 4 on the test build (BER 4.5e-4 to 9.2e-4), but the carrier recovery slips about once per 31 locked superframes at 18 dB (45 in 1,400 over seeds 1 and 2, float model 43 on the same input symbols, `make test-top-slip-rate`), so a case fails whenever a slip falls in its three superframes: a corrected slip costs about 84 bits. The rate belongs to the algorithm at 18 dB and not to the fixed-point design. The requirements give no slip-rate target, and the reference papers give no expression for one.
 - Target (b) passes against the causal float chain model, but the model is slightly worse than the block (penalty −0.13, −0.08, 0.00 and −0.08 dB on seeds 1 to 4). Above 18 dB a single carrier-recovery slip of the model that the block did not make doubles the model's count (1.7e-4 against 6e-5 at 20 dB on seeds 1 and 2), and over those two seeds the two slip about equally often (51 and 47). The model takes its ADC instants from the block's own timing loop, which its interpolator only follows (0.03 dB on seed 1). It runs the ingress loops ahead of its interpolator, follows a fixed acquisition schedule in place of lock detection and frame search, and has no deskew, singularity guard or weak-beat rule (design overview, Float chain model). At 64 lanes it has been run only on a synthetic signal (`make test-float`), not against the large build.
 - Timing at 575 MHz by the synthesis layout estimate (`doc/implementation.rst`). The whole test build meets the clock by 6 ps (`make synth SYNTH_BUILD=test`), but the module estimate of `mkb_cpr_fourth` shows one path 1.6 ps late. The whole small build misses by 57 ps (`make synth SYNTH_BUILD=small`) on three CORDIC stages of one sub-block of the tentative pass, which synthesis built flat with 28-bit ripple-carry adds while the other instances, built once as a module, meet by 3.5 ps; a run before the Farrow copies missed by 25 ps on the Farrow m6 product, with no CORDIC stage late. The large top with its largest units as black boxes misses by 47 ps from the SRST bit to the `srst_i` input of the demapper box, where two buffers drive 167 and 120 pins (one copy of the bit per unit would mend it); the top has not been synthesized whole. The carrier recovery alone misses by 20 ps at the small build, and at the large build its tentative pass misses by 95 ps and its phasor by 23 ps in part runs; its terms, scan and relative parts have not been synthesized again since their changes. The timing error detector alone at the large build meets by 11 ps.
