@@ -219,17 +219,17 @@ one and a half superframes, the mean time to a frame lock.
      - 64 blocks
      - block 137
    * - FOE (frequency-offset step follows the estimate from here on)
-     - 256 blocks
+     - 384 blocks
      - block 201
    * - RDE and FRAME (CMA in QPSK)
      - 162 blocks (98 in QPSK)
-     - block 457
+     - block 585
    * - DD
      - 64 blocks
-     - block 619 (555 in QPSK)
+     - block 747 (683 in QPSK)
    * - LOCKED, DD
      - to the end
-     - block 683 (619 in QPSK)
+     - block 811 (747 in QPSK)
 
 Bits are counted from the row sampled when the block delivered its first
 superframe, or from one superframe after the model enters LOCKED where that is
