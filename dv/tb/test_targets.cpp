@@ -630,8 +630,10 @@ void test_cpr_rewrite(const RunOptions& options) {
       {0x4000, 10, false}, {0x5555, 3, false}, {kAlphaOne, 32, true}, {0x7333, 10, true},
   };
 
+  // every wait of kSwitchMargin and every table switch comes on top of the
+  // superframes, about 24 of them in all
   const ChannelConfig channel = bypass_channel(options.seed, 20.0, 1e-3);
-  Bench bench(options, channel, kLockCycles + 60 * kFrameCycles);
+  Bench bench(options, channel, kLockCycles + 60 * kFrameCycles + 24 * (kSwitchMargin + kTableCycles));
   SwitchWatch watch(bench);
   uint64_t switch_beats = 0;
   uint64_t joint_beats = 0;

@@ -96,7 +96,7 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | Slips at the top level, 16-QAM at 18 dB, on each polarization, in joint mode, pilots in the first and last lane, a slip before a pilot, polarization swap | 24 of 24 slips; every back-end case passes | `make test-top-slips`, `make test-top-backend` |
 | Slips corrected within two pilot periods, frame and slip units alone, 2e-3 symbol error rate | 467 of 468 | `make test-frame` |
 | Carrier recovery slips, 16-QAM front-end case without skew or offset at 18 dB, block against the float model on the same input symbols | seeds 1 and 2, 1,400 locked superframes: block 40, float model 42, tail probability 0.63 against a limit of 0.01. Seeds 1 to 4, 2,000 superframes, on the RTL before the AGC acquisition step: block 52 (0.026 per superframe, 95 % interval 0.019 to 0.034), float model 49 (0.025, 0.018 to 0.032) | `make test-top-slip-rate`; `SLIP_RATE_SEEDS="1 2 3 4" SLIP_RATE_FRAMES=500` for the second |
-| Monitor σn² against the additive noise at the carrier recovery input, 15 and 20 dB, σp² 1e-3 and 1e-4 | 16-QAM within 2.7 % at 20 dB on seeds 1 to 3 (0.01055 against 0.01050 at 1e-3 on seed 1) and 0.5 % to 2.3 % low at 15 dB. QPSK within 0.4 % at every point on seeds 1 and 3, and seed 2 fails at 20 dB and 1e-4 (see Known issues). The tolerance is about 3 %. Decision errors alone make 16-QAM read 2.5 % low at 15 dB (monitor chapter, Accuracy) | `make test-top-monitor-qpsk`, `make test-top-monitor-qam16` |
+| Monitor σn² against the additive noise at the carrier recovery input, 15 and 20 dB, σp² 1e-3 and 1e-4 | 16-QAM within 2.7 % at 20 dB on seeds 1 to 3 (0.01055 against 0.01050 at 1e-3 on seed 1) and 0.5 % to 2.3 % low at 15 dB. QPSK within 0.4 % at every point on seeds 1 and 3, and seed 2 fails at 20 dB and 1e-4 (see Known issues). The tolerance is about 3 %. Decision errors alone make 16-QAM read 2.5 % low at 15 dB (monitor chapter, Accuracy). Small build: both tests pass on seeds 1 to 4. Large build: QPSK passes on seeds 1 to 4 and 16-QAM on seeds 1 to 3, seed 4 fails (see Known issues) | `make test-top-monitor-qpsk`, `make test-top-monitor-qam16`; small and large builds from the `make test-top-builds` models |
 | Frequency-offset model on the channel's symbols, settling to 1e-3 of the symbol rate and deviation of the step, 16-QAM at 20 dB and QPSK at 12 dB, offsets 0, 0.1 and ±0.124, seeds 1 to 3 (12 runs per point), entering FOE with the average restarted after a stale average of the opposite offset | settling median (worst) in beats, test 323.5 (697) and 133.5 (678), small 266.5 (532) and 170.5 (367), large 69 (143) and 58.5 (83), against one time constant of the average (4,096, 1,024 and 256 beats). Deviation 1.19e-4 and 1.26e-4 (test), 1.51e-4 and 2.25e-4 (small), 1.60e-4 and 1.72e-4 (large) against 1.5e-4 (test) and 2.1e-4 within 32 %. 16 of 16 checks pass | `make foe-settling` (outside CI) |
 | Timing acquisition, enable to lock, 24 runs per pulse with a random strobe phase and a clock offset within ±50 ppm, no noise | beats longest (median): raised cosine with roll-off 0.5, test 2,050 (1,604), small 1,026 (805), large 605 (538); roll-off 0.2, test 2,052 (1,876), small 1,069 (915), large 989 (680), against TIMING budgets of 2,624, 1,462 and 1,206 beats. With the sampling PLL lagging by 4 clocks, the interface chapter's limit: roll-off 0.5, test 2,050 (1,634), small 1,026 (842), large 837 (696); roll-off 0.2, test 2,067 (1,906), small 1,117 (935), large 1,031 (798). Lock held from the first lock to the end in every run and the loop did not slip after it; every check passes | `make ted-acquire`, `make ted-acquire PLL_LAG=4` (outside CI) |
 | Timing pull-in, both signs, initial strobe offset 0.3 symbol, no noise | pulled in: test ±400 ppm, small ±200 ppm, large ±80 ppm, against ±50 ppm; with a PLL lag of 4 clocks test +400 and −200 ppm, small ±200, large ±80; every check passes | `make ted-pull-in`, `make ted-pull-in PLL_LAG=4` (outside CI) |
@@ -118,7 +118,7 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | Capture read-back: a `CAPTURE_DATA` read during a fill answers PSLVERR and 0; a read without error returns the word last written before its setup phase | proved by k-induction (k = 3) with the register file at the three build sizes | `make formal-capture` |
 | Acquisition progress: a state with a nonzero timeout L is left within L + 1 clocks outside manual mode, LOS when `los` falls, with guard events taken in: at most `ACQ_GUARD` accepted restarts per attempt, CMA left within (`ACQ_GUARD` + 1)·(L + 1) clocks, one `guard_limit` pulse on the first refused event | proved by k-induction (k = 3) for any inputs and settings at the three build sizes | `make formal-acq` |
 | The four proofs' properties as concurrent assertions on random traffic, 200,000 clocks, with commits under HOLD and bursts of guard events | pass on seed 1 in Verilator and in the second simulator (Verilator: 4,398 bank swaps, 211 applications by a commit under HOLD, 5,927 events held, 23 fills, 228 timeouts, 228 accepted and 195 refused guard events, 72 `guard_limit` pulses) | `make test-control-props`, `make test-control-props-4state` |
-| Coverage of the RTL lines, branches and cover points by the test suite, one exclusion with its reason in `dv/coverage.exclude` | lines 97.7 %, branches 94.7 %, cover points 18 of 20 (see Known issues), against 90 % | `make coverage` |
+| Coverage of the RTL lines, branches and cover points by the test suite, one exclusion with its reason in `dv/coverage.exclude` | lines 97.7 %, branches 94.8 %, cover points 20 of 21 (`c_gain_floor` not reached, see Known issues), against 90 % | `make coverage` |
 | Planted faults (deliberate test bugs, `dv/mutants/mutants.csv`) | 30 of 30: 26 killed, m05, m11, m12 and m13 proved equivalent, none waived | `make mutants` |
 | Synthesis elaboration of the test, small and large builds | no errors and no warnings | `make elab` |
 | Synthesis, timing and area per unit and for the whole block | see `doc/implementation.rst` | `make synth` |
@@ -148,5 +148,6 @@ Tests that fail today stay in `make test` and are listed here; the test runner r
 - At the top level the monitor's phase statistics take every symbol, pilots and preamble included, because the pilot and preamble marks at the monitor input are 0: only the frame unit, after the carrier recovery, sets them. The monitor chapter says φ is taken from data symbols only, so the marks should come from the frame unit's prediction of the superframe start. The residual-offset branch for a beat whose lanes 0 and 1 both hold reference symbols (`c_residual_skipped`) is therefore reached only by the monitor testbench. The monitor's σp² and drift leave out the increments around the slips that the slip unit reports, but slips corrected by a preamble result, or made while slip correction is disabled, still disturb them, and σp² reads 11 % to 25 % above the channel's value at the top level, within its tolerance.
 - Acquisition control bounds the guard restarts of an attempt, but two cycles are not bounded within one attempt (found by reasoning): FRAME and DD can follow each other without limit, because each entry restarts the timer, and a channel that locks and then keeps firing the guard cycles through lock losses and relocks, because each entry to LOCKED starts a new attempt. The counters show both.
 - The capture read-back proof's cover run reaches error-free reads only after a fill stopped by a software reset or in the clock of a trigger, because a whole fill (1,024 beats at four lanes) is deeper than the cover bound. Reads after a finished fill are checked in simulation only.
+- `test-top-monitor-qam16` on seed 4 at the large build: σn² at 20 dB and σp² 1e-3 reads 0.01183 against 0.01037 ± 0.00131, and σp² at 15 dB and 1e-4 reads 2.1e-4 against 1e-4 ± 7.6e-5, while the noise at the carrier recovery input matches the channel (0.01038 and 0.01036). The cause has not been found; the top-level phase statistics taking pilot and preamble symbols (item above) has not been ruled out.
 - `test-top-monitor-qpsk` on seed 2 at the test build: σn² at 20 dB and σp² 1e-4 read 0.01149 against 0.01196 ± 0.00039 when last run, with the noise at the carrier recovery input 19 % above the channel's and its tangential part larger than its radial part; it has not been run again on this RTL. Seed 1, which `make test` runs, passes.
 - The mutant draw script compares a mutated line bit by bit only where it is built from constants, casts, constant selects and concatenations. Any other line that keeps its value (a zero added, say) is refused only if its elaborated tree is unchanged.
