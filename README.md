@@ -140,7 +140,7 @@ Tests that fail today stay in `make test` and are listed here; the test runner r
 - Timing at 575 MHz by the synthesis layout estimate (`doc/implementation.rst`). The whole test build meets the clock by 16 ps on the current RTL (`make synth SYNTH_BUILD=test`), its latest paths in the gradient adder trees. The whole small build missed by 57 ps on three CORDIC stages of one sub-block of the tentative pass, which synthesis had built flat. Every CORDIC instance of the tentative pass now keeps its hierarchy, and the tentative pass alone then meets by 28 ps at the small build (`make synth-part-mkb_cpr_tentative SYNTH_BUILD=small`), but the whole small build has not been synthesized again, because its last run peaked at 10.2 GB beside the other work of the machine. The large top with its largest units as black boxes meets by 39 ps with one software-reset copy per unit (was −47 ps on the shared bit), on the RTL before the settings commit, the guard bound, the I/Q acquisition step and the monitor split (`make synth-boxed`); the large top has not been synthesized whole. At the large build the tentative pass missed by 95 ps and the phasor by 23 ps in part runs, and the carrier recovery alone missed by 20 ps at the small build; these have not been synthesized again. After two attempts at each, these misses stand with their best figures.
 - `make pnr` lays out the units of up to 40,000 cells at the test build whole and the larger ones by part. The adaptation's gradient and update run at a reduced size set for the layout alone (3 taps against 15, with 2 and 4 gradient lanes against 4, still about 42,000 cells), and the carrier recovery's tentative pass and phasor run whole. The glue of each split unit runs with its parts cut out as black boxes, so paths across a part's ports are timed against the port delays of the constraints and not in place. Every unit, part and glue has now been laid out on RTL of this release cycle and passes, but not all on the final RTL: the register file, acquisition control, the ingress loops and the monitor parts changed after their layouts, and `make pnr` has not been run as a whole.
 - The gate-level QPSK run (`make gate-top-qpsk-cross`) passed on the test-build netlist before the last RTL changes. On the current netlist its build needs more than 8 GB (the earlier build peaked above 11.5 GB) and was stopped at that limit, so the current netlist has passed only `make gate-reset-x`. The Verilator build of the gate-level harness (`make gate-top-qpsk`) was not tried, for lack of memory.
-- `make test-top-builds` (outside CI) was run case by case from one model per build on the final RTL, every tap bit exact in every run. Small build: QPSK, 16-QAM, slips, relock, backpressure, software reset, singularity and QPSK front-end cases pass on seeds 1 to 4, and targets (c) and (d) pass; the 16-QAM front-end item above gives its failing cases. Large build: QPSK, 16-QAM, slips, relock, backpressure, software reset, singularity and QPSK front-end cases pass on seeds 1 to 4 (16-QAM at 18 dB 6.5e-4 to 8.0e-4, monitor SNR 10.8 to 11.0 dB in QPSK and 17.1 to 17.5 dB in 16-QAM), and targets (a), (c) and (d) pass. The large build's 16-QAM front-end cases fail 9 of 28 (1.07e-3 to 2.26e-3): the strong I/Q imbalance case on seeds 2 to 4 (the balance loop of the first item), and six cases at offsets of ±1/10 and ±1/8, over runs with 0, 2, 3 and 1 carrier slips on seeds 1 to 4. At those offsets the step at the entry to LOCKED was within 910 NCO units of the offset (a residual of up to 5e-3 rad per symbol), and each case's BER window starts at lock while the average is still settling, which has not been separated from the slips. Before the FOE restart and the longer FOE state the large build failed 16-QAM, backpressure and software reset on seed 2 and 17 of 28 front-end cases, and target (c) locked 38 of 40. Two new tests outside that list fail at the large build: `test-top-pol-off`, whose check that an attempt runs out of guard restarts fails because with Y off the guard did not fire in any attempt (attempts of 972 to 1,875 clocks, each ended by a timeout), so the bound is not exercised there (lock 75,264 symbols after Y returned, BER 3.8e-4), and `test-top-cpr-rewrite`, whose held-commit case ends on its cycle watchdog after 5 settled rewrites, the allowance having been set at the test build. Both pass at the test build. The large model took 23 to 42 minutes to compile on an 8-core machine.
+- `make test-top-builds` (outside CI) was run case by case from one model per build on the final RTL, every tap bit exact in every run. Small build: QPSK, 16-QAM, slips, relock, backpressure, software reset, singularity and QPSK front-end cases pass on seeds 1 to 4, and targets (c) and (d) pass; the 16-QAM front-end item above gives its failing cases. Large build: QPSK, 16-QAM, slips, relock, backpressure, software reset, singularity and QPSK front-end cases pass on seeds 1 to 4 (16-QAM at 18 dB 6.5e-4 to 8.0e-4, monitor SNR 10.8 to 11.0 dB in QPSK and 17.1 to 17.5 dB in 16-QAM), and targets (a), (c) and (d) pass. The large build's 16-QAM front-end cases fail 9 of 28 (1.07e-3 to 2.26e-3): the strong I/Q imbalance case on seeds 2 to 4 (the balance loop of the first item), and six cases at offsets of ±1/10 and ±1/8, over runs with 0, 2, 3 and 1 carrier slips on seeds 1 to 4. At those offsets the step at the entry to LOCKED was within 910 NCO units of the offset (a residual of up to 5e-3 rad per symbol), and each case's BER window starts at lock while the average is still settling, which has not been separated from the slips. Before the FOE restart and the longer FOE state the large build failed 16-QAM, backpressure and software reset on seed 2 and 17 of 28 front-end cases, and target (c) locked 38 of 40. Of the new tests outside that list, `test-top-cpr-rewrite` passes at the large build (seed 1, with its allowance counting the fixed waits of the table switches), and `test-top-pol-off` fails its check that an attempt runs out of guard restarts, because with Y off the guard did not fire in any attempt (attempts of 972 to 1,875 clocks, each ended by a timeout), so the bound is not exercised there (lock 75,264 symbols after Y returned, BER 3.8e-4). It passes at the test build. The large model took 23 to 42 minutes to compile on an 8-core machine.
 - The timing loop acquires with doubled proportional and quadrupled integral gain, a 7.6 ppm integrator step per slip, and a half-symbol pulse on the word while the strobes stay within about an eighth of a symbol of the eye edge (timing error detector chapter, Acquisition). `make ted-acquire` passes at every build on seeds 1 and 2, and with the sampling PLL lagging by 4 clocks, the limit the interface chapter states, but no larger sample has been run. A lag of 8 clocks took the large build to 1,085 beats in 15 of its 24 roll-off 0.5 runs, within the budget of 1,206, and was not taken as the limit because its phase margin falls to 7°. A pulse with a detector gain above about 2.6 makes the acquiring loop unstable at the small and large builds (from the margin table, not simulated). The opening window does not set lock, which adds up to one window to target (c) at every build.
 - The ingress testbench's jitter limit at 64 lanes (0.0040 symbol) is missed: 0.0087 with the I/Q acquisition step and 0.0043 without it, and the deskew check there measures 30.5 dB against its limit of 30.5 dB, with and without the step (`make ingress-large`, outside CI).
 - Multipliers in the carrier recovery are above the plan, 4,277 at the large build against 3,840 (about 33 per lane and polarization against 30). The rest are complex products in four-multiplier form (the two derotations and the joint mode). The ingress has 3,332 against a plan of 2,500.
