@@ -351,8 +351,12 @@ The next table gives the same figures for the current design, from the model
 of this chapter on the channel's symbols under the conditions above, twelve
 runs per point. The symbols pass a filter matched to the pulse shifted by the
 offset, as a converged equalizer passes them, and are rounded to the
-equalizer output's scale. The test-build row agrees with the table above
-within the scatter of twelve runs.
+equalizer output's scale. Each run first takes one time constant of the
+conjugated symbols with the step frozen, which leaves an average at the
+opposite offset, and then enters the FOE state with an average restart and
+the step released. The settling time counts from that entry and includes the
+estimates of the old average that were still in the CORDIC. The test-build
+row agrees with the table above within the scatter of twelve runs.
 
 .. list-table::
    :header-rows: 1
@@ -365,25 +369,25 @@ within the scatter of twelve runs.
      - Deviation, QPSK
    * - test
      - 12
-     - 309 (768)
-     - 240.5 (499)
+     - 323.5 (697)
+     - 133.5 (678)
      - 1.2·10\ :sup:`−4`
      - 1.3·10\ :sup:`−4`
    * - small
      - 10
-     - 129.5 (712)
-     - 142 (339)
+     - 266.5 (532)
+     - 170.5 (367)
      - 1.5·10\ :sup:`−4`
      - 2.3·10\ :sup:`−4`
    * - large
      - 8
-     - 58.5 (73)
-     - 74 (121)
+     - 69 (143)
+     - 58.5 (83)
      - 1.6·10\ :sup:`−4`
      - 1.7·10\ :sup:`−4`
 
 Against the test build, the chain over half the beat raises the deviation by
-a factor of 1.3 in 16-QAM and 1.8 in QPSK at 16 lanes, and 1.4 in both at
+a factor of 1.3 in 16-QAM and 1.8 in QPSK at 16 lanes, and 1.3 and 1.4 at
 64 lanes. The noise of the two end symbols of a chain does not cancel. In
 QPSK, which uses every pair, it weighs more in the chain of eight pairs at
 16 lanes than in that of 32 pairs at 64 lanes. Disjoint pairs of lanes 2\ *i* + 1 and 2\ *i*, which need as
@@ -405,8 +409,8 @@ measured at 20 dB, and the larger noise at 16.5 dB raises it.
 The FOE budget of the acquisition chapter is 16,384 symbols, which is
 4,096 beats in the test build, 1,024 in the small build and 256 in the large
 build. The slowest run of every point settles within it. The closest are
-16-QAM in the small build at 712 beats and QPSK in the large build at
-121 beats, and no run left the band in the second half. The FOE state ends
+16-QAM in the large build at 143 beats and in the small build at 532 beats,
+and no run left the band in the second half. The FOE state ends
 on its count of 256 blocks and not on the estimate, and the estimator keeps
 running in the later states, so a step outside the band would reach the
 carrier recovery as a residual offset until the average brought it back.
@@ -448,8 +452,8 @@ that beat, the output must carry only the marks that were presented, and a
 run with neither must give other steps.
 
 ``make foe-settling`` produces the second table of `Behaviour`_. It runs
-outside the test suite because it takes about 1.5 minutes, and its limits
-are listed below.
+outside the test suite because it takes about 40 minutes of processor time,
+and its limits are listed below.
 
 .. list-table::
    :header-rows: 1

@@ -130,14 +130,33 @@ Run run_offset(int lanes, const Point& point, double offset, uint64_t seed) {
   // settings in place before the first beat
   for (int clock = 0; clock < 4; ++clock) model.clock(input);
 
-  // about 15 time constants, step of each clock from the first beat's on
-  const int beats = 15 << input.settings.leak_shift;
-  std::vector<int64_t> step(beats + 1);
-  step[0] = model.step();
-  for (int beat = 0; beat < beats; ++beat) {
+  // One time constant ahead of the FOE state runs with the step frozen, as
+  // acquisition holds it. The symbols are conjugated, which leaves an average
+  // at the opposite offset, so a missed restart on entry to FOE would show as
+  // slow settling.
+  const int early_beats = 1 << input.settings.leak_shift;
+  input.freeze = true;
+  for (int beat = 0; beat < early_beats; ++beat) {
     input.valid = true;
     input.restart = beat == 0;
     input.tag = static_cast<uint32_t>(beat * lanes);
+    for (int lane = 0; lane < lanes; ++lane) {
+      const auto symbol = receiver.next();
+      for (int pol = 0; pol < kPols; ++pol) input.symbol[pol][lane] = {symbol[pol].re, -symbol[pol].im};
+    }
+    model.clock(input);
+  }
+
+  // FOE entry, then about 15 time constants, step of each clock from the first beat's on
+  const int beats = 15 << input.settings.leak_shift;
+  std::vector<int64_t> step(beats + 1);
+  step[0] = model.step();
+  input.freeze = false;
+  input.restart = false;
+  for (int beat = 0; beat < beats; ++beat) {
+    input.valid = true;
+    input.average_restart = beat == 0;
+    input.tag = static_cast<uint32_t>((early_beats + beat) * lanes);
     for (int lane = 0; lane < lanes; ++lane) {
       const auto symbol = receiver.next();
       for (int pol = 0; pol < kPols; ++pol) input.symbol[pol][lane] = symbol[pol];
