@@ -61,8 +61,8 @@ planted fault of `dv/mutants/mutants.csv` against its test) and `make elab`
 (synthesis elaboration of the three builds, refusing latches, loops, undriven
 and multiply driven nets). `make test` runs the test suite alone.
 `.ci/run` installs what it needs, with its Python packages in a virtual
-environment of its own, and calls `make ci`. On a clean clone it took 2,266 s
-(38 minutes) on an 8-core machine that was also running 64-lane simulations;
+environment of its own, and calls `make ci`. On a clean clone it took 2,115 s
+(35 minutes) on an 8-core machine;
 the coverage model of the top level builds in about two minutes. `make synth`, `make pnr`,
 `make foe-settling`, `make ted-pull-in`, `make ted-acquire`, the gate-level runs
 (`make gate-top-qpsk-cross`, `make gate-reset-x`) and the top-level cases
