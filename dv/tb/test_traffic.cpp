@@ -4,6 +4,7 @@
 
 #include "check.h"
 #include "../../sw/mkb_regs.h"
+#include "acquisition.h"
 #include "regmap.h"
 #include "ted_watch.h"
 #include "tests.h"
@@ -98,19 +99,6 @@ void check_clean_stream(Bench& bench) {
 // An update every two windows of 2^12 symbols at four lanes, with its latency
 constexpr uint64_t kMonitorUpdateCycles = 2 * (1u << 12) / 4 + 512;
 
-bool await_monitor_update(Bench& bench) {
-  const uint64_t limit = bench.dut.cycle() + kMonitorUpdateCycles;
-  if (!bench.complete(bench.apb.write(MKB_STATUS, MKB_ST_MONITOR_UPDATE))) return false;
-  while (bench.dut.cycle() < limit) {
-    const auto status = bench.apb.read(MKB_STATUS);
-    if (!bench.complete(status)) return false;
-    if (status->read_data & MKB_ST_MONITOR_UPDATE) return true;
-    bench.run(16);
-  }
-  checks().fail(bench.dut.cycle(), "monitor", "no monitor update in time");
-  return false;
-}
-
 namespace {
 
 // the last cycle run
@@ -132,9 +120,13 @@ uint64_t traffic(const RunOptions& options, const ChannelConfig& channel, const 
   if (!await_frames(bench, kFrames)) return bench.dut.cycle();
 
   // The last update can hold a window from before lock, because at 64 lanes
-  // only one window in seven is measured. The second update from here holds
-  // a window that closed after this point.
-  if (!await_monitor_update(bench) || !await_monitor_update(bench)) return bench.dut.cycle();
+  // only one window in seven is measured. With a stale update cleared, the
+  // second update from here holds a window that closed after this point.
+  if (!bench.complete(bench.apb.write(MKB_STATUS, MKB_ST_MONITOR_UPDATE))) return bench.dut.cycle();
+  StatusWatch monitor(bench);
+  for (int update = 0; update < 2; ++update)
+    if (!monitor.await(MKB_ST_MONITOR_UPDATE, kMonitorUpdateCycles, "no monitor update in time"))
+      return bench.dut.cycle();
   const auto snr = bench.apb.read(MKB_MON_SNR);
   const auto evm = bench.apb.read(MKB_MON_EVM);
   if (bench.complete(evm))
