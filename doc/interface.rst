@@ -334,13 +334,11 @@ of the sweep. The runs at four clocks include the acquisition step of the
 ingress I/Q loops. The large-build runs without a lag were repeated only on
 the RTL before that step, where they gave the figures of that chapter.
 
-At the top level, with ``PLL_LAG=4``, ``make test-top-ted-edge`` left the eye
-edge with one hang-up pulse at a BER of 5.1·10\ :sup:`−4` and
-``make test-top-qpsk`` gave 5.0·10\ :sup:`−4`, against the limit of
-1.42·10\ :sup:`−3`, with the timing-loop words and lock flags equal to the
-model in every clock. Both tests still failed, on a mismatch between the
-frequency-offset unit and its model that the same tests also show without a
-lag.
+At the top level, with ``PLL_LAG=4`` on seed 1, ``make test-top-ted-edge``
+left the eye edge with one hang-up pulse at a BER of 4.3·10\ :sup:`−4` and
+``make test-top-qpsk`` gave 4.7·10\ :sup:`−4`, against the limit of
+1.42·10\ :sup:`−3`. Both tests pass, with every unit bit exact against its
+model.
 
 The testbenches model the PLL with the delay of eight clocks. The make
 variable ``PLL_LAG`` sets the time constant of the lag in clocks for the
@@ -388,6 +386,12 @@ its setup phase.
      - The counter restarts from the increment of that clock, so the event
        is counted.
      - ``test-regs``
+   * - A read of ``STATUS``, ``STATE``, a counter or a monitor word in the
+       clock of its setup phase, where an event changes the register at the
+       edge that ends it
+     - The read returns the value before the change (`Transfers`_), and the
+       next read shows it.
+     - Not tested
    * - A ``CAPTURE_DATA`` read set up in the clock in which a trigger is
        accepted
      - The read is taken and returns the word stored before the fill,
@@ -409,8 +413,25 @@ its setup phase.
      - ``test-regs`` (software with slip)
    * - A trigger in the first clock of SRST
      - SRST wins. The trigger starts nothing and the buffer is no longer
-       armed.
-     - ``test-regs``
+       armed. An ARM that reaches the buffer while SRST is 1 is ignored as
+       well.
+     - ``test-regs`` (slip trigger)
+   * - An ARM that reaches the buffer during a fill, up to and including the
+       clock of its last write
+     - The ARM is ignored. The buffer stays unarmed and ``done`` rises with
+       the last write.
+     - Not tested
+   * - An enabled trigger in the clock in which a cleared enable bit of
+       ``CAPTURE_CTRL`` reaches the buffer
+     - The clear wins. No fill starts and the buffer is disarmed.
+     - Not tested
+   * - A ``CAPTURE_DATA`` read set up in the first clock of SRST during a
+       fill
+     - The read gets PSLVERR and reads 0, because SRST ends the fill only at
+       the edge that ends that clock. A read set up from the next clock on
+       is taken. The fill can still write a word in the first clock of SRST,
+       and the words after it keep the earlier capture.
+     - ``formal-capture`` (the read-back rule in every clock)
    * - SRST rising while beats are in the pipeline and the stream is stalled
      - As in `Reset`_, the presented beat and the buffered beats leave
        unchanged, then the closing beat of the open superframe. The beats in

@@ -91,8 +91,8 @@ Identification and control
 
 SRST is a level. While it is 1 every bit of ``srst_o`` is high and every
 datapath unit, acquisition control, the monitor and the capture control are
-held in reset, and the output stage closes an open superframe as the output
-chapter describes. Software clears the bit to end the reset. ``srst_o`` holds
+held in reset, and the output stage closes an open superframe as described
+in `Reset`_. Software clears the bit to end the reset. ``srst_o`` holds
 one register per unit (``srst_t``), each loaded in the same clock as the bit,
 and every unit enters and leaves the reset in that clock. The register file
 keeps every setting, status bit and counter, and the capture RAM keeps its
