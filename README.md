@@ -37,10 +37,43 @@ and one clock for everything. The large build handles 64 symbols per clock
 |---|---|
 | `rtl/` | RTL, one module per file, and the build file lists `mkb_test.f`, `mkb_small.f`, `mkb_large.f` |
 | `dv/` | Top-level C++ harness and models, unit testbenches, formal harness, float model |
-| `doc/` | Specification in reStructuredText, starting at `doc/interface.rst` and `doc/overview.rst` |
+| `doc/` | Specification in reStructuredText, one chapter per file, listed in `doc/index.rst` |
 | `syn/` | Timing constraints and the layout configuration |
 | `sw/` | C register header |
 | `tools/` | Everything that names the team's synthesis, layout, simulation and equivalence tools (see `tools/README.rst`) |
+
+## Building
+
+The flow needs GNU make, a C++17 compiler, Python 3 with numpy and scipy,
+Verilator and slang for lint and simulation, and SymbiYosys for the proofs.
+Synthesis, layout, the second simulator and the equivalence check use the
+tools named in `tools/README.rst`, which also gives the versions the flow was
+last run with. `make check-tools` reports whether the lint, simulation and
+synthesis tools are on `PATH` and prints their versions.
+
+A first session on a clean clone can run
+
+```
+make check-tools
+make lint-test
+make test-regs
+make test-cpr
+make test-top-smoke
+```
+
+which lint the test build, run the register file and capture buffer
+testbench (946 checks), run the carrier recovery unit testbench (29 cases)
+and build the top-level model of the test build in `build/top` before a
+short run with traffic. With `JOBS=2` on a shared 8-core machine these took
+19 s, 72 s, 59 s and 209 s, most of the last in building the model.
+
+Every top-level test is `make test-top-NAME`, with the names of `TOP_TESTS`
+in `dv/tb/top.mk`. It runs seed 1 unless `SEED` is given, and later tests
+reuse the model. `JOBS` sets the parallel jobs of a model build and
+`BUILD_DIR` (default `build`) the folder of every output. Setting
+`TOP_FILELIST=rtl/mkb_small.f TOP_BUILD=build/top-small` runs a top-level test
+on the small build. Unit testbenches, proofs and the runs outside CI are
+listed in `dv/tests.mk`, `dv/formal/formal.mk` and the Makefile.
 
 ## Running
 
@@ -59,7 +92,8 @@ buffer, output stage, equalizer banks, shadowed settings, capture read-back
 and acquisition timeouts), `make mutants` (every
 planted fault of `dv/mutants/mutants.csv` against its test) and `make elab`
 (synthesis elaboration of the three builds, refusing latches, loops, undriven
-and multiply driven nets). `make test` runs the test suite alone.
+and multiply driven nets). `make test` runs the test suite alone, and a
+test named under Known issues below counts as a known failure.
 `.ci/run` installs what it needs, with its Python packages in a virtual
 environment of its own, and calls `make ci`. On a clean clone it took 2,115 s
 (35 minutes) on an 8-core machine;
