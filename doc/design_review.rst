@@ -29,9 +29,12 @@ says whether that test exists and what it showed at the last run.
        slip during DD, with taps and error power checked.
      - ``test-eq-loop`` runs DD behind quadrant, carrier and NCO changes and
        passes. The same test caught a rotate-back that left out Q. DD now
-       follows the frame lock in the default acquisition, and every top-level
-       16-QAM and QPSK traffic test passes with it on seeds 1 to 4.
-       ``test-top-slips`` corrects 24 of 24 slips with DD running.
+       follows the frame lock in the default acquisition. Every top-level
+       QPSK and 16-QAM traffic test passes with it on seed 1. On seeds 2 to
+       4, run on the design before the FOE restart, ``test-top-overflow``
+       fails on seed 3 and ``test-top-slips`` on seed 2, each on a carrier
+       slip (README, Known issues), and the others pass.
+       ``test-top-slips`` corrects 24 of 24 slips with DD running on seed 1.
        ``test-top-dd-quadrants`` passes: DD acquisition after each of the
        four preamble quadrants with no bit error before or after a slip, and
        an adaptation error power of 120 to 130 against a limit of 145. The
@@ -70,8 +73,10 @@ says whether that test exists and what it showed at the last run.
        V̂_J·conj(ê).
      - CPR unit testbench in joint mode at relative phases of 0, 45, 90 and
        180 degrees, and a slip in joint mode at the top level.
-     - ``test-cpr`` passes at all four phases, bit exact against the model.
-       ``test-frame`` passes its joint-mode slip case at unit level.
+     - ``test-cpr`` passes at all four phases, bit exact against the model
+       (29 of 29 cases). ``test-frame`` passes its joint-mode slip case at
+       unit level, and ``test-top-slips`` corrects its joint-mode slips at
+       the top level (24 of 24 slips in all).
    * - 4
      - A software reset forced tvalid low with a beat presented, and an
        overflow could drop the only tlast beat, merging two superframes at
@@ -85,11 +90,10 @@ says whether that test exists and what it showed at the last run.
        superframe end, AXI assertions, tlast count) and the formal harness.
        Top-level software reset entered while the stream is stalled.
      - ``test-gearbox``, ``test-gearbox-16``, ``test-gearbox-props`` and
-       ``make formal`` pass. ``test-top-sw-reset`` passes on seeds 1, 3 and
-       4. The beat waiting at SRST and the four behind it leave unchanged,
-       then one closing beat, then only beats of symbols accepted after the
-       reset. On seed 2 these checks pass and its BER check fails (see the
-       README's known issues).
+       ``make formal`` pass. ``test-top-sw-reset`` passes on seeds 1 to 4.
+       The beat waiting at SRST and the four behind it leave unchanged, then
+       one closing beat, then only beats of symbols accepted after the
+       reset.
    * - 5
      - α and L could take effect before the α-power table was recomputed, so
        V(k) matched Eq. 2 for neither α.
@@ -104,7 +108,9 @@ says whether that test exists and what it showed at the last run.
        of a switch. ``test-top-cpr-rewrite`` also times one APB write so that
        it reaches the unit in the cycle of a pending switch, and passes on
        seeds 1 to 3 with every V(k) and window restart equal to the model.
-       Not run on the large build.
+       It also commits α and L written under HOLD, which reach the unit
+       together and cause one table switch. At the large build it passes on
+       seed 1.
    * - 6
      - The tap update h ← h − μg − λh runs every clock at 64 lanes, and λ·h
        plus the add sits in a one-cycle loop. The DC mean and the FOE average
@@ -113,12 +119,16 @@ says whether that test exists and what it showed at the last run.
      - Leakage and leaks are powers of two, so each loop is one shift and one
        add. μ·g is formed ahead of the loop.
      - Synthesis and timing of the large build with these loops reported.
-     - Each unit of the large build was synthesized. By the layout
-       estimate the ingress (DC mean) meets the clock by 7 ps, the
-       frequency-offset unit by 9 ps and the equalizer adaptation by 17 ps.
-       The whole test and small builds miss it by 49 ps and 42 ps, on the
-       step-size products ahead of the adaptation loop and on paths outside
-       these loops (see the implementation chapter).
+     - Each unit of the large build was synthesized (implementation
+       chapter, Units at the large build). By the layout estimate the
+       ingress (DC mean) meets the clock by 22 ps, in a run made before loss
+       of signal was decided on windows, the frequency-offset unit by 1 ps,
+       in a run before the phasor copies of its NCO, and the equalizer
+       adaptation by 17 ps. The whole test build meets it
+       by 16 ps. The whole small build missed by 57 ps on three CORDIC
+       stages of the carrier recovery's tentative pass, outside these loops,
+       and has not been run again since that pass kept the hierarchy of its
+       CORDIC instances (README, Known issues).
    * - 7
      - The skid buffer and the packing register exceed the 4,096-bit macro
        rule but need one-cycle push and pop and writes at any offset.
@@ -153,15 +163,17 @@ says whether that test exists and what it showed at the last run.
        the small and large builds. Per-state symbol budgets per build are in
        the acquisition chapter.
      - That make target, run before release.
-     - At the small build ``test-top-qpsk`` passes (BER 4.8·10\ :sup:`−4`
-       against a limit of 1.42·10\ :sup:`−3`, every tap bit exact) and
-       ``test-top-slips`` corrects 24 of 24 slips. At the large build
-       ``test-top-qpsk`` and ``test-top-slips`` pass on seed 1 (BER
-       5.5·10\ :sup:`−4`, 24 of 24 slips) once acquisition control holds the
-       search for the row swap's latency to the frame unit, which is longer
-       than a superframe there. ``test-top-qam16`` fails at BER
-       3.8·10\ :sup:`−3`. On seeds 3 and 4 QPSK, and on seeds 2 to 4
-       16-QAM, run out of time in acquisition.
+     - ``make test-top-builds`` was run case by case on the final design,
+       with every tap bit exact in every run. At the small and large builds
+       the QPSK, 16-QAM, slips, relock, backpressure, software reset,
+       singularity and QPSK front-end cases pass on seeds 1 to 4 (16-QAM at
+       18 dB 6.5·10\ :sup:`−4` to 8.0·10\ :sup:`−4` at the large build).
+       Targets (c) and (d) pass at both builds and target (a) at the large
+       build, where lock took at most 108,544 symbols in QPSK and 106,432 in
+       16-QAM against 2\ :sup:`17`. The 16-QAM front-end cases fail where a
+       carrier slip falls in a case, and at the large build also with the
+       strong I/Q imbalance and at offsets of ±1/10 and ±1/8 (9 of 28), as
+       the README's known issues give.
    * - 10
      - A gap in adc_valid_i broke the look-ahead recursion and every
        cross-beat window.
