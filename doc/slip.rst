@@ -263,34 +263,29 @@ period of its window.
    * - QPSK
      - 9.80 dB
      - 1
-     - 1,994 of 2,000 (99.7 %)
-     - 6
+     - 1,989 of 2,000 (99.5 %)
+     - 11
      - 0
      - 0
    * - 16-QAM
      - 16.54 dB
      - 1
-     - 1,982 of 2,000 (99.1 %)
-     - 7
-     - 11
-     - 0
-   * - QPSK
-     - 9.80 dB
+     - 1,997 of 2,000 (99.9 %)
+     - 1
      - 2
-     - 1,945 of 2,000 (97.2 %)
-     - 11
      - 0
-     - 44
 
-These figures are from the test build. A miss of the first kind is a
+These figures are from the test build, where every unit stayed bit exact
+against its model through both runs. A miss of the first kind is a
 confirmation that came one pilot late, after a pilot decision error. In a miss
 of the second kind the slip was corrected and the window was later hit by an
-error burst, and in 16-QAM the slip unit confirmed 2,011 slips against 2,000
-injected events. Seven of the 18 misses in 16-QAM with seed 1 lay within 90
-symbols of a superframe start. With seed 2, slips at positions 35 and 28 of
-two consecutive preambles split each preamble between two quadrants (35 and
-29 matches, then 36 and 28 on Y), below the reset check threshold of 40.
-Both checks missed, the reset ``miss_limit`` of 2 dropped the lock, and the
-output of the next 22 slips was lost while the receiver locked again two
-superframes later. The other three preamble misses of that run were single. 16-QAM with seed 2 gave 1,930 of 2,000 (96.5 %) with the same
-lock loss.
+error burst. Seed 2 corrected 1,994 of 2,000 events in each format. On seed 1
+the small build corrected 1,987 and 1,996 and the large build 1,989 and 1,996
+of 2,000 (QPSK and 16-QAM), against the limit of 99 %.
+
+A run of seed 2 on an earlier design lost the lock once. Slips at positions 35
+and 28 of two consecutive preambles split each preamble between two quadrants
+(35 and 29 matches, then 36 and 28 on Y), below the reset check threshold of
+40, so both checks missed and the reset ``miss_limit`` of 2 dropped the lock.
+The output of the next 22 slips was lost while the receiver locked again two
+superframes later.
