@@ -52,8 +52,8 @@ says whether that test exists and what it showed at the last run.
        the loaded Y row is exact. ``test-eq-adapt`` checks the guard bit for
        bit against the model and, at each re-seed, that the DC determinant
        equals the X row's DC energy and that the re-seed replaced a block
-       update. It passed with 790 re-seeds, 537 determinants checked and 253
-       skipped at a clamp. ``test-eq-loop`` checks that the guard stays
+       update. It passed with 544 re-seeds, 354 determinants checked and 190
+       skipped at a clamp, bit exact. ``test-eq-loop`` checks that the guard stays
        quiet on a healthy signal, fires once X drives both inputs, and that
        Y converges again afterwards. It passed with no event on the healthy
        signal, three events with X on both inputs and one more while Y
@@ -207,8 +207,8 @@ says whether that test exists and what it showed at the last run.
      - CPR unit testbench at 45 degrees with joint mode requested before it
        is allowed, and top-level 16-QAM acquisition with joint mode
        programmed from reset.
-     - ``test-acq`` checks that joint mode is allowed only in LOCKED and
-       passes. ``test-top-joint-r2`` passes: 16-QAM with joint mode
+     - ``test-acq`` checks in every clock that joint mode is allowed only in
+       LOCKED and passes (155 checks). ``test-top-joint-r2`` passes: 16-QAM with joint mode
        programmed from reset and Y at 45 degrees, every V(k) and V_J bit
        exact against the model and a BER of 4.7e-4 against 1.05e-3.
    * - R3
