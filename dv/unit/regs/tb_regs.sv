@@ -418,6 +418,291 @@ module tb_regs;
     end
   end
 
+  // requests that meet a change in the same clock
+  localparam int unsigned ADDR_CAPTURE_CTRL = 'h300;
+  localparam int unsigned ADDR_MON_SIGMA_P = 'h098;
+  localparam int unsigned CAPTURE_CTRL_ENABLED = 'h301;
+  localparam int unsigned CAPTURE_CTRL_CLEARED = 'h300;
+  localparam int unsigned CMD_ARM = 'h1;
+  localparam int unsigned CMD_TRIGGER = 'h2;
+  localparam int unsigned CAPTURE_ARMED = 'h1;
+  localparam int unsigned CAPTURE_FILLING = 'h2;
+  localparam int unsigned CAPTURE_DONE = 'h4;
+  localparam int unsigned STATE_ACQ_MASK = 'hF;
+  localparam int unsigned STATE_TED_LOCKED = 4;
+  localparam int unsigned FILL_CLOCKS = CAPTURE_SYMBOLS / LANES;
+
+  int unsigned read_setup_edge;
+  int unsigned slip_event_edge;
+  int unsigned arm_edge;
+  bit arm_in_srst;
+  int unsigned capture_ctrl_edge;
+  int unsigned enable_fall_edge;
+  logic enable_q;
+  int unsigned done_rise_edge;
+  logic done_q;
+  int unsigned fill_count;
+  logic filling_q;
+
+  always @(posedge clk) begin
+    enable_q  <= capture_cfg.arm;
+    done_q    <= capture_done;
+    filling_q <= capture_filling;
+    if (psel && !penable && !pwrite) read_setup_edge <= edge_count;
+    if (slip_status.slip_event[0]) slip_event_edge <= edge_count;
+    if (capture_arm) begin
+      arm_edge <= edge_count;
+      arm_in_srst <= srst.capture;
+    end
+    if (psel && penable && pready && pwrite && paddr == 12'(ADDR_CAPTURE_CTRL))
+      capture_ctrl_edge <= edge_count;
+    if (enable_q && !capture_cfg.arm) enable_fall_edge <= edge_count;
+    if (capture_done && !done_q) done_rise_edge <= edge_count - 1;
+    if (capture_filling && !filling_q) fill_count <= fill_count + 1;
+  end
+
+  task automatic pulse_trigger_slip();
+    @(negedge clk);
+    trigger_slip = 1'b1;
+    @(negedge clk);
+    trigger_slip = 1'b0;
+  endtask
+
+  // ARM and triggers that reach the buffer while SRST is 1
+  task automatic arm_in_software_reset();
+    int unsigned fills;
+    write_reg(ADDR_CAPTURE_CTRL, CAPTURE_CTRL_ENABLED);
+    fills = fill_count;
+    write_reg(ADDR_CTRL, CTRL_SRST);
+    fork
+      write_reg(ADDR_CAPTURE_CMD, CMD_ARM | CMD_TRIGGER);
+      begin
+        repeat (3) @(negedge clk);
+        trigger_slip = 1'b1;
+        @(negedge clk);
+        trigger_slip = 1'b0;
+      end
+    join
+    check(arm_in_srst && arm_edge == command_edge + 1 && slip_edge == arm_edge,
+          "ARM, TRIGGER and slip trigger reach the buffer in the software reset");
+    @(negedge clk);
+    expect_reg(ADDR_CAPTURE_STATUS, 0, "ARM and triggers in the software reset are ignored");
+
+    // the last ARM that can reach the buffer before the write that clears SRST
+    write_reg(ADDR_CAPTURE_CMD, CMD_ARM);
+    write_reg(ADDR_CTRL, 0);
+    check(arm_in_srst && arm_edge + 1 == srst_edge,
+          "ARM reaches the buffer in the clock before SRST clears");
+    expect_reg(ADDR_CAPTURE_STATUS, 0, "ARM in the software reset leaves the buffer unarmed");
+    pulse_trigger_slip();
+    repeat (2) @(negedge clk);
+    expect_reg(ADDR_CAPTURE_STATUS, 0, "trigger after the software reset starts nothing");
+    check(fill_count == fills, "no fill from the software reset on");
+
+    // the same ARM after the software reset
+    write_reg(ADDR_CAPTURE_CMD, CMD_ARM);
+    repeat (2) @(negedge clk);
+    check(!arm_in_srst, "ARM after the software reset");
+    expect_reg(ADDR_CAPTURE_STATUS, CAPTURE_ARMED, "ARM after the software reset arms");
+  endtask
+
+  // ARM that reaches the buffer during a fill
+  task automatic arm_during_fill();
+    int unsigned trigger_edge;
+    write_reg(ADDR_CAPTURE_CMD, CMD_ARM);
+    @(negedge clk);
+    expect_reg(ADDR_CAPTURE_STATUS, CAPTURE_ARMED, "armed before the fill");
+    pulse_trigger_slip();
+    trigger_edge = slip_edge;
+
+    // early in the fill
+    write_reg(ADDR_CAPTURE_CMD, CMD_ARM);
+    repeat (2) @(negedge clk);
+    check(arm_edge > trigger_edge && arm_edge < trigger_edge + FILL_CLOCKS,
+          "ARM early in the fill");
+    expect_reg(ADDR_CAPTURE_STATUS, CAPTURE_FILLING, "ARM early in the fill is ignored");
+
+    // in the clock of the last write
+    wait (edge_count == trigger_edge + FILL_CLOCKS - 1);
+    write_reg(ADDR_CAPTURE_CMD, CMD_ARM);
+    repeat (2) @(negedge clk);
+    check(arm_edge == trigger_edge + 1 + FILL_CLOCKS, "ARM in the clock of the last write");
+    expect_reg(ADDR_CAPTURE_STATUS, CAPTURE_DONE, "ARM in the clock of the last write is ignored");
+    check(
+        done_rise_edge == trigger_edge + 1 + FILL_CLOCKS, $sformatf(
+        "done rises with the last write, %0d edges after the trigger", done_rise_edge - trigger_edge
+        ));
+    pulse_trigger_slip();
+    repeat (2) @(negedge clk);
+    expect_reg(ADDR_CAPTURE_STATUS, CAPTURE_DONE, "trigger after the ignored ARM starts nothing");
+
+    // in the clock after the last write
+    write_reg(ADDR_CAPTURE_CMD, CMD_ARM);
+    @(negedge clk);
+    expect_reg(ADDR_CAPTURE_STATUS, CAPTURE_ARMED, "armed for the second fill");
+    pulse_trigger_slip();
+    trigger_edge = slip_edge;
+    wait (edge_count == trigger_edge + FILL_CLOCKS);
+    write_reg(ADDR_CAPTURE_CMD, CMD_ARM);
+    repeat (2) @(negedge clk);
+    check(arm_edge == trigger_edge + 2 + FILL_CLOCKS, "ARM in the clock after the last write");
+    expect_reg(ADDR_CAPTURE_STATUS, CAPTURE_ARMED, "ARM in the clock after the last write arms");
+  endtask
+
+  // enabled trigger in the clock in which a cleared enable reaches the buffer
+  task automatic enable_clear_at_trigger();
+    int unsigned fills;
+    int unsigned lag;
+    write_reg(ADDR_CAPTURE_CTRL, CAPTURE_CTRL_ENABLED);
+    write_reg(ADDR_CAPTURE_CMD, CMD_ARM);
+    @(negedge clk);
+    expect_reg(ADDR_CAPTURE_STATUS, CAPTURE_ARMED, "armed before the enable is cleared");
+    fills = fill_count;
+    fork
+      write_reg(ADDR_CAPTURE_CTRL, CAPTURE_CTRL_CLEARED);
+      begin
+        @(negedge clk);
+        for (int clocks = 0; clocks < 8 && capture_cfg.arm; clocks++) @(negedge clk);
+        trigger_slip = 1'b1;
+        @(negedge clk);
+        trigger_slip = 1'b0;
+      end
+    join
+    repeat (2) @(negedge clk);
+    lag = enable_fall_edge - capture_ctrl_edge;
+    check(slip_edge == enable_fall_edge && capture_cfg.trigger_slip,
+          "enabled slip trigger in the clock the cleared enable reaches the buffer");
+    repeat (2) @(negedge clk);
+    expect_reg(ADDR_CAPTURE_STATUS, 0, "the cleared enable wins over the trigger");
+    check(fill_count == fills, "no fill from a trigger that meets the cleared enable");
+    write_reg(ADDR_CAPTURE_CTRL, CAPTURE_CTRL_ENABLED);
+    pulse_trigger_slip();
+    repeat (2) @(negedge clk);
+    expect_reg(ADDR_CAPTURE_STATUS, 0, "the cleared enable disarmed the buffer");
+    check(fill_count == fills, "no fill after the enable is set again");
+
+    // one clock earlier the trigger finds the enable set and its fill runs to the end
+    write_reg(ADDR_CAPTURE_CMD, CMD_ARM);
+    @(negedge clk);
+    expect_reg(ADDR_CAPTURE_STATUS, CAPTURE_ARMED, "armed before the second clear");
+    fork
+      write_reg(ADDR_CAPTURE_CTRL, CAPTURE_CTRL_CLEARED);
+      begin
+        repeat (lag + 1) @(negedge clk);
+        trigger_slip = 1'b1;
+        @(negedge clk);
+        trigger_slip = 1'b0;
+      end
+    join
+    repeat (2) @(negedge clk);
+    check(slip_edge + 1 == enable_fall_edge,
+          "slip trigger in the clock before the cleared enable reaches the buffer");
+    wait (capture_done);
+    @(negedge clk);
+    check(fill_count == fills + 1, "the trigger ahead of the clear starts one fill");
+    expect_reg(ADDR_CAPTURE_STATUS, CAPTURE_DONE, "the fill ahead of the clear finishes");
+    write_reg(ADDR_CAPTURE_CTRL, CAPTURE_CTRL_ENABLED);
+  endtask
+
+  // a read whose setup phase ends lead edges after a slip event on X is sampled
+  task automatic read_after_slip_event(int unsigned addr, int unsigned lead,
+                                       output int unsigned data);
+    fork
+      begin
+        repeat (lead) @(negedge clk);
+        read_reg(addr, data);
+      end
+      begin
+        @(negedge clk);
+        slip_status.slip_event = 2'b01;
+        @(negedge clk);
+        slip_status.slip_event = 2'b00;
+      end
+    join
+    check(slip_event_edge + lead == read_setup_edge, $sformatf(
+          "read of 0x%03x set up %0d clocks after the slip event", addr, lead));
+  endtask
+
+  task automatic read_at_change();
+    int unsigned data;
+    int unsigned old_value;
+    int unsigned new_value;
+    int unsigned change_edge;
+
+    // STATUS, whose bit is set at the edge that ends the setup phase
+    write_reg(ADDR_STATUS, STATUS_ALL);
+    read_reg(ADDR_STATUS, old_value);
+    read_after_slip_event(ADDR_STATUS, 1, data);
+    check(data == old_value, $sformatf("STATUS read in the clock of the set returns 0x%08x", data));
+    expect_reg(ADDR_STATUS, old_value | 1 << BIT_SLIP_X, "the next STATUS read shows SLIP_X");
+    write_reg(ADDR_STATUS, STATUS_ALL);
+    read_after_slip_event(ADDR_STATUS, 2, data);
+    check(data == 1 << BIT_SLIP_X, $sformatf(
+          "STATUS read in the clock after the set returns 0x%08x", data));
+    write_reg(ADDR_STATUS, STATUS_ALL);
+
+    // a counter, counted at the same edge
+    read_reg(ADDR_SLIP_X, old_value);
+    read_after_slip_event(ADDR_SLIP_X, 1, data);
+    check(data == old_value, $sformatf(
+          "CNT_SLIP_X read in the clock of the count returns %0d, expected %0d", data, old_value));
+    expect_reg(ADDR_SLIP_X, old_value + 1, "the next CNT_SLIP_X read shows the count");
+    read_after_slip_event(ADDR_SLIP_X, 2, data);
+    check(data == old_value + 2, $sformatf(
+          "CNT_SLIP_X read in the clock after the count returns %0d, expected %0d",
+          data,
+          old_value + 2
+          ));
+    write_reg(ADDR_STATUS, STATUS_ALL);
+
+    // STATE, from status inputs that change just after the edge that ends the setup phase
+    read_reg(ADDR_STATE, old_value);
+    check((old_value & STATE_ACQ_MASK) == int'(ACQ_CMA) && !old_value[STATE_TED_LOCKED],
+          "STATE before the change");
+    fork
+      read_reg(ADDR_STATE, data);
+      begin
+        @(negedge clk);
+        @(posedge clk);
+        change_edge = edge_count;
+        #1;
+        acq_status.state  = ACQ_FOE;
+        ted_status.locked = 1'b1;
+      end
+    join
+    check(change_edge == read_setup_edge, "STATE read set up in the clock of the change");
+    check(data == old_value, $sformatf(
+          "STATE read in the clock of the change returns 0x%08x, expected 0x%08x", data, old_value
+          ));
+    new_value = old_value & ~(STATE_ACQ_MASK | 1 << STATE_TED_LOCKED);
+    new_value |= int'(ACQ_FOE) | 1 << STATE_TED_LOCKED;
+    expect_reg(ADDR_STATE, new_value, "the next STATE read shows the change");
+    acq_status.state  = ACQ_CMA;
+    ted_status.locked = 1'b0;
+
+    // a monitor word
+    read_reg(ADDR_MON_SIGMA_P, old_value);
+    fork
+      read_reg(ADDR_MON_SIGMA_P, data);
+      begin
+        @(negedge clk);
+        @(posedge clk);
+        change_edge = edge_count;
+        #1;
+        monitor_status.sigma_p_x = 16'h2468;
+        monitor_status.sigma_p_y = 16'h1357;
+      end
+    join
+    check(change_edge == read_setup_edge, "MON_SIGMA_P read set up in the clock of the change");
+    check(data == old_value, $sformatf(
+          "MON_SIGMA_P read in the clock of the change returns 0x%08x, expected 0x%08x",
+          data,
+          old_value
+          ));
+    expect_reg(ADDR_MON_SIGMA_P, 'h1357_2468, "the next MON_SIGMA_P read shows the change");
+    monitor_status = '0;
+  endtask
+
   initial begin
     int unsigned data;
     int unsigned value;
@@ -1127,6 +1412,12 @@ module tb_regs;
     write_reg('h004, 0);
     repeat (4) @(negedge clk);
     expect_reg(ADDR_CAPTURE_STATUS, 0, "nothing started after the software reset");
+
+    // requests that meet a change in the same clock
+    arm_in_software_reset();
+    arm_during_fill();
+    enable_clear_at_trigger();
+    read_at_change();
     stream_on = 1'b0;
 
     // a setup phase during reset gets one wait state
