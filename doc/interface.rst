@@ -391,7 +391,8 @@ its setup phase.
        edge that ends it
      - The read returns the value before the change (`Transfers`_), and the
        next read shows it.
-     - Not tested
+     - ``test-regs`` (``STATUS``, ``STATE``, ``CNT_SLIP_X``,
+       ``MON_SIGMA_P``)
    * - A ``CAPTURE_DATA`` read set up in the clock in which a trigger is
        accepted
      - The read is taken and returns the word stored before the fill,
@@ -415,16 +416,16 @@ its setup phase.
      - SRST wins. The trigger starts nothing and the buffer is no longer
        armed. An ARM that reaches the buffer while SRST is 1 is ignored as
        well.
-     - ``test-regs`` (slip trigger)
+     - ``test-regs`` (slip trigger, and ARM with triggers while SRST is 1)
    * - An ARM that reaches the buffer during a fill, up to and including the
        clock of its last write
      - The ARM is ignored. The buffer stays unarmed and ``done`` rises with
        the last write.
-     - Not tested
+     - ``test-regs``
    * - An enabled trigger in the clock in which a cleared enable bit of
        ``CAPTURE_CTRL`` reaches the buffer
      - The clear wins. No fill starts and the buffer is disarmed.
-     - Not tested
+     - ``test-regs``
    * - A ``CAPTURE_DATA`` read set up in the first clock of SRST during a
        fill
      - The read gets PSLVERR and reads 0, because SRST ends the fill only at
