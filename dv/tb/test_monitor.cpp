@@ -440,9 +440,13 @@ void run_case(const RunOptions& options, const MonitorCase& test, bool check_est
   }
   checks().info(format("locked after %llu cycles", static_cast<unsigned long long>(bench.dut.cycle())));
 
-  // the window open at lock may hold acquisition, so it is dropped
+  // Results come up to 470 cycles after the last beat of their window, so the
+  // first update after the lock can still be the window before it and the
+  // second the window open at lock, which may hold acquisition. Both are
+  // dropped.
   bench.complete(bench.apb.write(MKB_STATUS, MKB_ST_MONITOR_UPDATE));
-  if (!await_update(bench, 2 * kWindowBeats + 2048)) return;
+  for (int dropped = 0; dropped < 2; ++dropped)
+    if (!await_update(bench, 2 * kWindowBeats + 2048)) return;
 
   std::vector<WindowResult> results;
   noise.start();
