@@ -74,7 +74,9 @@ The capture unit is tested with the register file in ``make test-regs``:
 a capture of a known stream checked against this format, a trigger while
 not armed, a slip trigger in the setup clock of a data read, reads of the
 last symbol set up in the clock of the last write and in the clock after it,
-and ARM with TRIGGER in one write on an idle and on an armed buffer.
+ARM with TRIGGER in one write on an idle and on an armed buffer, ARM and
+triggers while the software reset is held, ARM during a fill and in the clock
+of its last write, and the enable cleared in the clock of a trigger.
 
 ``make test-top-capture`` captures the carrier recovery output at the top
 level while QPSK traffic runs and ``m_axis_tready_i`` stalls in bursts of one
