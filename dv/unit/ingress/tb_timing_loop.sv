@@ -106,6 +106,9 @@ module tb_timing_loop;
   initial begin
     real re[2], im[2];
     real rate;
+    // One draw per symbol. The simulator gave both rails and both polarizations the same value
+    // when each took its own draw, which made I and Q identical.
+    logic [31:0] draw;
     if (!$value$plusargs("ppm=%f", ppm)) ppm = 0.0;
     if (!$value$plusargs("tau=%f", tau0)) tau0 = 0.3;
     if (!$value$plusargs("beta=%f", beta)) beta = 0.2;
@@ -123,8 +126,9 @@ module tb_timing_loop;
     fout = $fopen(path_log, "w");
     for (int p = 0; p < 2; p++) begin
       for (int k = 0; k < NSYM; k++) begin
-        sym_re[p][k] = ($urandom % 2) ? 0.7071 : -0.7071;
-        sym_im[p][k] = ($urandom % 2) ? 0.7071 : -0.7071;
+        draw = $urandom;
+        sym_re[p][k] = draw[0] ? 0.7071 : -0.7071;
+        sym_im[p][k] = draw[1] ? 0.7071 : -0.7071;
       end
     end
     icfg = '0;
@@ -156,9 +160,10 @@ module tb_timing_loop;
       valid  = 1;
       enable = b >= 200;
       // strobe offset of ADC sample 0 of this beat against the nearest symbol
-      $fwrite(fout, "%0d %f %0d %0d %0d %0d %0d %0d\n", b, t_now - $floor(t_now + 0.5), word,
-              tstatus.locked, istatus.los, u_ted.u_loop.integ_q, u_ted.u_loop.filter_q,
-              u_ted.u_loop.contrast_q);
+      $fwrite(fout, "%0d %f %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", b, t_now - $floor(t_now + 0.5),
+              word, tstatus.locked, istatus.los, u_ted.u_loop.integ_q, u_ted.u_loop.filter_q,
+              u_ted.u_loop.contrast_q, u_ingress.g_pol[0].u_loops.cross_acc_q,
+              u_ingress.g_pol[0].u_loops.balance_acc_q, u_ingress.g_pol[0].u_loops.gain_acc_q);
       for (int j = 0; j < SAMPLES; j++) begin
         sample_at(t_now, re, im);
         xi[j] = ADC_W'(adc(rms * re[0] + noise * gauss()));
