@@ -1,6 +1,7 @@
 #include "ingress_model.h"
 
 #include <algorithm>
+#include <limits>
 
 #include "arith.h"
 
@@ -189,10 +190,17 @@ void IngressModel::update_mean(const Flight& beat, bool freeze, const IngressSet
   }
 }
 
+int IngressModel::iq_acquire_shift(int updates) {
+  if (updates >= kIqAcquireUpdates) return std::numeric_limits<int>::max();
+  int shift = kIqAcquireShift;
+  while (updates >= kIqFirstStage << (shift - kIqAcquireShift)) ++shift;
+  return shift;
+}
+
 void IngressModel::update_loops(const Flight& beat, const IngressInput& input, const IngressSettings& settings,
-                                bool iq_acquiring, bool agc_acquiring) {
+                                int iq_shift_cap, bool agc_acquiring) {
   if (beat.weak) return;
-  const int iq_shift = iq_acquiring ? std::min(settings.iq_step_shift, kIqAcquireShift) : settings.iq_step_shift;
+  const int iq_shift = std::min(settings.iq_step_shift, iq_shift_cap);
   const int agc_shift =
       agc_acquiring ? std::min(settings.agc_step_shift, kAgcAcquireShift) : settings.agc_step_shift;
   const int64_t scale_up = int64_t{1} << (21 - log_samples_);
@@ -200,7 +208,7 @@ void IngressModel::update_loops(const Flight& beat, const IngressInput& input, c
     if (!input.iq_freeze) {
       const int s = iq_shift;
       c_acc_[pol] = clamp(c_acc_[pol] + ((beat.csum[pol] * scale_up) >> s), kCLow, kCHigh);
-      g_acc_[pol] = clamp(g_acc_[pol] + ((beat.bsum[pol] * scale_up) >> settings.iq_step_shift), kGLow, kGHigh);
+      g_acc_[pol] = clamp(g_acc_[pol] + ((beat.bsum[pol] * scale_up) >> s), kGLow, kGHigh);
     }
     if (!input.agc_freeze) {
       const int64_t target = settings.agc_target;
@@ -233,7 +241,7 @@ void IngressModel::clock(const IngressInput& input) {
   // and the I/Q step cap from its count three clocks ago
   const IngressSettings loop_settings = presented_.front();
   const bool agc_acquiring = agc_updates_before_[0] < kAgcAcquireUpdates;
-  const bool iq_acquiring = iq_updates_before_[0] < kIqAcquireUpdates;
+  const int iq_shift_cap = iq_acquire_shift(iq_updates_before_[0]);
   const int agc_updates_now = agc_updates_;
   const int iq_updates_now = iq_updates_;
 
@@ -259,7 +267,7 @@ void IngressModel::clock(const IngressInput& input) {
     if (averaged != flights_.end()) update_mean(averaged->second, input.dc_freeze, loop_settings);
     const auto looped = flights_.find(now - stage_loop_update());
     if (looped != flights_.end()) {
-      update_loops(looped->second, input, loop_settings, iq_acquiring, agc_acquiring);
+      update_loops(looped->second, input, loop_settings, iq_shift_cap, agc_acquiring);
       flights_.erase(looped);
     }
 

@@ -65,9 +65,11 @@ class IngressModel {
   // kAgcAcquireShift
   static constexpr int kAgcAcquireUpdates = 1024;
   static constexpr int kAgcAcquireShift = 6;
-  // the correlation and balance loops likewise, for their own count of C and G updates
-  static constexpr int kIqAcquireUpdates = 512;
+  // the correlation and balance loops likewise, for their own count of C and G updates, with one more
+  // shift each time the count doubles from kIqFirstStage updates on
+  static constexpr int kIqAcquireUpdates = 2048;
   static constexpr int kIqAcquireShift = 4;
+  static constexpr int kIqFirstStage = 256;
 
   explicit IngressModel(int lanes);
 
@@ -124,7 +126,8 @@ class IngressModel {
   void scale(Flight& beat, int64_t visible);
   void update_mean(const Flight& beat, bool freeze, const IngressSettings& settings);
   void update_loops(const Flight& beat, const IngressInput& input, const IngressSettings& settings,
-                    bool iq_acquiring, bool agc_acquiring);
+                    int iq_shift_cap, bool agc_acquiring);
+  static int iq_acquire_shift(int updates);
   void decide_los(const Flight* beat, const IngressSettings& settings);
   void restart_windows();
   void soft_reset();

@@ -18,7 +18,7 @@ module mkb_ingress_loops
     localparam int unsigned STEP_W  = ACC_W + 2,
     localparam int unsigned AGC_ACQUIRE_UPDATES = 1024,
     localparam int unsigned AGC_COUNT_W = $clog2(AGC_ACQUIRE_UPDATES + 1),
-    localparam int unsigned IQ_ACQUIRE_UPDATES = 512,
+    localparam int unsigned IQ_ACQUIRE_UPDATES = 2048,
     localparam int unsigned IQ_COUNT_W = $clog2(IQ_ACQUIRE_UPDATES + 1)
 ) (
     input  logic                        clk_i,
@@ -50,6 +50,7 @@ module mkb_ingress_loops
 
   localparam logic [3:0] AGC_ACQUIRE_SHIFT = 4'd6;
   localparam logic [3:0] IQ_ACQUIRE_SHIFT = 4'd4;
+  localparam int unsigned IQ_FIRST_STAGE = 8;
 
   localparam int unsigned STAGES = LEVELS + 5;
   localparam logic signed [ACC_W+1:0] CROSS_MAX = (ACC_W + 2)'(32'sh7fff_ffff);
@@ -61,6 +62,7 @@ module mkb_ingress_loops
   logic                                                    agc_acquiring;
   logic        [              IQ_COUNT_W-1:0]              iq_updates_q;
   logic                                                    iq_acquiring;
+  logic        [                         3:0]              iq_schedule_shift;
   logic        [                         3:0]              iq_step_shift;
 
   // per-sample terms
@@ -194,15 +196,24 @@ module mkb_ingress_loops
     end
   end
 
-  // only the correlation step takes the acquisition cap. with the balance loop
-  // acquiring too, the coefficient errors left at the switch raise the strobe
-  // jitter of the wider builds past its limit.
-  assign iq_step_shift = iq_acquiring && iq_step_shift_i > IQ_ACQUIRE_SHIFT ?
-      IQ_ACQUIRE_SHIFT : iq_step_shift_i;
+  // The acquisition step grows by one shift each time the count doubles from
+  // 256 updates on, so that both loops approach a running mean and leave little
+  // coefficient noise when the tracking step takes over.
+  always_comb begin
+    iq_schedule_shift = IQ_ACQUIRE_SHIFT;
+    for (int k = IQ_FIRST_STAGE; k < IQ_COUNT_W - 1; k++) begin
+      if (iq_updates_q[k]) begin
+        iq_schedule_shift = IQ_ACQUIRE_SHIFT + 4'(k - IQ_FIRST_STAGE + 1);
+      end
+    end
+  end
+
+  assign iq_step_shift = iq_acquiring && iq_step_shift_i > iq_schedule_shift ?
+      iq_schedule_shift : iq_step_shift_i;
 
   always_ff @(posedge clk_i) begin
     corr_step_q <= (ACC_W'(corr_sum) <<< (STEP_SCALE - LEVELS)) >>> iq_step_shift;
-    bal_step_q  <= (ACC_W'(bal_sum) <<< (STEP_SCALE - LEVELS)) >>> iq_step_shift_i;
+    bal_step_q  <= (ACC_W'(bal_sum) <<< (STEP_SCALE - LEVELS)) >>> iq_step_shift;
   end
 
   // gain times error

@@ -29,9 +29,21 @@ SETTING_CLOCKS = 4
 # agc acquisition: updates after a reset or a frozen beat, and the largest step shift meanwhile
 AGC_ACQUIRE_UPDATES = 1024
 AGC_ACQUIRE_SHIFT = 6
-# the correlation and balance loops likewise, for their own count of C and G updates
-IQ_ACQUIRE_UPDATES = 512
+# the correlation and balance loops likewise, for their own count of C and G updates, with one
+# more shift each time the count doubles from IQ_FIRST_STAGE updates on
+IQ_ACQUIRE_UPDATES = 2048
 IQ_ACQUIRE_SHIFT = 4
+IQ_FIRST_STAGE = 256
+
+
+def iq_acquire_shift(updates):
+    """largest i/q step shift after the given count of updates, None once acquired"""
+    if updates >= IQ_ACQUIRE_UPDATES:
+        return None
+    shift = IQ_ACQUIRE_SHIFT
+    while updates >= IQ_FIRST_STAGE << (shift - IQ_ACQUIRE_SHIFT):
+        shift += 1
+    return shift
 
 class Ingress:
     def __init__(self, lanes, cfg):
@@ -117,7 +129,7 @@ class Ingress:
         # step capped by its update count of cycle t - 2 and the i/q step by its count of t - 3
         loop = self.presented[0]
         agc_acquiring = self.agc_before[0] < AGC_ACQUIRE_UPDATES
-        iq_acquiring = self.iq_before[0] < IQ_ACQUIRE_UPDATES
+        iq_cap = iq_acquire_shift(self.iq_before[0])
         agc_updates_now = self.agc_updates
         iq_updates_now = self.iq_updates
         if not srst:
@@ -157,9 +169,9 @@ class Ingress:
                     continue
                 updated = True
                 if not cmd[1]:
-                    s = min(loop.iq_step, IQ_ACQUIRE_SHIFT) if iq_acquiring else loop.iq_step
+                    s = loop.iq_step if iq_cap is None else min(loop.iq_step, iq_cap)
                     self.Cacc[p] = clamp(self.Cacc[p] + ((Cs << (21 - n)) >> s), -(1 << 31), (1 << 31) - 1)
-                    self.Gacc[p] = clamp(self.Gacc[p] + ((Bs << (21 - n)) >> loop.iq_step), 0, (1 << 32) - 1)
+                    self.Gacc[p] = clamp(self.Gacc[p] + ((Bs << (21 - n)) >> s), 0, (1 << 32) - 1)
                 if not cmd[2]:
                     T = loop.agc_target
                     e = -T if (Ps >> n) > 2 * T else T - (Ps >> n)
