@@ -251,15 +251,33 @@ beat below the loss-of-signal threshold neither counts nor clears the count.
 Acquisition control freezes the AGC in its LOS state, so the AGC acquires
 again whenever the block leaves LOS, together with the timing loop.
 
-The correlation loop acquires in the same way. A second count, of I/Q
-updates, is cleared by either reset and by every beat whose C and G updates
-``cmd_i.iq_freeze`` blocks, and it counts the other I/Q updates up to 512.
-While the count is below 512, s\ :sub:`iq` in the C update is
-min(``iq_step_shift``, 4). The G update always takes ``iq_step_shift``. A beat
-below the loss-of-signal threshold neither counts nor clears the count, and
-an update that is clamped counts like any other. Acquisition control freezes
-the I/Q loops in its LOS state as well, so the correlation loop acquires again
-on every exit from LOS.
+The correlation and balance loops acquire with a step that narrows as they
+average. A second count, of I/Q updates, is cleared by either reset and by
+every beat whose C and G updates ``cmd_i.iq_freeze`` blocks, and it counts the
+other I/Q updates up to 2,048. While the count *m* is below 2,048, s\ :sub:`iq`
+in both the C and the G update is min(``iq_step_shift``, s\ :sub:`acq`(*m*)),
+with s\ :sub:`acq` from the table below. The shift grows by one each time the
+count doubles from 256 on. A beat below the loss-of-signal threshold neither
+counts nor clears the count, and an update that is clamped counts like any
+other. Acquisition control freezes the I/Q loops in its LOS state as well, so
+both loops acquire again on every exit from LOS.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - I/Q updates *m* since the count was cleared
+     - Largest s\ :sub:`iq`
+   * - 0 to 255
+     - 4
+   * - 256 to 511
+     - 5
+   * - 512 to 1,023
+     - 6
+   * - 1,024 to 2,047
+     - 7
+   * - 2,048
+     - ``iq_step_shift``
 
 Loop timing
 -----------
@@ -324,12 +342,12 @@ these.
      - *t* − 15 − n
 
 The AGC step cap of an update at the edge that ends cycle *t* follows the
-count of A updates as it stood in cycle *t* − 2, and the correlation step cap
+count of A updates as it stood in cycle *t* − 2, and the I/Q step cap
 follows the count of I/Q updates as it stood in cycle *t* − 3, where the I/Q
 step is applied. With one beat per clock, a beat accepted in cycle *c* therefore
 takes the AGC acquisition step when fewer than 1,024 updates came from beats
-accepted in cycle *c* − 3 or earlier, and the correlation acquisition step
-when fewer than 512 came from beats accepted in cycle *c* − 4 or earlier.
+accepted in cycle *c* − 3 or earlier, and its I/Q step cap follows the number
+of updates that came from beats accepted in cycle *c* − 4 or earlier.
 
 For small steps the correlation and balance loops have a gain of about
 E\|I\ :sub:`out`\|·2\ :sup:`−(9 + s_iq)` per beat (0.2·2\ :sup:`−s_iq` at the
@@ -503,51 +521,60 @@ map chapter. Every loop updates once per beat, so a build with four times the
 lanes takes a shift two smaller to keep the same span in samples. The DC mean
 spans about 8,192 samples in each build.
 
-The I/Q shift is the same in every build, because the timing loop sets it
-rather than a span. The loops run under the equalizer, which cannot follow
-them, so their jitter reaches the symbols and the timing error detector as
-noise. The correlation loop is the largest part of it, because a
-sign-based correlation over one beat is a coarse estimate, and a wider build,
-whose timing loop has less jitter of its own, is more sensitive to it. With
-``iq_step_shift`` at 9 the strobe jitter stays within the limit of the unit
-testbench in the test and small builds (see `Verification`_). The time constant of the correlation and balance
-loops is then about 2,560 beats (see `Loop timing`_ for their gain), which is
-10,240, 40,960 and 163,840 symbols in the test, small and large builds. In the
-test build, 16-QAM at 18 dB lost 0.5 dB at the carrier recovery output with
-I/Q and AGC shifts of 4 and 6 against 8 and 10.
+The I/Q shift is 9 in every build. The loops run under the equalizer, which
+cannot follow them, so their coefficient noise reaches the symbols as noise.
+The time constant of the correlation and balance loops is then about 2,560
+beats (see `Loop timing`_ for their gain), which is 10,240, 40,960 and 163,840
+symbols in the test, small and large builds. In the test build, 16-QAM at
+18 dB lost 0.5 dB at the carrier recovery output with I/Q and AGC shifts of 4
+and 6 against 8 and 10.
 
 At the tracking step alone, an I/Q imbalance present at the start would still
 be removed after lock in the large build, whose lock budget of
-2\ :sup:`17` symbols is 2,048 beats. The correlation loop therefore takes a
-shift of 4 for the first 512 updates in every build. At the default target
-it then has a time constant of 80 beats, so 512 updates are 6.4 time
-constants and leave about 0.2 % of the initial imbalance (e\ :sup:`−6.4`).
-Before the AGC has settled the output is smaller and the loop is slower, so
-an input 13 dB below the target leaves about 1 %. These figures are from
-the linearized loops. The loop gain at a shift of
-4 is 0.0125 per beat at the default target and 0.018 at the highest, well
-below the stability limit of `Loop timing`_ in every build (0.085 at the
-large build). The count is the same in every build because the loop settles
-in beats. The 512 beats end before the timing loop settles (1,600 beats in
-the test build and 950 in the others) and inside the TIMING state of
-acquisition in every build, so the equalizer starts on corrected samples.
+2\ :sup:`17` symbols is 2,048 beats. Both loops therefore acquire with the
+schedule of `Gram-Schmidt and AGC`_. At the default target the time constant
+at a shift of *s* is about 5·2\ :sup:`s` beats, 80 beats at 4. The first 256
+updates are 3.2 time constants, and each later stage, twice as long as the one
+before at twice its time constant, adds 1.6. The linearized loops therefore
+leave about 0.8 % of the initial imbalance after 512 updates
+(e\ :sup:`−4.8`) and 0.03 % at the end of the schedule (e\ :sup:`−8`).
+Before the AGC has settled the output is smaller and the loops are slower.
+Because every stage averages over about as many updates as it lasts, the
+loops come close to a running mean, and their coefficient noise falls from
+stage to stage instead of staying at the level of the widest step until the
+tracking step takes over. The loop gain at a shift of 4 is 0.0125 per beat at
+the default target and 0.018 at the highest, well below the stability limit
+of `Loop timing`_ in every build (0.085 at the large build).
+
+The schedule counts updates and is the same in every build, because the
+imbalance decays per update. Each update is driven by a mean over the ``S``
+samples of one beat, so at a given step the coefficient noise falls with the
+lane count, and the test build, with 8 samples per beat, sets the length of
+the stages. The schedule ends at 2,048 updates, which is the lock budget of
+the large build. The first 512 updates end inside the TIMING state of
+acquisition in every build, so the equalizer starts on corrected samples, and
+the later stages only narrow the step under it.
 
 .. list-table::
    :header-rows: 1
    :widths: 52 16 16 16
 
-   * - Correlation acquisition
+   * - I/Q acquisition
      - test
      - small
      - large
-   * - Shift and number of updates
-     - 4, 512
-     - 4, 512
-     - 4, 512
-   * - Acquisition span in symbols
+   * - Shifts and their updates
+     - 4 to 7, 2,048
+     - 4 to 7, 2,048
+     - 4 to 7, 2,048
+   * - First 512 updates in symbols
      - 2,048
      - 8,192
      - 32,768
+   * - Whole schedule in symbols
+     - 8,192
+     - 32,768
+     - 131,072
    * - TIMING budget of acquisition in symbols
      - 10,496
      - 23,392
@@ -560,19 +587,19 @@ acquisition in every build, so the equalizer starts on corrected samples.
 The last row is the settling without an acquisition step, against a lock
 budget of 131,072 symbols.
 
-The jitter requirement of the timing loop applies once the tracking step has
-taken over. From the 513th update c moves with the tracking step only, and the
-wider strobe jitter of the first 512 beats falls within the pull-in of the
-timing loop. The coefficient error left at the switch is that of the
-acquisition step, and it decays only with the tracking time constant of 2,560
-beats, so it still raises the jitter that the unit testbench measures over the
-second half of its run (from 3,000, 2,000 and 1,500 beats in the test, small
-and large builds). The testbench's noise case, at its own seed, gave the
-figures below. The large build misses its limit with and without the
-acquisition step. The balance loop keeps its tracking step because, with both
-loops acquiring, the small build's jitter was 0.0204 symbol against a limit
-of 0.0085. The amplitude part of an I/Q imbalance is therefore still removed
-with a time constant of 2,560 beats, after lock at the large build.
+The jitter requirement of the timing loop applies once the loop has
+settled, and the unit testbench measures it over the second half of its run
+(from 3,000, 2,000 and 1,500 beats in the test, small and large builds), with
+I and Q independent and no imbalance. The I/Q loops acquire in that case as
+well. Their coefficient noise adds to the detector's noise only through the
+small share of I that c moves into Q, and in the small build the noise case
+gave the same jitter, 0.0058 symbol, with the balance loop at its tracking
+step and with both loops at a shift of 4 for their first 512 updates. The
+table gives the noise case at its own seed with the schedule above. The large
+build misses its limit. It gave the same 0.0041 symbol with the correlation
+loop alone acquiring (shift 4 for 512 updates) and with both I/Q loops held at
+their reset values, so the excess over the expected jitter does not come from
+the I/Q loops.
 
 .. list-table::
    :header-rows: 1
@@ -582,22 +609,15 @@ with a time constant of 2,560 beats, after lock at the large build.
      - test
      - small
      - large
-   * - Limit
-     - 0.0164
-     - 0.0085
-     - 0.0040
-   * - Without an acquisition step
-     - 0.0078
+   * - Expected and limit
+     - 0.0092, 0.0164
+     - 0.0052, 0.0085
+     - 0.0024, 0.0040
+   * - Measured (``make test-ingress``, ``make test-ingress-16``,
+       ``make ingress-large``)
+     - 0.0066
      - 0.0058
-     - 0.0043
-   * - Correlation loop acquiring
-     - 0.0092
-     - 0.0082
-     - 0.0087
-   * - Correlation and balance loops acquiring
-     - 0.0153
-     - 0.0204
-     - not run
+     - 0.0041
 
 The AGC measures the power of one beat, a mean of only ``S`` samples per
 polarization, so its gain ripple grows with its step and falls with the lane
@@ -781,15 +801,31 @@ deviations of its estimate over half the run.
      - 0.0092, 0.0164 symbol
      - 0.0052, 0.0085 symbol
    * - Jitter, measured
-     - 0.0092 symbol
-     - 0.0082 symbol
+     - 0.0066 symbol
+     - 0.0058 symbol
    * - Strobe offset after settling (limit 0.05 symbol), clean and 20 ppm
-     - 0.0138, 0.0148 symbol after 1,600 beats
-     - 0.0098, 0.0042 symbol after 950 beats
+     - 0.0147, 0.0148 symbol after 1,600 beats
+     - 0.0049, 0.0072 symbol after 950 beats
 
-Every loop check runs at the reset values of its build. With the former
-testbench setting of ``iq_step_shift`` 4 the jitter was 0.0163 symbol on the
-test build and 0.0305 symbol on the small build.
+Every loop check runs at the reset values of its build, on QPSK whose I and Q
+symbols are drawn independently. The I/Q acquisition check
+(``make test-ingress-iq-acquire``, test build) applies the imbalance of the
+directed case (gain 1.25 and 12° on X, 0.8 and −8° on Y) at the reset values
+and measures the output over the last 300 beats of 900, against a correlation
+of 0.03 and a Q/I power ratio within 5 %.
+
+.. list-table::
+   :header-rows: 1
+
+   * - I/Q acquisition, test build
+     - X
+     - Y
+   * - I/Q correlation (limit 0.03)
+     - 0.0120
+     - 0.0164
+   * - Q/I power ratio (limit 1 ± 0.05)
+     - 1.0236
+     - 1.0078
 
 The top-level test ``test-top-ingress-range`` takes the unit to the edges of
 its range in a QPSK link. It checks every status word against the power of
