@@ -128,13 +128,7 @@ module mkb_regs
   word_t fixed_word;
   word_t setting_word;
   word_t counter_word;
-  logic setting_illegal;
-  legal_context_t related;
-
-  assign related = '{
-          agc_step_shift: setting_q[SET_INGRESS_LOOP][AGC_STEP_LSB+:SHIFT_FIELD_W],
-          agc_target: setting_q[SET_INGRESS_AGC][15:0]
-      };
+  logic  setting_illegal;
 
   always_comb begin
     fixed_word = '0;
@@ -185,9 +179,8 @@ module mkb_regs
     for (int index = 0; index < SETTINGS; index++) begin
       setting_word = setting_word | ({APB_DATA_W{setting_hit[index]}} & setting_q[index]);
       setting_illegal = setting_illegal |
-          (setting_hit[index] &&
-           !setting_legal(index, strobe_merge(setting_q[index], pwdata_i, pstrb_i) &
-                          setting_desc(index).mask, related));
+          (setting_hit[index] && !setting_legal(
+           index, strobe_merge(setting_q[index], pwdata_i, pstrb_i) & setting_desc(index).mask));
     end
     counter_word = '0;
     for (int index = 0; index < COUNTERS; index++) begin
@@ -299,12 +292,6 @@ module mkb_regs
   for (genvar index = 0; index < SETTINGS; index++) begin : g_setting
     localparam setting_desc_t DESC = setting_desc(index);
     localparam word_t RESET = setting_reset(index);
-    localparam word_t RESET_LOOP = setting_reset(SET_INGRESS_LOOP);
-    localparam word_t RESET_AGC = setting_reset(SET_INGRESS_AGC);
-    localparam legal_context_t RESET_CONTEXT = '{
-        agc_step_shift: RESET_LOOP[AGC_STEP_LSB+:SHIFT_FIELD_W],
-        agc_target: RESET_AGC[15:0]
-    };
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -327,7 +314,7 @@ module mkb_regs
     end
 
     `MKB_ASSERT_INIT(reset_within_mask, (RESET & ~DESC.mask) == '0)
-    `MKB_ASSERT_INIT(reset_legal, setting_legal(index, RESET, RESET_CONTEXT))
+    `MKB_ASSERT_INIT(reset_legal, setting_legal(index, RESET))
   end
 
   // capture address, incremented by every data read

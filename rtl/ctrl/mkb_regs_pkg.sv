@@ -148,9 +148,10 @@ package mkb_regs_pkg;
   localparam int unsigned IQ_STEP_LSB = 8;
   localparam int unsigned AGC_STEP_LSB = 16;
   localparam int unsigned IQ_STEP_MIN = 3;
-  localparam int unsigned AGC_STEP_MIN = 4;
-  localparam int unsigned AGC_STEP_MIN_HIGH_TARGET = 5;
-  localparam int unsigned AGC_TARGET_HIGH = 32768;
+  // With these limits no update can take the AGC gain to its floor. At the
+  // floor gain a beat has a power of at most 36 LSB^2, whatever the I/Q loops.
+  localparam int unsigned AGC_STEP_MIN = 6;
+  localparam int unsigned AGC_TARGET_MIN = 36;
   localparam int unsigned LOS_WINDOW_SHIFT_LSB = 16;
   localparam int unsigned LOS_SET_WINDOWS_LSB = 20;
   localparam int unsigned LOS_CLEAR_WINDOWS_LSB = 24;
@@ -272,18 +273,10 @@ package mkb_regs_pkg;
     endcase
   endfunction
 
-  // stored values that the check of another register depends on
-  typedef struct packed {
-    logic [SHIFT_FIELD_W-1:0] agc_step_shift;
-    logic [15:0] agc_target;
-  } legal_context_t;
-
   // value checks, PSLVERR when false
-  function automatic logic setting_legal(int unsigned index, word_t value, legal_context_t related);
+  function automatic logic setting_legal(int unsigned index, word_t value);
     logic legal;
-    logic [SHIFT_FIELD_W-1:0] agc_step_shift;
     legal = 1'b1;
-    agc_step_shift = value[AGC_STEP_LSB+:SHIFT_FIELD_W];
     case (index)
       SET_INGRESS_DELAY: begin
         for (int rail = 0; rail < 4; rail++) begin
@@ -292,12 +285,8 @@ package mkb_regs_pkg;
       end
       SET_INGRESS_LOOP:
       legal = value[IQ_STEP_LSB+:SHIFT_FIELD_W] >= SHIFT_FIELD_W'(IQ_STEP_MIN) &&
-          agc_step_shift >= SHIFT_FIELD_W'(AGC_STEP_MIN) &&
-          (agc_step_shift >= SHIFT_FIELD_W'(AGC_STEP_MIN_HIGH_TARGET) ||
-           related.agc_target <= 16'(AGC_TARGET_HIGH));
-      SET_INGRESS_AGC:
-      legal = value[15:0] <= 16'(AGC_TARGET_HIGH) ||
-          related.agc_step_shift >= SHIFT_FIELD_W'(AGC_STEP_MIN_HIGH_TARGET);
+          value[AGC_STEP_LSB+:SHIFT_FIELD_W] >= SHIFT_FIELD_W'(AGC_STEP_MIN);
+      SET_INGRESS_AGC: legal = value[15:0] >= 16'(AGC_TARGET_MIN);
       SET_INGRESS_LOS:
       legal = value[LOS_SET_WINDOWS_LSB+:LOS_COUNT_W] != '0 &&
           value[LOS_CLEAR_WINDOWS_LSB+:LOS_COUNT_W] != '0;
