@@ -466,6 +466,7 @@ module tb_regs;
       case (settings[index].name)
         "INGRESS_DELAY": value = 'h10_0F_01_10;
         "INGRESS_LOOP": value = 'h0009_0705;
+        "INGRESS_AGC_TARGET": value = 'h0000_9C41;
         "INGRESS_LOS_THRESHOLD": value = 'hFA5C_1234;
         "CPR_ALPHA": value = 'h4000;
         "CPR_WINDOW": value = 'h120;
@@ -743,19 +744,23 @@ module tb_regs;
                  17 << (8 * field), 'h1F1F1F1F);
       range_top($sformatf("INGRESS_DELAY field %0d", field), ADDR_INGRESS_DELAY, 0, 'h1F1F1F1F);
     end
-    range_edge("iq_step_shift", ADDR_INGRESS_LOOP, 'h0004_030A, 'h0004_020A, 'h000F0F0F);
-    range_top("iq_step_shift", ADDR_INGRESS_LOOP, 'h0004_0F0A, 'h000F0F0F);
-    range_edge("agc_step_shift", ADDR_INGRESS_LOOP, 'h0004_080A, 'h0003_080A, 'h000F0F0F);
+    range_edge("iq_step_shift", ADDR_INGRESS_LOOP, 'h0008_030A, 'h0008_020A, 'h000F0F0F);
+    range_top("iq_step_shift", ADDR_INGRESS_LOOP, 'h0008_0F0A, 'h000F0F0F);
+    range_edge("agc_step_shift", ADDR_INGRESS_LOOP, 'h0006_080A, 'h0005_080A, 'h000F0F0F);
     range_top("agc_step_shift", ADDR_INGRESS_LOOP, 'h000F_080A, 'h000F0F0F);
-    write_reg(ADDR_INGRESS_LOOP, 'h0004_080A);
-    range_top("AGC target with agc_step_shift 4", ADDR_INGRESS_AGC_TARGET, 0, 'hFFFF);
-    range_edge("AGC target with agc_step_shift 4", ADDR_INGRESS_AGC_TARGET, 32768, 32769, 'hFFFF);
-    write_reg(ADDR_INGRESS_LOOP, 'h0005_080A);
-    range_top("AGC target with agc_step_shift 5", ADDR_INGRESS_AGC_TARGET, 65535, 'hFFFF);
-    range_edge("agc_step_shift with a target above 32768", ADDR_INGRESS_LOOP, 'h0005_080A,
-               'h0004_080A, 'h000F0F0F);
-    range_top("agc_step_shift with a target above 32768", ADDR_INGRESS_LOOP, 'h000F_080A,
-              'h000F0F0F);
+    range_edge("AGC target", ADDR_INGRESS_AGC_TARGET, 36, 35, 'hFFFF);
+    write_reg(ADDR_INGRESS_AGC_TARGET, 0, 4'hF, 1);
+    expect_reg(ADDR_INGRESS_AGC_TARGET, 36, "AGC target after a write of 0");
+    range_top("AGC target", ADDR_INGRESS_AGC_TARGET, 65535, 'hFFFF);
+
+    // the two AGC limits are independent of each other
+    write_reg(ADDR_INGRESS_LOOP, 'h0006_080A);
+    range_top("AGC target with agc_step_shift 6", ADDR_INGRESS_AGC_TARGET, 65535, 'hFFFF);
+    range_edge("agc_step_shift with the target at 65535", ADDR_INGRESS_LOOP, 'h0006_080A,
+               'h0005_080A, 'h000F0F0F);
+    write_reg(ADDR_INGRESS_AGC_TARGET, 36);
+    range_edge("agc_step_shift with the target at 36", ADDR_INGRESS_LOOP, 'h0006_080A, 'h0005_080A,
+               'h000F0F0F);
     write_reg(ADDR_INGRESS_AGC_TARGET, 32768);
     write_reg(ADDR_INGRESS_LOOP, 'h0008_090A);
     range_edge("set_windows", ADDR_INGRESS_LOS_THRESHOLD, 'h0216_0040, 'h0206_0040, 'h0FFFFFFF);
