@@ -161,9 +161,8 @@
 #define MKB_INGRESS_IQ_STEP(v)    (((v) & 0xFu) << 8)
 #define MKB_INGRESS_AGC_STEP(v)   (((v) & 0xFu) << 16)
 #define MKB_INGRESS_IQ_STEP_MIN   3u
-#define MKB_INGRESS_AGC_STEP_MIN  4u
-#define MKB_INGRESS_AGC_STEP_MIN_HIGH 5u
-#define MKB_INGRESS_AGC_TARGET_HIGH 32768u
+#define MKB_INGRESS_AGC_STEP_MIN  6u
+#define MKB_INGRESS_AGC_TARGET_MIN 36u
 #define MKB_LOS_THRESHOLD(v)      ((v) & 0xFFFFu)
 #define MKB_LOS_WINDOW_SHIFT(v)   (((v) & 0xFu) << 16)
 #define MKB_LOS_SET_WINDOWS(v)    (((v) & 0xFu) << 20)

@@ -93,26 +93,17 @@ class IngressRegisters {
   }
 
  private:
-  // the Range column of the register chapter; the AGC limits read the other
-  // register as it stands
+  // the Range column of the register chapter
   bool legal(uint32_t address, uint32_t value) const {
-    constexpr uint32_t kTargetLimit = 32768;
-    constexpr uint32_t kIqShiftMin = 3;
-    constexpr uint32_t kAgcShiftMin = 4;
-    constexpr uint32_t kAgcShiftHighTarget = 5;
     switch (address) {
       case MKB_INGRESS_DELAY:
         for (int rail = 0; rail < 4; ++rail)
           if (((value >> (8 * rail)) & 0x1f) > MKB_DELAY_MAX) return false;
         return true;
-      case MKB_INGRESS_LOOP: {
-        const uint32_t iq_shift = (value >> 8) & 0xf;
-        const uint32_t agc_shift = (value >> 16) & 0xf;
-        const uint32_t agc_min = (target_ & 0xffff) > kTargetLimit ? kAgcShiftHighTarget : kAgcShiftMin;
-        return iq_shift >= kIqShiftMin && agc_shift >= agc_min;
-      }
+      case MKB_INGRESS_LOOP:
+        return ((value >> 8) & 0xf) >= MKB_INGRESS_IQ_STEP_MIN && ((value >> 16) & 0xf) >= MKB_INGRESS_AGC_STEP_MIN;
       case MKB_INGRESS_AGC_TARGET:
-        return (value & 0xffff) <= kTargetLimit || ((loop_ >> 16) & 0xf) >= kAgcShiftHighTarget;
+        return (value & 0xffff) >= MKB_INGRESS_AGC_TARGET_MIN;
       case MKB_INGRESS_LOS_THRESHOLD:
         return ((value >> 20) & 0xf) != 0 && ((value >> 24) & 0xf) != 0;
       default:

@@ -417,19 +417,14 @@ void test_ingress_range(const RunOptions& options) {
   span = run_span(bench, monitor, kWindowBeats);
   check_power(bench, span, {kTargetDefault, kTargetDefault}, kPowerTolerance, "shifts restored");
 
-  // The gain settles where a²·P_in = T, and P_in is at most 2·128², so for
-  // any target of 1 or more the steady gain is above 1/182, far from the
-  // floor of 1/1024. An overloaded beat lowers A_acc by at most
-  // A_acc·T·2^-(16 + s_agc), and the loop delay keeps the overload for about
-  // 14 beats after the gain has fallen below its overload point, which is at
-  // least 2 (sqrt(2T/P_in) with T = 2^16). Falling from there to 1/1024 in 14
-  // beats needs a factor of 0.58 or less per beat, so s_agc of 1 or less,
-  // which the register file refuses. The fastest loop it accepts at the
-  // highest target has s_agc = 5, and the refused write must leave the shift
-  // as it was.
-  checks().info("case AGC step shift 0 refused, shift 5 at target 65535");
+  // The lowest AGC step shift and target that the register file accepts keep
+  // A_acc off its floor in every build (ingress chapter, Settings). A shift
+  // below that minimum and a target below its own are refused and leave the
+  // register as it was, and the fastest accepted loop runs at the highest
+  // target.
+  checks().info("case AGC step shifts 0 and 5 and target 35 refused, shift 6 at target 65535");
   if (!write_register(bench, MKB_INGRESS_AGC_TARGET, kTargetMax)) return;
-  for (const uint32_t shift : {0u, MKB_INGRESS_AGC_STEP_MIN_HIGH - 1}) {
+  for (const uint32_t shift : {0u, MKB_INGRESS_AGC_STEP_MIN - 1}) {
     const uint32_t refused = (loop_default & ~kAgcShiftField) | MKB_INGRESS_AGC_STEP(shift);
     const auto write = bench.apb.write(MKB_INGRESS_LOOP, refused);
     if (!bench.complete(write)) return;
@@ -437,18 +432,27 @@ void test_ingress_range(const RunOptions& options) {
     if (!read_register(bench, MKB_INGRESS_LOOP, loop)) return;
     if (!write->error || loop != loop_default)
       checks().fail(bench.dut.cycle(), "registers",
-                    format("agc_step_shift %u with the target at 65535: PSLVERR %d, INGRESS_LOOP reads 0x%08x", shift,
-                           write->error, loop));
+                    format("agc_step_shift %u: PSLVERR %d, INGRESS_LOOP reads 0x%08x", shift, write->error, loop));
   }
-  const uint32_t fastest = (loop_default & ~kAgcShiftField) | MKB_INGRESS_AGC_STEP(MKB_INGRESS_AGC_STEP_MIN_HIGH);
+  {
+    const auto write = bench.apb.write(MKB_INGRESS_AGC_TARGET, MKB_INGRESS_AGC_TARGET_MIN - 1);
+    if (!bench.complete(write)) return;
+    uint32_t target = 0;
+    if (!read_register(bench, MKB_INGRESS_AGC_TARGET, target)) return;
+    if (!write->error || target != kTargetMax)
+      checks().fail(bench.dut.cycle(), "registers",
+                    format("agc_target %u: PSLVERR %d, INGRESS_AGC_TARGET reads %u", MKB_INGRESS_AGC_TARGET_MIN - 1,
+                           write->error, target));
+  }
+  const uint32_t fastest = (loop_default & ~kAgcShiftField) | MKB_INGRESS_AGC_STEP(MKB_INGRESS_AGC_STEP_MIN);
   if (!write_register(bench, MKB_INGRESS_LOOP, fastest)) return;
   span = run_span(bench, monitor, settle_beats(fastest));
   span = run_span(bench, monitor, kWindowBeats);
-  checks().info(format("agc_step_shift 5 at target 65535: output power %.0f and %.0f, %llu clamped samples",
-                       span.output_power[0], span.output_power[1], static_cast<unsigned long long>(span.clamped)));
+  checks().info(format("agc_step_shift %u at target 65535: output power %.0f and %.0f, %llu clamped samples",
+                       MKB_INGRESS_AGC_STEP_MIN, span.output_power[0], span.output_power[1],
+                       static_cast<unsigned long long>(span.clamped)));
 
-  // back to the defaults, target first so that the shift of 10 is legal
-  // throughout
+  // back to the defaults
   checks().info("case defaults restored");
   if (!write_register(bench, MKB_INGRESS_AGC_TARGET, kTargetDefault)) return;
   if (!write_register(bench, MKB_INGRESS_LOOP, loop_default)) return;
