@@ -348,16 +348,15 @@ module mkb_ingress_loops
 
   // The floor is a safety clamp. Every AGC setting that the register file
   // accepts keeps the update above it, so the clamp is left out of coverage.
-  logic agc_setting_accepted;
   logic gain_update;
   logic gain_below_floor;
 
-  assign agc_setting_accepted = agc_step_shift_i >= 4'(mkb_regs_pkg::AGC_STEP_MIN) &&
-      agc_target_i >= 16'(mkb_regs_pkg::AGC_TARGET_MIN);
   assign gain_update = !srst_i && valid_q[STAGES-1] && !weak_i && !agc_freeze_i;
   assign gain_below_floor = gain_next < $signed({3'b000, GAIN_FLOOR});
 
-  `MKB_ASSERT_NEVER(a_gain_update_floor, gain_update && agc_setting_accepted && gain_below_floor,
-                    clk_i, rst_ni)
+  `MKB_ASSERT_NEVER(
+      a_gain_update_floor,
+      gain_update && gain_below_floor && agc_step_shift_i >= 4'(mkb_regs_pkg::AGC_STEP_MIN) && agc_target_i >= 16'(mkb_regs_pkg::AGC_TARGET_MIN),
+      clk_i, rst_ni)
 
 endmodule
