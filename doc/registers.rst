@@ -271,13 +271,11 @@ test, small and large builds.
 
 The Range column gives the values that keep a unit in its stable or defined
 operating range, and a write that leaves it gets PSLVERR and changes nothing.
-An empty cell accepts every value of the field. The two ingress loop limits
-follow from the loop delay of the ingress (see the ingress chapter, Loop
-timing), and the AGC limit depends on the target because the loop gain grows
-with it. That check uses the value of the other register, so a write of
-``INGRESS_LOOP`` is checked against the current ``INGRESS_AGC_TARGET`` and
-the other way round. To raise the target above 32,768 with an AGC shift of 4,
-the shift is written first.
+An empty cell accepts every value of the field. The I/Q step limit follows
+from the loop delay of the ingress (see the ingress chapter, Loop timing). The
+AGC step and target limits keep the AGC gain off its floor in every build, as
+the ingress chapter shows in its Settings section. Each field is checked on its
+own, so the AGC settings can be written in either order.
 
 .. list-table::
    :header-rows: 1
@@ -331,14 +329,14 @@ the shift is written first.
      - [3:0] dc_leak_shift, [11:8] iq_step_shift, [19:16] agc_step_shift
      - 0x0008090A / 0x00060908 / 0x00060906
      - no
-     - iq_step_shift 3 to 15, agc_step_shift 4 to 15, or 5 to 15 with a target above 32,768
+     - iq_step_shift 3 to 15, agc_step_shift 6 to 15
      - The ingress chapter gives the reasons for the reset values.
    * - ``INGRESS_AGC_TARGET``
      - 0x11C
      - [15:0]
      - 32768
      - no
-     - 0 to 32,768, or up to 65,535 with agc_step_shift 5 or more
+     - 36 to 65,535
      -
    * - ``INGRESS_LOS_THRESHOLD``
      - 0x120
