@@ -334,9 +334,10 @@ when fewer than 512 came from beats accepted in cycle *c* − 4 or earlier.
 For small steps the correlation and balance loops have a gain of about
 E\|I\ :sub:`out`\|·2\ :sup:`−(9 + s_iq)` per beat (0.2·2\ :sup:`−s_iq` at the
 default target). A first-order loop with a delay of *D* beats stays stable
-below a gain of about π/(2\ *D* + 1). This sets the lower limits of
-``iq_step_shift`` and ``agc_step_shift`` that the register map chapter gives
-in its Settings section.
+below a gain of about π/(2\ *D* + 1). This sets the lower limit of
+``iq_step_shift`` that the register map chapter gives in its Settings section.
+The AGC loop gain stays below this bound at every accepted setting, and its
+limits come from the gain floor (see `Settings`_).
 
 Loss of signal
 --------------
@@ -650,24 +651,97 @@ below the target, holds for it. With 8 from the start, the clean case of
 ``make test-ingress`` left the strobes 0.062 symbol off after 1,600 beats,
 outside its limit of 0.05.
 
-The floor of A\ :sub:`acc` is part of the function in the small and large
-builds, not only a guard. The overload slew acts on the gain of a beat 10 + n
-beats old, so after a large rise of the input the gain keeps falling for that
-long once the output has come down, and the longer delay of the wider builds
-lets it overshoot to the floor. Runs of the equations of this chapter, with
-the gain at its largest on a weak input (±6 ADC LSB per rail) and then a
-step to ±127 LSB, took A\ :sub:`acc` to the floor within 70 beats in the
-large build with ``agc_step_shift`` 4 and a target of 32,768, and in the
-small build with 5 and a target of 65,535, both accepted by the register
-file. A search of the same step over targets, starting gains and input
-levels, with a constant-envelope input, reached the floor in the small and
-large builds with a shift of 4 at targets up to 32,768 and of 5 at higher
-targets. It never reached the floor with shifts of 5 and 6 in those two
-cases, nor in the test build. To keep the gain off
-the floor in every build, ``agc_step_shift`` must therefore be at least 5 in
-the small and large builds, or 6 with a target above 32,768. From the floor
-the gain climbs back by 2\ :sup:`−s_agc`·T/2\ :sup:`16` of its value per
-beat.
+The floor of A\ :sub:`acc` is a safety clamp. With ``agc_step_shift`` at 6
+or more and ``agc_target`` at 36 or more, the ranges that the register file
+accepts, no update reaches it in any build, for any input, any values of c and
+g and any sequence of accepted settings. The acquisition step does not change
+this, because min(``agc_step_shift``, 6) is then 6.
+
+The bound rests on two facts. First, an update lowers A\ :sub:`acc` only when
+err < 0, and then by at most 2·a\ :sub:`beat`·T·2\ :sup:`−s_agc` + 1, which
+is at most r·A\ :sub:`beat` with r = T·2\ :sup:`−(16 + s_agc)` + 2\ :sup:`−17`,
+where A\ :sub:`beat` is the value of A\ :sub:`acc` that gave a\ :sub:`beat`.
+At the limits r is at most 2\ :sup:`−6` + 2\ :sup:`−17`. Because of the loop
+delay, at most *D* − 1 = 9 + n other updates lie between A\ :sub:`beat` and
+the update. Let ρ be the larger root of ρ\ :sup:`D−1`·(1 − ρ) = r. If every
+earlier update kept at least ρ times the value before it, A\ :sub:`beat` is
+at most ρ\ :sup:`−(D−1)` times the value before the update, which therefore
+keeps at least ρ of it. By induction every update keeps at least ρ, so an
+update leaves at least ρ\ :sup:`D`·A\ :sub:`beat`. The root exists while
+r ≤ (*D* − 1)\ :sup:`D−1`/*D*\ :sup:`D`.
+
+Second, err < 0 needs a beat power above T. A beat scaled with a = 1 (the
+floor) has I\ :sub:`out` = 0 and \|Q\ :sub:`out`\| ≤ 6 even with c and g at the
+ends of their ranges (\|Q'\| ≤ 24,576 and q ≤ 4), so its power is at most 36
+LSB². With T ≥ 36, every beat that lowers the gain was scaled with a ≥ 2, so
+A\ :sub:`beat` ≥ 2\ :sup:`18` and the update leaves at least
+ρ\ :sup:`D`·2\ :sup:`18`, which is above the floor of 2\ :sup:`17` whenever
+ρ\ :sup:`D` > 0.5.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Gain floor bound at r = 2\ :sup:`−6` + 2\ :sup:`−17`
+     - test
+     - small
+     - large
+   * - Loop delay *D* in updates
+     - 13
+     - 15
+     - 17
+   * - Largest r with a root
+     - 0.0294
+     - 0.0254
+     - 0.0223
+   * - ρ\ :sup:`D`
+     - 0.770
+     - 0.727
+     - 0.679
+
+A shift of 5 at the highest target gives r = 0.0313, above the limit of every
+build, and the floor is then within reach. The equations of this chapter were
+run for one polarization with every shift and with targets from 36 to 65,535
+(steps of 1,024 in the test and small builds and 2,048 in the large build,
+and of 32 near 32,768 and 65,535), by
+``dv/unit/ingress/agc_floor_search.py``. Each run starts from the largest gain
+or from the gain settled on ±6 ADC LSB per rail and steps the input to
+±127 LSB, to ±255 LSB (a DC step that the mean has not followed yet) or to the
+bound of d, with square, constant and constant-envelope inputs, in
+acquisition and in tracking, and with c and g at 0 and 1.0 or held at their
+limits, for 1,500 beats (1,200 in the large build). On four of these cases
+the search agreed with the model of the unit testbench to within 1 LSB of a.
+The results are given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Search of the AGC floor
+     - test
+     - small
+     - large
+   * - Lowest target with a shift of 4 that reached the floor
+     - 32,767
+     - 28,708
+     - 26,660
+   * - Lowest target with a shift of 5 that reached the floor
+     - none
+     - 57,380
+     - 51,236
+   * - Lowest a with a shift of 5, in units of the floor
+     - 3
+     - 1
+     - 1
+   * - Lowest a with a shift of 6 or more, in units of the floor
+     - 24
+     - 23
+     - 26
+
+In the test build a shift of 5 did not reach the floor in these runs, but
+the bound does not cover it, so that build takes the same limit as the
+others. Below a target of 36 the bound fails, because with c and g at their
+limits the gain that meets the target can lie at the floor.
 
 The settings are registered at the input of the unit. A change of a loop
 setting acts four clocks later, as given in `Loop timing`_. The deskew
@@ -796,13 +870,15 @@ its range in a QPSK link. It checks every status word against the power of
 its beat, counts the weak beats, and checks every output beat for the sign
 and order of its I samples against the ADC samples. It sets the highest AGC
 target, steps the input up by 12 dB into ADC clipping, changes the DC leak
-and I/Q step shifts under traffic, checks that AGC step shifts below their
-range get PSLVERR, and places the loss-of-signal threshold at the median beat
+and I/Q step shifts under traffic, checks that an AGC step shift and an AGC
+target below their ranges get PSLVERR, runs the lowest accepted AGC step shift
+at the highest target, and places the loss-of-signal threshold at the median beat
 power and 10 dB above the input. It expects the output power at the target,
 a held gain below the threshold, and lock and the BER limit after the
-defaults are restored. The top-level tests run the test build, whose
-accepted settings keep A\ :sub:`acc` off its floor (see `Settings`_), so no
-top-level test reaches it.
+defaults are restored. No accepted setting takes A\ :sub:`acc` to its floor
+(see `Settings`_), and an assertion in the unit checks that no update under
+accepted AGC settings would go below it, so the clamp is left out of the
+coverage totals.
 
 The top-level test ``test-top-los`` drives noise alone at the threshold,
 3 dB above it and 3 dB below it, and then the signal again. It checks every
