@@ -53,8 +53,11 @@ class Comparison {
  public:
   explicit Comparison(const char* name) : name_(name) {}
 
-  void result(uint64_t cycle, uint32_t tag, const std::string& what) {
+  void result(uint64_t cycle, bool input_valid, bool valid, uint32_t tag, const std::string& what) {
     ++compared_;
+    input_beats_ += input_valid;
+    beats_ += valid;
+    last_cycle_ = cycle;
     if (what.empty()) return;
     if (differ_ == 0) checks().fail(cycle, name_, format("beat at tag %u: ", tag) + what);
     else if (differ_ < kShown)
@@ -63,16 +66,20 @@ class Comparison {
   }
 
   void summary(const std::string& extra) const {
-    if (compared_ > 0)
-      checks().info(format("%s: %llu cycles compared, %llu differ%s", name_, static_cast<unsigned long long>(compared_),
-                           static_cast<unsigned long long>(differ_), extra.c_str()));
+    checks().info(format("%s: %llu cycles and %llu beats compared, %llu differ%s", name_,
+                         static_cast<unsigned long long>(compared_), static_cast<unsigned long long>(beats_),
+                         static_cast<unsigned long long>(differ_), extra.c_str()));
+    require_compared(last_cycle_, name_, input_beats_, beats_);
   }
 
  private:
   static constexpr uint64_t kShown = 6;
   const char* name_;
   uint64_t compared_ = 0;
+  uint64_t input_beats_ = 0;
+  uint64_t beats_ = 0;
   uint64_t differ_ = 0;
+  uint64_t last_cycle_ = 0;
 };
 
 struct FrameTap {
@@ -113,12 +120,12 @@ SlipTap& slip_tap() { return slip_taps()[nullptr]; }
 const FrameWatch& frame_watch() { return frame_tap().watch; }
 
 void report_back_taps() {
-  for (const auto& [scope, tap] : frame_taps())
-    tap.comparison.summary(format(", %llu framed beats, %llu locks", static_cast<unsigned long long>(tap.framed),
-                                  static_cast<unsigned long long>(tap.locks)));
-  for (const auto& [scope, tap] : slip_taps())
-    tap.comparison.summary(format(", %llu pilot beats, %llu slips", static_cast<unsigned long long>(tap.pilots),
-                                  static_cast<unsigned long long>(tap.slips)));
+  const FrameTap& frame = frame_tap();
+  frame.comparison.summary(format(", %llu framed beats, %llu locks", static_cast<unsigned long long>(frame.framed),
+                                  static_cast<unsigned long long>(frame.locks)));
+  const SlipTap& slip = slip_tap();
+  slip.comparison.summary(format(", %llu pilot beats, %llu slips", static_cast<unsigned long long>(slip.pilots),
+                                 static_cast<unsigned long long>(slip.slips)));
 }
 
 }  // namespace mkb
@@ -190,7 +197,8 @@ extern "C" void mkb_frame_tap(svBit in_reset, unsigned meta_bits, const svBitVec
     what = format("status locked/swap/miss/boundary/quadrant %d/%d/%d/%d/%d%d, model %d/%d/%d/%d/%d%d", status_locked,
                   status_swap, status_miss, status_boundary, status_q[0], status_q[1], s.locked, s.swap_detected,
                   s.preamble_miss, s.sf_boundary, s.quadrant[0], s.quadrant[1]);
-  tap.comparison.result(tap.cycles, got.meta.tag, what);
+  tap.comparison.result(tap.cycles, input.beat.meta.valid, expected.beat.meta.valid && got.meta.valid, got.meta.tag,
+                        what);
 }
 
 extern "C" void mkb_slip_tap(svBit in_reset, const svBitVecVal* in_meta, const svBitVecVal* in_z,
@@ -240,5 +248,6 @@ extern "C" void mkb_slip_tap(svBit in_reset, const svBitVecVal* in_meta, const s
                   status.pilot_count, status.pilot_bit_errors[0], status.pilot_bit_errors[1], s.slip_event[0],
                   s.slip_event[1], s.pilot_seen[0], s.pilot_seen[1], s.pilot_count, s.pilot_bit_errors[0],
                   s.pilot_bit_errors[1]);
-  tap.comparison.result(tap.cycles, got.meta.tag, what);
+  tap.comparison.result(tap.cycles, input.beat.meta.valid, expected.beat.meta.valid && got.meta.valid, got.meta.tag,
+                        what);
 }

@@ -10,6 +10,24 @@ Checks& checks() {
   return instance;
 }
 
+StreamTraffic& stream_traffic() {
+  static StreamTraffic instance;
+  return instance;
+}
+
+void require_compared(uint64_t cycle, const std::string& tap, uint64_t input_beats, uint64_t compared) {
+  if (compared > 0) return;
+  const StreamTraffic& traffic = stream_traffic();
+  if (input_beats > 0)
+    checks().fail(cycle, tap,
+                  format("%llu beats at the unit's input, but no beat was compared",
+                         static_cast<unsigned long long>(input_beats)));
+  else if (traffic.rtl && traffic.beats > 0)
+    checks().fail(cycle, tap,
+                  format("%llu beats at the stream port, but no beat was compared",
+                         static_cast<unsigned long long>(traffic.beats)));
+}
+
 namespace {
 
 int trace_setting = 0;

@@ -29,6 +29,20 @@ class Checks {
 
 Checks& checks();
 
+// Beats at the stream port of a run on the RTL, where every unit tap is
+// bound. A netlist keeps only the stream tap, so there the unit taps are
+// not held to it.
+struct StreamTraffic {
+  bool rtl = false;
+  uint64_t beats = 0;
+};
+
+StreamTraffic& stream_traffic();
+
+// fails a tap summary that compared no beat although its unit's input
+// carried beats or the stream port did
+void require_compared(uint64_t cycle, const std::string& tap, uint64_t input_beats, uint64_t compared);
+
 // level of the optional event trace, from +trace=N (0 prints nothing)
 int trace_level();
 void set_trace_level(int level);

@@ -41,17 +41,19 @@ class DemapTap {
     pipeline_.pop_front();
     // the reset is asynchronous, so the output is already cleared in the
     // first clock that samples it
-    if (reset)
+    if (reset) {
       for (auto& stage : pipeline_) stage.valid = false;
-    else
+    } else {
+      input_beats_ += input.valid;
       compare(expected, out_valid, out_tag, out_llr);
+    }
     pipeline_.push_back(reset ? Expected{} : input);
   }
 
   void summary() const {
-    if (beats_ > 0 || mismatches_ > 0)
-      checks().info(format("demap tap: %llu beats compared, %llu differ", static_cast<unsigned long long>(beats_),
-                           static_cast<unsigned long long>(mismatches_)));
+    checks().info(format("demap tap: %llu beats compared, %llu differ", static_cast<unsigned long long>(beats_),
+                         static_cast<unsigned long long>(mismatches_)));
+    require_compared(cycles_, "demap tap", input_beats_, beats_);
   }
 
  private:
@@ -75,6 +77,7 @@ class DemapTap {
 
   std::deque<Expected> pipeline_;
   uint64_t cycles_ = 0;
+  uint64_t input_beats_ = 0;
   uint64_t beats_ = 0;
   uint64_t mismatches_ = 0;
 };

@@ -91,7 +91,7 @@ class EqTap {
   }
 
   void summary() const {
-    if (beats_ == 0 && differ_ == 0) return;
+    require_compared(cycles_, "eq tap", input_beats_, beats_);
     checks().info(format("eq tap: %llu beats compared, %llu differ, %llu bank swaps, %llu coefficient loads "
                          "(%llu differ), %llu blocks adapted (%llu DD)",
                          static_cast<unsigned long long>(beats_), static_cast<unsigned long long>(differ_),
@@ -120,6 +120,7 @@ class EqTap {
       adapt_ = std::make_unique<eq::EqAdaptModel>();
       return;
     }
+    input_beats_ += equalizer_.in.valid;
     if (!adapt_) return;
     if (equalizer_.srst != adaptation_.srst) note("srst_i differs between the equalizer and the adaptation");
 
@@ -237,6 +238,7 @@ class EqTap {
   bool swapped_bank_pending_ = false;
   uint64_t swap_load_cycle_ = 0;
   uint64_t cycles_ = 0;
+  uint64_t input_beats_ = 0;
   uint64_t beats_ = 0;
   uint64_t differ_ = 0;
   uint64_t swaps_ = 0;

@@ -41,13 +41,14 @@ class FoeTap {
       model_ = std::make_unique<FoeModel>(kLanes);
       return;
     }
+    input_beats_ += input.valid;
     if (!model_) return;
     compare(model_->output(), observed, observed_step);
     model_->clock(input);
   }
 
   void summary() const {
-    if (beats_ == 0 && differ_ == 0) return;
+    require_compared(cycles_, "foe tap", input_beats_, beats_);
     checks().info(format("foe tap: %llu beats compared, %llu differ, %llu estimates, %llu pairs used, step %lld",
                          static_cast<unsigned long long>(beats_), static_cast<unsigned long long>(differ_),
                          static_cast<unsigned long long>(model_ ? model_->estimates() : 0),
@@ -85,6 +86,7 @@ class FoeTap {
 
   std::unique_ptr<FoeModel> model_;
   uint64_t cycles_ = 0;
+  uint64_t input_beats_ = 0;
   uint64_t beats_ = 0;
   uint64_t differ_ = 0;
 };

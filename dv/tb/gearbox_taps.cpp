@@ -160,6 +160,14 @@ class StreamCheck {
     } else if (!stream_.empty() && cycles_ == 0 && !reference_failed_) {
       checks().fail(stream_.size(), "stream tap", "the stream port was never compared: no gearbox tap and no record");
     }
+    if (cycles_ == 0) return;
+
+    // both taps are called in every clock, so at most one record waits
+    if (gearbox_.size() > 1 || stream_.size() > 1)
+      checks().fail(cycles_, "gearbox tap",
+                    format("the gearbox and stream taps went out of step, %zu and %zu records unpaired",
+                           gearbox_.size(), stream_.size()));
+    require_compared(cycles_, "gearbox and stream", 0, stream_beats_);
   }
 
  private:
@@ -201,6 +209,7 @@ class StreamCheck {
                     got.status.abort_event, got.status.sf_dropped, expected.status.overflow_event,
                     expected.status.abort_event, expected.status.sf_dropped);
     if (what.empty() && stream.tvalid != tvalid) what = format("tvalid %d, model %d", stream.tvalid, tvalid);
+    stream_beats_ += stream.tvalid && stream.tready && tvalid;
     if (what.empty() && tvalid) {
       what = compare_beat(presented, stream.beat);
       if (!what.empty()) what = "stream " + what;
@@ -252,6 +261,7 @@ class StreamCheck {
   uint64_t cycles_ = 0;
   uint64_t pushes_ = 0;
   uint64_t handshakes_ = 0;
+  uint64_t stream_beats_ = 0;
   uint64_t differ_ = 0;
 };
 
@@ -274,6 +284,7 @@ extern "C" void mkb_gearbox_tap(svBit in_reset, svBit in_srst, const svBitVecVal
                                 const svBitVecVal* push_data, svBit push_last, const svBitVecVal* push_user,
                                 svBit push_close, svBit overflow_event, svBit abort_event, svBit sf_dropped) {
   using namespace mkb;
+  stream_traffic().rtl = true;
   GearboxRecord record;
   record.reset = in_reset;
   record.input.meta = tap_meta(in_meta);
@@ -296,6 +307,7 @@ extern "C" void mkb_gearbox_tap(svBit in_reset, svBit in_srst, const svBitVecVal
 extern "C" void mkb_stream_tap(svBit tvalid, svBit tready, const svBitVecVal* tdata, svBit tlast,
                                const svBitVecVal* tuser) {
   using namespace mkb;
+  stream_traffic().beats += tvalid && tready;
   StreamRecord record;
   record.tvalid = tvalid;
   record.tready = tready;

@@ -230,6 +230,7 @@ class IngressTap {
       stopped_ = false;
       return;
     }
+    input_beats_ += input.valid;
     if (!model_ || stopped_) return;
     if (input.srst) spread_.restart();
     IngressInput written = input;
@@ -255,7 +256,8 @@ class IngressTap {
   void summary() const {
     if (cycles_ > 0 && !model_)
       checks().fail(cycles_, "ingress tap", "no reset of the unit was seen, so nothing was compared");
-    if (beats_ == 0 && beat_differ_ == 0 && status_differ_ == 0) return;
+    else if (!stopped_)
+      require_compared(cycles_, "ingress tap", input_beats_, beats_);
     checks().info(format("ingress tap: %llu beats compared, %llu differ, %llu status words and %llu settings differ, "
                          "%llu weak beats, %llu low and %llu good loss-of-signal windows",
                          static_cast<unsigned long long>(beats_), static_cast<unsigned long long>(beat_differ_),
@@ -316,6 +318,7 @@ class IngressTap {
   LoopSpread spread_;
   bool stopped_ = false;
   uint64_t cycles_ = 0;
+  uint64_t input_beats_ = 0;
   uint64_t beats_ = 0;
   uint64_t beat_differ_ = 0;
   uint64_t status_differ_ = 0;

@@ -114,6 +114,7 @@ class TedTap {
       model_->reset();
       return;
     }
+    input_beats_ += input.valid;
     if (!model_) return;
     TedInput written = input;
     written.settings = registers_.settings();
@@ -136,6 +137,8 @@ class TedTap {
   void summary() const {
     if (cycles_ > 0 && !model_)
       checks().fail(cycles_, "ted tap", "no reset of the unit was seen, so nothing was compared");
+    else
+      require_compared(cycles_, "ted tap", input_beats_, compared_);
     if (!model_) return;
     checks().info(format("ted tap: %llu clocks and %llu beats compared, %llu words and %llu lock flags differ, "
                          "%llu settings differ, %llu clocks locked, %llu acquiring beats, %llu slip steps, "
@@ -188,6 +191,7 @@ class TedTap {
   bool reported_ = false;
   bool overflow_reported_ = false;
   uint64_t cycles_ = 0;
+  uint64_t input_beats_ = 0;
   uint64_t compared_ = 0;
   uint64_t locked_clocks_ = 0;
   uint64_t word_differ_ = 0;
