@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <deque>
 #include <functional>
 #include <memory>
@@ -42,8 +43,21 @@ Complex64 complex_at(const svBitVecVal* vector, int pol, int lane, int width) {
   return {signed_bits(vector, base + width, width), signed_bits(vector, base, width)};
 }
 
-// compares the carrier recovery's outputs with the model, beat by beat in
-// order, whatever the unit's latency.
+// cycles from the input port to the V(k) taps and to the output port, from
+// the carrier recovery chapter's latency table
+constexpr int kVtapStage = kLanes == 4 ? 53 : kLanes == 16 ? 60 : 68;
+constexpr int kLatency = kLanes == 4 ? 75 : kLanes == 16 ? 82 : 90;
+static_assert(kLanes == 4 || kLanes == 16 || kLanes == 64, "no latency figures for this lane count");
+
+struct Expected {
+  uint64_t cycle;
+  CprOutput out;
+};
+
+// Compares the carrier recovery's outputs and V(k) taps with the model, beat
+// by beat in order. The unit never drops a beat, so a beat of either side
+// without a partner fails, and so does a model beat that is not matched
+// within the latency.
 class CprTap {
  public:
   void cycle(bool reset, const CprInput& input, const CprOutput& observed) {
@@ -56,13 +70,15 @@ class CprTap {
       estimates_.clear();
       return;
     }
-    if (input.valid)
+    if (input.valid) {
+      ++input_beats_;
       for (const auto& lanes : input.symbol)
         for (const Complex64& symbol : lanes) nonzero_ += symbol.re != 0 || symbol.im != 0;
+    }
     for (CprOutput& out : model_.push(input)) {
       if (!out.valid) continue;
-      estimates_.push_back({out.tag, out.estimate, out.joint_estimate, out.window_restart, out.joint_lane});
-      expected_.push_back(std::move(out));
+      estimates_.push_back({cycles_, out.tag, out.estimate, out.joint_estimate, out.window_restart, out.joint_lane});
+      expected_.push_back({cycles_, std::move(out)});
     }
     if (observed.valid) observed_.push_back(observed);
 
@@ -71,21 +87,47 @@ class CprTap {
       stopped_ = true;
     }
     while (!expected_.empty() && !observed_.empty()) {
-      if (!stopped_) compare(expected_.front(), observed_.front());
+      if (!stopped_) compare(expected_.front().out, observed_.front());
       expected_.pop_front();
       observed_.pop_front();
+    }
+
+    // the model gives a beat its output at most two cycles after the input,
+    // so an output beat left over here has no model beat
+    if (!observed_.empty()) {
+      if (!stopped_) unmatched("cpr tap", format("output beat at tag %u without a model beat", observed_.front().tag));
+      observed_.clear();
+    }
+
+    // unmatched model beats
+    while (!expected_.empty() && cycles_ - expected_.front().cycle > static_cast<uint64_t>(kLatency)) {
+      if (!stopped_)
+        unmatched("cpr tap",
+                  format("the model's output beat at tag %u never left the unit", expected_.front().out.tag));
+      expected_.pop_front();
+    }
+    while (!estimates_.empty() && cycles_ - estimates_.front().cycle > static_cast<uint64_t>(kVtapStage)) {
+      if (!stopped_)
+        unmatched("cpr V tap", format("the model's V(k) at tag %u never reached the taps", estimates_.front().tag));
+      estimates_.pop_front();
     }
   }
 
   // V(k) at the normalization input against the model's estimates, in order
   void estimate(const VTap& got) {
-    while (!estimates_.empty() && estimates_.front().tag != got.tag) {
-      estimates_.pop_front();
-      ++v_missed_;
-    }
     if (estimates_.empty()) {
-      ++v_missed_;
+      if (!stopped_) unmatched("cpr V tap", format("V(k) beat at tag %u without a model estimate", got.tag));
       return;
+    }
+    if (estimates_.front().tag != got.tag) {
+      if (!stopped_)
+        unmatched("cpr V tap", format("V(k) beat at tag %u, the model's next estimate is at tag %u", got.tag,
+                                      estimates_.front().tag));
+      // go on from the model estimate with this tag, or take the beat as an extra one
+      const auto match = std::find_if(estimates_.begin(), estimates_.end(),
+                                      [&](const Estimate& estimate) { return estimate.tag == got.tag; });
+      if (match == estimates_.end()) return;
+      estimates_.erase(estimates_.begin(), match);
     }
     const Estimate expected = std::move(estimates_.front());
     estimates_.pop_front();
@@ -99,19 +141,11 @@ class CprTap {
                         static_cast<long long>(got.v[pol][lane].re), static_cast<long long>(got.v[pol][lane].im),
                         static_cast<long long>(expected.v[pol][lane].re),
                         static_cast<long long>(expected.v[pol][lane].im));
-      const bool joint = ((got.joint_lanes >> lane) & 1) != 0;
-      if (what.empty() && expected.joint[lane] != got.joint[lane]) {
-        const auto text = format("V_J lane %d is (%lld, %lld), model (%lld, %lld)", lane,
-                                 static_cast<long long>(got.joint[lane].re), static_cast<long long>(got.joint[lane].im),
-                                 static_cast<long long>(expected.joint[lane].re),
-                                 static_cast<long long>(expected.joint[lane].im));
-        // V_J of a lane in per-polarization mode sets no phasor, so its
-        // differences are counted and shown but do not fail the run
-        if (joint)
-          what = text;
-        else if (idle_joint_mismatches_++ == 0)
-          idle_joint_first_ = format("beat at tag %u: ", got.tag) + text;
-      }
+      // V_J is formed in every mode, joint or not
+      if (what.empty() && expected.joint[lane] != got.joint[lane])
+        what = format("V_J lane %d is (%lld, %lld), model (%lld, %lld)", lane,
+                      static_cast<long long>(got.joint[lane].re), static_cast<long long>(got.joint[lane].im),
+                      static_cast<long long>(expected.joint[lane].re), static_cast<long long>(expected.joint[lane].im));
       if (what.empty() && expected.restart[lane] != (((got.restart >> lane) & 1) != 0))
         what = format("window restart of lane %d differs from the model", lane);
       if (what.empty() && expected.joint_lane[lane] != (((got.joint_lanes >> lane) & 1) != 0))
@@ -129,17 +163,16 @@ class CprTap {
   const std::vector<CprTapBeat>& recorded() const { return recorded_; }
 
   void summary() const {
-    if (beats_ > 0 || mismatches_ > 0)
-      checks().info(format("cpr tap: %llu beats compared, %llu differ, %llu nonzero input symbols",
-                           static_cast<unsigned long long>(beats_), static_cast<unsigned long long>(mismatches_),
-                           static_cast<unsigned long long>(nonzero_)));
-    if (v_beats_ > 0 || v_mismatches_ > 0)
-      checks().info(format("cpr V tap: %llu beats compared, %llu differ, %llu without a model beat",
-                           static_cast<unsigned long long>(v_beats_), static_cast<unsigned long long>(v_mismatches_),
-                           static_cast<unsigned long long>(v_missed_)));
-    if (idle_joint_mismatches_ > 0)
-      checks().info(format("cpr V tap: V_J differs from the model in %llu lanes outside joint mode, first at %s",
-                           static_cast<unsigned long long>(idle_joint_mismatches_), idle_joint_first_.c_str()));
+    checks().info(format("cpr tap: %llu beats compared, %llu differ, %llu nonzero input symbols",
+                         static_cast<unsigned long long>(beats_), static_cast<unsigned long long>(mismatches_),
+                         static_cast<unsigned long long>(nonzero_)));
+    checks().info(format("cpr V tap: %llu beats compared, %llu differ", static_cast<unsigned long long>(v_beats_),
+                         static_cast<unsigned long long>(v_mismatches_)));
+    if (unmatched_ > 0)
+      checks().info(format("cpr tap: %llu beats without a partner", static_cast<unsigned long long>(unmatched_)));
+    if (stopped_) return;
+    require_compared(cycles_, "cpr tap", input_beats_, beats_);
+    require_compared(cycles_, "cpr V tap", input_beats_, v_beats_);
   }
 
  private:
@@ -174,7 +207,13 @@ class CprTap {
     ++mismatches_;
   }
 
+  void unmatched(const char* where, const std::string& what) {
+    if (unmatched_ == 0) checks().fail(cycles_, where, what);
+    ++unmatched_;
+  }
+
   struct Estimate {
+    uint64_t cycle;
     uint32_t tag;
     std::array<std::vector<Complex64>, 2> v;
     std::vector<Complex64> joint;
@@ -186,15 +225,14 @@ class CprTap {
   std::deque<Estimate> estimates_;
   uint64_t v_beats_ = 0;
   uint64_t v_mismatches_ = 0;
-  uint64_t v_missed_ = 0;
-  uint64_t idle_joint_mismatches_ = 0;
-  std::string idle_joint_first_;
-  std::deque<CprOutput> expected_;
+  uint64_t unmatched_ = 0;
+  std::deque<Expected> expected_;
   std::deque<CprOutput> observed_;
   uint64_t cycles_ = 0;
   uint64_t beats_ = 0;
   uint64_t mismatches_ = 0;
   uint64_t nonzero_ = 0;
+  uint64_t input_beats_ = 0;
   bool stopped_ = false;
   bool recording_ = false;
   std::vector<CprTapBeat> recorded_;
