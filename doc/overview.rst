@@ -115,7 +115,8 @@ unit's observed inputs, so a difference is reported at the unit that made it.
      - Derotated symbols, ``nco_phase`` and ``nco_step``, the step register
    * - Carrier recovery
      - Input beat, quadrant, settings, superframe marks
-     - z, decisions, tentative decisions, phasors
+     - z, decisions, tentative decisions, phasors, and V(k) and V_J of every
+       lane at the internal taps
    * - Frame and slip
      - Input beat and settings
      - Symbols, decisions, metadata, quadrant and status
@@ -132,6 +133,11 @@ model equalizer's output, so a fault in either unit shows at the equalizer
 output and at the coefficient port. Only the carrier recovery output that the
 decision-directed error uses is taken from the RTL, and that output is itself
 compared with its model.
+
+A comparison fails when a beat of the unit or of the model has no partner on
+the other side, and when it compared no beat although its unit's input or
+the stream port carried beats. The netlist of the whole block keeps only its
+ports, so a gate-level run has the stream comparison alone.
 
 Together these comparisons check the chain bit for bit from the ADC rails to
 the LLRs. The ingress model takes the ADC beats at the unit's input, which the
