@@ -397,23 +397,24 @@ module mkb_top
       .m_axis_tuser_o (m_axis_tuser_o)
   );
 
-  // monitor
+  // monitor, on the framed beats so that pilots and preambles are marked
   mkb_monitor u_monitor (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_sync_n),
-      .srst_i         (srst.monitor),
-      .cfg_i          (cfg.monitor),
-      .modulation_i   (cfg.modulation),
-      .cpr_window_i   (cfg.cpr.window),
-      .cpr_meta_i     (cpr_meta),
-      .cpr_z_i        (cpr_z),
-      .cpr_decision_i (cpr_decision),
-      .cpr_phasor_i   (cpr_phasor),
-      .slip_meta_i    (slip_meta),
-      .slip_z_i       (slip_z),
-      .slip_decision_i(slip_decision),
-      .slip_status_i  (slip_status),
-      .status_o       (monitor_status)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_sync_n),
+      .srst_i          (srst.monitor),
+      .cfg_i           (cfg.monitor),
+      .modulation_i    (cfg.modulation),
+      .cpr_window_i    (cfg.cpr.window),
+      .cpr_meta_i      (cpr_meta),
+      .cpr_phasor_i    (cpr_phasor),
+      .frame_meta_i    (frame_meta),
+      .frame_z_i       (frame_z),
+      .frame_decision_i(frame_decision),
+      .slip_meta_i     (slip_meta),
+      .slip_z_i        (slip_z),
+      .slip_decision_i (slip_decision),
+      .slip_status_i   (slip_status),
+      .status_o        (monitor_status)
   );
 
   // capture buffer

@@ -10,9 +10,10 @@ module mkb_monitor
     input  modulation_e                    modulation_i,
     input  logic            [WINDOW_W-1:0] cpr_window_i,
     input  meta_t                          cpr_meta_i,
-    input  sym_beat_t                      cpr_z_i,
-    input  decision_beat_t                 cpr_decision_i,
     input  phasor_beat_t                   cpr_phasor_i,
+    input  meta_t                          frame_meta_i,
+    input  sym_beat_t                      frame_z_i,
+    input  decision_beat_t                 frame_decision_i,
     input  meta_t                          slip_meta_i,
     input  sym_beat_t                      slip_z_i,
     input  decision_beat_t                 slip_decision_i,
@@ -31,9 +32,12 @@ module mkb_monitor
   localparam logic [RESULT_W-1:0] LLR_SCALE_RESET = 16'h0A00;
   localparam logic [RESULT_W-1:0] LLR_SCALE_MIN = 16'h0001;
 
-  // cycles from a beat at the carrier recovery output to its status at the
-  // slip unit output, through the frame unit and the slip unit
-  localparam int unsigned SLIP_DELAY = (LANES + 62) / LANES + 1 + 7 + 3;
+  // The beats are taken at the frame unit output, where the pilot and
+  // preamble marks are set, so the phasor of the carrier recovery output is
+  // delayed by the frame unit latency to meet them. The slip status lags the
+  // frame unit output by the slip unit latency.
+  localparam int unsigned FRAME_LATENCY = (LANES + 62) / LANES + 1 + 7;
+  localparam int unsigned SLIP_DELAY = 3;
 
   // The modulation fans out to every lane, so it passes one register and
   // takes effect one clock after it changes.
@@ -61,11 +65,11 @@ module mkb_monitor
   assign window_beats = BEATS_W'(1) << (window_log2 - WINDOW_LOG2_W'(LANE_W));
 
   always_comb begin
-    window_first = cpr_meta_i.restart || beat_count_q == '0;
+    window_first = frame_meta_i.restart || beat_count_q == '0;
     beat_next    = (window_first ? '0 : beat_count_q) + 1'b1;
     window_last  = beat_next >= window_beats;
     beat_count_d = beat_count_q;
-    if (cpr_meta_i.valid) begin
+    if (frame_meta_i.valid) begin
       beat_count_d = window_last ? '0 : beat_next;
     end
   end
@@ -88,7 +92,7 @@ module mkb_monitor
   logic update_d;
   logic measured_last;
 
-  assign measured_last = cpr_meta_i.valid && window_last && !pending_q;
+  assign measured_last = frame_meta_i.valid && window_last && !pending_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -114,17 +118,32 @@ module mkb_monitor
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
         .srst_i         (srst_i),
-        .valid_i        (cpr_meta_i.valid),
+        .valid_i        (frame_meta_i.valid),
         .first_i        (window_first),
         .last_i         (measured_last),
         .modulation_i   (modulation_q),
-        .z_i            (cpr_z_i[pol]),
-        .decision_i     (cpr_decision_i[pol]),
+        .z_i            (frame_z_i[pol]),
+        .decision_i     (frame_decision_i[pol]),
         .done_o         (window_done[pol]),
         .error_sum_o    (error_sum[pol]),
         .reference_sum_o(reference_sum[pol])
     );
   end
+
+  // phasor of lanes 0 and 1, brought to the frame unit output
+  phasor_t [POLS-1:0][1:0] phasor_q[FRAME_LATENCY];
+  phasor_t [POLS-1:0][1:0] phasor;
+
+  always_ff @(posedge clk_i) begin
+    for (int pol = 0; pol < POLS; pol++) begin
+      phasor_q[0][pol] <= cpr_phasor_i[pol][1:0];
+    end
+    for (int stage = 1; stage < FRAME_LATENCY; stage++) begin
+      phasor_q[stage] <= phasor_q[stage-1];
+    end
+  end
+
+  assign phasor = phasor_q[FRAME_LATENCY-1];
 
   // phase statistics per polarization
   logic [POLS-1:0] phase_busy;
@@ -144,17 +163,17 @@ module mkb_monitor
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .srst_i      (srst_i),
-        .valid_i     (cpr_meta_i.valid),
-        .restart_i   (cpr_meta_i.restart),
+        .valid_i     (frame_meta_i.valid),
+        .restart_i   (frame_meta_i.restart),
         .first_i     (window_first),
         .last_i      (measured_last),
-        .reference_i (cpr_meta_i.pilot[1:0] | cpr_meta_i.preamble[1:0]),
+        .reference_i (frame_meta_i.pilot[1:0] | frame_meta_i.preamble[1:0]),
         .slip_i      (slip_status_i.slip_event[pol]),
         .modulation_i(modulation_q),
         .length_i    (cpr_window_i),
-        .z_i         (cpr_z_i[pol][1:0]),
-        .decision_i  (cpr_decision_i[pol][1:0]),
-        .phasor_i    (cpr_phasor_i[pol][1:0]),
+        .z_i         (frame_z_i[pol][1:0]),
+        .decision_i  (frame_decision_i[pol][1:0]),
+        .phasor_i    (phasor[pol]),
         .busy_o      (phase_busy[pol]),
         .update_o    (phase_update[pol]),
         .phase_var_o (phase_var[pol]),
@@ -421,16 +440,23 @@ module mkb_monitor
 
   // slip inputs are used by the register file
   logic unused_inputs;
-  assign unused_inputs = ^{cpr_phasor_i, slip_meta_i, slip_z_i, slip_decision_i, slip_status_i,
-                           cpr_meta_i.stop, cpr_meta_i.tag, cpr_meta_i.nco_phase,
-                           cpr_meta_i.nco_step, cpr_meta_i.quadrant, cpr_meta_i.framed,
-                           cpr_meta_i.lock_lost, cpr_meta_i.sf_pos, cpr_meta_i.sf_start,
-                           cpr_meta_i.preamble, cpr_meta_i.pilot, divide_busy};
+  assign unused_inputs = ^{cpr_meta_i, cpr_phasor_i, slip_meta_i, slip_z_i, slip_decision_i,
+                           slip_status_i, frame_meta_i.stop, frame_meta_i.tag,
+                           frame_meta_i.nco_phase, frame_meta_i.nco_step, frame_meta_i.quadrant,
+                           frame_meta_i.framed, frame_meta_i.lock_lost, frame_meta_i.sf_pos,
+                           frame_meta_i.sf_start, frame_meta_i.preamble, frame_meta_i.pilot,
+                           divide_busy};
 
   `MKB_ASSERT(a_windows_aligned, window_done[0] == window_done[1], clk_i, rst_ni)
   `MKB_ASSERT(a_window_when_idle, window_done[0] |-> step_q == SEQ_IDLE, clk_i, rst_ni)
   `MKB_ASSERT(a_phase_idle, measured_last |-> phase_busy == '0, clk_i, rst_ni)
-  `MKB_ASSERT(a_slip_delay, slip_meta_i.valid |-> slip_meta_i.tag == $past(cpr_meta_i.tag,
+  `MKB_ASSERT(a_frame_aligned, frame_meta_i.valid |-> $past(cpr_meta_i.valid, FRAME_LATENCY)
+                               && frame_meta_i.tag == $past(cpr_meta_i.tag, FRAME_LATENCY), clk_i,
+              rst_ni)
+  `MKB_ASSERT(a_marks_framed,
+              !frame_meta_i.framed |-> (frame_meta_i.pilot | frame_meta_i.preamble) == '0, clk_i,
+              rst_ni)
+  `MKB_ASSERT(a_slip_delay, slip_meta_i.valid |-> slip_meta_i.tag == $past(frame_meta_i.tag,
                                                                            SLIP_DELAY), clk_i,
               rst_ni)
   `MKB_ASSERT(a_start_when_idle, divide_start |-> !divide_busy, clk_i, rst_ni)
@@ -447,7 +473,7 @@ module mkb_monitor
               == SEQ_EVM) || (step_q == SEQ_WRITE && $past(step_q) == SEQ_SCALE && $past(pol_q)
               ) || (step_q == SEQ_IDLE && $past(step_q) == SEQ_WRITE), clk_i, rst_ni)
   `MKB_ASSERT_NEVER(a_scale_zero, scale_q[0] == '0 || scale_q[1] == '0, clk_i, rst_ni)
-  `MKB_COVER(c_window_dropped, cpr_meta_i.valid && window_last && pending_q, clk_i, rst_ni)
+  `MKB_COVER(c_window_dropped, frame_meta_i.valid && window_last && pending_q, clk_i, rst_ni)
   `MKB_COVER(c_write_waits, step_q == SEQ_WRITE && phase_ready_q != '1, clk_i, rst_ni)
 
 endmodule

@@ -3,7 +3,7 @@
 module mkb_monitor_phase
   import mkb_pkg::*;
 #(
-    parameter int unsigned SLIP_DELAY = 27
+    parameter int unsigned SLIP_DELAY = 3
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,

@@ -22,22 +22,61 @@ module tb_monitor;
   monitor_status_t status;
   slip_status_t slip_status;
 
+  // The beats are sent as the carrier recovery output and reach the monitor's
+  // frame ports through a stand-in for the frame unit latency. Valid beats get
+  // consecutive tags, so the monitor's alignment assertion is exercised.
+  localparam int FRAME_LATENCY = (LANES + 62) / LANES + 1 + 7;
+
+  tag_t tag_q;
+  meta_t cpr_meta;
+  meta_t frame_meta_q[FRAME_LATENCY];
+  sym_beat_t frame_z_q[FRAME_LATENCY];
+  decision_beat_t frame_decision_q[FRAME_LATENCY];
+
+  always_comb begin
+    cpr_meta = meta;
+    cpr_meta.tag = meta.valid ? tag_q : '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_q <= '0;
+      frame_meta_q <= '{default: '0};
+    end else if (srst) begin
+      frame_meta_q <= '{default: '0};
+    end else begin
+      if (meta.valid) tag_q <= tag_q + tag_t'(LANES);
+      frame_meta_q[0] <= cpr_meta;
+      for (int stage = 1; stage < FRAME_LATENCY; stage++) frame_meta_q[stage] <= frame_meta_q[stage-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    frame_z_q[0] <= z;
+    frame_decision_q[0] <= decision;
+    for (int stage = 1; stage < FRAME_LATENCY; stage++) begin
+      frame_z_q[stage] <= frame_z_q[stage-1];
+      frame_decision_q[stage] <= frame_decision_q[stage-1];
+    end
+  end
+
   mkb_monitor u_monitor (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .srst_i         (srst),
-      .cfg_i          (cfg),
-      .modulation_i   (modulation),
-      .cpr_window_i   (cpr_window),
-      .cpr_meta_i     (meta),
-      .cpr_z_i        (z),
-      .cpr_decision_i (decision),
-      .cpr_phasor_i   (phasor),
-      .slip_meta_i    ('0),
-      .slip_z_i       ('0),
-      .slip_decision_i('0),
-      .slip_status_i  (slip_status),
-      .status_o       (status)
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .srst_i          (srst),
+      .cfg_i           (cfg),
+      .modulation_i    (modulation),
+      .cpr_window_i    (cpr_window),
+      .cpr_meta_i      (cpr_meta),
+      .cpr_phasor_i    (phasor),
+      .frame_meta_i    (frame_meta_q[FRAME_LATENCY-1]),
+      .frame_z_i       (frame_z_q[FRAME_LATENCY-1]),
+      .frame_decision_i(frame_decision_q[FRAME_LATENCY-1]),
+      .slip_meta_i     ('0),
+      .slip_z_i        ('0),
+      .slip_decision_i ('0),
+      .slip_status_i   (slip_status),
+      .status_o        (status)
   );
 
   // the accumulator alone, for windows longer than the monitor allows
@@ -786,6 +825,7 @@ module tb_monitor;
     meta.valid = 1'b1;
     meta.restart = restart;
     meta.pilot[0] = pilot;
+    meta.framed = pilot || frame_offset >= 0;
     if (frame_offset >= 0) begin
       for (int lane = 0; lane < LANES; lane++) begin
         int position;
