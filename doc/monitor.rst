@@ -2,7 +2,10 @@ Monitor
 =======
 
 The monitor (``mkb_monitor``) measures the signal quality of each
-polarization at the carrier recovery output. Over a window of 2\ :sup:`K`
+polarization at the carrier recovery output. It takes the beats at the frame
+unit output, where they carry the frame unit's superframe marks, and delays
+the phasors of the carrier recovery output by the frame unit latency to meet
+them. Over a window of 2\ :sup:`K`
 valid symbols it sums the squared error against the decided constellation
 points and the power of those points. When a window closes, one shared serial
 arithmetic unit turns the two sums of each polarization into the noise
@@ -46,13 +49,19 @@ Ports
      - in
      - The programmed carrier recovery memory length L, which selects the
        row of the α table.
-   * - ``cpr_meta_i``, ``cpr_z_i``, ``cpr_decision_i``
+   * - ``frame_meta_i``, ``frame_z_i``, ``frame_decision_i``
      - in
-     - Carrier recovery output. Of the metadata ``valid``, ``restart`` and
+     - Frame unit output, the carrier recovery output delayed by
+       ``FRAME_LATENCY`` cycles. Of the metadata ``valid``, ``restart`` and
        the ``pilot`` and ``preamble`` marks of lanes 0 and 1 are used.
    * - ``cpr_phasor_i``
      - in
-     - The unit phasor V̂ of every symbol. Lanes 0 and 1 are used.
+     - The unit phasor V̂ of every symbol at the carrier recovery output.
+       Lanes 0 and 1 are used, delayed by ``FRAME_LATENCY`` cycles.
+   * - ``cpr_meta_i``
+     - in
+     - Carrier recovery output. Only ``valid`` and ``tag``, by an assertion
+       on the delay of the frame unit.
    * - ``slip_status_i``
      - in
      - ``slip_event`` of each polarization, the slips that the slip unit
@@ -176,7 +185,10 @@ by less than five steps for a symbol near its decided point. The unit keeps
 symbols earlier.
 
 The *sample lane* is lane 0, or lane 1 when ``pilot[0]`` or ``preamble[0]``
-is set. The four samples of a beat are:
+is set. The marks are those of the frame unit annotation, which marks only
+framed beats. While the frame unit is not locked no lane is marked, so lane 0
+is the sample lane of every beat, and pilot and preamble symbols count as
+data symbols. The four samples of a beat are:
 
 .. list-table::
    :header-rows: 1
@@ -285,13 +297,14 @@ The superframe of 4,160 symbols is a multiple of the lane count at every
 build, and the pilot period of 32 symbols is a multiple of it at the test and
 small builds and of half of it at the large build. Every pilot, a corner point
 in 16-QAM, therefore falls into one lane, or into two lanes 32 apart at the
-large build, so lanes 0 and 1 never both hold a pilot. φ is taken from data
-symbols only, and ``phase_var`` is the phase variance of the data symbols,
-whatever lane the pilots fall into. Only beats in which lanes 0 and 1 both
-hold preamble symbols, or the last preamble symbol and the first pilot (a
-superframe that starts at lane 1), give no φ. Because the preamble is at
-least as long as a beat, every superframe holds such a beat at every build
-and for every start lane, 64 symbols in 4,160 or fewer. The radial error
+large build, so lanes 0 and 1 never both hold a pilot. While the frame unit
+is locked, φ is taken from data symbols only, and ``phase_var`` is the phase
+variance of the data symbols, whatever lane the pilots fall into. Only beats
+in which lanes 0 and 1 both hold preamble symbols, or the last preamble
+symbol and the first pilot (a superframe that starts at lane 1), give no φ.
+Because the preamble is at least as long as a beat, every superframe holds
+such a beat at every build and for every start lane, 64 symbols in 4,160 or
+fewer. The radial error
 needs no such care, because *G* makes its variance the same for every point.
 σ\ :sub:`p`\ ² and the drift do not depend on where the pilots fall. Pilots
 are 32 symbols apart, so lane 0 holds one 256 symbols earlier exactly when it
@@ -316,44 +329,35 @@ off by a quarter turn. A slip that the pilots confirm starts at most 63
 symbols before the confirming pilot (slip chapter), so the monitor leaves out
 the increments of the beats around each report, as follows.
 
-``slip_status_i.slip_event`` of a polarization refers to the beat that left
-the carrier recovery ``SLIP_DELAY`` = ``WINDOW_BEATS`` + 10 cycles earlier,
-the latencies of the frame unit and of the slip unit. The samples of a beat
-reach the sample register 23 cycles after the beat is at the input, and then
-pass a look-back delay of ``LINE`` cycles, the sample register included,
-before they are summed. The report is brought to the cycle in which its beat
-is in stage ``OFFSET`` of the delay. In that cycle the increments of every
-beat in the delay are left out, and so are those of the next 256/``LANES``
-valid beats to enter it.
+``slip_status_i.slip_event`` of a polarization refers to the beat that was
+at the monitor input ``SLIP_DELAY`` = 3 cycles earlier, the latency of the
+slip unit. The samples of a beat reach the sample register 23 cycles after
+the beat is at the input, and then pass a look-back delay of
+``LINE`` = 128/``LANES`` cycles, the sample register included, before they
+are summed. The report is delayed by 20 cycles, to the cycle in which its
+beat is in the sample register. In that cycle the increments of every beat in
+the delay are left out, and so are those of the next 256/``LANES`` valid
+beats to enter it.
 
 .. list-table::
    :header-rows: 1
 
    * - Build
-     - ``SLIP_DELAY``
-     - ``OFFSET``
      - ``LINE``
      - Beats left out
    * - test
-     - 27
-     - 4
-     - 36
-     - *e* − 31 to *e* + 68
+     - 32
+     - *e* − 31 to *e* + 64
    * - small
-     - 15
-     - 0
      - 8
      - *e* − 7 to *e* + 16
    * - large
-     - 12
-     - 0
      - 2
      - *e* − 1 to *e* + 4
 
-``LINE`` is ``OFFSET`` + 128/``LANES``. The last column holds, for a valid
-beat in every cycle, the beats left out around a report on beat *e*. They
-span at least the 128 symbols up to the reported beat and the 256 symbols
-after it. Gaps of invalid beats shorten the part before the report. Slips
+The last column holds, for a valid beat in every cycle, the beats left out
+around a report on beat *e*. They span at least the 128 symbols up to the
+reported beat and the 256 symbols after it. Gaps of invalid beats shorten the part before the report. Slips
 that the preamble result corrects, and slips while slip correction is
 disabled, are not reported and still disturb σ\ :sub:`p`\ ² and the drift.
 φ and the radial error are not affected by slips, because they turn *z* and
@@ -446,6 +450,16 @@ a one-clock pulse.
 
 Sequence and timing
 -------------------
+
+Every cycle below counts from the beat at the monitor input, which is
+``FRAME_LATENCY`` cycles after the beat left the carrier recovery.
+``FRAME_LATENCY`` is the frame unit's ``LATENCY`` (Frame synchronization,
+Latency and pipeline). The phasor delay is a register pipeline of
+``FRAME_LATENCY`` stages with the phasors of lanes 0 and 1 of both
+polarizations. Assertions check that every
+valid beat at the input has the tag of the carrier recovery output
+``FRAME_LATENCY`` cycles earlier, that only framed beats carry marks, and that
+the slip unit output lags the input by ``SLIP_DELAY`` cycles.
 
 ``modulation_i`` passes one register, so a change takes effect one clock
 later. The error of a beat is registered one cycle after the beat enters, and
