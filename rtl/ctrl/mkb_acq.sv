@@ -28,6 +28,7 @@ module mkb_acq
   localparam int unsigned ERROR_SUM_W = 20;
   localparam int unsigned BIT_ERRORS_W = 3;
   localparam int unsigned GUARD_COUNT_W = $bits(cfg_i.guard_restarts);
+  localparam int unsigned RETURN_COUNT_W = $bits(cfg_i.frame_returns);
   localparam int unsigned SEARCH_HOLD_CLOCKS = 3;
   localparam int unsigned HOLD_MAX = (SWAP_HOLD > SEARCH_HOLD_CLOCKS) ? SWAP_HOLD : SEARCH_HOLD_CLOCKS;
   localparam int unsigned HOLD_W = $clog2(HOLD_MAX + 1);
@@ -62,6 +63,10 @@ module mkb_acq
   logic guard_refused_d;
   logic guard_limit_q;
   logic guard_limit_d;
+  logic [RETURN_COUNT_W-1:0] return_count_q;
+  logic [RETURN_COUNT_W-1:0] return_count_d;
+  logic return_limit_q;
+  logic return_limit_d;
 
   // timeout of the current state, 0 turns it off
   logic [TIMER_W-1:0] timeout_limit;
@@ -102,6 +107,9 @@ module mkb_acq
   logic dd_used;
   logic pilot_failed;
   logic lock_held;
+  logic frame_return;
+  logic return_refused;
+  logic frame_returned;
 
   assign timed_out = timeout_limit != '0 && timer_q >= timeout_limit;
   assign blocks_done = blocks_q >= block_limit;
@@ -112,6 +120,11 @@ module mkb_acq
       !timed_out;
   assign guard_restart = guard_event && guard_count_q < cfg_i.guard_restarts;
   assign guard_refused = guard_event && !guard_restart;
+
+  // returns from DD to FRAME, accepted while the attempt has returns left
+  assign frame_return = state_q == ACQ_DD && !frame_status_i.locked &&
+      return_count_q < cfg_i.frame_returns;
+  assign return_refused = state_q == ACQ_DD && !frame_status_i.locked && !frame_return;
 
   // pilot error rate over a window of pilots
   logic [PILOT_COUNT_W-1:0] pilot_count_q;
@@ -158,6 +171,8 @@ module mkb_acq
     timeout_d = 1'b0;
     lock_lost_d = 1'b0;
     relock_d = 1'b0;
+    return_limit_d = 1'b0;
+    frame_returned = 1'b0;
 
     if (cfg_i.manual) begin
       state_d = cfg_i.manual_state;
@@ -214,8 +229,14 @@ module mkb_acq
           end
         end
         ACQ_DD: begin
-          if (!frame_status_i.locked) begin
+          if (frame_return) begin
             state_d = ACQ_FRAME;
+            frame_returned = 1'b1;
+          end else if (return_refused) begin
+            // the attempt ends as on a timeout, so FRAME and DD cannot alternate for ever
+            state_d = ACQ_TIMING;
+            reseed_d = 1'b1;
+            return_limit_d = 1'b1;
           end else if (blocks_done) begin
             state_d = ACQ_LOCKED;
           end
@@ -240,7 +261,7 @@ module mkb_acq
     end
   end
 
-  // guard restart count of the attempt
+  // guard restart and frame return counts of the attempt
   assign guard_count_next = guard_count_q + 1'b1;
 
   always_comb begin
@@ -249,13 +270,18 @@ module mkb_acq
     guard_count_d = guard_count_q;
     guard_refused_d = guard_refused_q;
     guard_limit_d = guard_refused && !guard_refused_q;
+    return_count_d = return_count_q;
     if (attempt_start) begin
       guard_count_d   = '0;
       guard_refused_d = 1'b0;
+      return_count_d  = '0;
     end else if (guard_restart) begin
       guard_count_d = guard_count_next;
     end else if (guard_refused) begin
       guard_refused_d = 1'b1;
+    end
+    if (frame_returned) begin
+      return_count_d = return_count_q + 1'b1;
     end
   end
 
@@ -276,6 +302,8 @@ module mkb_acq
       guard_count_q <= '0;
       guard_refused_q <= 1'b0;
       guard_limit_q <= 1'b0;
+      return_count_q <= '0;
+      return_limit_q <= 1'b0;
     end else if (srst_i) begin
       state_q <= ACQ_LOS;
       timer_q <= '0;
@@ -292,6 +320,8 @@ module mkb_acq
       guard_count_q <= '0;
       guard_refused_q <= 1'b0;
       guard_limit_q <= 1'b0;
+      return_count_q <= '0;
+      return_limit_q <= 1'b0;
     end else begin
       state_q <= state_d;
       swap_wait_q <= swap_wait_d;
@@ -306,6 +336,8 @@ module mkb_acq
       guard_count_q <= guard_count_d;
       guard_refused_q <= guard_refused_d;
       guard_limit_q <= guard_limit_d;
+      return_count_q <= return_count_d;
+      return_limit_q <= return_limit_d;
 
       if (state_d != state_q || reseed_d || guard_restart) begin
         timer_q  <= '0;
@@ -358,6 +390,7 @@ module mkb_acq
   assign status_o.relock = relock_q;
   assign status_o.timeout = timeout_q;
   assign status_o.guard_limit = guard_limit_q;
+  assign status_o.return_limit = return_limit_q;
 
   logic unused_status;
   assign unused_status = ^{adapt_status_i, foe_status_i, cpr_status_i, frame_status_i.preamble_miss,
@@ -402,5 +435,18 @@ module mkb_acq
   `MKB_ASSERT(guard_limit_once, guard_limit_d |-> guard_refused && !guard_refused_q, clk_i, rst_ni)
   `MKB_ASSERT(guard_limit_after_restarts, guard_limit_d |-> guard_count_q >= cfg_i.guard_restarts,
               clk_i, rst_ni)
+  `MKB_ASSERT(
+      return_bounded,
+      state_q == ACQ_DD && state_d == ACQ_FRAME && !cfg_i.manual |-> frame_returned && return_count_q < cfg_i.frame_returns,
+      clk_i, rst_ni)
+  `MKB_ASSERT(return_counted, frame_returned && !srst_i |=> return_count_q == $past(return_count_q)
+                              + 1'b1, clk_i, rst_ni)
+  `MKB_ASSERT(return_count_cleared, attempt_start && !srst_i |=> return_count_q == '0, clk_i,
+              rst_ni)
+  `MKB_ASSERT(return_limit_restarts, return_limit_d |-> state_d == ACQ_TIMING && reseed_d, clk_i,
+              rst_ni)
+  `MKB_ASSERT(return_limit_at_bound,
+              return_limit_d |-> state_q == ACQ_DD && return_count_q >= cfg_i.frame_returns, clk_i,
+              rst_ni)
 
 endmodule

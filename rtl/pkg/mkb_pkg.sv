@@ -300,6 +300,7 @@ package mkb_pkg;
     logic [15:0] pilot_error_limit;
     logic [3:0] pilot_window_log2;
     logic [7:0] guard_restarts;
+    logic [7:0] frame_returns;
   } acq_cfg_t;
 
   typedef struct packed {
@@ -419,6 +420,7 @@ package mkb_pkg;
     logic relock;
     logic timeout;
     logic guard_limit;
+    logic return_limit;
   } acq_status_t;
 
 endpackage
