@@ -29,6 +29,7 @@
 #define MKB_CNT_TIMEOUTS          0x068u
 #define MKB_CNT_SINGULAR          0x06Cu
 #define MKB_CNT_GUARD_LIMIT       0x070u
+#define MKB_CNT_RETURN_LIMIT      0x074u
 
 /* monitor results */
 #define MKB_MON_EVM               0x080u
@@ -89,6 +90,7 @@
 #define MKB_ACQ_PILOT_LIMIT       0x230u
 #define MKB_ACQ_PILOT_WINDOW      0x234u
 #define MKB_ACQ_GUARD             0x238u
+#define MKB_ACQ_RETURNS           0x23Cu
 
 /* capture buffer */
 #define MKB_CAPTURE_CTRL          0x300u
@@ -127,7 +129,8 @@
 #define MKB_ST_SNR_LOW            (1u << 14)
 #define MKB_ST_PHASE_VAR_HIGH     (1u << 15)
 #define MKB_ST_GUARD_LIMIT        (1u << 16)
-#define MKB_ST_ALL                0x1FFFFu
+#define MKB_ST_RETURN_LIMIT       (1u << 17)
+#define MKB_ST_ALL                0x3FFFFu
 
 /* STATE */
 #define MKB_STATE_ACQ(v)          ((v) & 0xFu)
@@ -181,6 +184,7 @@
 #define MKB_ACQ_MANUAL            (1u << 0)
 #define MKB_ACQ_MANUAL_STATE(s)   (((s) & 0xFu) << 8)
 #define MKB_ACQ_GUARD_RESTARTS(v) ((v) & 0xFFu)
+#define MKB_ACQ_RETURNS_FRAME(v)  ((v) & 0xFFu)
 #define MKB_FRAME_DETECT(v)       ((v) & 0x7Fu)
 #define MKB_FRAME_CHECK(v)        (((v) & 0x7Fu) << 8)
 #define MKB_FRAME_MISS_LIMIT(v)   (((v) & 0xFu) << 16)

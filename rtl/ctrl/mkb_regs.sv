@@ -388,6 +388,7 @@ module mkb_regs
     event_d[ST_SNR_LOW] = monitor_status_i.snr_low;
     event_d[ST_PHASE_VAR_HIGH] = monitor_status_i.phase_var_high;
     event_d[ST_GUARD_LIMIT] = acq_status_i.guard_limit;
+    event_d[ST_RETURN_LIMIT] = acq_status_i.return_limit;
 
     step_d = '0;
     step_d[CNT_SLIP_X] = COUNT_STEP_W'(slip_status_i.slip_event[0]);
@@ -403,6 +404,7 @@ module mkb_regs
     step_d[CNT_TIMEOUTS] = COUNT_STEP_W'(acq_status_i.timeout);
     step_d[CNT_SINGULAR] = COUNT_STEP_W'(adapt_status_i.singular_event);
     step_d[CNT_GUARD_LIMIT] = COUNT_STEP_W'(acq_status_i.guard_limit);
+    step_d[CNT_RETURN_LIMIT] = COUNT_STEP_W'(acq_status_i.return_limit);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -524,6 +526,7 @@ module mkb_regs
     cfg_o.acq.manual = active_q[SET_ACQ_CTRL][0];
     cfg_o.acq.manual_state = acq_state_e'(active_q[SET_ACQ_CTRL][ACQ_STATE_LSB+:ACQ_STATE_W]);
     cfg_o.acq.guard_restarts = active_q[SET_ACQ_GUARD][7:0];
+    cfg_o.acq.frame_returns = active_q[SET_ACQ_RETURNS][7:0];
     cfg_o.acq.timeout_timing = active_q[SET_ACQ_TIMEOUT_TIMING][19:0];
     cfg_o.acq.timeout_cma = active_q[SET_ACQ_TIMEOUT_CMA][19:0];
     cfg_o.acq.timeout_foe = active_q[SET_ACQ_TIMEOUT_FOE][19:0];

@@ -20,7 +20,7 @@ package mkb_regs_pkg;
 
   // counters
   localparam addr_t ADDR_COUNTER_BASE = 12'h040;
-  localparam int unsigned COUNTERS = 13;
+  localparam int unsigned COUNTERS = 14;
   localparam int unsigned CNT_SLIP_X = 0;
   localparam int unsigned CNT_SLIP_Y = 1;
   localparam int unsigned CNT_PILOT_ERRORS_X = 2;
@@ -34,6 +34,7 @@ package mkb_regs_pkg;
   localparam int unsigned CNT_TIMEOUTS = 10;
   localparam int unsigned CNT_SINGULAR = 11;
   localparam int unsigned CNT_GUARD_LIMIT = 12;
+  localparam int unsigned CNT_RETURN_LIMIT = 13;
   localparam int unsigned COUNT_STEP_W = 3;
 
   // monitor results
@@ -58,7 +59,7 @@ package mkb_regs_pkg;
   localparam int unsigned CMD_TRIGGER = 1;
 
   // sticky status bits
-  localparam int unsigned STATUS_BITS = 17;
+  localparam int unsigned STATUS_BITS = 18;
   localparam int unsigned ST_OVERFLOW = 0;
   localparam int unsigned ST_ABORT = 1;
   localparam int unsigned ST_SLIP_X = 2;
@@ -76,9 +77,10 @@ package mkb_regs_pkg;
   localparam int unsigned ST_SNR_LOW = 14;
   localparam int unsigned ST_PHASE_VAR_HIGH = 15;
   localparam int unsigned ST_GUARD_LIMIT = 16;
+  localparam int unsigned ST_RETURN_LIMIT = 17;
 
   // settings, stored in one table of words
-  localparam int unsigned SETTINGS = 49;
+  localparam int unsigned SETTINGS = 50;
   localparam int unsigned SET_MODULATION = 0;
   localparam int unsigned SET_INGRESS_DELAY = 1;
   localparam int unsigned SET_INGRESS_FRAC = 2;
@@ -128,6 +130,7 @@ package mkb_regs_pkg;
   localparam int unsigned SET_CTRL = 46;
   localparam int unsigned SET_MONITOR_LIMITS = 47;
   localparam int unsigned SET_ACQ_GUARD = 48;
+  localparam int unsigned SET_ACQ_RETURNS = 49;
 
   // field positions
   localparam int unsigned CTRL_SRST = 0;
@@ -210,6 +213,7 @@ package mkb_regs_pkg;
       SET_ACQ_PILOT_LIMIT: return '{12'h230, 32'h0000_FFFF, 1'b0};
       SET_ACQ_PILOT_WINDOW: return '{12'h234, 32'h0000_000F, 1'b0};
       SET_ACQ_GUARD: return '{12'h238, 32'h0000_00FF, 1'b0};
+      SET_ACQ_RETURNS: return '{12'h23C, 32'h0000_00FF, 1'b0};
       SET_CAPTURE_CTRL: return '{12'h300, 32'h0000_0711, 1'b0};
       SET_IRQ_ENABLE: return '{ADDR_IRQ_ENABLE, word_t'((1 << STATUS_BITS) - 1), 1'b0};
       SET_CTRL: return '{ADDR_CTRL, 32'h0000_0003, 1'b0};
@@ -267,6 +271,7 @@ package mkb_regs_pkg;
       SET_ACQ_PILOT_LIMIT: return 32'd100;
       SET_ACQ_PILOT_WINDOW: return 32'd8;
       SET_ACQ_GUARD: return 32'd8;
+      SET_ACQ_RETURNS: return 32'd4;
       SET_CAPTURE_CTRL: return 32'h0000_0101;
       default: return 32'h0;
     endcase
