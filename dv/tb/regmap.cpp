@@ -50,6 +50,7 @@ std::vector<RegisterValue> reset_values() {
       {"CNT_TIMEOUTS", MKB_CNT_TIMEOUTS, 0},
       {"CNT_SINGULAR", MKB_CNT_SINGULAR, 0},
       {"CNT_GUARD_LIMIT", MKB_CNT_GUARD_LIMIT, 0},
+      {"CNT_RETURN_LIMIT", MKB_CNT_RETURN_LIMIT, 0},
       {"MODULATION", MKB_MODULATION, 0},
       {"INGRESS_DELAY", MKB_INGRESS_DELAY, 0},
       {"INGRESS_FRAC", MKB_INGRESS_FRAC, 0},
@@ -96,6 +97,7 @@ std::vector<RegisterValue> reset_values() {
       {"ACQ_PILOT_LIMIT", MKB_ACQ_PILOT_LIMIT, 100},
       {"ACQ_PILOT_WINDOW", MKB_ACQ_PILOT_WINDOW, 8},
       {"ACQ_GUARD", MKB_ACQ_GUARD, 8},
+      {"ACQ_RETURNS", MKB_ACQ_RETURNS, 4},
       {"CAPTURE_CTRL", MKB_CAPTURE_CTRL, 0x101},
       {"CAPTURE_ADDR", MKB_CAPTURE_ADDR, 0},
   };
