@@ -11,10 +11,10 @@ module tb_regs;
     bit shadowed;
   } reg_entry_t;
 
-  localparam int unsigned SETTING_COUNT = 49;
+  localparam int unsigned SETTING_COUNT = 50;
   reg_entry_t settings[SETTING_COUNT] = '{
       '{"CTRL", 'h004, 'h0, 'h1, 0},
-      '{"IRQ_ENABLE", 'h00C, 'h0, 'h1FFFF, 0},
+      '{"IRQ_ENABLE", 'h00C, 'h0, 'h3FFFF, 0},
       '{"MODULATION", 'h100, 'h0, 'h1, 1},
       '{"INGRESS_DELAY", 'h110, 'h0, 'h1F1F1F1F, 0},
       '{"INGRESS_FRAC", 'h114, 'h0, 'hFFFFFFFF, 0},
@@ -61,6 +61,7 @@ module tb_regs;
       '{"ACQ_PILOT_LIMIT", 'h230, 100, 'hFFFF, 0},
       '{"ACQ_PILOT_WINDOW", 'h234, 8, 'hF, 0},
       '{"ACQ_GUARD", 'h238, 8, 'hFF, 0},
+      '{"ACQ_RETURNS", 'h23C, 4, 'hFF, 0},
       '{"CAPTURE_CTRL", 'h300, 'h101, 'h711, 0}
   };
 
@@ -75,6 +76,8 @@ module tb_regs;
   localparam int unsigned ADDR_ACQ_CTRL = 'h200;
   localparam int unsigned ADDR_ACQ_GUARD = 'h238;
   localparam int unsigned ADDR_CNT_GUARD_LIMIT = 'h070;
+  localparam int unsigned ADDR_ACQ_RETURNS = 'h23C;
+  localparam int unsigned ADDR_CNT_RETURN_LIMIT = 'h074;
   localparam int unsigned ADDR_STATUS = 'h008;
   localparam int unsigned ADDR_STATE = 'h010;
   localparam int unsigned ADDR_SLIP_X = 'h040;
@@ -96,8 +99,9 @@ module tb_regs;
   localparam int unsigned BIT_LOCK_LOST = 5;
   localparam int unsigned BIT_CAPTURE_DONE = 9;
   localparam int unsigned BIT_GUARD_LIMIT = 16;
-  localparam int unsigned STATUS_ALL = 'h1FFFF;
-  localparam int unsigned COUNTER_COUNT = 13;
+  localparam int unsigned BIT_RETURN_LIMIT = 17;
+  localparam int unsigned STATUS_ALL = 'h3FFFF;
+  localparam int unsigned COUNTER_COUNT = 14;
   localparam int unsigned CAPTURE_SYMBOLS = 4096;
 
   logic clk;
@@ -455,7 +459,7 @@ module tb_regs;
     check(
         cfg.cpr.alpha == 16'h7333 && cfg.cpr.window == 10 && cfg.ted.ki_shift == 13 &&
           cfg.frame.detect_threshold == 48 && cfg.slip.enable && cfg.adapt.mu == 1024 &&
-          cfg.adapt.mu_dd == 1024 && cfg.acq.guard_restarts == 8,
+          cfg.adapt.mu_dd == 1024 && cfg.acq.guard_restarts == 8 && cfg.acq.frame_returns == 4,
         "cfg_o reset values");
     check(waits == 0, "no wait states");
 
@@ -786,6 +790,19 @@ module tb_regs;
     expect_reg(ADDR_ACQ_GUARD, 255, "ACQ_GUARD just below the bottom");
     write_reg(ADDR_ACQ_GUARD, 8);
     check(cfg.acq.guard_restarts == 8, "guard_restarts back at 8");
+
+    // so does the bound on returns from DD to FRAME
+    range_top("ACQ_RETURNS low", ADDR_ACQ_RETURNS, 0, 'hFF);
+    check(cfg.acq.frame_returns == 0, "frame_returns 0 reaches cfg_o");
+    range_top("ACQ_RETURNS high", ADDR_ACQ_RETURNS, 255, 'hFF);
+    check(cfg.acq.frame_returns == 255, "frame_returns 255 reaches cfg_o");
+    check(cfg.acq.guard_restarts == 8, "frame_returns leaves guard_restarts alone");
+    write_reg(ADDR_ACQ_RETURNS, 256);
+    expect_reg(ADDR_ACQ_RETURNS, 0, "ACQ_RETURNS just beyond the top");
+    write_reg(ADDR_ACQ_RETURNS, 'hFFFF_FFFF);
+    expect_reg(ADDR_ACQ_RETURNS, 255, "ACQ_RETURNS just below the bottom");
+    write_reg(ADDR_ACQ_RETURNS, 4);
+    check(cfg.acq.frame_returns == 4, "frame_returns back at 4");
     write_reg(ADDR_ACQ_CTRL, 0);
     write_reg(ADDR_CPR_WINDOW, 'h020);
 
@@ -933,6 +950,29 @@ module tb_regs;
     write_reg(ADDR_STATUS, STATUS_ALL);
     expect_reg(ADDR_STATUS, 0, "GUARD_LIMIT cleared");
     check(!irq, "irq falls after the GUARD_LIMIT clear");
+    write_reg('h00C, 0);
+
+    // return limit: its sticky bit, interrupt and counter
+    write_reg('h00C, 1 << BIT_RETURN_LIMIT);
+    check(!irq, "irq low before a return limit");
+    for (int pulse = 0; pulse < 2; pulse++) begin
+      @(negedge clk);
+      acq_status.return_limit = 1'b1;
+      @(negedge clk);
+      acq_status.return_limit = 1'b0;
+    end
+    repeat (2) @(negedge clk);
+    expect_reg(ADDR_STATUS, 1 << BIT_RETURN_LIMIT, "RETURN_LIMIT set");
+    check(irq, "irq follows RETURN_LIMIT");
+    expect_reg(ADDR_CNT_RETURN_LIMIT, 2, "CNT_RETURN_LIMIT counts the pulses");
+    expect_reg(ADDR_CNT_GUARD_LIMIT, 0, "CNT_GUARD_LIMIT does not count return limits");
+    write_reg(ADDR_STATUS, 1 << BIT_RETURN_LIMIT, 4'b1011);
+    expect_reg(ADDR_STATUS, 1 << BIT_RETURN_LIMIT, "RETURN_LIMIT W1C without the byte 2 strobe");
+    write_reg(ADDR_STATUS, 1 << BIT_RETURN_LIMIT, 4'b0100);
+    expect_reg(ADDR_STATUS, 0, "RETURN_LIMIT cleared");
+    check(!irq, "irq falls after the RETURN_LIMIT clear");
+    write_reg(ADDR_CNT_RETURN_LIMIT, 0, 4'b0001);
+    expect_reg(ADDR_CNT_RETURN_LIMIT, 0, "CNT_RETURN_LIMIT cleared");
     write_reg('h00C, 0);
 
     // monitor estimates and their threshold events
