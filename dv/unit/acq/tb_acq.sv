@@ -98,6 +98,8 @@ module tb_acq;
   int   unlocked_starts = 0;
   int   guard_limits = 0;
   logic guard_limit_last = 1'b0;
+  int   return_limits = 0;
+  logic return_limit_last = 1'b0;
 
   task automatic check(bit condition, string what);
     checks++;
@@ -133,6 +135,12 @@ module tb_acq;
       if (status.guard_limit && guard_limit_last) begin
         errors++;
         $display("error at %0t: guard_limit longer than one clock", $time);
+      end
+      return_limits <= return_limits + int'(status.return_limit);
+      return_limit_last <= status.return_limit;
+      if (status.return_limit && return_limit_last) begin
+        errors++;
+        $display("error at %0t: return_limit longer than one clock", $time);
       end
       if (status.lock_lost && cmd.locked) begin
         errors++;
@@ -242,6 +250,35 @@ module tb_acq;
     check(guard_limits == limits_before + int'(pulse), $sformatf("%s: guard_limit count", what));
   endtask
 
+  // one loss of frame lock in DD, back to FRAME or, refused, to TIMING
+  task automatic dd_lock_lost(bit refused, string what);
+    int limits_before;
+    int reseeds_before;
+    int timeouts_before;
+    limits_before   = return_limits;
+    reseeds_before  = reseeds;
+    timeouts_before = timeouts;
+    expect_state(ACQ_DD, $sformatf("%s: in DD", what));
+    frame_status.locked = 1'b0;
+    step();
+    check(status.return_limit == refused, $sformatf(
+          "%s: return_limit %0s", what, refused ? "pulse" : "low"));
+    expect_state(refused ? ACQ_TIMING : ACQ_FRAME, what);
+    step();
+    check(
+        return_limits == limits_before + int'(refused) &&
+              reseeds == reseeds_before + int'(refused) && timeouts == timeouts_before,
+        $sformatf("%s: return_limit and reseed counts, no timeout", what));
+  endtask
+
+  // frame lock found again in FRAME
+  task automatic frame_relock(string what);
+    expect_state(ACQ_FRAME, $sformatf("%s: in FRAME", what));
+    frame_status.locked = 1'b1;
+    step(2);
+    expect_state(ACQ_DD, $sformatf("%s: DD again", what));
+  endtask
+
   // acquisition from TIMING to LOCKED in QPSK without DD
   task automatic acquire();
     ted_status.locked = 1'b1;
@@ -274,6 +311,7 @@ module tb_acq;
     cfg.pilot_error_limit = 16'd5;
     cfg.pilot_window_log2 = 4'd2;
     cfg.guard_restarts = 8'd8;
+    cfg.frame_returns = 8'd4;
     modulation = MOD_QAM16;
     block = 1'b0;
     ingress_status = '0;
@@ -615,6 +653,73 @@ module tb_acq;
     guard_event(1'b0, "none: one pulse per attempt");
     expect_state(ACQ_LOCKED, "none: still locked");
     cfg.guard_restarts = 8'd8;
+
+    // two returns from DD to FRAME per attempt, the third loss in DD restarts
+    cfg.frame_returns = 8'd2;
+    timeouts_before = timeouts;
+    frame_status.locked = 1'b0;
+    step(2);
+    expect_state(ACQ_FRAME, "returns: lock lost from LOCKED");
+    frame_relock("returns: first");
+    dd_lock_lost(1'b0, "returns: first return");
+    frame_relock("returns: second");
+    dd_lock_lost(1'b0, "returns: second return");
+    frame_relock("returns: third");
+    dd_lock_lost(1'b1, "returns: third loss refused");
+    step();
+    expect_state(ACQ_CMA, "returns: TIMING passed with the TED locked");
+
+    // the entry to TIMING clears the count, a guard restart does not
+    blocks(3);
+    blocks(2);
+    frame_relock("returns: new attempt");
+    dd_lock_lost(1'b0, "returns: first return of the new attempt");
+    guard_event(1'b0, "returns: guard event in FRAME");
+    expect_state(ACQ_CMA, "returns: guard restart");
+    frame_status.locked = 1'b1;
+    blocks(3);
+    blocks(2);
+    expect_state(ACQ_DD, "returns: DD after the guard restart");
+    dd_lock_lost(1'b0, "returns: second return after the guard restart");
+    frame_relock("returns: after two returns");
+    dd_lock_lost(1'b1, "returns: guard restart kept the count");
+    check(timeouts == timeouts_before, "returns: no timeout on the way");
+
+    // the entry to LOCKED clears the count
+    frame_status.locked = 1'b1;
+    blocks(3);
+    blocks(2);
+    expect_state(ACQ_DD, "returns: DD with the frame locked");
+    dd_lock_lost(1'b0, "returns: a return before lock");
+    frame_relock("returns: before lock");
+    blocks(2);
+    expect_state(ACQ_LOCKED, "returns: locked");
+    frame_status.locked = 1'b0;
+    step(2);
+    frame_relock("returns: lost from LOCKED");
+    dd_lock_lost(1'b0, "returns: first return after LOCKED");
+    frame_relock("returns: after LOCKED");
+    dd_lock_lost(1'b0, "returns: second return after LOCKED");
+
+    // no returns at all
+    cfg.frame_returns = 8'd0;
+    frame_relock("none: DD");
+    dd_lock_lost(1'b1, "none: first loss in DD refused");
+    step();
+
+    // the top of the field, 255 returns and a refusal
+    cfg.frame_returns   = 8'd255;
+    frame_status.locked = 1'b1;
+    blocks(3);
+    blocks(2);
+    expect_state(ACQ_DD, "all: in DD");
+    for (int count = 0; count < 255; count++) begin
+      dd_lock_lost(1'b0, $sformatf("all: return %0d", count + 1));
+      frame_relock($sformatf("all: after return %0d", count + 1));
+    end
+    dd_lock_lost(1'b1, "all: loss after 255 returns refused");
+    check(timeouts == timeouts_before, "all: no timeout on the way");
+    cfg.frame_returns = 8'd4;
 
     // software reset
     srst = 1'b1;
