@@ -48,9 +48,11 @@ module formal_acq
       .cfg_i           (cfg_i),
       .los_i           (ingress_status_i.los),
       .singular_event_i(adapt_status_i.singular_event),
+      .frame_locked_i  (frame_status_i.locked),
       .state_i         (status.state),
       .timeout_i       (status.timeout),
-      .guard_limit_i   (status.guard_limit)
+      .guard_limit_i   (status.guard_limit),
+      .return_limit_i  (status.return_limit)
   );
 
   // reset first, then any inputs and settings
@@ -64,13 +66,14 @@ module formal_acq
     assume (rst_ni == started_q);
   end
 
-  // The checker's dwell and restart count equal the unit's registers, which
+  // The checker's dwell, restart and return counts equal the unit's registers, which
   // makes the bound inductive.
   always @(posedge clk_i) begin
     if (rst_ni) begin
       timer_is_dwell : assert (u_acq.timer_q == u_props.dwell);
       count_is_restarts : assert (u_acq.guard_count_q == u_props.restarts);
       refused_is_seen : assert (u_acq.guard_refused_q == u_props.refused_seen);
+      count_is_returns : assert (u_acq.return_count_q == u_props.returns);
     end
   end
 
