@@ -149,14 +149,17 @@ module tb_control_props;
   end
 
   // acquisition control
-  // The bound is drawn from 0 to 4 here, in place of the register value,
-  // because only small bounds are used up within the short attempts.
+  // The bounds are drawn from 0 to 4 and 0 to 3 here, in place of the
+  // register values, because only small bounds are used up within the short
+  // attempts.
   acq_cfg_t acq_cfg;
   logic [7:0] guard_bound;
+  logic [7:0] return_bound;
 
   always_comb begin
     acq_cfg = cfg.acq;
     acq_cfg.guard_restarts = guard_bound;
+    acq_cfg.frame_returns = return_bound;
   end
 
   mkb_acq #(
@@ -282,9 +285,11 @@ module tb_control_props;
       .cfg_i           (acq_cfg),
       .los_i           (los),
       .singular_event_i(singular_event),
+      .frame_locked_i  (frame_locked),
       .state_i         (acq_status.state),
       .timeout_i       (acq_status.timeout),
-      .guard_limit_i   (acq_status.guard_limit)
+      .guard_limit_i   (acq_status.guard_limit),
+      .return_limit_i  (acq_status.return_limit)
   );
 
   // datapath and status stimulus
@@ -443,7 +448,8 @@ module tb_control_props;
     foreach (BLOCK_COUNTS[index]) begin
       write_setting(BLOCK_COUNTS[index], $urandom_range(4));
     end
-    guard_bound = 8'($urandom_range(4));
+    guard_bound  = 8'($urandom_range(4));
+    return_bound = 8'($urandom_range(3));
   endtask
 
   task automatic random_transfer();
@@ -505,6 +511,9 @@ module tb_control_props;
   int unsigned guard_restarts = 0;
   int unsigned guard_refusals = 0;
   int unsigned guard_limits = 0;
+  int unsigned frame_returns = 0;
+  int unsigned return_limits = 0;
+  int unsigned bounded_attempts = 0;
   int unsigned locks = 0;
 
   always @(posedge clk) begin
@@ -526,6 +535,10 @@ module tb_control_props;
       if (u_acq.guard_restart) guard_restarts++;
       if (u_acq_props.guard_refused) guard_refusals++;
       if (acq_status.guard_limit) guard_limits++;
+      if (u_acq_props.return_accepted) frame_returns++;
+      if (acq_status.return_limit) return_limits++;
+      if (u_acq_props.attempt_start && u_acq_props.bounded_q && u_acq_props.elapsed_q != 0)
+        bounded_attempts++;
       if (acq_status.state == ACQ_LOCKED && u_acq_props.previous_state_q != ACQ_LOCKED) locks++;
     end
   end
@@ -541,6 +554,7 @@ module tb_control_props;
     los_clocks = 0;
     guard_burst_clocks = 0;
     guard_bound = 8'd0;
+    return_bound = 8'd0;
     swap_clocks = 0;
     ted_locked = 1'b0;
     frame_locked = 1'b0;
@@ -561,19 +575,20 @@ module tb_control_props;
     if (bank_swaps == 0 || boundary_applications == 0 || tick_applications == 0 ||
         commit_applications == 0 || held_events == 0 || refused_reads == 0 ||
         watched_reads == 0 || finished_reads == 0 || fills == 0 || timeouts == 0 ||
-        guard_restarts == 0 || guard_refusals == 0 || guard_limits == 0 || locks == 0) begin
+        guard_restarts == 0 || guard_refusals == 0 || guard_limits == 0 || frame_returns == 0 ||
+        return_limits == 0 || bounded_attempts == 0 || locks == 0) begin
       $display(
-          "FAIL tb_control_props: a case was not reached (%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d)",
+          "FAIL tb_control_props: a case was not reached (%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d)",
           bank_swaps, boundary_applications, tick_applications, commit_applications, held_events,
           refused_reads, watched_reads, finished_reads, fills, timeouts, guard_restarts,
-          guard_refusals, guard_limits, locks);
+          guard_refusals, guard_limits, frame_returns, return_limits, bounded_attempts, locks);
       $fatal(1);
     end
     $display(
-        "PASS tb_control_props seed %0d: %0d bank swaps, %0d settings applied at a boundary and %0d at a block tick, %0d applied by a commit under hold, %0d events held, %0d refused data reads, %0d watched reads (%0d of a finished fill), %0d fills, %0d timeouts, %0d guard restarts, %0d refused guard events, %0d guard_limit pulses, %0d locks",
+        "PASS tb_control_props seed %0d: %0d bank swaps, %0d settings applied at a boundary and %0d at a block tick, %0d applied by a commit under hold, %0d events held, %0d refused data reads, %0d watched reads (%0d of a finished fill), %0d fills, %0d timeouts, %0d guard restarts, %0d refused guard events, %0d guard_limit pulses, %0d returns to FRAME, %0d return_limit pulses, %0d attempts ended under the time bound, %0d locks",
         seed, bank_swaps, boundary_applications, tick_applications, commit_applications,
         held_events, refused_reads, watched_reads, finished_reads, fills, timeouts, guard_restarts,
-        guard_refusals, guard_limits, locks);
+        guard_refusals, guard_limits, frame_returns, return_limits, bounded_attempts, locks);
     $display("1 passed, 0 failed");
     $finish;
   end
