@@ -166,6 +166,10 @@ requests`_. ``irq_o`` is the OR of the set bits whose ``IRQ_ENABLE`` bit is
      - GUARD_LIMIT
      - The acquisition control's ``guard_limit`` pulse, whose bound is set
        by ``ACQ_GUARD``.
+   * - 17
+     - RETURN_LIMIT
+     - The acquisition control's ``return_limit`` pulse, whose bound is set
+       by ``ACQ_RETURNS``.
 
 Counters
 --------
@@ -216,6 +220,9 @@ counter adds the ``pilot_bit_errors`` of each beat that holds a pilot.
    * - ``CNT_GUARD_LIMIT``
      - 0x070
      - Guard restart limits reached (``guard_limit`` pulses).
+   * - ``CNT_RETURN_LIMIT``
+     - 0x074
+     - Attempts ended by the return limit (``return_limit`` pulses).
 
 Monitor results
 ---------------
@@ -300,7 +307,7 @@ the shift is written first.
        above and `Shadowed settings`_.
    * - ``IRQ_ENABLE``
      - 0x00C
-     - [16:0]
+     - [17:0]
      - 0
      - no
      -
@@ -628,6 +635,13 @@ the shift is written first.
      - no
      -
      - Bound on the guard restarts of the acquisition control.
+   * - ``ACQ_RETURNS``
+     - 0x23C
+     - [7:0] frame_returns
+     - 4
+     - no
+     -
+     - Bound on the returns from DD to FRAME of the acquisition control.
    * - ``CAPTURE_CTRL``
      - 0x300
      - [0] enable, [4] source_cpr, [8] trigger_software, [9] trigger_slip, [10] trigger_lock_loss
