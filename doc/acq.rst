@@ -6,7 +6,8 @@ lock. It is one state register with a clock timer and a block counter, and
 every command is decoded from the state register, so a command changes in
 the clock after the state does. The pulse commands (``adapt_reseed``,
 ``adapt_swap_rows``) and the status pulses (``lock_lost``, ``relock``,
-``timeout``) are registered and last one clock.
+``timeout``, ``guard_limit``, ``return_limit``) are registered and last one
+clock.
 
 States
 ------
@@ -39,7 +40,8 @@ States
    * - DD
      - adaptation in DD, ``frame_search`` high
      - ``dd_blocks`` ticks with the frame locked: LOCKED. Frame lock lost:
-       FRAME
+       FRAME, or TIMING with a reseed when the attempt has no returns left
+       (see `Frame returns`_)
    * - LOCKED
      - ``locked`` and ``cpr_joint_allowed`` high, adaptation in DD when
        ``dd_blocks`` is not 0, else as in FRAME
@@ -153,9 +155,66 @@ LOCKED and delivers no superframes. Software sees ``CNT_TIMEOUTS`` rise by
 one for every attempt, and the ``guard_limit`` status bit is set by the
 first attempt in which the guard fires more often than ``guard_restarts``.
 
-A channel that locks and then keeps firing the guard is not bounded this
-way, because each entry to LOCKED clears the count. It cycles through lock
-losses and relocks, which ``CNT_LOCK_LOSSES`` and ``CNT_RELOCKS`` count.
+Frame returns
+-------------
+
+A loss of frame lock in DD sends the unit back to FRAME, and every entry to
+FRAME or DD restarts the timer, so the timeouts alone would not end an
+attempt whose frame lock keeps coming and going. The unit counts the returns
+from DD to FRAME of an attempt. The count is cleared with the guard restart
+count, at every entry to TIMING or LOCKED, and a guard restart leaves it
+unchanged. While the count is below ``cfg_i.frame_returns`` (register
+``ACQ_RETURNS``), a loss of frame lock in DD is a return to FRAME and raises
+the count by one. Once the count has reached ``cfg_i.frame_returns``, a loss
+of frame lock in DD ends the attempt. The unit goes to TIMING with a reseed
+pulse, as on a timeout, and gives a ``return_limit`` pulse in place of the
+``timeout`` pulse. The register file holds the pulse as a sticky status bit
+and counts it (``CNT_RETURN_LIMIT``). A value of 0 ends the attempt at the
+first loss of frame lock in DD.
+
+The loss of frame lock acts with the priority of the state's own
+transitions, below a software reset, manual mode, loss of signal, a timeout
+and an accepted guard event, which decide the clock as before. A healthy
+acquisition passes DD once, and every return costs up to one FRAME and one DD
+timeout, which the lock budget of `Budgets`_ does not hold. The reset value
+of 4 therefore only keeps a frame unit that drops a marginal lock a few times
+from restarting the whole sequence.
+
+Attempt bound
+-------------
+
+With every timeout nonzero and the settings held through an attempt, the
+attempt reaches LOCKED, restarts from TIMING or meets loss of signal within
+B clocks of its start or of its exit from LOCKED:
+
+B = T\ :sub:`TIMING` + (G + 1)·P + R·Q, with P = T\ :sub:`CMA` +
+T\ :sub:`FOE` + T\ :sub:`RDE` + T\ :sub:`FRAME` + T\ :sub:`DD` and
+Q = T\ :sub:`FRAME` + T\ :sub:`DD`,
+
+where each T is a state's timeout, G is ``guard_restarts`` and R is
+``frame_returns``. An attempt visits TIMING at most once and CMA at most
+G + 1 times, FOE once per CMA visit at most, RDE and a first FRAME once per
+FOE visit at most, FRAME once more for every return (and once from LOCKED),
+and DD once per FRAME visit at most. A visit that ends by a transition or an
+accepted guard event lasts at most its timeout, and the visit that times out
+one clock more. At the reset values B is 263,392 clocks in the test build,
+67,896 in the small build and 19,688 in the large build. A timeout of 0
+leaves its state, and so the attempt, without a bound.
+
+A channel that locks and then keeps firing the guard, or keeps losing lock
+on pilot errors, is not bounded across attempts, because each entry to
+LOCKED starts a new attempt and clears both counts. This cycle is left
+without a bound of its own. Each pass through LOCKED delivers superframes and
+gives a ``lock_lost`` and a ``relock`` pulse, and each stay outside LOCKED
+is bounded as above, so the unit never stays outside LOCKED without limit.
+A bound across attempts would have to forget old events over time, because a
+link that sees a rare guard event over days of traffic must keep its
+restarts. Software sees the cycle in ``CNT_LOCK_LOSSES`` and
+``CNT_RELOCKS`` and decides on it.
+
+A guard event in the clock in which LOS is left sends the unit to CMA without
+passing TIMING, so that attempt goes on without a reseed. The adaptation is
+frozen in LOS, so the top level gives no such event.
 
 Swap and relock
 ---------------
@@ -351,6 +410,11 @@ entry to TIMING or LOCKED clears the count and the refusal mark, that a
 refused event sends no state but TIMING or CMA to CMA, restarts no timer in
 the state it keeps and leaves a held lock in LOCKED, and that
 ``guard_limit`` comes only with the first refused event of an attempt.
+For the frame returns it checks that a return to FRAME happens only from DD
+with the count below ``frame_returns`` and raises the count by one, that an
+entry to TIMING or LOCKED clears the count, and that ``return_limit`` comes
+only from DD with the count at the bound and sends the unit to TIMING with a
+reseed.
 
 Test
 ----
@@ -366,8 +430,13 @@ in FOE gives no pulse and keeps FOE, that the count is cleared on entry to
 LOCKED and to TIMING, and that a refused event 100 clocks after the last
 accepted one leaves the CMA timeout of 200 clocks running from that accepted
 one. With ``guard_restarts`` at 0 an event in LOCKED is refused with a pulse
-and the lock is kept. In every clock it checks that ``guard_limit`` lasts one
-clock. It then takes each of the three lock losses
+and the lock is kept. In every clock it checks that ``guard_limit`` and
+``return_limit`` last one clock. With ``frame_returns`` at 2 it checks that
+two losses of frame lock in DD return to FRAME and the third goes to TIMING
+with a reseed and a ``return_limit`` pulse and no timeout, that the entry to
+TIMING clears the count while a guard restart keeps it, and that the entry
+to LOCKED clears it. With ``frame_returns`` at 0 the first loss in DD is
+refused, and at 255 the unit returns 255 times and refuses the 256th. It then takes each of the three lock losses
 from LOCKED (pilot errors at the rate of a polarization jump, four missed
 preambles, loss of signal) and checks the ``lock_lost`` pulse, that
 ``locked`` is withdrawn with it and stays low until the relock, the relock
@@ -409,4 +478,12 @@ counted from its entry or from the last accepted guard event, that at most
 ``guard_restarts`` events per attempt are accepted, that ``guard_limit``
 pulses after exactly the first refused event of each attempt, and that LOS
 is left when ``los`` falls, is proved by k-induction at depth 3 for any
-inputs and settings (design overview, Verification, Formal proofs).
+inputs and settings (design overview, Verification, Formal proofs). The same
+proof shows that returns to FRAME are taken exactly while the attempt has
+returns left, that ``return_limit`` pulses after exactly the refused losses,
+and, with the settings held, the visit counts of `Attempt bound`_ and that
+no visit outlasts its timeout. The sum B itself is a product of settings and
+is checked in simulation only, by the control-properties testbench, which
+compares the clocks of every attempt run with held settings against B and
+against the running sum of the visits. A proof of that sum by k-induction
+did not finish within 13 minutes and was set aside.

@@ -348,7 +348,12 @@ bound of the cover run with the deepest step that a cover needed.
        at most (``guard_restarts`` + 1)·(*L* + 1) clocks per attempt and
        every other state *L* + 1 clocks per visit. ``guard_limit`` pulses in
        exactly the clocks after the first refused event of each attempt. LOS
-       with ``los`` low is left in the next clock.
+       with ``los`` low is left in the next clock. A loss of frame lock in DD
+       returns to FRAME only while the attempt has had fewer than
+       ``frame_returns`` returns, ``return_limit`` pulses in exactly the
+       clocks after the other losses, and with the settings held the visits
+       of an attempt keep to the counts of the acquisition chapter (Attempt
+       bound).
 
 Each checker keeps its own copy of the state it needs and reads the ports of
 the unit, apart from two internal points. These are the active bank that the
@@ -389,10 +394,13 @@ control as the top level does, with random APB traffic, short timeouts and
 random status (``make test-control-props``, 200,000 clocks, also run in the
 second simulator). The traffic sets and clears HOLD and writes commits.
 Guard events come rarely and in bursts of one in 30 clocks, and the guard
-bound is drawn from 0 to 4 with every set of short timeouts in place of the
-register value, so that bounds run out within an attempt. It fails unless
+bound is drawn from 0 to 4 and the return bound from 0 to 3 with every set
+of short timeouts in place of the register values, so that bounds run out
+within an attempt. Every attempt run with held settings and every timeout in
+use is also checked against the attempt bound B of the acquisition chapter. It fails unless
 bank swaps, applications at a boundary and at a block tick, applications by a
 commit under HOLD, events passed under HOLD without a commit, refused reads,
 reads of the watched symbol (some of them after a completed fill), completed
-fills, timeouts, guard restarts, refused guard events, ``guard_limit`` pulses
-and locks all occur.
+fills, timeouts, guard restarts, refused guard events, ``guard_limit`` pulses,
+returns to FRAME, ``return_limit`` pulses, attempts checked against B and
+locks all occur.
