@@ -473,6 +473,14 @@ within the longest attempt (TIMING once and one pass through every timed
 state per restart) plus 2\ :sup:`17` symbols and deliver within the BER
 limit of the top-level QPSK test.
 
+No top-level test drives FRAME and DD in turn. With the DD step size at
+the top of its field, DD lost the frame lock of a QPSK channel at 11 dB, but
+the search that followed seldom found it again. The frame unit locked 31
+times in about 30 attempts over 786,972 clocks (seed 1), and in a run
+without FRAME timeout the guard sent DD to CMA and FRAME found no lock in
+the 500,000 clocks that followed. The return bound is therefore exercised by
+``make test-acq`` and the control-properties testbench only.
+
 That every state with a nonzero timeout is left when the timeout runs out,
 counted from its entry or from the last accepted guard event, that at most
 ``guard_restarts`` events per attempt are accepted, that ``guard_limit``
