@@ -144,16 +144,65 @@ needs the value to have been lowered during the attempt, because the count
 is cleared on entry to LOCKED and the first event there is accepted.
 
 An input whose polarizations stay degenerate (one transmitted polarization
-off, or a very large polarization-dependent loss) makes the guard fire again
-after each re-seed, because blind CMA finds only the one source for both
-rows. Acquisition control spends the attempt's restarts and then goes on
-through FOE to FRAME with both outputs on that source, unless CMA times out
-first. A direct or swap result of the frame unit needs both polarizations
-above its threshold (frame synchronization chapter), so FRAME times out, and
-a new attempt starts from TIMING with a reseed. The block never reaches
-LOCKED and delivers no superframes. Software sees ``CNT_TIMEOUTS`` rise by
-one for every attempt, and the ``guard_limit`` status bit is set by the
-first attempt in which the guard fires more often than ``guard_restarts``.
+off, or a very large polarization-dependent loss) gives blind CMA only the one
+source for both rows. After each re-seed the Y row converges onto that source
+again, and the guard fires once the blind adaptation since the re-seed, the
+sum of *G*·μ over its blocks (equalizer adaptation chapter, Step size), has
+reached about 2.5·10\ :sup:`7` to 3.0·10\ :sup:`7`. That is the range
+measured by ``make test-top-pol-off`` over 102 guard events with Y off on
+seeds 1 and 2, at the test build with the reset values and at the large
+build with a FRAME timeout of 8,000. A QPSK pass from the entry to CMA to the
+FRAME timeout holds ``cma_blocks`` + ``foe_settle_blocks`` blocks and the FRAME
+timeout in blocks. A pass of at least 3·2\ :sup:`24` (5.0·10\ :sup:`7`) lets
+the guard fire in every pass, and one below 2\ :sup:`24` (1.7·10\ :sup:`7`)
+gives no guard event. With the reset values the builds compare as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - *G*·μ per block
+     - QPSK pass (blocks)
+     - Blind adaptation of a pass
+     - Guard with one polarization off
+   * - Test
+     - 65,536
+     - 838
+     - 5.5·10\ :sup:`7`
+     - fires in every pass
+   * - Small
+     - 32,768
+     - 838
+     - 2.7·10\ :sup:`7`
+     - can fire or not, not run
+   * - Large
+     - 16,384
+     - 968
+     - 1.6·10\ :sup:`7`
+     - no event
+
+Where the guard fires in every pass, acquisition control spends the
+attempt's restarts and then goes on through FOE to FRAME with both outputs on
+the one source, unless CMA times out first. A direct or swap result of the
+frame unit needs both polarizations above its threshold (frame
+synchronization chapter), so FRAME times out, and a new attempt starts from
+TIMING with a reseed. The ``guard_limit`` status bit is set by the first
+attempt in which the guard fires more often than ``guard_restarts``, and
+``CNT_GUARD_LIMIT`` goes up by one for every such attempt.
+
+At the large build FRAME times out before the rows have come together, and
+the reseed restores the centre spike. Every attempt then ends by a timeout
+without a guard event, ``guard_limit`` stays clear and ``CNT_GUARD_LIMIT``
+does not move. A FRAME timeout long enough for blind CMA to converge onto the
+one source brings the guard bound back. With ``ACQ_TIMEOUT_FRAME`` at 8,000
+a pass holds 1.4·10\ :sup:`8`, and the attempts spend their restarts and give
+``guard_limit`` as at the test build. At the small build a pass holds about
+what the guard needs, so whether it fires before the timeout depends on the
+input.
+
+In every build the block never reaches LOCKED while the input stays
+degenerate and delivers no superframes, and ``CNT_TIMEOUTS`` rises by one for
+every attempt.
 
 Frame returns
 -------------
