@@ -522,6 +522,17 @@ within the longest attempt (TIMING once and one pass through every timed
 state per restart) plus 2\ :sup:`17` symbols and deliver within the BER
 limit of the top-level QPSK test.
 
+The test decides from the reset values and the rule of `Guard restarts`_
+which outcome the build must give. Where a pass is long enough for the guard
+bound, at least one attempt must run out of restarts. Where it is too short,
+no guard event and no ``guard_limit`` pulse may come. A build below the guard
+bound then switches Y off again after the lock, with ``ACQ_TIMEOUT_FRAME``
+at 8,000, and checks the same bounds over two attempts that begin after the
+lock is lost, at least one of them out of restarts. The reset value is
+written back at the start of the next attempt, and the block must lock
+again as after the first return, with no aborted superframe and no beat
+flagged lock lost after Y returns.
+
 No top-level test drives FRAME and DD in turn. With the DD step size at
 the top of its field, DD lost the frame lock of a QPSK channel at 11 dB, but
 the search that followed seldom found it again. The frame unit locked 31
