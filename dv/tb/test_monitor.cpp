@@ -9,6 +9,7 @@
 #include "check.h"
 #include "cpr_record.h"
 #include "cpr_vtap.h"
+#include "monitor_watch.h"
 #include "../../sw/mkb_regs.h"
 #include "regmap.h"
 #include "tests.h"
@@ -28,6 +29,7 @@ constexpr double kSigmaPLsb = 1.0 / (1 << 24);
 constexpr double kSigmaNLsb = 1.0 / (1 << 16);
 constexpr double kOffsetLsb = 1.0 / (1 << 20);
 constexpr double kDeviations = 4.0;
+constexpr uint64_t kResultDelay = 470;
 
 struct MonitorCase {
   Modulation modulation;
@@ -131,19 +133,42 @@ ChannelConfig monitor_channel(const MonitorCase& test, uint64_t seed) {
   return channel;
 }
 
-// Additive noise at the carrier recovery input, which is the noise the
-// monitor's radial error sees. Every input symbol is tied to its transmitted
-// symbol at the superframe starts the frame unit marks. The signal part is
-// c·s·exp(j·theta), with theta the channel's carrier phase less the NCO phase
-// and c one complex gain per polarization and block of 4,096 symbols, fitted
-// by least squares, so neither the equalizer's gain nor a constant phase
-// counts as noise. The noise is measured on the monitor's own scale, where
-// the decided points have unit mean power, because the monitor refers its
-// radial error to those points and not to the signal's actual power. Each
-// input polarization is fitted to the transmitted polarization it follows.
-class NoiseMeter {
+// Additive noise at the carrier recovery input over exactly the symbols of
+// each published monitor window. The windows are followed at the monitor's
+// input by the rules of the monitor chapter (Window, Sequence and timing), and
+// the sample lane of every beat is tied by its tag to the same beat at the
+// carrier recovery input, and from there to its transmitted symbol at the
+// superframe starts the frame unit marks. The signal part is c·s·exp(j·theta),
+// with theta the channel's carrier phase less the NCO phase and c one complex
+// gain per polarization and window, fitted by least squares over the window's
+// samples, so neither the equalizer's gain nor a constant phase counts as
+// noise. Each input polarization is fitted to the transmitted polarization it
+// follows.
+//
+// The reference is twice the variance of the radial part of that noise, taken
+// against the point the symbol decides to once the true carrier and the gain
+// are removed, and scaled by P̄/2^16 as the monitor's result is. The monitor
+// sees only the radial part, and decision errors shorten it (monitor chapter,
+// Accuracy), so the tangential part and the error against the sent point are
+// reported beside it.
+class WindowMeter {
  public:
-  explicit NoiseMeter(AdcDriver& adc) : adc_(adc) {
+  struct Window {
+    uint64_t close = 0;   // monitor input cycle of the last beat
+    uint64_t update = 0;  // cycle of the update pulse that published it
+    int samples = 0;
+    int unmatched = 0;  // samples without a carrier recovery input or a transmitted symbol
+    int lane_one = 0;   // beats whose sample lane is lane 1
+    double reference[kPols] = {};
+    double sent[kPols] = {};        // radial part against the sent point
+    double tangential[kPols] = {};  // twice the tangential part
+    double variance[kPols] = {};    // both parts
+    double gain[kPols] = {};        // |c|^2
+    int errors[kPols] = {};         // decided points other than the sent one
+  };
+
+  WindowMeter(AdcDriver& adc, Modulation modulation)
+      : adc_(adc), qam16_(modulation == Modulation::qam16), mean_power_(qam16_ ? 65610.0 : 65522.0) {
     adc_.channel().on_phase([this](int64_t symbol, double phase) {
       if (phases_.empty()) first_ = symbol;
       phases_.push_back(phase);
@@ -160,51 +185,40 @@ class NoiseMeter {
       inputs_.push_back(input);
       match();
     });
+    on_monitor_cycle([this](bool reset, const BeatMeta& meta, bool update) { step(reset, meta, update); });
   }
 
-  ~NoiseMeter() {
+  ~WindowMeter() {
     adc_.channel().on_phase(nullptr);
     on_cpr_entry(nullptr);
     on_cpr_input(nullptr);
+    on_monitor_cycle(nullptr);
   }
 
-  void start() {
-    measuring_ = true;
-    results_.clear();
-    for (auto& pol : received_) pol.clear();
-    for (auto& pol : sent_) pol.clear();
-  }
-
-  void stop() { measuring_ = false; }
-
-  uint64_t unmatched() const { return unmatched_; }
-  uint64_t blocks() const { return results_.size(); }
-
-  // means over the blocks, per input polarization
-  struct Result {
-    double variance[kPols] = {};    // noise variance on the monitor's scale
-    double radial[kPols] = {};      // twice the radial part
-    double tangential[kPols] = {};  // twice the tangential part
-    double gain[kPols] = {};        // |c|^2
-  };
-
-  Result result() const {
-    Result mean;
-    for (const Result& block : results_)
-      for (int pol = 0; pol < kPols; ++pol) {
-        mean.variance[pol] += block.variance[pol] / results_.size();
-        mean.radial[pol] += block.radial[pol] / results_.size();
-        mean.tangential[pol] += block.tangential[pol] / results_.size();
-        mean.gain[pol] += block.gain[pol] / results_.size();
-      }
-    return mean;
-  }
+  const std::vector<Window>& published() const { return published_; }
+  uint64_t unexplained_updates() const { return unexplained_; }
 
  private:
   static constexpr size_t kHistory = 1 << 16;
-  static constexpr size_t kBlockSymbols = 4096;
+  static constexpr size_t kRecords = 1 << 14;
   static constexpr double kSymbolOne = 256.0;
   static constexpr double kNcoTurn = 1 << 20;
+  static constexpr int kSampleLanes = 2;
+
+  // lanes 0 and 1 of a beat at the carrier recovery input
+  struct Record {
+    uint32_t tag = 0;
+    bool known[kSampleLanes] = {};
+    cplx received[kPols][kSampleLanes];
+    cplx sent[kPols][kSampleLanes];
+    cplx carrier[kSampleLanes];
+  };
+
+  struct Sample {
+    cplx received[kPols];
+    cplx sent[kPols];
+    cplx carrier;
+  };
 
   void match() {
     while (!entries_.empty() && !inputs_.empty()) {
@@ -213,14 +227,14 @@ class NoiseMeter {
       } else if (inputs_.front().tag < entries_.front().tag) {
         inputs_.pop_front();
       } else {
-        add(entries_.front(), inputs_.front());
+        enter(entries_.front(), inputs_.front());
         entries_.pop_front();
         inputs_.pop_front();
       }
     }
   }
 
-  void add(const CprEntry& beat, const CprInput& input) {
+  void enter(const CprEntry& beat, const CprInput& input) {
     if (beat.framed && beat.sf_start != 0) {
       int lane = 0;
       while (((beat.sf_start >> lane) & 1) == 0) ++lane;
@@ -230,31 +244,91 @@ class NoiseMeter {
         anchored_ = true;
       }
     }
-    if (!measuring_) return;
-    if (!anchored_) {
-      unmatched_ += kLanes;
-      return;
-    }
-    for (int lane = 0; lane < kLanes; ++lane) {
+    Record record;
+    record.tag = beat.tag;
+    for (int lane = 0; lane < kSampleLanes && anchored_; ++lane) {
       const int64_t symbol = static_cast<int64_t>(beat.tag) + lane + offset_;
-      if (symbol < first_ || symbol >= first_ + static_cast<int64_t>(phases_.size())) {
-        ++unmatched_;
-        continue;
-      }
+      if (symbol < first_ || symbol >= first_ + static_cast<int64_t>(phases_.size())) continue;
       const uint32_t nco = (beat.nco_phase + static_cast<uint32_t>(lane * beat.nco_step)) & 0xfffff;
-      const cplx carrier = std::polar(1.0, phases_[static_cast<size_t>(symbol - first_)] - 2.0 * M_PI * nco / kNcoTurn);
+      record.carrier[lane] =
+          std::polar(1.0, phases_[static_cast<size_t>(symbol - first_)] - 2.0 * M_PI * nco / kNcoTurn);
       const auto sent = adc_.transmitter().symbol(symbol);
       for (int pol = 0; pol < kPols; ++pol) {
         const Complex64& value = input.symbol[pol][lane];
-        received_[pol].emplace_back(value.re / kSymbolOne, value.im / kSymbolOne);
-        sent_[pol].push_back(sent[pol] * carrier);
+        record.received[pol][lane] = cplx(value.re / kSymbolOne, value.im / kSymbolOne);
+        record.sent[pol][lane] = sent[pol];
       }
-      if (received_[0].size() == kBlockSymbols) close_block();
+      record.known[lane] = true;
     }
+    records_.push_back(record);
+    if (records_.size() > kRecords) records_.pop_front();
   }
 
-  void close_block() {
-    Result block;
+  // monitor chapter, Window: a restart beat or the first valid beat after a
+  // reset or a closed window opens a window, which closes with its
+  // 2^K / LANES-th valid beat, and a window is measured only when the one
+  // before it has been published
+  void step(bool reset, const BeatMeta& meta, bool update) {
+    ++cycle_;
+    if (reset) {
+      open_ = false;
+      pending_.clear();
+      return;
+    }
+    if (update) {
+      if (pending_.empty()) {
+        ++unexplained_;
+      } else {
+        pending_.front().update = cycle_;
+        published_.push_back(pending_.front());
+        pending_.pop_front();
+      }
+    }
+    if (!meta.valid) return;
+    if (meta.restart || !open_) {
+      open_ = true;
+      window_ = Window();
+      samples_.clear();
+    }
+    take(meta);
+    if (window_.samples < kWindowBeats) return;
+    open_ = false;
+    window_.close = cycle_;
+    if (!pending_.empty()) return;
+    measure();
+    pending_.push_back(window_);
+  }
+
+  void take(const BeatMeta& meta) {
+    ++window_.samples;
+    const int lane = ((meta.pilot | meta.preamble) & 1) ? 1 : 0;
+    window_.lane_one += lane;
+    while (!records_.empty() && records_.front().tag < meta.tag) records_.pop_front();
+    if (records_.empty() || records_.front().tag != meta.tag || !records_.front().known[lane]) {
+      ++window_.unmatched;
+      return;
+    }
+    const Record& record = records_.front();
+    Sample sample;
+    for (int pol = 0; pol < kPols; ++pol) {
+      sample.received[pol] = record.received[pol][lane];
+      sample.sent[pol] = record.sent[pol][lane];
+    }
+    sample.carrier = record.carrier[lane];
+    samples_.push_back(sample);
+  }
+
+  // nearest constellation level of one component, unit mean power
+  double level(double value) const {
+    if (!qam16_) return value < 0.0 ? -M_SQRT1_2 : M_SQRT1_2;
+    const double scaled = value * std::sqrt(10.0);
+    const double decided = scaled < -2.0 ? -3.0 : scaled < 0.0 ? -1.0 : scaled < 2.0 ? 1.0 : 3.0;
+    return decided / std::sqrt(10.0);
+  }
+
+  void measure() {
+    const double count = static_cast<double>(samples_.size());
+    if (samples_.empty()) return;
     for (int pol = 0; pol < kPols; ++pol) {
       // the transmitted polarization with the larger fitted signal
       int source = 0;
@@ -263,9 +337,10 @@ class NoiseMeter {
       for (int candidate = 0; candidate < kPols; ++candidate) {
         cplx cross = 0.0;
         double power = 0.0;
-        for (size_t i = 0; i < kBlockSymbols; ++i) {
-          cross += received_[pol][i] * std::conj(sent_[candidate][i]);
-          power += std::norm(sent_[candidate][i]);
+        for (const Sample& sample : samples_) {
+          const cplx signal = sample.sent[candidate] * sample.carrier;
+          cross += sample.received[pol] * std::conj(signal);
+          power += std::norm(signal);
         }
         if (std::norm(cross) / power > best) {
           best = std::norm(cross) / power;
@@ -274,39 +349,55 @@ class NoiseMeter {
         }
       }
 
-      double squares = 0.0;
-      double radial = 0.0;
+      double decided_sum = 0.0;
+      double decided_squares = 0.0;
+      double sent_sum = 0.0;
+      double sent_squares = 0.0;
       double tangential = 0.0;
-      for (size_t i = 0; i < kBlockSymbols; ++i) {
-        const cplx signal = gain * sent_[source][i];
-        const cplx noise = received_[pol][i] - signal;
+      double squares = 0.0;
+      for (const Sample& sample : samples_) {
+        const cplx signal = gain * sample.sent[source] * sample.carrier;
+        const cplx noise = sample.received[pol] - signal;
         const cplx turned = noise * std::conj(signal) / std::abs(signal);
-        squares += std::norm(noise);
-        radial += turned.real() * turned.real();
+        sent_sum += turned.real();
+        sent_squares += turned.real() * turned.real();
         tangential += turned.imag() * turned.imag();
+        squares += std::norm(noise);
+
+        const cplx unit = sample.received[pol] / (gain * sample.carrier);
+        const cplx decided(level(unit.real()), level(unit.imag()));
+        const double radial = std::abs(gain) * ((unit - decided) * std::conj(decided)).real() / std::abs(decided);
+        decided_sum += radial;
+        decided_squares += radial * radial;
+        window_.errors[pol] += std::abs(decided - sample.sent[source]) > 1e-9;
       }
-      block.variance[pol] = squares / kBlockSymbols;
-      block.radial[pol] = 2.0 * radial / kBlockSymbols;
-      block.tangential[pol] = 2.0 * tangential / kBlockSymbols;
-      block.gain[pol] = std::norm(gain);
+      const double scale = 2.0 * mean_power_ / 65536.0;
+      window_.reference[pol] = scale * (decided_squares / count - std::pow(decided_sum / count, 2));
+      window_.sent[pol] = scale * (sent_squares / count - std::pow(sent_sum / count, 2));
+      window_.tangential[pol] = 2.0 * tangential / count;
+      window_.variance[pol] = squares / count;
+      window_.gain[pol] = std::norm(gain);
     }
-    results_.push_back(block);
-    for (auto& pol : received_) pol.clear();
-    for (auto& pol : sent_) pol.clear();
+    samples_.clear();
   }
 
   AdcDriver& adc_;
+  const bool qam16_;
+  const double mean_power_;
   std::deque<double> phases_;
   int64_t first_ = 0;
   std::deque<CprEntry> entries_;
   std::deque<CprInput> inputs_;
+  std::deque<Record> records_;
   bool anchored_ = false;
   int64_t offset_ = 0;
-  bool measuring_ = false;
-  uint64_t unmatched_ = 0;
-  std::array<std::vector<cplx>, kPols> received_;
-  std::array<std::vector<cplx>, kPols> sent_;
-  std::vector<Result> results_;
+  uint64_t cycle_ = 0;
+  bool open_ = false;
+  Window window_;
+  std::vector<Sample> samples_;
+  std::deque<Window> pending_;
+  std::vector<Window> published_;
+  uint64_t unexplained_ = 0;
 };
 
 // +ingress_loop= replaces the INGRESS_LOOP setting for a diagnostic run
@@ -417,7 +508,7 @@ void run_case(const RunOptions& options, const MonitorCase& test, bool check_est
   const ChannelConfig channel = monitor_channel(test, options.seed);
   const uint64_t budget = kLockCycles + (kMeasuredWindows + 3) * kWindowBeats + 4096;
   Bench bench(options, channel, budget + kSettleCycles);
-  NoiseMeter noise(bench.adc);
+  WindowMeter meter(bench.adc, test.modulation);
   checks().info(format("%s at %.1f dB, sigma_p^2 %.1e, offset %.1e", name_of(test.modulation), test.snr_db,
                        test.phase_var, test.offset));
 
@@ -448,36 +539,59 @@ void run_case(const RunOptions& options, const MonitorCase& test, bool check_est
   for (int dropped = 0; dropped < 2; ++dropped)
     if (!await_update(bench, 2 * kWindowBeats + 2048)) return;
 
+  // every poll that sees an update must find exactly one more published window
   std::vector<WindowResult> results;
-  noise.start();
+  std::vector<WindowMeter::Window> measured;
+  size_t seen = meter.published().size();
   for (int window = 0; window < kMeasuredWindows; ++window) {
     if (!await_update(bench, kWindowBeats + 2048)) return;
     results.push_back(read_results(bench));
+    if (meter.published().size() != seen + 1 || meter.unexplained_updates() > 0) {
+      checks().fail(bench.dut.cycle(), "monitor",
+                    format("%zu windows published at the monitor input since the last read, %llu updates without "
+                           "a measured window",
+                           meter.published().size() - seen,
+                           static_cast<unsigned long long>(meter.unexplained_updates())));
+      return;
+    }
+    seen = meter.published().size();
+    measured.push_back(meter.published().back());
   }
-  noise.stop();
 
   // additive noise of the channel and of the 8-bit ADC, referred to one symbol
   const double sigma_n2 = std::pow(10.0, -test.snr_db / 10.0) + 1.0 / (12.0 * channel.adc_gain * channel.adc_gain);
+  checks().info(format("channel and ADC noise %.4g", sigma_n2));
 
-  // The monitor estimates the noise at its own input, after the equalizer.
-  // The channel phase leaves out the carrier offset, so this is measured only
-  // without one.
+  for (const WindowMeter::Window& window : measured) {
+    const uint64_t delay = window.update - window.close;
+    checks().info(format("window published %llu cycles after its last beat, %d beats, %d with lane 1 sampled, "
+                         "%d unmatched; at the carrier recovery input radial noise %.4g/%.4g against the decided "
+                         "point (%d/%d decision errors), %.4g/%.4g against the sent point, tangential %.4g/%.4g, "
+                         "both parts %.4g/%.4g, signal power %.4f/%.4f",
+                         static_cast<unsigned long long>(delay), window.samples, window.lane_one, window.unmatched,
+                         window.reference[0], window.reference[1], window.errors[0], window.errors[1],
+                         window.sent[0], window.sent[1], window.tangential[0], window.tangential[1],
+                         window.variance[0], window.variance[1], window.gain[0], window.gain[1]));
+    if (delay > kResultDelay)
+      checks().fail(bench.dut.cycle(), "monitor",
+                    format("results published %llu cycles after the last beat of their window, limit %llu",
+                           static_cast<unsigned long long>(delay), static_cast<unsigned long long>(kResultDelay)));
+  }
+
+  // The monitor estimates the noise at its own input, after the equalizer,
+  // over the symbols of its window. The channel phase leaves out the carrier
+  // offset, so this is measured only without one.
   double input_noise = 0.0;
   if (check_estimates) {
-    if (noise.blocks() == 0 || noise.unmatched() > 0 || test.offset != 0.0) {
-      checks().fail(bench.dut.cycle(), "monitor",
-                    format("noise at the carrier recovery input: %llu blocks, %llu unmatched symbols",
-                           static_cast<unsigned long long>(noise.blocks()),
-                           static_cast<unsigned long long>(noise.unmatched())));
+    bool known = test.offset == 0.0;
+    for (const WindowMeter::Window& window : measured)
+      known = known && window.samples == kWindowBeats && window.unmatched == 0;
+    if (!known) {
+      checks().fail(bench.dut.cycle(), "monitor", "noise at the carrier recovery input not known for every window");
       return;
     }
-    const NoiseMeter::Result input = noise.result();
-    input_noise = 0.5 * (input.variance[0] + input.variance[1]);
-    checks().info(format("noise variance at the carrier recovery input %.4g/%.4g (radial %.4g/%.4g, tangential "
-                         "%.4g/%.4g, signal power %.4f/%.4f) over %llu blocks, channel and ADC %.4g",
-                         input.variance[0], input.variance[1], input.radial[0], input.radial[1], input.tangential[0],
-                         input.tangential[1], input.gain[0], input.gain[1],
-                         static_cast<unsigned long long>(noise.blocks()), sigma_n2));
+    for (const WindowMeter::Window& window : measured)
+      for (int pol = 0; pol < kPols; ++pol) input_noise += window.reference[pol] / (kPols * measured.size());
   }
   double sigma_p = 0.0;
   double sigma_n = 0.0;
@@ -495,6 +609,13 @@ void run_case(const RunOptions& options, const MonitorCase& test, bool check_est
   if (check_estimates)
     within(bench, "sigma_p^2", sigma_p / count, test.phase_var,
            kDeviations * sigma_p_deviation(test.modulation, test.phase_var, sigma_n2) / windows + kSigmaPLsb);
+  if (check_estimates)
+    for (size_t window = 0; window < measured.size(); ++window)
+      for (int pol = 0; pol < kPols; ++pol) {
+        const double reference = measured[window].reference[pol];
+        within(bench, format("sigma_n^2 of window %zu pol %d", window, pol).c_str(), results[window].sigma_n[pol],
+               reference, kDeviations * reference * std::sqrt(2.0 / kWindowBeats) + kSigmaNLsb);
+      }
   if (check_estimates)
     within(bench, "sigma_n^2", sigma_n / count, input_noise,
            kDeviations * input_noise * std::sqrt(2.0 / (kPols * kWindowBeats)) / windows + kSigmaNLsb);
