@@ -476,28 +476,97 @@ ready 4 + log2(``LANES``) cycles after the last beat of the window entered.
 The serial unit then works through X and then Y, in the order ``noise_var``
 division, square root, ``snr`` division. A division takes *s* + *W* + 4
 cycles, or *s* + 4 when it saturates in step 2, and the square root 18
-cycles. When the last step is done the sequence waits until both phase units
-have finished the same window, then the results of both polarizations are
-written together, and ``update`` is set for one cycle with the new values.
+cycles. Because *P* is below 2\ :sup:`32`, *s* is at most 1 in the
+``noise_var`` division, and because *E*·2\ :sup:`8` is below 2\ :sup:`47`,
+at most 16 in the ``snr`` division. The sequence starts the cycle after the
+sums are ready and has finished both polarizations by cycle
+187 + log2(``LANES``) at the latest. It then waits until both phase units
+have finished the same window, the results of both polarizations are written
+together, and ``update`` is set for one cycle with the new values.
 
 A phase unit registers its inputs, and a beat reaches its sample register 23
 cycles after it enters: one for the input register, four for the products,
 17 for the CORDIC and one for the sample register. The samples then pass the
-rest of the look-back delay (see `Slips`_), and the sums of a window are
-complete two cycles after its last beat leaves the delay. Each sum of squares
-is kept in parts of 16, 16 and 12 bits, and each part takes the carry of the
-part below one cycle later. The carries still in flight are added when the sum
-is read. The result sequence of the unit (``mkb_monitor_phase_results``)
-then loads the sums and works through the four samples, each with a mean
-division of 17 quotient bits (19 cycles), a mean-square division of 34
-quotient bits (36 cycles) and the square of the mean (19 cycles), then the
-σ\ :sub:`p`\ ² and ``phase_var`` scalings (19 cycles each), the ratio
-division and the L search (up to 32 cycles). The whole phase sequence takes
-at most about 410 cycles, and the results are out at most 470 cycles after
-the last beat of the window entered. Every window is therefore measured when
-it holds at least 512 beats, which takes K of at least 11, 13 and 15 on the
-test, small and large builds. A shorter window is measured only when the previous results are
-out. At the large build with the reset value K = 12 (64 beats), one window in
+rest of the look-back delay (see `Slips`_), which the last beat of a window
+leaves in cycle 22 + ``LINE``, and the sums of the window are complete two
+cycles later. Each sum of squares is kept in parts of 16, 16 and 12 bits, and
+each part takes the carry of the part below one cycle later. The carries
+still in flight are added when the sum is read. The result sequence of the
+unit (``mkb_monitor_phase_results``) loads the sums in cycle 24 + ``LINE``
+and starts its steps in the next cycle. A step that uses a serial unit
+starts it in its first cycle and is left in the cycle after the unit is
+done, so it takes two cycles more than the bits the unit works through.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Step
+     - Cycles
+   * - Mean of a sample, 17 quotient bits
+     - 19
+   * - Mean square of a sample, 34 quotient bits
+     - 36
+   * - Square of the mean, 17 multiplier bits
+     - 19
+   * - σ\ :sub:`p`\ ² scaling, 32 multiplier bits
+     - 34
+   * - ``phase_var`` scaling, 32 multiplier bits
+     - 34
+   * - Ratio division
+     - *s* + 36, or 4 when ``sigma_p`` is 0
+   * - L search
+     - L
+   * - Write
+     - 1
+
+The first three steps are taken for each of the four samples in turn, 296
+cycles in all. A sample whose count is 0 leaves its two divisions after one
+cycle each. The L search takes one cycle for each constant that *R* exceeds
+and one more, and it runs whether or not an increment was kept. When every
+sample has a count above 0, the write step is therefore reached in cycle
+425 + ``LINE`` + *s* + L, and the unit signals its update one cycle later.
+The monitor registers that signal, and ``update`` follows two cycles after
+it, so the results of a window are out
+
+   *D* = 428 + ``LINE`` + *s* + L
+
+cycles after its last beat entered, with *s* + L the larger of the two
+polarizations. Each sample whose count is 0 makes the delay 53 cycles
+shorter. The divisor of the ratio division is ``sigma_p``·2\ :sup:`16`,
+so *s* is 1 only when ``sigma_p`` is at least 0x8000. *R* is then below
+131,072, which is below the constant for *l* = 27 (131,413), so L is at most
+27. *s* + L is therefore at most 32, and *D* is at most
+460 + 128/``LANES`` cycles, reached with *s* = 0 and L = 32. The sequence of
+the sums finishes long before, so it never sets the delay.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - ``LANES``
+     - ``LINE``
+     - Largest *D*
+   * - test
+     - 4
+     - 32
+     - 492
+   * - small
+     - 16
+     - 8
+     - 468
+   * - large
+     - 64
+     - 2
+     - 462
+
+A window is measured when its last beat enters in or after the update cycle
+of the previous measured window. That beat enters at least as many cycles
+after the previous measured window closed as the window holds beats, so every
+window of at least the largest *D* in beats is measured. Every window is
+therefore measured when it holds at least 512 beats, which takes K of at
+least 11, 13 and 15 on the test, small and large builds. A shorter window is
+measured only when the previous results are out. At the large build with the reset value K = 12 (64 beats), one window in
 seven or eight is measured, so a result can describe symbols about 1,000
 cycles before the read. Software that needs a window after an event (a lock,
 for example) must wait for a second ``MONITOR`` update after it.
