@@ -29,7 +29,9 @@ constexpr double kSigmaPLsb = 1.0 / (1 << 24);
 constexpr double kSigmaNLsb = 1.0 / (1 << 16);
 constexpr double kOffsetLsb = 1.0 / (1 << 20);
 constexpr double kDeviations = 4.0;
-constexpr uint64_t kResultDelay = 470;
+// monitor chapter, Sequence and timing: the largest delay from the last beat
+// of a window to its update
+constexpr uint64_t kResultDelay = 460 + 128 / kLanes;
 
 struct MonitorCase {
   Modulation modulation;
@@ -531,10 +533,10 @@ void run_case(const RunOptions& options, const MonitorCase& test, bool check_est
   }
   checks().info(format("locked after %llu cycles", static_cast<unsigned long long>(bench.dut.cycle())));
 
-  // Results come up to 470 cycles after the last beat of their window, so the
-  // first update after the lock can still be the window before it and the
-  // second the window open at lock, which may hold acquisition. Both are
-  // dropped.
+  // Results come up to kResultDelay cycles after the last beat of their
+  // window, so the first update after the lock can still be the window before
+  // it and the second the window open at lock, which may hold acquisition.
+  // Both are dropped.
   bench.complete(bench.apb.write(MKB_STATUS, MKB_ST_MONITOR_UPDATE));
   for (int dropped = 0; dropped < 2; ++dropped)
     if (!await_update(bench, 2 * kWindowBeats + 2048)) return;
