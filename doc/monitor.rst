@@ -539,6 +539,12 @@ so *s* is 1 only when ``sigma_p`` is at least 0x8000. *R* is then below
 27. *s* + L is therefore at most 32, and *D* is at most
 460 + 128/``LANES`` cycles, reached with *s* = 0 and L = 32. The sequence of
 the sums finishes long before, so it never sets the delay.
+At the test build the top-level monitor tests (``make test-top-monitor-qpsk``
+and ``make test-top-monitor-qam16`` with seeds 1 to 4, and
+``make test-top-monitor-offset``) published 68 windows, each exactly 460 + L
+cycles after its last beat, from 463 to 485 cycles (L up to 25). They reached
+neither *s* = 1 nor L = 32, and they check every delay against the largest
+*D* of the build.
 
 .. list-table::
    :header-rows: 1
