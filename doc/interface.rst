@@ -304,13 +304,13 @@ values.
      - small
      - large
    * - Beats from enable to lock, roll-off 0.5, median and longest
-     - 1,634, 2,050
-     - 842, 1,026
-     - 696, 837
+     - 1,651, 2,161
+     - 816, 1,026
+     - 661, 728
    * - Beats from enable to lock, roll-off 0.2, median and longest
-     - 1,906, 2,067
-     - 935, 1,117
-     - 798, 1,031
+     - 1,864, 2,050
+     - 925, 1,104
+     - 822, 1,071
    * - TIMING budget in beats
      - 2,624
      - 1,462
@@ -326,17 +326,15 @@ values.
 
 Every run of ``make ted-acquire`` locked within its budget, held the lock
 and did not slip after it, and ``make ted-pull-in`` pulled in ±50 ppm in
-every build. Against the runs without a lag in the timing error detector
-chapter, the longest acquisition of the large build grew from 605 to 837
-beats with roll-off 0.5 and from 989 to 1,031 beats with roll-off 0.2, and
-the test build no longer pulled in −300 and −400 ppm within the 6,000 beats
-of the sweep. The runs at four clocks include the acquisition step of the
-ingress I/Q loops. The large-build runs without a lag were repeated only on
-the RTL before that step, where they gave the figures of that chapter.
+every build. Against the runs without a lag, the longest acquisition of
+the large build grew from 607 to 728 beats with roll-off 0.5 and from 1,039
+to 1,071 beats with roll-off 0.2, and the pull-in ranges were the same. Both
+sets of runs draw I and Q independently and include the acquisition schedule
+of the ingress I/Q loops.
 
 At the top level, with ``PLL_LAG=4`` on seed 1, ``make test-top-ted-edge``
-left the eye edge with one hang-up pulse at a BER of 4.3·10\ :sup:`−4` and
-``make test-top-qpsk`` gave 4.7·10\ :sup:`−4`, against the limit of
+left the eye edge with one hang-up pulse at a BER of 4.5·10\ :sup:`−4` and
+``make test-top-qpsk`` gave 4.7·10\ :sup:`−4` on the RTL before that schedule, against the limit of
 1.42·10\ :sup:`−3`. Both tests pass, with every unit bit exact against its
 model.
 

@@ -19,7 +19,7 @@ and one clock for everything. The large build handles 64 symbols per clock
 ## Features
 
 - Four 8-bit ADC rails at two samples per symbol, `LANES` symbols per clock (4, 16 or 64 by build), one clock for datapath and APB.
-- Ingress with per-rail integer and 4-tap Farrow deskew up to 16 samples, DC removal, Gram-Schmidt I/Q orthogonalization and power balance with an acquisition step of the correlation loop, per-polarization AGC, and loss of signal decided on windows of 256 symbols with set and clear counts.
+- Ingress with per-rail integer and 4-tap Farrow deskew up to 16 samples, DC removal, Gram-Schmidt I/Q orthogonalization and power balance with an acquisition schedule of both loops (a wide step that narrows as the update count doubles), per-polarization AGC, and loss of signal decided on windows of 256 symbols with set and clear counts.
 - Gardner timing error detector summed over all lanes with a PI loop, wider gains and an integrator step per slip while acquiring, and a 24-bit frequency word to the sampling PLL, which must follow a word within 8 clocks and a first-order lag of at most 4 clocks (interface chapter).
 - 2x2 T/2-spaced MIMO equalizer (15 or 9 taps, 10-bit coefficients) with double-buffered banks that swap on 64-symbol blocks.
 - Equalizer adaptation by CMA, radius-directed and decision-directed LMS, with the DD error rotated back through the CPR phasor, the recorded quadrant and the NCO phase; power-of-two leakage; a half-band re-seed; a singularity guard that re-seeds the Y row from the X row when both outputs converge to one polarization; a delay line in 1R1W RAM that keeps only the gradient's samples.
@@ -28,7 +28,7 @@ and one clock for everything. The large build handles 64 symbols per clock
 - Preamble correlator for frame lock, quadrant and polarization swap; pilot-based slip correction of in-flight symbols.
 - Max-log LLRs for Gray QPSK and 16-QAM, 6-bit saturated, sign always equal to the decision.
 - Gearbox with pilot removal and compaction, 8-beat skid buffer with a reserved closing entry; every superframe ends with tlast, an aborted one with tlast and the abort flag.
-- Acquisition control from loss of signal through CMA, frequency offset, RDE (16-QAM), frame and DD to lock, with per-state timeouts, a bound on the singularity-guard restarts of each attempt, manual mode and relock without reset; a lock-lost flag on the output beats; monitor with EVM, SNR, noise variance, LLR scale, phase-error variance, residual offset, phase-noise and additive-noise estimates with the L and α they imply, and SNR and phase-variance interrupts; 4,096-symbol capture buffer in SRAM.
+- Acquisition control from loss of signal through CMA, frequency offset, RDE (16-QAM), frame and DD to lock, with per-state timeouts, bounds on the singularity-guard restarts and on the returns from DD to FRAME of each attempt, manual mode and relock without reset; a lock-lost flag on the output beats; monitor with EVM, SNR, noise variance, LLR scale, phase-error variance, residual offset, phase-noise and additive-noise estimates with the L and α they imply, and SNR and phase-variance interrupts; 4,096-symbol capture buffer in SRAM.
 - APB4 register file with shadowed settings that can be held and committed together, range checks that answer PSLVERR, W1C status, interrupt and counters; C header in `sw/mkb_regs.h`.
 
 ## Layout
@@ -117,7 +117,7 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | Target (d), slips corrected within two pilot periods, 1,000 slips of both polarizations per run at the SNR of BER 1e-3 with the impairments of target (b) | seed 1: QPSK at 9.80 dB 1,989 of 2,000 slip events (99.5 %), 16-QAM at 16.54 dB 1,997 of 2,000 (99.9 %). Seed 2: 1,994 and 1,994 of 2,000. Limit 99 %. Small build: 1,987 and 1,996 of 2,000; large build: 1,989 and 1,996 of 2,000 | `make test-top-slip-target-qpsk`, `make test-top-slip-target-qam16` |
 | End-to-end BER with every channel impairment | QPSK at 11 dB 4.9e-4 against a limit of 1.42e-3, 16-QAM at 18 dB 6.0e-4 against 1.05e-3. On the RTL before the FOE restart, on seeds 2 to 4 the QPSK, 16-QAM, backpressure, hardware and software reset, gap, all-zero, relock and both front-end tests pass; the overflow test fails on seed 3 and the slips test on seed 2 (see Known issues) | `make test-top-qpsk`, `make test-top-qam16` (`SEED=2` to `4`) |
 | Ingress (deskew, DC removal, Gram-Schmidt, AGC, loss of signal), timing error detector and loop (frequency word and lock flag in every clock), equalizer with its adaptation and singularity guard, frequency-offset unit, CPR (every V(k), V_J, decisions), frame, slip, demapper, gearbox: bit exact against their models at the top level | no differing beat, word, lock flag, status word, coefficient load or step in any top-level test; the timing loop over 5.0 million clocks with 336 slip steps, 26 hang-up pulses and 4,612 lock windows | every `make test-top-*` |
-| Timing loop leaving the eye edge with a hang-up pulse, QPSK at 11 dB, no clock offset, strobes on the edge at the enable | one pulse and clean traffic on seeds 1 to 4, word and lock flag bit exact; with a PLL lag of 4 clocks one pulse, BER 5.1e-4 on seed 1 | `make test-top-ted-edge` (`PLL_LAG=4`) |
+| Timing loop leaving the eye edge with a hang-up pulse, QPSK at 11 dB, no clock offset, strobes on the edge at the enable | one pulse and clean traffic on seeds 1 to 4, word and lock flag bit exact; with a PLL lag of 4 clocks one pulse, BER 4.5e-4 on seed 1 | `make test-top-ted-edge` (`PLL_LAG=4`) |
 | Timing loop model alone, closed through the PLL model, ±50 ppm from 0.3 symbol and 0 ppm from the eye edge, every build | lock held, strobes within 0.05 symbol, word within 2 ppm, one hang-up pulse in every edge run | `make test-model` |
 | Every V(k) against the finite-window Eq. 2 sum, and bit exact against the model (α 0.25 to 1, L 1 to 32, joint mode at 0, 45, 90, 180°, rewrites under traffic) | 29 of 29 cases pass | `make test-cpr`; at the top level `make test-top-cpr-rewrite` |
 | Joint mode from reset in 16-QAM with Y at 45° (design review case R2) | BER 4.7e-4 against 1.05e-3, every V(k) and V_J bit exact | `make test-top-joint-r2` |
@@ -132,16 +132,16 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | Carrier recovery slips, 16-QAM front-end case without skew or offset at 18 dB, block against the float model on the same input symbols | seeds 1 and 2, 1,400 locked superframes: block 40, float model 42, tail probability 0.63 against a limit of 0.01. Seeds 1 to 4, 2,000 superframes, on the RTL before the AGC acquisition step: block 52 (0.026 per superframe, 95 % interval 0.019 to 0.034), float model 49 (0.025, 0.018 to 0.032) | `make test-top-slip-rate`; `SLIP_RATE_SEEDS="1 2 3 4" SLIP_RATE_FRAMES=500` for the second |
 | Monitor σn² against the additive noise at the carrier recovery input, 15 and 20 dB, σp² 1e-3 and 1e-4 | 16-QAM within 2.7 % at 20 dB on seeds 1 to 3 (0.01055 against 0.01050 at 1e-3 on seed 1) and 0.5 % to 2.3 % low at 15 dB. QPSK within 0.4 % at every point on seeds 1 and 3, and seed 2 fails at 20 dB and 1e-4 (see Known issues). The tolerance is about 3 %. Decision errors alone make 16-QAM read 2.5 % low at 15 dB (monitor chapter, Accuracy). Small build: both tests pass on seeds 1 to 4. Large build: QPSK passes on seeds 1 to 4 and 16-QAM on seeds 1 to 3, seed 4 fails (see Known issues) | `make test-top-monitor-qpsk`, `make test-top-monitor-qam16`; small and large builds from the `make test-top-builds` models |
 | Frequency-offset model on the channel's symbols, settling to 1e-3 of the symbol rate and deviation of the step, 16-QAM at 20 dB and QPSK at 12 dB, offsets 0, 0.1 and ±0.124, seeds 1 to 3 (12 runs per point), entering FOE with the average restarted after a stale average of the opposite offset | settling median (worst) in beats, test 323.5 (697) and 133.5 (678), small 266.5 (532) and 170.5 (367), large 69 (143) and 58.5 (83), against one time constant of the average (4,096, 1,024 and 256 beats). Deviation 1.19e-4 and 1.26e-4 (test), 1.51e-4 and 2.25e-4 (small), 1.60e-4 and 1.72e-4 (large) against 1.5e-4 (test) and 2.1e-4 within 32 %. 16 of 16 checks pass | `make foe-settling` (outside CI) |
-| Timing acquisition, enable to lock, 24 runs per pulse with a random strobe phase and a clock offset within ±50 ppm, no noise | beats longest (median): raised cosine with roll-off 0.5, test 2,050 (1,604), small 1,026 (805), large 605 (538); roll-off 0.2, test 2,052 (1,876), small 1,069 (915), large 989 (680), against TIMING budgets of 2,624, 1,462 and 1,206 beats. With the sampling PLL lagging by 4 clocks, the interface chapter's limit: roll-off 0.5, test 2,050 (1,634), small 1,026 (842), large 837 (696); roll-off 0.2, test 2,067 (1,906), small 1,117 (935), large 1,031 (798). Lock held from the first lock to the end in every run and the loop did not slip after it; every check passes | `make ted-acquire`, `make ted-acquire PLL_LAG=4` (outside CI) |
-| Timing pull-in, both signs, initial strobe offset 0.3 symbol, no noise | pulled in: test ±400 ppm, small ±200 ppm, large ±80 ppm, against ±50 ppm; with a PLL lag of 4 clocks test +400 and −200 ppm, small ±200, large ±80; every check passes | `make ted-pull-in`, `make ted-pull-in PLL_LAG=4` (outside CI) |
+| Timing acquisition, enable to lock, 24 runs per pulse with a random strobe phase and a clock offset within ±50 ppm, no noise, I and Q drawn independently | beats longest (median): raised cosine with roll-off 0.5, test 2,050 (1,596), small 1,026 (801), large 607 (534); roll-off 0.2, test 2,050 (1,866), small 1,052 (912), large 1,039 (702), against TIMING budgets of 2,624, 1,462 and 1,206 beats. With the sampling PLL lagging by 4 clocks, the interface chapter's limit: roll-off 0.5, test 2,161 (1,651), small 1,026 (816), large 728 (661); roll-off 0.2, test 2,050 (1,864), small 1,104 (925), large 1,071 (822). Lock held from the first lock to the end in every run and the loop did not slip after it; every check passes | `make ted-acquire`, `make ted-acquire PLL_LAG=4` (outside CI) |
+| Timing pull-in, both signs, initial strobe offset 0.3 symbol, no noise | pulled in: test +400 and −200 ppm, small ±200 ppm, large ±80 ppm, against ±50 ppm, with no PLL lag and with a lag of 4 clocks alike; every check passes | `make ted-pull-in`, `make ted-pull-in PLL_LAG=4` (outside CI) |
 | Residual offset at the top level, frequency-offset unit held at zero, ±3e-4 of the symbol rate | 3.02e-4 and −2.95e-4 (±2.6e-5) | `make test-top-monitor-offset` |
 | Monitor σp² and residual offset at the top level, 15 and 20 dB, σp² 1e-3 and 1e-4, increments around reported slips left out, pilots left out of phase_var | QPSK 1.11e-4 to 1.13e-3, 16-QAM 1.12e-4 to 1.14e-3 (1.25e-4 ± 3.4e-5 at 15 dB and 1e-4), offset within 1.5e-5 of 0 | `make test-top-monitor-qpsk`, `make test-top-monitor-qam16` |
 | Monitor estimators in the float model, with its carrier recovery's slips, 2^17 symbols | 28 of 28; 16-QAM at 15 dB σp² 9.8e-4 and 1.16e-4 against 1e-3 and 1e-4 | `make test-float-monitor` |
 | Loss of signal on windows of 256 symbols (4 low windows to set, 2 good to clear): noise alone at the threshold, 3 dB above it for 131,072 symbols, 3 dB below it, then the signal again | no low window and no LOS 3 dB above. LOS set 290 and 286 clocks after the drop (seeds 1 and 2, stated limit 327) and cleared 116 clocks after the return (limit 136). Relock after 47,964 and 43,868 symbols, BER 4.1e-4 and 3.8e-4 | `make test-top-los` |
-| Setting ranges of the register map: every range written at both edges and just beyond, a refused write answers PSLVERR and keeps the old value | 703 of 703 checks | `make test-regs` |
-| Ingress testbench at the reset values, 4 and 16 lanes, with the I/Q acquisition step | jitter 0.0092 and 0.0082 symbol against 0.0164 and 0.0085, settling 0.0138 and 0.0098 against 0.05 (0.0148 and 0.0042 at 20 ppm); 40 of 40 and 43 of 43 checks | `make test-ingress`, `make test-ingress-16` |
+| Setting ranges of the register map: every range written at both edges and just beyond, a refused write answers PSLVERR and keeps the old value. The AGC step shift (6 to 15) and target (36 to 65,535) are limited so that no accepted setting takes the AGC gain to its floor (ingress chapter, Settings) | every range passes, within the 1,093 checks of the row below | `make test-regs` |
+| Ingress testbench at the reset values, 4 and 16 lanes, both I/Q loops on their acquisition schedule | jitter 0.0066 and 0.0058 symbol against 0.0164 and 0.0085, settling 0.0147 and 0.0049 against 0.05 (0.0148 and 0.0072 at 20 ppm); 40 of 40 checks at each build. Strong I/Q imbalance (gain 1.25 and 12°, 0.8 and −8°): correlation 0.0120 and 0.0164 against 0.03, Q/I power ratio 1.024 and 1.008 against 5 % after 900 beats | `make test-ingress`, `make test-ingress-16`, `make test-ingress-iq-acquire` |
 | Capture under traffic and output stalls, re-armed, and after a software reset in mid-fill (design review finding 8) | 3 of 3 captures equal to the carrier recovery tap in all 4,096 symbols, PSLVERR on each read during a fill | `make test-top-capture` |
-| Simultaneous requests at the register file and capture buffer: shadowed write in the clock of a boundary or block tick, W1C and counter clear against an event (irq_o), capture reads set up in the trigger clock and at both ends of a fill, two triggers in one clock, a trigger in the first SRST clock, ARM with TRIGGER, an access held by reset, and the settings commit (held writes, a write joining a pending commit, writes and commits in the clock of the event, HOLD cleared and a software reset with a commit pending), `ACQ_GUARD` at both ends of its field, `GUARD_LIMIT` against a clear in its clock with irq_o, and `CNT_GUARD_LIMIT` | 946 checks pass, together with the setting ranges of the row above | `make test-regs` |
+| Simultaneous requests at the register file and capture buffer: shadowed write in the clock of a boundary or block tick, W1C and counter clear against an event (irq_o), capture reads set up in the trigger clock and at both ends of a fill, two triggers in one clock, a trigger in the first SRST clock, ARM with TRIGGER, an access held by reset, and the settings commit (held writes, a write joining a pending commit, writes and commits in the clock of the event, HOLD cleared and a software reset with a commit pending), `ACQ_GUARD` and `ACQ_RETURNS` at both ends of their fields, `GUARD_LIMIT` against a clear in its clock with irq_o, `CNT_GUARD_LIMIT` and `CNT_RETURN_LIMIT`, ARM and triggers while SRST is held, ARM during a fill and in the clock of its last write, the capture enable cleared in the clock of a trigger, and reads of `STATUS`, `STATE`, a counter and a monitor word set up in the clock that changes them | 1,093 checks pass, together with the setting ranges of the row above | `make test-regs` |
 | Capture reads at the fill edges under traffic and output stalls: the trigger clock returns the old word, the first fill clock and the clock of the last write get PSLVERR, the clock after returns the new word | seeds 1 and 2 pass, 3 × 4,096 symbols equal to the carrier recovery tap | `make test-top-capture` |
 | Software reset on a stalled stream: the waiting beat and 4 buffered beats leave unchanged, one closing beat, then only symbols accepted after the reset; reads right after both SRST writes without wait states | seeds 1 to 4 pass | `make test-top-sw-reset` |
 | α or L reaching the carrier recovery in the clock of a pending table switch | switch withheld, later switch bit exact against the model: 3 unit cases, and the top level on seeds 1 to 3 | `make test-cpr`, `make test-top-cpr-rewrite` |
@@ -150,8 +150,8 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | Equalizer banks: every beat of a block filtered with one bank, the active bank changed only at a block start with a load pending, to the last bank loaded | proved by k-induction (k = 4) at the test, small and large build sizes, filters cut; every cover reached | `make formal-eq_bank` |
 | Shadowed settings applied only in the clock after an application event (superframe boundary while frame locked, block tick while unlocked, SRST, LOS or TIMING), all together; with `CTRL.HOLD` set only after a `COMMIT`, every copy pending at that event together | proved by k-induction (k = 3) at the three build sizes | `make formal-shadow` |
 | Capture read-back: a `CAPTURE_DATA` read during a fill answers PSLVERR and 0; a read without error returns the word last written before its setup phase | proved by k-induction (k = 3) with the register file at the three build sizes | `make formal-capture` |
-| Acquisition progress: a state with a nonzero timeout L is left within L + 1 clocks outside manual mode, LOS when `los` falls, with guard events taken in: at most `ACQ_GUARD` accepted restarts per attempt, CMA left within (`ACQ_GUARD` + 1)·(L + 1) clocks, one `guard_limit` pulse on the first refused event | proved by k-induction (k = 3) for any inputs and settings at the three build sizes | `make formal-acq` |
-| The four proofs' properties as concurrent assertions on random traffic, 200,000 clocks, with commits under HOLD and bursts of guard events | pass on seed 1 in Verilator and in the second simulator (Verilator: 4,398 bank swaps, 211 applications by a commit under HOLD, 5,927 events held, 23 fills, 228 timeouts, 228 accepted and 195 refused guard events, 72 `guard_limit` pulses) | `make test-control-props`, `make test-control-props-4state` |
+| Acquisition progress: a state with a nonzero timeout L is left within L + 1 clocks outside manual mode, LOS when `los` falls, with guard events and returns from DD taken in: at most `ACQ_GUARD` accepted restarts and `ACQ_RETURNS` returns from DD to FRAME per attempt, CMA left within (`ACQ_GUARD` + 1)·(L + 1) clocks, one `guard_limit` pulse on the first refused event and one `return_limit` pulse when the returns run out | proved by k-induction (k = 3) for any inputs and settings at the lane counts of the three builds. The bound on a whole attempt outside LOCKED (acquisition chapter, Attempt bound) is checked in simulation only, by the row below | `make formal-acq` |
+| The four proofs' properties as concurrent assertions on random traffic, 200,000 clocks, with commits under HOLD, bursts of guard events and losses of frame lock in DD, and every attempt against the attempt bound | pass on seed 1 in Verilator and in the second simulator (Verilator: 7 returns from DD, one `return_limit` pulse and 184 attempts checked against the bound; second simulator: 8 returns, one pulse, 269 attempts) | `make test-control-props`, `make test-control-props-4state` |
 | Coverage of the RTL lines, branches and cover points by the test suite, one exclusion with its reason in `dv/coverage.exclude` | lines 97.7 %, branches 94.8 %, cover points 20 of 21 (`c_gain_floor` not reached, see Known issues), against 90 % | `make coverage` |
 | Planted faults (deliberate test bugs, `dv/mutants/mutants.csv`) | 30 of 30: 26 killed, m05, m11, m12 and m13 proved equivalent, none waived | `make mutants` |
 | Synthesis elaboration of the test, small and large builds | no errors and no warnings | `make elab` |
