@@ -498,9 +498,13 @@ which ``locked`` held, for the positive and the negative offset.
      -
 
 Beats are counted from the start of the run, and the enable is at beat 200.
-Every build pulls in ±50 ppm. The test build pulls in ±400 ppm, the small
-build ±200 ppm and the large build ±80 ppm. In every run ``locked`` was low
-within one lock window and one filter time constant after each slip.
+Every build pulls in ±50 ppm. The table comes from runs whose testbench drew
+I and Q alike, a fault of the testbench since mended. With I and Q drawn
+independently and the acquisition schedule of the ingress I/Q loops, the
+test build pulls in +400 and −200 ppm within the 6,000 beats of the sweep,
+the small build ±200 ppm and the large build ±80 ppm, and the per-offset
+figures of the table have not been collected again. In every run ``locked``
+was low within one lock window and one filter time constant after each slip.
 
 Acquisition time
 ----------------
@@ -532,26 +536,26 @@ the contrast floor sets.
      - large, roll-off 0.5
      - large, roll-off 0.2
    * - Median
-     - 1,604
-     - 1,876
-     - 805
-     - 915
-     - 538
-     - 680
+     - 1,596
+     - 1,866
+     - 801
+     - 912
+     - 534
+     - 702
    * - 90th percentile
-     - 1,927
-     - 1,981
-     - 865
-     - 1,012
-     - 580
-     - 942
+     - 1,963
+     - 2,002
+     - 855
+     - 1,021
+     - 573
+     - 968
    * - Longest
      - 2,050
-     - 2,052
+     - 2,050
      - 1,026
-     - 1,069
-     - 605
-     - 989
+     - 1,052
+     - 607
+     - 1,039
    * - Budget
      - 2,624
      - 2,624
@@ -564,9 +568,9 @@ Every run of every build locks within its budget. The longest runs of the
 test build lock two windows after the enable, because the window opened by
 the enable is never taken, so they never left the limits after it. The
 tightest margin is that of the large build with roll-off 0.2, whose slowest
-run (−44 ppm) locks 217 beats inside the budget. A hang-up pulse fired in 9
-of the 48 runs of the test build, 9 of the small build and 16 of the large
-build (twice in two of them), counted from the words of the runs. In every
+run locks 167 beats inside the budget. The figures are from runs with I and
+Q drawn independently and the acquisition schedule of the ingress I/Q
+loops. In every
 run of every build ``locked`` held from the first lock to the end of the
 run, and the loop did not slip after it.
 
