@@ -449,20 +449,20 @@ Whole block
      - Slack, layout estimate
      - Target
    * - test
-     - 1,510,961
-     - 233,997
+     - 1,512,406
+     - 235,693
      - 34
-     - 235,353
-     - −326
-     - +16
+     - 235,325
+     - −358
+     - +36
      - ``make synth SYNTH_BUILD=test``
    * - small
-     - 3,653,869
-     - 554,242
+     - 3,592,755
+     - 554,736
      - 83
-     - 564,956
-     - −402
-     - −57
+     - 559,943
+     - −898
+     - +8
      - ``make synth SYNTH_BUILD=small``
 
 Other builds of single units
@@ -672,11 +672,17 @@ took 4 minutes with 1.9 GB, and the carrier recovery at the small build took
 9 to 13 minutes with 2.3 GB. The run of ``mkb_mimo_eq`` with its filters as black
 boxes took 11 seconds with 0.25 GB.
 
-Both rows are runs with four threads. The test row, on the current RTL,
-took 6 minutes with a peak of 5.6 GB. The small row, on the RTL before the
-copies of the reset bit and the kept CORDIC instances, took 22 minutes with
-a peak of 10.2 GB. The registers of the whole block at the test build are
-listed below by unit, those of the two kept CORDIC instances (1,057 each)
+Both rows are runs of the current RTL with three threads. The test row took
+10 minutes of processor time with a peak of 5.4 GB, and its latest path runs
+from the adaptation's delay line into a gradient product. The small row took
+26 minutes of processor time with a peak of 11.0 GB, and its latest path is
+the block power sum of the adaptation. A run of the small build on the RTL
+before this release cycle's last changes (the I/Q schedule, the AGC ranges,
+the return bound and the monitor at the frame output) met the clock by
+13 ps, and the run before the copies of the reset bit and the kept CORDIC
+instances missed by 57 ps on three CORDIC stages of the tentative pass. The
+registers by unit below are from the test build run before this release
+cycle's last changes, those of the two kept CORDIC instances (1,057 each)
 counted in ``u_cpr``. The netlist is flat but for those instances, so other
 cells cannot be given per unit.
 

@@ -156,32 +156,43 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | Planted faults (deliberate test bugs, `dv/mutants/mutants.csv`) | 30 of 30: 26 killed, m05, m11, m12 and m13 proved equivalent, none waived | `make mutants` |
 | Synthesis elaboration of the test, small and large builds | no errors and no warnings | `make elab` |
 | Synthesis, timing and area per unit and for the whole block | see `doc/implementation.rst` | `make synth` |
-| Whole block at 575 MHz, slow corner, by the synthesis layout estimate | test build +16 ps on the current RTL (1,510,961 cells, 235,353 µm²); small build −57 ps (3,653,869 cells, 564,956 µm²) on the RTL before the CORDIC instances of the tentative pass kept their hierarchy, not run since (see Known issues) | `make synth SYNTH_BUILD=test`, `make synth SYNTH_BUILD=small` |
+| Whole block at 575 MHz, slow corner, by the synthesis layout estimate | test build +36 ps (1,512,406 cells, 235,325 µm²), small build +8 ps (3,592,755 cells, 559,943 µm²), both on the current RTL | `make synth SYNTH_BUILD=test`, `make synth SYNTH_BUILD=small` |
 | Large top with the ingress, equalizer, adaptation, carrier recovery, frequency-offset, demapper and frame units as black boxes, one software-reset copy per unit | +39 ps by the layout estimate, on the timing detector's eye-contrast sum, on the RTL before the settings commit, the guard bound, the I/Q acquisition step and the monitor split; 554,930 cells outside the boxes, 1,882,578 µm² with them (box areas from earlier unit runs) | `make synth-boxed SYNTH_BUILD=large BOXED_TOP=mkb_top BOXES="mkb_ingress mkb_mimo_eq mkb_eq_adapt mkb_cpr mkb_foe mkb_demap mkb_frame"` with `BOX_AREAS` |
 | Real multipliers at the large build | equalizer 15,360, adaptation 4,549, carrier recovery 4,277 (about 33 per lane and polarization, was 39), ingress 3,332, frequency offset 1,156, 30,006 in all | `make multipliers SYNTH_BUILD=large` |
 | Gate level: QPSK on the synthesized test-build netlist, stream port against the model's stream recorded by a passing RTL run | 18,752 of 18,752 clocks and 3,968 beats equal, BER 4.88e-4, on the netlist before the last RTL changes; on the current netlist not run to a result (see Known issues) | `make gate-top-qpsk-cross` (outside CI) |
 | Gate level: control outputs of the test-build netlist of the current RTL started from unknown values, in the last clock of reset and 218 clocks after it | tvalid, tlast, pready, pslverr, irq_o and the PLL word known, ID read as in the register map | `make gate-reset-x` (outside CI) |
 | Layout of each unit at the test build to the routed design, timed at the slow and fast corners, and the routed netlist proved equal to the RTL | 35 units and parts, the delay line (depth 128, 10 macros), the tentative pass and phasor whole, and the gradient and update at a reduced size of 3 taps, routed with no DRC violation, every routed netlist equivalent. The six parts not laid out on the last RTL before pass now (`mkb_eq_guard` +139.6 ps, `mkb_cpr_alpha_table` +177.7, `mkb_cpr_normalize` +121.8, `mkb_cpr_hold` +984.6, `mkb_cpr_unwrap` +347.6, `mkb_cpr_fourth` +71.6 ps at WC), and the glue of all six split units passes, the carrier recovery's by a check in two steps (RTL against the synthesized netlist, then that netlist against the routed glue); per unit in `doc/implementation.rst` | `make pnr` |
 
+## Release status
+
+This tree is not release 1.0. Every feature of the requirements is in the RTL and compared bit exact at the top level of every build, but the release gate does not hold, for these reasons, each detailed under Known issues:
+
+- The large build, the product, has not been synthesized whole, and its carrier-recovery phasor misses 575 MHz by 23 ps in a part run.
+- `make pnr` has not been run as a whole on this RTL, and the units changed in this release cycle (register file, acquisition control, ingress loops, monitor) have not been laid out again.
+- The gate-level QPSK run has not been repeated on the netlist of this RTL.
+- At the large build, 16-QAM front-end cases at offsets of ±1/10 and ±1/8 miss their BER limit on every seed, from a residual of the frequency-offset step and an excess that grows with the offset ahead of the frequency-offset unit, which has not been located.
+- The ingress testbench at 64 lanes misses its jitter limit by 0.0001 symbol.
+
 ## Known issues
 
 Tests that fail today stay in `make test` and are listed here; the test runner reports them as known failures.
 
-- ``test-ingress-iq-acquire``: the I/Q imbalance of the ingress testbench (gain 1.25 and 12°, 0.8 and −8°) at the reset values leaves a Q/I power ratio of 1.37 and 0.70 after 900 beats against a limit of 5 %, while the correlation passes (0.008 and 0.016 against 0.03). Only the correlation loop takes the acquisition step (shift 4 for 512 updates). With the balance loop acquiring as well, the timing loop's jitter at 16 lanes rose to 0.0204 symbol against its limit of 0.0085 in every variant tried (shifts 4 to 6, 256 to 1,024 updates, staged shifts), so the balance loop removes an amplitude imbalance at its tracking time constant of about 2,560 beats, which is after lock at the large build (ingress chapter, Gram-Schmidt and AGC).
-- ``coverage``: `c_gain_floor` in `mkb_ingress_loops` (the AGC gain clamped at its floor) is not reached by the test suite, so `make coverage` reports a known failure. The floor is not only a safety clamp: the unit model reaches it within about 70 beats of a step of the input from ±6 to ±127 LSB at the large build with an AGC step shift of 4 and a target of 32,768, and at the small build with 5 and 65,535, both of which the register file accepts. A search with a simple model of the loop found no way to the floor with a step shift of at least 5 (6 above a target of 32,768) at those builds, which is not a proof. The setting ranges of `INGRESS_AGC` are the same at every build and have not been made per build; at the test build, where coverage runs, the floor has not been reached.
-- The 16-QAM front-end cases at 18 dB fail whenever a carrier slip falls in a case's three superframes, because a corrected slip costs about 84 bits against a limit of 100 in 95,232. The carrier recovery slips about once per 31 locked superframes at 18 dB at the test build (45 in 1,400 over seeds 1 and 2, float model 43 on the same input symbols, `make test-top-slip-rate`). The rate belongs to the algorithm at 18 dB and not to the fixed-point design, and the requirements give no slip-rate target. `test-top-frontend-qam16` passes on seed 1 at the test build. At the small build every failing case of seeds 1 to 4 holds a slip (1, 1, 2 and 2 cases of 7, 1.46e-3 to 1.8e-3); the large build is given in the `make test-top-builds` item below. The same rate makes `test-top-overflow` fail on seed 3 (1.54e-3) and `test-top-slips` on seed 2 (23 of its 24 planted slips corrected, where target (d) corrects 99.5 % to 99.9 %) at the test build; `make test` runs seed 1, which passes.
-- Target (b) passes against the causal float chain model, but the model is slightly worse than the block (penalty −0.13, −0.08, 0.00 and −0.08 dB on seeds 1 to 4, measured with the FOE state of 256 blocks). Above 18 dB a single carrier-recovery slip of the model that the block did not make doubles the model's count (1.7e-4 against 6e-5 at 20 dB on seeds 1 and 2), and over those two seeds the two slip about equally often (51 and 47). The model takes its ADC instants from the block's own timing loop, which its interpolator only follows (0.03 dB on seed 1). It runs the ingress loops ahead of its interpolator, follows a fixed acquisition schedule in place of lock detection and frame search, keeps its frequency-offset average across the entry to FOE, and has no deskew, singularity guard or weak-beat rule (design overview, Float chain model). At 64 lanes it has been run only on a synthetic signal (`make test-float`), not against the large build.
-- Timing at 575 MHz by the synthesis layout estimate (`doc/implementation.rst`). The whole test build meets the clock by 16 ps on the current RTL (`make synth SYNTH_BUILD=test`), its latest paths in the gradient adder trees. The whole small build missed by 57 ps on three CORDIC stages of one sub-block of the tentative pass, which synthesis had built flat. Every CORDIC instance of the tentative pass now keeps its hierarchy, and the tentative pass alone then meets by 28 ps at the small build (`make synth-part-mkb_cpr_tentative SYNTH_BUILD=small`), but the whole small build has not been synthesized again, because its last run peaked at 10.2 GB beside the other work of the machine. The large top with its largest units as black boxes meets by 39 ps with one software-reset copy per unit (was −47 ps on the shared bit), on the RTL before the settings commit, the guard bound, the I/Q acquisition step and the monitor split (`make synth-boxed`); the large top has not been synthesized whole. At the large build the tentative pass missed by 95 ps and the phasor by 23 ps in part runs, and the carrier recovery alone missed by 20 ps at the small build; these have not been synthesized again. After two attempts at each, these misses stand with their best figures.
-- `make pnr` lays out the units of up to 40,000 cells at the test build whole and the larger ones by part. The adaptation's gradient and update run at a reduced size set for the layout alone (3 taps against 15, with 2 and 4 gradient lanes against 4, still about 42,000 cells), and the carrier recovery's tentative pass and phasor run whole. The glue of each split unit runs with its parts cut out as black boxes, so paths across a part's ports are timed against the port delays of the constraints and not in place. Every unit, part and glue has now been laid out on RTL of this release cycle and passes, but not all on the final RTL: the register file, acquisition control, the ingress loops and the monitor parts changed after their layouts, and `make pnr` has not been run as a whole.
-- The gate-level QPSK run (`make gate-top-qpsk-cross`) passed on the test-build netlist before the last RTL changes. On the current netlist its build needs more than 8 GB (the earlier build peaked above 11.5 GB) and was stopped at that limit, so the current netlist has passed only `make gate-reset-x`. The Verilator build of the gate-level harness (`make gate-top-qpsk`) was not tried, for lack of memory.
-- `make test-top-builds` (outside CI) was run case by case from one model per build on the final RTL, every tap bit exact in every run. Small build: QPSK, 16-QAM, slips, relock, backpressure, software reset, singularity and QPSK front-end cases pass on seeds 1 to 4, and targets (c) and (d) pass; the 16-QAM front-end item above gives its failing cases. Large build: QPSK, 16-QAM, slips, relock, backpressure, software reset, singularity and QPSK front-end cases pass on seeds 1 to 4 (16-QAM at 18 dB 6.5e-4 to 8.0e-4, monitor SNR 10.8 to 11.0 dB in QPSK and 17.1 to 17.5 dB in 16-QAM), and targets (a), (c) and (d) pass. The large build's 16-QAM front-end cases fail 9 of 28 (1.07e-3 to 2.26e-3): the strong I/Q imbalance case on seeds 2 to 4 (the balance loop of the first item), and six cases at offsets of ±1/10 and ±1/8, over runs with 0, 2, 3 and 1 carrier slips on seeds 1 to 4. At those offsets the step at the entry to LOCKED was within 910 NCO units of the offset (a residual of up to 5e-3 rad per symbol), and each case's BER window starts at lock while the average is still settling, which has not been separated from the slips. Before the FOE restart and the longer FOE state the large build failed 16-QAM, backpressure and software reset on seed 2 and 17 of 28 front-end cases, and target (c) locked 38 of 40. Of the new tests outside that list, `test-top-cpr-rewrite` passes at the large build (seed 1, with its allowance counting the fixed waits of the table switches), and `test-top-pol-off` fails its check that an attempt runs out of guard restarts, because with Y off the guard did not fire in any attempt (attempts of 972 to 1,875 clocks, each ended by a timeout), so the bound is not exercised there (lock 75,264 symbols after Y returned, BER 3.8e-4). It passes at the test build. The large model took 23 to 42 minutes to compile on an 8-core machine.
-- The timing loop acquires with doubled proportional and quadrupled integral gain, a 7.6 ppm integrator step per slip, and a half-symbol pulse on the word while the strobes stay within about an eighth of a symbol of the eye edge (timing error detector chapter, Acquisition). `make ted-acquire` passes at every build on seeds 1 and 2, and with the sampling PLL lagging by 4 clocks, the limit the interface chapter states, but no larger sample has been run. A lag of 8 clocks took the large build to 1,085 beats in 15 of its 24 roll-off 0.5 runs, within the budget of 1,206, and was not taken as the limit because its phase margin falls to 7°. A pulse with a detector gain above about 2.6 makes the acquiring loop unstable at the small and large builds (from the margin table, not simulated). The opening window does not set lock, which adds up to one window to target (c) at every build.
-- The ingress testbench's jitter limit at 64 lanes (0.0040 symbol) is missed: 0.0087 with the I/Q acquisition step and 0.0043 without it, and the deskew check there measures 30.5 dB against its limit of 30.5 dB, with and without the step (`make ingress-large`, outside CI).
+- Timing at 575 MHz by the synthesis layout estimate (`doc/implementation.rst`). The whole test build meets the clock by 36 ps on the current RTL (`make synth SYNTH_BUILD=test`) and the whole small build by 8 ps (`make synth SYNTH_BUILD=small`, 3,592,755 cells, peak 11.0 GB). The large build has not been synthesized whole: the small build alone peaked at 11 GB, and the large one is about four times its size, beyond the 24 GiB of the machines. Its parts have been run instead. The tentative pass meets by 3 ps at the large build with every CORDIC instance kept in its hierarchy (`make synth-part-mkb_cpr_tentative SYNTH_BUILD=large`, was −95 ps), and the phasor misses by 23 ps on a product of the joint sum fed by a copy of ê (`make synth-part-mkb_cpr_phasor SYNTH_BUILD=large`). A third try at the phasor with one copy of ê per lane in place of one per two lanes missed by 92 ps, on a path from the recursion's output, and was not kept. The large top with its largest units as black boxes met by 39 ps on the RTL before the settings commit, the guard and return bounds, the I/Q schedule and the monitor's move to the frame output (`make synth-boxed`), and has not been run again. After these attempts the misses stand with their best figures.
+- `make pnr` lays out the units of up to 40,000 cells at the test build whole and the larger ones by part. The adaptation's gradient and update run at a reduced size set for the layout alone (3 taps against 15, with 2 and 4 gradient lanes against 4, still about 42,000 cells), and the carrier recovery's tentative pass and phasor run whole. The glue of each split unit runs with its parts cut out as black boxes, so paths across a part's ports are timed against the port delays of the constraints and not in place. Every unit, part and glue has been laid out and passes on RTL of this release cycle, but the register file, acquisition control, the ingress loops and the monitor changed after their layouts, and `make pnr` has not been run as a whole.
+- The gate-level QPSK run (`make gate-top-qpsk-cross`) passed on the test-build netlist of earlier RTL. Its build on a newer netlist needed more than 8 GB and was stopped, and it has not been run on the netlist of this RTL. The current RTL's test-build netlist has passed only `make gate-reset-x`, on the RTL before this release cycle's last changes.
+- 16-QAM front-end cases at the large build (`make test-top-builds`, seeds 1 to 4): 7 of 28 cases fail (110 to 211 errors against 100 in 95,232 bits): seed 1 at −1/8, seed 2 with skew, at +1/10 and at +1/8, seeds 3 and 4 at −1/10. The strong I/Q imbalance case passes on every seed (56 to 95 errors). On the RTL before the I/Q schedule the causes were separated for the offset cases: the frequency-offset step at the entry to LOCKED was up to 1,034 NCO units from the offset, a residual that lasts through the case, and forcing the exact step still left 87 to 117 errors at those offsets against 58 to 66 without offset, which also remained with DD adaptation off and is absent at the test build. Something ahead of the frequency-offset unit therefore depends on the offset at 64 lanes; it has not been located. On that RTL the failing cases at −1/10 of seeds 3 and 4 and at +1/8 of seed 2 each held one carrier slip (82 to 106 bits in one beat). On the current RTL seed 2 also fails its skew case (185 errors), in a run with 5 carrier slips; it has not been traced.
+- The 16-QAM front-end cases at 18 dB fail whenever a carrier slip falls in a case's three superframes, because a corrected slip costs about 84 bits against a limit of 100 in 95,232. The carrier recovery slips about once per 35 locked superframes at 18 dB at the test build (40 in 1,400 over seeds 1 and 2, float model 42 on the same input symbols, `make test-top-slip-rate`). The rate belongs to the algorithm at 18 dB and not to the fixed-point design, and the requirements give no slip-rate target. `test-top-frontend-qam16` passes on seed 1 at the test build. At the small build 1, 1, 1 and 2 of the 7 cases of seeds 1 to 4 fail, with 139 to 159 errors each; they were not traced to slips case by case on this RTL. At the large build `test-top-sw-reset` fails on seed 4 (138 errors in 101,888 bits, 91 of them in one superframe after the software reset, with one carrier slip in the run). At the test build `test-top-overflow` failed on seed 3 and `test-top-slips` on seed 2 when last run on seeds 2 to 4; `make test` runs seed 1, which passes.
+- The ingress testbench at 64 lanes (`make ingress-large`, outside CI) misses its jitter limit of 0.0040 symbol with 0.0041 on its seed (0.0029 and 0.0035 on two other seeds, against 0.0024 from the linear model of the timing loop), with the I/Q loops held at their reset values as well as with their acquisition schedule, so the excess belongs to the timing loop at 64 lanes. Its deskew check measures 30.5 dB against its limit of 30.5 dB in a case that freezes every loop. These misses stand after two attempts.
+- Deviations from the wording of the requirements, each with its reason in the design overview. Tentative decisions are made from a feed-forward fourth-power reference and not from the carried-in DA reference, because the carried-in reference is at least one recursion latency old (0.32 rad of drift at 64 lanes at target (b), beyond the 16-QAM decision margin). A slip does not restart the carrier recovery's window: the slip unit corrects the quadrant of every symbol in flight, and a consistent rotation of r and m̃ leaves r·m̃* and so the window unchanged.
+- Target (b) passes against the causal float chain model, but the model is slightly worse than the block (penalty −0.24 dB on seed 1 on the current RTL; −0.08, 0.00 and −0.08 dB on seeds 2 to 4 measured with the FOE state of 256 blocks). Above 18 dB a single carrier-recovery slip of the model that the block did not make doubles the model's count (1.7e-4 against 6e-5 at 20 dB on seeds 1 and 2), and over those two seeds the two slip about equally often. The model takes its ADC instants from the block's own timing loop, which its interpolator only follows (0.03 dB on seed 1). It runs the ingress loops ahead of its interpolator, follows a fixed acquisition schedule in place of lock detection and frame search, keeps its frequency-offset average across the entry to FOE, and has no deskew, singularity guard or weak-beat rule (design overview, Float chain model). At 64 lanes it has been run only on a synthetic signal (`make test-float`), not against the large build.
+- The timing loop acquires with doubled proportional and quadrupled integral gain, a 7.6 ppm integrator step per slip, and a half-symbol pulse on the word while the strobes stay within about an eighth of a symbol of the eye edge (timing error detector chapter, Acquisition). `make ted-acquire` passes at every build on seeds 1 and 2, and with the sampling PLL lagging by 4 clocks, the limit the interface chapter states, but no larger sample has been run. A lag of 8 clocks was not taken as the limit because the phase margin falls to 7°. A pulse with a detector gain above about 2.6 makes the acquiring loop unstable at the small and large builds (from the margin table, not simulated). The opening window does not set lock, which adds up to one window to target (c) at every build. The per-offset table of the pull-in sweep in the timing error detector chapter comes from a testbench that drew I and Q alike, since mended; only the pull-in ranges have been measured again.
+- With one transmitted polarization off, the guard fires in every pass at the test build, never at the large build with the reset values (a pass holds about 970 blocks of blind adaptation against the 1,600 to 1,850 that the rows need to collapse), and the small build lies between the two and has not been run (acquisition chapter, Guard restarts). At the large build each attempt then ends by a timeout and the guard bound is exercised only with a longer FRAME timeout, which `make test-top-pol-off` sets in its second phase.
+- Acquisition control bounds the guard restarts and the returns from DD to FRAME of each attempt (`ACQ_GUARD`, `ACQ_RETURNS`), so an attempt outside LOCKED ends within a bound of its timeouts (acquisition chapter, Attempt bound). That bound is checked in simulation only: its proof did not finish within 13 minutes, while the proof of the counts and visit lengths it rests on passes. No top-level test drives DD and FRAME in turn: in the runs tried, DD lost the lock but FRAME did not regain it. A channel that locks and then keeps firing the guard still cycles through lock losses and relocks, because each entry to LOCKED starts a new attempt and a bound across attempts would run out on a long-lived link; `CNT_LOCK_LOSSES` and `CNT_RELOCKS` show it.
 - Multipliers in the carrier recovery are above the plan, 4,277 at the large build against 3,840 (about 33 per lane and polarization against 30). The rest are complex products in four-multiplier form (the two derotations and the joint mode). The ingress has 3,332 against a plan of 2,500.
 - The adaptation delay line still bounds the carrier recovery latency at 105 clocks. It keeps only the gradient's samples, 58 register-file macros at the large build.
-- At the top level the monitor's phase statistics take every symbol, pilots and preamble included, because the pilot and preamble marks at the monitor input are 0: only the frame unit, after the carrier recovery, sets them. The monitor chapter says φ is taken from data symbols only, so the marks should come from the frame unit's prediction of the superframe start. The residual-offset branch for a beat whose lanes 0 and 1 both hold reference symbols (`c_residual_skipped`) is therefore reached only by the monitor testbench. The monitor's σp² and drift leave out the increments around the slips that the slip unit reports, but slips corrected by a preamble result, or made while slip correction is disabled, still disturb them, and σp² reads 11 % to 25 % above the channel's value at the top level, within its tolerance.
-- Acquisition control bounds the guard restarts of an attempt, but two cycles are not bounded within one attempt (found by reasoning): FRAME and DD can follow each other without limit, because each entry restarts the timer, and a channel that locks and then keeps firing the guard cycles through lock losses and relocks, because each entry to LOCKED starts a new attempt. The counters show both.
+- The monitor takes its beats at the frame unit's output, so pilots and preamble symbols are marked only while framed. Before frame lock every symbol counts as data. Its σp² and drift leave out the increments around the slips that the slip unit reports, but slips corrected by a preamble result, or made while slip correction is disabled, still disturb them, and σp² reads from 15 % below to 34 % above the channel's value at the top level, within its tolerance. The longest result delay, 460 + 128/`LANES` cycles, has been checked by derivation; the runs reached at most 485 of the test build's 492 cycles.
+- The monitor test's σn² reference is taken over each window's own symbols, and a harness fault that moved the sample lane to lane 0 changed the references by 0.1 % to 0.35 % only, so it was not caught. 16-QAM at σp² 1e-3 reads 0.8 % to 1.4 % above that reference at the test build, within the tolerance; the cause has not been confirmed.
 - The capture read-back proof's cover run reaches error-free reads only after a fill stopped by a software reset or in the clock of a trigger, because a whole fill (1,024 beats at four lanes) is deeper than the cover bound. Reads after a finished fill are checked in simulation only.
-- `test-top-monitor-qam16` on seed 4 at the large build: σn² at 20 dB and σp² 1e-3 reads 0.01183 against 0.01037 ± 0.00131, and σp² at 15 dB and 1e-4 reads 2.1e-4 against 1e-4 ± 7.6e-5, while the noise at the carrier recovery input matches the channel (0.01038 and 0.01036). The cause has not been found; the top-level phase statistics taking pilot and preamble symbols (item above) has not been ruled out.
-- `test-top-monitor-qpsk` on seed 2 at the test build: σn² at 20 dB and σp² 1e-4 read 0.01149 against 0.01196 ± 0.00039 when last run, with the noise at the carrier recovery input 19 % above the channel's and its tangential part larger than its radial part; it has not been run again on this RTL. Seed 1, which `make test` runs, passes.
+- The top-level harness compares every unit bit for bit but acquisition control, whose tap only traces its states; acquisition control is compared against its model in its unit testbench and the proofs. The scoreboard's reference path is unused.
+- The AGC floor bound of the ingress chapter covers every sequence of accepted settings, but not a change from a setting outside the accepted range, which only the unit testbench can make; its assertion is then switched off.
 - The mutant draw script compares a mutated line bit by bit only where it is built from constants, casts, constant selects and concatenations. Any other line that keeps its value (a zero added, say) is refused only if its elaborated tree is unchanged.
