@@ -124,11 +124,12 @@ says whether that test exists and what it showed at the last run.
        ingress (DC mean) meets the clock by 22 ps, in a run made before loss
        of signal was decided on windows, the frequency-offset unit by 1 ps,
        in a run before the phasor copies of its NCO, and the equalizer
-       adaptation by 17 ps. The whole test build meets it
-       by 16 ps. The whole small build missed by 57 ps on three CORDIC
-       stages of the carrier recovery's tentative pass, outside these loops,
-       and has not been run again since that pass kept the hierarchy of its
-       CORDIC instances (README, Known issues).
+       adaptation by 17 ps. On the current design the whole test build
+       meets it by 36 ps and the whole small build by 8 ps, the latter on
+       the adaptation's block power sum. The large build has not been
+       synthesized whole, and its carrier-recovery phasor misses by 23 ps
+       in a part run, on the joint sum outside these loops (README, Known
+       issues).
    * - 7
      - The skid buffer and the packing register exceed the 4,096-bit macro
        rule but need one-cycle push and pop and writes at any offset.
@@ -163,17 +164,19 @@ says whether that test exists and what it showed at the last run.
        the small and large builds. Per-state symbol budgets per build are in
        the acquisition chapter.
      - That make target, run before release.
-     - ``make test-top-builds`` was run case by case on the final design,
+     - ``make test-top-builds`` was run case by case on the current design,
        with every tap bit exact in every run. At the small and large builds
-       the QPSK, 16-QAM, slips, relock, backpressure, software reset,
-       singularity and QPSK front-end cases pass on seeds 1 to 4 (16-QAM at
-       18 dB 6.5·10\ :sup:`−4` to 8.0·10\ :sup:`−4` at the large build).
-       Targets (c) and (d) pass at both builds and target (a) at the large
-       build, where lock took at most 108,544 symbols in QPSK and 106,432 in
-       16-QAM against 2\ :sup:`17`. The 16-QAM front-end cases fail where a
-       carrier slip falls in a case, and at the large build also with the
-       strong I/Q imbalance and at offsets of ±1/10 and ±1/8 (9 of 28), as
-       the README's known issues give.
+       the QPSK, 16-QAM, slips, relock, backpressure, singularity, QPSK
+       front-end and monitor cases pass on seeds 1 to 4 (16-QAM at 18 dB
+       6.2·10\ :sup:`−4` to 7.5·10\ :sup:`−4` at the large build), and the
+       software reset case on seeds 1 to 4 at the small build and 1 to 3 at
+       the large build, where seed 4 holds a carrier slip. Targets (c) and
+       (d) pass at both builds and target (a) at the large build, where lock
+       took at most 108,544 symbols against 2\ :sup:`17`. The 16-QAM
+       front-end cases fail 5 of 28 at the small build and 7 of 28 at the
+       large build, at offsets of ±1/10 and ±1/8 and where a carrier slip
+       falls in a case, as the README's known issues give. The strong I/Q
+       imbalance case passes at both.
    * - 10
      - A gap in adc_valid_i broke the look-ahead recursion and every
        cross-beat window.

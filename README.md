@@ -116,7 +116,8 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | Target (c), lock within 2^17 symbols from a random polarization rotation, rail skew up to 16 samples with a fraction and offset up to ±1/10 of the symbol rate, 20 seeds per modulation | 40 of 40 in time. From the first ADC beat: QPSK median 47,632 and worst 52,464 symbols, 16-QAM median 51,792 and worst 56,624 (from the first preamble 46,215 and 50,381, and 50,372 and 54,541). Small build 40 of 40 (QPSK median 56,704 and worst 62,336, 16-QAM 61,440 and 65,920); large build 40 of 40 (QPSK median 95,968 and worst 108,544, 16-QAM 97,568 and 106,432) | `make test-top-lock-time`, `make test-top-builds` |
 | Target (d), slips corrected within two pilot periods, 1,000 slips of both polarizations per run at the SNR of BER 1e-3 with the impairments of target (b) | seed 1: QPSK at 9.80 dB 1,989 of 2,000 slip events (99.5 %), 16-QAM at 16.54 dB 1,997 of 2,000 (99.9 %). Seed 2: 1,994 and 1,994 of 2,000. Limit 99 %. Small build: 1,987 and 1,996 of 2,000; large build: 1,989 and 1,996 of 2,000 | `make test-top-slip-target-qpsk`, `make test-top-slip-target-qam16` |
 | End-to-end BER with every channel impairment | QPSK at 11 dB 4.9e-4 against a limit of 1.42e-3, 16-QAM at 18 dB 6.0e-4 against 1.05e-3. On the RTL before the FOE restart, on seeds 2 to 4 the QPSK, 16-QAM, backpressure, hardware and software reset, gap, all-zero, relock and both front-end tests pass; the overflow test fails on seed 3 and the slips test on seed 2 (see Known issues) | `make test-top-qpsk`, `make test-top-qam16` (`SEED=2` to `4`) |
-| Ingress (deskew, DC removal, Gram-Schmidt, AGC, loss of signal), timing error detector and loop (frequency word and lock flag in every clock), equalizer with its adaptation and singularity guard, frequency-offset unit, CPR (every V(k), V_J, decisions), frame, slip, demapper, gearbox: bit exact against their models at the top level | no differing beat, word, lock flag, status word, coefficient load or step in any top-level test; the timing loop over 5.0 million clocks with 336 slip steps, 26 hang-up pulses and 4,612 lock windows | every `make test-top-*` |
+| Ingress (deskew, DC removal, Gram-Schmidt, AGC, loss of signal), timing error detector and loop (frequency word and lock flag in every clock), equalizer with its adaptation and singularity guard, frequency-offset unit, CPR (every V(k), V_J, decisions), frame, slip, demapper, gearbox: bit exact against their models at the top level | no differing beat, word, lock flag, status word, coefficient load or step in any top-level test. A tap fails on a beat without its partner on the other side and when it compared no beat in a run with traffic, and the 34 top-level tests pass with these checks on seed 1; the timing loop over 5.0 million clocks with 336 slip steps, 26 hang-up pulses and 4,612 lock windows | every `make test-top-*` |
+| Small and large builds at the top level, every tap bit exact in every run (design review finding 9) | small build: QPSK, 16-QAM, slips, relock, backpressure, software reset, singularity, QPSK front-end, both monitor tests and the monitor offset test pass on seeds 1 to 4, `test-top-cpr-rewrite` and `test-top-pol-off` on their seeds, targets (c) and (d) pass; 16-QAM front-end fails 5 of 28 cases. Large build: QPSK (BER 3.6e-4 to 4.7e-4), 16-QAM (6.2e-4 to 7.5e-4), slips, relock, backpressure, singularity, QPSK front-end, both monitor tests pass on seeds 1 to 4 and software reset on seeds 1 to 3; `test-top-cpr-rewrite`, `test-top-pol-off` (seeds 1 and 2) and the monitor offset test pass; target (a) +1.7 % to +3.8 %, target (c) 40 of 40 (median 95,200, worst 108,544 symbols from the first ADC beat), target (d) 1,990 and 1,995 of 2,000; 16-QAM front-end fails 7 of 28 cases (see Known issues) | `make test-top-builds`, and the same models for the other cases |
 | Timing loop leaving the eye edge with a hang-up pulse, QPSK at 11 dB, no clock offset, strobes on the edge at the enable | one pulse and clean traffic on seeds 1 to 4, word and lock flag bit exact; with a PLL lag of 4 clocks one pulse, BER 4.5e-4 on seed 1 | `make test-top-ted-edge` (`PLL_LAG=4`) |
 | Timing loop model alone, closed through the PLL model, ±50 ppm from 0.3 symbol and 0 ppm from the eye edge, every build | lock held, strobes within 0.05 symbol, word within 2 ppm, one hang-up pulse in every edge run | `make test-model` |
 | Every V(k) against the finite-window Eq. 2 sum, and bit exact against the model (α 0.25 to 1, L 1 to 32, joint mode at 0, 45, 90, 180°, rewrites under traffic) | 29 of 29 cases pass | `make test-cpr`; at the top level `make test-top-cpr-rewrite` |
@@ -124,7 +125,7 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | DD acquisition after each of the four preamble quadrants, and a slip during DD (design review finding 1) | no bit error in any case, adaptation error power 120 to 130 against a limit of 145 | `make test-top-dd-quadrants` |
 | Both outputs driven onto one polarization (design review finding 2) | guard off: outputs correlate at 1.000; guard on: 0.025, lock after 75,508 symbols | `make test-top-singular` |
 | Relock without reset after a polarization jump, an SNR drop, false preambles and all-zero input, with the lock-lost flag and an APB access in the first cycle after each recovery | all four relock, one superframe flagged lock lost in each | `make test-top-relock` |
-| One transmitted polarization switched off, then on again (QPSK at 11 dB) | three attempts of about 67,000 clocks, CMA 9,206 to 9,214 clocks per attempt against the bound of 18,441, 8 accepted guard restarts and one `GUARD_LIMIT` per attempt (`CNT_GUARD_LIMIT` 3, `CNT_TIMEOUTS` 3, irq_o 2 clocks after each pulse), no output beat while off; lock 35,972 symbols after the return, BER 4.1e-4 (seed 2: 38,596 symbols, 7.3e-4) | `make test-top-pol-off` |
+| One transmitted polarization switched off, then on again (QPSK at 11 dB), with the reset values and, where a pass is too short for the guard (acquisition chapter, Guard restarts), a second off phase with a FRAME timeout of 8,000 clocks | test build: three attempts of 68,224 to 69,905 clocks, CMA 9,206 to 9,214 clocks per attempt against the bound of 18,441, 9 guard events, 8 accepted restarts and one `GUARD_LIMIT` per attempt (`CNT_GUARD_LIMIT` 3, `CNT_TIMEOUTS` 3, irq_o 2 clocks after each pulse), no output beat while off, lock 46,916 symbols after the return, BER 3.5e-4. Small build, seeds 1 and 2: 0 or 1 guard event per attempt with the reset values, each attempt ended by a timeout; 10 events, 8 restarts and one pulse per attempt in the second phase; lock after 33,936 to 89,056 symbols. Large build, seeds 1 and 2: attempts of 972 to 1,875 clocks with no guard event, each ended by a timeout; about 22,200 clocks, 12 events, 8 restarts and one pulse per attempt in the second phase; lock after 46,272 and 87,424 symbols (seed 1) | `make test-top-pol-off`; small and large builds from the `make test-top-builds` models |
 | 45° polarization rotation at 11 and 16 dB | every case locks, at most 64,432 symbols | `make test-top-lock-rotation` |
 | Acquisition with `ADAPT_BYPASS` set | locked after 35,312 symbols, QPSK BER 4.8e-4 | `make test-top-bypass` |
 | Slips at the top level, 16-QAM at 18 dB, on each polarization, in joint mode, pilots in the first and last lane, a slip before a pilot, polarization swap | 24 of 24 slips; every back-end case passes | `make test-top-slips`, `make test-top-backend` |
