@@ -26,7 +26,7 @@ test-ingress-16:
 
 # I/Q imbalance removed by the acquisition step at the reset values, 4 lanes
 test-ingress-iq-acquire:
-	$(PYTHON) dv/unit/ingress/run_ingress.py --lanes 4 --iq-acquire --pll-lag $(PLL_LAG) --build $(BUILD_DIR)/unit_ingress
+	$(PYTHON) dv/unit/ingress/run_ingress.py --lanes 4 --iq-acquire --pll-lag $(PLL_LAG) --build $(BUILD_DIR)/unit_ingress_iq
 
 # the same at 64 lanes, outside CI
 ingress-large:
