@@ -122,7 +122,7 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | Timing loop model alone, closed through the PLL model, ±50 ppm from 0.3 symbol and 0 ppm from the eye edge, every build | lock held, strobes within 0.05 symbol, word within 2 ppm, one hang-up pulse in every edge run | `make test-model` |
 | Every V(k) against the finite-window Eq. 2 sum, and bit exact against the model (α 0.25 to 1, L 1 to 32, joint mode at 0, 45, 90, 180°, rewrites under traffic) | 29 of 29 cases pass | `make test-cpr`; at the top level `make test-top-cpr-rewrite` |
 | Joint mode from reset in 16-QAM with Y at 45° (design review case R2) | BER 4.7e-4 against 1.05e-3, every V(k) and V_J bit exact | `make test-top-joint-r2` |
-| DD acquisition after each of the four preamble quadrants, and a slip during DD (design review finding 1) | no bit error in any case, adaptation error power 120 to 130 against a limit of 145 | `make test-top-dd-quadrants` |
+| DD acquisition after each of the four preamble quadrants, and a slip during DD (design review finding 1); runs beyond the four quarter turns of the carrier, with new noise, until the preamble has set all four quadrants, because blind adaptation leaves the output phase free | no bit error in any run, adaptation error power 116 to 125 against a limit of 145; seed 1 took five runs (its third landed on quadrant 3), seeds 2 to 4 four | `make test-top-dd-quadrants` (`SEED=1` to `4`) |
 | Both outputs driven onto one polarization (design review finding 2) | guard off: outputs correlate at 1.000; guard on: 0.025, lock after 75,508 symbols | `make test-top-singular` |
 | Relock without reset after a polarization jump, an SNR drop, false preambles and all-zero input, with the lock-lost flag and an APB access in the first cycle after each recovery | all four relock, one superframe flagged lock lost in each | `make test-top-relock` |
 | One transmitted polarization switched off, then on again (QPSK at 11 dB), with the reset values and, where a pass is too short for the guard (acquisition chapter, Guard restarts), a second off phase with a FRAME timeout of 8,000 clocks | test build: three attempts of 68,224 to 69,905 clocks, CMA 9,206 to 9,214 clocks per attempt against the bound of 18,441, 9 guard events, 8 accepted restarts and one `GUARD_LIMIT` per attempt (`CNT_GUARD_LIMIT` 3, `CNT_TIMEOUTS` 3, irq_o 2 clocks after each pulse), no output beat while off, lock 46,916 symbols after the return, BER 3.5e-4. Small build, seeds 1 and 2: 0 or 1 guard event per attempt with the reset values, each attempt ended by a timeout; 10 events, 8 restarts and one pulse per attempt in the second phase; lock after 33,936 to 89,056 symbols. Large build, seeds 1 and 2: attempts of 972 to 1,875 clocks with no guard event, each ended by a timeout; about 22,200 clocks, 12 events, 8 restarts and one pulse per attempt in the second phase; lock after 46,272 and 87,424 symbols (seed 1) | `make test-top-pol-off`; small and large builds from the `make test-top-builds` models |
