@@ -834,13 +834,16 @@ rates give for the sum of both counts.
      - Float model slips
    * - Seeds 1 and 2, 700 superframes each
      - 1,400
-     - 37
-     - 34
+     - 38 (0.027 per superframe, 95 % interval 0.019 to 0.037)
+     - 42 (0.030, 0.022 to 0.041)
    * - Seeds 1 to 4, 500 superframes each
      - 2,000
      - 52 (0.026 per superframe, 95 % interval 0.019 to 0.034)
      - 49 (0.025, 0.018 to 0.032)
 
-The two slip at the same symbols in most cases, and the slip unit counted 51
-slips in the second run. With the outer ring limit at the halfway amplitude
+The first row is from the current design, with a tail probability of 0.71
+against the limit of 0.01. The second is from a design before the
+acquisition steps of the ingress loops and has not been run again. The two
+slip at the same symbols in most cases, and the slip unit counted 51 slips
+in the second run. With the outer ring limit at the halfway amplitude
 the float model slips three times as often (151 in the second run).

@@ -112,7 +112,7 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 |---|---|---|
 | Target (a) at the top level, equalizer bypassed: std of the phase error of every V(k) against the channel's phase (16-QAM, σp² = 1e-3, L = 10, 20 dB, 10^6 symbols per point and polarization) | α 0.5: 0.0575 rad (+4.9 %), α 0.7: 0.0553 (+4.0 %), α 0.9: 0.0617 (+2.8 %), α 1: 0.0673 (+2.0 %) on the worse polarization, against Eq. 3 (Eq. 1 at α = 1) of 0.0548, 0.0531, 0.0600, 0.0660 and a limit of 10 %. Seed 2 read +1.8 % to +5.0 % on the RTL before the FOE restart. Large build, seed 1: +1.7 % to +3.8 % on both polarizations | `make test-top-target-cpr`; large build in `make test-top-builds` |
 | Target (a) on the carrier recovery alone (995k symbols per point) | +1.4 % to +4.5 % against Eq. 3 | `make cpr-unit-full` |
-| Target (b), DP-16QAM, linewidth-symbol product 6.35e-5, offset-symbol product 5e-3, 16 to 21 dB, 1.08e6 block bits and 1.07e6 float-model bits per point, against the causal float chain model on the block's ADC samples | BER 1e-3 at 17.79 dB for the block and 18.03 dB for the float chain model, penalty −0.24 dB against a limit of 0.3 dB. Seeds 2 to 4 (−0.08, 0.00 and −0.08 dB) and the small build (seed 1, −0.01 dB) were measured with the FOE state of 256 blocks and not again | `make test-top-target-ber` (`SEED=2` to `4`; small build with `TOP_FILELIST=rtl/mkb_small.f TOP_BUILD=build/top-small`) |
+| Target (b), DP-16QAM, linewidth-symbol product 6.35e-5, offset-symbol product 5e-3, 16 to 21 dB, 1.08e6 block bits and 1.07e6 float-model bits per point, against the causal float chain model on the block's ADC samples | BER 1e-3 at 17.81 dB for the block and 18.03 dB for the float chain model, penalty −0.22 dB against a limit of 0.3 dB, on the current RTL. Seeds 2 to 4 (−0.08, 0.00 and −0.08 dB) and the small build (seed 1, −0.01 dB) were measured with the FOE state of 256 blocks and not again | `make test-top-target-ber` (`SEED=2` to `4`; small build with `TOP_FILELIST=rtl/mkb_small.f TOP_BUILD=build/top-small`) |
 | Target (c), lock within 2^17 symbols from a random polarization rotation, rail skew up to 16 samples with a fraction and offset up to ±1/10 of the symbol rate, 20 seeds per modulation | 40 of 40 in time. From the first ADC beat: QPSK median 47,632 and worst 52,464 symbols, 16-QAM median 51,792 and worst 56,624 (from the first preamble 46,215 and 50,381, and 50,372 and 54,541). Small build 40 of 40 (QPSK median 56,704 and worst 62,336, 16-QAM 61,440 and 65,920); large build 40 of 40 (QPSK median 95,968 and worst 108,544, 16-QAM 97,568 and 106,432) | `make test-top-lock-time`, `make test-top-builds` |
 | Target (d), slips corrected within two pilot periods, 1,000 slips of both polarizations per run at the SNR of BER 1e-3 with the impairments of target (b) | seed 1: QPSK at 9.80 dB 1,989 of 2,000 slip events (99.5 %), 16-QAM at 16.54 dB 1,997 of 2,000 (99.9 %). Seed 2: 1,994 and 1,994 of 2,000. Limit 99 %. Small build: 1,987 and 1,996 of 2,000; large build: 1,989 and 1,996 of 2,000 | `make test-top-slip-target-qpsk`, `make test-top-slip-target-qam16` |
 | End-to-end BER with every channel impairment | QPSK at 11 dB 4.9e-4 against a limit of 1.42e-3, 16-QAM at 18 dB 6.0e-4 against 1.05e-3. On the RTL before the FOE restart, on seeds 2 to 4 the QPSK, 16-QAM, backpressure, hardware and software reset, gap, all-zero, relock and both front-end tests pass; the overflow test fails on seed 3 and the slips test on seed 2 (see Known issues) | `make test-top-qpsk`, `make test-top-qam16` (`SEED=2` to `4`) |
@@ -130,7 +130,7 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | Acquisition with `ADAPT_BYPASS` set | locked after 35,312 symbols, QPSK BER 4.8e-4 | `make test-top-bypass` |
 | Slips at the top level, 16-QAM at 18 dB, on each polarization, in joint mode, pilots in the first and last lane, a slip before a pilot, polarization swap | 24 of 24 slips; every back-end case passes | `make test-top-slips`, `make test-top-backend` |
 | Slips corrected within two pilot periods, frame and slip units alone, 2e-3 symbol error rate | 467 of 468 | `make test-frame` |
-| Carrier recovery slips, 16-QAM front-end case without skew or offset at 18 dB, block against the float model on the same input symbols | seeds 1 and 2, 1,400 locked superframes: block 40, float model 42, tail probability 0.63 against a limit of 0.01. Seeds 1 to 4, 2,000 superframes, on the RTL before the AGC acquisition step: block 52 (0.026 per superframe, 95 % interval 0.019 to 0.034), float model 49 (0.025, 0.018 to 0.032) | `make test-top-slip-rate`; `SLIP_RATE_SEEDS="1 2 3 4" SLIP_RATE_FRAMES=500` for the second |
+| Carrier recovery slips, 16-QAM front-end case without skew or offset at 18 dB, block against the float model on the same input symbols | seeds 1 and 2, 1,400 locked superframes: block 38, float model 42, tail probability 0.71 against a limit of 0.01. Seeds 1 to 4, 2,000 superframes, on the RTL before the AGC acquisition step: block 52 (0.026 per superframe, 95 % interval 0.019 to 0.034), float model 49 (0.025, 0.018 to 0.032) | `make test-top-slip-rate`; `SLIP_RATE_SEEDS="1 2 3 4" SLIP_RATE_FRAMES=500` for the second |
 | Monitor σn² against the additive noise at the carrier recovery input, 15 and 20 dB, σp² 1e-3 and 1e-4 | 16-QAM within 2.7 % at 20 dB on seeds 1 to 3 (0.01055 against 0.01050 at 1e-3 on seed 1) and 0.5 % to 2.3 % low at 15 dB. QPSK within 0.4 % at every point on seeds 1 and 3, and seed 2 fails at 20 dB and 1e-4 (see Known issues). The tolerance is about 3 %. Decision errors alone make 16-QAM read 2.5 % low at 15 dB (monitor chapter, Accuracy). Small build: both tests pass on seeds 1 to 4. Large build: QPSK passes on seeds 1 to 4 and 16-QAM on seeds 1 to 3, seed 4 fails (see Known issues) | `make test-top-monitor-qpsk`, `make test-top-monitor-qam16`; small and large builds from the `make test-top-builds` models |
 | Frequency-offset model on the channel's symbols, settling to 1e-3 of the symbol rate and deviation of the step, 16-QAM at 20 dB and QPSK at 12 dB, offsets 0, 0.1 and ±0.124, seeds 1 to 3 (12 runs per point), entering FOE with the average restarted after a stale average of the opposite offset | settling median (worst) in beats, test 323.5 (697) and 133.5 (678), small 266.5 (532) and 170.5 (367), large 69 (143) and 58.5 (83), against one time constant of the average (4,096, 1,024 and 256 beats). Deviation 1.19e-4 and 1.26e-4 (test), 1.51e-4 and 2.25e-4 (small), 1.60e-4 and 1.72e-4 (large) against 1.5e-4 (test) and 2.1e-4 within 32 %. 16 of 16 checks pass | `make foe-settling` (outside CI) |
 | Timing acquisition, enable to lock, 24 runs per pulse with a random strobe phase and a clock offset within ±50 ppm, no noise, I and Q drawn independently | beats longest (median): raised cosine with roll-off 0.5, test 2,050 (1,596), small 1,026 (801), large 607 (534); roll-off 0.2, test 2,050 (1,866), small 1,052 (912), large 1,039 (702), against TIMING budgets of 2,624, 1,462 and 1,206 beats. With the sampling PLL lagging by 4 clocks, the interface chapter's limit: roll-off 0.5, test 2,161 (1,651), small 1,026 (816), large 728 (661); roll-off 0.2, test 2,050 (1,864), small 1,104 (925), large 1,071 (822). Lock held from the first lock to the end in every run and the loop did not slip after it; every check passes | `make ted-acquire`, `make ted-acquire PLL_LAG=4` (outside CI) |
@@ -182,10 +182,10 @@ Tests that fail today stay in `make test` and are listed here; the test runner r
 - `make pnr` lays out the units of up to 40,000 cells at the test build whole and the larger ones by part. The adaptation's gradient and update run at a reduced size set for the layout alone (3 taps against 15, with 2 and 4 gradient lanes against 4, still about 42,000 cells), and the carrier recovery's tentative pass and phasor run whole. The glue of each split unit runs with its parts cut out as black boxes, so paths across a part's ports are timed against the port delays of the constraints and not in place. Every unit, part and glue has been laid out and passes on RTL of this release cycle, but the register file, acquisition control, the ingress loops and the monitor changed after their layouts, and `make pnr` has not been run as a whole.
 - The gate-level QPSK run (`make gate-top-qpsk-cross`) passed on the test-build netlist of earlier RTL. Its build on a newer netlist needed more than 8 GB and was stopped, and it has not been run on the netlist of this RTL. The current RTL's test-build netlist has passed only `make gate-reset-x`, on the RTL before this release cycle's last changes.
 - 16-QAM front-end cases at the large build (`make test-top-builds`, seeds 1 to 4): 7 of 28 cases fail (110 to 211 errors against 100 in 95,232 bits): seed 1 at −1/8, seed 2 with skew, at +1/10 and at +1/8, seeds 3 and 4 at −1/10. The strong I/Q imbalance case passes on every seed (56 to 95 errors). On the RTL before the I/Q schedule the causes were separated for the offset cases: the frequency-offset step at the entry to LOCKED was up to 1,034 NCO units from the offset, a residual that lasts through the case, and forcing the exact step still left 87 to 117 errors at those offsets against 58 to 66 without offset, which also remained with DD adaptation off and is absent at the test build. Something ahead of the frequency-offset unit therefore depends on the offset at 64 lanes; it has not been located. On that RTL the failing cases at −1/10 of seeds 3 and 4 and at +1/8 of seed 2 each held one carrier slip (82 to 106 bits in one beat). On the current RTL seed 2 also fails its skew case (185 errors), in a run with 5 carrier slips; it has not been traced.
-- The 16-QAM front-end cases at 18 dB fail whenever a carrier slip falls in a case's three superframes, because a corrected slip costs about 84 bits against a limit of 100 in 95,232. The carrier recovery slips about once per 35 locked superframes at 18 dB at the test build (40 in 1,400 over seeds 1 and 2, float model 42 on the same input symbols, `make test-top-slip-rate`). The rate belongs to the algorithm at 18 dB and not to the fixed-point design, and the requirements give no slip-rate target. `test-top-frontend-qam16` passes on seed 1 at the test build. At the small build 1, 1, 1 and 2 of the 7 cases of seeds 1 to 4 fail, with 139 to 159 errors each; they were not traced to slips case by case on this RTL. At the large build `test-top-sw-reset` fails on seed 4 (138 errors in 101,888 bits, 91 of them in one superframe after the software reset, with one carrier slip in the run). At the test build `test-top-overflow` failed on seed 3 and `test-top-slips` on seed 2 when last run on seeds 2 to 4; `make test` runs seed 1, which passes.
+- The 16-QAM front-end cases at 18 dB fail whenever a carrier slip falls in a case's three superframes, because a corrected slip costs about 84 bits against a limit of 100 in 95,232. The carrier recovery slips about once per 37 locked superframes at 18 dB at the test build (38 in 1,400 over seeds 1 and 2, float model 42 on the same input symbols, `make test-top-slip-rate`). The rate belongs to the algorithm at 18 dB and not to the fixed-point design, and the requirements give no slip-rate target. `test-top-frontend-qam16` passes on seed 1 at the test build. At the small build 1, 1, 1 and 2 of the 7 cases of seeds 1 to 4 fail, with 139 to 159 errors each; they were not traced to slips case by case on this RTL. At the large build `test-top-sw-reset` fails on seed 4 (138 errors in 101,888 bits, 91 of them in one superframe after the software reset, with one carrier slip in the run). At the test build `test-top-overflow` failed on seed 3 and `test-top-slips` on seed 2 when last run on seeds 2 to 4; `make test` runs seed 1, which passes.
 - The ingress testbench at 64 lanes (`make ingress-large`, outside CI) misses its jitter limit of 0.0040 symbol with 0.0041 on its seed (0.0029 and 0.0035 on two other seeds, against 0.0024 from the linear model of the timing loop), with the I/Q loops held at their reset values as well as with their acquisition schedule, so the excess belongs to the timing loop at 64 lanes. Its deskew check measures 30.5 dB against its limit of 30.5 dB in a case that freezes every loop. These misses stand after two attempts.
 - Deviations from the wording of the requirements, each with its reason in the design overview. Tentative decisions are made from a feed-forward fourth-power reference and not from the carried-in DA reference, because the carried-in reference is at least one recursion latency old (0.32 rad of drift at 64 lanes at target (b), beyond the 16-QAM decision margin). A slip does not restart the carrier recovery's window: the slip unit corrects the quadrant of every symbol in flight, and a consistent rotation of r and m̃ leaves r·m̃* and so the window unchanged.
-- Target (b) passes against the causal float chain model, but the model is slightly worse than the block (penalty −0.24 dB on seed 1 on the current RTL; −0.08, 0.00 and −0.08 dB on seeds 2 to 4 measured with the FOE state of 256 blocks). Above 18 dB a single carrier-recovery slip of the model that the block did not make doubles the model's count (1.7e-4 against 6e-5 at 20 dB on seeds 1 and 2), and over those two seeds the two slip about equally often. The model takes its ADC instants from the block's own timing loop, which its interpolator only follows (0.03 dB on seed 1). It runs the ingress loops ahead of its interpolator, follows a fixed acquisition schedule in place of lock detection and frame search, keeps its frequency-offset average across the entry to FOE, and has no deskew, singularity guard or weak-beat rule (design overview, Float chain model). At 64 lanes it has been run only on a synthetic signal (`make test-float`), not against the large build.
+- Target (b) passes against the causal float chain model, but the model is slightly worse than the block (penalty −0.22 dB on seed 1 on the current RTL; −0.08, 0.00 and −0.08 dB on seeds 2 to 4 measured with the FOE state of 256 blocks). Above 18 dB a single carrier-recovery slip of the model that the block did not make doubles the model's count (1.7e-4 against 6e-5 at 20 dB on seeds 1 and 2), and over those two seeds the two slip about equally often. The model takes its ADC instants from the block's own timing loop, which its interpolator only follows (0.03 dB on seed 1). It runs the ingress loops ahead of its interpolator, follows a fixed acquisition schedule in place of lock detection and frame search, keeps its frequency-offset average across the entry to FOE, and has no deskew, singularity guard or weak-beat rule (design overview, Float chain model). At 64 lanes it has been run only on a synthetic signal (`make test-float`), not against the large build.
 - The timing loop acquires with doubled proportional and quadrupled integral gain, a 7.6 ppm integrator step per slip, and a half-symbol pulse on the word while the strobes stay within about an eighth of a symbol of the eye edge (timing error detector chapter, Acquisition). `make ted-acquire` passes at every build on seeds 1 and 2, and with the sampling PLL lagging by 4 clocks, the limit the interface chapter states, but no larger sample has been run. A lag of 8 clocks was not taken as the limit because the phase margin falls to 7°. A pulse with a detector gain above about 2.6 makes the acquiring loop unstable at the small and large builds (from the margin table, not simulated). The opening window does not set lock, which adds up to one window to target (c) at every build. The per-offset table of the pull-in sweep in the timing error detector chapter comes from a testbench that drew I and Q alike, since mended; only the pull-in ranges have been measured again.
 - With one transmitted polarization off, the guard fires in every pass at the test build, never at the large build with the reset values (a pass holds about 970 blocks of blind adaptation against the 1,600 to 1,850 that the rows need to collapse), and the small build lies between the two and has not been run (acquisition chapter, Guard restarts). At the large build each attempt then ends by a timeout and the guard bound is exercised only with a longer FRAME timeout, which `make test-top-pol-off` sets in its second phase.
 - Acquisition control bounds the guard restarts and the returns from DD to FRAME of each attempt (`ACQ_GUARD`, `ACQ_RETURNS`), so an attempt outside LOCKED ends within a bound of its timeouts (acquisition chapter, Attempt bound). That bound is checked in simulation only: its proof did not finish within 13 minutes, while the proof of the counts and visit lengths it rests on passes. No top-level test drives DD and FRAME in turn: in the runs tried, DD lost the lock but FRAME did not regain it. A channel that locks and then keeps firing the guard still cycles through lock losses and relocks, because each entry to LOCKED starts a new attempt and a bound across attempts would run out on a long-lived link; `CNT_LOCK_LOSSES` and `CNT_RELOCKS` show it.
