@@ -1200,7 +1200,11 @@ area over the core. Slack is the worst
 of all paths in ps, from ports and the reset included. DRC counts the
 violations left by the detailed router. Time is the wall time of the layout
 and of the equivalence check, on 4 cores of a machine shared with other
-jobs. Synthesis took under 10 seconds for each.
+jobs. Synthesis took under 10 seconds for each. The rows of ``mkb_acq``,
+``mkb_regs``, ``mkb_ingress_loops``, ``mkb_monitor_accum``,
+``mkb_monitor_phase`` and the glue of ``mkb_monitor`` come from runs on the
+current RTL with two cores (``make pnr-UNIT PNR_CORES=2``), the others from
+runs on RTL that these units' changes did not touch.
 
 .. list-table::
    :header-rows: 1
@@ -1217,16 +1221,16 @@ jobs. Synthesis took under 10 seconds for each.
      - Equivalence
      - Time, s
    * - ``mkb_acq``
-     - 915
-     - 113
-     - 52.3 %
-     - +143.4
-     - +46.8
-     - +550.7
-     - +46.3
+     - 1,035
+     - 130
+     - 50.7 %
+     - +232.2
+     - +49.4
+     - +551.7
+     - +41.6
      - 0
      - pass
-     - 66, 3
+     - 161, 4
    * - ``mkb_slip``
      - 4,459
      - 626
@@ -1250,16 +1254,16 @@ jobs. Synthesis took under 10 seconds for each.
      - pass
      - 96, 6
    * - ``mkb_regs``
-     - 7,901
-     - 1,115
-     - 47.0 %
-     - +312.1
-     - +50.3
-     - +530.1
-     - +30.4
+     - 8,486
+     - 1,195
+     - 46.7 %
+     - +344.7
+     - +44.1
+     - +538.9
+     - +32.3
      - 0
      - pass
-     - 127, 10
+     - 87, 5
    * - ``mkb_capture``
      - 2,757
      - 5,984
@@ -1342,19 +1346,19 @@ jobs. Synthesis took under 10 seconds for each.
      - +25.1
      - 0
      - pass
-     - 130, 8
+     - 60, 4
    * -
      - ``mkb_monitor_phase``
-     - 37,066
-     - 5,685
-     - 42.1 %
-     - +165.1
-     - +42.3
-     - +937.4
-     - +14.9
+     - 36,245
+     - 5,584
+     - 42.0 %
+     - +157.4
+     - +41.7
+     - +903.4
+     - +15.6
      - 0
      - pass
-     - 233, 70
+     - 233, 76
    * -
      - ``mkb_serial_divide``
      - 1,058
@@ -1453,16 +1457,16 @@ jobs. Synthesis took under 10 seconds for each.
      - 143, 30
    * -
      - ``mkb_ingress_loops``
-     - 7,766
-     - 1,168
-     - 42.9 %
-     - +144.8
-     - +37.0
-     - +713.5
-     - +21.3
+     - 7,917
+     - 1,185
+     - 43.0 %
+     - +143.4
+     - +42.3
+     - +721.4
+     - +20.5
      - 0
      - pass
-     - 112, 14
+     - 71, 9
    * -
      - ``mkb_ingress_los``
      - 5,304
@@ -1802,17 +1806,17 @@ adaptation at three taps and one gradient lane would still hold more than
      - Equivalence
      - Time, s
    * - ``mkb_monitor``
-     - 799
-     - 3,072
-     - 412
-     - 49.9 %
-     - +142.7
-     - +35.2
-     - +435.4
-     - +38.5
+     - 993
+     - 8,626
+     - 1,288
+     - 46.8 %
+     - +158.3
+     - +34.3
+     - +433.2
+     - +17.1
      - 0
      - pass
-     - 70, 18
+     - 72, 11
    * - ``mkb_foe``
      - 1,168
      - 6,183
