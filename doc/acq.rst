@@ -174,7 +174,7 @@ gives no guard event. With the reset values the builds compare as follows.
      - 32,768
      - 838
      - 2.7·10\ :sup:`7`
-     - can fire or not, not run
+     - 0 or 1 event per attempt (QPSK at 11 dB, seeds 1 and 2)
    * - Large
      - 16,384
      - 968
@@ -198,7 +198,9 @@ one source brings the guard bound back. With ``ACQ_TIMEOUT_FRAME`` at 8,000
 a pass holds 1.4·10\ :sup:`8`, and the attempts spend their restarts and give
 ``guard_limit`` as at the test build. At the small build a pass holds about
 what the guard needs, so whether it fires before the timeout depends on the
-input.
+input. In the test with Y switched off it fired at most once per attempt, so
+the attempts ended by a timeout with restarts left, and the bound was reached
+only with the FRAME timeout raised.
 
 In every build the block never reaches LOCKED while the input stays
 degenerate and delivers no superframes, and ``CNT_TIMEOUTS`` rises by one for

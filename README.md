@@ -187,7 +187,7 @@ Tests that fail today stay in `make test` and are listed here; the test runner r
 - Deviations from the wording of the requirements, each with its reason in the design overview. Tentative decisions are made from a feed-forward fourth-power reference and not from the carried-in DA reference, because the carried-in reference is at least one recursion latency old (0.32 rad of drift at 64 lanes at target (b), beyond the 16-QAM decision margin). A slip does not restart the carrier recovery's window: the slip unit corrects the quadrant of every symbol in flight, and a consistent rotation of r and m̃ leaves r·m̃* and so the window unchanged.
 - Target (b) passes against the causal float chain model, but the model is slightly worse than the block (penalty −0.22 dB on seed 1 on the current RTL; −0.08, 0.00 and −0.08 dB on seeds 2 to 4 measured with the FOE state of 256 blocks). Above 18 dB a single carrier-recovery slip of the model that the block did not make doubles the model's count (1.7e-4 against 6e-5 at 20 dB on seeds 1 and 2), and over those two seeds the two slip about equally often. The model takes its ADC instants from the block's own timing loop, which its interpolator only follows (0.03 dB on seed 1). It runs the ingress loops ahead of its interpolator, follows a fixed acquisition schedule in place of lock detection and frame search, keeps its frequency-offset average across the entry to FOE, and has no deskew, singularity guard or weak-beat rule (design overview, Float chain model). At 64 lanes it has been run only on a synthetic signal (`make test-float`), not against the large build.
 - The timing loop acquires with doubled proportional and quadrupled integral gain, a 7.6 ppm integrator step per slip, and a half-symbol pulse on the word while the strobes stay within about an eighth of a symbol of the eye edge (timing error detector chapter, Acquisition). `make ted-acquire` passes at every build on seeds 1 and 2, and with the sampling PLL lagging by 4 clocks, the limit the interface chapter states, but no larger sample has been run. A lag of 8 clocks was not taken as the limit because the phase margin falls to 7°. A pulse with a detector gain above about 2.6 makes the acquiring loop unstable at the small and large builds (from the margin table, not simulated). The opening window does not set lock, which adds up to one window to target (c) at every build. The per-offset table of the pull-in sweep in the timing error detector chapter comes from a testbench that drew I and Q alike, since mended; only the pull-in ranges have been measured again.
-- With one transmitted polarization off, the guard fires in every pass at the test build, never at the large build with the reset values (a pass holds about 970 blocks of blind adaptation against the 1,600 to 1,850 that the rows need to collapse), and the small build lies between the two and has not been run (acquisition chapter, Guard restarts). At the large build each attempt then ends by a timeout and the guard bound is exercised only with a longer FRAME timeout, which `make test-top-pol-off` sets in its second phase.
+- With one transmitted polarization off, the guard fires in every pass at the test build, never at the large build with the reset values (a pass holds about 970 blocks of blind adaptation against the 1,600 to 1,850 that the rows need to collapse), and at the small build, which lies between the two, 0 or 1 time per attempt on seeds 1 and 2 (acquisition chapter, Guard restarts). At the small and large builds each attempt then ends by a timeout, and the guard bound is exercised only with a longer FRAME timeout, which `make test-top-pol-off` sets in its second phase.
 - Acquisition control bounds the guard restarts and the returns from DD to FRAME of each attempt (`ACQ_GUARD`, `ACQ_RETURNS`), so an attempt outside LOCKED ends within a bound of its timeouts (acquisition chapter, Attempt bound). That bound is checked in simulation only: its proof did not finish within 13 minutes, while the proof of the counts and visit lengths it rests on passes. No top-level test drives DD and FRAME in turn: in the runs tried, DD lost the lock but FRAME did not regain it. A channel that locks and then keeps firing the guard still cycles through lock losses and relocks, because each entry to LOCKED starts a new attempt and a bound across attempts would run out on a long-lived link; `CNT_LOCK_LOSSES` and `CNT_RELOCKS` show it.
 - Multipliers in the carrier recovery are above the plan, 4,277 at the large build against 3,840 (about 33 per lane and polarization against 30). The rest are complex products in four-multiplier form (the two derotations and the joint mode). The ingress has 3,332 against a plan of 2,500.
 - The adaptation delay line still bounds the carrier recovery latency at 105 clocks. It keeps only the gradient's samples, 58 register-file macros at the large build.
