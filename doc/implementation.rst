@@ -1951,24 +1951,24 @@ no error.
      - Result
    * - ``make gate-reset-x``
      - test build, current RTL
-     - Passes. tvalid, tlast, pready, pslverr, irq_o and the PLL word are
+     - Passes on the netlist of the current RTL. tvalid, tlast, pready, pslverr, irq_o and the PLL word are
        known in the last clock of reset and in the 218 clocks after it, and
        the ``ID`` register reads as in the register map. An earlier netlist
        failed, because tlast was read from an entry of the skid buffer that
        no reset clears. The tlast flags of the entries are now reset
        registers. The run took 17 s.
    * - ``make gate-top-qpsk``
-     - test build, RTL before the last changes
-     - Passes on seed 1. The stream port equals the record on all 18,752
-       clocks and 3,968 beats, and the bit error rate is 4.88e-4 over
+     - test build, RTL of an earlier release cycle
+     - Passed on seed 1. The stream port equalled the record on all 18,752
+       clocks and 3,968 beats, and the bit error rate was 4.88e-4 over
        126,976 bits, as on the RTL. Built by the simulator's verilate mode,
-       which took about 7 minutes and over 11.5 GB, and run in 218 s. A build by
-       Verilator was not tried, for lack of memory on the shared machine.
+       which took about 7 minutes and over 11.5 GB. A build by Verilator was
+       not tried, for lack of memory on the shared machine.
    * - ``make gate-top-qpsk-cross``
      - test build, current RTL
-     - Not run to a result. The build in the simulator's verilate mode was
-       stopped twice at 8 GB, the memory left to it on the shared machine,
-       within a minute of its start and before the netlist model was
-       compiled. With one compile job the simulator alone held 7.9 GB, so
-       fewer jobs do not bring the build within that limit. The run on this
-       netlist remains open.
+     - Passes on seed 1. The stream port equals the record on all 23,668
+       clocks and 4,825 beats, and the bit error rate is 4.73e-4 over
+       154,400 bits, as on the RTL. The build took about 3 minutes with two
+       jobs, and at most 15 GB of the machine was in use by all its jobs
+       together. The run took 169 s. Two earlier builds on a busier machine
+       were stopped at 8 GB before the netlist model was compiled.

@@ -160,7 +160,7 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | Whole block at 575 MHz, slow corner, by the synthesis layout estimate | test build +36 ps (1,512,406 cells, 235,325 µm²), small build +8 ps (3,592,755 cells, 559,943 µm²), both on the current RTL | `make synth SYNTH_BUILD=test`, `make synth SYNTH_BUILD=small` |
 | Large top with the ingress, equalizer, adaptation, carrier recovery, frequency-offset, demapper and frame units as black boxes, one software-reset copy per unit | +39 ps by the layout estimate, on the timing detector's eye-contrast sum, on the RTL before the settings commit, the guard bound, the I/Q acquisition step and the monitor split; 554,930 cells outside the boxes, 1,882,578 µm² with them (box areas from earlier unit runs) | `make synth-boxed SYNTH_BUILD=large BOXED_TOP=mkb_top BOXES="mkb_ingress mkb_mimo_eq mkb_eq_adapt mkb_cpr mkb_foe mkb_demap mkb_frame"` with `BOX_AREAS` |
 | Real multipliers at the large build | equalizer 15,360, adaptation 4,549, carrier recovery 4,277 (about 33 per lane and polarization, was 39), ingress 3,332, frequency offset 1,156, 30,006 in all | `make multipliers SYNTH_BUILD=large` |
-| Gate level: QPSK on the synthesized test-build netlist, stream port against the model's stream recorded by a passing RTL run | 18,752 of 18,752 clocks and 3,968 beats equal, BER 4.88e-4, on the netlist before the last RTL changes; on the current netlist not run to a result (see Known issues) | `make gate-top-qpsk-cross` (outside CI) |
+| Gate level: QPSK on the synthesized test-build netlist, stream port against the model's stream recorded by a passing RTL run | 23,668 of 23,668 clocks and 4,825 beats equal, BER 4.73e-4, on the netlist of the current RTL | `make gate-top-qpsk-cross` (outside CI) |
 | Gate level: control outputs of the test-build netlist of the current RTL started from unknown values, in the last clock of reset and 218 clocks after it | tvalid, tlast, pready, pslverr, irq_o and the PLL word known, ID read as in the register map | `make gate-reset-x` (outside CI) |
 | Layout of each unit at the test build to the routed design, timed at the slow and fast corners, and the routed netlist proved equal to the RTL | 35 units and parts, the delay line (depth 128, 10 macros), the tentative pass and phasor whole, and the gradient and update at a reduced size of 3 taps, routed with no DRC violation, every routed netlist equivalent. On the current RTL the register file (+344.7 ps at WC), acquisition control (+232.2), the ingress loops (+143.4), the monitor's phase unit (+157.4) and accumulator (+204.4) and its glue (+158.3) were laid out again and pass, each with its routed netlist equivalent. The six parts laid out again in the run before that pass (`mkb_eq_guard` +139.6 ps, `mkb_cpr_alpha_table` +177.7, `mkb_cpr_normalize` +121.8, `mkb_cpr_hold` +984.6, `mkb_cpr_unwrap` +347.6, `mkb_cpr_fourth` +71.6 ps at WC), and the glue of all six split units passes, the carrier recovery's by a check in two steps (RTL against the synthesized netlist, then that netlist against the routed glue); per unit in `doc/implementation.rst` | `make pnr` |
 
@@ -170,7 +170,6 @@ This tree is not release 1.0. Every feature of the requirements is in the RTL an
 
 - The large build, the product, has not been synthesized whole, and its carrier-recovery phasor misses 575 MHz by 23 ps in a part run.
 - The layout covers the units and parts at the test build, one at a time; no build has been laid out whole, and `make pnr` has not been run in one invocation.
-- The gate-level QPSK run has not been repeated on the netlist of this RTL.
 - At the large build, 16-QAM front-end cases at offsets of ±1/10 and ±1/8 miss their BER limit on every seed, from a residual of the frequency-offset step and an excess that grows with the offset ahead of the frequency-offset unit, which has not been located.
 - The ingress testbench at 64 lanes misses its jitter limit by 0.0001 symbol.
 
@@ -180,7 +179,6 @@ Tests that fail today stay in `make test` and are listed here; the test runner r
 
 - Timing at 575 MHz by the synthesis layout estimate (`doc/implementation.rst`). The whole test build meets the clock by 36 ps on the current RTL (`make synth SYNTH_BUILD=test`) and the whole small build by 8 ps (`make synth SYNTH_BUILD=small`, 3,592,755 cells, peak 11.0 GB). The large build has not been synthesized whole: the small build alone peaked at 11 GB, and the large one is about four times its size, beyond the 24 GiB of the machines. Its parts have been run instead. The tentative pass meets by 3 ps at the large build with every CORDIC instance kept in its hierarchy (`make synth-part-mkb_cpr_tentative SYNTH_BUILD=large`, was −95 ps), and the phasor misses by 23 ps on a product of the joint sum fed by a copy of ê (`make synth-part-mkb_cpr_phasor SYNTH_BUILD=large`). A third try at the phasor with one copy of ê per lane in place of one per two lanes missed by 92 ps, on a path from the recursion's output, and was not kept. The large top with its largest units as black boxes met by 39 ps on the RTL before the settings commit, the guard and return bounds, the I/Q schedule and the monitor's move to the frame output (`make synth-boxed`), and has not been run again. After these attempts the misses stand with their best figures.
 - `make pnr` lays out the units of up to 40,000 cells at the test build whole and the larger ones by part. The adaptation's gradient and update run at a reduced size set for the layout alone (3 taps against 15, with 2 and 4 gradient lanes against 4, still about 42,000 cells), and the carrier recovery's tentative pass and phasor run whole. The glue of each split unit runs with its parts cut out as black boxes, so paths across a part's ports are timed against the port delays of the constraints and not in place. Every unit, part and glue of `make pnr` has been laid out on the current RTL and passes, each by its own `make pnr-UNIT` run (the register file, acquisition control, the ingress loops and the monitor's parts and glue again after this release cycle's last changes), but the whole target has not been run in one invocation, and no layout exists of a whole build.
-- The gate-level QPSK run (`make gate-top-qpsk-cross`) passed on the test-build netlist of earlier RTL. Its build on a newer netlist needed more than 8 GB and was stopped, and it has not been run on the netlist of this RTL. The current RTL's test-build netlist has passed only `make gate-reset-x`, on the RTL before this release cycle's last changes.
 - 16-QAM front-end cases at the large build (`make test-top-builds`, seeds 1 to 4): 7 of 28 cases fail (110 to 211 errors against 100 in 95,232 bits): seed 1 at −1/8, seed 2 with skew, at +1/10 and at +1/8, seeds 3 and 4 at −1/10. The strong I/Q imbalance case passes on every seed (56 to 95 errors). On the RTL before the I/Q schedule the causes were separated for the offset cases: the frequency-offset step at the entry to LOCKED was up to 1,034 NCO units from the offset, a residual that lasts through the case, and forcing the exact step still left 87 to 117 errors at those offsets against 58 to 66 without offset, which also remained with DD adaptation off and is absent at the test build. Something ahead of the frequency-offset unit therefore depends on the offset at 64 lanes; it has not been located. On that RTL the failing cases at −1/10 of seeds 3 and 4 and at +1/8 of seed 2 each held one carrier slip (82 to 106 bits in one beat). On the current RTL seed 2 also fails its skew case (185 errors), in a run with 5 carrier slips; it has not been traced.
 - The 16-QAM front-end cases at 18 dB fail whenever a carrier slip falls in a case's three superframes, because a corrected slip costs about 84 bits against a limit of 100 in 95,232. The carrier recovery slips about once per 37 locked superframes at 18 dB at the test build (38 in 1,400 over seeds 1 and 2, float model 42 on the same input symbols, `make test-top-slip-rate`). The rate belongs to the algorithm at 18 dB and not to the fixed-point design, and the requirements give no slip-rate target. `test-top-frontend-qam16` passes on seed 1 at the test build. At the small build 1, 1, 1 and 2 of the 7 cases of seeds 1 to 4 fail, with 139 to 159 errors each; they were not traced to slips case by case on this RTL. At the large build `test-top-sw-reset` fails on seed 4 (138 errors in 101,888 bits, 91 of them in one superframe after the software reset, with one carrier slip in the run). At the test build `test-top-overflow` failed on seed 3 and `test-top-slips` on seed 2 when last run on seeds 2 to 4; `make test` runs seed 1, which passes.
 - The ingress testbench at 64 lanes (`make ingress-large`, outside CI) misses its jitter limit of 0.0040 symbol with 0.0041 on its seed (0.0029 and 0.0035 on two other seeds, against 0.0024 from the linear model of the timing loop), with the I/Q loops held at their reset values as well as with their acquisition schedule, so the excess belongs to the timing loop at 64 lanes. Its deskew check measures 30.5 dB against its limit of 30.5 dB in a case that freezes every loop. These misses stand after two attempts.
