@@ -23,9 +23,9 @@ module mkb_frame
     output frame_status_t              status_o
 );
 
-  localparam int unsigned WINDOW_BEATS = (LANES + PREAMBLE_LEN - 2) / LANES + 1;
+  localparam int unsigned WINDOW_BEATS = FRAME_WINDOW_BEATS;
   localparam int unsigned CORRELATOR_LATENCY = WINDOW_BEATS + 4;
-  localparam int unsigned LATENCY = WINDOW_BEATS + 7;
+  localparam int unsigned LATENCY = FRAME_LATENCY;
   localparam int unsigned DELAY = LATENCY - 1;
   localparam int unsigned CONTROL_STAGE = CORRELATOR_LATENCY;
   localparam int unsigned POSITION_W = SF_POS_W + 1;

@@ -2,6 +2,7 @@
 
 module mkb_monitor
   import mkb_pkg::*;
+  import mkb_frame_pkg::FRAME_LATENCY;
 (
     input  logic                           clk_i,
     input  logic                           rst_ni,
@@ -36,7 +37,6 @@ module mkb_monitor
   // preamble marks are set, so the phasor of the carrier recovery output is
   // delayed by the frame unit latency to meet them. The slip status lags the
   // frame unit output by the slip unit latency.
-  localparam int unsigned FRAME_LATENCY = (LANES + 62) / LANES + 1 + 7;
   localparam int unsigned SLIP_DELAY = 3;
 
   // The modulation fans out to every lane, so it passes one register and

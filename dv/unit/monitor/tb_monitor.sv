@@ -25,7 +25,7 @@ module tb_monitor;
   // The beats are sent as the carrier recovery output and reach the monitor's
   // frame ports through a stand-in for the frame unit latency. Valid beats get
   // consecutive tags, so the monitor's alignment assertion is exercised.
-  localparam int FRAME_LATENCY = (LANES + 62) / LANES + 1 + 7;
+  localparam int FRAME_LATENCY = mkb_frame_pkg::FRAME_LATENCY;
 
   tag_t tag_q;
   meta_t cpr_meta;
@@ -789,7 +789,7 @@ module tb_monitor;
   // unit's report comes SLIP_REPORT beats later, on the status of the slip
   // unit output, which lags the carrier recovery output by the frame and slip
   // unit latencies.
-  localparam int SLIP_DELAY = (LANES + 62) / LANES + 1 + 7 + 3;
+  localparam int SLIP_DELAY = FRAME_LATENCY + 3;
   localparam int SLIP_REPORT = 48 / LANES;
   int slip_beats = 0;
   int slip_turns[POLS];
