@@ -82,6 +82,91 @@ uint64_t divide(uint64_t a, uint64_t b, int bits) {
   return (a << bits) / b;
 }
 
+uint64_t square_root(uint64_t value) {
+  uint64_t root = 0;
+  for (uint64_t bit = uint64_t{1} << 31; bit; bit >>= 1)
+    if ((root | bit) * (root | bit) <= value) root |= bit;
+  return root;
+}
+
+int64_t floor_divide(int64_t value, int64_t divisor) {
+  const int64_t quotient = value / divisor;
+  return (value % divisor != 0 && (value < 0) != (divisor < 0)) ? quotient - 1 : quotient;
+}
+
+// Codes of one polarization that the monitor chapter defines exactly (Sums,
+// Results and the radial sample of Phase statistics), from the symbols and
+// decisions at the monitor input. A wrong sample lane changes the radial sums
+// and so nearly always sigma_n, which the statistical checks cannot resolve.
+class ExactSums {
+ public:
+  struct Codes {
+    uint32_t noise_var = 0;
+    uint32_t evm = 0;
+    uint32_t snr = 0;
+    uint32_t llr_scale = 0;
+    uint32_t sigma_n = 0;
+  };
+
+  explicit ExactSums(bool qam16) : qam16_(qam16) {}
+
+  void clear() { *this = ExactSums(qam16_); }
+
+  void add(const Complex64& z, unsigned decision, bool sample) {
+    constexpr int64_t kClamp = 24576;
+    const int outer = qam16_ ? ((decision >> 1) & 1) + ((decision >> 3) & 1) : 0;
+    const int64_t point_re = level(decision & 1, (decision >> 1) & 1);
+    const int64_t point_im = level((decision >> 2) & 1, (decision >> 3) & 1);
+    const int64_t power = qam16_ ? kQam16Power[outer] : 65522;
+    const int64_t error_re = z.re - point_re;
+    const int64_t error_im = z.im - point_im;
+    error_ += static_cast<uint64_t>(error_re * error_re + error_im * error_im);
+    point_ += static_cast<uint64_t>(power);
+    if (!sample) return;
+
+    const int64_t gain = qam16_ ? kQam16Gain[outer] : 8192;
+    const int64_t radial = std::clamp(floor_divide(z.re * point_re + z.im * point_im - power, 64), -kClamp, kClamp);
+    const int64_t scaled = std::clamp(floor_divide(radial * gain, 8192), -kClamp, kClamp);
+    radial_sum_ += scaled;
+    radial_squares_ += static_cast<uint64_t>(scaled * scaled);
+    ++count_;
+  }
+
+  Codes codes() const {
+    Codes codes;
+    const uint64_t variance = divide(error_, point_, 32);
+    codes.noise_var = static_cast<uint32_t>(std::min<uint64_t>(variance >> 16, 0xffff));
+    codes.evm = static_cast<uint32_t>(std::min<uint64_t>(square_root(variance), 0xffff));
+    codes.snr = static_cast<uint32_t>(divide(point_, error_ << 8, 16));
+    codes.llr_scale = codes.snr == 0 ? 1 : codes.snr;
+    if (count_ == 0) return codes;
+
+    const int64_t magnitude = static_cast<int64_t>(4 * static_cast<uint64_t>(std::abs(radial_sum_)) / count_);
+    const int64_t mean = radial_sum_ < 0 ? -magnitude : magnitude;
+    const int64_t mean_square =
+        static_cast<int64_t>(std::min<uint64_t>(16 * radial_squares_ / count_, (uint64_t{1} << 32) - 1));
+    const int64_t variance_a = std::max<int64_t>(mean_square - mean * mean, 0);
+    codes.sigma_n = static_cast<uint32_t>(std::min<int64_t>(variance_a >> 7, 0xffff));
+    return codes;
+  }
+
+ private:
+  static constexpr int64_t kQam16Power[3] = {13122, 65610, 118098};
+  static constexpr int64_t kQam16Gain[3] = {18318, 8192, 6106};
+
+  int64_t level(bool negative, bool outer) const {
+    const int64_t magnitude = qam16_ ? (outer ? 243 : 81) : 181;
+    return negative ? -magnitude : magnitude;
+  }
+
+  bool qam16_;
+  uint64_t error_ = 0;
+  uint64_t point_ = 0;
+  int64_t radial_sum_ = 0;
+  uint64_t radial_squares_ = 0;
+  uint64_t count_ = 0;
+};
+
 // ratio cell of floor(256 r) as the monitor chapter defines it
 void cell_edges(uint64_t ratio256, double& low, double& high) {
   int leading = 0;
@@ -167,10 +252,14 @@ class WindowMeter {
     double variance[kPols] = {};    // both parts
     double gain[kPols] = {};        // |c|^2
     int errors[kPols] = {};         // decided points other than the sent one
+    ExactSums::Codes codes[kPols];  // expected from the monitor input
   };
 
   WindowMeter(AdcDriver& adc, Modulation modulation)
-      : adc_(adc), qam16_(modulation == Modulation::qam16), mean_power_(qam16_ ? 65610.0 : 65522.0) {
+      : adc_(adc),
+        qam16_(modulation == Modulation::qam16),
+        mean_power_(qam16_ ? 65610.0 : 65522.0),
+        sums_{ExactSums(qam16_), ExactSums(qam16_)} {
     adc_.channel().on_phase([this](int64_t symbol, double phase) {
       if (phases_.empty()) first_ = symbol;
       phases_.push_back(phase);
@@ -187,7 +276,7 @@ class WindowMeter {
       inputs_.push_back(input);
       match();
     });
-    on_monitor_cycle([this](bool reset, const BeatMeta& meta, bool update) { step(reset, meta, update); });
+    on_monitor_cycle([this](bool reset, const SymbolBeat& beat, bool update) { step(reset, beat, update); });
   }
 
   ~WindowMeter() {
@@ -270,7 +359,8 @@ class WindowMeter {
   // reset or a closed window opens a window, which closes with its
   // 2^K / LANES-th valid beat, and a window is measured only when the one
   // before it has been published
-  void step(bool reset, const BeatMeta& meta, bool update) {
+  void step(bool reset, const SymbolBeat& beat, bool update) {
+    const BeatMeta& meta = beat.meta;
     ++cycle_;
     if (reset) {
       open_ = false;
@@ -291,12 +381,15 @@ class WindowMeter {
       open_ = true;
       window_ = Window();
       samples_.clear();
+      for (ExactSums& sums : sums_) sums.clear();
     }
     take(meta);
+    add(beat);
     if (window_.samples < kWindowBeats) return;
     open_ = false;
     window_.close = cycle_;
     if (!pending_.empty()) return;
+    for (int pol = 0; pol < kPols; ++pol) window_.codes[pol] = sums_[pol].codes();
     measure();
     pending_.push_back(window_);
   }
@@ -318,6 +411,14 @@ class WindowMeter {
     }
     sample.carrier = record.carrier[lane];
     samples_.push_back(sample);
+  }
+
+  // every lane enters E and P, and the sample lane the radial sums
+  void add(const SymbolBeat& beat) {
+    const int sample_lane = ((beat.meta.pilot | beat.meta.preamble) & 1) ? 1 : 0;
+    for (int pol = 0; pol < kPols; ++pol)
+      for (int lane = 0; lane < kLanes; ++lane)
+        sums_[pol].add(beat.z[pol][lane], beat.decision[pol][lane], lane == sample_lane);
   }
 
   // nearest constellation level of one component, unit mean power
@@ -397,6 +498,7 @@ class WindowMeter {
   bool open_ = false;
   Window window_;
   std::vector<Sample> samples_;
+  ExactSums sums_[kPols];
   std::deque<Window> pending_;
   std::vector<Window> published_;
   uint64_t unexplained_ = 0;
@@ -438,6 +540,7 @@ struct WindowResult {
   double sigma_n[kPols];
   uint32_t sigma_p_code[kPols];
   uint32_t sigma_n_code[kPols];
+  ExactSums::Codes codes[kPols];
   int length[kPols];
   double alpha[kPols];
   double offset;
@@ -452,6 +555,13 @@ WindowResult read_results(Bench& bench) {
   const uint32_t offset = read_word(bench, MKB_MON_OFFSET);
   const uint32_t noise_var = read_word(bench, MKB_MON_NOISE_VAR);
   const uint32_t phase_var = read_word(bench, MKB_MON_PHASE_VAR);
+  const uint32_t evm = read_word(bench, MKB_MON_EVM);
+  const uint32_t snr = read_word(bench, MKB_MON_SNR);
+  const uint32_t llr_scale = read_word(bench, MKB_MON_LLR_SCALE);
+  result.codes[0] = {MKB_MON_LOW(noise_var), MKB_MON_LOW(evm), MKB_MON_LOW(snr), MKB_MON_LOW(llr_scale),
+                     MKB_MON_LOW(sigma_n)};
+  result.codes[1] = {MKB_MON_HIGH(noise_var), MKB_MON_HIGH(evm), MKB_MON_HIGH(snr), MKB_MON_HIGH(llr_scale),
+                     MKB_MON_HIGH(sigma_n)};
   result.sigma_p_code[0] = MKB_MON_LOW(sigma_p);
   result.sigma_p_code[1] = MKB_MON_HIGH(sigma_p);
   result.sigma_n_code[0] = MKB_MON_LOW(sigma_n);
@@ -579,6 +689,34 @@ void run_case(const RunOptions& options, const MonitorCase& test, bool check_est
                     format("results published %llu cycles after the last beat of their window, limit %llu",
                            static_cast<unsigned long long>(delay), static_cast<unsigned long long>(kResultDelay)));
   }
+
+  // codes defined exactly by the chapter, against the symbols, decisions and
+  // sample lanes of each window at the monitor input
+  int compared = 0;
+  int differ = 0;
+  for (size_t window = 0; window < measured.size(); ++window)
+    for (int pol = 0; pol < kPols; ++pol) {
+      const ExactSums::Codes& got = results[window].codes[pol];
+      const ExactSums::Codes& expected = measured[window].codes[pol];
+      const struct {
+        const char* name;
+        uint32_t got;
+        uint32_t expected;
+      } fields[] = {{"noise_var", got.noise_var, expected.noise_var},
+                    {"evm", got.evm, expected.evm},
+                    {"snr", got.snr, expected.snr},
+                    {"llr_scale", got.llr_scale, expected.llr_scale},
+                    {"sigma_n", got.sigma_n, expected.sigma_n}};
+      for (const auto& field : fields) {
+        ++compared;
+        if (field.got == field.expected) continue;
+        ++differ;
+        checks().fail(bench.dut.cycle(), "monitor",
+                      format("%s of window %zu pol %d is 0x%04x, the monitor input gives 0x%04x", field.name, window,
+                             pol, field.got, field.expected));
+      }
+    }
+  checks().info(format("%d codes compared with the monitor input, %d differ", compared, differ));
 
   // The monitor estimates the noise at its own input, after the equalizer,
   // over the symbols of its window. The channel phase leaves out the carrier
