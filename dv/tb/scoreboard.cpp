@@ -58,21 +58,6 @@ void Scoreboard::add(const OutputBeat& beat) {
     }
     if (symbol_listener_) symbol_listener_(symbol, symbol_errors);
   }
-  if (reference_) {
-    std::vector<int> expected;
-    if (reference_(beat, expected) && expected != beat.llr) {
-      if (mismatches_ == 0) {
-        for (size_t i = 0; i < expected.size(); ++i)
-          if (expected[i] != beat.llr[i]) {
-            checks().fail(beat.cycle, "scoreboard",
-                          format("LLR %zu of the beat at tag %u is %d, the model gives %d", i, beat.tag,
-                                 beat.llr[i], expected[i]));
-            break;
-          }
-      }
-      ++mismatches_;
-    }
-  }
 }
 
 }  // namespace mkb

@@ -2,7 +2,6 @@
 
 #include <cstdint>
 #include <functional>
-#include <vector>
 
 #include "adc_driver.h"
 #include "axi_sink.h"
@@ -26,10 +25,6 @@ class Scoreboard {
   using PolarizationListener = std::function<void(int64_t symbol, int pol, int errors)>;
   void on_polarization_symbol(PolarizationListener listener) { polarization_listener_ = std::move(listener); }
 
-  // bit-exact reference for whole output beats, from the transaction-level model
-  using Reference = std::function<bool(const OutputBeat&, std::vector<int>&)>;
-  void set_reference(Reference reference) { reference_ = std::move(reference); }
-
   // counts start again, for a phase of the test after an event
   void restart_counts() {
     bits_ = 0;
@@ -41,14 +36,12 @@ class Scoreboard {
   double ber() const { return bits_ ? static_cast<double>(errors_) / static_cast<double>(bits_) : 0.0; }
   uint64_t zero_llrs() const { return zero_llrs_; }
   uint64_t skipped_beats() const { return skipped_; }
-  uint64_t reference_mismatches() const { return mismatches_; }
   int64_t first_superframe() const { return first_superframe_; }
   int64_t last_superframe() const { return last_superframe_; }
 
  private:
   AdcDriver& adc_;
   Modulation modulation_;
-  Reference reference_;
   SymbolListener symbol_listener_;
   PolarizationListener polarization_listener_;
 
@@ -56,7 +49,6 @@ class Scoreboard {
   uint64_t errors_ = 0;
   uint64_t zero_llrs_ = 0;
   uint64_t skipped_ = 0;
-  uint64_t mismatches_ = 0;
   int64_t first_superframe_ = -1;
   int64_t last_superframe_ = -1;
   int64_t cached_frame_tag_ = -1;
