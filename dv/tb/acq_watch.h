@@ -20,12 +20,31 @@ struct AcqCycle {
   bool lock_lost = false;
   bool relock = false;
   bool guard_limit = false;
+  bool return_limit = false;
   bool locked = false;
   bool manual = false;
   unsigned guard_restarts = 0;
+  unsigned frame_returns = 0;
 };
 
 // called in every clock, also with the trace off
 void on_acq_cycle(std::function<void(const AcqCycle&)> listener);
+
+// events of the acquisition model since the start of the run, all DUT
+// copies together
+struct AcqTally {
+  uint64_t clocks = 0;
+  uint64_t state_changes = 0;
+  uint64_t returns = 0;  // DD to FRAME with returns left
+  uint64_t reseeds = 0;
+  uint64_t timeouts = 0;
+  uint64_t lock_losses = 0;
+  uint64_t relocks = 0;
+  uint64_t guard_limits = 0;
+  uint64_t return_limits = 0;
+  uint64_t differ = 0;  // clocks in which the design differed from the model
+};
+
+AcqTally acq_tally();
 
 }  // namespace mkb

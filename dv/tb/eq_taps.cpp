@@ -67,6 +67,7 @@ struct AdaptationPorts {
   eq::CprBeat cpr;
   eq::Controls controls;
   int64_t error_power = 0;
+  bool singular_event = false;
 };
 
 // The equalizer and adaptation models run in a closed loop on the observed
@@ -200,6 +201,8 @@ class EqTap {
     if (what.empty() && adaptation_.error_power != adapt_->power())
       what = format("error_power %lld, model %lld", static_cast<long long>(adaptation_.error_power),
                     static_cast<long long>(adapt_->power()));
+    if (what.empty() && adaptation_.singular_event != adapt_->singular())
+      what = format("singular_event %d, model %d", adaptation_.singular_event, adapt_->singular());
     if (what.empty()) return;
     if (load_differ_ == 0) checks().fail(cycles_, "eq tap", "adaptation: " + what);
     ++load_differ_;
@@ -287,7 +290,7 @@ extern "C" void mkb_eq_adapt_tap(svBit in_reset, svBit in_srst, const svBitVecVa
                                  svBit qam16, unsigned cma_radius, unsigned radius_inner, unsigned radius_middle,
                                  unsigned radius_outer, unsigned mu, unsigned mu_dd, unsigned leak_shift, svBit freeze,
                                  svBit reseed, svBit swap_rows, svBit bypass, svBit singular_enable,
-                                 unsigned singular_threshold, unsigned error_power) {
+                                 unsigned singular_threshold, unsigned error_power, svBit singular_event) {
   namespace m = mkb;
   m::AdaptationPorts ports;
   ports.reset = in_reset;
@@ -329,5 +332,6 @@ extern "C" void mkb_eq_adapt_tap(svBit in_reset, svBit in_srst, const svBitVecVa
   controls.singular_threshold = singular_threshold;
 
   ports.error_power = error_power;
+  ports.singular_event = singular_event;
   m::tap().adaptation(ports);
 }

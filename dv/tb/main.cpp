@@ -16,6 +16,7 @@ void report_eq_tap();
 void report_foe_tap();
 void report_ingress_tap();
 void report_ted_tap();
+void report_acq_tap();
 void record_stream(const char* path);
 void compare_stream(const char* path);
 void close_stream_record(bool passed);
@@ -58,6 +59,7 @@ const mkb::TestEntry kTests[] = {
     {"ingress_range", mkb::test_ingress_range},
     {"los", mkb::test_los},
     {"pol_off", mkb::test_pol_off},
+    {"dd_returns", mkb::test_dd_returns},
 };
 
 const char* plusarg(int argc, char** argv, const char* name) {
@@ -109,6 +111,7 @@ int main(int argc, char** argv) {
   mkb::report_demap_tap();
   mkb::report_back_taps();
   mkb::report_gearbox_tap();
+  mkb::report_acq_tap();
   const double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
 
   mkb::close_stream_record(mkb::checks().errors() == 0);

@@ -42,7 +42,8 @@ module mkb_eq_adapt_taps
     input bit                              bypass,
     input bit                              singular_enable,
     input int unsigned                     singular_threshold,
-    input int unsigned                     error_power
+    input int unsigned                     error_power,
+    input bit                              singular_event
   );
 
   always @(posedge clk_i) begin
@@ -52,7 +53,8 @@ module mkb_eq_adapt_taps
                      32'(cfg_i.rde_radius_middle), 32'(cfg_i.rde_radius_outer), 32'(cfg_i.mu),
                      32'(cfg_i.mu_dd), 32'(cfg_i.leak_shift), cmd_i.adapt_freeze, cmd_i.adapt_reseed,
                      cmd_i.adapt_swap_rows, cfg_i.bypass, cfg_i.singular_enable,
-                     32'(cfg_i.singular_threshold), 32'(status_o.error_power));
+                     32'(cfg_i.singular_threshold), 32'(status_o.error_power),
+                     status_o.singular_event);
   end
 
 endmodule
