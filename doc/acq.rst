@@ -50,7 +50,10 @@ States
 
 The block tick ``block_i`` is the equalizer's ``block_o``, one per 64-symbol
 block at the equalizer output whether the taps load or not. The block counter
-and the timer restart at every state change. Because the tick does not wait
+and the timer restart at every state change. The counter holds the ticks of
+the earlier clocks of the visit, and a state that ends on a block count is
+left at the end of the first clock in which the counter holds that count, so
+the next state shows two clocks after the tick that completed it. Because the tick does not wait
 for the taps, the first CMA update reaches the equalizer a few blocks into the
 state (the update delay of the equalizer adaptation chapter), so
 ``cma_blocks`` counts blocks of symbols and not tap updates.
@@ -329,7 +332,9 @@ Lock is lost only from LOCKED, in the three ways below. Each gives one
        (see `Pilot error rate`_)
      - FRAME. ``frame_search`` is held low for three clocks when the frame
        unit still reports lock, so that it drops the lock and searches
-       afresh (its status follows ``search_i`` two clocks later).
+       afresh (its status follows ``search_i`` two clocks later). FRAME
+       takes a frame lock only in a clock with ``frame_search`` high, so the
+       lock still reported during the hold is not taken.
    * - Repeated preamble misses
      - ``frame_status.locked`` low, which the frame unit gives after
        ``miss_limit`` consecutive preamble misses
@@ -535,13 +540,30 @@ written back at the start of the next attempt, and the block must lock
 again as after the first return, with no aborted superframe and no beat
 flagged lock lost after Y returns.
 
-No top-level test drives FRAME and DD in turn. With the DD step size at
-the top of its field, DD lost the frame lock of a QPSK channel at 11 dB, but
-the search that followed seldom found it again. The frame unit locked 31
-times in about 30 attempts over 786,972 clocks (seed 1), and in a run
-without FRAME timeout the guard sent DD to CMA and FRAME found no lock in
-the 500,000 clocks that followed. The return bound is therefore exercised by
-``make test-acq`` and the control-properties testbench only.
+``make test-top-dd-returns`` drives FRAME and DD in turn at the top level.
+It runs QPSK at 11 dB with ``ACQ_RETURNS`` at 2, and with ``ACQ_DD_BLOCKS``
+at 521 (eight superframes) and ``ACQ_TIMEOUT_DD`` at twice that length, so
+that a loss of frame lock always falls in DD. In every DD visit it sends
+two superframes of preambles with random signs, which drop the frame lock at
+the reset miss limit while the equalizer stays converged. The first two
+losses must return to FRAME, which regains the lock from the next clean
+preambles, and the third must go to TIMING with a reseed and a
+``return_limit`` pulse and no ``timeout`` pulse. RETURN_LIMIT in ``STATUS``
+must be set, ``irq_o`` must rise two clocks after the pulse with only that bit
+enabled and fall when it is cleared, and ``CNT_RETURN_LIMIT`` and
+``CNT_TIMEOUTS`` must equal the model's pulses. In the next attempt one more
+loss must return to FRAME, since the count was cleared on entry to TIMING,
+and the block must then lock and deliver within the BER limit of the
+top-level QPSK test.
+
+In every top-level test a C++ model written from this chapter runs beside
+the unit on the unit's own inputs and compares the state, every command and
+every status pulse in every clock, the adaptation mode only while the
+adaptation runs. Clocks with ``srst_i`` high are left out. A test fails on
+the first differing clock and when a run with block ticks compared no event.
+The inputs are the other units' status ports, which their own taps compare
+bit exact against their models, and the applied settings of the register
+file.
 
 That every state with a nonzero timeout is left when the timeout runs out,
 counted from its entry or from the last accepted guard event, that at most
