@@ -30,19 +30,31 @@ module mkb_cpr_phasor
   localparam int unsigned AT_FINAL = AT_HOLD_Y + HOLD_LATENCY;
   localparam int unsigned AT_OUT = AT_FINAL + FINAL_LATENCY;
   localparam int unsigned PHASOR_SHIFT_W = 10;
-  localparam int unsigned LANES_PER_COPY = 2;
-  localparam int unsigned RELATIVE_COPIES = (LANES + LANES_PER_COPY - 1) / LANES_PER_COPY;
   localparam int unsigned LANES_PER_Y_COPY = 4;
   localparam int unsigned RELATIVE_Y_COPIES = (LANES + LANES_PER_Y_COPY - 1) / LANES_PER_Y_COPY;
-  localparam int unsigned JOINT_PRODUCT_W = V_W + PHASOR_W + 1;
+  localparam int unsigned HALF_W = PHASOR_W / 2;
+  localparam int unsigned HALF_PRODUCT_W = V_W + HALF_W;
+  localparam int unsigned JOINT_SUM_W = V_W + PHASOR_SHIFT_W;
   localparam int unsigned PRODUCT_W = 2 * PHASOR_W + 1;
   localparam int unsigned Z_PRODUCT_W = SYM_W + PHASOR_W + 1;
   localparam logic signed [SYM_W-1:0] SYM_MAX = {1'b0, {(SYM_W - 1) {1'b1}}};
   localparam logic signed [SYM_W-1:0] SYM_MIN = {1'b1, {(SYM_W - 1) {1'b0}}};
 
-  typedef logic signed [JOINT_PRODUCT_W-1:0] joint_product_t;
+  typedef logic signed [HALF_W:0] half_t;
+  typedef logic signed [HALF_PRODUCT_W-1:0] half_product_t;
+  typedef logic signed [JOINT_SUM_W-1:0] joint_sum_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [Z_PRODUCT_W-1:0] z_product_t;
+
+  // halves of a phasor component, the upper one signed and the lower one
+  // taken as a positive number
+  function automatic half_t high_half(logic signed [PHASOR_W-1:0] value);
+    return half_t'(value >>> HALF_W);
+  endfunction
+
+  function automatic half_t low_half(logic [HALF_W-1:0] value);
+    return half_t'({1'b0, value});
+  endfunction
 
   `MKB_ASSERT_INIT(phasor_unit_shift, (1 << PHASOR_SHIFT_W) == PHASOR_ONE)
   `MKB_ASSERT_INIT(stages_match, AT_OUT == STAGE_OUT - STAGE_V)
@@ -90,23 +102,26 @@ module mkb_cpr_phasor
       .phasor_o(relative_y_read)
   );
 
-  // Each table output is registered once more, in one copy per two lanes for
-  // the joint sum and one per four lanes for Y, so that each bit drives four
-  // multipliers of 24 x 12 bits or eight of 12 x 12 bits. The copies are kept
-  // because synthesis merges registers that hold equal values.
-  (* keep *)phasor_t relative_q  [  RELATIVE_COPIES];
+  // The joint sum reads e one clock after the table, from one copy per lane,
+  // so that each bit drives the two products of its own lane. Y reads one
+  // copy per four lanes, so each bit drives eight products of 12 x 12 bits.
+  // The copies are kept because synthesis merges registers that hold equal
+  // values.
+  phasor_t relative_early_q;
+  (* keep *)phasor_t relative_q  [LANES];
   (* keep *)phasor_t relative_y_q[RELATIVE_Y_COPIES];
 
   always_ff @(posedge clk_i) begin
-    for (int copy = 0; copy < RELATIVE_COPIES; copy++) begin
-      relative_q[copy] <= relative_read;
+    relative_early_q <= relative_read;
+    for (int copy = 0; copy < LANES; copy++) begin
+      relative_q[copy] <= relative_early_q;
     end
     for (int copy = 0; copy < RELATIVE_Y_COPIES; copy++) begin
       relative_y_q[copy] <= relative_y_read;
     end
   end
 
-  for (genvar copy = 1; copy < RELATIVE_COPIES; copy++) begin : g_copy_check
+  for (genvar copy = 1; copy < LANES; copy++) begin : g_copy_check
     `MKB_ASSERT(relative_copies_equal, relative_q[copy] === relative_q[0], clk_i, rst_ni)
   end
 
@@ -115,47 +130,63 @@ module mkb_cpr_phasor
   end
 
   // joint sum V_J = V_X + e * V_Y
+  // V_Y is registered before its products, so that no port drives them. The
+  // products are split at bit 6 of e, so that a stage holds 24 x 6 bit
+  // products. The next stage adds the halves, V_X and the rounding constant
+  // in one sum, kept to the bits that V_J reads.
   vsum_beat_t  v_1_q;
   vsum_beat_t  v_2_q;
+  vsum_beat_t  v_3_q;
   vsum_lanes_t joint_q;
 
   always_ff @(posedge clk_i) begin
     v_1_q <= v_i;
     v_2_q <= v_1_q;
+    v_3_q <= v_2_q;
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_joint
-    localparam int unsigned COPY = lane / LANES_PER_COPY;
-
     phasor_t relative;
-    joint_product_t re_re_q;
-    joint_product_t im_im_q;
-    joint_product_t re_im_q;
-    joint_product_t im_re_q;
-    logic signed [V_W-1:0] turned_re;
-    logic signed [V_W-1:0] turned_im;
+    half_product_t re_re_high_q;
+    half_product_t re_re_low_q;
+    half_product_t im_im_high_q;
+    half_product_t im_im_low_q;
+    half_product_t re_im_high_q;
+    half_product_t re_im_low_q;
+    half_product_t im_re_high_q;
+    half_product_t im_re_low_q;
+    joint_sum_t sum_re;
+    joint_sum_t sum_im;
 
-    assign relative = relative_q[COPY];
+    assign relative = relative_q[lane];
 
     always_ff @(posedge clk_i) begin
-      re_re_q <= v_i[1][lane].re * relative.re;
-      im_im_q <= v_i[1][lane].im * relative.im;
-      re_im_q <= v_i[1][lane].re * relative.im;
-      im_re_q <= v_i[1][lane].im * relative.re;
+      re_re_high_q <= v_1_q[1][lane].re * high_half(relative.re);
+      re_re_low_q  <= v_1_q[1][lane].re * low_half(relative.re[HALF_W-1:0]);
+      im_im_high_q <= v_1_q[1][lane].im * high_half(relative.im);
+      im_im_low_q  <= v_1_q[1][lane].im * low_half(relative.im[HALF_W-1:0]);
+      re_im_high_q <= v_1_q[1][lane].re * high_half(relative.im);
+      re_im_low_q  <= v_1_q[1][lane].re * low_half(relative.im[HALF_W-1:0]);
+      im_re_high_q <= v_1_q[1][lane].im * high_half(relative.re);
+      im_re_low_q  <= v_1_q[1][lane].im * low_half(relative.re[HALF_W-1:0]);
     end
 
-    assign turned_re = V_W'((re_re_q - im_im_q + joint_product_t'(1 << (PHASOR_SHIFT_W - 1)))
-                            >>> PHASOR_SHIFT_W);
-    assign turned_im = V_W'((re_im_q + im_re_q + joint_product_t'(1 << (PHASOR_SHIFT_W - 1)))
-                            >>> PHASOR_SHIFT_W);
+    assign sum_re = (joint_sum_t'(v_2_q[0][lane].re) <<< PHASOR_SHIFT_W)
+        + (joint_sum_t'(re_re_high_q) <<< HALF_W) + joint_sum_t'(re_re_low_q)
+        - (joint_sum_t'(im_im_high_q) <<< HALF_W) - joint_sum_t'(im_im_low_q)
+        + joint_sum_t'(1 << (PHASOR_SHIFT_W - 1));
+    assign sum_im = (joint_sum_t'(v_2_q[0][lane].im) <<< PHASOR_SHIFT_W)
+        + (joint_sum_t'(re_im_high_q) <<< HALF_W) + joint_sum_t'(re_im_low_q)
+        + (joint_sum_t'(im_re_high_q) <<< HALF_W) + joint_sum_t'(im_re_low_q)
+        + joint_sum_t'(1 << (PHASOR_SHIFT_W - 1));
 
     always_ff @(posedge clk_i) begin
-      joint_q[lane].re <= v_1_q[0][lane].re + turned_re;
-      joint_q[lane].im <= v_1_q[0][lane].im + turned_im;
+      joint_q[lane].re <= V_W'(sum_re >>> PHASOR_SHIFT_W);
+      joint_q[lane].im <= V_W'(sum_im >>> PHASOR_SHIFT_W);
     end
   end
 
-  assign v_o = v_2_q;
+  assign v_o = v_3_q;
   assign v_joint_o = joint_q;
 
   // normalization, X chain on V_J in joint lanes
@@ -167,7 +198,7 @@ module mkb_cpr_phasor
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
         .valid_i (ctrl_stage[AT_JOINT].valid),
-        .v_i     (ctrl_stage[AT_JOINT].joint[lane] ? joint_q[lane] : v_2_q[0][lane]),
+        .v_i     (ctrl_stage[AT_JOINT].joint[lane] ? joint_q[lane] : v_3_q[0][lane]),
         .floor_i (floor_i),
         .phasor_o(normal[0][lane]),
         .hold_o  (normal_hold[0][lane])
@@ -177,7 +208,7 @@ module mkb_cpr_phasor
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
         .valid_i (ctrl_stage[AT_JOINT].valid),
-        .v_i     (v_2_q[1][lane]),
+        .v_i     (v_3_q[1][lane]),
         .floor_i (floor_i),
         .phasor_o(normal[1][lane]),
         .hold_o  (normal_hold[1][lane])

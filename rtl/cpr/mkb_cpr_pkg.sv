@@ -75,7 +75,7 @@ package mkb_cpr_pkg;
   localparam int unsigned SCAN_LATENCY = 2 * SCAN_LEVELS;
   localparam int unsigned JOIN_LATENCY = 4;
   localparam int unsigned NORMALIZE_LATENCY = 4 + RSQRT_LATENCY + 2;
-  localparam int unsigned JOINT_V_LATENCY = 2;
+  localparam int unsigned JOINT_V_LATENCY = 3;
   localparam int unsigned HOLD_LATENCY = 1;
   localparam int unsigned JOINT_Y_LATENCY = 2;
   localparam int unsigned FINAL_LATENCY = 3;
