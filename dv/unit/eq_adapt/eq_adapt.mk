@@ -38,12 +38,12 @@ test-eq-adapt-small_TOP := mkb_eq_adapt
 test-eq-adapt-small_SRC := $(test-eq-adapt_SRC)
 test-eq-adapt-small_DEFINES := MKB_LANES=16 MKB_NTAPS=9 MKB_GRAD_LANES=16
 test-eq-adapt-small_FLAGS := +incdir+rtl/common $(call eq_adapt_cflags,16,9,16)
-test-eq-adapt-small_ARGS := +cycles=100000 +cpr_delay=98
+test-eq-adapt-small_ARGS := +cycles=100000 +cpr_delay=99
 test-eq-adapt-large_TOP := mkb_eq_adapt
 test-eq-adapt-large_SRC := $(test-eq-adapt_SRC)
 test-eq-adapt-large_DEFINES := MKB_LANES=64 MKB_NTAPS=15 MKB_GRAD_LANES=16
 test-eq-adapt-large_FLAGS := +incdir+rtl/common $(call eq_adapt_cflags,64,15,16)
-test-eq-adapt-large_ARGS := +cycles=50000 +cpr_delay=106
+test-eq-adapt-large_ARGS := +cycles=50000 +cpr_delay=107
 
 # equalizer and adaptation in a loop: equalizer bit-exact, CMA convergence
 TESTS += test-eq-loop

@@ -79,7 +79,7 @@ int main(int argc, char** argv) {
   int64_t cycles = 120000;
   uint64_t seed = 1;
   int out_delay = kEqLatency;
-  int cpr_delay = kEqLatency + 7 + 75;
+  int cpr_delay = kEqLatency + 7 + 76;
   for (int index = 1; index < argc; ++index) {
     const std::string arg = argv[index];
     if (arg.rfind("+cycles=", 0) == 0) cycles = std::stoll(arg.substr(8));

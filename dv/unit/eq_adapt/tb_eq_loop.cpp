@@ -232,7 +232,7 @@ int main(int argc, char** argv) {
   const long restore_block = collapse_block + collapse_blocks;
   const int restore_blocks = 240;
   const int total_blocks = static_cast<int>(restore_block) + restore_blocks;
-  const int cpr_delay = 7 + 75;
+  const int cpr_delay = 7 + 76;
   const int beats = total_blocks * kBlockBeats;
   const int centre_delay = (kNtaps - 1) / 4;
   const Schedule schedule{(dd_block + 10) * 64, dd_quadrant_blocks * 64L};
