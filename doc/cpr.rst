@@ -545,38 +545,38 @@ step runs on every cycle, whether the beat is valid or not.
      - 47
      - 54
      - 62
-   * - Joint sum V_J, 2 cycles (V(k) taps at its end)
+   * - Joint sum V_J, 3 cycles (V(k) taps at its end)
      - 51
      - 58
      - 66
    * - Normalization, 14 cycles
-     - 53
-     - 60
-     - 68
+     - 54
+     - 61
+     - 69
    * - Hold of X, 1 cycle
-     - 67
-     - 74
-     - 82
-   * - Y in joint lanes, 2 cycles
      - 68
      - 75
      - 83
+   * - Y in joint lanes, 2 cycles
+     - 69
+     - 76
+     - 84
    * - Hold of Y, 1 cycle
-     - 70
-     - 77
-     - 85
-   * - Final correction and slicer, 3 cycles
      - 71
      - 78
      - 86
+   * - Final correction and slicer, 3 cycles
+     - 72
+     - 79
+     - 87
    * - Output register
-     - 74
-     - 81
-     - 89
-   * - ``LATENCY`` (cycles, ports to ports)
      - 75
      - 82
      - 90
+   * - ``LATENCY`` (cycles, ports to ports)
+     - 76
+     - 83
+     - 91
 
 The relative phase ψ that a beat takes at the input in cycle *t* is computed
 from the average A as it stood after the update by the beat that was at the
@@ -588,7 +588,7 @@ Internal taps
 -------------
 
 ``mkb_cpr`` holds these signals for a bind in the testbench. They all belong
-to the beat that is at the normalization input (stage 53, 60 or 68), which
+to the beat that is at the normalization input (stage 54, 61 or 69), which
 leaves the unit ``LATENCY`` − 1 − that stage cycles later.
 
 .. list-table::
@@ -680,11 +680,11 @@ about 0.95). The testbench states its tolerance from them.
 Multipliers
 -----------
 
-Per lane and polarization the unit uses about 33 real multipliers, 4,277 in
+Per lane and polarization the unit uses about 35 real multipliers, 4,533 in
 all at 64 lanes (``make multipliers``): 5 for the fourth power, 4 for the tentative derotation, 4
 for the scan input, about 4 in the scan, 2 in the join, 6 in the
 normalization (2 squares, 2 in the reciprocal square root, 2 to scale), 4 for
-the final correction, and in joint mode 2 for V_J and 2 for the Y phasor.
+the final correction, and in joint mode 4 for V_J and 2 for the Y phasor.
 Per beat there are N/2 CORDICs, two normalizations and four multipliers for
 the relative phase, and the one multiplier of the table recompute. Every
 multiplier has a register stage of its own, and the product is rounded or
@@ -704,17 +704,29 @@ the formulas above:
 * q = rnd\ :sub:`15`\ (y₀²) of the reciprocal square root is read from a
   second table at the same index as the seed.
 
+The joint sum splits each component *e* of ê at bit 6, into the signed
+upper part e\ :sub:`h` = *e* >>> 6 and the lower part
+e\ :sub:`l` = *e* mod 64, taken as a positive number, so each product of
+V_Y and ê is formed as two products of 24 by 6 bits,
+V_Y·e = 64·V_Y·e\ :sub:`h` + V_Y·e\ :sub:`l`. The stage after them adds
+1024·V_X, the upper products shifted by 6, the lower products and the
+rounding constant 512 in one sum of 34 bits, of which V_J takes bits 10 to
+33. This equals V_J of `Joint mode`_ exactly, and V_Y is registered once
+before the products, so that no port of the phasor step drives them.
+
 An operand that many multipliers share is held in several equal registers,
 each of which feeds a group of them. The fourth powers read two copies of
 the input register, one for the squares and one for the cross product. The
-relative phasor ê and its second reading for Y are registered in one copy
-per four lanes, and ê⁴ in one copy per four sub-blocks. The terms select
+relative phasor ê is registered in one copy per lane for the joint sum,
+its second reading for Y in one copy per four lanes, and ê⁴ in one copy per
+four sub-blocks. The terms select
 their weights one stage ahead of the multiply, into registers kept in each
 polarization, and the recursion of each polarization takes its beat control
 from a separate copy of the last control register. The symbol delays of the
 tentative derotation and of the final correction are RAM macros. Each ends
 one stage early, and its read data are registered before the products. None
-of this changes a result or a latency.
+of this changes a result, and only the register of V_Y ahead of the joint sum
+adds a cycle, the third of that step in the latency table.
 
 Verification
 ------------
