@@ -292,21 +292,21 @@ the carrier recovery and the frame unit up to its search.
      - Superframe (clocks)
    * - Test
      - 16
-     - 75
+     - 76
      - 22
-     - 132
+     - 133
      - 1,040
    * - Small
      - 4
-     - 82
+     - 83
      - 10
-     - 115
+     - 116
      - 260
    * - Large
      - 1
-     - 90
+     - 91
      - 7
-     - 117
+     - 118
      - 65
 
 In the test and small builds the search is back before the next preamble. In

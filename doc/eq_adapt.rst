@@ -213,8 +213,8 @@ so with contiguous beats an input beat must reach ``eq_in_meta_i`` between 123 c
 4 clocks after its beat reaches ``eq_out_meta_i``, and between 121 clocks
 before and 6 clocks after it reaches ``cpr_meta_i``. An assertion checks it.
 At the top level the CPR stream follows the input by 9 + 7 + the CPR's
-latency, 91, 98 and 106 clocks in the test, small and large builds with the
-CPR latency of 75, 82 and 90 clocks.
+latency, 92, 99 and 107 clocks in the test, small and large builds with the
+CPR latency of 76, 83 and 91 clocks.
 
 Tap update
 ----------
@@ -430,8 +430,8 @@ its current pipeline.
      - 128
    * - test
      - 16
-     - CPR (latency 75)
-     - 91 + 20
+     - CPR (latency 76)
+     - 92 + 20
      - *j* + 8
      - 448
    * - small
@@ -442,10 +442,10 @@ its current pipeline.
      - 512
    * - small
      - 4
-     - CPR (latency 82)
-     - 98 + 22
-     - *j* + 31
-     - 1,920
+     - CPR (latency 83)
+     - 99 + 22
+     - *j* + 32
+     - 1,984
    * - large
      - 1
      - equalizer
@@ -454,10 +454,10 @@ its current pipeline.
      - 1,856
    * - large
      - 1
-     - CPR (latency 90)
-     - 106 + 22
-     - *j* + 129
-     - 8,192
+     - CPR (latency 91)
+     - 107 + 22
+     - *j* + 130
+     - 8,256
 
 Step size
 ---------
@@ -508,15 +508,15 @@ level.
      - 8
      - 512
      - 0.45
-     - 30
+     - 31
      - 512
-     - 0.61
+     - 0.63
    * - large
      - 16
      - 29
      - 1,024
      - 0.77
-     - 128
+     - 129
      - 512
      - 0.64
 
@@ -778,7 +778,7 @@ testbench also checks, apart from the model, that a block's last beat was on
 earlier, and that the DC determinant of the loaded bank, computed in full
 precision, equals the X row's DC energy. The second check is skipped for a
 bank whose negated X parts include −512 or 511. The equalizer stream follows the input by
-9 clocks and the CPR stream by 91 (98 and 106 in the small and large
+9 clocks and the CPR stream by 92 (99 and 107 in the small and large
 builds). Runs with the equalizer stream 1 to 123
 clocks behind and the CPR stream 20 to 121 clocks behind pass as well, and
 one clock more trips the delay-line assertion, as intended.
