@@ -52,6 +52,14 @@ ted-acquire:
 	    --pll-lag $(PLL_LAG) --build $(BUILD_DIR)/unit_ingress || failed=1; \
 	done; exit $$failed
 
+# strobe jitter of 16-QAM against the carrier offset on every build, outside CI
+.PHONY: ted-offset-jitter
+ted-offset-jitter:
+	@failed=0; for lanes in $(TED_BUILDS); do \
+	  $(PYTHON) dv/unit/ingress/run_ingress.py --offset-jitter --lanes $$lanes --jobs $(JOBS) \
+	    --pll-lag $(PLL_LAG) --build $(BUILD_DIR)/unit_ingress || failed=1; \
+	done; exit $$failed
+
 # top level, one shared model built ahead of the run
 TESTS += $(addprefix test-top-,$(TOP_TESTS))
 

@@ -46,6 +46,15 @@ ACQUIRE_PPM = PULL_IN_RANGE
 ACQUIRE_BUDGET = {4: 10496 // 4, 16: 23392 // 16, 64: 77184 // 64}
 ACQUIRE_RUNS = 24
 ENABLE_BEAT = 200
+# carrier offset sweep in symbol rates, 16-QAM at 18 dB (symbol power over the noise power of one
+# rail, as in the channel model) and without noise, from the centre of the eye. The jitter is taken
+# after the skipped beats, in blocks for its standard error.
+OFFSETS = (0.0, 0.05, -0.05, 0.1, -0.1, 0.125, -0.125)
+OFFSET_SNR = 18.0
+OFFSET_BEATS = {4: 24000, 16: 16000, 64: 12000}
+OFFSET_SKIP = {4: 6000, 16: 4000, 64: 3000}
+OFFSET_SEEDS = (1, 2)
+OFFSET_BLOCKS = 6
 # time constant of the first-order lag of the sampling PLL model in clocks, 0 follows every word at once
 pll_lag = 0.0
 
@@ -316,7 +325,8 @@ def test_directed(binary, lanes, work):
 
     def deskew_snr(name, cfgvals, shift):
         outs = run_case(binary, name, lanes, cfgvals, stim_of(beats, freeze=(1, 1, 1)), work)
-        err = power = 0.0
+        rail_err = np.zeros(4)
+        power = 0.0
         count = 0
         for t, o in enumerate(outs):
             if o[0] and t - LATENCY >= 40:
@@ -324,20 +334,24 @@ def test_directed(binary, lanes, work):
                 ideal = sig.at(50.0 + (k - shift) / 2.0)
                 ref = np.stack([ideal.real, ideal.imag], 1)
                 for p in range(2):
-                    err += ((np.array(o[1][p]) - ref) ** 2).sum()
+                    rail_err[2 * p:2 * p + 2] += ((np.array(o[1][p]) - ref) ** 2).sum(0)
                     power += (ref ** 2).sum()
                     count += ref.size
-        return 10 * math.log10(power / err), power / count, count
+        return 10 * math.log10(power / rail_err.sum()), power / count, count, rail_err / (count / 4)
 
-    snr, rail_power, count = deskew_snr('deskew', cfg_list(lanes, ints, fracs), 16.25 + 1)
+    snr, rail_power, count, rail_err = deskew_snr('deskew', cfg_list(lanes, ints, fracs), 16.25 + 1)
     # The limit is the SNR the deskew section allows, less three standard deviations of the error
     # power measured over count values, taken as half as many independent ones because the
     # interpolation error of neighbouring samples is correlated.
     expected = deskew_snr_expected([f / 256 for f in fracs], [rail_power] * 4)
     limit = expected - 10 * math.log10(1 + 3 * math.sqrt(2 / (count / 2)))
-    check(f'skew removed to an SNR above {limit:.1f} dB (expected {expected:.1f} dB)', snr > limit,
-          f'{snr:.1f} dB')
-    snr, _, _ = deskew_snr('skew', cfg_list(lanes), 1)
+    check(f'skew removed to an SNR above {limit:.2f} dB (expected {expected:.2f} dB)', snr > limit,
+          f'{snr:.2f} dB')
+    for rail, frac in enumerate(fracs):
+        allowed = rail_power / 10 ** (deskew_snr_expected([frac / 256], [rail_power]) / 10)
+        print(f'INFO deskew rail {rail}, fraction {frac}/256: error power {rail_err[rail]:.3f} LSB^2, '
+              f'expected {allowed:.3f} LSB^2')
+    snr, _, _, _ = deskew_snr('skew', cfg_list(lanes), 1)
     check('skew left in place gives an SNR below 10 dB', snr < 10, f'{snr:.1f} dB')
 
     # dc, i/q imbalance and agc
@@ -511,7 +525,7 @@ def loop_jitter(lanes, noise, beats, rms=40.0, seed=5, nsym=24000, step=0.01):
     correlation = np.fft.irfft(np.abs(spectrum) ** 2)[:length] / energy
     span = 1 + 2 * correlation[1:].sum()
     independent = min(beats / 2, beats / 2 / max(span, 1.0))
-    return sigma, sigma * (1 + 3 / math.sqrt(2 * independent))
+    return sigma, sigma * (1 + 3 / math.sqrt(2 * independent)), nu
 
 
 def run_loop(binary, lanes, work, name, beats, args):
@@ -549,9 +563,14 @@ def test_loop(binary, lanes, work):
         tau = ((d[:, 1] - 0.5) + 0.5) % 1 - 0.5
         locked = d[:, 3]
         if name == 'loop noise':
-            expected, limit = loop_jitter(lanes, 6.0, beats)
+            expected, limit, nu = loop_jitter(lanes, 6.0, beats)
             check(f'{name}: jitter below {limit:.4f} symbol (expected {expected:.4f})', tau[half:].std() < limit,
                   f'{tau[half:].std():.4f}')
+            # the second half is past the acquisition gains, so every integrator step is the beat
+            # error shifted by ki - 16
+            error = np.diff(d[half:, 5]) * 2.0 ** (TED_DEFAULT[lanes][1] - 16)
+            print(f'INFO {name}: beat error from the integrator steps, standard deviation {error.std():.4g} '
+                  f'against {nu:.4g} in the expected jitter')
             check(f'{name}: locked in the second half', locked[half:].mean() > 0.9, f'{locked[half:].mean():.2f}')
         else:
             worst = np.abs(tau[SETTLE[lanes]:]).max()
@@ -560,6 +579,21 @@ def test_loop(binary, lanes, work):
         if name == 'loop 20 ppm':
             ppm = d[half:, 2].mean() * 2.0 ** -32 * 1e6
             check(f'{name}: word settles at the clock offset', abs(ppm - 20) < 1, f'{ppm:.2f} ppm')
+
+    # A strobe step in the clean loop must first move the word 20 + n beats after the stepped beat
+    # (ingress 14, detector and loop 6 + n) and the sampling rate 28 + n beats after it, the loop
+    # delay D of the linearized loop above.
+    n = int(math.log2(2 * lanes))
+    at = beats // 2
+    plain = run_loop(binary, lanes, work, 'loop step reference', beats, ['+tau=0'])
+    moved = run_loop(binary, lanes, work, 'loop step', beats, ['+tau=0', f'+step_beat={at}', '+step=0.02'])
+    word_moves = np.nonzero(plain[:, 2] != moved[:, 2])[0]
+    rate = [np.diff(np.unwrap(d[:, 1] * 2 * np.pi) / (2 * np.pi))[at:] for d in (plain, moved)]
+    rate_moves = np.nonzero(np.abs(rate[0] - rate[1]) > 1e-5)[0] + at
+    word_delay = word_moves[0] - at if len(word_moves) else None
+    rate_delay = rate_moves[0] - at if len(rate_moves) else None
+    check(f'strobe step: the word moves {20 + n} beats later', word_delay == 20 + n, f'{word_delay} beats')
+    check(f'strobe step: the sampling rate moves {28 + n} beats later', rate_delay == 28 + n, f'{rate_delay} beats')
 
     # beyond the pull-in range the loop slips, and every slip must drop the flag
     name = f'loop {SLIPPING[lanes]} ppm'
@@ -655,6 +689,57 @@ def test_acquire(binary, lanes, work, seed, jobs):
               times.max() <= budget, f'{times.max()} beats')
 
 
+def test_offset_jitter(binary, lanes, work, jobs):
+    """Strobe jitter of 16-QAM against the carrier offset.
+
+    With s the signal without the offset and the carrier turning by 2 pi f per
+    symbol, the Gardner term is cos(pi f) times the term of s, less
+    sin(pi f) Im{s*(k - 1/2) (s(k) + s(k - 1))}. Summed over the lanes of a beat,
+    the second part is the imaginary part of a Hermitian form in the symbols,
+    so only the pairs of symbols across the two ends of the beat are left. The
+    offset should then only lower the detector slope by cos(pi f), and in the
+    linearized loop of the timing chapter that raises the jitter by less than
+    1 / cos(pi f) for every build and for a slope within 30 % of the test
+    signal's. Each run must hold the lock over the measured span. At 18 dB the
+    jitter at each offset must stay within 1 / cos(pi f) of the jitter without
+    offset, plus three standard errors of their ratio, taken from the spread of
+    the mean square over blocks of the span. The noiseless runs are reported.
+    """
+    beats, skip = OFFSET_BEATS[lanes], OFFSET_SKIP[lanes]
+    sigma = 40.0 * 10 ** (-OFFSET_SNR / 20)
+    noises = (('18 dB', sigma), ('noiseless', 0.0))
+    cases, keys = [], []
+    for label, noise in noises:
+        for offset in OFFSETS:
+            for seed in OFFSET_SEEDS:
+                keys.append((label, offset))
+                cases.append((f'offset {label} {offset} {seed}',
+                              ['+tau=0', '+points=16', f'+carrier={offset}', f'+noise={noise}', f'+seed={seed}']))
+    blocks = {}
+    unlocked = 0
+    for key, d in zip(keys, run_loops(binary, lanes, work, beats, cases, jobs)):
+        tau = ((d[skip:, 1] - 0.5) + 0.5) % 1 - 0.5
+        unlocked += int(d[skip:, 3].min() == 0)
+        squares = (tau - tau.mean()) ** 2
+        blocks.setdefault(key, []).extend(squares[:len(squares) // OFFSET_BLOCKS * OFFSET_BLOCKS]
+                                          .reshape(OFFSET_BLOCKS, -1).mean(1))
+    check(f'{lanes} lanes: lock held over the measured span in every offset run', unlocked == 0,
+          f'{unlocked} of {len(cases)} runs lost it')
+    for label, _ in noises:
+        jitter = {offset: math.sqrt(np.mean(blocks[(label, offset)])) for offset in OFFSETS}
+        print(f'INFO {lanes} lanes, 16-QAM {label}, jitter in symbols at offsets ' +
+              ', '.join(f'{offset:+g}: {jitter[offset]:.5f}' for offset in OFFSETS))
+    base = np.array(blocks[('18 dB', 0.0)])
+    for offset in OFFSETS[1:]:
+        values = np.array(blocks[('18 dB', offset)])
+        ratio = math.sqrt(values.mean() / base.mean())
+        spread = 0.5 * math.sqrt((values.std(ddof=1) / values.mean()) ** 2 / len(values) +
+                                 (base.std(ddof=1) / base.mean()) ** 2 / len(base))
+        limit = (1 + 3 * spread) / math.cos(math.pi * offset)
+        check(f'{lanes} lanes, 18 dB, offset {offset:+g}: jitter ratio to no offset below {limit:.3f}',
+              ratio < limit, f'{ratio:.3f}')
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('--lanes', type=int, default=4, choices=(4, 16, 64))
@@ -665,6 +750,7 @@ def main():
     parser.add_argument('--pull-in', action='store_true', help='clock offset sweep of the timing loop only')
     parser.add_argument('--acquire', action='store_true', help='timing acquisition times of the timing loop only')
     parser.add_argument('--iq-acquire', action='store_true', help='i/q acquisition step at the reset values only')
+    parser.add_argument('--offset-jitter', action='store_true', help='timing jitter against the carrier offset only')
     parser.add_argument('--pll-lag', type=float, default=0.0,
                         help='first-order lag of the sampling PLL model, time constant in clocks')
     args = parser.parse_args()
@@ -677,6 +763,11 @@ def main():
     os.makedirs(work, exist_ok=True)
     if args.acquire:
         test_acquire(build('tb_timing_loop', args.lanes, args.build), args.lanes, work, args.seed, args.jobs)
+        passed = sum(results)
+        print(f'{passed} passed, {len(results) - passed} failed')
+        return 0 if passed == len(results) else 1
+    if args.offset_jitter:
+        test_offset_jitter(build('tb_timing_loop', args.lanes, args.build), args.lanes, work, args.jobs)
         passed = sum(results)
         print(f'{passed} passed, {len(results) - passed} failed')
         return 0 if passed == len(results) else 1

@@ -26,9 +26,9 @@ module tb_timing_loop;
 
   real sym_re[2][NSYM];
   real sym_im[2][NSYM];
-  real t_now, ppm, tau0, beta, rms, noise, lag, follow, rate_word;
+  real t_now, ppm, tau0, beta, rms, noise, lag, follow, rate_word, carrier, step;
   logic signed [FREQ_W-1:0] word_hist[PLL_DELAY+1];
-  int beats, fout, kp, ki, seed;
+  int beats, fout, kp, ki, seed, points, step_beat;
   string path_log;
 
   always #1 clk = ~clk;
@@ -103,6 +103,18 @@ module tb_timing_loop;
     end
   endtask
 
+  // carrier offset of the given cycles per symbol
+  task automatic rotate(input real t, inout real re[2], inout real im[2]);
+    real c, s, x;
+    c = $cos(2.0 * PI * carrier * t);
+    s = $sin(2.0 * PI * carrier * t);
+    for (int p = 0; p < 2; p++) begin
+      x     = re[p] * c - im[p] * s;
+      im[p] = re[p] * s + im[p] * c;
+      re[p] = x;
+    end
+  endtask
+
   initial begin
     real re[2], im[2];
     real rate;
@@ -118,6 +130,10 @@ module tb_timing_loop;
     if (!$value$plusargs("noise=%f", noise)) noise = 0.0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("pll_lag=%f", lag)) lag = 0.0;
+    if (!$value$plusargs("carrier=%f", carrier)) carrier = 0.0;
+    if (!$value$plusargs("points=%d", points)) points = 4;
+    if (!$value$plusargs("step=%f", step)) step = 0.0;
+    if (!$value$plusargs("step_beat=%d", step_beat)) step_beat = -1;
     follow = lag > 0.0 ? 1.0 - $exp(-1.0 / lag) : 1.0;
     rate_word = 0.0;
     void'($urandom(seed));
@@ -127,8 +143,13 @@ module tb_timing_loop;
     for (int p = 0; p < 2; p++) begin
       for (int k = 0; k < NSYM; k++) begin
         draw = $urandom;
-        sym_re[p][k] = draw[0] ? 0.7071 : -0.7071;
-        sym_im[p][k] = draw[1] ? 0.7071 : -0.7071;
+        if (points == 16) begin
+          sym_re[p][k] = ($itor(draw[1:0]) * 2.0 - 3.0) / $sqrt(10.0);
+          sym_im[p][k] = ($itor(draw[3:2]) * 2.0 - 3.0) / $sqrt(10.0);
+        end else begin
+          sym_re[p][k] = draw[0] ? 0.7071 : -0.7071;
+          sym_im[p][k] = draw[1] ? 0.7071 : -0.7071;
+        end
       end
     end
     icfg = '0;
@@ -157,6 +178,7 @@ module tb_timing_loop;
       // the word sampled at the edge eight clocks back sets this beat's rate, through the lag
       rate_word += follow * ($itor(word_hist[PLL_DELAY-1]) - rate_word);
       rate   = (1.0 + ppm * 1e-6) / (1.0 + rate_word * (2.0 ** -32));
+      if (b == step_beat) t_now += step;
       valid  = 1;
       enable = b >= 200;
       // strobe offset of ADC sample 0 of this beat against the nearest symbol
@@ -166,6 +188,7 @@ module tb_timing_loop;
               u_ingress.g_pol[0].u_loops.balance_acc_q, u_ingress.g_pol[0].u_loops.gain_acc_q);
       for (int j = 0; j < SAMPLES; j++) begin
         sample_at(t_now, re, im);
+        if (carrier != 0.0) rotate(t_now, re, im);
         xi[j] = ADC_W'(adc(rms * re[0] + noise * gauss()));
         xq[j] = ADC_W'(adc(rms * im[0] + noise * gauss()));
         yi[j] = ADC_W'(adc(rms * re[1] + noise * gauss()));
