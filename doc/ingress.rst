@@ -600,7 +600,9 @@ table gives the noise case at its own seed with the schedule above. The large
 build misses its limit. It gave the same 0.0041 symbol with the correlation
 loop alone acquiring (shift 4 for 512 updates) and with both I/Q loops held at
 their reset values, so the excess over the expected jitter does not come from
-the I/Q loops.
+the I/Q loops. It comes from the expected jitter, whose detector statistics
+leave out part of the noise (timing error detector chapter, Pipeline and loop
+timing).
 
 .. list-table::
    :header-rows: 1
@@ -859,27 +861,52 @@ deviations of its estimate over half the run.
    * - Check
      - Test build (``make test-ingress``)
      - Small build (``make test-ingress-16``)
+     - Large build (``make ingress-large``)
    * - Deskew SNR, expected and limit
-     - 30.6 dB, above 30.3 dB
-     - 30.6 dB, above 30.4 dB
+     - 30.60 dB, above 30.31 dB
+     - 30.59 dB, above 30.45 dB
+     - 30.59 dB, above 30.52 dB
    * - Deskew SNR, measured
-     - 30.7 dB
-     - 30.6 dB
+     - 30.68 dB
+     - 30.61 dB
+     - 30.46 dB (fails)
    * - Residual DC, X (I, Q), limit and measured
      - 6.33, 6.52 LSB and −1.77, 1.68 LSB
      - 5.80, 5.80 LSB and 2.54, −0.05 LSB
+     - 5.80, 5.80 LSB and −1.05, 0.89 LSB
    * - Residual DC, Y (I, Q), limit and measured
      - 6.11, 5.81 LSB and −1.89, 2.36 LSB
      - 5.79, 5.80 LSB and 2.48, −0.01 LSB
+     - 5.80, 5.80 LSB and −1.03, 0.90 LSB
    * - Jitter at 13 dB SNR per rail, expected and limit
      - 0.0092, 0.0164 symbol
      - 0.0052, 0.0085 symbol
+     - 0.0024, 0.0040 symbol
    * - Jitter, measured
      - 0.0066 symbol
      - 0.0058 symbol
+     - 0.0041 symbol (fails)
    * - Strobe offset after settling (limit 0.05 symbol), clean and 20 ppm
      - 0.0147, 0.0148 symbol after 1,600 beats
      - 0.0049, 0.0072 symbol after 950 beats
+     - 0.0165, 0.0103 symbol after 950 beats
+
+The deskew case skews XI, XQ, YI and YQ by 0, 16.25, 3.5 and 9.75 samples
+and delays them by 16.25, 0, 12.75 and 6.5 samples, and the testbench
+reports the error power of each rail beside its expected value. The output equals the model bit for bit, and YI, YQ and
+XQ read within 0.09 LSB² of their expected errors in every build. XI reads
+0.09 to 0.15 LSB² above its expected 0.68 LSB² (0.82 LSB² in the large
+build). XI is not skewed, so its ADC samples fall on the symbol centres and
+the midpoints between them, and at the centres the noiseless QPSK test signal
+is always ±28.3 LSB, which rounds to ±28. The rounding error there is a
+scaled copy of the symbols and adds to the interpolation error instead of
+being independent of it, as the expected value assumes. XQ needs no
+fraction, so its output is not rounded and reads 0.08 LSB² below its
+expected error. The test and small builds pass with the wider allowance of
+their shorter runs. The large build, whose allowance is 0.07 dB, fails by
+0.06 dB. The error of the cubic Lagrange interpolator itself makes up most
+of the expected error of each fractional rail, so the design has no margin
+to give short of another interpolator, and the limit has been left as it is.
 
 Every loop check runs at the reset values of its build, on QPSK whose I and Q
 symbols are drawn independently. The I/Q acquisition check

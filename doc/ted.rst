@@ -382,7 +382,9 @@ with roll-off 0.2. The offset runs have no noise and start 0.3 symbol from the
 centre, and the jitter run has white noise of 6 LSB per rail (13 dB SNR). The
 jitter is taken over the second half of the run and compared with the
 linearized loop, fed with the detector statistics of that signal, plus three
-standard deviations of the estimate.
+standard deviations of the estimate. A step of 0.02 symbol in the strobe
+phase of the clean loop checks the delay D: the word must first move 20 + n
+beats after the stepped beat and the sampling rate 28 + n beats after it.
 
 .. list-table::
    :header-rows: 1
@@ -390,24 +392,135 @@ standard deviations of the estimate.
    * - Result
      - test (4 lanes)
      - small (16 lanes)
+     - large (64 lanes)
    * - Largest strobe offset after settling, 0 ppm and 20 ppm
-     - 0.015 and 0.016 symbol after 1,600 beats
-     - 0.008 and 0.004 symbol after 950 beats
+     - 0.0147 and 0.0148 symbol after 1,600 beats
+     - 0.0049 and 0.0072 symbol after 950 beats
+     - 0.0165 and 0.0103 symbol after 950 beats
    * - Word at 20 ppm
-     - 19.69 ppm
-     - 19.98 ppm
+     - 19.95 ppm
+     - 19.95 ppm
+     - 20.00 ppm
+   * - Word and sampling rate moved by the strobe step
+     - 23 and 31 beats
+     - 25 and 33 beats
+     - 27 and 35 beats
    * - Jitter RMS at 13 dB
-     - 0.0079 symbol
+     - 0.0066 symbol
      - 0.0058 symbol
+     - 0.0041 symbol (fails)
    * - Linearized prediction and limit
      - 0.0092 and 0.0164 symbol
      - 0.0052 and 0.0085 symbol
+     - 0.0024 and 0.0040 symbol
+   * - Standard deviation of the beat error in LSB², from the integrator steps and in the prediction
+     - 3.54·10\ :sup:`4` and 3.14·10\ :sup:`4`
+     - 5.85·10\ :sup:`4` and 4.68·10\ :sup:`4`
+     - 1.10·10\ :sup:`5` and 0.84·10\ :sup:`5`
    * - Make target
      - ``make test-ingress``
      - ``make test-ingress-16``
+     - ``make ingress-large``
 
-The large build has the same loop per beat as the small build. Its run
-(``make ingress-large``) is outside CI and was not repeated for these figures.
+The large build misses its jitter limit on the seed of the test. Its loop
+delay is the D of the model, and the gains and the integrator are as given
+above, but the detector noise is larger than in the prediction. The
+prediction draws one noise value for each strobe and uses it again as the
+strobe one symbol earlier, so the noise of the difference I(2j) − I(2j−2)
+cancels in it. That understates the beat error in every build, and most at
+64 lanes, where the detector's self-noise has the smallest share of a beat
+(its sum over the lanes of a beat keeps only the terms at the two ends). In
+the test build the prediction also counts that self-noise as white, though
+its spectrum vanishes at low frequencies, which more than makes up for the
+missing noise. The limit of the test has been left as it is, so the large
+build stays a known failure.
+
+Carrier offset
+--------------
+
+With s the signal without offset, the Gardner term of a carrier that turns
+by 2πf per symbol is cos(πf) times the term of s, less
+sin(πf)·Im{s*(2j−1)·(s(2j) + s(2j−2))}. Summed over the strobes, the second
+part is the imaginary part of a Hermitian form in the symbols, which is real,
+so within a beat only the pairs of symbols across its two ends are left and
+the part does not reach the loop. The offset only
+lowers the detector slope by cos(πf), which in the linearized loop raises the
+jitter by less than 1/cos(πf) in every build. ``make ted-offset-jitter``
+measures 16-QAM at offsets of 0, ±1/20, ±1/10 and ±1/8 of the symbol rate,
+with no noise and at 18 dB (symbol power over the noise power of one rail),
+two seeds per point, in the timing-loop bench at the reset settings. Each run
+must hold lock over the measured span, and at 18 dB the jitter at each offset
+must stay within 1/cos(πf) of the jitter without offset plus three standard
+errors of the ratio.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Jitter RMS, symbol
+     - 0
+     - +1/20
+     - −1/20
+     - +1/10
+     - −1/10
+     - +1/8
+     - −1/8
+   * - test, 18 dB
+     - 0.0061
+     - 0.0071
+     - 0.0071
+     - 0.0065
+     - 0.0065
+     - 0.0072
+     - 0.0076
+   * - small, 18 dB
+     - 0.0056
+     - 0.0049
+     - 0.0051
+     - 0.0052
+     - 0.0054
+     - 0.0052
+     - 0.0052
+   * - large, 18 dB
+     - 0.0026
+     - 0.0023
+     - 0.0024
+     - 0.0024
+     - 0.0026
+     - 0.0028
+     - 0.0030
+   * - test, no noise
+     - 0.00041
+     - 0.00042
+     - 0.00042
+     - 0.00041
+     - 0.00041
+     - 0.00040
+     - 0.00040
+   * - small, no noise
+     - 0.00024
+     - 0.00025
+     - 0.00025
+     - 0.00024
+     - 0.00024
+     - 0.00024
+     - 0.00023
+   * - large, no noise
+     - 0.00010
+     - 0.00009
+     - 0.00009
+     - 0.00009
+     - 0.00009
+     - 0.00009
+     - 0.00009
+
+Every check passes. Without noise the jitter does not change with the
+offset in any build. At 18 dB the ratio to the jitter without offset lies
+between 0.86 and 1.16 at the small and large builds and between 1.05 and
+1.24 at the test build, within the allowance of the check. The large build
+has the lowest jitter at every offset, lower than the test build without
+offset, where the 16-QAM front-end cases show no excess of bit errors, so
+the timing loop does not account for the excess that the large build shows
+at offsets of 1/10 and 1/8.
 
 Pull-in
 -------
@@ -644,9 +757,10 @@ Verification
 
 The ingress testbench drives this unit together with the ingress and
 compares every frequency word and lock flag, clock by clock, with its Python
-model (see the ingress chapter, Verification). ``make ted-pull-in`` and
-``make ted-acquire`` close the loop through the PLL model, as described under
-`Pull-in`_ and `Acquisition time`_.
+model (see the ingress chapter, Verification). ``make ted-pull-in``,
+``make ted-acquire`` and ``make ted-offset-jitter`` close the loop through the
+PLL model, as described under `Pull-in`_, `Acquisition time`_ and `Carrier
+offset`_.
 
 At the top level a C++ model written from this chapter
 (``dv/model/ted_model.cpp``) runs clock for clock beside the unit in every
