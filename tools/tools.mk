@@ -40,6 +40,9 @@ $(SYNTH_EXE) --run-record $(BUILD_DIR)/synth/$(2)-$(1)$(7)/run.json tools/synth.
 @cat $(BUILD_DIR)/synth/$(2)-$(1)$(7)/results.txt
 endef
 
+# figures of one run into figures.json, for the summary of the large build
+SYNTH_FIGURES = $(PYTHON) tools/synth_figures.py
+
 # ports of the modules named by the second argument at one build, as JSON
 define synth_ports
 $(SYNTH_EXE) ports $(addprefix --top ,$(2)) -D SYNTHESIS -D MKB_ASAP7_MACROS -f rtl/mkb_$(1).f -o $(3)
