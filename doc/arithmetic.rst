@@ -117,7 +117,8 @@ The error against atan2 has four parts: the rounding of the arctangent steps
 (0.5 LSB) and the truncation of x and y (at most
 ANGLE_W · √2 / (4·\|v\|) rad for a magnitude \|v\| in input LSBs). For
 inputs of at least 2\ :sup:`IN_W−2` in magnitude the worst error seen in the
-unit test lies between 0.91 and 1.05 LSB at the widths tested.
+unit test (``make test-arith``) lies between 0.91 and 1.05 LSB at the widths
+tested.
 
 Phasor table
 ------------
@@ -222,7 +223,7 @@ compares them with the committed files.
 Verification
 ------------
 
-The unit test ``test-arith`` (``dv/unit/arith``) drives both modules from a
+The unit test ``make test-arith`` (``dv/unit/arith``) drives both modules from a
 C++ harness. Its CORDIC model is written from the steps above and computes
 its own arctangent table from the formula, and its phasor check uses
 ``std::cos`` and ``std::sin`` directly. Every result is also checked for its

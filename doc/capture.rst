@@ -67,8 +67,8 @@ a software reset.
 
 The refusal of data reads during a fill, and that a read without error
 returns the word last written before its setup phase, are proved by
-k-induction with the register file (design overview, Verification, Formal
-proofs).
+k-induction with the register file by ``make formal-capture`` (design
+overview, Verification, Formal proofs).
 
 The capture unit is tested with the register file in ``make test-regs``:
 a capture of a known stream checked against this format, a trigger while

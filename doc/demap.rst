@@ -178,3 +178,15 @@ Settings
      - Programmed scale per polarization, Q8.8 of 1/σ²
 
 The demapper has no status.
+
+Verification
+------------
+
+Every top-level test compares the tag and every LLR of each valid output beat
+with a C++ model written from this chapter (``dv/model/demap_model.cpp``),
+fed with the unit's input beat, modulation, settings and monitor scales four
+clocks earlier. ``make test-model`` checks the model alone on 80,000 random
+symbols in both formats, with random scales and override. Every LLR must be
+nonzero with the sign of the slicer's decision, and below saturation it must
+lie within the truncation of the gain plus 1.5 steps of
+4·\ *a*·\ *G*·\ *S*/2\ :sup:`24`.

@@ -343,9 +343,12 @@ same in symbols.
      - 1.5·10\ :sup:`−4`
      - 1.5·10\ :sup:`−4`
 
-These figures were measured in simulation of the RTL, which matched a model
-written from this chapter bit for bit on every clock, including runs with
-gaps, software resets, freeze and override.
+These figures were measured in simulation of the RTL of that design, which
+matched a model written from this chapter bit for bit on every clock,
+including runs with gaps, software resets, freeze and override. The
+testbench of that run is not in the tree, so no make target repeats it.
+``make foe-settling`` uses the test-build row as a reference (see
+`Verification`_).
 
 The next table gives the same figures for the current design, from the model
 of this chapter on the channel's symbols under the conditions above, twelve

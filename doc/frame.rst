@@ -89,10 +89,10 @@ Ports
 Reference sequences
 -------------------
 
-The preamble and pilot symbols follow the Frame section of the interface
-specification. The PRBS15 output bits 0 to 383 of each polarization are
-computed at elaboration by the function ``prbs_sequence`` of the package
-``mkb_frame_pkg`` (constants ``PRBS_X`` and ``PRBS_Y``). No table is stored
+The preamble and pilot symbols follow the interface chapter (Frame). The
+PRBS15 output bits 0 to 383 of each polarization are computed at elaboration
+by the function ``prbs_sequence`` of the package ``mkb_frame_pkg`` (constants
+``PRBS_X`` and ``PRBS_Y``). No table is stored
 in the source. The 128 preamble bits are, bit 0 in the least significant
 position:
 
@@ -374,8 +374,8 @@ Settings and status
    * - ``detect_threshold``
      - 7
      - Least best count for a direct or swap result. Above 64 nothing is
-       detected. 48 is a good value: the highest off-peak count of Y in
-       random data is about 33.
+       detected. The reset value of 48 lies well above the off-peak counts
+       of `Reference sequences`_.
    * - ``check_threshold``
      - 7
      - Least best count of a check pass. 33 is recommended, see below.
@@ -393,9 +393,9 @@ a slip at *x* ≥ 32 is confirmed by pilots 0 and 1 at position 96, at most 64
 symbols later. With a higher threshold *T*, a slip at 64 − *T* < *x* < *T*
 leaves both counts below *T*, and the check misses. The pilots still confirm
 the slip at position 96, which is more than two pilot periods after it when
-*x* < 32. The miss counts toward ``miss_limit``, so at the reset value of
-``FRAME_THRESHOLD`` (*T* = 40, ``miss_limit`` 2) slips at 25 ≤ *x* ≤ 39 in two
-consecutive preambles drop the lock.
+*x* < 32. The miss counts toward ``miss_limit``. At the reset value of
+``FRAME_THRESHOLD`` (*T* = 33, ``miss_limit`` 2) only a slip at *x* = 32
+misses the check, and such slips in two consecutive preambles drop the lock.
 
 .. list-table::
    :header-rows: 1
@@ -499,7 +499,7 @@ Verification
 ------------
 
 The unit testbench in ``dv/unit/frame`` drives the frame and slip units
-together. A C++ channel sends the frame of the interface specification with
+together. A C++ channel sends the frame of the interface chapter with
 random payload, an absolute quadrant per polarization, injected slips, decision
 errors and swapped polarizations through a stand-in for the carrier recovery
 with a latency of 5 to 40 cycles, which applies the slip unit's Q and records

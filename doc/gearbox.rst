@@ -288,7 +288,8 @@ after superframes, end marks, lost framing and lock, QPSK, and a hardware
 reset in mid-traffic. Apart from the model it checks the stream protocol,
 closing beats, the tag order within and across superframes, the beat count
 of every finished superframe, and that every accepted superframe is closed
-exactly once.
+exactly once. ``make test-gearbox`` runs it at 4 lanes and
+``make test-gearbox-16`` at 16 lanes.
 
 The formal proofs run at four lanes and are unbounded (k-induction), each
 with a cover run that reaches the cases they are about:
@@ -299,17 +300,17 @@ with a cover run that reaches the cases they are about:
 
    * - Proof
      - Properties
-   * - Skid buffer
+   * - Skid buffer (``make formal-skid``)
      - ``tvalid`` and the payload are held until the handshake. ``tvalid``
        is high exactly while beats are stored, and ``full`` and
        ``reserve_free`` match the stored beats. Any pushed beat is presented
        when every earlier beat has left, and it leaves within nine cycles
        with ``tready`` high.
-   * - Compaction
+   * - Compaction (``make formal-compact``)
      - The units leaving stage 2 are exactly the payload units of the beat
        that entered two cycles before, in order, with the right lane indices
        and control, for any masks.
-   * - Output stage
+   * - Output stage (``make formal-output_stage``)
      - Every pushed unit is at the position its number within the superframe
        gives, so units are in order with none lost or duplicated. ``tlast``
        comes exactly with the last beat of a superframe, the tag of a beat
@@ -326,4 +327,5 @@ stage proof runs at the full superframe length and takes the compaction
 contract as an assumption, and the compaction proof establishes it. The
 output stage proof assumes no tag wrap, so the tag order holds modulo
 2\ :sup:`32`. The same properties also run as concurrent assertions on
-random traffic with a short superframe in simulation.
+random traffic with a short superframe in simulation
+(``make test-gearbox-props``).

@@ -288,12 +288,13 @@ pulse over a few more clocks and keeps its area, so the strobes still move
 by half a symbol.
 
 The limit was found by closing the timing loop through a PLL model with the
-lag. At a time constant of eight clocks the large build took up to 1,085
-beats from enable to lock with the raised-cosine pulse of roll-off 0.5 (15
-of 24 runs before the sweep was stopped), against 605 beats without a lag and
-a TIMING budget of 1,206 beats, so eight clocks was not taken. The results at
-four clocks are given below, with seed 1 and the settings at their reset
-values.
+lag (``make ted-acquire`` with ``PLL_LAG``). At a time constant of eight
+clocks, on the RTL before the acquisition schedule of the I/Q loops, the
+large build took up to 1,085 beats from enable to lock with the
+raised-cosine pulse of roll-off 0.5 (15 of 24 runs before the sweep was
+stopped), against 605 beats without a lag on that RTL and a TIMING budget of
+1,206 beats, so eight clocks was not taken. The results at four clocks are
+given below, with seed 1 and the settings at their reset values.
 
 .. list-table::
    :header-rows: 1
@@ -387,8 +388,8 @@ its setup phase.
    * - A read of ``STATUS``, ``STATE``, a counter or a monitor word in the
        clock of its setup phase, where an event changes the register at the
        edge that ends it
-     - The read returns the value before the change (`Transfers`_), and the
-       next read shows it.
+     - The read returns the value before the change (register map chapter,
+       Transfers), and the next read shows it.
      - ``test-regs`` (``STATUS``, ``STATE``, ``CNT_SLIP_X``,
        ``MON_SIGMA_P``)
    * - A ``CAPTURE_DATA`` read set up in the clock in which a trigger is
@@ -458,6 +459,4 @@ applied by different events when one falls between the transfers. Each unit
 takes every such change in a consistent way. The carrier recovery, for
 example, recomputes its table for each new α or L. Settings that must reach
 the units together are written with HOLD set and applied by a commit
-(`Shadowed settings`_).
-
-.. include:: registers.rst
+(register map chapter, Shadowed settings).

@@ -205,8 +205,8 @@ Ports
 Verification
 ------------
 
-The equalizer is checked in ``test-eq-loop`` (see the equalizer adaptation
-chapter), where it runs in a loop with the adaptation unit. Every output beat,
+The equalizer is checked by ``make test-eq-loop`` (see the equalizer
+adaptation chapter), where it runs in a loop with the adaptation unit. Every output beat,
 its metadata, ``bank_swap_o`` and ``block_o`` are compared with a C++ model written from
 this chapter, through a software reset and a gap in mid-traffic and several
 hundred bank swaps. The test runs on the test build only.
@@ -217,8 +217,8 @@ design overview describes.
 
 The bank rules of this chapter (one bank per block, swaps only at block
 starts with a pending load, the reset bank and the output flags) are proved
-by k-induction at the size of each build, as the design overview
-describes (Verification, Formal proofs).
+by k-induction at the size of each build by ``make formal-eq_bank``, as the
+design overview describes (Verification, Formal proofs).
 
 Assertions
 ----------

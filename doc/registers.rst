@@ -14,7 +14,7 @@ A transfer is decoded in its setup phase and answered in the first cycle of
 its access phase, where ``pready_o`` is high. Read data is the value of the
 register at the end of the setup phase. A write takes effect at the edge
 that ends the access phase. Wait states occur only around a hardware reset
-(see `Reset`_).
+(interface chapter, Reset).
 
 Byte strobes are honoured. A byte whose ``pstrb_i`` bit is 0 keeps its old
 value, and the legality check applies to the merged word. A write with no
@@ -91,10 +91,11 @@ Identification and control
 
 SRST is a level. While it is 1 every bit of ``srst_o`` is high and every
 datapath unit, acquisition control, the monitor and the capture control are
-held in reset, and the output stage closes an open superframe as described
-in `Reset`_. Software clears the bit to end the reset. ``srst_o`` holds
-one register per unit (``srst_t``), each loaded in the same clock as the bit,
-and every unit enters and leaves the reset in that clock. The register file
+held in reset, and the output stage closes an open superframe as the
+interface chapter describes in its Reset section. Software clears the bit to
+end the reset. ``srst_o`` holds one register per unit (``srst_t``), each
+loaded in the same clock as the bit, and every unit enters and leaves the
+reset in that clock. The register file
 keeps every setting, status bit and counter, and the capture RAM keeps its
 contents and can be read.
 
@@ -104,9 +105,9 @@ Status and interrupt
 Each ``STATUS`` bit is set by its event and cleared by writing 1 to it
 (the byte strobe of its byte must be set). Events are registered once, so an
 event present at the inputs in clock *c* sets its bit at the edge that ends
-clock *c* + 1. A clear that meets an event is covered in `Simultaneous
-requests`_. ``irq_o`` is the OR of the set bits whose ``IRQ_ENABLE`` bit is
-1, from flops without further delay.
+clock *c* + 1. A clear that meets an event is covered in the interface
+chapter (Simultaneous requests). ``irq_o`` is the OR of the set bits whose
+``IRQ_ENABLE`` bit is 1, from flops without further delay.
 
 .. list-table::
    :header-rows: 1
@@ -664,9 +665,9 @@ events are:
   datapath result depends on the settings.
 
 ``STATE`` bit 11 shows that a copy is pending, and a write that meets an
-application event is covered in `Simultaneous requests`_. The carrier
-recovery then applies α, L and the joint setting at its own switch point
-after its table recompute.
+application event is covered in the interface chapter (Simultaneous
+requests). The carrier recovery then applies α, L and the joint setting at
+its own switch point after its table recompute.
 
 With HOLD (``CTRL`` bit 1) at 0 each copy is applied by the first event after
 its write, so settings written in separate transfers are applied by
@@ -693,8 +694,8 @@ commit the copies stay pending through the software reset. A hardware reset
 clears HOLD and the pending commit and returns every copy and applied value
 to its reset value.
 
-These rules are proved by k-induction (design overview, Verification, Formal
-proofs).
+These rules are proved by k-induction at the three build sizes by
+``make formal-shadow`` (design overview, Verification, Formal proofs).
 
 Capture access
 --------------

@@ -230,10 +230,10 @@ Verification
 The frame and slip units are tested together, as the Verification section of
 the frame chapter describes.
 
-Target (d) is measured at the top level by ``test-top-slip-target-qpsk`` and
-``test-top-slip-target-qam16``, with the impairments of target (b) (laser
-linewidth 6.35·10\ :sup:`−5` and carrier offset 5·10\ :sup:`−3` of the symbol
-rate) at the SNR where the erfc curve of the modulation gives a BER of
+Target (d) is measured at the top level by ``make test-top-slip-target-qpsk``
+and ``make test-top-slip-target-qam16``, with the impairments of target (b)
+(laser linewidth 6.35·10\ :sup:`−5` and carrier offset 5·10\ :sup:`−3` of the
+symbol rate) at the SNR where the erfc curve of the modulation gives a BER of
 10\ :sup:`−3`. Each run injects 1,000 quarter-turn slips of the carrier phase,
 each way at random. A carrier slip turns both polarizations, and each
 polarization of each slip counts as one event.
@@ -279,9 +279,10 @@ These figures are from the test build, where every unit stayed bit exact
 against its model through both runs. A miss of the first kind is a
 confirmation that came one pilot late, after a pilot decision error. In a miss
 of the second kind the slip was corrected and the window was later hit by an
-error burst. Seed 2 corrected 1,994 of 2,000 events in each format. On seed 1
-the small build corrected 1,987 and 1,996 and the large build 1,989 and 1,996
-of 2,000 (QPSK and 16-QAM), against the limit of 99 %.
+error burst. Seed 2 (``SEED=2``) corrected 1,994 of 2,000 events in each
+format. On seed 1 the small build corrected 1,987 and 1,996 and the large
+build 1,989 and 1,996 of 2,000 (QPSK and 16-QAM), against the limit of 99 %,
+in ``make test-top-builds``.
 
 A run of seed 2 on an earlier design lost the lock once. Slips at positions 35
 and 28 of two consecutive preambles split each preamble between two quadrants

@@ -159,7 +159,15 @@
 
 /* setting fields */
 #define MKB_MODULATION_QAM16      (1u << 0)
+#define MKB_DELAY_XI(v)           ((v) & 0x1Fu)
+#define MKB_DELAY_XQ(v)           (((v) & 0x1Fu) << 8)
+#define MKB_DELAY_YI(v)           (((v) & 0x1Fu) << 16)
+#define MKB_DELAY_YQ(v)           (((v) & 0x1Fu) << 24)
 #define MKB_DELAY_MAX             16u
+#define MKB_FRAC_XI(v)            ((v) & 0xFFu)
+#define MKB_FRAC_XQ(v)            (((v) & 0xFFu) << 8)
+#define MKB_FRAC_YI(v)            (((v) & 0xFFu) << 16)
+#define MKB_FRAC_YQ(v)            (((v) & 0xFFu) << 24)
 #define MKB_INGRESS_DC_LEAK(v)    ((v) & 0xFu)
 #define MKB_INGRESS_IQ_STEP(v)    (((v) & 0xFu) << 8)
 #define MKB_INGRESS_AGC_STEP(v)   (((v) & 0xFu) << 16)
@@ -170,8 +178,14 @@
 #define MKB_LOS_WINDOW_SHIFT(v)   (((v) & 0xFu) << 16)
 #define MKB_LOS_SET_WINDOWS(v)    (((v) & 0xFu) << 20)
 #define MKB_LOS_CLEAR_WINDOWS(v)  (((v) & 0xFu) << 24)
+#define MKB_TED_KP_SHIFT(v)       ((v) & 0xFu)
+#define MKB_TED_KI_SHIFT(v)       (((v) & 0x1Fu) << 8)
+#define MKB_FOE_RING_LOW(v)       ((v) & 0xFFFFu)
+#define MKB_FOE_RING_HIGH(v)      (((v) & 0xFFFFu) << 16)
+#define MKB_FOE_STEP_VALUE(v)     ((v) & 0xFFFFFu)
 #define MKB_CPR_ALPHA_MIN         0x2000u
 #define MKB_CPR_ALPHA_ONE         0x8000u
+#define MKB_CPR_WINDOW_L(v)       ((v) & 0x3Fu)
 #define MKB_CPR_WINDOW_MAX        32u
 #define MKB_CPR_JOINT             (1u << 8)
 #define MKB_ADAPT_MU_BLIND(v)     ((v) & 0xFFFFu)
@@ -180,6 +194,8 @@
 #define MKB_ADAPT_SINGULAR_ENABLE (1u << 16)
 #define MKB_FOE_STEP_OVERRIDE     (1u << 31)
 #define MKB_DEMAP_OVERRIDE        (1u << 0)
+#define MKB_DEMAP_SCALE_X(v)      ((v) & 0xFFFFu)
+#define MKB_DEMAP_SCALE_Y(v)      (((v) & 0xFFFFu) << 16)
 #define MKB_ACQ_MANUAL            (1u << 0)
 #define MKB_ACQ_MANUAL_STATE(s)   (((s) & 0xFu) << 8)
 #define MKB_ACQ_GUARD_RESTARTS(v) ((v) & 0xFFu)
