@@ -1,3 +1,4 @@
+CPR_BUILD ?= $(BUILD_DIR)/cpr_unit_$(CPR_LANES)
 include dv/unit/cpr/cpr.mk
 
 TESTS :=

@@ -15,7 +15,7 @@ SNR_DB = 20.0
 NOISE_VAR = 10 ** (-SNR_DB / 10)
 SYMBOLS = 1_000_000
 
-# Eq. 3 std at the target (a) points as the architecture states them, in rad
+# Eq. 3 std at the target (a) points to three places, in rad
 PLAN_STD = {0.5: 0.055, 0.7: 0.053, 0.9: 0.060, 1.0: 0.066}
 MODEL_TOLERANCE = 0.10
 BER_TOLERANCE = 0.05

@@ -297,7 +297,8 @@ void channel_snr(const char* name, double ppm, int32_t word, double offset, Rota
 }
 
 // Every LLR nonzero, its sign that of the slicer's decision, and its value
-// within half a step of 4·a·G·S/2^24 until it saturates.
+// within the truncation of the gain plus 1.5 steps of 4·a·G·S/2^24 until it
+// saturates.
 void demap_llrs() {
   Rng rng(12);
   uint64_t wrong_sign = 0;
