@@ -216,10 +216,14 @@ module mkb_acq
           if (blocks_done) state_d = ACQ_FRAME;
         end
         ACQ_FRAME: begin
-          if (hold_q != '0) begin
-            state_d = ACQ_FRAME;
-          end else if (swap_wait_q) begin
+          // the swap flag is watched during the hold, so the search starts
+          // again in the clock after the hold when the flag has fallen
+          if (swap_wait_q) begin
             swap_wait_d = frame_status_i.swap_detected;
+          end
+
+          if (hold_q != '0 || swap_wait_q) begin
+            state_d = ACQ_FRAME;
           end else if (frame_status_i.swap_detected) begin
             swap_d = 1'b1;
             swap_wait_d = 1'b1;

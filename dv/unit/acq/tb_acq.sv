@@ -372,7 +372,7 @@ module tb_acq;
     check(!cmd.frame_search, "search lowered after a swap");
     step();
     frame_status.swap_detected = 1'b0;
-    step(SWAP_HOLD - 2);
+    step(SWAP_HOLD - 3);
     check(swaps == 1, "one swap per detection");
     check(!cmd.frame_search, "search held for the swap hold");
     step();
