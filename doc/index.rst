@@ -5,6 +5,7 @@ The specification is kept as one chapter per file.
 
 - Design overview (``overview.rst``)
 - Interface (``interface.rst``)
+- Register map (``registers.rst``)
 - Ingress (``ingress.rst``)
 - Timing error detector (``ted.rst``)
 - MIMO equalizer (``mimo_eq.rst``)
