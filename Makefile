@@ -77,8 +77,70 @@ coverage:
 SYNTH_BUILD ?= large
 SYNTH_TOP ?= $(TOP)
 
+ifeq ($(SYNTH_BUILD)-$(SYNTH_TOP),large-$(TOP))
+synth: synth-large
+else
 synth:
 	$(call synth_run,$(SYNTH_BUILD),$(SYNTH_TOP))
+endif
+
+# The large build does not fit whole in the memory of a shared machine, so it
+# is synthesized by unit. Each unit runs alone, the equalizer and the carrier
+# recovery by their parts and then their glue with the parts as black boxes,
+# and the top runs last with the units of LARGE_BOXES_mkb_top as black boxes.
+# The other units are built in the top as well. A run is repeated only when a
+# source file of its hierarchy, the constraints, the script or the figures of
+# one of its boxes are newer than its result.
+LARGE_PARTS := mkb_eq_fir mkb_cpr_tentative mkb_cpr_terms mkb_cpr_scan mkb_cpr_recursion \
+  mkb_cpr_relative mkb_cpr_phasor
+LARGE_UNITS := mkb_rst_sync mkb_regs mkb_acq mkb_ingress mkb_ted mkb_eq_adapt mkb_foe mkb_frame \
+  mkb_slip mkb_demap mkb_gearbox mkb_skid mkb_monitor mkb_capture
+LARGE_GLUE := mkb_mimo_eq mkb_cpr
+LARGE_BOXES_mkb_mimo_eq := mkb_eq_fir
+LARGE_BOXES_mkb_cpr := $(filter mkb_cpr_%,$(LARGE_PARTS))
+
+# Units with a path from an input to an output, or with logic behind their
+# output registers, stay in the top.
+LARGE_BOXES_mkb_top := mkb_ingress mkb_ted mkb_mimo_eq mkb_eq_adapt mkb_foe mkb_cpr mkb_slip \
+  mkb_demap mkb_monitor
+
+# memory in GB that must be free before a run of the large build starts
+SYNTH_FREE_GB ?= 0
+
+LARGE_DIR = $(BUILD_DIR)/synth
+LARGE_SUMMARY = $(LARGE_DIR)/large-summary.txt
+large_folder = $(LARGE_DIR)/$(1)-large$(if $(filter $(1),$(LARGE_GLUE) $(TOP)),-boxed)
+large_figures = $(call large_folder,$(1))/figures.json
+LARGE_RUNS = $(LARGE_PARTS) $(LARGE_UNITS) $(LARGE_GLUE) $(TOP)
+
+.PHONY: synth-large large-runs
+synth-large:
+	@mkdir -p $(LARGE_DIR); status=0; \
+	$(MAKE) --no-print-directory -k LARGE_RULES=1 large-runs || status=$$?; \
+	$(PYTHON) syn/synth_table.py --top $(TOP) $(foreach run,$(LARGE_RUNS),--run $(run)=$(call large_folder,$(run))) \
+	  $(foreach run,$(LARGE_GLUE) $(TOP),--boxes $(run)=$(subst $(space),$(comma),$(LARGE_BOXES_$(run)))) \
+	  -o $(LARGE_SUMMARY) || status=1; \
+	exit $$status
+
+ifdef LARGE_RULES
+large-runs: $(foreach run,$(LARGE_RUNS),$(call large_figures,$(run)))
+
+large_sources = syn/mkb.sdc tools/synth.tcl $(shell $(PYTHON) syn/rtl_deps.py rtl/mkb_large.f $(1))
+
+define large_rule
+$(call large_folder,$(1))/run.json: $(call large_sources,$(1)) \
+  $(if $(LARGE_BOXES_$(1)),syn/box_model.py $(foreach box,$(LARGE_BOXES_$(1)),$(call large_figures,$(box))))
+	@while [ $$$$(free -g | awk '/^Mem:/ {print $$$$7}') -lt $(SYNTH_FREE_GB) ]; do sleep 60; done
+	$(if $(LARGE_BOXES_$(1)),$$(MAKE) --no-print-directory LARGE_RULES= synth-boxed SYNTH_BUILD=large \
+	  BOXED_TOP=$(1) BOXES="$(LARGE_BOXES_$(1))",$$(MAKE) --no-print-directory LARGE_RULES= synth-part-$(1) \
+	  SYNTH_BUILD=large) \
+	  || { rm -f $$@; exit 1; }
+
+$(call large_figures,$(1)): $(call large_folder,$(1))/run.json tools/synth_figures.py
+	$(SYNTH_FIGURES) $$(@D) $(1)
+endef
+$(foreach run,$(LARGE_RUNS),$(eval $(call large_rule,$(run))))
+endif
 
 # The whole carrier recovery at the large build does not fit in memory on a
 # shared machine, so its clocked parts are synthesized one at a time.
@@ -90,11 +152,12 @@ synth-cpr-parts: $(addprefix synth-part-,$(CPR_PARTS))
 
 synth-part-%:
 	$(call synth_run,$(SYNTH_BUILD),$*)
+	$(SYNTH_FIGURES) $(BUILD_DIR)/synth/$*-$(SYNTH_BUILD) $*
 
 # A unit or the top with its largest parts or units taken in as black boxes,
 # each timed by a model of its ports and counted at the area of its own run,
-# which must be there unless BOX_AREAS gives it (MODULE=AREA). The results go
-# to the folder TOP-BUILD-boxed.
+# whose figures must be there unless BOX_AREAS gives it (MODULE=AREA). The
+# results go to the folder TOP-BUILD-boxed.
 BOXED_TOP ?= $(TOP)
 BOXES ?=
 BOX_AREAS ?=

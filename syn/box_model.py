@@ -2,12 +2,13 @@
 """Write a Liberty timing model of units that are taken into a larger
 synthesis run as black boxes.
 
-Each box input is needed at the maximum input delay of the constraints, the
-port delay with which the unit met the clock when it was synthesized alone.
-Each output leaves at the delay that the constraints give a register. The
-period and both delays are read from the constraints, and the area of each
-box from the results of its own run, or as given where that run was made
-elsewhere."""
+Each box input is needed at the maximum input delay that the constraints
+give that port of the module, the delay with which the module met the clock
+when it was synthesized alone. Each output leaves at the delay that the
+constraints give a register. The figures are read from the constraints, and
+the area of each box from the figures of its own run, or as given where that
+run was made elsewhere. A box whose own run has a path from an input to an
+output is refused, because the model has no such path."""
 
 import argparse
 import json
@@ -19,27 +20,31 @@ def sdc_figures(path):
     text = Path(path).read_text()
     period = float(re.search(r"^set clock_period (\S+)", text, re.M).group(1))
     input_share = float(re.search(r"^set input_max \[expr \{(\S+) \*", text, re.M).group(1))
-    output_share = float(re.search(r"^set register_delay \[expr \{(\S+) \*", text, re.M).group(1))
-    return period, input_share, output_share
+    delays = {name: float(share) * period for name, share in
+              re.findall(r"^set (\w+_delay) \[expr \{(\S+) \* \$clock_period\}\]", text, re.M)}
+    block = re.search(r"^set driven_ports \[dict create \\\n(.*?)\]\]$", text, re.M | re.S)
+    driven = {}
+    for design, pairs in re.findall(r"(\w+) \[list ([^\]]*)", block.group(1)):
+        words = pairs.replace("\\", " ").split()
+        driven[design] = {port: delays[delay.lstrip("$")] for port, delay in zip(words[::2], words[1::2])}
+    return period, input_share, delays["register_delay"], driven
 
 
-def box_area(results_dir, build, name):
-    for folder in (f"{name}-{build}", f"{name}-{build}-boxed"):
-        results = Path(results_dir) / folder / "results.txt"
-        if results.exists():
-            match = re.search(r"^area (\S+)", results.read_text(), re.M)
-            if match:
-                return float(match.group(1)), results
-    raise SystemExit(f"error: no synthesis result with an area for {name} at the {build} build")
+def box_figures(results_dir, build, name):
+    for folder in (f"{name}-{build}-boxed", f"{name}-{build}"):
+        figures = Path(results_dir) / folder / "figures.json"
+        if figures.exists():
+            return json.loads(figures.read_text()), figures
+    raise SystemExit(f"error: no synthesis figures for {name} at the {build} build")
 
 
 def bus_type(width):
     return f"bus_{width}"
 
 
-def timing_group(pin, direction, period_ns, input_share, output_share):
+def timing_group(direction, period, input_delay, output_delay):
     if direction == "input":
-        setup = period_ns * (1.0 - input_share)
+        setup = (period - input_delay) / 1000.0
         return [
             "      timing () {",
             '        related_pin : "clk_i";',
@@ -54,7 +59,7 @@ def timing_group(pin, direction, period_ns, input_share, output_share):
             '        fall_constraint (scalar) { values ("0.0000"); }',
             "      }",
         ]
-    delay = period_ns * output_share
+    delay = output_delay / 1000.0
     return [
         "      timing () {",
         '        related_pin : "clk_i";',
@@ -81,9 +86,8 @@ def main():
     parser.add_argument("-o", "--output", required=True)
     args = parser.parse_args()
 
-    period, input_share, output_share = sdc_figures(args.sdc)
+    period, input_share, register_delay, driven = sdc_figures(args.sdc)
     modules = json.load(open(args.ports))["modules"]
-    period_ns = period / 1000.0
     given = dict(item.split("=") for item in args.area)
     boxes = []
     for name in args.box:
@@ -91,8 +95,12 @@ def main():
             area = float(given[name])
             print(f"{name}: area {area:.1f} as given")
         else:
-            area, results = box_area(args.results, args.build, name)
-            print(f"{name}: area {area:.1f} from {results}")
+            figures, path = box_figures(args.results, args.build, name)
+            if figures["through_paths"]:
+                raise SystemExit(f"error: {name} has a path from an input to an output "
+                                 f"({figures['through_paths'][0]}), which a box cannot model")
+            area = figures["area"]
+            print(f"{name}: area {area:.1f} from {path}")
         boxes.append((name, area))
 
     widths = sorted({len(port["bits"]) for name, _ in boxes
@@ -137,10 +145,11 @@ def main():
             elif direction == "input":
                 lines.append("      capacitance : 1.0;")
                 if pin not in args.untimed:
-                    lines += timing_group(pin, direction, period_ns, input_share, output_share)
+                    input_delay = driven.get(name, {}).get(pin, input_share * period)
+                    lines += timing_group(direction, period, input_delay, register_delay)
             else:
                 lines.append("      max_capacitance : 500.0;")
-                lines += timing_group(pin, direction, period_ns, input_share, output_share)
+                lines += timing_group(direction, period, 0.0, register_delay)
             lines.append("    }")
         lines.append("  }")
     lines.append("}")

@@ -25,14 +25,19 @@ if {![info exists ::env(TIME_UNIT_RESET)] && [llength $reset_port] > 0} {
 # a RAM macro of the unit drives has no logic before it in place. Such a port
 # takes the clock-to-output delay of its driver as its maximum delay: 10 % of
 # the period for a register, and 15 % for the register-file macro, whose read
-# data leaves 218 ps after the clock.
+# data leaves 218 ps after the clock. The carrier recovery passes its reset
+# and settings straight to its parts, so these inputs of the unit take 20 %,
+# the delay of a register of the register file and its wire across the top,
+# which leaves the unit time to buffer them.
 set register_delay [expr {0.10 * $clock_period}]
 set macro_delay [expr {0.15 * $clock_period}]
+set settings_delay [expr {0.20 * $clock_period}]
 set driven_ports [dict create \
   mkb_cpr_tentative [list ctrl_i $register_delay sym_i $register_delay \
     sym_cross_i $register_delay sym_late_i $macro_delay] \
   mkb_cpr_phasor [list ctrl_i $register_delay relative_early_i $register_delay \
-    v_i $register_delay sym_i $macro_delay]]
+    v_i $register_delay sym_i $macro_delay] \
+  mkb_cpr [list srst_i $settings_delay cfg_i $settings_delay]]
 
 # some tools return the design as an object, others by its name
 set design [current_design]
