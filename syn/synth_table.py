@@ -75,7 +75,7 @@ def main():
         if name not in figures or not count[name]:
             continue
         netlist = Path(folders[name]) / f"{name}.v"
-        placed[name] = instances(netlist, boxes[name])
+        placed[name] = instances(netlist, boxes.get(name, []))
         for box, number in placed[name].items():
             if number == 0:
                 errors.append(f"{name}: no instance of {box} in {netlist}")
