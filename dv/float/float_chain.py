@@ -323,12 +323,14 @@ class CarrierRecovery:
         return r * np.conj(phasor), phasor
 
 
-def back_end(build, modulation, x, alpha, window):
+def back_end(build, modulation, x, alpha, window, keep=None):
     """Equalizer, adaptation, frequency offset and carrier recovery. A blind
     update of block j reaches block j + blind_delay, and a DD update, whose
     error the carrier recovery gives one block later, reaches block
     j + dd_delay, so that many blocks less one are equalized together.
-    Returns the carrier recovery output z of every symbol that has one."""
+    Returns the carrier recovery output z of every symbol that has one. A
+    dict given as keep receives the equalizer output y, the derotated u and
+    the NCO phase in turns."""
     plan = build.schedule(modulation)
     lanes, block_beats, taps = build.lanes, build.block_beats, build.taps
     blocks = x.shape[1] // 2 // BLOCK
@@ -427,14 +429,16 @@ def back_end(build, modulation, x, alpha, window):
                 changes.setdefault(block + build.dd_delay, []).append(build.mu_dd * gradient(part, block))
         recovered = end
 
+    if keep is not None:
+        keep.update(y=y, u=u, nco=nco)
     return z[:, :recovered]
 
 
-def run(build, modulation, rails, alpha, window):
+def run(build, modulation, rails, alpha, window, keep=None):
     """The whole chain. Returns z, the strobe delay in symbols per ADC beat and
     the schedule in blocks."""
     x, delay = timing(build, ingress(build, rails))
-    return back_end(build, modulation, x, alpha, window), delay, build.schedule(modulation)
+    return back_end(build, modulation, x, alpha, window, keep), delay, build.schedule(modulation)
 
 
 def symbol_time(build, symbol, delay):

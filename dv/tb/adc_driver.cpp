@@ -45,7 +45,7 @@ void AdcDriver::drive(uint64_t cycle) {
   }
 
   // the ADC runs through gaps, only the beat is withheld
-  const AdcBeat beat = channel_->next_beat(pll_.sample_period(), inside(zeros_, edge));
+  const AdcBeat beat = channel_->next_beat(held_period_ > 0.0 ? held_period_ : pll_.sample_period(), inside(zeros_, edge));
   presented_time_ = beat.first_symbol;
   if (beat_listener_) presented_beat_ = beat;
   top.adc_valid_i = presenting_;

@@ -44,6 +44,10 @@ class AdcDriver : public Agent {
   uint64_t next_tag() const { return beat_times_.size() * kLanes; }
   int32_t word() const { return pll_.word_in_force(); }
 
+  // sample period in nominal sample periods from the next beat on, in place
+  // of the PLL's; 0 returns the instants to the PLL
+  void hold_period(double period) { held_period_ = period; }
+
   void sample(uint64_t cycle) override;
   void drive(uint64_t cycle) override;
 
@@ -61,6 +65,7 @@ class AdcDriver : public Agent {
   std::vector<Window> zeros_;
   std::vector<double> beat_times_;
   uint64_t presented_ = 0;
+  double held_period_ = 0.0;
   BeatListener beat_listener_;
   AdcBeat presented_beat_;
 };

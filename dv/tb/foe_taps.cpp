@@ -1,8 +1,10 @@
+#include <functional>
 #include <memory>
 #include <string>
 
 #include "../model/foe_model.h"
 #include "check.h"
+#include "foe_watch.h"
 #include "tap_bits.h"
 
 namespace mkb {
@@ -96,9 +98,17 @@ FoeTap& tap() {
   return instance;
 }
 
+std::function<void(const FoeBeat&)> input_listener;
+std::function<void(const FoeBeat&)> output_listener;
+
 }  // namespace
 
 void report_foe_tap() { tap().summary(); }
+
+void on_foe_beats(std::function<void(const FoeBeat&)> input, std::function<void(const FoeBeat&)> output) {
+  input_listener = std::move(input);
+  output_listener = std::move(output);
+}
 
 }  // namespace mkb
 
@@ -137,4 +147,9 @@ extern "C" void mkb_foe_tap(svBit in_reset, svBit in_srst, const svBitVecVal* in
   observed.nco_phase = static_cast<uint32_t>(tap_bits(out_meta, kNcoPhaseLsb, kNcoBits));
   observed.symbol = symbols_of(out_sym);
   tap().cycle(in_reset, input, observed, nco_signed(status_step));
+
+  if (input_listener && input.valid && !in_reset && !in_srst)
+    input_listener({input.tag, 0, 0, input.symbol});
+  if (output_listener && observed.valid && !in_reset && !in_srst)
+    output_listener({observed.tag, observed.nco_phase, observed.nco_step, observed.symbol});
 }

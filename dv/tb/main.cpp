@@ -58,6 +58,7 @@ const mkb::TestEntry kTests[] = {
     {"ingress_range", mkb::test_ingress_range},
     {"los", mkb::test_los},
     {"pol_off", mkb::test_pol_off},
+    {"offset_probe", mkb::test_offset_probe},
 };
 
 const char* plusarg(int argc, char** argv, const char* name) {

@@ -47,5 +47,6 @@ void test_bypass(const RunOptions& options);
 void test_ingress_range(const RunOptions& options);
 void test_los(const RunOptions& options);
 void test_pol_off(const RunOptions& options);
+void test_offset_probe(const RunOptions& options);
 
 }  // namespace mkb

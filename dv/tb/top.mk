@@ -31,6 +31,9 @@ TOP_BIN := $(TOP_BUILD)/Vmkb_top
 TOP_CFLAGS := -std=c++17 -ffp-contract=off -DMKB_LANES=$(TOP_LANES) -DMKB_NTAPS=$(TOP_NTAPS) \
   -DMKB_GRAD_LANES=$(TOP_GRAD_LANES)
 
+# PROBE_HOLD=1 adds the ingress hold of the offset probe, in a model of its own
+TOP_TAPS += $(if $(PROBE_HOLD),dv/tb/mkb_probe_hold.sv)
+
 $(TOP_BIN): $(TOP_DEPS)
 	@mkdir -p $(TOP_BUILD)
 	$(VERILATOR) $(VERILATOR_TEST_FLAGS) --cc --exe --build \
@@ -157,3 +160,33 @@ $(addprefix builds-run/,$(BUILDS_RUNS)): builds-run/%:
 # target (b) at the large build, one run of the block per SNR
 test-top-target-ber-large:
 	$(MAKE) --no-print-directory test-top-target-ber TOP_FILELIST=rtl/mkb_large.f TOP_BUILD=$(BUILD_DIR)/top-large
+
+# the 16-QAM front-end case per carrier offset and seed, with the error power
+# at the equalizer and frequency-offset outputs against the sent symbols, the
+# strobe jitter, the bit errors and the slips, outside CI. PROBE_FREEZE lists
+# the loops held from the second output superframe on (timing, adapt, dd,
+# nco, and ingress in a model built with PROBE_HOLD=1), and PROBE_DUMP=1 also
+# runs the float chain model on each run's ADC record. The offsets of ±1/8
+# are those of the front-end cases, 2 % inside the estimator's range.
+PROBE_OFFSETS ?= 0 0.05 -0.05 0.1 -0.1 0.1225 -0.1225
+PROBE_SEEDS ?= 1 2 3 4
+PROBE_FREEZE ?= none
+PROBE_FRAMES ?= 8
+PROBE_JOBS ?= 4
+PROBE_DUMP ?=
+PROBE_DIR ?= $(TOP_BUILD)/offset-probe/$(PROBE_FREEZE)
+PROBE_RUNS := $(foreach seed,$(PROBE_SEEDS),$(foreach offset,$(PROBE_OFFSETS),$(seed)/$(offset)))
+
+.PHONY: offset-probe $(addprefix offset-probe-run/,$(PROBE_RUNS))
+offset-probe: $(TOP_BIN)
+	rm -rf $(PROBE_DIR)
+	mkdir -p $(PROBE_DIR)
+	$(MAKE) --no-print-directory -k -j$(PROBE_JOBS) $(addprefix offset-probe-run/,$(PROBE_RUNS)) || true
+	$(PYTHON) dv/float/offset_probe.py $(PROBE_DIR) $(if $(PROBE_DUMP),--float) --runs $(PROBE_RUNS)
+
+$(addprefix offset-probe-run/,$(PROBE_RUNS)): offset-probe-run/%:
+	$(TOP_BIN) $(VERILATOR_RUN_FLAGS) +verilator+seed+$(word 1,$(subst /, ,$*)) +seed=$(word 1,$(subst /, ,$*)) \
+	  +test=offset_probe +offset=$(word 2,$(subst /, ,$*)) +frames=$(PROBE_FRAMES) +freeze=$(PROBE_FREEZE) \
+	  +pll_lag=$(PLL_LAG) $(if $(PROBE_DUMP),+dump=$(PROBE_DIR)) \
+	  > $(PROBE_DIR)/seed$(word 1,$(subst /, ,$*))-offset$(word 2,$(subst /, ,$*)).log 2>&1; \
+	  echo "exit $$?" >> $(PROBE_DIR)/seed$(word 1,$(subst /, ,$*))-offset$(word 2,$(subst /, ,$*)).log
