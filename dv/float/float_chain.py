@@ -77,6 +77,13 @@ class Build:
         arrival = pick(82, 89, 97)
         self.dd_arrival = (self.block_beats - 1 + arrival) // self.block_beats
 
+        # Changes the block does not make. reshape replaces the taps by the
+        # seed moved to the frequency-offset estimate when RDE starts, and
+        # seed_shift starts CMA from the seed moved to the offset that the
+        # lag-one autocorrelation of the equalizer input gives over TIMING.
+        self.reshape = False
+        self.seed_shift = False
+
         self.foe_shift = pick(12, 10, 8)
         # an estimate reaches the step 30 + K beats later, 2^K pairs a beat
         self.foe_delay = 30 + pick(3, 4, 6)
@@ -241,6 +248,17 @@ def half_band_seed(taps):
     return seed
 
 
+def shifted_seed(bank, step):
+    """The half-band seed moved up by step, in turns per symbol, in every
+    filter, scaled by the filter's centre tap over the seed's. Tap n reads
+    sample 2k + c - n, so a passband at f needs the turn exp(j*pi*f*n)."""
+    taps = bank.shape[2]
+    centre = taps // 2
+    seed = half_band_seed(taps)[0, 0]
+    turn = np.exp(1j * math.pi * step * (np.arange(taps) - centre))
+    return bank[:, :, centre, None] / seed[centre] * (seed * turn)
+
+
 def blind_error(modulation, mode, y):
     """CMA or RDE error y·(|y|² − R)."""
     power = np.abs(y) ** 2
@@ -343,6 +361,10 @@ def back_end(build, modulation, x, alpha, window, keep=None):
     used_lanes = (np.arange(BLOCK) % lanes >= lanes - build.grad_lanes)[None, :, None]
 
     bank = half_band_seed(taps)
+    if build.seed_shift:
+        first, last = build.los_beats * build.beat, min(plan["cma"] * 2 * BLOCK, x.shape[1] - 1)
+        lag_one = (x[:, first + 1 : last + 1] * np.conj(x[:, first:last])).sum()
+        bank = shifted_seed(bank, np.angle(lag_one) / math.pi)
     changes = {}
     y = np.zeros((2, symbols), complex)
     u = np.zeros((2, symbols), complex)
@@ -384,6 +406,8 @@ def back_end(build, modulation, x, alpha, window, keep=None):
         for block in range(first_block, first_block + group):
             for change in changes.pop(block, []):
                 bank = bank - change
+            if build.reshape and block == plan["rde"]:
+                bank = shifted_seed(bank, step)
             banks.append(bank)
         out = np.einsum("gabn,bgkn->agk", np.array(banks), samples)
         y[:, span] = out.reshape(2, -1)

@@ -54,7 +54,7 @@ def error_power(y, sent, keep):
     return 10 * math.log10(error / signal) if signal else float("nan")
 
 
-def float_run(stem, lanes=None):
+def float_run(stem, lanes=None, reshape=False, seed_shift=False):
     """Float chain model on the ADC record of one probe run: error power of
     its equalizer and derotated outputs over the probe's measured span, and
     its bit errors over the same span. lanes other than the record's regroups
@@ -80,6 +80,8 @@ def float_run(stem, lanes=None):
     carrier = phase + 2 * math.pi * np.mod(offset * period * numbers, 1.0)
 
     build = fc.Build(lanes)
+    build.reshape = reshape
+    build.seed_shift = seed_shift
     keep = {}
     z, delay, plan = fc.run(build, mf.QAM16, rails, ALPHA, WINDOW, keep)
     y, u, nco = keep["y"], keep["u"], keep["nco"]
@@ -126,6 +128,10 @@ def main():
     parser.add_argument("--float", action="store_true", help="run the float chain model on each ADC record")
     parser.add_argument("--runs", nargs="+", required=True, help="seed/offset of every run")
     parser.add_argument("--lanes", type=int, help="lanes of the float model, by default the record's")
+    parser.add_argument("--reshape", action="store_true",
+                        help="replace the model's taps by the seed moved to the estimated offset when RDE starts")
+    parser.add_argument("--seed-shift", action="store_true",
+                        help="start CMA from the seed moved to the offset of the input's lag-one autocorrelation")
     args = parser.parse_args()
 
     failures = []
@@ -140,7 +146,7 @@ def main():
         if args.float:
             stem = args.folder / f"offset{float(offset):+.4f}-seed{seed}"
             try:
-                result["float"] = float_run(stem, args.lanes)
+                result["float"] = float_run(stem, args.lanes, args.reshape, args.seed_shift)
             except (OSError, ValueError) as problem:
                 failures.append(f"float model on {stem}: {problem}")
         rows.append(result)

@@ -184,9 +184,17 @@ offset-probe: $(TOP_BIN)
 	$(MAKE) --no-print-directory -k -j$(PROBE_JOBS) $(addprefix offset-probe-run/,$(PROBE_RUNS)) || true
 	$(PYTHON) dv/float/offset_probe.py $(PROBE_DIR) $(if $(PROBE_DUMP),--float) --runs $(PROBE_RUNS)
 
+# the float chain model again on the records of an earlier PROBE_DUMP=1 run,
+# with PROBE_FLOAT_ARGS (--reshape or --seed-shift, changes of the model that
+# the block does not make)
+PROBE_FLOAT_ARGS ?=
+.PHONY: offset-probe-float
+offset-probe-float:
+	$(PYTHON) dv/float/offset_probe.py $(PROBE_DIR) --float $(PROBE_FLOAT_ARGS) --runs $(PROBE_RUNS)
+
 $(addprefix offset-probe-run/,$(PROBE_RUNS)): offset-probe-run/%:
 	$(TOP_BIN) $(VERILATOR_RUN_FLAGS) +verilator+seed+$(word 1,$(subst /, ,$*)) +seed=$(word 1,$(subst /, ,$*)) \
 	  +test=offset_probe +offset=$(word 2,$(subst /, ,$*)) +frames=$(PROBE_FRAMES) +freeze=$(PROBE_FREEZE) \
-	  +pll_lag=$(PLL_LAG) $(if $(PROBE_DUMP),+dump=$(PROBE_DIR)) \
+	  +pll_lag=$(PLL_LAG) $(if $(PROBE_DUMP),+dump=$(PROBE_DIR)) $(if $(TRACE),+trace=$(TRACE)) \
 	  > $(PROBE_DIR)/seed$(word 1,$(subst /, ,$*))-offset$(word 2,$(subst /, ,$*)).log 2>&1; \
 	  echo "exit $$?" >> $(PROBE_DIR)/seed$(word 1,$(subst /, ,$*))-offset$(word 2,$(subst /, ,$*)).log
