@@ -60,6 +60,7 @@ const mkb::TestEntry kTests[] = {
     {"los", mkb::test_los},
     {"pol_off", mkb::test_pol_off},
     {"dd_returns", mkb::test_dd_returns},
+    {"offset_probe", mkb::test_offset_probe},
 };
 
 const char* plusarg(int argc, char** argv, const char* name) {
