@@ -4,9 +4,11 @@ Implementation
 The design is synthesized to the ASAP7 slow corner (regular threshold cells)
 at 575 MHz, a period of 1,739 ps, against ``syn/mkb.sdc``. Inputs and outputs
 have a maximum delay of 30 % of the period, so a path from a port has 70 % of
-the cycle. ``make synth`` runs one build and one top (``SYNTH_BUILD``,
-``SYNTH_TOP``), and ``make synth-part-MODULE`` runs one module. The flow and
-its output files are described in ``tools/README.rst``.
+the cycle, but for the ports listed in `Ports of the units`_. ``make synth``
+runs one build and one top (``SYNTH_BUILD``, ``SYNTH_TOP``), and the large
+build with the top by unit (see `Units at the large build`_). ``make
+synth-part-MODULE`` runs one module. The flow and its output files are
+described in ``tools/README.rst``.
 
 Each run gives two slack figures. The worst slack by ideal clocks is taken
 before any buffering or sizing, with wires estimated by fan-out alone, so a
@@ -21,246 +23,64 @@ Results
 -------
 
 Cells include registers and macros. Area is in µm² and includes the macros.
-Slack is in ps. Every figure comes from a run of the target in the last
-column on the RTL as it stands after the changes described below, except
-where noted.
+Slack is in ps. Every figure comes from a run of the target named with it, on
+the RTL as it stands after the changes described below, except where noted.
 
 Units at the large build
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-.. list-table::
+The large build is synthesized by unit. The whole small build peaked at
+11.1 GB (``make synth SYNTH_BUILD=small``), and the large build holds about
+four times its logic, so a flat run of the large top does not fit in the
+24 GiB of the machine. Earlier whole runs of the carrier recovery and of the
+equalizer at this build ran out of memory or were stopped while still
+growing.
+
+``make synth SYNTH_BUILD=large`` runs the whole hierarchy in one make:
+
+#. every unit of ``mkb_top`` alone, but for the equalizer and the carrier
+   recovery,
+#. ``mkb_eq_fir`` alone, then ``mkb_mimo_eq`` with its 128 filters as black
+   boxes,
+#. the six clocked parts of the carrier recovery alone, then ``mkb_cpr``
+   with them as black boxes. ``mkb_cpr_alpha_table`` has outputs that follow
+   its inputs in the same clock, so it is built in the glue,
+#. ``mkb_top`` with nine units as black boxes: ``mkb_ingress``,
+   ``mkb_ted``, ``mkb_mimo_eq``, ``mkb_eq_adapt``, ``mkb_foe``,
+   ``mkb_cpr``, ``mkb_slip``, ``mkb_demap`` and ``mkb_monitor``.
+
+The other seven units (``mkb_rst_sync``, ``mkb_regs``, ``mkb_acq``,
+``mkb_frame``, ``mkb_gearbox``, ``mkb_skid`` and ``mkb_capture``) are built
+again in place in the top run. The reset synchronizer holds two registers on
+the asynchronous reset, and each of the others has a path from an input to
+an output or logic behind its output registers (see `Ports of the units`_),
+which a box cannot model. Their own runs are listed, but their cells and
+area are counted in the top.
+
+A run is repeated only when a file that it reads is newer than its result:
+a source file of its hierarchy (``syn/rtl_deps.py``), the constraints, the
+synthesis script, and for a boxed run the box model and the figures of its
+boxes. ``syn/synth_table.py`` checks the same files again and writes the
+table below to ``build/synth/large-summary.txt``. After writing it, the
+target fails when a result is missing or stale, when a report line cannot
+be read, or when a run misses the clock by the layout estimate.
+
+Cells, registers and area of a boxed run leave its boxes out, and the total
+counts each run once per instance. Latest output is the latest arrival at an
+output port after the clock edge at the registers, from the layout estimate
+of the run itself.
+
+.. list-table:: ``make synth SYNTH_BUILD=large``
    :header-rows: 1
 
-   * - Unit
-     - Cells
-     - Registers
-     - Macros
-     - Area
-     - Worst slack, ideal clocks
-     - Slack, layout estimate
-     - Target
-   * - ``mkb_regs``
-     - 6,038
-     - 1,354
-     - 0
-     - 941
-     - +32
-     - +34
-     - ``make synth SYNTH_TOP=mkb_regs``
-   * - ``mkb_acq``
-     - 652
-     - 86
-     - 0
-     - 89
-     - −47
-     - +10
-     - ``make synth SYNTH_TOP=mkb_acq``
-   * - ``mkb_ingress``
-     - 1,341,126
-     - 228,168
-     - 0
-     - 205,398
-     - −327
-     - +22
-     - ``make synth SYNTH_TOP=mkb_ingress``
-   * - ``mkb_ted``
-     - 181,951
-     - 23,488
-     - 0
-     - 26,730
-     - −143
-     - +11
-     - ``make synth SYNTH_TOP=mkb_ted``
-   * - ``mkb_eq_adapt``
-     - 2,014,033
-     - 275,096
-     - 58
-     - 315,993
-     - −914
-     - +17
-     - ``make synth SYNTH_TOP=mkb_eq_adapt``
-   * - ``mkb_foe``
-     - 472,927
-     - 70,837
-     - 0
-     - 68,926
-     - −291
-     - +1
-     - ``make synth SYNTH_TOP=mkb_foe``
-   * - ``mkb_frame``
-     - 234,954
-     - 58,957
-     - 0
-     - 35,670
-     - −77
-     - +156
-     - ``make synth SYNTH_TOP=mkb_frame``
-   * - ``mkb_slip``
-     - 41,600
-     - 12,036
-     - 0
-     - 6,072
-     - −116
-     - +23
-     - ``make synth SYNTH_TOP=mkb_slip``
-   * - ``mkb_demap``
-     - 287,858
-     - 35,227
-     - 0
-     - 42,034
-     - −226
-     - +9
-     - ``make synth SYNTH_TOP=mkb_demap``
-   * - ``mkb_gearbox``
-     - 73,907
-     - 10,026
-     - 0
-     - 9,986
-     - −152
-     - +31
-     - ``make synth SYNTH_TOP=mkb_gearbox``
-   * - ``mkb_skid``
-     - 99,909
-     - 27,985
-     - 0
-     - 14,685
-     - +536
-     - +39
-     - ``make synth SYNTH_TOP=mkb_skid``
-   * - ``mkb_monitor``
-     - 134,400
-     - 26,162
-     - 0
-     - 20,398
-     - −299
-     - +10
-     - ``make synth SYNTH_TOP=mkb_monitor``
-   * - ``mkb_capture``
-     - 16,261
-     - 2,071
-     - 8
-     - 14,138
-     - +269
-     - +16
-     - ``make synth SYNTH_TOP=mkb_capture``
-   * - ``mkb_mimo_eq``
-     - by part
-     -
-     -
-     -
-     -
-     -
-     - see below
-   * - ``mkb_cpr``
-     - by part
-     -
-     -
-     -
-     -
-     -
-     - see below
-
-Every unit runs with ``SYNTH_BUILD=large``. ``mkb_rst_sync`` (two registers)
-is left out. The row of ``mkb_ingress`` was made before loss of
-signal was decided on windows of beats. ``mkb_ingress_los`` alone, on the
-current RTL (``make synth-part-mkb_ingress_los``), has 68,619 cells with
-15,995 registers and an area of 10,393 µm², and meets the clock with 107 ps
-to spare by ideal clocks and 177 ps by the layout estimate.
-
-The phase units of ``mkb_monitor`` register their inputs, so no port of the
-unit drives a product. The layout estimate meets the clock by 10 ps at the
-large build, on the products that undo the carrier phasor, with the error
-powers of ``mkb_monitor_accum`` and a stage of the carrier CORDIC next
-(+11 ps and +12 ps). At the small build it meets the clock by 2 ps, on a
-stage of the residual CORDIC, with the products of the decided points next
-(+4 ps). Earlier runs of almost the same RTL gave +1 ps and +19 ps, so the
-margin at either build is within the scatter between runs. The latest path of ``mkb_ted`` is an eye-contrast product of one
-lane, with 11 ps to spare, and an earlier run of almost the same RTL had a
-level of the eye-contrast sum tree, a single tree of ripple-carry adders of
-26 bits, latest at +2 ps. The hang-up logic of the loop filter meets the
-clock by 287 ps, on a path from the lock settings.
-
-The layout estimate of ``mkb_foe`` at the large build meets the clock by
-1 ps, on a path from the phasor table of one NCO lane to a product of the
-derotation, in a run before the phasor copies of ``mkb_nco``. At the small
-build the unit missed by 18 ps on the same kind of path before that change
-and meets the clock by 1 ps after it, on a stage of the estimator's CORDIC. The path
-from the step register to the lane offsets of the NCO has 6 ps to spare, and
-the next path between registers, in another derotation lane, 15 ps. No path
-of the estimator's terms is among them. ``mkb_foe_term`` is built once for
-all 64 terms, and in its own estimate its latest path, a product of d, has
-8 ps to spare and the product of d⁴ 12 ps.
-
-The carrier recovery and the MIMO equalizer do not fit whole in the memory
-of a shared machine at this build. The first whole run of the carrier
-recovery was stopped after 25 minutes in technology mapping and the second
-was ended by the system after 20 minutes, out of memory. The run of the
-equalizer was stopped at 7.7 GB and still growing. Both units are therefore
-synthesized by part, each part alone with the constraints of the whole
-design, and then whole with these parts taken in as black boxes (see
-`Black boxes`_), which times their delay lines, beat control and the logic
-of the unit itself. The inputs of a part carry the port delay of 30 % of
-the period, but for those listed in `Ports of a part`_.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Part, large build
+   * - Run
      - Instances
      - Cells
      - Registers
      - Area
-     - Worst slack, ideal clocks
+     - Slack, ideal clocks
      - Slack, layout estimate
-   * - ``mkb_cpr_alpha_table``
-     - 1
-     - 7,839
-     - 2,233
-     - 1,327
-     - −66
-     - +6
-   * - ``mkb_cpr_tentative``
-     - 1
-     - 733,697
-     - 101,975
-     - 105,083
-     - −424
-     - −95
-   * - ``mkb_cpr_terms``
-     - 2
-     - 265,109
-     - 24,090
-     - 37,210
-     - −214
-     - +19
-   * - ``mkb_cpr_scan``
-     - 2
-     - 334,467
-     - 74,950
-     - 50,469
-     - −377
-     - +7
-   * - ``mkb_cpr_recursion``
-     - 2
-     - 129,210
-     - 16,675
-     - 19,136
-     - −361
-     - +32
-   * - ``mkb_cpr_relative``
-     - 1
-     - 16,563
-     - 2,955
-     - 2,426
-     - −78
-     - +4
-   * - ``mkb_cpr_phasor``
-     - 1
-     - 1,195,081
-     - 191,868
-     - 171,362
-     - −347
-     - −23
+     - Latest output, ps
    * - ``mkb_eq_fir``
      - 128
      - 33,015
@@ -268,66 +88,246 @@ the period, but for those listed in `Ports of a part`_.
      - 4,860
      - −268
      - +1
+     - 129
+   * - ``mkb_cpr_tentative``
+     - 1
+     - 731,029
+     - 101,973
+     - 104,939
+     - −342
+     - +3
+     - 470
+   * - ``mkb_cpr_terms``
+     - 2
+     - 244,304
+     - 20,955
+     - 34,236
+     - −239
+     - +23
+     - 154
+   * - ``mkb_cpr_scan``
+     - 2
+     - 324,600
+     - 76,350
+     - 49,606
+     - −317
+     - +15
+     - 169
+   * - ``mkb_cpr_recursion``
+     - 2
+     - 129,210
+     - 16,675
+     - 19,136
+     - −361
+     - +32
+     - 156
+   * - ``mkb_cpr_relative``
+     - 1
+     - 16,128
+     - 2,919
+     - 2,364
+     - −99
+     - +12
+     - 136
+   * - ``mkb_cpr_phasor``
+     - 1
+     - 1,233,058
+     - 205,027
+     - 177,964
+     - −315
+     - +8
+     - 316
+   * - ``mkb_rst_sync``
+     - in the top
+     - 5
+     - 2
+     - 1
+     - +1125
+     - +1028
+     - 113
+   * - ``mkb_regs``
+     - in the top
+     - 6,554
+     - 1,491
+     - 1,029
+     - +9
+     - +12
+     - 590
+   * - ``mkb_acq``
+     - in the top
+     - 745
+     - 106
+     - 104
+     - −32
+     - +29
+     - 324
+   * - ``mkb_ingress``
+     - 1
+     - 1,380,025
+     - 236,189
+     - 209,827
+     - −2364
+     - +17
+     - 548
+   * - ``mkb_ted``
+     - 1
+     - 181,951
+     - 23,488
+     - 26,730
+     - −143
+     - +11
+     - 192
+   * - ``mkb_eq_adapt``
+     - 1
+     - 2,056,974
+     - 279,152
+     - 320,756
+     - −914
+     - +8
+     - 378
+   * - ``mkb_foe``
+     - 1
+     - 489,043
+     - 73,276
+     - 70,525
+     - −243
+     - −35
+     - 708
+   * - ``mkb_frame``
+     - in the top
+     - 234,954
+     - 58,957
+     - 35,670
+     - −77
+     - +156
+     - 319
+   * - ``mkb_slip``
+     - 1
+     - 41,631
+     - 12,040
+     - 6,075
+     - −76
+     - +41
+     - 414
+   * - ``mkb_demap``
+     - 1
+     - 287,858
+     - 35,227
+     - 42,034
+     - −226
+     - +9
+     - 187
+   * - ``mkb_gearbox``
+     - in the top
+     - 73,907
+     - 10,026
+     - 9,986
+     - −152
+     - +31
+     - 940
+   * - ``mkb_skid``
+     - in the top
+     - 99,924
+     - 27,985
+     - 14,684
+     - +481
+     - +8
+     - 922
+   * - ``mkb_monitor``
+     - 1
+     - 136,134
+     - 27,044
+     - 20,694
+     - −232
+     - +7
+     - 310
+   * - ``mkb_capture``
+     - in the top
+     - 16,261
+     - 2,071
+     - 14,138
+     - +269
+     - +16
+     - 762
+   * - ``mkb_mimo_eq`` with boxes
+     - 1
+     - 29,657
+     - 10,624
+     - 5,073
+     - −174
+     - +160
+     - 174
+   * - ``mkb_cpr`` with boxes
+     - 1
+     - 120,915
+     - 46,963
+     - 44,429
+     - −2671
+     - −26
+     - 891
+   * - ``mkb_top`` with boxes
+     - 1
+     - 423,594
+     - 100,643
+     - 75,583
+     - −330
+     - +2
+     - 872
+   * - Total
+     -
+     - 12,750,145
+     -
+     - 1,935,041
+     -
+     -
+     -
 
-The carrier recovery parts are run by ``make synth-cpr-parts
-SYNTH_BUILD=large`` and the equalizer's filter by ``make
-synth-part-mkb_eq_fir SYNTH_BUILD=large``. Counted by instance, with the
-figures of the runs before the changes below, the parts of the carrier
-recovery held 3.41 million cells and 493,455 µm², and the 128
-filters of the equalizer 4.23 million cells, 645,120 registers and
-622,100 µm².
+The run on the RTL of this release, after the last change to the joint
+sum of ``mkb_cpr_phasor``, fails on two runs, and every other run meets the
+clock by the layout estimate. The whole invocation took 31 minutes on three
+threads (see `Run times`_).
 
-The rows of ``mkb_cpr_tentative`` and ``mkb_cpr_phasor`` come from runs with
-the port delays of `Ports of a part`_. With the port delay of 30 % on every
-input, the two parts missed by 195 ps and 248 ps, each on a path from an
-input port.
+``mkb_foe`` misses by 35 ps, from the last stage of the symbol delay
+(``sym_q[4]``) to a product of the derotation, by the timing of the whole
+unit. Its module estimate has the step register to the lane offsets of the
+NCO 13 ps late. Three changes that keep every result exact were tried:
+copies of the step register for the lane offsets, one per eight lanes, a
+kept copy of the last symbol stage for the products with the imaginary part
+of the phasor, and the rounding constant moved from the products to the sum.
+With all three, the unit matched the unit as it was on random inputs over
+200,000 clocks at 4, 16 and 64 lanes. In four runs with some or all of them
+the module estimate was met, but the timing of the whole missed by 150 to
+178 ps on the same products, so none was kept.
 
-``mkb_cpr_tentative`` is run on the RTL as it stands. With the port delays
-alone, before the changes to the carrier recovery at the end of the table
-of changes, it missed by 96 ps from the read data of the RAM macros of the
-symbol delay to the products of the derotation, and that path now starts at
-a register of the part. The latest path now runs from the port of the copy
-of the input symbols to the cross product of the fourth power, a single
-12 × 12 bit multiply, and misses by 95 ps in the timing of the whole, while
-the module estimate of the same run (``estimate.txt``) has every path of
-the part meet the clock, the latest by 3 ps. In place that port is the
-register ``sym_cross_q`` of ``mkb_cpr``.
+``mkb_cpr`` with its parts as boxes misses by 26 ps, from its beat control
+register ``ctrl_q`` to ``ctrl_i`` of ``mkb_cpr_tentative``. The part met the
+clock alone with that input at 174 ps, and the net from the register reaches
+the part 25 ps after that. The reset misses by 11 ps from ``srst_i`` to
+``clear_i`` of ``mkb_cpr_phasor``. The latest output of the unit, 891 ps
+after the edge, is the pending flag of ``mkb_cpr_alpha_table`` on its way to
+the status, with 45 ps to spare.
 
-``mkb_cpr_phasor`` is run on the RTL as it stands. With the port delays
-alone and the registered symbols of the final correction, it missed by
-66 ps from a copy of the relative phasor ê to the products of the joint sum.
-With one copy of ê per two lanes the same path misses by 23 ps in the timing
-of the whole, and the module estimate has every path meet the clock, the
-latest, a product of the reciprocal square root, by 0.2 ps.
-``mkb_cpr_terms``, ``mkb_cpr_scan`` and ``mkb_cpr_relative`` have not been
-run again since their changes, because the shared machine had less than the
-12 GB that a large run needs free while the other runs went on. Their
-rows and the others come from earlier runs on the RTL as it stood before
-these changes.
+The top with its nine boxes meets the clock by 2 ps, on the compaction of
+``mkb_gearbox``, which it builds in place. From the registers of
+``mkb_regs`` to the box inputs the latest path has 26 ps to spare (a
+command bit to ``mkb_eq_adapt``).
 
-The filter runs alone, so its coefficients come from ports, while in
-``mkb_mimo_eq`` each coefficient register feeds the same tap of all 64
-lanes. A run with the filters as black boxes times that fan-out (see
-`Black boxes`_).
+Ports of the units
+~~~~~~~~~~~~~~~~~~
 
-Ports of a part
-~~~~~~~~~~~~~~~
-
-A part runs alone with the constraints of the whole design, so an input
-that no constraint names has the port delay of 30 % of the period. Where a
-register or a RAM macro of the unit drives the input directly, nothing stands
-before the port in place, and the constraints give it the clock-to-output
-delay of that driver instead: 10 % of the period (174 ps) for a register,
-and 15 % (261 ps) for the register-file macro, whose read data leave 218 ps
-after the clock. The ports below take these delays.
+Every unit and part runs alone against ``syn/mkb.sdc``. An input that the
+constraints do not name has a maximum delay of 30 % of the period (522 ps),
+and every output must arrive 30 % of the period before the next edge. Some
+inputs are driven in place by a register or RAM macro with no logic before
+the port, and they take the delay of that driver:
 
 .. list-table::
    :header-rows: 1
 
-   * - Part
+   * - Module
      - Port
-     - Driver in the unit
-     - Maximum input delay, ps
+     - Driver in place
+     - Input delay, ps
    * - ``mkb_cpr_tentative``
      - ``ctrl_i``
      - beat control register of the input stage
@@ -338,7 +338,7 @@ after the clock. The ports below take these delays.
      - 174
    * -
      - ``sym_late_i``
-     - read data of the symbol delay (RAM macros)
+     - read data of the symbol delay (RAM macros, 218 ps)
      - 261
    * - ``mkb_cpr_phasor``
      - ``ctrl_i``, ``relative_early_i``
@@ -352,87 +352,298 @@ after the clock. The ports below take these delays.
      - ``sym_i``
      - read data of the final symbol delay (RAM macros)
      - 261
+   * - ``mkb_cpr``
+     - ``srst_i``, ``cfg_i``
+     - reset copy and settings registers of ``mkb_regs``, and their wire
+       across the top
+     - 348
 
-Black boxes
-~~~~~~~~~~~
+The glue of the carrier recovery passes its reset and settings straight to
+the ports of its parts. With the unit's inputs at 522 ps and the parts'
+inputs needed at 522 ps, the buffers of the reset net had no time, and the
+glue missed by 106 ps from ``srst_i`` to ``clear_i`` of
+``mkb_cpr_phasor``. These two inputs of the unit now take 348 ps, which the
+top run checks against the registers of ``mkb_regs`` that drive them.
 
-``make synth-boxed`` synthesizes a unit or the top (``BOXED_TOP``) with the
-parts or units of ``BOXES`` taken in as black boxes. The timing model of the
-boxes is written by ``syn/box_model.py`` from the constraints. An input of a
-box must arrive 30 % of the period after the clock, the port delay with
-which the box met the clock alone, and an output leaves 10 % of the period
-after the clock, as from a register. A box adds the area of its own run, or
-the area given in ``BOX_AREAS`` where that run was not repeated. A path that
-passes through a box within one cycle is not in the model, so only parts and
-units whose outputs are registers are boxed. The outputs of the carrier
-recovery leave through the gate that zeroes invalid beats, which the model
-leaves out. The alpha-power table of the carrier recovery has outputs that
-follow its inputs in the same cycle, and it is synthesized with the logic
-of the unit.
+In a boxed run, the model of each box (``syn/box_model.py``) needs each
+input pin at the delay after the clock that the constraints give that port
+of that module, so its setup time is the period less that delay. The script
+reads the period, the share of 30 %, the driver delays and the list of
+driven ports from ``syn/mkb.sdc`` itself. The budget at which a box input is
+needed is therefore, port by port, the input delay with which its own run
+met the clock. A path that crosses the port is timed up to that delay in the
+boxed run and onward from it in the run of the unit, so the two runs time it
+whole. The reset input is untimed in both runs.
+
+A box output leaves 10 % of the period (174 ps) after the clock, the delay
+of a register. This holds only for an output that a register drives
+through buffers and inverters alone. ``syn/port_sides.py`` reads the
+netlist of a run and tells, for each port, whether a register or RAM macro
+meets it directly. Its result for every port of every unit and part at the
+large build is below (the reset input left out). A port marked box meets a
+part that is itself registered at that port. An input with logic before a
+register is needed at 522 ps, or at the delay in parentheses, and the ports
+of a unit built in place are timed in place by the top run. A box whose own
+run has a path from an input to an output is refused by the box model.
 
 .. list-table::
    :header-rows: 1
 
-   * - Top, large build
-     - Boxes
-     - Cells outside the boxes
-     - Registers outside the boxes
-     - Area with the boxes
-     - Worst slack, ideal clocks
-     - Slack, layout estimate
+   * - Unit or part
+     - Inputs registered on entry
+     - Inputs with logic before a register
+     - Outputs from a register
+     - Outputs with logic behind a register
+   * - ``mkb_rst_sync`` (in place)
+     -
+     -
+     - ``rst_no``
+     -
+   * - ``mkb_regs`` (in place)
+     - ``output_status_i``
+     - ``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i``, ``pwdata_i``, ``pstrb_i``, ``boundary_i``, ``capture_read_data_i``, ``capture_armed_i``, ``capture_filling_i``, ``capture_done_i``, ``ingress_status_i``, ``ted_status_i``, ``adapt_status_i``, ``foe_status_i``, ``cpr_status_i``, ``frame_status_i``, ``slip_status_i``, ``monitor_status_i``, ``acq_status_i``
+     - ``pready_o``, ``srst_o``, ``cfg_o``, ``capture_cfg_o``, ``capture_arm_o``, ``capture_trigger_o``, ``capture_read_addr_o``
+     - ``prdata_o``, ``pslverr_o``, ``irq_o``, ``capture_read_o``
+   * - ``mkb_acq`` (in place)
+     -
+     - ``srst_i``, ``cfg_i``, ``modulation_i``, ``block_i``, ``ingress_status_i``, ``ted_status_i``, ``adapt_status_i``, ``frame_status_i``, ``slip_status_i``
+     - ``status_o``
+     - ``cmd_o``
+   * - ``mkb_ingress``
+     - ``adc_xi_i``, ``adc_xq_i``, ``adc_yi_i``, ``adc_yq_i``, ``cfg_i``
+     - ``srst_i``, ``adc_valid_i``, ``cmd_i``
+     - ``meta_o``, ``sample_o``, ``status_o``
+     -
+   * - ``mkb_ted``
+     -
+     - ``srst_i``, ``meta_i``, ``sample_i``, ``cfg_i``, ``enable_i``
+     - ``freq_word_o``, ``status_o``
+     -
    * - ``mkb_mimo_eq``
-     - 128 × ``mkb_eq_fir`` (4,860 µm² each)
-     - 29,791
-     - 10,624
-     - 627,153
-     - −174
-     - +150
-   * - ``mkb_top``
-     - ``mkb_ingress``, ``mkb_mimo_eq``, ``mkb_eq_adapt``, ``mkb_cpr``,
-       ``mkb_foe``, ``mkb_demap``, ``mkb_frame``
-     - 554,930
-     - 102,941
-     - 1,882,578
-     - −356
-     - +39
+     -
+     - ``srst_i``, ``meta_i``, ``sample_i``, ``coef_load_i``, ``coef_i``
+     - ``bank_swap_o``, ``block_o``, ``meta_o``, ``sym_o`` (box)
+     -
+   * - ``mkb_eq_fir``
+     -
+     - ``window_i``, ``coef_i``
+     - ``sym_o``
+     -
+   * - ``mkb_eq_adapt``
+     - ``eq_out_sym_i``, ``cpr_z_i``, ``cpr_phasor_i``
+     - ``srst_i``, ``eq_in_meta_i``, ``eq_in_sample_i``, ``eq_out_meta_i``, ``cpr_meta_i``, ``cpr_decision_i``, ``bank_swap_i``, ``cfg_i``, ``modulation_i``, ``cmd_i``
+     - ``coef_load_o``, ``coef_o``, ``status_o``
+     -
+   * - ``mkb_foe``
+     - ``sym_i``, ``cfg_i``, ``modulation_i``
+     - ``srst_i``, ``meta_i``, ``freeze_i``, ``average_restart_i``
+     - ``meta_o``, ``sym_o``, ``status_o``
+     -
+   * - ``mkb_cpr``
+     -
+     - ``srst_i`` (348 ps), ``meta_i``, ``sym_i``, ``quadrant_i``, ``sf_start_i``, ``framed_i``, ``cfg_i`` (348 ps), ``modulation_i``, ``joint_allowed_i``
+     - ``meta_o``
+     - ``z_o``, ``decision_o``, ``tentative_o``, ``phasor_o``, ``status_o``
+   * - ``mkb_cpr_tentative``
+     - ``sym_late_i``
+     - ``clear_i``, ``ctrl_i`` (174 ps), ``sym_i`` (174 ps), ``sym_cross_i`` (174 ps)
+     - ``sym_late_o``, ``tentative_o``
+     -
+   * - ``mkb_cpr_terms``
+     -
+     - ``clear_i``, ``ctrl_i``, ``sym_i``, ``tentative_i``, ``tables_i``
+     - ``x_o``
+     -
+   * - ``mkb_cpr_scan``
+     -
+     - ``clear_i``, ``ctrl_i``, ``x_i``, ``tables_i``
+     - ``y_o``
+     -
+   * - ``mkb_cpr_recursion``
+     - ``y_i``
+     - ``clear_i``, ``ctrl_i``, ``tables_i``
+     - ``v_o``
+     -
+   * - ``mkb_cpr_relative``
+     - ``leak_shift_i``
+     - ``clear_i``, ``valid_i``, ``restart_i``, ``v_x_i``, ``v_y_i``, ``floor_i``
+     - ``relative_o``
+     -
+   * - ``mkb_cpr_phasor``
+     - ``v_i``, ``sym_i``
+     - ``clear_i``, ``ctrl_i`` (174 ps), ``relative_early_i`` (174 ps), ``floor_i``
+     - ``v_o``, ``v_joint_o``, ``z_o``, ``decision_o``, ``phasor_o``, ``held_o``
+     -
+   * - ``mkb_frame`` (in place)
+     - ``z_i``
+     - ``srst_i``, ``meta_i``, ``decision_i``, ``cpr_in_meta_i``, ``cfg_i``, ``search_i``
+     - ``meta_o``, ``z_o``, ``decision_o``, ``preamble_quadrant_valid_o``, ``preamble_quadrant_o``, ``status_o``
+     - ``cpr_sf_start_o``, ``cpr_framed_o``
+   * - ``mkb_slip``
+     - ``z_i``, ``preamble_quadrant_i``
+     - ``srst_i``, ``meta_i``, ``decision_i``, ``preamble_quadrant_valid_i``, ``cfg_i``
+     - ``quadrant_o``, ``meta_o``, ``z_o``, ``decision_o``, ``status_o``
+     -
+   * - ``mkb_demap``
+     - ``decision_i``
+     - ``srst_i``, ``meta_i``, ``z_i``, ``modulation_i``, ``cfg_i``, ``scale_x_i``, ``scale_y_i``
+     - ``meta_o``, ``llr_o``
+     -
+   * - ``mkb_gearbox`` (in place)
+     -
+     - ``srst_i``, ``meta_i``, ``llr_i``, ``modulation_i``, ``locked_i``, ``skid_full_i``, ``skid_reserve_free_i``
+     -
+     - ``push_o``, ``push_data_o``, ``push_last_o``, ``push_user_o``, ``push_close_o``, ``status_o``
+   * - ``mkb_skid`` (in place)
+     -
+     - ``push_i``, ``push_data_i``, ``push_last_i``, ``push_user_i``, ``push_close_i``, ``m_axis_tready_i``
+     - ``reserve_free_o``
+     - ``full_o``, ``m_axis_tdata_o``, ``m_axis_tvalid_o``, ``m_axis_tlast_o``, ``m_axis_tuser_o``
+   * - ``mkb_monitor``
+     - ``modulation_i``, ``cpr_phasor_i``
+     - ``srst_i``, ``cfg_i``, ``cpr_window_i``, ``frame_meta_i``, ``frame_z_i``, ``frame_decision_i``, ``slip_status_i``
+     - ``status_o``
+     -
+   * - ``mkb_capture`` (in place)
+     -
+     - ``srst_i``, ``cfg_i``, ``arm_i``, ``trigger_software_i``, ``trigger_slip_i``, ``trigger_lock_loss_i``, ``eq_meta_i``, ``eq_sym_i``, ``cpr_meta_i``, ``cpr_z_i``, ``read_i``, ``read_addr_i``
+     - ``armed_o``, ``done_o``
+     - ``read_data_o``, ``filling_o``
 
-The row is measured by ``make synth-boxed BOXED_TOP=mkb_mimo_eq
-BOXES=mkb_eq_fir BOX_AREAS=mkb_eq_fir=4860 SYNTH_BUILD=large``. Its latest
-path runs from the metadata input to its delay. The paths from the window
-registers to the filters meet the clock by 190 ps, and those from the
-coefficient registers, each of which feeds the same input of 64 filters
-through the buffers that synthesis adds, by more than 150 ps. The worst
-slack by ideal clocks is that of a coefficient bit before buffering.
+   * - Unit or part
+     - Inputs registered on entry
+     - Inputs with logic before a register
+     - Outputs from a register
+     - Outputs with logic behind a register
+   * - ``mkb_rst_sync`` (in place)
+     -
+     -
+     - ``rst_no``
+     -
+   * - ``mkb_regs`` (in place)
+     - ``output_status_i``
+     - ``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i``, ``pwdata_i``, ``pstrb_i``, ``boundary_i``, ``capture_read_data_i``, ``capture_armed_i``, ``capture_filling_i``, ``capture_done_i``, ``ingress_status_i``, ``ted_status_i``, ``adapt_status_i``, ``foe_status_i``, ``cpr_status_i``, ``frame_status_i``, ``slip_status_i``, ``monitor_status_i``, ``acq_status_i``
+     - ``pready_o``, ``srst_o``, ``cfg_o``, ``capture_cfg_o``, ``capture_arm_o``, ``capture_trigger_o``, ``capture_read_addr_o``
+     - ``prdata_o``, ``pslverr_o``, ``irq_o``, ``capture_read_o``
+   * - ``mkb_acq`` (in place)
+     -
+     - ``srst_i``, ``cfg_i``, ``modulation_i``, ``block_i``, ``ingress_status_i``, ``ted_status_i``, ``adapt_status_i``, ``frame_status_i``, ``slip_status_i``
+     - ``status_o``
+     - ``cmd_o``
+   * - ``mkb_ingress``
+     - ``adc_xi_i``, ``adc_xq_i``, ``adc_yi_i``, ``adc_yq_i``, ``cfg_i``
+     - ``srst_i``, ``adc_valid_i``, ``cmd_i``
+     - ``meta_o``, ``sample_o``, ``status_o``
+     -
+   * - ``mkb_ted``
+     -
+     - ``srst_i``, ``meta_i``, ``sample_i``, ``cfg_i``, ``enable_i``
+     - ``freq_word_o``, ``status_o``
+     -
+   * - ``mkb_mimo_eq``
+     -
+     - ``srst_i``, ``meta_i``, ``sample_i``, ``coef_load_i``, ``coef_i``
+     - ``bank_swap_o``, ``block_o``, ``meta_o``, ``sym_o`` (box)
+     -
+   * - ``mkb_eq_fir``
+     -
+     - ``window_i``, ``coef_i``
+     - ``sym_o``
+     -
+   * - ``mkb_eq_adapt``
+     - ``eq_out_sym_i``, ``cpr_z_i``, ``cpr_phasor_i``
+     - ``srst_i``, ``eq_in_meta_i``, ``eq_in_sample_i``, ``eq_out_meta_i``, ``cpr_meta_i``, ``cpr_decision_i``, ``bank_swap_i``, ``cfg_i``, ``modulation_i``, ``cmd_i``
+     - ``coef_load_o``, ``coef_o``, ``status_o``
+     -
+   * - ``mkb_foe``
+     - ``sym_i``, ``cfg_i``, ``modulation_i``
+     - ``srst_i``, ``meta_i``, ``freeze_i``, ``average_restart_i``
+     - ``meta_o``, ``sym_o``, ``status_o``
+     -
+   * - ``mkb_cpr``
+     -
+     - ``srst_i``, ``meta_i``, ``sym_i``, ``quadrant_i``, ``sf_start_i``, ``framed_i``, ``cfg_i``, ``modulation_i``, ``joint_allowed_i``
+     - ``meta_o``
+     - ``z_o``, ``decision_o``, ``tentative_o``, ``phasor_o``, ``status_o``
+   * - ``mkb_cpr_tentative``
+     - ``sym_late_i``
+     - ``clear_i``, ``ctrl_i`` (174 ps), ``sym_i`` (174 ps), ``sym_cross_i`` (174 ps)
+     - ``sym_late_o``, ``tentative_o``
+     -
+   * - ``mkb_cpr_terms``
+     -
+     - ``clear_i``, ``ctrl_i``, ``sym_i``, ``tentative_i``, ``tables_i``
+     - ``x_o``
+     -
+   * - ``mkb_cpr_scan``
+     -
+     - ``clear_i``, ``ctrl_i``, ``x_i``, ``tables_i``
+     - ``y_o``
+     -
+   * - ``mkb_cpr_recursion``
+     - ``y_i``
+     - ``clear_i``, ``ctrl_i``, ``tables_i``
+     - ``v_o``
+     -
+   * - ``mkb_cpr_relative``
+     - ``leak_shift_i``
+     - ``clear_i``, ``valid_i``, ``restart_i``, ``v_x_i``, ``v_y_i``, ``floor_i``
+     - ``relative_o``
+     -
+   * - ``mkb_cpr_phasor``
+     - ``v_i``, ``sym_i``
+     - ``clear_i``, ``ctrl_i`` (174 ps), ``relative_early_i`` (174 ps), ``floor_i``
+     - ``v_o``, ``v_joint_o``, ``z_o``, ``decision_o``, ``phasor_o``, ``held_o``
+     -
+   * - ``mkb_frame`` (in place)
+     - ``z_i``
+     - ``srst_i``, ``meta_i``, ``decision_i``, ``cpr_in_meta_i``, ``cfg_i``, ``search_i``
+     - ``meta_o``, ``z_o``, ``decision_o``, ``preamble_quadrant_valid_o``, ``preamble_quadrant_o``, ``status_o``
+     - ``cpr_sf_start_o``, ``cpr_framed_o``
+   * - ``mkb_slip``
+     - ``z_i``, ``preamble_quadrant_i``
+     - ``srst_i``, ``meta_i``, ``decision_i``, ``preamble_quadrant_valid_i``, ``cfg_i``
+     - ``quadrant_o``, ``meta_o``, ``z_o``, ``decision_o``, ``status_o``
+     -
+   * - ``mkb_demap``
+     - ``decision_i``
+     - ``srst_i``, ``meta_i``, ``z_i``, ``modulation_i``, ``cfg_i``, ``scale_x_i``, ``scale_y_i``
+     - ``meta_o``, ``llr_o``
+     -
+   * - ``mkb_gearbox`` (in place)
+     -
+     - ``srst_i``, ``meta_i``, ``llr_i``, ``modulation_i``, ``locked_i``, ``skid_full_i``, ``skid_reserve_free_i``
+     -
+     - ``push_o``, ``push_data_o``, ``push_last_o``, ``push_user_o``, ``push_close_o``, ``status_o``
+   * - ``mkb_skid`` (in place)
+     -
+     - ``push_i``, ``push_data_i``, ``push_last_i``, ``push_user_i``, ``push_close_i``, ``m_axis_tready_i``
+     - ``reserve_free_o``
+     - ``full_o``, ``m_axis_tdata_o``, ``m_axis_tvalid_o``, ``m_axis_tlast_o``, ``m_axis_tuser_o``
+   * - ``mkb_monitor``
+     - ``modulation_i``, ``cpr_phasor_i``
+     - ``srst_i``, ``cfg_i``, ``cpr_window_i``, ``frame_meta_i``, ``frame_z_i``, ``frame_decision_i``, ``slip_status_i``
+     - ``status_o``
+     -
+   * - ``mkb_capture`` (in place)
+     -
+     - ``srst_i``, ``cfg_i``, ``arm_i``, ``trigger_software_i``, ``trigger_slip_i``, ``trigger_lock_loss_i``, ``eq_meta_i``, ``eq_sym_i``, ``cpr_meta_i``, ``cpr_z_i``, ``read_i``, ``read_addr_i``
+     - ``armed_o``, ``done_o``
+     - ``read_data_o``, ``filling_o``
 
-The row of the top is measured by ``make synth-boxed SYNTH_BUILD=large
-BOXED_TOP=mkb_top BOXES="mkb_ingress mkb_mimo_eq mkb_eq_adapt mkb_cpr mkb_foe
-mkb_demap mkb_frame"`` with the areas of the boxes given in ``BOX_AREAS``:
-the rows of `Units at the large build`_, the row of ``mkb_mimo_eq`` above,
-and for ``mkb_cpr`` the 493,455 µm² of its parts counted by instance, which
-leaves out its logic outside the parts. These areas come from runs on
-earlier RTL. The run took 6 minutes with a peak of 2.3 GB.
-
-By the layout estimate the top meets the clock by 39 ps, on a level of the
-eye-contrast sum of ``mkb_ted``, with two more levels of that sum and a
-term of the detector next (+42 ps and +43 ps). Every path from a box
-output and from an input port meets the clock. The outputs of the carrier
-recovery leave through the gate that zeroes invalid beats, which the model
-of its box leaves out, so the paths from them are timed as from a
-register. The worst slack by ideal clocks is a word of the gearbox's
-compaction before buffering.
-
-A run before the copies of the reset bit missed by 47 ps, on a single path
-from the SRST bit of the ``CTRL`` register to the synchronous reset input
-``srst_i`` of ``mkb_demap``. That net reached every unit, and the last two
-buffers of its tree drove 167 and 120 pins. A box input must arrive at
-30 % of the period, the port delay with which the unit met the clock
-alone, so the net had 30 % of the period less the clock-to-output delay of
-the register. The register file now keeps one copy of the bit per unit,
-marked ``keep`` and loaded in the same clock as the bit (see the table of
-changes), and no path from these copies is among the latest. The netlist
-holds all 13 copies.
-The carrier recovery with its parts as black boxes
-(``BOXED_TOP=mkb_cpr``) has not been run.
+Every output of the boxed units and parts is registered, but for five
+outputs of ``mkb_cpr``. Its symbols, decisions, tentative decisions and
+phasors leave through the gate that zeroes the words of an invalid beat, and
+its status through the logic of the alpha-power table, so the model is early
+on them. The
+model is also early where the driving register is slower than 174 ps with
+its load. The own runs, built with 70 % of the cycle for their outputs,
+place their latest output 129 to 891 ps after the clock edge at the
+registers (Latest output in the table above). The top run does not time
+that difference. The paths that leave a box are therefore timed from
+174 ps, earlier than the units' own netlists leave them, and the top figure
+holds for them only where the unit is built again with its outputs at that
+delay.
 
 Whole block
 ~~~~~~~~~~~
@@ -457,12 +668,12 @@ Whole block
      - +36
      - ``make synth SYNTH_BUILD=test``
    * - small
-     - 3,592,755
-     - 554,736
+     - 3,617,561
+     - 558,058
      - 83
-     - 559,943
-     - −898
-     - +8
+     - 562,526
+     - −540
+     - +45
      - ``make synth SYNTH_BUILD=small``
 
 Other builds of single units
@@ -507,8 +718,9 @@ Other builds of single units
      - +2
      - ``make synth SYNTH_BUILD=small SYNTH_TOP=mkb_monitor``
 
-The carrier recovery at the small build is run on the RTL as it stands. A
-run before the change to ``mkb_cpr_scan`` and the copies of ê missed by
+These rows come from runs on earlier RTL, the carrier recovery before the
+last change to the joint sum of ``mkb_cpr_phasor``. A run of the carrier
+recovery before the change to ``mkb_cpr_scan`` and the copies of ê missed by
 58 ps, on a path through the table select of a scan combine, and that path
 now meets the clock. The latest path runs from a copy of ê to a product of
 the joint sum, as in ``mkb_cpr_phasor`` at the large build, and its module
@@ -528,22 +740,17 @@ Area by build
      - Area
      - Source
    * - large
-     - 12,543,786
-     - 1,876,942
-     - sum of the unit and part runs of `Units at the large build`_
+     - 12,750,145
+     - 1,935,041
+     - total of `Units at the large build`_, ``make synth SYNTH_BUILD=large``
    * - small
-     - 3,653,869
-     - 564,956
+     - 3,617,561
+     - 562,526
      - ``make synth SYNTH_BUILD=small``
 
-The large figures add each unit run whole and each part run once per
-instance, with the part figures of the carrier recovery before the changes
-of the table above. They leave out the logic of the top and the logic of
-the equalizer and the carrier recovery outside their parts. The top with
-its largest units as black boxes (see `Black boxes`_) comes to
-1,882,578 µm², with the carrier recovery counted by its parts alone. At the
-small build only the carrier recovery and the adaptation have been run alone (see
-`Other builds of single units`_).
+The large figures count every run once per instance, with the logic of the
+top, of the units built in place and of the glue of the equalizer and the
+carrier recovery, and they equal the area of the top run with its boxes.
 
 Multipliers
 ~~~~~~~~~~~
@@ -655,36 +862,27 @@ that step or a stage more of latency. This has not been done.
 Run times
 ~~~~~~~~~
 
-On a machine shared with other jobs, with three threads, a run took 1 to
-40 seconds for the small control and output units at the large build, 2 to
-8 minutes for the demapper and the frequency-offset unit, 8 minutes for the
-equalizer adaptation, 17 minutes for the ingress and 2 to 4 minutes for the
-carrier recovery at the small build. The parts of the carrier recovery at
-the large build took 1 second to 7 minutes each, and the whole block took
-3 to 9 minutes at the test build, with a peak of 5.4 GB, and 16 minutes at
-the small build, with a peak of 9.7 GB. A first run of the whole small
-build was ended by the system after 27 minutes, out of memory, while other
-jobs held the rest.
+On a machine shared with other jobs, with three threads, ``make synth
+SYNTH_BUILD=large`` took 31 minutes for every run of the hierarchy. The
+largest runs were ``mkb_eq_adapt`` (6.5 minutes, peak 7.3 GB),
+``mkb_ingress`` (4 minutes, 5.3 GB), ``mkb_cpr_phasor`` (4 minutes,
+3.2 GB), ``mkb_cpr_tentative`` (3 minutes, 2.6 GB) and the top with its
+boxes (3.5 minutes, 2.0 GB). Every other run took under 2 minutes and
+1.7 GB, and the glue of the equalizer 6 seconds. A run whose result was
+newer than its inputs was taken as it stood, so a second invocation on
+unchanged RTL took 18 seconds. The carrier recovery at the small build took
+9 to 13 minutes with 2.3 GB, and the whole block 3 to 9 minutes at the test
+build, with a peak of 5.4 GB.
 
-With the machine heavily loaded by other jobs, ``mkb_cpr_phasor`` at the
-large build took 4 to 11 minutes with a peak of 3.1 GB, ``mkb_cpr_tentative``
-took 4 minutes with 1.9 GB, and the carrier recovery at the small build took
-9 to 13 minutes with 2.3 GB. The run of ``mkb_mimo_eq`` with its filters as black
-boxes took 11 seconds with 0.25 GB.
-
-Both rows are runs of the current RTL with three threads. The test row took
-10 minutes of processor time with a peak of 5.4 GB, and its latest path runs
-from the adaptation's delay line into a gradient product. The small row took
-26 minutes of processor time with a peak of 11.0 GB, and its latest path is
-the block power sum of the adaptation. A run of the small build on the RTL
-before this release cycle's last changes (the I/Q schedule, the AGC ranges,
-the return bound and the monitor at the frame output) met the clock by
-13 ps, and the run before the copies of the reset bit and the kept CORDIC
-instances missed by 57 ps on three CORDIC stages of the tentative pass. The
-registers by unit below are from the test build run before this release
-cycle's last changes, those of the two kept CORDIC instances (1,057 each)
-counted in ``u_cpr``. The netlist is flat but for those instances, so other
-cells cannot be given per unit.
+The small row is a run of the RTL of this release with three threads. It
+took 13 minutes (17 minutes of processor time) with a peak of 11.1 GB, and
+its latest path lies in an adder tree of the adaptation's gradient, from
+the third level to the fourth. The test row is a run on earlier RTL with a
+peak of 5.4 GB, whose latest path ran from the adaptation's delay line into
+a gradient product. The registers by unit below are from a test build run
+before this release cycle's last changes, those of the two kept CORDIC
+instances (1,057 each) counted in ``u_cpr``. The netlist is flat but for
+those instances, so other cells cannot be given per unit.
 
 .. list-table::
    :header-rows: 1
@@ -1079,43 +1277,13 @@ Whole block at the test build.
    gradient input port that in place starts at a register.
 
 Whole block at the small build.
-   The whole block misses by 57 ps (``make synth SYNTH_BUILD=small``). By
-   the timing of the whole, the latest paths are three CORDIC stages of one
-   sub-block of ``mkb_cpr_tentative`` (polarization Y, sub-block 1), late by
-   57, 33 and 13 ps. Synthesis built that one instance of
-   ``mkb_cordic`` flat in the top and formed each 28-bit add of y as a
-   ripple-carry chain of full adders, about 1.5 ns long. The other instances
-   are built once as a module whose latest stage has 3.5 ps to spare. No
-   other path of the top is late. Every module estimate meets the clock, the
-   closest by 2.4 ps (``mkb_cpr_normalize``, from the rounded square to the
-   Newton product of the reciprocal square root) and 4.0 ps
-   (``mkb_monitor_phase``, from its registered input to a product of the
-   carrier angle).
-
-   The instances are alike in the RTL: the same parameters, inputs from
-   registers of the part, and the same readers of their outputs. The part
-   alone at the small build (``make synth-part-mkb_cpr_tentative
-   SYNTH_BUILD=small``) is built flat, with every instance alike (1,057
-   registers each) and its latest path on a CORDIC stage of X, sub-block 1,
-   with 7 ps to spare. Why the whole block built one instance apart from the
-   others could not be found without its run, which needs more memory than
-   the shared machine leaves. Each instance is now kept as a module
-   (``keep_hierarchy``), so that synthesis builds all eight alike. Alone at
-   the small build the part then meets the clock by 28 ps, on a joint
-   product, and no CORDIC stage is among its latest paths. The whole small
-   build has not been run again with this change, because its last run
-   peaked at 10.2 GB and an earlier one was ended by the system out of
-   memory. Note that the kept instances changed how the whole test build is
-   built (see above), and the same change at the small build can cost more
-   time and memory than before.
-
-   On the RTL before the change to ``mkb_farrow`` the whole block missed by
-   25 ps, from a copy of m6 in ``mkb_farrow`` to its product, with the same
-   module estimates, and no CORDIC stage of the top was late. Each stage of
-   the CORDIC forms y ± x·2⁻ⁱ and needs the sign of that result in the next
-   clock, so the add cannot be split over two stages without a clock more
-   per iteration, which would change the latency of the tentative pass and
-   of the carrier recovery. This has not been done.
+   The whole block meets the clock by 45 ps (``make synth
+   SYNTH_BUILD=small``), on an adder tree of ``mkb_eq_adapt_grad``. The
+   run before the copies of the reset bit and the kept CORDIC instances of
+   ``mkb_cpr_tentative`` missed by 57 ps on three CORDIC stages of one
+   instance, which synthesis had built flat with ripple-carry adds of 28
+   bits. With every instance kept as a module no CORDIC stage is among the
+   latest paths.
 
 Carrier recovery at the small build.
    The unit misses by 20 ps (``make synth SYNTH_BUILD=small
@@ -1124,17 +1292,13 @@ Carrier recovery at the small build.
    block showed 8 ps late meets the clock in the unit, and ``mkb_cordic``,
    which other units share, was not changed.
 
-Carrier recovery parts at the large build.
-   ``mkb_cpr_tentative`` misses by 95 ps (``make
-   synth-part-mkb_cpr_tentative SYNTH_BUILD=large``) after two changes, from
-   its port ``sym_cross_i`` to the cross product of the fourth power. Its
-   module estimate meets the clock. Moving the two copies of the input
-   symbol register from ``mkb_cpr`` into the part would make the path start
-   at a register of the part without a change of latency, and has not been
-   done. ``mkb_cpr_phasor`` misses by 23 ps (``make
-   synth-part-mkb_cpr_phasor SYNTH_BUILD=large``) after two changes, from a
-   copy of ê to a product of the joint sum, and its module estimate meets
-   the clock.
+Large build by unit.
+   ``mkb_foe`` misses by 35 ps on a product of the derotation, and the glue
+   of ``mkb_cpr`` by 26 ps from its beat control register to ``ctrl_i`` of
+   ``mkb_cpr_tentative`` and by 11 ps on its reset (``make synth
+   SYNTH_BUILD=large``, see `Units at the large build`_). Every part of the
+   carrier recovery meets the clock alone, ``mkb_cpr_tentative`` by 3 ps and
+   ``mkb_cpr_phasor`` by 8 ps.
 
 Copies of the sign of y in ``mkb_cordic``, marked ``keep``, were tried for
 the CORDIC stages of ``mkb_monitor_angles``. With them synthesis built the
