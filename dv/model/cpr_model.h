@@ -18,7 +18,7 @@ struct CprInput {
   uint32_t tag = 0;
   std::array<int, 2> quadrant{};
   std::array<std::vector<Complex64>, 2> symbol;  // 12-bit, 1.0 = 256
-  uint32_t sf_start = 0;
+  uint64_t sf_start = 0;
   bool framed = false;
   bool qam16 = false;
   bool joint_allowed = false;

@@ -282,7 +282,7 @@ const std::vector<CprTapBeat>& cpr_tap_recorded() { return tap().recorded(); }
 extern "C" void mkb_cpr_tap(svBit in_reset, svBit in_valid, svBit in_restart, unsigned in_tag,
                             const svBitVecVal* in_quadrant, const svBitVecVal* in_symbols, svBit in_qam16,
                             svBit in_joint_allowed, unsigned in_alpha, unsigned in_window, svBit in_joint,
-                            unsigned in_floor, unsigned in_leak_shift, svBit in_framed, unsigned in_sf_start,
+                            unsigned in_floor, unsigned in_leak_shift, svBit in_framed, uint64_t in_sf_start,
                             svBit out_valid, unsigned out_tag, const svBitVecVal* out_quadrant,
                             const svBitVecVal* out_z, const svBitVecVal* out_decision,
                             const svBitVecVal* out_tentative, const svBitVecVal* out_phasor) {

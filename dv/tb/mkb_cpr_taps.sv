@@ -44,7 +44,7 @@ module mkb_cpr_taps
     input int unsigned                              in_floor,
     input int unsigned                              in_leak_shift,
     input bit                                       in_framed,
-    input int unsigned                              in_sf_start,
+    input longint unsigned                          in_sf_start,
     input bit                                       out_valid,
     input int unsigned                              out_tag,
     input bit          [                2*POLS-1:0] out_quadrant,
@@ -81,7 +81,7 @@ module mkb_cpr_taps
     mkb_cpr_tap(!rst_ni || srst_i, meta_i.valid, meta_i.restart, meta_i.tag, quadrant_i, sym_i,
                 modulation_i == MOD_QAM16, joint_allowed_i, 32'(cfg_i.alpha), 32'(cfg_i.window),
                 cfg_i.joint, 32'(cfg_i.magnitude_floor), 32'(cfg_i.relative_leak_shift), framed_i,
-                32'(sf_start_i), meta_o.valid, meta_o.tag, meta_o.quadrant, z_o, decision_o,
+                64'(sf_start_i), meta_o.valid, meta_o.tag, meta_o.quadrant, z_o, decision_o,
                 tentative_o, phasor_o);
   end
 

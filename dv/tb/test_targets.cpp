@@ -409,7 +409,7 @@ class SwitchWatch {
       return busy && cycle >= ready_at && requested == target;
     }
 
-    bool step(uint64_t cycle, const Setting& requested, bool valid, bool restart, bool framed, uint32_t sf_start) {
+    bool step(uint64_t cycle, const Setting& requested, bool valid, bool restart, bool framed, uint64_t sf_start) {
       const int position = restart ? 0 : block;
       const bool point = framed ? sf_start != 0 : position == 0;
       const bool switched = valid && ready(cycle, requested) && point;

@@ -443,7 +443,7 @@ Result Bench::run() {
     input.restart = valid && forced_restart;
     input.tag = static_cast<uint32_t>(symbol);
     input.quadrant = {quadrant[0], quadrant[1]};
-    input.sf_start = static_cast<uint32_t>(sf_mask);
+    input.sf_start = sf_mask;
     input.framed = cfg_.framed;
     input.qam16 = cfg_.qam16;
     input.joint_allowed = cfg_.joint_allowed;
@@ -1073,6 +1073,25 @@ int main(int argc, char** argv) {
     c.seed = 608;
     c.rewrites = {{kSuperframe / kLanes + 200, 0x599a, 20, false}};
     collide(c, 0x4000, 7, false);
+    runs.push_back(c);
+  }
+
+  // switch lane 43 at 64 lanes, above the low word of a lane mask
+  {
+    const int lane = 43 % kLanes;
+    Config c;
+    c.name = "rewrite framed, superframe at lane " + std::to_string(lane);
+    c.framed = true;
+    c.sf_offset = lane + 9 * kLanes;
+    c.alpha = 0x7333;
+    c.window = 10;
+    c.beats = 4 * kSuperframe / kLanes + 600;
+    c.seed = 609;
+    c.qam16 = true;
+    c.rewrites = {{kSuperframe / kLanes / 2, 0x4ccd, 24, false},
+                  {kSuperframe / kLanes + 150, 0x6000, 7, false},
+                  {2 * kSuperframe / kLanes + 100, 0x599a, 20, false}};
+    collide(c, 0x8000, 32, false);
     runs.push_back(c);
   }
 
