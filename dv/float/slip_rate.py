@@ -66,6 +66,16 @@ def slips(error):
     return found
 
 
+def residual_offsets(truth):
+    """Slope of the carrier phase left after the NCO, per whole superframe,
+    as a fraction of the symbol rate. A turning equalizer is not seen here."""
+    phase = np.unwrap(truth)
+    count = phase.size // mf.SUPERFRAME
+    steps = np.arange(mf.SUPERFRAME)
+    return [np.polyfit(steps, phase[i * mf.SUPERFRAME:(i + 1) * mf.SUPERFRAME], 1)[0] / (2 * math.pi)
+            for i in range(count)]
+
+
 def interval(count, exposure, level=0.95):
     """Exact Poisson interval of a rate."""
     tail = (1 - level) / 2
@@ -74,11 +84,20 @@ def interval(count, exposure, level=0.95):
     return low / exposure, high / exposure
 
 
+# written by the top-level run beside the records
+KEYS = ("seed", "lanes", "snr_db", "phase_var", "offset", "alpha", "window", "settle", "frames", "symbols",
+        "unmatched", "reanchors", "restarts", "locked", "unit_slips_x", "unit_slips_y", "preamble_moves_x",
+        "preamble_moves_y")
+
+
 def read_run(stem):
     info = {}
     for line in pathlib.Path(f"{stem}.txt").read_text().splitlines():
         key, value = line.split()
         info[key] = float(value)
+    missing = [key for key in KEYS if key not in info]
+    if missing:
+        raise ValueError(f"{stem}.txt lacks {', '.join(missing)}")
     records = np.fromfile(f"{stem}.bin", dtype=RECORD)
     if records.size != int(info["symbols"]):
         raise ValueError(f"{stem}.bin holds {records.size} records, {int(info['symbols'])} expected")
@@ -88,6 +107,8 @@ def read_run(stem):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("folder", type=pathlib.Path)
+    parser.add_argument("--list", action="store_true",
+                        help="print every slip and the carrier offset left after the NCO per superframe")
     args = parser.parse_args()
 
     stems = sorted(str(p)[: -len(".txt")] for p in args.folder.glob("seed*.txt"))
@@ -96,11 +117,17 @@ def main():
         failures.append(f"no recorded run in {args.folder}")
 
     total = {"block": 0, "float": 0, "halfway": 0}
+    unit = {"slips": 0, "moves": 0}
     superframes = 0.0
-    print(f"{'seed':>5} {'superframes':>11} {'block X':>8} {'block Y':>8} {'float X':>8} {'float Y':>8}")
+    lanes = None
+    print(f"{'seed':>5} {'superframes':>11} {'block X':>8} {'block Y':>8} {'float X':>8} {'float Y':>8} "
+          f"{'unit X':>7} {'unit Y':>7}")
     for stem in stems:
         info, records = read_run(stem)
         seed = int(info["seed"])
+        if lanes is not None and int(info["lanes"]) != lanes:
+            failures.append(f"seed {seed}: recorded at {int(info['lanes'])} lanes, the others at {lanes}")
+        lanes = int(info["lanes"])
         if not info["locked"]:
             failures.append(f"seed {seed}: the block was not locked at the end of the run")
         if info["unmatched"] or info["reanchors"] or info["restarts"]:
@@ -117,25 +144,45 @@ def main():
             truth = records["truth"][SETTLE:]
             block_error = records["angle"][SETTLE:, pol].astype(float) - truth
             r = (records["input"][:, 2 * pol] + 1j * records["input"][:, 2 * pol + 1]) / SYMBOL_ONE
+            found = {"block": slips(block_error)}
             for name, outer in (("float", mf.RING_OUTER_ABOVE), ("halfway", HALFWAY_ABOVE)):
                 estimate, _, _ = mf.carrier_recovery(mf.QAM16, r, alpha, window, outer)
                 float_error = np.angle(estimate[SETTLE:]) - truth[: estimate.size - SETTLE]
-                counts[name].append(len(slips(float_error)))
-            counts["block"].append(len(slips(block_error)))
+                found[name] = slips(float_error)
+            for name in counts:
+                counts[name].append(len(found[name]))
+            if args.list:
+                for name in ("block", "float"):
+                    for at, turns in found[name]:
+                        symbol = records["symbol"][SETTLE + at]
+                        into = (SETTLE + at) / mf.SUPERFRAME
+                        when = (f"superframe {info['settle'] + into:.2f} after lock" if info["settle"] >= 0
+                                else f"superframe {into:.2f} of the recording")
+                        print(f"  seed {seed} {'XY'[pol]} {name:5s} {turns:+d} at symbol {symbol}, {when}")
+        if args.list:
+            offsets = " ".join(f"{value * 1e4:+.1f}" for value in residual_offsets(records["truth"]))
+            print(f"  seed {seed} carrier offset left after the NCO per superframe, 1e-4 of the symbol rate: "
+                  f"{offsets}")
         frames = (records.size - SETTLE) / mf.SUPERFRAME
         superframes += frames
         for name in total:
             total[name] += sum(counts[name])
+        unit_slips = [int(info["unit_slips_x"]), int(info["unit_slips_y"])]
+        unit["slips"] += sum(unit_slips)
+        unit["moves"] += int(info["preamble_moves_x"] + info["preamble_moves_y"])
         print(f"{seed:5d} {frames:11.1f} {counts['block'][0]:8d} {counts['block'][1]:8d} "
-              f"{counts['float'][0]:8d} {counts['float'][1]:8d}")
+              f"{counts['float'][0]:8d} {counts['float'][1]:8d} {unit_slips[0]:7d} {unit_slips[1]:7d}")
 
     if superframes > 0:
-        print(f"16-QAM, alpha {alpha:.4f}, L {window}, {superframes:.1f} locked superframes, both polarizations")
+        print(f"16-QAM, {lanes} lanes, alpha {alpha:.4f}, L {window}, {superframes:.1f} locked superframes, "
+              f"both polarizations")
         for name, label in (("block", "block"), ("float", "float model, the chapter's ring limits"),
                             ("halfway", "float model, outer ring limit halfway (not a check)")):
             low, high = interval(total[name], superframes)
             rate = total[name] / superframes
             print(f"{label}: {total[name]} slips, {rate:.4f} per superframe (95 % interval {low:.4f} to {high:.4f})")
+        print(f"slip unit while recording (not a check): {unit['slips']} slips confirmed by pilots and "
+              f"{unit['moves']} quadrants moved by a later preamble")
         # without a slip of the float model the run cannot compare anything
         if total["float"] == 0:
             failures.append("the float model did not slip once, so the run is too short to compare")

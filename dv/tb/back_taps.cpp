@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <array>
 #include <map>
 #include <string>
 
@@ -7,6 +8,7 @@
 #include "../model/slip_model.h"
 #include "check.h"
 #include "frame_watch.h"
+#include "slip_watch.h"
 #include "tap_bits.h"
 
 namespace mkb {
@@ -92,13 +94,43 @@ struct FrameTap {
   FrameWatch watch;
 };
 
+// A preamble result enters with its beat and reaches quadrant_o two clocks
+// later, the clock between showing the Q it replaces.
+struct PendingPreamble {
+  int age = -1;
+  bool counted = false;
+  SlipEvent event;
+  std::array<int, 2> before{};
+};
+
 struct SlipTap {
   SlipModel model{kLanes};
   Comparison comparison{"slip tap"};
   uint64_t cycles = 0;
   uint64_t pilots = 0;
   uint64_t slips = 0;
+  uint64_t preamble_moves = 0;
+
+  // quadrant_o one and two clocks back, for the turn of a confirmed slip
+  std::array<std::array<int, 2>, 2> history{};
+  PendingPreamble preamble;
+  int framed_results = 0;  // preamble results since the input was last unframed
 };
+
+std::map<int, SlipListener>& slip_listeners() {
+  static std::map<int, SlipListener> listeners;
+  return listeners;
+}
+
+void tell_slip_listeners(const SlipEvent& event) {
+  for (const auto& [id, listener] : slip_listeners()) listener(event);
+}
+
+int lowest_lane(uint64_t mask) {
+  for (int lane = 0; lane < kLanes; ++lane)
+    if ((mask >> lane) & 1) return lane;
+  return 0;
+}
 
 // The imports carry no scope, so the two DUT copies of the smoke test feed
 // the same models. That holds only while both stay idle, as they do there.
@@ -119,13 +151,23 @@ SlipTap& slip_tap() { return slip_taps()[nullptr]; }
 
 const FrameWatch& frame_watch() { return frame_tap().watch; }
 
+int add_slip_listener(SlipListener listener) {
+  static int next = 0;
+  slip_listeners()[next] = std::move(listener);
+  return next++;
+}
+
+void remove_slip_listener(int id) { slip_listeners().erase(id); }
+
 void report_back_taps() {
   const FrameTap& frame = frame_tap();
   frame.comparison.summary(format(", %llu framed beats, %llu locks", static_cast<unsigned long long>(frame.framed),
                                   static_cast<unsigned long long>(frame.locks)));
   const SlipTap& slip = slip_tap();
-  slip.comparison.summary(format(", %llu pilot beats, %llu slips", static_cast<unsigned long long>(slip.pilots),
-                                 static_cast<unsigned long long>(slip.slips)));
+  slip.comparison.summary(format(", %llu pilot beats, %llu slips, %llu quadrants moved by a later preamble",
+                                 static_cast<unsigned long long>(slip.pilots),
+                                 static_cast<unsigned long long>(slip.slips),
+                                 static_cast<unsigned long long>(slip.preamble_moves)));
 }
 
 }  // namespace mkb
@@ -212,6 +254,9 @@ extern "C" void mkb_slip_tap(svBit in_reset, const svBitVecVal* in_meta, const s
   ++tap.cycles;
   if (in_reset) {
     tap.model.reset();
+    tap.history = {};
+    tap.preamble.age = -1;
+    tap.framed_results = 0;
     return;
   }
 
@@ -234,6 +279,45 @@ extern "C" void mkb_slip_tap(svBit in_reset, const svBitVecVal* in_meta, const s
   status.pilot_count = static_cast<int>(tap_bits(pilot_count, 0, kPilotCountBits));
   tap.pilots += status.pilot_seen[0];
   tap.slips += status.slip_event[0] + status.slip_event[1];
+
+  // confirmed slips of the output beat, whose Q changed two clocks back
+  for (int pol = 0; pol < 2; ++pol) {
+    if (!status.slip_event[pol]) continue;
+    SlipEvent event;
+    event.tag = got.meta.tag;
+    event.sf_pos = got.meta.sf_pos;
+    event.pol = pol;
+    event.turns = (tap.history[0][pol] - tap.history[1][pol]) & 3;
+    tell_slip_listeners(event);
+  }
+
+  // preamble results after the first of a frame lock
+  PendingPreamble& pending = tap.preamble;
+  if (pending.age >= 0 && ++pending.age == 1) pending.before = quadrant;
+  if (pending.age == 2) {
+    pending.age = -1;
+    for (int pol = 0; pol < 2 && pending.counted; ++pol) {
+      if (quadrant[pol] == pending.before[pol]) continue;
+      ++tap.preamble_moves;
+      SlipEvent event = pending.event;
+      event.pol = pol;
+      event.turns = (quadrant[pol] - pending.before[pol]) & 3;
+      tell_slip_listeners(event);
+    }
+  }
+  if (input.beat.meta.valid && !input.beat.meta.framed) tap.framed_results = 0;
+  if (in_quadrant_valid) {
+    pending.age = 0;
+    pending.counted = tap.framed_results > 0;
+    pending.event = SlipEvent{};
+    pending.event.tag = input.beat.meta.tag;
+    pending.event.sf_pos = input.beat.meta.sf_pos;
+    pending.event.lane = lowest_lane(input.beat.meta.sf_start);
+    pending.event.preamble = true;
+    ++tap.framed_results;
+  }
+  tap.history[1] = tap.history[0];
+  tap.history[0] = quadrant;
 
   std::string what;
   if (quadrant != expected.quadrant)

@@ -30,6 +30,7 @@ Bench::Bench(const RunOptions& options, const ChannelConfig& channel, uint64_t c
       apb(dut),
       sink(dut, options.seed * 0x9e3779b97f4a7c15ULL + 5),
       score(adc, channel.modulation),
+      slips(dut, adc),
       cycle_limit_(cycle_limit) {
   adc.pll().set_lag(options.pll_lag);
   if (options.pll_lag > 0.0) checks().info(format("sampling PLL lag %.2f clocks", options.pll_lag));

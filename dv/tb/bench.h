@@ -10,6 +10,7 @@
 #include "axi_sink.h"
 #include "dut.h"
 #include "scoreboard.h"
+#include "slip_log.h"
 
 namespace mkb {
 
@@ -57,6 +58,7 @@ class Bench {
   ApbDriver apb;
   AxiSink sink;
   Scoreboard score;
+  SlipLog slips;
 
   // false once the cycle limit, an RTL assertion or a hang stopped the run
   bool running() const { return !stopped_; }

@@ -61,13 +61,23 @@ class CarrierTruth {
     symbol = static_cast<int64_t>(beat.entry.tag) + lane + beat.offset;
     if (symbol < first_ || symbol >= first_ + static_cast<int64_t>(phases_.size())) return false;
     const uint32_t nco = (beat.entry.nco_phase + static_cast<uint32_t>(lane * beat.entry.nco_step)) & 0xfffff;
-    truth = phases_[static_cast<size_t>(symbol - first_)] - 2.0 * M_PI * nco / kNcoTurn;
+    truth = phases_[static_cast<size_t>(symbol - first_)] + offset_phase(symbol) - 2.0 * M_PI * nco / kNcoTurn;
     return true;
   }
 
  private:
   static constexpr size_t kHistory = 1 << 16;
   static constexpr double kNcoTurn = 1 << 20;
+
+  // The channel's phase listener leaves out the carrier offset, which the
+  // channel applies at its own time base, so it is added here at the symbol
+  // instant. It is exactly 0 without an offset.
+  double offset_phase(int64_t symbol) const {
+    const ChannelConfig& config = adc_.channel().config();
+    if (config.freq_offset == 0.0) return 0.0;
+    const double turns = config.freq_offset * static_cast<double>(symbol) / (1.0 + config.tx_clock_ppm * 1e-6);
+    return 2.0 * M_PI * (turns - std::floor(turns));
+  }
 
   static int lowest_lane(uint64_t mask) {
     for (int lane = 0; lane < 64; ++lane)

@@ -1,6 +1,9 @@
 #include <array>
 #include <cmath>
+#include <map>
 #include <set>
+#include <string>
+#include <vector>
 
 #include "../../sw/mkb_regs.h"
 #include "acquisition.h"
@@ -36,22 +39,73 @@ const FrontEndCase kFrontEndCases[] = {
     {"offset just inside -1/8", {0.0, 0.0, 0.0, 0.0}, false, -kEdgeOffset},
 };
 
+// errors, limit and slips of one case, for the table at the end of its test
+struct CaseReport {
+  const char* name = "";
+  bool measured = false;
+  bool passed = false;  // no check of the case failed
+  uint64_t bits = 0;
+  uint64_t errors = 0;
+  double limit = 0.0;              // errors allowed in these bits
+  std::string frame_errors;        // per counted superframe
+  std::vector<std::string> slips;  // in the counted superframes
+  size_t other_slips = 0;          // before or after them
+};
+
+// A slip confirmed by pilots costs bits in its own superframe, and one that a
+// preamble corrects costs them in the superframe before.
+bool in_counted(const SlipLog::Entry& entry, int64_t first, int64_t last) {
+  const int64_t superframe = entry.superframe - (entry.event.preamble ? 1 : 0);
+  return entry.superframe >= 0 && superframe >= first && superframe <= last;
+}
+
 // lock, the first superframe, then the BER over the next ones
-void locked_traffic(const RunOptions& options, const ChannelConfig& channel, const CaseSettings& settings) {
+void locked_traffic(const RunOptions& options, const ChannelConfig& channel, const CaseSettings& settings,
+                    CaseReport* report = nullptr) {
   Bench bench(options, channel, kStartCycles + kFirstBeatCycles + (kCaseFrames + 3) * kFrameCycles);
   StatusWatch watch(bench);
+  std::map<int64_t, int> frame_errors;
+  bool counting = false;
+  bench.score.on_symbol([&](int64_t symbol, int errors) {
+    if (counting) frame_errors[symbol / kSuperframe] += errors;
+  });
   if (!start_case(bench, channel, settings)) return;
   const int64_t lock = await_lock(bench, watch, kLockCycles);
   if (lock < 0) return;
   checks().info(format("locked after %lld symbols", static_cast<long long>(lock)));
   if (!await_first_beat(bench) || !await_frames(bench, 1)) return;
   bench.score.restart_counts();
+  const int64_t first = bench.score.last_superframe() + 1;
+  counting = true;
   if (!await_frames(bench, kCaseFrames - 1)) return;
   check_clean_stream(bench);
   check_ber(bench, settings.modulation, channel.snr_db, (kCaseFrames - 2) * frame_bits(settings.modulation));
+  if (!report) return;
+
+  report->measured = true;
+  report->bits = bench.score.bits();
+  report->errors = bench.score.bit_errors();
+  report->limit = ber_theory(settings.modulation, channel.snr_db - kMarginDb) * static_cast<double>(report->bits);
+  for (const auto& [frame, errors] : frame_errors)
+    report->frame_errors += format(" %lld:%d", static_cast<long long>(frame), errors);
+  const int64_t last = bench.score.last_superframe();
+  for (const SlipLog::Entry& entry : bench.slips.entries()) {
+    if (in_counted(entry, first, last))
+      report->slips.push_back(SlipLog::brief(entry));
+    else
+      ++report->other_slips;
+  }
+  checks().info(format("case %s: %llu errors in %llu bits, limit %.1f, errors per superframe%s, %zu slip%s in the "
+                       "counted superframes %lld to %lld and %zu outside them%s",
+                       report->name, static_cast<unsigned long long>(report->errors),
+                       static_cast<unsigned long long>(report->bits), report->limit, report->frame_errors.c_str(),
+                       report->slips.size(), report->slips.size() == 1 ? "" : "s", static_cast<long long>(first),
+                       static_cast<long long>(last), report->other_slips, report->slips.empty() ? "" : ":"));
+  for (const std::string& slip : report->slips) checks().info("  " + slip);
 }
 
 void front_end(const RunOptions& options, Modulation modulation) {
+  std::vector<CaseReport> reports;
   for (const FrontEndCase& entry : kFrontEndCases) {
     ChannelConfig channel = traffic_channel(modulation, options.seed);
     channel.skew = entry.skew;
@@ -63,7 +117,29 @@ void front_end(const RunOptions& options, Modulation modulation) {
     checks().info(format("case %s, %s", name_of(modulation), entry.name));
     CaseSettings settings;
     settings.modulation = modulation;
-    locked_traffic(options, channel, settings);
+    CaseReport report;
+    report.name = entry.name;
+    const int failures = checks().errors();
+    locked_traffic(options, channel, settings, &report);
+    report.passed = checks().errors() == failures;
+    reports.push_back(report);
+  }
+
+  // The table only reports. Each case was checked against its own limit above.
+  checks().info(format("%s front-end cases, seed %llu: errors against the limit over the counted superframes, and the "
+                       "slips that the slip unit made in them",
+                       name_of(modulation), static_cast<unsigned long long>(options.seed)));
+  for (const CaseReport& report : reports) {
+    if (!report.measured) {
+      checks().info(format("  %-26s %4s not measured", report.name, report.passed ? "pass" : "FAIL"));
+      continue;
+    }
+    std::string slips;
+    for (const std::string& slip : report.slips) slips += (slips.empty() ? "" : ", ") + slip;
+    checks().info(format("  %-26s %4s %4llu errors, limit %6.1f, %zu slip%s%s%s", report.name,
+                         report.passed ? "pass" : "FAIL", static_cast<unsigned long long>(report.errors), report.limit,
+                         report.slips.size(), report.slips.size() == 1 ? "" : "s", slips.empty() ? "" : ": ",
+                         slips.c_str()));
   }
 }
 

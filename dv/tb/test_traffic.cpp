@@ -1,11 +1,13 @@
 #include <chrono>
 #include <cmath>
 #include <map>
+#include <memory>
 
 #include "check.h"
 #include "../../sw/mkb_regs.h"
 #include "acquisition.h"
 #include "regmap.h"
+#include "slip_recorder.h"
 #include "ted_watch.h"
 #include "tests.h"
 #include "traffic.h"
@@ -357,12 +359,31 @@ void test_sw_reset(const RunOptions& options) {
   const uint64_t released = leave->end_cycle;
   bench.adc.restart_tags();
   bench.sink.expect_discontinuity();
+
+  // with +dump=FOLDER the carrier recovery after the reset is recorded for
+  // dv/float/slip_rate.py, which runs the float model on the same symbols
+  const char* folder = plusarg_value(options, "dump");
+  const std::string stem = folder ? format("%s/seed%llu", folder, static_cast<unsigned long long>(options.seed)) : "";
+  std::unique_ptr<std::FILE, int (*)(std::FILE*)> file(folder ? std::fopen((stem + ".bin").c_str(), "wb") : nullptr,
+                                                       &std::fclose);
+  if (folder && !file) checks().fail(bench.dut.cycle(), "sw reset", "cannot write " + stem + ".bin");
+  std::unique_ptr<SlipRecorder> recorder = file ? std::make_unique<SlipRecorder>(bench.adc, file.get()) : nullptr;
+  SlipRecording slip_record;
+  slip_record.from = bench.dut.cycle();
+  if (recorder) recorder->start_when_anchored();
+
   if (!check_registers(bench, settings_after_sw_reset(), "after the software reset")) return;
 
   if (!bench.run_until([&] { return bench.sink.aborted_frames() > aborted; }, kFrameCycles,
                        "no closing beat for the superframe open at the software reset"))
     return;
   if (!await_first_beat(bench) || !await_frames(bench, 2)) return;
+  slip_record.to = bench.dut.cycle();
+  if (recorder) {
+    recorder->stop();
+    file.reset();
+    slip_record.frames = recorder->recorded() / kSuperframe;
+  }
   recording = false;
 
   // beats of the open superframe, one closing beat, then only symbols
@@ -396,10 +417,21 @@ void test_sw_reset(const RunOptions& options) {
     for (const auto& [frame, errors] : frame_errors[side])
       per_frame[side] += format(" %lld:%d", static_cast<long long>(frame), errors);
   checks().info("bit errors per superframe, before the closing beat" + per_frame[0] + ", after it" + per_frame[1]);
+  std::string slips;
+  size_t slip_count = 0;
+  for (const SlipLog::Entry& entry : bench.slips.entries())
+    if (entry.cycle > released) {
+      slips += (slips.empty() ? ": " : ", ") + SlipLog::brief(entry);
+      ++slip_count;
+    }
+  checks().info(format("%zu slip%s after the software reset%s", slip_count, slip_count == 1 ? "" : "s", slips.c_str()));
   const auto overflows = bench.apb.read(MKB_CNT_OVERFLOWS);
   if (bench.complete(overflows) && overflows->read_data != 0)
     checks().fail(overflows->end_cycle, "sw reset", "the stall overflowed the skid buffer, so SRST closed nothing");
   check_ber(bench, modulation, channel.snr_db, 2 * frame_bits(modulation));
+
+  // the register reads of the record come after every count
+  if (recorder) write_slip_info(bench, stem, channel, options.seed, *recorder, slip_record);
 }
 
 }  // namespace mkb
