@@ -1360,15 +1360,16 @@ Results
 Every unit and part below passes, as does the glue of each split unit.
 Cells are the instances of the routed netlist, macros included and tap and
 fill cells left out. Area is their area in µm², and utilization is that
-area over the core. Slack is the worst
-of all paths in ps, from ports and the reset included. DRC counts the
-violations left by the detailed router. Time is the wall time of the layout
-and of the equivalence check, on 4 cores of a machine shared with other
-jobs. Synthesis took under 10 seconds for each. The rows of ``mkb_acq``,
-``mkb_regs``, ``mkb_ingress_loops``, ``mkb_monitor_accum``,
-``mkb_monitor_phase`` and the glue of ``mkb_monitor`` come from runs on the
-current RTL with two cores (``make pnr-UNIT PNR_CORES=2``), the others from
-runs on RTL that these units' changes did not touch.
+area over the core. Slack is the worst of all paths in ps, from ports and
+the reset included. DRC counts the violations left by the detailed router.
+Time is the wall time of the layout and of the equivalence check. Every row
+comes from one ``make pnr`` on the RTL of this release, with 3 cores
+(``PNR_CORES=3``) of a machine shared with other jobs. It laid out all 46
+units, parts and glues in 93 minutes, and its check passes every one: the
+worst setup slack is +47.9 ps at WC (``mkb_foe_estimator``) and +433.2 ps
+at BC, the worst hold slack +12.9 ps at WC (the glue of ``mkb_eq_adapt``)
+and +8.1 ps at BC (the glue of ``mkb_cpr``), no DRC violation or wiring
+fault is left, and every routed netlist is proved equal to its RTL.
 
 .. list-table::
    :header-rows: 1
@@ -1394,18 +1395,18 @@ runs on RTL that these units' changes did not touch.
      - +41.6
      - 0
      - pass
-     - 161, 4
+     - 165, 5
    * - ``mkb_slip``
-     - 4,459
-     - 626
-     - 47.5 %
-     - +484.6
-     - +21.0
-     - +875.8
-     - +23.1
+     - 4,504
+     - 628
+     - 47.2 %
+     - +575.6
+     - +22.9
+     - +920.6
+     - +20.8
      - 0
      - pass
-     - 87, 6
+     - 124, 5
    * - ``mkb_gearbox``
      - 3,358
      - 492
@@ -1416,7 +1417,7 @@ runs on RTL that these units' changes did not touch.
      - +32.8
      - 0
      - pass
-     - 96, 6
+     - 117, 3
    * - ``mkb_regs``
      - 8,486
      - 1,195
@@ -1427,7 +1428,7 @@ runs on RTL that these units' changes did not touch.
      - +32.3
      - 0
      - pass
-     - 87, 5
+     - 100, 3
    * - ``mkb_capture``
      - 2,757
      - 5,984
@@ -1438,29 +1439,29 @@ runs on RTL that these units' changes did not touch.
      - +22.2
      - 0
      - pass
-     - 114, 4
+     - 119, 5
    * - ``mkb_skid``
-     - 8,329
-     - 1,181
-     - 43.8 %
-     - +649.8
-     - +16.6
-     - +927.5
-     - +34.6
+     - 8,342
+     - 1,184
+     - 43.9 %
+     - +579.6
+     - +18.2
+     - +886.4
+     - +34.9
      - 0
      - pass
-     - 103, 13
+     - 126, 15
    * - ``mkb_ted``
-     - 15,049
-     - 2,125
-     - 42.7 %
-     - +107.4
-     - +32.5
-     - +842.7
-     - +20.5
+     - 15,159
+     - 2,149
+     - 42.6 %
+     - +131.2
+     - +26.4
+     - +749.7
+     - +22.8
      - 0
      - pass
-     - 155, 56
+     - 116, 30
    * - ``mkb_demap``
      - 20,918
      - 3,002
@@ -1471,7 +1472,7 @@ runs on RTL that these units' changes did not touch.
      - +25.4
      - 0
      - pass
-     - 193, 50
+     - 115, 42
    * - ``mkb_frame``
      - 29,929
      - 4,791
@@ -1482,7 +1483,7 @@ runs on RTL that these units' changes did not touch.
      - +15.3
      - 0
      - pass
-     - 122, 19
+     - 127, 19
 
 .. list-table::
    :header-rows: 1
@@ -1510,7 +1511,7 @@ runs on RTL that these units' changes did not touch.
      - +25.1
      - 0
      - pass
-     - 60, 4
+     - 78, 4
    * -
      - ``mkb_monitor_phase``
      - 36,245
@@ -1522,7 +1523,7 @@ runs on RTL that these units' changes did not touch.
      - +15.6
      - 0
      - pass
-     - 233, 76
+     - 210, 70
    * -
      - ``mkb_serial_divide``
      - 1,058
@@ -1534,7 +1535,7 @@ runs on RTL that these units' changes did not touch.
      - +42.2
      - 0
      - pass
-     - 69, 4
+     - 76, 3
    * - ``mkb_foe``
      - ``mkb_foe_estimator``
      - 41,069
@@ -1546,7 +1547,7 @@ runs on RTL that these units' changes did not touch.
      - +18.7
      - 0
      - pass
-     - 234, 55
+     - 184, 32
    * -
      - ``mkb_nco``
      - 2,876
@@ -1558,7 +1559,7 @@ runs on RTL that these units' changes did not touch.
      - +26.5
      - 0
      - pass
-     - 70, 5
+     - 78, 7
    * -
      - ``mkb_derotate``
      - 12,270
@@ -1570,7 +1571,7 @@ runs on RTL that these units' changes did not touch.
      - +38.5
      - 0
      - pass
-     - 110, 12
+     - 101, 12
    * - ``mkb_ingress``
      - ``mkb_ingress_deskew``
      - 1,565
@@ -1582,7 +1583,7 @@ runs on RTL that these units' changes did not touch.
      - +43.6
      - 0
      - pass
-     - 76, 2
+     - 83, 3
    * -
      - ``mkb_farrow``
      - 11,924
@@ -1594,7 +1595,7 @@ runs on RTL that these units' changes did not touch.
      - +20.0
      - 0
      - pass
-     - 121, 26
+     - 126, 29
    * -
      - ``mkb_ingress_dc``
      - 1,504
@@ -1606,7 +1607,7 @@ runs on RTL that these units' changes did not touch.
      - +33.2
      - 0
      - pass
-     - 78, 3
+     - 86, 3
    * -
      - ``mkb_ingress_gain``
      - 13,405
@@ -1618,7 +1619,7 @@ runs on RTL that these units' changes did not touch.
      - +23.5
      - 0
      - pass
-     - 143, 30
+     - 169, 28
    * -
      - ``mkb_ingress_loops``
      - 7,917
@@ -1630,7 +1631,7 @@ runs on RTL that these units' changes did not touch.
      - +20.5
      - 0
      - pass
-     - 71, 9
+     - 133, 18
    * -
      - ``mkb_ingress_los``
      - 5,304
@@ -1642,7 +1643,7 @@ runs on RTL that these units' changes did not touch.
      - +19.2
      - 0
      - pass
-     - 77, 5
+     - 66, 5
    * - ``mkb_mimo_eq``
      - ``mkb_eq_fir``
      - 37,770
@@ -1654,7 +1655,7 @@ runs on RTL that these units' changes did not touch.
      - +28.9
      - 0
      - pass
-     - 248, 58
+     - 131, 18
    * - ``mkb_eq_adapt``
      - ``mkb_eq_adapt_error``
      - 15,167
@@ -1666,7 +1667,7 @@ runs on RTL that these units' changes did not touch.
      - +20.1
      - 0
      - pass
-     - 126, 24
+     - 79, 11
    * -
      - ``mkb_eq_adapt_power``
      - 4,500
@@ -1678,7 +1679,7 @@ runs on RTL that these units' changes did not touch.
      - +20.2
      - 0
      - pass
-     - 94, 56
+     - 71, 32
    * -
      - ``mkb_eq_adapt_dd``
      - 39,001
@@ -1690,7 +1691,7 @@ runs on RTL that these units' changes did not touch.
      - +20.2
      - 0
      - pass
-     - 352, 68
+     - 226, 111
    * -
      - ``mkb_eq_guard``
      - 11,341
@@ -1702,7 +1703,7 @@ runs on RTL that these units' changes did not touch.
      - +19.2
      - 0
      - pass
-     - 252, 40
+     - 94, 13
    * -
      - ``mkb_eq_delay_line``
      - 9,842
@@ -1714,7 +1715,7 @@ runs on RTL that these units' changes did not touch.
      - +29.6
      - 0
      - pass
-     - 146, 8
+     - 106, 4
    * -
      - ``mkb_eq_adapt_grad``
      - 46,660
@@ -1726,19 +1727,19 @@ runs on RTL that these units' changes did not touch.
      - +31.4
      - 0
      - pass
-     - 631, 126
+     - 169, 29
    * -
      - ``mkb_eq_adapt_update``
-     - 46,381
-     - 6,529
-     - 42.4 %
-     - +63.7
-     - +49.7
-     - +591.6
-     - +18.5
+     - 49,710
+     - 6,961
+     - 42.8 %
+     - +52.6
+     - +40.7
+     - +546.3
+     - +20.6
      - 0
      - pass
-     - 2848, 165
+     - 164, 31
    * - ``mkb_cpr``
      - ``mkb_cpr_alpha_table``
      - 2,063
@@ -1750,7 +1751,7 @@ runs on RTL that these units' changes did not touch.
      - +39.8
      - 0
      - pass
-     - 183, 54
+     - 45, 18
    * -
      - ``mkb_cpr_terms``
      - 18,339
@@ -1762,7 +1763,7 @@ runs on RTL that these units' changes did not touch.
      - +28.1
      - 0
      - pass
-     - 113, 21
+     - 76, 19
    * -
      - ``mkb_cpr_scan``
      - 9,763
@@ -1774,7 +1775,7 @@ runs on RTL that these units' changes did not touch.
      - +20.1
      - 0
      - pass
-     - 100, 13
+     - 55, 7
    * -
      - ``mkb_cpr_recursion``
      - 11,177
@@ -1786,7 +1787,7 @@ runs on RTL that these units' changes did not touch.
      - +23.8
      - 0
      - pass
-     - 113, 9
+     - 58, 5
    * -
      - ``mkb_cpr_relative``
      - 17,322
@@ -1798,11 +1799,11 @@ runs on RTL that these units' changes did not touch.
      - +21.1
      - 0
      - pass
-     - 119, 23
+     - 61, 12
    * -
      - ``mkb_cpr_normalize``
      - 5,616
-     - 790
+     - 789
      - 42.6 %
      - +121.8
      - +49.2
@@ -1810,7 +1811,7 @@ runs on RTL that these units' changes did not touch.
      - +21.3
      - 0
      - pass
-     - 136, 18
+     - 41, 4
    * -
      - ``mkb_cpr_hold``
      - 671
@@ -1822,7 +1823,7 @@ runs on RTL that these units' changes did not touch.
      - +44.0
      - 0
      - pass
-     - 81, 3
+     - 38, 0
    * -
      - ``mkb_cpr_unwrap``
      - 186
@@ -1834,7 +1835,7 @@ runs on RTL that these units' changes did not touch.
      - +45.7
      - 0
      - pass
-     - 72, 5
+     - 35, 1
    * -
      - ``mkb_cpr_fourth``
      - 10,781
@@ -1846,7 +1847,7 @@ runs on RTL that these units' changes did not touch.
      - +31.2
      - 0
      - pass
-     - 259, 30
+     - 49, 6
    * -
      - ``mkb_cpr_tentative``
      - 56,285
@@ -1858,19 +1859,19 @@ runs on RTL that these units' changes did not touch.
      - +13.4
      - 0
      - pass
-     - 180, 70
+     - 114, 42
    * -
      - ``mkb_cpr_phasor``
-     - 87,487
-     - 11,976
-     - 43.4 %
-     - +60.0
-     - +48.6
-     - +676.2
-     - +18.4
+     - 87,203
+     - 12,124
+     - 43.3 %
+     - +53.8
+     - +41.8
+     - +915.9
+     - +16.4
      - 0
      - pass
-     - 911, 556
+     - 174, 70
 
 The units above 40,000 cells at the test build run by part. They are
 ``mkb_monitor`` (71,450 cells), ``mkb_foe`` (51,813) and ``mkb_ingress``
@@ -1916,7 +1917,7 @@ figures of the test build are given in parentheses below.
      - 3 (15)
      - 4 (4)
      - 220,123
-     - 42,977
+     - 45,158
 
 The tentative pass and the phasor of the carrier recovery run whole at the
 test build, although they are above 40,000 cells. The carrier recovery has
@@ -1970,7 +1971,7 @@ adaptation at three taps and one gradient lane would still hold more than
      - Equivalence
      - Time, s
    * - ``mkb_monitor``
-     - 993
+     - 991
      - 8,626
      - 1,288
      - 46.8 %
@@ -1980,7 +1981,7 @@ adaptation at three taps and one gradient lane would still hold more than
      - +17.1
      - 0
      - pass
-     - 72, 11
+     - 42, 8
    * - ``mkb_foe``
      - 1,168
      - 6,183
@@ -1992,7 +1993,7 @@ adaptation at three taps and one gradient lane would still hold more than
      - +20.4
      - 0
      - pass
-     - 62, 4
+     - 39, 2
    * - ``mkb_ingress``
      - 847
      - 3,378
@@ -2004,7 +2005,7 @@ adaptation at three taps and one gradient lane would still hold more than
      - +25.4
      - 0
      - pass
-     - 71, 3
+     - 35, 1
    * - ``mkb_mimo_eq``
      - 3,778
      - 19,853
@@ -2016,7 +2017,7 @@ adaptation at three taps and one gradient lane would still hold more than
      - +26.6
      - 0
      - pass
-     - 89, 10
+     - 49, 5
    * - ``mkb_eq_adapt``
      - 3,287
      - 11,520
@@ -2028,19 +2029,19 @@ adaptation at three taps and one gradient lane would still hold more than
      - +23.4
      - 0
      - pass
-     - 75, 10
+     - 42, 6
    * - ``mkb_cpr``
      - 2,630
-     - 20,122
-     - 4,813
-     - 45.6 %
-     - +589.7
-     - +34.2
+     - 20,579
+     - 4,854
+     - 45.8 %
+     - +585.9
+     - +41.6
      - +653.0
-     - +11.5
+     - +8.1
      - 0
      - pass
-     - 99, 31
+     - 64, 13
 
 Ports counts the bits of every port of the glue, those of the unit
 included.
@@ -2050,33 +2051,16 @@ for ``mkb_cpr`` (exit 2). Its registers lie one level down in the wrapper,
 none of the 11,982 found a partner by name, and the check reported a
 difference at an input of ``mkb_cpr_tentative`` under a guessed pairing.
 With the check in two steps the glue of every split unit passes, and the
-rows of the table come from these runs, each on the current RTL by ``make
-pnr-UNIT``. The netlist of ``mkb_foe`` sets a parameter on one box, which
+rows of the table come from the run of ``make pnr`` above. The netlist of
+``mkb_foe`` sets a parameter on one box, which
 the check refuses, so the parameter is taken off that instance, as in the
 reference and the wrapper. The glue of ``mkb_eq_adapt`` (3,287 ports) and
 of ``mkb_mimo_eq`` (3,778 ports) stopped at pin placement
 on every second track, and they are given every track
 (``PLACE_PINS_ARGS`` in the configuration).
 
-The whole ``make pnr`` took 31 to 34 minutes for the 35 units and parts
-first laid out. The delay line, gradient, update, tentative pass, phasor and
-glue were each run alone (``make pnr-UNIT``) on 3 cores of a machine shared
-with other jobs at a load of about 30, and the whole ``make pnr`` has not
-been run with them. Their times are in the tables above.
-
-The nine units and 20 of the parts were laid out again on the current RTL,
-each alone by ``make pnr-UNIT`` on 4 cores of the shared machine, and every
-one of them passes. Their rows and times come from these runs, which took
-about twice as long as the first ones. ``mkb_eq_guard``,
-``mkb_cpr_alpha_table``, ``mkb_cpr_normalize``, ``mkb_cpr_hold``,
-``mkb_cpr_unwrap`` and ``mkb_cpr_fourth`` were laid out again later in the
-same way, and the layout check (``tools/pnr_check.py`` over their six
-folders) passes all six. Their rows come from these runs. Against the first
-runs, ``mkb_cpr_normalize`` has 5,616 cells in place of 5,855 and 18 ps less
-setup slack at WC, and ``mkb_cpr_fourth`` 10,781 cells in place of 9,464
-and 14 ps more. The other four have the figures of their first runs.
-``mkb_cpr_tentative`` was laid out again with its CORDIC instances kept as
-modules, and its row comes from that run.
+The glue of ``mkb_cpr`` takes its reset and settings at 20 % of the period,
+as in synthesis (see `Ports of the units`_).
 
 Gate-level simulation
 ---------------------
