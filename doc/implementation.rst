@@ -1369,7 +1369,10 @@ units, parts and glues in 93 minutes, and its check passes every one: the
 worst setup slack is +47.9 ps at WC (``mkb_foe_estimator``) and +433.2 ps
 at BC, the worst hold slack +12.9 ps at WC (the glue of ``mkb_eq_adapt``)
 and +8.1 ps at BC (the glue of ``mkb_cpr``), no DRC violation or wiring
-fault is left, and every routed netlist is proved equal to its RTL.
+fault is left, and every routed netlist is proved equal to its RTL. The
+acquisition control changed after that run began, so its row comes from
+``make pnr-mkb_acq`` on the changed RTL, which passes as well (the run of
+``make pnr`` had it at +232.2 ps setup and +49.4 ps hold at WC).
 
 .. list-table::
    :header-rows: 1
@@ -1386,16 +1389,16 @@ fault is left, and every routed netlist is proved equal to its RTL.
      - Equivalence
      - Time, s
    * - ``mkb_acq``
-     - 1,035
-     - 130
-     - 50.7 %
-     - +232.2
-     - +49.4
-     - +551.7
-     - +41.6
+     - 1,026
+     - 129
+     - 50.4 %
+     - +195.5
+     - +50.8
+     - +545.6
+     - +44.5
      - 0
      - pass
-     - 165, 5
+     - 42, 1
    * - ``mkb_slip``
      - 4,504
      - 628
