@@ -803,8 +803,11 @@ Eq. 3 on 200,000 symbols per point.
 Three further cases change α and L so that the new setting reaches the unit
 in the cycle where the pending table would switch, unframed, framed, and back
 to the applied setting. The testbench finds that cycle with its own model of
-the switch rule before the run. The default run at 4 lanes passes all 29
-cases on the current RTL. At the top level ``make test-top-cpr-rewrite``
+the switch rule before the run. A fourth case rewrites α and L three times
+with the superframe start in lane 43 mod N, so that at 64 lanes every switch
+falls in the upper half of the lane mask, and ends with a rewrite in the
+switch cycle. The default run at 4 lanes passes all 30 cases on the current
+RTL. At the top level ``make test-top-cpr-rewrite``
 holds acquisition in TIMING, where a shadowed write applies at once, and
 times a ``CPR_ALPHA`` write from the same rule, replayed at the unit's
 input, so that it arrives in the cycle of a pending switch.
@@ -817,8 +820,20 @@ restart at the V(k) taps.
 
 The default run also passed all 25 cases at 16 lanes (``CPR_LANES=16``),
 with the same Eq. 3 figures to three digits, because V(k) does not depend on
-the lane count except through rounding. The 64-lane build of the testbench
-has not been run to the end.
+the lane count except through rounding.
+
+At 64 lanes (``make cpr-unit CPR_LANES=64``) the default run compared every output and tap
+beat of the 30 cases with the model and found no difference, but 8 cases
+fail their other checks. In the four joint cases the switch to joint mode
+would come after the end of the run, because the recompute takes 255
+cycles, and the symbol error rate of per-polarization mode (8·10\ :sup:`−3`
+to 1.2·10\ :sup:`−2`) exceeds the limit of 2·10\ :sup:`−3`. The Eq. 3
+deviation is +12 % at α = 0.5 and +11 % at α = 0.7. In the grid the symbol
+error rate of X is 0.41 at α = 0.5, L = 32, and at α = 0.89, L = 1 weights
+one power too high are caught in 49 % of the V(k), against 90 %. The run
+lengths are set in cycles for the 4-lane build, so at 64 lanes up to 37 % of
+the checked V(k) come before the first switch, at α = 1 and L = 32. This
+may explain the Eq. 3 and grid results but has not been confirmed.
 
 Slip rate
 ~~~~~~~~~

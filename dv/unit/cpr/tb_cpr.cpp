@@ -968,6 +968,17 @@ void collide(Config& c, int alpha, int window, bool joint) {
   c.collisions.push_back(at);
 }
 
+// Adds a rewrite some cycles after the switch of the rewrite before it, out
+// of the guard that follows that switch.
+void follow(Config& c, int alpha, int window, bool joint) {
+  const long at = switch_cycle(c, c.rewrites.back().cycle);
+  if (at < 0) {
+    std::printf("FAIL %s: no switch found to follow\n", c.name.c_str());
+    std::exit(1);
+  }
+  c.rewrites.push_back({at + table_guard() + 32, alpha, window, joint});
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1085,13 +1096,18 @@ int main(int argc, char** argv) {
     c.sf_offset = lane + 9 * kLanes;
     c.alpha = 0x7333;
     c.window = 10;
-    c.beats = 4 * kSuperframe / kLanes + 600;
+    c.beats = 12 * kSuperframe / kLanes + 2000;
     c.seed = 609;
-    c.qam16 = true;
-    c.rewrites = {{kSuperframe / kLanes / 2, 0x4ccd, 24, false},
-                  {kSuperframe / kLanes + 150, 0x6000, 7, false},
-                  {2 * kSuperframe / kLanes + 100, 0x599a, 20, false}};
+    c.rewrites = {{40, 0x4ccd, 24, false}};
+    follow(c, 0x6000, 7, false);
+    follow(c, 0x599a, 20, false);
     collide(c, 0x8000, 32, false);
+    const long last = switch_cycle(c, c.collisions.back() + 1);
+    if (last < 0) {
+      std::printf("FAIL %s: no switch after the collision\n", c.name.c_str());
+      return 1;
+    }
+    c.beats = last + 600;
     runs.push_back(c);
   }
 
