@@ -38,7 +38,9 @@ says whether that test exists and what it showed at the last run.
        ``test-top-dd-quadrants`` passes: DD acquisition after each of the
        four preamble quadrants with no bit error before or after a slip, and
        an adaptation error power of 120 to 130 against a limit of 145. The
-       taps are compared bit for bit with the model at the top level.
+       taps are compared bit for bit with the model at the top level. On
+       the current design ``test-top-slips`` passes on seeds 1 to 4 at the
+       test build and on seeds 1, 3 and 4 at the large build (see row 9).
    * - 2
      - The singularity guard re-seeded Y as the time-reversed conjugate of
        the X row. For a real rotation that equals the X row, so the
@@ -90,10 +92,14 @@ says whether that test exists and what it showed at the last run.
        superframe end, AXI assertions, tlast count) and the formal harness.
        Top-level software reset entered while the stream is stalled.
      - ``test-gearbox``, ``test-gearbox-16``, ``test-gearbox-props`` and
-       ``make formal`` pass. ``test-top-sw-reset`` passes on seeds 1 to 4.
-       The beat waiting at SRST and the four behind it leave unchanged, then
-       one closing beat, then only beats of symbols accepted after the
-       reset.
+       ``make formal`` pass. In ``test-top-sw-reset`` the beat waiting at
+       SRST and the four behind it leave unchanged, then one closing beat,
+       then only beats of symbols accepted after the reset, on every seed
+       run. The test passes on seeds 1 to 3 at the test and large builds.
+       Seed 4 fails its BER check at both with one carrier slip after the
+       relock (148 and 138 errors), and the float model of the carrier
+       recovery slips at the same symbol on the block's own input, so the
+       slip belongs to the algorithm at 18 dB (README, Known issues).
    * - 5
      - α and L could take effect before the α-power table was recomputed, so
        V(k) matched Eq. 2 for neither α.
@@ -109,8 +115,11 @@ says whether that test exists and what it showed at the last run.
        it reaches the unit in the cycle of a pending switch, and passes on
        seeds 1 to 3 with every V(k) and window restart equal to the model.
        It also commits α and L written under HOLD, which reach the unit
-       together and cause one table switch. At the large build it passes on
-       seed 1.
+       together and cause one table switch. At the large build seeds 2 and
+       3 first failed on a V(k) in a lane above 31, because the model and
+       its tap held the superframe-start mask in 32 bits. The design was
+       right, and with the mask at its full width it passes on seeds 1 to 4
+       at the large build, as at the small build.
    * - 6
      - The tap update h ← h − μg − λh runs every clock at 64 lanes, and λ·h
        plus the add sits in a one-cycle loop. The DC mean and the FOE average
@@ -119,17 +128,15 @@ says whether that test exists and what it showed at the last run.
      - Leakage and leaks are powers of two, so each loop is one shift and one
        add. μ·g is formed ahead of the loop.
      - Synthesis and timing of the large build with these loops reported.
-     - Each unit of the large build was synthesized (implementation
-       chapter, Units at the large build). By the layout estimate the
-       ingress (DC mean) meets the clock by 22 ps, in a run made before loss
-       of signal was decided on windows, the frequency-offset unit by 1 ps,
-       in a run before the phasor copies of its NCO, and the equalizer
-       adaptation by 17 ps. On the current design the whole test build
-       meets it by 36 ps and the whole small build by 8 ps, the latter on
-       the adaptation's block power sum. The large build has not been
-       synthesized whole, and its carrier-recovery phasor misses by 23 ps
-       in a part run, on the joint sum outside these loops (README, Known
-       issues).
+     - ``make synth SYNTH_BUILD=large`` synthesizes every unit and part of
+       the large build alone and then the top with nine units as boxes
+       (implementation chapter, Units at the large build). By the layout
+       estimate the ingress (DC mean) meets the clock by 17 ps and the
+       equalizer adaptation by 8 ps, and the frequency-offset unit, whose
+       average is one of these loops, misses by 35 ps on a derotation
+       product outside it. The carrier recovery glue misses by 26 ps. The
+       whole small build meets the clock by 45 ps, on an adder tree of the
+       adaptation's gradient (README, Known issues).
    * - 7
      - The skid buffer and the packing register exceed the 4,096-bit macro
        rule but need one-cycle push and pop and writes at any offset.
@@ -140,7 +147,7 @@ says whether that test exists and what it showed at the last run.
        synthesis report.
      - ``make formal`` passes (k-induction at four lanes). At the large
        build the skid buffer has 27,985 registers and meets the clock by
-       39 ps, the gearbox by 31 ps.
+       8 ps, the gearbox by 31 ps (``make synth SYNTH_BUILD=large``).
    * - 8
      - The single-port capture SRAM had two users, because a slip trigger
        could start a capture during read-back.
@@ -164,19 +171,22 @@ says whether that test exists and what it showed at the last run.
        the small and large builds. Per-state symbol budgets per build are in
        the acquisition chapter.
      - That make target, run before release.
-     - ``make test-top-builds`` was run case by case on the current design,
-       with every tap bit exact in every run. At the small and large builds
-       the QPSK, 16-QAM, slips, relock, backpressure, singularity, QPSK
-       front-end and monitor cases pass on seeds 1 to 4 (16-QAM at 18 dB
-       6.2·10\ :sup:`−4` to 7.5·10\ :sup:`−4` at the large build), and the
-       software reset case on seeds 1 to 4 at the small build and 1 to 3 at
-       the large build, where seed 4 holds a carrier slip. Targets (c) and
-       (d) pass at both builds and target (a) at the large build, where lock
-       took at most 108,544 symbols against 2\ :sup:`17`. The 16-QAM
-       front-end cases fail 5 of 28 at the small build and 7 of 28 at the
-       large build, at offsets of ±1/10 and ±1/8 and where a carrier slip
-       falls in a case, as the README's known issues give. The strong I/Q
-       imbalance case passes at both.
+     - ``make test-top-builds`` and the same models for the other cases were
+       run on the current design, with every tap, acquisition control
+       included, bit exact in every run. At the large build the QPSK,
+       16-QAM (6.2·10\ :sup:`−4` to 7.7·10\ :sup:`−4`), relock,
+       backpressure, singularity, QPSK front-end, joint-mode, α and L
+       rewrite, DD-return and monitor cases pass on seeds 1 to 4, the slips
+       case on seeds 1, 3 and 4 and the software reset case on seeds 1 to 3.
+       Targets (a), (c) and (d) pass at the large build, where lock took at
+       most 108,608 symbols against 2\ :sup:`17`. At the small build every
+       case passes on seeds 1 to 4 but joint mode on seed 1, the software
+       reset case on seed 3 and three 16-QAM front-end cases. Of the 16-QAM
+       front-end cases 6 of 28 fail at the large build, four with a carrier
+       slip in their counted superframes and two at offsets of +1/10 and
+       −1/8 without one, and every failing case at the small build holds a
+       slip (README, Known issues). The strong I/Q imbalance case passes at
+       both.
    * - 10
      - A gap in adc_valid_i broke the look-ahead recursion and every
        cross-beat window.
@@ -213,7 +223,10 @@ says whether that test exists and what it showed at the last run.
      - ``test-acq`` checks in every clock that joint mode is allowed only in
        LOCKED and passes (155 checks). ``test-top-joint-r2`` passes: 16-QAM with joint mode
        programmed from reset and Y at 45 degrees, every V(k) and V_J bit
-       exact against the model and a BER of 4.7e-4 against 1.05e-3.
+       exact against the model and a BER of 4.5e-4 against 1.05e-3, and it
+       passes on seeds 1 to 4 at the test and large builds. At the small
+       build it fails on seed 1 with repeated slips after the entry to joint
+       mode (README, Known issues).
    * - R3
      - A lasting ADC gap leaves the FEC with an open superframe, because no
        further beat reaches the output stage to close it.
