@@ -861,15 +861,20 @@ rates give for the sum of both counts.
      - Float model slips
    * - Seeds 1 and 2, 700 superframes each
      - 1,400
-     - 38 (0.027 per superframe, 95 % interval 0.019 to 0.037)
-     - 42 (0.030, 0.022 to 0.041)
+     - 41 (0.029 per superframe, 95 % interval 0.021 to 0.040)
+     - 48 (0.034, 0.025 to 0.046)
+   * - Large build, seeds 1 and 2, 700 superframes each
+     - 1,400
+     - 33 (0.024, 0.016 to 0.033)
+     - 35 (0.025, 0.017 to 0.035)
    * - Seeds 1 to 4, 500 superframes each
      - 2,000
      - 52 (0.026 per superframe, 95 % interval 0.019 to 0.034)
      - 49 (0.025, 0.018 to 0.032)
 
-The first row is from the current design, with a tail probability of 0.71
-against the limit of 0.01. The second is from a design before the
+The first row is from the current design at the test build, with a tail
+probability of 0.80 against the limit of 0.01, and the large-build row
+(``TOP_FILELIST=rtl/mkb_large.f``) from the current design too, with 0.64. The second is from a design before the
 acquisition steps of the ingress loops and has not been run again. The two
 slip at the same symbols in most cases, and the slip unit counted 51 slips
 in the second run. With the outer ring limit at the halfway amplitude

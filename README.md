@@ -91,13 +91,14 @@ property testbenches and the top-level harness in the team's second simulator
 (see `tools/README.rst`), `make formal` (SymbiYosys proofs of the gearbox, skid
 buffer, output stage, equalizer banks, shadowed settings, capture read-back
 and acquisition timeouts), `make mutants` (every
-planted fault of `dv/mutants/mutants.csv` against its test) and `make elab`
+planted fault of `dv/mutants/mutants.csv` against its test, or those of the
+units named in `MUTANT_UNITS`) and `make elab`
 (synthesis elaboration of the three builds, refusing latches, loops, undriven
 and multiply driven nets). `make test` runs the test suite alone, and a
 test named under Known issues below counts as a known failure.
 `.ci/run` installs what it needs, with its Python packages in a virtual
-environment of its own, and calls `make ci`. On a clean clone it took 2,054 s
-(34 minutes) on an 8-core machine shared with other jobs;
+environment of its own, and calls `make ci`. On a clean clone of this tree it
+took 2,070 s (35 minutes) on an 8-core machine shared with other jobs;
 the coverage model of the top level builds in about two minutes. `make synth`, `make pnr`,
 `make foe-settling`, `make ted-pull-in`, `make ted-acquire`, the gate-level runs
 (`make gate-top-qpsk-cross`, `make gate-reset-x`) and the top-level cases
@@ -133,7 +134,7 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | Acquisition with `ADAPT_BYPASS` set | locked after 35,312 symbols, QPSK BER 4.8e-4 | `make test-top-bypass` |
 | Slips at the top level, 16-QAM at 18 dB, on each polarization, in joint mode, pilots in the first and last lane, a slip before a pilot, polarization swap | 24 of 24 slips; every back-end case passes | `make test-top-slips`, `make test-top-backend` |
 | Slips corrected within two pilot periods, frame and slip units alone, 2e-3 symbol error rate | 467 of 468 | `make test-frame` |
-| Carrier recovery slips, 16-QAM front-end case without skew or offset at 18 dB, block against the float model on the same input symbols | seeds 1 and 2, 1,400 locked superframes: block 41 (0.029 per superframe, 95 % interval 0.021 to 0.040), float model 48, tail probability 0.80 against a limit of 0.01. Large build, seeds 1 and 2, 1,400 superframes, on the RTL before the joint sum took one more cycle: block 39 (0.028, 0.020 to 0.038), float model 35, tail probability 0.36, and the slip unit confirmed the same 39. Seeds 1 to 4 at the test build, 2,000 superframes, on the RTL before the AGC acquisition step: block 52 (0.026 per superframe, 95 % interval 0.019 to 0.034), float model 49 (0.025, 0.018 to 0.032) | `make test-top-slip-rate`; large build with `TOP_FILELIST=rtl/mkb_large.f TOP_BUILD=build/top-large`; `SLIP_RATE_SEEDS="1 2 3 4" SLIP_RATE_FRAMES=500` for the last |
+| Carrier recovery slips, 16-QAM front-end case without skew or offset at 18 dB, block against the float model on the same input symbols | seeds 1 and 2, 1,400 locked superframes: block 41 (0.029 per superframe, 95 % interval 0.021 to 0.040), float model 48, tail probability 0.80 against a limit of 0.01. Large build, seeds 1 and 2, 1,400 superframes: block 33 (0.024, 0.016 to 0.033), float model 35 (0.025, 0.017 to 0.035), tail probability 0.64, and the slip unit confirmed 32 of them by pilots and one by a later preamble. Seeds 1 to 4 at the test build, 2,000 superframes, on the RTL before the AGC acquisition step: block 52 (0.026 per superframe, 95 % interval 0.019 to 0.034), float model 49 (0.025, 0.018 to 0.032) | `make test-top-slip-rate`; large build with `TOP_FILELIST=rtl/mkb_large.f TOP_BUILD=build/top-large`; `SLIP_RATE_SEEDS="1 2 3 4" SLIP_RATE_FRAMES=500` for the last |
 | Monitor σn² against the additive noise of the symbols that each monitor window took, 15 and 20 dB, σp² 1e-3 and 1e-4, each window and its mean over both windows and polarizations, and the delay of each result against the monitor chapter's bound | every point passes on seeds 1 to 4 at the test, small and large builds. The mean reads −0.2 % to +0.5 % from its reference in QPSK and −0.3 % to +2.8 % in 16-QAM over the three builds, within the test's tolerance, which is about 3 % at the test build and wider at the small and large builds, whose windows give fewer samples (12.5 % at the large build); the largest result delay at the test build was 485 cycles against 492 | `make test-top-monitor-qpsk`, `make test-top-monitor-qam16`; small and large builds from the `make test-top-builds` models |
 | Monitor `noise_var`, `evm`, `snr`, `llr_scale` and `sigma_n` of every window and polarization, bit exact against a reference built from the symbols, decisions and sample lanes at the monitor input | every code equal on seeds 1 to 4 at the test, small and large builds (80 per run, 40 in the offset test). A copy of the RTL whose phase unit samples lane 0, a deliberate test bug, fails both monitor tests on seeds 1 to 4 with 14 to 16 of 16 `sigma_n` codes differing, where the statistical checks alone had passed it | `make test-top-monitor-qpsk`, `make test-top-monitor-qam16`, `make test-top-monitor-offset` |
 | Error power at the equalizer and frequency-offset outputs against the sent symbols, channel phase removed, 16-QAM front-end channel at 18 dB, offsets 0, ±1/20, ±1/10, ±1/8, seeds 1 to 4 | equalizer output in dB, 0 to ±1/8: test build −17.93 to −17.88, small −17.83 to −17.75, large −17.93 to −17.72, and the float chain model on the large build's ADC samples −17.89 to −17.71. The frequency-offset output is within 0.01 dB of the equalizer's at every point. At 64 lanes, holding the timing word, the I/Q and AGC loops or the NCO step leaves the growth, and freezing the adaptation widens it (design overview, Carrier offset and the equalizer seed) | `make offset-probe` (outside CI) |
@@ -187,7 +188,7 @@ Tests that fail today stay in `make test` and are listed here; the test runner r
 - Timing at 575 MHz by the synthesis layout estimate (implementation chapter, Units at the large build). The large build is synthesized by unit in one `make synth SYNTH_BUILD=large`, because a flat run does not fit in the machine's 24 GiB (the whole small build peaked at 11.1 GB and the large build holds about four times its logic): every unit and part alone, the equalizer and the carrier recovery glue with their parts as boxes, and the top with nine units as boxes, 12,750,145 cells and 1,935,041 µm² in all. Every run meets the clock but two. `mkb_foe` misses by 35 ps on a derotation product; three rewrites that keep every result exact (copies of the step for the NCO, a kept copy of the symbol stage, the rounding constant moved into the sum) made it miss by 150 to 178 ps in four runs and were not kept. The carrier recovery glue misses by 26 ps, from its beat-control register to `ctrl_i` of the tentative pass, which that part met alone with a port budget of 174 ps, and by 11 ps from its reset to the phasor's `clear_i`. In the top run each box input is needed at the delay its own run met, but each box output is modelled as leaving at 174 ps, while the units' own runs put their latest outputs 129 to 891 ps after the clock edge, so paths that leave a box are timed optimistically there. The whole small build meets the clock by 45 ps (`make synth SYNTH_BUILD=small`, 3,617,561 cells, 562,526 µm², peak 11.1 GB), on the current RTL.
 - `make pnr` lays out the units of up to 40,000 cells at the test build whole and the larger ones by part, the adaptation's gradient and update at a reduced size set for the layout alone (3 taps against 15), and the glue of each split unit with its parts cut out as black boxes, so paths across a part's ports are timed against the port delays of the constraints and not in place. One invocation on the current RTL passed all 46 units, parts and glues (93 minutes), but acquisition control changed while it ran and was laid out again alone (`make pnr-mkb_acq`, +195.5 ps setup and +50.8 ps hold at WC). No layout exists of a whole build.
 - 16-QAM front-end cases at the large build (`make test-top-builds`, seeds 1 to 4): on the current RTL 6 of 28 cases fail. Four hold one carrier slip in their counted superframes, which the run prints from the slip unit (seed 1 with skew, 201 errors; seed 2 at +1/8, 210; seeds 3 and 4 at −1/10, 163 and 182), and two fail without a slip (seed 1 at −1/8, 112 errors; seed 2 at +1/10, 123), against a limit of 100 in 95,232 bits. No passing case holds a slip, and the cases without an offset read 52 to 63 errors. The error power at the equalizer output grows with the offset at the large build, from −17.93 dB without an offset to −17.72 dB at ±1/8 (seeds 1 to 4, 0.06 dB at the test build), and the float chain model on the same ADC samples grows alike (−17.89 to −17.71 dB), so the growth belongs to the algorithm and not to the fixed-point design (`make offset-probe`, `PROBE_DUMP=1`). The output of the frequency-offset unit is within 0.01 dB of the equalizer's at every build and offset. Holding the timing word at the channel's rate, the I/Q and AGC loops, or the NCO at the exact step leaves the growth unchanged; freezing the adaptation widens it, so it is stored in the taps. The half-band seed is centred on zero frequency, and with an offset it passes a noise band that adapts slowly at 64 lanes, where 16 of 64 lanes feed the gradient behind a 29-block update delay. The same residue leaves the frequency-offset step 445 to 2,071 NCO units off at the end of the FOE state. A seed shifted by the lag-one autocorrelation of the equalizer input removes the growth in the float model (`make offset-probe-float`) but is not in the RTL (design overview, Carrier offset and the equalizer seed). The timing loop is not the cause: its jitter at 64 lanes is 0.0023 to 0.0030 symbol at 18 dB for offsets up to ±1/8, below the test build's 0.0061 without an offset (`make ted-offset-jitter`).
-- The 16-QAM front-end cases at 18 dB fail whenever a carrier slip falls in a case's three superframes, because a corrected slip costs about 84 bits against a limit of 100 in 95,232. The carrier recovery slips about once per 37 locked superframes at 18 dB at the test build (38 in 1,400 over seeds 1 and 2, float model 42 on the same input symbols, `make test-top-slip-rate`) and about once per 36 at the large build on the RTL before its joint sum took one more cycle (39 in 1,400, float model 35, tail probability 0.36, the slip unit confirming the same 39; `make test-top-slip-rate TOP_FILELIST=rtl/mkb_large.f TOP_BUILD=build/top-large`). The rate belongs to the algorithm at 18 dB and not to the fixed-point design, and the requirements give no slip-rate target. At the small build 3 of the 28 cases fail on seeds 1, 3 and 4 (136 to 166 errors), each with one slip in its counted superframes. At the test build seed 4 holds one Y carrier slip at position 3,934 of superframe 30, at which the float model of the carrier recovery slips too on the block's own input, and `test-top-sw-reset` (148 errors in 95,584 bits), `test-top-hw-reset` (145 in 95,296) and `test-top-gap` (127 in 63,456) fail on it; seed 3 fails the strong I/Q imbalance case of `test-top-frontend-qam16` with one slip (160 errors). `test-top-sw-reset` also fails on seed 4 at the large build (138 in 101,888, 91 of them in the first superframe after the relock), and on seed 3 at the small build (154 in 96,640), each with one carrier slip; at the large build the float model of the carrier recovery slips at the same symbol on the block's own input, helped by a frequency-offset residual of 689 NCO units at lock, which it takes about 78 clocks to remove. `test-top-slips` at the large build fails on seed 2, where 23 of its 24 injected slips are corrected within two pilot periods against 24 needed; it passed on the RTL before the joint sum took one more cycle, and which natural slip or window spoiled the 24th has not been traced. Target (d), with 1,000 slips per polarization, passes at the large build (1,990 and 1,996 of 2,000).
+- The 16-QAM front-end cases at 18 dB fail whenever a carrier slip falls in a case's three superframes, because a corrected slip costs about 84 bits against a limit of 100 in 95,232. The carrier recovery slips about once per 34 locked superframes at 18 dB at the test build (41 in 1,400 over seeds 1 and 2, float model 48 on the same input symbols, `make test-top-slip-rate`) and about once per 42 at the large build (33 in 1,400, float model 35 on the same input symbols, tail probability 0.64; `make test-top-slip-rate TOP_FILELIST=rtl/mkb_large.f TOP_BUILD=build/top-large`). The rate belongs to the algorithm at 18 dB and not to the fixed-point design, and the requirements give no slip-rate target. At the small build 3 of the 28 cases fail on seeds 1, 3 and 4 (136 to 166 errors), each with one slip in its counted superframes. At the test build seed 4 holds one Y carrier slip at position 3,934 of superframe 30, at which the float model of the carrier recovery slips too on the block's own input, and `test-top-sw-reset` (148 errors in 95,584 bits), `test-top-hw-reset` (145 in 95,296) and `test-top-gap` (127 in 63,456) fail on it; seed 3 fails the strong I/Q imbalance case of `test-top-frontend-qam16` with one slip (160 errors). `test-top-sw-reset` also fails on seed 4 at the large build (138 in 101,888, 91 of them in the first superframe after the relock), and on seed 3 at the small build (154 in 96,640), each with one carrier slip; at the large build the float model of the carrier recovery slips at the same symbol on the block's own input, helped by a frequency-offset residual of 689 NCO units at lock, which it takes about 78 clocks to remove. `test-top-slips` at the large build fails on seed 2, where 23 of its 24 injected slips are corrected within two pilot periods against 24 needed; it passed on the RTL before the joint sum took one more cycle, and which natural slip or window spoiled the 24th has not been traced. Target (d), with 1,000 slips per polarization, passes at the large build (1,990 and 1,996 of 2,000).
 - On seed 114 of the slip-rate harness run from lock (`+test=slip_rate +settle=0 +frames=24` at the large build), without a carrier offset, the frequency-offset step reads −294 at the end of FOE and 10,553 at the end of RDE, the block then loses lock every two superframes, and the slip unit confirms 805 slips in 24 superframes. The block and the float model of the carrier recovery slip alike on the same input, and every tap, the frequency-offset tap included, is bit exact, so the models do the same; with an offset of 1/10 the seed does not lock within 2^17 symbols. The other 39 seeds of that probe slip at 23 in 916 superframes (float model 27). It has not been traced beyond the step leaving its value during RDE.
 - Joint carrier recovery at the small build: `test-top-joint-r2` fails on seed 1 (6,288 errors in 260,352 bits against a limit of 1.05e-3, 24 slips after lock) and passes on seeds 2 to 4. A Y carrier slip just before the entry to joint mode leaves the relative phase ψ swinging between 45° and 135° for about 1,000 clocks, because in joint mode ψ is measured from Y decisions made with the reference less ψ, so a quarter-turn error in ψ confirms itself. The carrier recovery is bit exact, and the RTL before its joint sum took one more cycle, with one register added behind the carrier recovery, gives the same result bit for bit: the extra cycle moves the DD update of the small build by one block (j + 31 to j + 32) and so changes which seeds meet a slip at the entry. Over seeds 1 to 160 the test fails on 4 seeds (3 before the change, on other seeds). Holding ψ while joint mode comes on, or measuring it from each polarization's own reference, would change the joint-mode rule of the carrier recovery chapter and has not been tried. The test passes on seeds 1 to 4 at the test and large builds.
 - The ingress testbench at 64 lanes (`make ingress-large`, outside CI) misses its jitter limit, 0.0041 symbol against 0.0040. The loop delay (35 beats) and gains match the linearized loop, but the expected jitter draws one noise value for both strobes of a Gardner term, so it understates the beat error (1.10·10^5 read from the integrator steps against 0.84·10^5; with one noise value per sample the expected jitter is 0.0031 and three runs read 0.0029 to 0.0031). Its deskew check reads 30.46 dB against 30.52 dB, because the expected value treats the ADC rounding as independent of the signal, while on the unskewed rail it follows the symbols (0.82 against 0.68 LSB²). The cubic Lagrange interpolator leaves no design margin. Both limits have been left as they are (timing error detector chapter, Pipeline and loop timing; ingress chapter, Verification).
