@@ -179,6 +179,7 @@ This tree is not release 1.0. Every feature of the requirements is in the RTL an
 - At the large build, 16-QAM front-end cases with a carrier offset of ±1/10 or more miss their BER limit on seeds where no carrier slip explains them. The excess lies in the equalizer's convergence from its half-band seed, which the float chain model shows alike on the same ADC samples (design overview, Carrier offset and the equalizer seed). It is located, and a shifted seed that removes it in the float model is not in the RTL.
 - On one seed of a slip-rate probe at the large build the frequency-offset step leaves its value during RDE and the block loses and regains lock every two superframes with hundreds of slips, alike in the design and its models. It has not been traced.
 - Joint carrier recovery at the small build fails `test-top-joint-r2` on seed 1 with repeated slips after the entry to joint mode, where a quarter-turn error of the relative phase confirms itself (4 of 160 seeds fail).
+- At the large build `test-top-slips` corrects 23 of its 24 injected slips on seed 2, against 24 needed, and the cause has not been traced.
 - The ingress testbench at 64 lanes misses its jitter limit by 0.0001 symbol and its deskew limit by 0.06 dB, against expected values that the timing error detector and ingress chapters show to be understated.
 
 ## Known issues
