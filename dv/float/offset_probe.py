@@ -13,6 +13,7 @@ import numpy as np
 
 import float_chain as fc
 import menkib_float as mf
+from target_ber import read_point
 
 ALPHA = 0x7333 / 32768
 WINDOW = 10
@@ -59,19 +60,9 @@ def float_run(stem, lanes=None, reshape=False, seed_shift=False):
     its equalizer and derotated outputs over the probe's measured span, and
     its bit errors over the same span. lanes other than the record's regroups
     the samples into the beats of that build."""
-    info = {}
-    for line in pathlib.Path(f"{stem}.txt").read_text().splitlines():
-        key, value = line.split()
-        info[key] = float(value)
-    recorded = int(info["lanes"])
-    beats = int(info["beats"])
-    raw = np.fromfile(f"{stem}.adc", dtype=np.int8)
-    if raw.size != beats * 4 * 2 * recorded:
-        raise ValueError(f"{stem}.adc holds {raw.size} samples, {beats} beats expected")
-    rails = raw.reshape(beats, 4, 2 * recorded).transpose(1, 0, 2).reshape(4, -1)
-    lanes = lanes or recorded
+    info, rails, records = read_point(stem)
+    lanes = lanes or int(info["lanes"])
     rails = rails[:, : rails.shape[1] // (2 * lanes) * 2 * lanes]
-    records = np.fromfile(f"{stem}.tx", dtype=np.float32).reshape(-1, 2, 4)
     phase = np.fromfile(f"{stem}.phase", dtype=np.float64)
     first = int(info["first_symbol"])
     sent_all = (records[:, :, 0] + 1j * records[:, :, 1]).T

@@ -541,20 +541,10 @@ void test_offset_probe(const RunOptions& options) {
   samples.close();
   const int64_t first_symbol = std::max<int64_t>(static_cast<int64_t>(std::floor(times.front())) - 64, 0);
   const int64_t last_symbol = static_cast<int64_t>(std::ceil(times.back())) + kLanes + 64;
-  std::ofstream symbols(stem + ".tx", std::ios::binary);
+  const bool symbols = write_sent_symbols(bench.adc.transmitter(), stem + ".tx", first_symbol, last_symbol);
   std::ofstream carrier(stem + ".phase", std::ios::binary);
   const auto& all = phases.all();
   for (int64_t n = first_symbol; n < last_symbol; ++n) {
-    const auto clean = bench.adc.transmitter().symbol(n);
-    const int position = static_cast<int>(n % kSuperframe);
-    const int payload = payload_index(position);
-    for (int pol = 0; pol < kPols; ++pol) {
-      const float word = payload < 0 ? -1.0f : static_cast<float>(
-                                                  bench.adc.transmitter().payload_word(n / kSuperframe, pol, payload));
-      const float values[4] = {static_cast<float>(clean[pol].real()), static_cast<float>(clean[pol].imag()), word,
-                               static_cast<float>(position)};
-      symbols.write(reinterpret_cast<const char*>(values), sizeof values);
-    }
     const double phase = n < static_cast<int64_t>(all.size()) ? all[static_cast<size_t>(n)] : NAN;
     carrier.write(reinterpret_cast<const char*>(&phase), sizeof phase);
   }

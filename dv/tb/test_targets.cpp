@@ -19,6 +19,23 @@
 
 namespace mkb {
 
+bool write_sent_symbols(Transmitter& transmitter, const std::string& path, int64_t first, int64_t last) {
+  std::ofstream symbols(path, std::ios::binary);
+  for (int64_t n = first; n < last; ++n) {
+    const auto clean = transmitter.symbol(n);
+    const int position = static_cast<int>(n % kSuperframe);
+    const int payload = payload_index(position);
+    for (int pol = 0; pol < kPols; ++pol) {
+      const float word =
+          payload < 0 ? -1.0f : static_cast<float>(transmitter.payload_word(n / kSuperframe, pol, payload));
+      const float values[4] = {static_cast<float>(clean[pol].real()), static_cast<float>(clean[pol].imag()), word,
+                               static_cast<float>(position)};
+      symbols.write(reinterpret_cast<const char*>(values), sizeof values);
+    }
+  }
+  return static_cast<bool>(symbols);
+}
+
 namespace {
 
 constexpr uint64_t kLockCycles = (1u << 17) / kLanes;
@@ -818,19 +835,7 @@ void test_target_ber(const RunOptions& options) {
   const uint64_t beats = times.size();
   const int64_t first_symbol = static_cast<int64_t>(std::floor(times.front())) - 64;
   const int64_t last_symbol = static_cast<int64_t>(std::ceil(times.back())) + kLanes + 64;
-  std::ofstream symbols(stem + ".tx", std::ios::binary);
-  for (int64_t n = std::max<int64_t>(first_symbol, 0); n < last_symbol; ++n) {
-    const auto clean = bench.adc.transmitter().symbol(n);
-    const int position = static_cast<int>(n % kSuperframe);
-    const int payload = payload_index(position);
-    for (int pol = 0; pol < kPols; ++pol) {
-      const float word = payload < 0 ? -1.0f : static_cast<float>(
-                                                  bench.adc.transmitter().payload_word(n / kSuperframe, pol, payload));
-      const float values[4] = {static_cast<float>(clean[pol].real()), static_cast<float>(clean[pol].imag()), word,
-                               static_cast<float>(position)};
-      symbols.write(reinterpret_cast<const char*>(values), sizeof values);
-    }
-  }
+  write_sent_symbols(bench.adc.transmitter(), stem + ".tx", std::max<int64_t>(first_symbol, 0), last_symbol);
 
   std::ofstream info(stem + ".txt");
   info.precision(17);

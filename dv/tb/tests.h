@@ -8,6 +8,11 @@ namespace mkb {
 
 using TestFunction = void (*)(const RunOptions&);
 
+// sent symbols first to last - 1 of both polarizations for the float model,
+// each as re, im, payload word (-1 off the payload) and superframe position;
+// false when the file could not be written
+bool write_sent_symbols(Transmitter& transmitter, const std::string& path, int64_t first, int64_t last);
+
 struct TestEntry {
   const char* name;
   TestFunction function;
