@@ -20,18 +20,18 @@ test-cpr: cpr-unit
 TESTS += test-ingress test-ingress-16 test-ingress-iq-acquire
 .PHONY: test-ingress test-ingress-16 test-ingress-iq-acquire ingress-large
 test-ingress:
-	$(PYTHON) dv/unit/ingress/run_ingress.py --lanes 4 --pll-lag $(PLL_LAG) --build $(BUILD_DIR)/unit_ingress
+	$(PYTHON) dv/unit/ingress/run_ingress.py --lanes 4 --pll-lag $(PLL_LAG) --build-jobs $(JOBS) --build $(BUILD_DIR)/unit_ingress
 
 test-ingress-16:
-	$(PYTHON) dv/unit/ingress/run_ingress.py --lanes 16 --pll-lag $(PLL_LAG) --build $(BUILD_DIR)/unit_ingress
+	$(PYTHON) dv/unit/ingress/run_ingress.py --lanes 16 --pll-lag $(PLL_LAG) --build-jobs $(JOBS) --build $(BUILD_DIR)/unit_ingress
 
 # I/Q imbalance removed by the acquisition step at the reset values, 4 lanes
 test-ingress-iq-acquire:
-	$(PYTHON) dv/unit/ingress/run_ingress.py --lanes 4 --iq-acquire --pll-lag $(PLL_LAG) --build $(BUILD_DIR)/unit_ingress_iq
+	$(PYTHON) dv/unit/ingress/run_ingress.py --lanes 4 --iq-acquire --pll-lag $(PLL_LAG) --build-jobs $(JOBS) --build $(BUILD_DIR)/unit_ingress_iq
 
 # the same at 64 lanes, outside CI
 ingress-large:
-	$(PYTHON) dv/unit/ingress/run_ingress.py --lanes 64 --pll-lag $(PLL_LAG) --build $(BUILD_DIR)/unit_ingress
+	$(PYTHON) dv/unit/ingress/run_ingress.py --lanes 64 --pll-lag $(PLL_LAG) --build-jobs $(JOBS) --build $(BUILD_DIR)/unit_ingress
 
 # clock offset sweep and acquisition times of the timing loop on every build, outside CI; each
 # build runs to its end and the target fails if any build missed a limit. PLL_LAG applies to

@@ -4,7 +4,7 @@ CPR_BUILD ?= build/cpr_unit_$(CPR_LANES)
 CPR_TB_DIR := dv/unit/cpr
 CPR_SOURCES := $(filter rtl/pkg/% rtl/common/% rtl/cpr/%,$(shell cat rtl/mkb_common.f))
 CPR_MODEL_SOURCES := dv/model/cpr_model.cpp dv/model/arith.cpp
-CPR_VERILATOR_FLAGS := --cc --exe --build -j 4 --assert -O3 -Wno-fatal \
+CPR_VERILATOR_FLAGS := --cc --exe --build -j $(JOBS) --assert -O3 -Wno-fatal \
 	+define+MKB_LANES=$(CPR_LANES) -CFLAGS "-O2 -DMKB_LANES=$(CPR_LANES)" \
 	+incdir+rtl/common --top-module tb_cpr
 CPR_MODEL_CFLAGS := -CFLAGS "-I$(abspath dv/model)"

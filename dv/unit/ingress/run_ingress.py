@@ -57,6 +57,7 @@ OFFSET_SEEDS = (1, 2)
 OFFSET_BLOCKS = 6
 # time constant of the first-order lag of the sampling PLL model in clocks, 0 follows every word at once
 pll_lag = 0.0
+build_jobs = 4
 
 results = []
 
@@ -75,7 +76,7 @@ def cfg_list(lanes, delays=(0, 0, 0, 0), fracs=(0, 0, 0, 0), dc=None, iq=None, a
 
 def build(top, lanes, build_dir):
     obj = os.path.join(build_dir, f'{top}_{lanes}')
-    cmd = ['verilator', '--binary', '-j', '4', '--assert', '-Wno-fatal', '-Wno-lint', '-Wno-style',
+    cmd = ['verilator', '--binary', '-j', str(build_jobs), '--assert', '-Wno-fatal', '-Wno-lint', '-Wno-style',
            '--top-module', top, f'+define+MKB_LANES={lanes}', '+incdir+rtl/common'] + RTL + \
           [os.path.join(HERE, top + '.sv'), '-Mdir', obj, '-o', top]
     with open(obj + '.log', 'w') as log:
@@ -753,9 +754,11 @@ def main():
     parser.add_argument('--offset-jitter', action='store_true', help='timing jitter against the carrier offset only')
     parser.add_argument('--pll-lag', type=float, default=0.0,
                         help='first-order lag of the sampling PLL model, time constant in clocks')
+    parser.add_argument('--build-jobs', type=int, default=4, help='compile jobs of the simulator build')
     args = parser.parse_args()
-    global pll_lag
+    global pll_lag, build_jobs
     pll_lag = args.pll_lag
+    build_jobs = args.build_jobs
     if pll_lag:
         print(f'INFO sampling PLL lag {pll_lag:g} clocks')
     os.makedirs(args.build, exist_ok=True)
