@@ -109,40 +109,33 @@ def rc(t, beta=0.2):
     return np.where(sing, np.pi / 4 * np.sinc(1 / (2 * beta)), out)
 
 
-def rc_spectrum(f, beta=0.2):
-    """raised-cosine spectrum at f cycles per symbol, 1 at dc"""
-    f = np.abs(f)
-    edge = np.pi / beta * (f - (1 - beta) / 2)
-    return np.where(f <= (1 - beta) / 2, 1.0, np.where(f <= (1 + beta) / 2, 0.5 * (1 + np.cos(edge)), 0.0))
-
-
 def lagrange_taps(mu):
     """cubic lagrange through x0 to x3 (delays 0 to 3 samples) at a delay of 1 + mu"""
     delay = 1 + mu
     return [np.prod([(delay - m) / (k - m) for m in range(4) if m != k]) for k in range(4)]
 
 
-def deskew_snr_expected(mus, rail_power, beta=0.2):
-    """Output SNR that the deskew section allows for the test signal, in dB.
+def deskew_errors_expected(beats, ints, fracs, ideal, k):
+    """Error power of each rail that the deskew section allows on the test signal, in LSB^2.
 
-    Three errors add up per rail. The cubic lagrange interpolator departs from a
-    pure delay of 1 + mu samples by |H(f) - exp(-j 2 pi f (1 + mu))|, weighted
-    here with the signal spectrum (raised cosine, two samples per symbol). The
-    rounding of the adc input (1/12 LSB^2) passes through the interpolator with
-    the power gain sum(h^2), and the rounding of the output to whole LSB adds
-    1/12 LSB^2. The rounding of the Farrow terms is below 1/16 LSB and left out.
+    The cubic lagrange interpolator runs in floating point on the rail's own adc
+    samples and is compared with the delayed signal at the measured samples k,
+    so the rounding of the adc input enters as it falls on the signal. On a rail
+    without skew the samples fall on the symbol centres, where the noiseless
+    qpsk signal always rounds the same way, and that rounding follows the
+    symbols instead of adding to the interpolation error as independent noise.
+    The rounding of the output to whole LSB adds 1/12 LSB^2 where the fraction
+    is not 0, and with a fraction of 0 the output is the input sample itself.
+    The rounding of the Farrow terms is below 1/16 LSB and left out.
     """
-    f = np.linspace(0.0, 0.5, 20001)
-    weight = rc_spectrum(2 * f, beta) ** 2
-    error = signal = 0.0
-    for mu, power in zip(mus, rail_power):
-        taps = lagrange_taps(mu)
-        response = sum(h * np.exp(-2j * np.pi * f * k) for k, h in enumerate(taps))
-        departure = np.abs(response - np.exp(-2j * np.pi * f * (1 + mu))) ** 2
-        ratio = np.trapezoid(weight * departure, f) / np.trapezoid(weight, f)
-        error += power * ratio + sum(h * h for h in taps) / 12 + 1 / 12
-        signal += power
-    return 10 * math.log10(signal / error)
+    errors = []
+    for rail, (delay, frac) in enumerate(zip(ints, fracs)):
+        x = np.concatenate([beat[rail] for beat in beats]).astype(float)
+        taps = lagrange_taps(frac / 256)
+        interpolated = sum(h * x[k - min(delay, 16) - m] for m, h in enumerate(taps))
+        ref = ideal.real if rail % 2 == 0 else ideal.imag
+        errors.append(((interpolated - ref) ** 2).mean() + (1 / 12 if frac else 0))
+    return np.array(errors)
 
 
 class Signal:
@@ -329,6 +322,7 @@ def test_directed(binary, lanes, work):
         rail_err = np.zeros(4)
         power = 0.0
         count = 0
+        measured = []
         for t, o in enumerate(outs):
             if o[0] and t - LATENCY >= 40:
                 k = np.arange((t - LATENCY) * samples, (t - LATENCY + 1) * samples)
@@ -338,21 +332,23 @@ def test_directed(binary, lanes, work):
                     rail_err[2 * p:2 * p + 2] += ((np.array(o[1][p]) - ref) ** 2).sum(0)
                     power += (ref ** 2).sum()
                     count += ref.size
-        return 10 * math.log10(power / rail_err.sum()), power / count, count, rail_err / (count / 4)
+                measured.append(k)
+        k = np.concatenate(measured)
+        return 10 * math.log10(power / rail_err.sum()), power / count, count, rail_err / (count / 4), k
 
-    snr, rail_power, count, rail_err = deskew_snr('deskew', cfg_list(lanes, ints, fracs), 16.25 + 1)
+    snr, rail_power, count, rail_err, k = deskew_snr('deskew', cfg_list(lanes, ints, fracs), 16.25 + 1)
     # The limit is the SNR the deskew section allows, less three standard deviations of the error
     # power measured over count values, taken as half as many independent ones because the
     # interpolation error of neighbouring samples is correlated.
-    expected = deskew_snr_expected([f / 256 for f in fracs], [rail_power] * 4)
+    allowed = deskew_errors_expected(beats, ints, fracs, sig.at(50.0 + (k - 16.25 - 1) / 2.0), k)
+    expected = 10 * math.log10(4 * rail_power / allowed.sum())
     limit = expected - 10 * math.log10(1 + 3 * math.sqrt(2 / (count / 2)))
     check(f'skew removed to an SNR above {limit:.2f} dB (expected {expected:.2f} dB)', snr > limit,
           f'{snr:.2f} dB')
     for rail, frac in enumerate(fracs):
-        allowed = rail_power / 10 ** (deskew_snr_expected([frac / 256], [rail_power]) / 10)
         print(f'INFO deskew rail {rail}, fraction {frac}/256: error power {rail_err[rail]:.3f} LSB^2, '
-              f'expected {allowed:.3f} LSB^2')
-    snr, _, _, _ = deskew_snr('skew', cfg_list(lanes), 1)
+              f'expected {allowed[rail]:.3f} LSB^2')
+    snr, _, _, _, _ = deskew_snr('skew', cfg_list(lanes), 1)
     check('skew left in place gives an SNR below 10 dB', snr < 10, f'{snr:.1f} dB')
 
     # dc, i/q imbalance and agc
@@ -461,45 +457,44 @@ def loop_jitter(lanes, noise, beats, rms=40.0, seed=5, nsym=24000, step=0.01):
 
     The detector statistics come from the test signal itself: QPSK with a
     raised-cosine pulse (roll-off 0.2), white noise of the given rms on every
-    rail, and rounding to whole adc LSB. The beat error at the strobe offset tau
-    is e = K * tau + nu, with the slope K taken from the mean Gardner sum at
-    tau = +-step and nu the spread of the sum at tau = 0, both scaled by the
-    AGC to 32,768 per sample. The loop equations of the timing chapter,
-    linearized, give the impulse response h from nu to tau, so the jitter is
-    std(nu) * sqrt(sum h^2). The test takes the standard deviation of tau over
-    half of the run, whose independent samples number about the half length
-    over the correlation time of tau (1 + 2 * sum of the normalized
-    autocorrelation of h). The limit adds three standard deviations of that
-    estimate.
+    rail, and rounding to whole adc LSB. Every sample takes its own noise value,
+    as in the bench, so a strobe carries the same noise in the two terms that
+    share it and none of it cancels in the difference of a term. The beat error
+    at the strobe offset tau is e = K * tau + nu, with the slope K taken from the
+    mean Gardner sum at tau = +-step and nu the spread of the sum over the lanes
+    of a beat at tau = 0, both scaled by the AGC to 32,768 per sample. The loop
+    equations of the timing chapter, linearized, give the impulse response h
+    from nu to tau, so the jitter is std(nu) * sqrt(sum h^2). The test takes the
+    standard deviation of tau over half of the run, whose independent samples
+    number about the half length over the correlation time of tau (1 + 2 * sum
+    of the normalized autocorrelation of h). The limit adds three standard
+    deviations of that estimate.
     """
     kp, ki = TED_DEFAULT[lanes][:2]
     delay = 28 + int(math.log2(2 * lanes))
     rng = np.random.default_rng(seed)
     signals = [Signal(seed + p, nsym + 64, rms) for p in range(2)]
     beat_terms = nsym // lanes * lanes
-    k = np.arange(32, 32 + beat_terms, dtype=float)
+    # term j takes the strobe 2j, the midpoint 2j + 1 and the strobe 2j + 2
+    times = 31 + np.arange(2 * beat_terms + 1) / 2.0
 
     def terms(signal, tau, rails):
-        def adc(t):
-            x = signal.at(t)
-            i = np.round(x.real + rails[0] * noise)
-            q = np.round(x.imag + rails[1] * noise)
-            return i, q
-        strobe = adc(k + tau)
-        mid = adc(k - 0.5 + tau)
-        before = adc(k - 1 + tau)
-        g = mid[0] * (strobe[0] - before[0]) + mid[1] * (strobe[1] - before[1])
-        power = (strobe[0] ** 2 + strobe[1] ** 2 + mid[0] ** 2 + mid[1] ** 2).mean() / 2
+        x = signal.at(times + tau)
+        i = np.round(x.real + noise * rails[0])
+        q = np.round(x.imag + noise * rails[1])
+        g = i[1::2] * (i[2::2] - i[:-2:2]) + q[1::2] * (q[2::2] - q[:-2:2])
+        power = (i[1:] ** 2 + q[1:] ** 2).mean()
         return g, power
 
     slope = 0.0
     spread = 0.0
     power = 0.0
     for signal in signals:
-        rails = [rng.standard_normal((3, 3, beat_terms)) for _ in range(2)]
-        late, _ = terms(signal, step, [rails[0][0], rails[1][0]])
-        early, _ = terms(signal, -step, [rails[0][1], rails[1][1]])
-        centre, p = terms(signal, 0.0, [rails[0][2], rails[1][2]])
+        # the same noise at every offset, so that it drops out of the slope
+        rails = rng.standard_normal((2, len(times)))
+        late, _ = terms(signal, step, rails)
+        early, _ = terms(signal, -step, rails)
+        centre, p = terms(signal, 0.0, rails)
         slope += (late.mean() - early.mean()) / (2 * step) * lanes
         spread += centre.reshape(-1, lanes).sum(1).var()
         power += p / 2
