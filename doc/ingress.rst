@@ -597,12 +597,9 @@ small share of I that c moves into Q, and in the small build the noise case
 gave the same jitter, 0.0058 symbol, with the balance loop at its tracking
 step and with both loops at a shift of 4 for their first 512 updates. The
 table gives the noise case at its own seed with the schedule above. The large
-build misses its limit. It gave the same 0.0041 symbol with the correlation
-loop alone acquiring (shift 4 for 512 updates) and with both I/Q loops held at
-their reset values, so the excess over the expected jitter does not come from
-the I/Q loops. It comes from the expected jitter, whose detector statistics
-leave out part of the noise (timing error detector chapter, Pipeline and loop
-timing).
+build gave the same 0.0041 symbol with the correlation loop alone acquiring
+(shift 4 for 512 updates) and with both I/Q loops held at their reset values,
+so its jitter does not come from the I/Q loops.
 
 .. list-table::
    :header-rows: 1
@@ -613,9 +610,9 @@ timing).
      - small
      - large
    * - Expected and limit
-     - 0.0092, 0.0164
-     - 0.0052, 0.0085
-     - 0.0024, 0.0040
+     - 0.0109, 0.0194
+     - 0.0068, 0.0112
+     - 0.0032, 0.0055
    * - Measured (``make test-ingress``, ``make test-ingress-16``,
        ``make ingress-large``)
      - 0.0066
@@ -845,15 +842,17 @@ in every test, on the unit's own inputs, and every output beat and status
 word is compared with it bit for bit.
 
 The limits of the directed cases are derived in the testbench, beside each
-check, from this chapter and the timing error detector chapter. The deskew
-limit is the SNR that the cubic Lagrange interpolator allows on the test
-signal (raised cosine with roll-off 0.2 at two samples per symbol), with the
-rounding of the ADC input and of the output, less three standard deviations
+check, from this chapter and the timing error detector chapter. For the
+deskew limit the cubic Lagrange interpolator runs in floating point on the
+ADC samples of each rail (raised cosine with roll-off 0.2 at two samples per
+symbol), and the rounding of the output adds 1/12 LSB² on every rail with a
+fraction. The limit is the SNR of that error less three standard deviations
 of its estimate. The residual DC limit is the drift left of the applied
 offset plus four standard deviations of a mean over 2\ :sup:`k+1`·S samples
 of that signal. The jitter limit is the jitter of the linearized timing loop
 with the detector statistics of the test signal, plus three standard
-deviations of its estimate over half the run.
+deviations of its estimate over half the run. Those statistics take one
+noise value for every ADC sample.
 
 .. list-table::
    :header-rows: 1
@@ -863,13 +862,13 @@ deviations of its estimate over half the run.
      - Small build (``make test-ingress-16``)
      - Large build (``make ingress-large``)
    * - Deskew SNR, expected and limit
-     - 30.60 dB, above 30.31 dB
-     - 30.59 dB, above 30.45 dB
-     - 30.59 dB, above 30.52 dB
+     - 30.70 dB, above 30.42 dB
+     - 30.60 dB, above 30.46 dB
+     - 30.46 dB, above 30.39 dB
    * - Deskew SNR, measured
      - 30.68 dB
      - 30.61 dB
-     - 30.46 dB (fails)
+     - 30.46 dB
    * - Residual DC, X (I, Q), limit and measured
      - 6.33, 6.52 LSB and −1.77, 1.68 LSB
      - 5.80, 5.80 LSB and 2.54, −0.05 LSB
@@ -879,13 +878,13 @@ deviations of its estimate over half the run.
      - 5.79, 5.80 LSB and 2.48, −0.01 LSB
      - 5.80, 5.80 LSB and −1.03, 0.90 LSB
    * - Jitter at 13 dB SNR per rail, expected and limit
-     - 0.0092, 0.0164 symbol
-     - 0.0052, 0.0085 symbol
-     - 0.0024, 0.0040 symbol
+     - 0.0109, 0.0194 symbol
+     - 0.0068, 0.0112 symbol
+     - 0.0032, 0.0055 symbol
    * - Jitter, measured
      - 0.0066 symbol
      - 0.0058 symbol
-     - 0.0041 symbol (fails)
+     - 0.0041 symbol
    * - Strobe offset after settling (limit 0.05 symbol), clean and 20 ppm
      - 0.0147, 0.0148 symbol after 1,600 beats
      - 0.0049, 0.0072 symbol after 950 beats
@@ -893,20 +892,16 @@ deviations of its estimate over half the run.
 
 The deskew case skews XI, XQ, YI and YQ by 0, 16.25, 3.5 and 9.75 samples
 and delays them by 16.25, 0, 12.75 and 6.5 samples, and the testbench
-reports the error power of each rail beside its expected value. The output equals the model bit for bit, and YI, YQ and
-XQ read within 0.09 LSB² of their expected errors in every build. XI reads
-0.09 to 0.15 LSB² above its expected 0.68 LSB² (0.82 LSB² in the large
-build). XI is not skewed, so its ADC samples fall on the symbol centres and
-the midpoints between them, and at the centres the noiseless QPSK test signal
-is always ±28.3 LSB, which rounds to ±28. The rounding error there is a
-scaled copy of the symbols and adds to the interpolation error instead of
-being independent of it, as the expected value assumes. XQ needs no
-fraction, so its output is not rounded and reads 0.08 LSB² below its
-expected error. The test and small builds pass with the wider allowance of
-their shorter runs. The large build, whose allowance is 0.07 dB, fails by
-0.06 dB. The error of the cubic Lagrange interpolator itself makes up most
-of the expected error of each fractional rail, so the design has no margin
-to give short of another interpolator, and the limit has been left as it is.
+reports the error power of each rail beside its expected value. The output
+equals the model bit for bit, and every rail reads within 0.01 LSB² of its
+expected error in every build. XI is not skewed, so its ADC samples fall on
+the symbol centres and the midpoints between them, and at the centres the
+noiseless QPSK test signal is always ±28.3 LSB, which rounds to ±28. The
+rounding error there is a scaled copy of the symbols and adds to the
+interpolation error, so XI reads 0.82 LSB² in the large build, where the
+rounding taken as independent noise would give 0.68 LSB². XQ needs no
+fraction, so its output is the ADC sample itself and carries no rounding of
+its own. Every build passes.
 
 Every loop check runs at the reset values of its build, on QPSK whose I and Q
 symbols are drawn independently. The I/Q acquisition check

@@ -408,32 +408,30 @@ beats after the stepped beat and the sampling rate 28 + n beats after it.
    * - Jitter RMS at 13 dB
      - 0.0066 symbol
      - 0.0058 symbol
-     - 0.0041 symbol (fails)
+     - 0.0041 symbol
    * - Linearized prediction and limit
-     - 0.0092 and 0.0164 symbol
-     - 0.0052 and 0.0085 symbol
-     - 0.0024 and 0.0040 symbol
+     - 0.0109 and 0.0194 symbol
+     - 0.0068 and 0.0112 symbol
+     - 0.0032 and 0.0055 symbol
    * - Standard deviation of the beat error in LSB², from the integrator steps and in the prediction
-     - 3.54·10\ :sup:`4` and 3.14·10\ :sup:`4`
-     - 5.85·10\ :sup:`4` and 4.68·10\ :sup:`4`
-     - 1.10·10\ :sup:`5` and 0.84·10\ :sup:`5`
+     - 3.54·10\ :sup:`4` and 3.63·10\ :sup:`4`
+     - 5.85·10\ :sup:`4` and 6.03·10\ :sup:`4`
+     - 1.10·10\ :sup:`5` and 1.12·10\ :sup:`5`
    * - Make target
      - ``make test-ingress``
      - ``make test-ingress-16``
      - ``make ingress-large``
 
-The large build misses its jitter limit on the seed of the test. Its loop
-delay is the D of the model, and the gains and the integrator are as given
-above, but the detector noise is larger than in the prediction. The
-prediction draws one noise value for each strobe and uses it again as the
-strobe one symbol earlier, so the noise of the difference I(2j) − I(2j−2)
-cancels in it. That understates the beat error in every build, and most at
-64 lanes, where the detector's self-noise has the smallest share of a beat
-(its sum over the lanes of a beat keeps only the terms at the two ends). In
-the test build the prediction also counts that self-noise as white, though
-its spectrum vanishes at low frequencies, which more than makes up for the
-missing noise. The limit of the test has been left as it is, so the large
-build stays a known failure.
+Every build meets its jitter limit. The prediction draws one noise value for
+every ADC sample, as the testbench does, so a strobe carries the same noise
+in the two Gardner terms that share it. The spread of its beat error lies
+within 4 % of the spread measured from the integrator steps in every build.
+The test build reads well below its prediction, because the prediction
+counts the detector's self-noise as white, though the sum over the lanes of
+a beat keeps only the terms at its two ends and its spectrum vanishes at low
+frequencies. The large build reads 28 % above its prediction and within its
+limit, although the spread of its beat error agrees with the prediction.
+That excess has not been traced.
 
 Carrier offset
 --------------
