@@ -979,13 +979,29 @@ void follow(Config& c, int alpha, int window, bool joint) {
   c.rewrites.push_back({at + table_guard() + 32, alpha, window, joint});
 }
 
+// Sets a run with valid beats on every cycle to `measured` symbols, which
+// start `settle` symbols after the first table switch from cycle `from` on.
+// The recompute before a switch takes 2 max(2N, 33) - 1 cycles, so at 64
+// lanes it spans about 16,000 symbols. A run at the reset setting makes no
+// switch and settles from its start.
+void settle_after_switch(Config& c, long from, long settle, long measured) {
+  c.beats = from + 4 * (kReadyCycles + table_guard() + kBlockLen);
+  const bool at_reset = c.rewrites.empty() && clamp({c.alpha, c.window, c.joint}) == Setting{};
+  const long at = at_reset ? 0 : switch_cycle(c, from);
+  if (at < 0) {
+    std::printf("FAIL %s: no table switch from cycle %ld on\n", c.name.c_str(), from);
+    std::exit(1);
+  }
+  c.settle = at * kLanes + settle;
+  c.beats = (c.settle + measured + kLanes - 1) / kLanes;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   const char* only = std::getenv("CPR_ONLY");
   const bool full = argc > 1 && std::string(argv[1]) == "full";
-  const long scale = full ? 1 : 1;
   std::vector<Config> runs;
   const double sigma_n2 = 0.01;
 
@@ -1000,14 +1016,13 @@ int main(int argc, char** argv) {
                " L " + std::to_string(window);
       c.alpha = alpha;
       c.window = window;
-      c.beats = 6000 / kLanes * 4 / 4 + 600;
       c.seed = seed++;
       c.qam16 = (window != 1);
       c.random_quadrant = true;
       c.check_decisions = true;
       c.max_ser = (window == 1 || alpha <= 0x4000) ? 5e-2 : 2e-2;
-      c.settle = 1000;
       // the applied bank starts at alpha 1, L 32, so the first switch is part of the test
+      settle_after_switch(c, 0, 1000, 7400);
       runs.push_back(c);
     }
   }
@@ -1139,12 +1154,11 @@ int main(int argc, char** argv) {
     c.joint = false;
     c.joint_allowed = true;
     c.relative_deg = relative;
-    c.beats = 20000 / kLanes * 4 / 4;
     c.seed = 300 + static_cast<uint64_t>(relative);
-    c.rewrites = {{c.beats / 3, 0x7333, 10, true}};
+    c.rewrites = {{6664 / kLanes, 0x7333, 10, true}};
     c.check_decisions = true;
     c.max_ser = 2e-3;
-    c.settle = c.beats / 3 * kLanes + 4000;
+    settle_after_switch(c, c.rewrites.back().cycle, 4000, 9000);
     runs.push_back(c);
   }
 
@@ -1156,12 +1170,11 @@ int main(int argc, char** argv) {
     c.name = "Eq. 3, alpha " + std::to_string(a).substr(0, 4);
     c.alpha = alpha;
     c.window = 10;
-    c.beats = eq3_symbols / kLanes * scale;
     c.seed = 400 + alpha;
     c.common_phase = false;
     c.measure_phase = true;
     c.expected_std = eq3_std(a, 10, 1e-3, sigma_n2);
-    c.settle = 5000;
+    settle_after_switch(c, 0, 5000, eq3_symbols - 5000);
     runs.push_back(c);
   }
 
