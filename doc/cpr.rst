@@ -822,18 +822,56 @@ The default run also passed all 25 cases at 16 lanes (``CPR_LANES=16``),
 with the same Eq. 3 figures to three digits, because V(k) does not depend on
 the lane count except through rounding.
 
-At 64 lanes (``make cpr-unit CPR_LANES=64``) the default run compared every output and tap
-beat of the 30 cases with the model and found no difference, but 8 cases
-fail their other checks. In the four joint cases the switch to joint mode
-would come after the end of the run, because the recompute takes 255
-cycles, and the symbol error rate of per-polarization mode (8·10\ :sup:`−3`
-to 1.2·10\ :sup:`−2`) exceeds the limit of 2·10\ :sup:`−3`. The Eq. 3
-deviation is +12 % at α = 0.5 and +11 % at α = 0.7. In the grid the symbol
-error rate of X is 0.41 at α = 0.5, L = 32, and at α = 0.89, L = 1 weights
-one power too high are caught in 49 % of the V(k), against 90 %. The run
-lengths are set in cycles for the 4-lane build, so at 64 lanes up to 37 % of
-the checked V(k) come before the first switch, at α = 1 and L = 32. This
-may explain the Eq. 3 and grid results but has not been confirmed.
+The grid, joint and Eq. 3 cases set their length in symbols. They measure
+7,400, 9,000 and 195,000 symbols, which start 1,000, 4,000 and 5,000 symbols
+after the table switch that applies the setting under test. The testbench
+finds that switch before the run with its own model of the switch rule, so
+the settling covers the recompute of every build (255 cycles, or 16,320
+symbols, at 64 lanes).
+
+At 64 lanes (``make cpr-unit CPR_LANES=64``) the default run compared every
+output and tap beat of the 30 cases with the model and found no difference,
+and 29 cases pass every check. The joint cases decide both polarizations
+with symbol error rates from 0 to 8.8·10\ :sup:`−4` after the switch to
+joint mode.
+
+.. list-table::
+   :header-rows: 1
+
+   * - α
+     - Eq. 3 (rad)
+     - Measured X (rad)
+     - Measured Y (rad)
+     - Deviation
+   * - 0.5
+     - 0.0548
+     - 0.0576
+     - 0.0571
+     - +5.2 %, +4.2 %
+   * - 0.7
+     - 0.0531
+     - 0.0550
+     - 0.0550
+     - +3.4 %, +3.6 %
+   * - 0.9
+     - 0.0600
+     - 0.0611
+     - 0.0614
+     - +1.8 %, +2.3 %
+   * - 1
+     - 0.0660
+     - 0.0665
+     - 0.0663
+     - +0.8 %, +0.5 %
+
+The grid case at α = 0.9, L = 1 fails. Its largest error is 0.014 of the
+tolerance, but a weight one power too high would have been caught in only
+49 % of its V(k), against 90 %. With L = 1 that weight changes V(k) by
+4·α·(1 − α)·t, about 0.36·\|t\|, while the part of the tolerance that
+covers the table entries grows with 2·log₂N + 4 and comes to about 0.35
+times the mean \|t\| at 64 lanes. Only the larger terms therefore show the
+wrong power. At 4 lanes that part is half as large, and the same case
+catches every such weight. The run lengths do not change this result.
 
 Slip rate
 ~~~~~~~~~
