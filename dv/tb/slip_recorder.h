@@ -5,6 +5,7 @@
 #include <cstdio>
 #include <cstring>
 #include <deque>
+#include <memory>
 #include <string>
 
 #include "../../sw/mkb_regs.h"
@@ -12,6 +13,7 @@
 #include "carrier_truth.h"
 #include "check.h"
 #include "cpr_vtap.h"
+#include "slip_windows.h"
 
 namespace mkb {
 
@@ -31,14 +33,30 @@ class SlipRecorder {
  public:
   static constexpr size_t kRecordBytes = 40;
 
-  SlipRecorder(AdcDriver& adc, std::FILE* file) : truth_(adc), file_(file) {
+  SlipRecorder(AdcDriver& adc, std::FILE* file)
+      : own_truth_(std::make_unique<CarrierTruth>(adc)), truth_(*own_truth_), file_(file) {
     on_cpr_input([this](const CprInput& input) { inputs_.push_back(input); });
-    on_vtap([this](const VTap& beat) { record(beat); });
+    on_vtap([this](const VTap& beat) {
+      CarrierTruth::Beat entry;
+      const bool entered = own_truth_->take(beat.tag, entry);
+      record(beat, entered ? &entry : nullptr);
+    });
+  }
+
+  // Beside the slip windows, which hold the carrier recovery's listeners and
+  // tie every beat before passing it on. Their channel phase has run since
+  // the bench started, so re-anchors count from the first symbol recorded.
+  SlipRecorder(CorrectionWindows& windows, std::FILE* file) : truth_(windows.truth()), windows_(&windows), file_(file) {
+    on_cpr_input([this](const CprInput& input) { inputs_.push_back(input); });
+    windows.on_beat([this](const VTap& beat, const CarrierTruth::Beat* entry) { record(beat, entry); });
   }
 
   ~SlipRecorder() {
     on_cpr_input(nullptr);
-    on_vtap(nullptr);
+    if (windows_)
+      windows_->on_beat(nullptr);
+    else
+      on_vtap(nullptr);
   }
 
   void start() { recording_ = true; }
@@ -60,18 +78,17 @@ class SlipRecorder {
   bool anchored() const { return truth_.anchored(); }
   uint64_t recorded() const { return recorded_; }
   uint64_t unmatched() const { return unmatched_; }
-  uint64_t reanchors() const { return truth_.reanchors(); }
+  uint64_t reanchors() const { return truth_.reanchors() - reanchor_base_; }
   uint64_t restarts() const { return restarts_; }
 
  private:
-  void record(const VTap& beat) {
-    CarrierTruth::Beat entry;
-    const bool entered = truth_.take(beat.tag, entry);
+  void record(const VTap& beat, const CarrierTruth::Beat* found) {
     while (!inputs_.empty() && inputs_.front().tag != beat.tag) inputs_.pop_front();
-    if (!entered || inputs_.empty()) {
+    if (!found || inputs_.empty()) {
       unmatched_ += recording_ ? kLanes : 0;
       return;
     }
+    CarrierTruth::Beat entry = *found;
     const CprInput input = inputs_.front();
     inputs_.pop_front();
     if (armed_) {
@@ -130,6 +147,7 @@ class SlipRecorder {
       const int32_t flags = restart ? 1 : 0;
       put(&flags, 4);
       std::fwrite(bytes, 1, kRecordBytes, file_);
+      if (recorded_ == 0 && windows_) reanchor_base_ = truth_.reanchors();
       ++recorded_;
     }
   }
@@ -141,13 +159,16 @@ class SlipRecorder {
   };
   static constexpr size_t kPendingBeats = kSuperframe / kLanes;
 
-  CarrierTruth truth_;
+  std::unique_ptr<CarrierTruth> own_truth_;
+  const CarrierTruth& truth_;
+  CorrectionWindows* windows_ = nullptr;
   std::FILE* file_;
   std::deque<CprInput> inputs_;
   bool recording_ = false;
   bool armed_ = false;
   std::deque<Pending> pending_;
   uint64_t recorded_ = 0;
+  uint64_t reanchor_base_ = 0;
   uint64_t unmatched_ = 0;
   uint64_t restarts_ = 0;
 };

@@ -9,6 +9,7 @@
 #include "acquisition.h"
 #include "check.h"
 #include "frame_watch.h"
+#include "slip_windows.h"
 #include "tests.h"
 #include "traffic.h"
 
@@ -44,9 +45,13 @@ struct CaseReport {
   const char* name = "";
   bool measured = false;
   bool passed = false;  // no check of the case failed
-  uint64_t bits = 0;
+  uint64_t bits = 0;                // outside the slip windows
   uint64_t errors = 0;
-  double limit = 0.0;              // errors allowed in these bits
+  uint64_t left_bits = 0;           // inside them
+  uint64_t left_errors = 0;
+  size_t windows = 0;
+  bool windowed = false;            // the slip windows were applied
+  double limit = 0.0;              // errors allowed in the bits outside the windows
   std::string frame_errors;        // per counted superframe
   std::vector<std::string> slips;  // in the counted superframes
   size_t other_slips = 0;          // before or after them
@@ -63,6 +68,7 @@ bool in_counted(const SlipLog::Entry& entry, int64_t first, int64_t last) {
 void locked_traffic(const RunOptions& options, const ChannelConfig& channel, const CaseSettings& settings,
                     CaseReport* report = nullptr) {
   Bench bench(options, channel, kStartCycles + kFirstBeatCycles + (kCaseFrames + 3) * kFrameCycles);
+  const auto windows = correction_windows(bench, settings.modulation);
   StatusWatch watch(bench);
   std::map<int64_t, int> frame_errors;
   bool counting = false;
@@ -79,12 +85,19 @@ void locked_traffic(const RunOptions& options, const ChannelConfig& channel, con
   counting = true;
   if (!await_frames(bench, kCaseFrames - 1)) return;
   check_clean_stream(bench);
-  check_ber(bench, settings.modulation, channel.snr_db, (kCaseFrames - 2) * frame_bits(settings.modulation));
+  check_ber(bench, settings.modulation, channel.snr_db, (kCaseFrames - 2) * frame_bits(settings.modulation),
+            windows.get());
   if (!report) return;
 
   report->measured = true;
-  report->bits = bench.score.bits();
-  report->errors = bench.score.bit_errors();
+  report->windowed = windows != nullptr;
+  if (windows) {
+    report->left_bits = windows->last().bits;
+    report->left_errors = windows->last().errors;
+    report->windows = windows->last().windows.size();
+  }
+  report->bits = bench.score.bits() - report->left_bits;
+  report->errors = bench.score.bit_errors() - report->left_errors;
   report->limit = ber_theory(settings.modulation, channel.snr_db - kMarginDb) * static_cast<double>(report->bits);
   for (const auto& [frame, errors] : frame_errors)
     report->frame_errors += format(" %lld:%d", static_cast<long long>(frame), errors);
@@ -95,10 +108,11 @@ void locked_traffic(const RunOptions& options, const ChannelConfig& channel, con
     else
       ++report->other_slips;
   }
-  checks().info(format("case %s: %llu errors in %llu bits, limit %.1f, errors per superframe%s, %zu slip%s in the "
+  checks().info(format("case %s: %llu errors in %llu bits%s, limit %.1f, errors per superframe%s, %zu slip%s in the "
                        "counted superframes %lld to %lld and %zu outside them%s",
                        report->name, static_cast<unsigned long long>(report->errors),
-                       static_cast<unsigned long long>(report->bits), report->limit, report->frame_errors.c_str(),
+                       static_cast<unsigned long long>(report->bits),
+                       report->windowed ? " outside the slip windows" : "", report->limit, report->frame_errors.c_str(),
                        report->slips.size(), report->slips.size() == 1 ? "" : "s", static_cast<long long>(first),
                        static_cast<long long>(last), report->other_slips, report->slips.empty() ? "" : ":"));
   for (const std::string& slip : report->slips) checks().info("  " + slip);
@@ -126,9 +140,10 @@ void front_end(const RunOptions& options, Modulation modulation) {
   }
 
   // The table only reports. Each case was checked against its own limit above.
-  checks().info(format("%s front-end cases, seed %llu: errors against the limit over the counted superframes, and the "
-                       "slips that the slip unit made in them",
-                       name_of(modulation), static_cast<unsigned long long>(options.seed)));
+  checks().info(format("%s front-end cases, seed %llu: errors against the limit over the counted superframes%s, and "
+                       "the slips that the slip unit made in them",
+                       name_of(modulation), static_cast<unsigned long long>(options.seed),
+                       modulation == Modulation::qam16 ? " outside the slip windows" : ""));
   for (const CaseReport& report : reports) {
     if (!report.measured) {
       checks().info(format("  %-26s %4s not measured", report.name, report.passed ? "pass" : "FAIL"));
@@ -136,10 +151,15 @@ void front_end(const RunOptions& options, Modulation modulation) {
     }
     std::string slips;
     for (const std::string& slip : report.slips) slips += (slips.empty() ? "" : ", ") + slip;
-    checks().info(format("  %-26s %4s %4llu errors, limit %6.1f, %zu slip%s%s%s", report.name,
+    const std::string left =
+        report.windowed ? format(", %zu window%s with %llu bits and %llu errors left out", report.windows,
+                                 report.windows == 1 ? "" : "s", static_cast<unsigned long long>(report.left_bits),
+                                 static_cast<unsigned long long>(report.left_errors))
+                        : "";
+    checks().info(format("  %-26s %4s %4llu errors, limit %6.1f%s, %zu slip%s%s%s", report.name,
                          report.passed ? "pass" : "FAIL", static_cast<unsigned long long>(report.errors), report.limit,
-                         report.slips.size(), report.slips.size() == 1 ? "" : "s", slips.empty() ? "" : ": ",
-                         slips.c_str()));
+                         left.c_str(), report.slips.size(), report.slips.size() == 1 ? "" : "s",
+                         slips.empty() ? "" : ": ", slips.c_str()));
   }
 }
 

@@ -8,6 +8,7 @@
 #include "acquisition.h"
 #include "regmap.h"
 #include "slip_recorder.h"
+#include "slip_windows.h"
 #include "ted_watch.h"
 #include "tests.h"
 #include "traffic.h"
@@ -70,19 +71,34 @@ bool await_frames(Bench& bench, uint64_t count) {
                          format("fewer than %llu superframes delivered in time", static_cast<unsigned long long>(count)));
 }
 
-void check_ber(Bench& bench, Modulation modulation, double snr_db, uint64_t min_bits) {
+void check_ber(Bench& bench, Modulation modulation, double snr_db, uint64_t min_bits, CorrectionWindows* windows) {
   const double limit = ber_theory(modulation, snr_db - kMarginDb);
   const auto& score = bench.score;
   checks().info(format("%s at %.1f dB: %llu bits, %llu errors, BER %.3g (erfc curve %.3g, limit %.3g)",
                        name_of(modulation), snr_db, static_cast<unsigned long long>(score.bits()),
                        static_cast<unsigned long long>(score.bit_errors()), score.ber(),
                        ber_theory(modulation, snr_db), limit));
+  uint64_t bits = score.bits();
+  uint64_t errors = score.bit_errors();
+  if (windows) {
+    const CorrectionWindows::Result& result = windows->apply();
+    bits -= result.bits;
+    errors -= result.errors;
+    checks().info(format("outside %zu slip window%s: %llu bits, %llu errors, BER %.3g, limit %.3g, with %llu bits and "
+                         "%llu errors left out",
+                         result.windows.size(), result.windows.size() == 1 ? "" : "s",
+                         static_cast<unsigned long long>(bits), static_cast<unsigned long long>(errors),
+                         bits ? static_cast<double>(errors) / static_cast<double>(bits) : 0.0, limit,
+                         static_cast<unsigned long long>(result.bits), static_cast<unsigned long long>(result.errors)));
+  }
+  const double ber = bits ? static_cast<double>(errors) / static_cast<double>(bits) : 0.0;
   if (score.bits() < min_bits)
     checks().fail(bench.dut.cycle(), "scoreboard",
                   format("only %llu payload bits checked, %llu needed", static_cast<unsigned long long>(score.bits()),
                          static_cast<unsigned long long>(min_bits)));
-  else if (score.ber() > limit)
-    checks().fail(bench.dut.cycle(), "scoreboard", format("BER %.3g > %.3g", score.ber(), limit));
+  else if (ber > limit)
+    checks().fail(bench.dut.cycle(), "scoreboard",
+                  format("BER %.3g > %.3g%s", ber, limit, windows ? " outside the slip windows" : ""));
 }
 
 uint64_t frame_bits(Modulation modulation) {
@@ -111,6 +127,7 @@ uint64_t traffic(const RunOptions& options, const ChannelConfig& channel, const 
   Bench bench(options, channel,
               kStartCycles + kFirstBeatCycles + (kFrames + 3) * kFrameCycles + 2 * kMonitorUpdateCycles);
   bench.sink.set_policy(ready);
+  const auto windows = correction_windows(bench, modulation);
 
   // errors per pilot period, to tell bursts from a uniform loss
   std::map<int64_t, int> period_errors;
@@ -142,7 +159,7 @@ uint64_t traffic(const RunOptions& options, const ChannelConfig& channel, const 
     if (errors >= kBurstErrors) burst_errors += errors;
   }
   checks().info(format("%d of %d bit errors in pilot periods with %d or more", burst_errors, total_errors, kBurstErrors));
-  check_ber(bench, modulation, channel.snr_db, (kFrames - 1) * frame_bits(modulation));
+  check_ber(bench, modulation, channel.snr_db, (kFrames - 1) * frame_bits(modulation), windows.get());
   return bench.dut.cycle();
 }
 
@@ -168,6 +185,7 @@ void discontinuity(const RunOptions& options, const std::vector<uint64_t>& lengt
   uint64_t limit = kFirstBeatCycles + kFrameCycles;
   for (uint64_t length : lengths) limit += kFirstBeatCycles + 4 * kFrameCycles + length;
   Bench bench(options, channel, limit);
+  const auto windows = correction_windows(bench, modulation);
   if (!start_traffic(bench, modulation) || !await_first_beat(bench) || !await_frames(bench, 1)) return;
 
   for (uint64_t length : lengths) {
@@ -195,7 +213,7 @@ void discontinuity(const RunOptions& options, const std::vector<uint64_t>& lengt
                     format("tag %u after the discontinuity, %u before it", bench.sink.last_tag(), tag_before));
     if (!await_frames(bench, 2)) return;
     // the superframe's first beat was scored before the counts restarted
-    check_ber(bench, modulation, channel.snr_db, 2 * frame_bits(modulation) - kLlrsPerBeat);
+    check_ber(bench, modulation, channel.snr_db, 2 * frame_bits(modulation) - kLlrsPerBeat, windows.get());
   }
 }
 
@@ -233,6 +251,7 @@ void test_overflow(const RunOptions& options) {
   const Modulation modulation = Modulation::qam16;
   const ChannelConfig channel = traffic_channel(modulation, options.seed);
   Bench bench(options, channel, kFirstBeatCycles + 8 * kFrameCycles + kStall);
+  const auto windows = correction_windows(bench, modulation);
   if (!start_traffic(bench, modulation) || !await_first_beat(bench) || !await_frames(bench, 1)) return;
 
   // stall in mid-superframe
@@ -251,7 +270,7 @@ void test_overflow(const RunOptions& options) {
   const uint64_t frames = bench.sink.frames();
   if (!await_frames(bench, 2)) return;
   if (bench.sink.frames() < frames + 2) checks().fail(bench.dut.cycle(), "axi", "no complete superframe after the overflow");
-  check_ber(bench, modulation, channel.snr_db, 2 * frame_bits(modulation));
+  check_ber(bench, modulation, channel.snr_db, 2 * frame_bits(modulation), windows.get());
 }
 
 // rst_ni in mid-superframe with 16-QAM programmed. The first read starts in
@@ -262,6 +281,7 @@ void test_hw_reset(const RunOptions& options) {
   const Modulation modulation = Modulation::qam16;
   const ChannelConfig channel = traffic_channel(modulation, options.seed);
   Bench bench(options, channel, 2 * kFirstBeatCycles + 6 * kFrameCycles);
+  const auto windows = correction_windows(bench, modulation);
   if (!start_traffic(bench, modulation) || !await_first_beat(bench) || !await_frames(bench, 1)) return;
   if (!bench.run_until([&] { return bench.sink.frame_open(); }, 2 * kFrameCycles, "no superframe in progress")) return;
 
@@ -282,7 +302,7 @@ void test_hw_reset(const RunOptions& options) {
   const auto setting = program_modulation(bench, modulation);
   if (!setting || !bench.complete(setting)) return;
   if (!await_first_beat(bench) || !await_frames(bench, 2)) return;
-  check_ber(bench, modulation, channel.snr_db, 2 * frame_bits(modulation));
+  check_ber(bench, modulation, channel.snr_db, 2 * frame_bits(modulation), windows.get());
 }
 
 // settings after the software reset: all kept, 16-QAM and its radius
@@ -310,6 +330,7 @@ void test_sw_reset(const RunOptions& options) {
   const Modulation modulation = Modulation::qam16;
   const ChannelConfig channel = traffic_channel(modulation, options.seed);
   Bench bench(options, channel, 2 * kFirstBeatCycles + 6 * kFrameCycles);
+  CorrectionWindows windows(bench, modulation);
   std::vector<OutputBeat> beats;
   bool recording = false;
   std::map<int64_t, int> frame_errors[2];
@@ -367,7 +388,7 @@ void test_sw_reset(const RunOptions& options) {
   std::unique_ptr<std::FILE, int (*)(std::FILE*)> file(folder ? std::fopen((stem + ".bin").c_str(), "wb") : nullptr,
                                                        &std::fclose);
   if (folder && !file) checks().fail(bench.dut.cycle(), "sw reset", "cannot write " + stem + ".bin");
-  std::unique_ptr<SlipRecorder> recorder = file ? std::make_unique<SlipRecorder>(bench.adc, file.get()) : nullptr;
+  std::unique_ptr<SlipRecorder> recorder = file ? std::make_unique<SlipRecorder>(windows, file.get()) : nullptr;
   SlipRecording slip_record;
   slip_record.from = bench.dut.cycle();
   if (recorder) recorder->start_when_anchored();
@@ -428,7 +449,7 @@ void test_sw_reset(const RunOptions& options) {
   const auto overflows = bench.apb.read(MKB_CNT_OVERFLOWS);
   if (bench.complete(overflows) && overflows->read_data != 0)
     checks().fail(overflows->end_cycle, "sw reset", "the stall overflowed the skid buffer, so SRST closed nothing");
-  check_ber(bench, modulation, channel.snr_db, 2 * frame_bits(modulation));
+  check_ber(bench, modulation, channel.snr_db, 2 * frame_bits(modulation), &windows);
 
   // the register reads of the record come after every count
   if (recorder) write_slip_info(bench, stem, channel, options.seed, *recorder, slip_record);

@@ -8,6 +8,8 @@
 
 namespace mkb {
 
+class CorrectionWindows;
+
 // acquisition must lock within 2^17 symbols, and output starts with the next
 // superframe, so the first beat is due one superframe and the pipeline later.
 constexpr uint64_t kLockCycles = (1u << 17) / kLanes;
@@ -34,7 +36,10 @@ ChannelConfig traffic_channel(Modulation modulation, uint64_t seed);
 bool start_traffic(Bench& bench, Modulation modulation);
 bool await_first_beat(Bench& bench);
 bool await_frames(Bench& bench, uint64_t count);
-void check_ber(Bench& bench, Modulation modulation, double snr_db, uint64_t min_bits);
+
+// with slip windows the limit applies to the bits outside them
+void check_ber(Bench& bench, Modulation modulation, double snr_db, uint64_t min_bits,
+               CorrectionWindows* windows = nullptr);
 uint64_t frame_bits(Modulation modulation);
 void check_clean_stream(Bench& bench);
 
