@@ -150,6 +150,40 @@ A change of the deskew settings while a beat is in the deskew stages has no
 defined result (see the ingress chapter). The ingress comparison fails and
 stops there, because its model cannot follow.
 
+Bit errors and carrier slips
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A traffic test counts the payload bits of the superframes it waits for and
+fails when their error rate is above the Gray-coded erfc curve of the
+modulation taken 1.5 dB below the channel's SNR. In 16-QAM at 18 dB this
+allows about 100 errors in three superframes, and a carrier slip that the
+slip unit corrects costs about 84 of them. The 16-QAM tests at 18 dB
+(``make test-top-qam16``, ``-backpressure``, ``-overflow``, ``-hw-reset``,
+``-sw-reset``, ``-gap``, ``-zero`` and the cases of ``-frontend-qam16``)
+therefore apply the limit to the bits outside the correction window of each
+carrier slip.
+
+A carrier slip is a slip that the slip unit confirms and that the carrier
+recovery's phase shows as a quarter-turn step. The angle of V(k) less the
+channel's carrier phase and the NCO phase is averaged over blocks of 32
+symbols, and a step is taken where the average moves more than three quarters
+of a quarter turn from its level, as in the slip-rate comparison of the block
+with the float model. The step is looked for from eight pilot periods before
+the confirming pilot to two after it, and it must turn the other way from the
+slip unit's change of Q. The window covers the slipped
+polarization from the first symbol of the last run past the quadrant boundary
+(an eighth of a turn from the level before the step) up to the confirming
+pilot. The test prints each window with its slip, its symbols and the bits
+and errors it leaves out, and it fails when
+
+- a window is longer than two pilot periods (64 symbols),
+- the counted bits hold more than one carrier slip, or
+- the errors outside the windows exceed the limit on the bits outside them.
+
+The number of payload bits a test needs is counted over all its bits. A
+confirmed slip without a step, and a step without a confirmed slip (one that a
+preamble corrects, say), are printed and their errors stay counted.
+
 Float chain model
 ~~~~~~~~~~~~~~~~~
 
