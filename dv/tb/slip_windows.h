@@ -72,7 +72,8 @@ class CorrectionWindows {
       if (bench_.score.bits() != 0) {
         checks().fail(cycle, "slip windows",
                       format("%llu bits and %llu errors seen against %llu and %llu at the scoreboard",
-                             static_cast<unsigned long long>(tally_bits_), static_cast<unsigned long long>(tally_errors_),
+                             static_cast<unsigned long long>(tally_bits_),
+                             static_cast<unsigned long long>(tally_errors_),
                              static_cast<unsigned long long>(bench_.score.bits()),
                              static_cast<unsigned long long>(bench_.score.bit_errors())));
         return result;
@@ -125,7 +126,8 @@ class CorrectionWindows {
                            "%llu bits with %llu errors left out",
                            describe(entry).c_str(), static_cast<long long>(window.step),
                            static_cast<long long>(window.confirm), static_cast<long long>(length),
-                           static_cast<unsigned long long>(window.bits), static_cast<unsigned long long>(window.errors)));
+                           static_cast<unsigned long long>(window.bits),
+                           static_cast<unsigned long long>(window.errors)));
       if (length > kCorrection)
         checks().fail(cycle, "slip windows",
                       format("%s corrected %lld symbols after its step, more than two pilot periods",
