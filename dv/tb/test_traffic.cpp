@@ -1,3 +1,4 @@
+#include <array>
 #include <chrono>
 #include <cmath>
 #include <map>
@@ -472,7 +473,8 @@ namespace mkb {
 // quarter-turn slips injected after lock, one every few pilot periods and
 // half of them one symbol before a pilot. A slip counts as corrected when
 // the payload from two pilot periods after it on is decided as well as
-// before it.
+// before it. A miss is listed with its errors per pilot period from the slip
+// and the slip unit's quadrant changes in that span.
 void test_slips(const RunOptions& options) {
   constexpr int kSlips = 24;
   constexpr int64_t kSpacing = 40 * kPilotPeriod;
@@ -499,13 +501,18 @@ void test_slips(const RunOptions& options) {
   // counted from the first ADC beat, so the limit adds the settle time before it
   const uint64_t cycles = static_cast<uint64_t>(at.back() + kSpacing - channel.start_symbol) / kLanes + 4 * kFrameCycles;
   Bench bench(options, channel, kSettleCycles + cycles + kFrameCycles);
+  constexpr int64_t kPeriods = (kSettle + kCheck) / kPilotPeriod;
   std::vector<std::pair<int, int>> window(kSlips, {0, 0});
+  std::vector<std::array<int, kPeriods>> period_errors(kSlips, std::array<int, kPeriods>{});
   bench.score.on_symbol([&](int64_t symbol, int errors) {
-    for (int i = 0; i < kSlips; ++i)
+    for (int i = 0; i < kSlips; ++i) {
+      if (symbol >= at[i] && symbol < at[i] + kSettle + kCheck)
+        period_errors[i][(symbol - at[i]) / kPilotPeriod] += errors;
       if (symbol >= at[i] + kSettle && symbol < at[i] + kSettle + kCheck) {
         window[i].first += errors;
         window[i].second += kPols * bits_per_symbol(modulation);
       }
+    }
   });
   if (!start_traffic(bench, modulation) || !await_first_beat(bench)) return;
   bench.run_until([&] { return bench.score.last_superframe() * kSuperframe > at.back() + kSpacing; }, cycles,
@@ -517,7 +524,23 @@ void test_slips(const RunOptions& options) {
     if (window[i].second == 0) continue;
     ++seen;
     const double rate = static_cast<double>(window[i].first) / window[i].second;
-    if (rate <= kCorrectedErrorRate) ++corrected;
+    if (rate <= kCorrectedErrorRate) {
+      ++corrected;
+      continue;
+    }
+    std::string periods;
+    for (int errors : period_errors[i]) periods += format(" %d", errors);
+    std::string changes;
+    for (const SlipLog::Entry& entry : bench.slips.entries()) {
+      const int64_t symbol = entry.superframe * kSuperframe + (entry.event.preamble ? 0 : entry.event.sf_pos);
+      if (entry.superframe >= 0 && symbol + kLanes > at[i] && symbol < at[i] + kSettle + kCheck)
+        changes += (changes.empty() ? ": " : ", ") + SlipLog::brief(entry);
+    }
+    checks().info(format("slip %d of %+d at superframe %lld position %lld missed, %d of %d bits wrong from two pilot "
+                         "periods after it, errors per pilot period from the slip%s, slip unit%s",
+                         i, channel.slips[i].quarter_turns, static_cast<long long>(at[i] / kSuperframe),
+                         static_cast<long long>(at[i] % kSuperframe), window[i].first, window[i].second,
+                         periods.c_str(), changes.empty() ? " without a change there" : changes.c_str()));
   }
   checks().info(format("%d of %d slips corrected within two pilot periods (%d inside the output)", corrected, kSlips, seen));
   if (seen < kSlips)
