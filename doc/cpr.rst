@@ -429,9 +429,9 @@ modes. The relative phase is tracked all the time:
    entry at ψ.
 
 A beat takes the ψ held in the register when it enters, and keeps it for all
-its uses. The register is 0 after either reset and takes its first angle 18
+its uses. The register is 0 after either reset and takes its first angle 19
 cycles later, when the angle pipeline has filled, so beats entering in the
-first 18 cycles after a reset use ψ = 0. For a joint lane
+first 19 cycles after a reset use ψ = 0 (see `Reset`_). For a joint lane
 
   V_J = (V_X.re + rnd\ :sub:`10`\ (V_Y·ê).re, V_X.im + rnd\ :sub:`10`\ (V_Y·ê).im)
 
@@ -584,6 +584,24 @@ input in cycle *t* − E, with E = 87, 94 and 102 cycles for 4, 16 and 64
 lanes. When that cycle held no update (an invalid beat, or a held phasor)
 the average is the one left by the last update before it.
 
+Reset
+-----
+
+``srst_i`` clears the glue of ``mkb_cpr`` in the clock in which it is high:
+the input stage, the α-power table, the beat control and flag delays, the
+output registers and the status. Each of the six clocked parts
+(``mkb_cpr_tentative``, ``mkb_cpr_terms``, ``mkb_cpr_scan``,
+``mkb_cpr_recursion``, ``mkb_cpr_relative`` and ``mkb_cpr_phasor``) takes the
+clear one clock later, from a register of its own. These registers are set
+while ``rst_ni`` is low, so the parts also leave the hardware reset one clock
+after the glue. Beats in flight are dropped by the glue, and the outputs are
+zero and invalid from the clock after ``srst_i``. The first beat at the input
+after ``srst_i`` reaches each part after its clear. Because the relative phase
+register of ``mkb_cpr_relative`` is not yet cleared in that clock, the input
+stage takes ψ as 0 for that beat. Either reset therefore leaves the unit in the
+same state, and the input beat of the clock after the reset is the first one
+taken.
+
 Internal taps
 -------------
 
@@ -721,8 +739,9 @@ relative phasor ê is registered in one copy per lane for the joint sum,
 its second reading for Y in one copy per four lanes, and ê⁴ in one copy per
 four sub-blocks. The terms select
 their weights one stage ahead of the multiply, into registers kept in each
-polarization, and the recursion of each polarization takes its beat control
-from a separate copy of the last control register. The symbol delays of the
+polarization. Every part reads its beat control from a register of its own,
+one copy per instance, and the delay line towards the next part reads another
+copy, so no glue register drives the pins of two parts. The symbol delays of the
 tentative derotation and of the final correction are RAM macros. Each ends
 one stage early, and its read data are registered before the products. None
 of this changes a result, and only the register of V_Y ahead of the joint sum

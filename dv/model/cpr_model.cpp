@@ -18,7 +18,7 @@ constexpr int kQuarterTurn = 1 << 14;
 constexpr int kBlock = 64;
 constexpr int kRelativeSlots = 256;
 constexpr int kRelativeFraction = 16;
-constexpr uint64_t kRelativeFill = 18;
+constexpr uint64_t kRelativeFill = 19;
 constexpr int kRelativeShift = 12;
 constexpr int kPhaseMask = 0xfff;
 
@@ -256,7 +256,8 @@ CprOutput CprModel::process(size_t index) {
   const int delay = relative_delay(n);
   Complex64 average;
   if (beat.cycle >= static_cast<uint64_t>(delay)) average = relative_history_[(beat.cycle - delay) % kRelativeSlots];
-  // the relative phase register holds 0 until the angle pipeline has filled after a reset
+  // the relative phase register holds 0 until the angle pipeline has filled
+  // after a reset, which the parts take one cycle after the glue
   const int64_t psi = beat.cycle < kRelativeFill
                           ? 0
                           : phase12(cordic_angle(average.re >> kRelativeShift, average.im >> kRelativeShift, 18, 16));

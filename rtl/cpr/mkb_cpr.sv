@@ -56,6 +56,39 @@ module mkb_cpr
 
   assign restart_in = meta_i.valid && (meta_i.restart || !valid_previous_q);
 
+  // Each part takes the software reset from a register of its own, one clock
+  // after the glue, so that srst_i drives no net that spans the parts. The
+  // copies are set in the hardware reset, so the parts leave both resets one
+  // clock after the glue. The relative phase of the parts is not cleared yet
+  // in the first clock after srst_i, so the input stage takes it as 0 then.
+  (* keep *) logic clear_tentative_q;
+  (* keep *) logic [POLS-1:0] clear_terms_q;
+  (* keep *) logic [POLS-1:0] clear_scan_q;
+  (* keep *) logic [POLS-1:0] clear_recursion_q;
+  (* keep *) logic clear_relative_q;
+  (* keep *) logic clear_phasor_q;
+  (* keep *) logic relative_stale_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_tentative_q <= 1'b1;
+      clear_terms_q <= '1;
+      clear_scan_q <= '1;
+      clear_recursion_q <= '1;
+      clear_relative_q <= 1'b1;
+      clear_phasor_q <= 1'b1;
+      relative_stale_q <= 1'b1;
+    end else begin
+      clear_tentative_q <= srst_i;
+      clear_terms_q <= {POLS{srst_i}};
+      clear_scan_q <= {POLS{srst_i}};
+      clear_recursion_q <= {POLS{srst_i}};
+      clear_relative_q <= srst_i;
+      clear_phasor_q <= srst_i;
+      relative_stale_q <= srst_i;
+    end
+  end
+
   mkb_cpr_alpha_table u_alpha_table (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -82,7 +115,7 @@ module mkb_cpr
     ctrl_d.switch_at.lane = switch_lane;
     ctrl_d.bank = bank_now;
     ctrl_d.modulation = modulation_i;
-    ctrl_d.relative = relative;
+    ctrl_d.relative = relative_stale_q ? '0 : relative;
     for (int lane = 0; lane < LANES; lane++) begin
       ctrl_d.joint[lane] = joint_allowed_i &&
           tables[lane_bank(ctrl_d.switch_at, ctrl_d.bank, lane)].joint;
@@ -102,16 +135,24 @@ module mkb_cpr
     meta_d.quadrant = quadrant_i;
   end
 
+  // Every part reads the beat control from a register of its own, one copy
+  // per instance, and the delay line to the next part reads another. The
+  // copies are kept because synthesis merges registers that hold equal values.
+  (* keep *) beat_ctrl_t ctrl_tentative_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_previous_q <= 1'b0;
       ctrl_q <= '0;
+      ctrl_tentative_q <= '0;
     end else if (srst_i) begin
       valid_previous_q <= 1'b0;
       ctrl_q <= '0;
+      ctrl_tentative_q <= '0;
     end else begin
       valid_previous_q <= meta_i.valid;
       ctrl_q <= ctrl_d;
+      ctrl_tentative_q <= ctrl_d;
     end
   end
 
@@ -152,8 +193,8 @@ module mkb_cpr
   mkb_cpr_tentative u_tentative (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (srst_i),
-      .ctrl_i     (ctrl_q),
+      .clear_i    (clear_tentative_q),
+      .ctrl_i     (ctrl_tentative_q),
       .sym_i      (sym_square_q),
       .sym_cross_i(sym_cross_q),
       .sym_late_i (sym_derotate_early),
@@ -161,24 +202,23 @@ module mkb_cpr
       .tentative_o(tentative)
   );
 
-  // beat control taps
-  beat_ctrl_t ctrl_terms;
-  beat_ctrl_t ctrl_scan;
+  // beat control delay, ending one stage ahead of each part
+  beat_ctrl_t ctrl_terms_early;
+  beat_ctrl_t ctrl_scan_early;
   beat_ctrl_t ctrl_join_early;
-  beat_ctrl_t ctrl_join;
-  beat_ctrl_t ctrl_relative;
-  beat_ctrl_t ctrl_v;
+  beat_ctrl_t ctrl_relative_early;
+  beat_ctrl_t ctrl_v_early;
 
   mkb_cpr_delay #(
       .WIDTH($bits(beat_ctrl_t)),
-      .DEPTH(STAGE_TERMS),
+      .DEPTH(STAGE_TERMS - 1),
       .RESET(1'b1)
   ) u_ctrl_terms (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .clear_i(srst_i),
       .data_i (ctrl_q),
-      .data_o (ctrl_terms)
+      .data_o (ctrl_terms_early)
   );
 
   mkb_cpr_delay #(
@@ -189,44 +229,21 @@ module mkb_cpr
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .clear_i(srst_i),
-      .data_i (ctrl_terms),
-      .data_o (ctrl_scan)
+      .data_i (ctrl_terms_early),
+      .data_o (ctrl_scan_early)
   );
 
   mkb_cpr_delay #(
       .WIDTH($bits(beat_ctrl_t)),
-      .DEPTH(STAGE_JOIN - STAGE_SCAN - 1),
+      .DEPTH(STAGE_JOIN - STAGE_SCAN),
       .RESET(1'b1)
   ) u_ctrl_join (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .clear_i(srst_i),
-      .data_i (ctrl_scan),
+      .data_i (ctrl_scan_early),
       .data_o (ctrl_join_early)
   );
-
-  // The last stage is one copy per polarization, so that the table selects
-  // of each recursion are driven from their own register. The copies are
-  // kept because synthesis merges registers that hold equal values.
-  (* keep *) beat_ctrl_t ctrl_join_q[POLS];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int pol = 0; pol < POLS; pol++) begin
-        ctrl_join_q[pol] <= '0;
-      end
-    end else if (srst_i) begin
-      for (int pol = 0; pol < POLS; pol++) begin
-        ctrl_join_q[pol] <= '0;
-      end
-    end else begin
-      for (int pol = 0; pol < POLS; pol++) begin
-        ctrl_join_q[pol] <= ctrl_join_early;
-      end
-    end
-  end
-
-  assign ctrl_join = ctrl_join_q[0];
 
   mkb_cpr_delay #(
       .WIDTH($bits(beat_ctrl_t)),
@@ -236,8 +253,8 @@ module mkb_cpr
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .clear_i(srst_i),
-      .data_i (ctrl_join),
-      .data_o (ctrl_relative)
+      .data_i (ctrl_join_early),
+      .data_o (ctrl_relative_early)
   );
 
   mkb_cpr_delay #(
@@ -248,9 +265,52 @@ module mkb_cpr
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .clear_i(srst_i),
-      .data_i (ctrl_relative),
-      .data_o (ctrl_v)
+      .data_i (ctrl_relative_early),
+      .data_o (ctrl_v_early)
   );
+
+  // beat control copies of the parts
+  (* keep *) beat_ctrl_t ctrl_terms_q[POLS];
+  (* keep *) beat_ctrl_t ctrl_scan_q[POLS];
+  (* keep *) beat_ctrl_t ctrl_join_q[POLS];
+  (* keep *) phase_t relative_early_q;
+  (* keep *) beat_ctrl_t ctrl_phasor_q;
+  (* keep *) logic relative_valid_q;
+  (* keep *) logic relative_restart_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int pol = 0; pol < POLS; pol++) begin
+        ctrl_terms_q[pol] <= '0;
+        ctrl_scan_q[pol] <= '0;
+        ctrl_join_q[pol] <= '0;
+      end
+      relative_early_q <= '0;
+      ctrl_phasor_q <= '0;
+      relative_valid_q <= 1'b0;
+      relative_restart_q <= 1'b0;
+    end else if (srst_i) begin
+      for (int pol = 0; pol < POLS; pol++) begin
+        ctrl_terms_q[pol] <= '0;
+        ctrl_scan_q[pol] <= '0;
+        ctrl_join_q[pol] <= '0;
+      end
+      relative_early_q <= '0;
+      ctrl_phasor_q <= '0;
+      relative_valid_q <= 1'b0;
+      relative_restart_q <= 1'b0;
+    end else begin
+      for (int pol = 0; pol < POLS; pol++) begin
+        ctrl_terms_q[pol] <= ctrl_terms_early;
+        ctrl_scan_q[pol] <= ctrl_scan_early;
+        ctrl_join_q[pol] <= ctrl_join_early;
+      end
+      relative_early_q <= ctrl_relative_early.relative;
+      ctrl_phasor_q <= ctrl_v_early;
+      relative_valid_q <= ctrl_v_early.valid;
+      relative_restart_q <= ctrl_v_early.restart;
+    end
+  end
 
   // symbols for the terms and the final correction
   sym_beat_t sym_terms;
@@ -288,8 +348,8 @@ module mkb_cpr
     mkb_cpr_terms u_terms (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .clear_i    (srst_i),
-        .ctrl_i     (ctrl_terms),
+        .clear_i    (clear_terms_q[pol]),
+        .ctrl_i     (ctrl_terms_q[pol]),
         .sym_i      (sym_terms[pol]),
         .tentative_i(tentative[pol]),
         .tables_i   (tables),
@@ -299,8 +359,8 @@ module mkb_cpr
     mkb_cpr_scan u_scan (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
-        .clear_i (srst_i),
-        .ctrl_i  (ctrl_scan),
+        .clear_i (clear_scan_q[pol]),
+        .ctrl_i  (ctrl_scan_q[pol]),
         .x_i     (x[pol]),
         .tables_i(tables),
         .y_o     (y[pol])
@@ -309,7 +369,7 @@ module mkb_cpr
     mkb_cpr_recursion u_recursion (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
-        .clear_i (srst_i),
+        .clear_i (clear_recursion_q[pol]),
         .ctrl_i  (ctrl_join_q[pol]),
         .y_i     (y[pol]),
         .tables_i(tables),
@@ -321,9 +381,9 @@ module mkb_cpr
   mkb_cpr_relative u_relative (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .clear_i     (srst_i),
-      .valid_i     (ctrl_v.valid),
-      .restart_i   (ctrl_v.restart),
+      .clear_i     (clear_relative_q),
+      .valid_i     (relative_valid_q),
+      .restart_i   (relative_restart_q),
       .v_x_i       (v[0][0]),
       .v_y_i       (v[1][0]),
       .floor_i     (cfg_i.magnitude_floor),
@@ -342,9 +402,9 @@ module mkb_cpr
   mkb_cpr_phasor u_phasor (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .clear_i         (srst_i),
-      .ctrl_i          (ctrl_v),
-      .relative_early_i(ctrl_relative.relative),
+      .clear_i         (clear_phasor_q),
+      .ctrl_i          (ctrl_phasor_q),
+      .relative_early_i(relative_early_q),
       .v_i             (v),
       .sym_i           (sym_final),
       .floor_i         (cfg_i.magnitude_floor),
@@ -509,13 +569,13 @@ module mkb_cpr
 
   mkb_cpr_delay #(
       .WIDTH($bits(beat_ctrl_t)),
-      .DEPTH(JOINT_V_LATENCY),
+      .DEPTH(JOINT_V_LATENCY + 1),
       .RESET(1'b1)
   ) u_ctrl_tap (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .clear_i(srst_i),
-      .data_i (ctrl_v),
+      .data_i (ctrl_v_early),
       .data_o (ctrl_tap)
   );
 
@@ -534,10 +594,21 @@ module mkb_cpr
   `MKB_ASSERT(tap_matches_meta, v_tap_valid == flags_tap.valid, clk_i, rst_ni)
   `MKB_ASSERT(outputs_known, meta_o.valid |-> !$isunknown({z_o, decision_o, phasor_o}), clk_i,
               rst_ni)
-  `MKB_ASSERT(join_copies_equal, ctrl_join_q[1] == ctrl_join_q[0], clk_i, rst_ni)
-  for (genvar pol = 0; pol < POLS; pol++) begin : g_valid_copy
+  `MKB_ASSERT(tentative_copy_equal, ctrl_tentative_q == ctrl_q, clk_i, rst_ni)
+  for (genvar pol = 0; pol < POLS; pol++) begin : g_copy
+    `MKB_ASSERT(terms_copies_equal, ctrl_terms_q[pol] == ctrl_terms_q[0], clk_i, rst_ni)
+    `MKB_ASSERT(scan_copies_equal, ctrl_scan_q[pol] == ctrl_scan_q[0], clk_i, rst_ni)
+    `MKB_ASSERT(join_copies_equal, ctrl_join_q[pol] == ctrl_join_q[0], clk_i, rst_ni)
     `MKB_ASSERT(valid_copies_equal, lane_valid_q[pol] == {LANES{flags_out.valid}}, clk_i, rst_ni)
   end
+  `MKB_ASSERT(phasor_copy_equal,
+              relative_valid_q == ctrl_phasor_q.valid && relative_restart_q == ctrl_phasor_q.restart,
+              clk_i, rst_ni)
+  `MKB_ASSERT(clear_copies_equal,
+              clear_terms_q == {POLS{clear_tentative_q}} && clear_scan_q == {POLS{clear_tentative_q}}
+              && clear_recursion_q == {POLS{clear_tentative_q}} && clear_relative_q == clear_tentative_q
+              && clear_phasor_q == clear_tentative_q && relative_stale_q == clear_tentative_q,
+              clk_i, rst_ni)
   `MKB_ASSERT(sym_copies_equal, sym_square_q === sym_q && sym_cross_q === sym_q, clk_i, rst_ni)
   `MKB_ASSERT(restart_after_gap, meta_i.valid && !valid_previous_q |-> restart_in, clk_i, rst_ni)
 
