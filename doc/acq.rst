@@ -295,21 +295,21 @@ the carrier recovery and the frame unit up to its search.
      - Superframe (clocks)
    * - Test
      - 16
-     - 76
+     - 77
      - 22
-     - 133
+     - 134
      - 1,040
    * - Small
      - 4
-     - 83
+     - 84
      - 10
-     - 116
+     - 117
      - 260
    * - Large
      - 1
-     - 91
+     - 92
      - 7
-     - 118
+     - 119
      - 65
 
 In the test and small builds the search is back before the next preamble. In

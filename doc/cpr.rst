@@ -143,7 +143,8 @@ Settings and status
    * - ``status_o.pending``
      - 1
      - A new α, L or joint setting waits for its table or its switch point.
-       It follows the recompute state and ``cfg_i`` without delay.
+       It is registered once, from the recompute state and ``cfg_i`` as they
+       stand before the clock edge.
    * - ``status_o.joint_active``
      - 1
      - The applied joint setting and ``joint_allowed_i``, registered once.
@@ -569,20 +570,35 @@ step runs on every cycle, whether the beat is valid or not.
      - 72
      - 79
      - 87
-   * - Output register
+   * - Zeroing of invalid beats, 1 cycle
      - 75
      - 82
      - 90
-   * - ``LATENCY`` (cycles, ports to ports)
+   * - Output register
      - 76
      - 83
      - 91
+   * - ``LATENCY`` (cycles, ports to ports)
+     - 77
+     - 84
+     - 92
 
 The relative phase ψ that a beat takes at the input in cycle *t* is computed
 from the average A as it stood after the update by the beat that was at the
 input in cycle *t* − E, with E = 87, 94 and 102 cycles for 4, 16 and 64
 lanes. When that cycle held no update (an invalid beat, or a held phasor)
 the average is the one left by the last update before it.
+
+Every output port is driven by a register with no logic behind it. The
+outputs of an invalid beat are zeroed ahead of these registers, and
+``status_o`` is registered as well, so ``floor_hold`` belongs to the beat on
+the outputs. At the large build, with its six parts as black boxes, the unit
+meets 575 MHz by 3 ps by the synthesis layout estimate, and its latest
+output leaves 133 ps after the clock edge, within the 174 ps that the top
+run gives a box output (``make synth-boxed SYNTH_BUILD=large
+BOXED_TOP=mkb_cpr BOXES="..."`` with the parts of the implementation chapter,
+after ``make synth-part-MODULE SYNTH_BUILD=large`` of each part, which meet
+it by 3 to 32 ps).
 
 Reset
 -----

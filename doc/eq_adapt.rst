@@ -213,8 +213,8 @@ so with contiguous beats an input beat must reach ``eq_in_meta_i`` between 123 c
 4 clocks after its beat reaches ``eq_out_meta_i``, and between 121 clocks
 before and 6 clocks after it reaches ``cpr_meta_i``. An assertion checks it.
 At the top level the CPR stream follows the input by 9 + 7 + the CPR's
-latency, 92, 99 and 107 clocks in the test, small and large builds with the
-CPR latency of 76, 83 and 91 clocks.
+latency, 93, 100 and 108 clocks in the test, small and large builds with the
+CPR latency of 77, 84 and 92 clocks.
 
 Tap update
 ----------
@@ -430,10 +430,10 @@ its current pipeline.
      - 128
    * - test
      - 16
-     - CPR (latency 76)
-     - 92 + 20
-     - *j* + 8
-     - 448
+     - CPR (latency 77)
+     - 93 + 20
+     - *j* + 9
+     - 512
    * - small
      - 4
      - equalizer
@@ -442,8 +442,8 @@ its current pipeline.
      - 512
    * - small
      - 4
-     - CPR (latency 83)
-     - 99 + 22
+     - CPR (latency 84)
+     - 100 + 22
      - *j* + 32
      - 1,984
    * - large
@@ -454,10 +454,10 @@ its current pipeline.
      - 1,856
    * - large
      - 1
-     - CPR (latency 91)
-     - 107 + 22
-     - *j* + 130
-     - 8,256
+     - CPR (latency 92)
+     - 108 + 22
+     - *j* + 131
+     - 8,320
 
 Step size
 ---------

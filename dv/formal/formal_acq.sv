@@ -1,7 +1,7 @@
 module formal_acq
   import mkb_pkg::*;
 #(
-    parameter int unsigned SWAP_HOLD = 133
+    parameter int unsigned SWAP_HOLD = 134
 ) (
     input logic            clk_i,
     input logic            rst_ni,

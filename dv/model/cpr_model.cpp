@@ -93,6 +93,9 @@ int CprModel::step_switch(const CprInput& input, bool restart) {
   const bool joint = input.joint;
   const uint64_t recompute = 2 * static_cast<uint64_t>(std::max(2 * lanes_, kHistory + 1)) - 1;
 
+  // status_o.pending is registered, so it reads the state before this step
+  pending_ = busy_ || !applied_->same(alpha, window, joint);
+
   const bool ready = busy_ && cycle_ >= ready_at_ && target_->same(alpha, window, joint);
   const int position = restart ? 0 : block_;
   int lane = -1;
@@ -124,7 +127,6 @@ int CprModel::step_switch(const CprInput& input, bool restart) {
       ready_at_ = cycle_ + recompute;
     }
   }
-  pending_ = busy_ || !applied_->same(alpha, window, joint);
   return lane;
 }
 

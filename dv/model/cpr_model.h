@@ -61,7 +61,7 @@ class CprModel {
   // set when the input used something the model does not cover
   const std::string& unsupported() const { return unsupported_; }
 
-  // status_o.pending after the last push
+  // status_o.pending after the clock edge of the last push
   bool pending() const { return pending_; }
 
   static unsigned slice(int64_t re, int64_t im, bool qam16, Complex64* point);

@@ -19,9 +19,9 @@ namespace {
 // SWAP_HOLD of each build (acquisition chapter, Swap and relock)
 unsigned swap_hold_of_build() {
   switch (MKB_LANES) {
-    case 4: return 133;
-    case 16: return 116;
-    default: return 118;
+    case 4: return 134;
+    case 16: return 117;
+    default: return 119;
   }
 }
 

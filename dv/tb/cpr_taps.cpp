@@ -46,7 +46,7 @@ Complex64 complex_at(const svBitVecVal* vector, int pol, int lane, int width) {
 // cycles from the input port to the V(k) taps and to the output port, from
 // the carrier recovery chapter's latency table
 constexpr int kVtapStage = kLanes == 4 ? 54 : kLanes == 16 ? 61 : 69;
-constexpr int kLatency = kLanes == 4 ? 76 : kLanes == 16 ? 83 : 91;
+constexpr int kLatency = kLanes == 4 ? 77 : kLanes == 16 ? 84 : 92;
 static_assert(kLanes == 4 || kLanes == 16 || kLanes == 64, "no latency figures for this lane count");
 
 struct Expected {

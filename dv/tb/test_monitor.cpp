@@ -799,7 +799,7 @@ constexpr int kCaptureSymbols = 4096;
 constexpr int kCaptureBeats = kCaptureSymbols / kLanes;
 
 // carrier recovery latency, ports to ports, of the test build
-constexpr uint64_t kCprLatency = 76;
+constexpr uint64_t kCprLatency = 77;
 
 // Edges at which valid beats enter the carrier recovery. A beat there is at
 // the capture tap kCprLatency edges later, so the end of a fill is known

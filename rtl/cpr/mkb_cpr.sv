@@ -421,7 +421,7 @@ module mkb_cpr
 
   mkb_cpr_delay #(
       .WIDTH($bits(decision_beat_t)),
-      .DEPTH(STAGE_OUT - STAGE_TERMS)
+      .DEPTH(STAGE_GATE - STAGE_TERMS)
   ) u_tentative_out (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -458,16 +458,24 @@ module mkb_cpr
       .data_o (meta_tap)
   );
 
+  // The delay ends one stage short, so that meta_o leaves a register and not
+  // the read data of a RAM macro.
+  meta_t meta_late;
+
   mkb_cpr_delay #(
       .WIDTH($bits(meta_t)),
-      .DEPTH(LATENCY - 1 - STAGE_NORMALIZE)
+      .DEPTH(LATENCY - 2 - STAGE_NORMALIZE)
   ) u_meta_out (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .clear_i(srst_i),
       .data_i (meta_tap),
-      .data_o (meta_out)
+      .data_o (meta_late)
   );
+
+  always_ff @(posedge clk_i) begin
+    meta_out <= meta_late;
+  end
 
   mkb_cpr_delay #(
       .WIDTH($bits(meta_flags_t)),
@@ -485,7 +493,7 @@ module mkb_cpr
 
   mkb_cpr_delay #(
       .WIDTH($bits(meta_flags_t)),
-      .DEPTH(STAGE_OUT - STAGE_NORMALIZE - 1),
+      .DEPTH(STAGE_GATE - STAGE_NORMALIZE - 1),
       .RESET(1'b1)
   ) u_flags_out (
       .clk_i  (clk_i),
@@ -495,24 +503,30 @@ module mkb_cpr
       .data_o (flags_last)
   );
 
-  // The valid flag zeroes every output word of an invalid beat. The gates of
-  // each lane read a copy of its last stage, kept apart by keep, so that one
-  // register does not drive the gates of the whole beat.
+  // The valid flag zeroes every output word of an invalid beat ahead of the
+  // output registers. The gates of each lane read a copy of the flag, kept
+  // apart by keep, so that one register does not drive the gates of the
+  // whole beat. The output registers are cleared with the glue, so that the
+  // outputs are zero in the clock after srst_i.
   (* keep *) logic [LANES-1:0] lane_valid_q[POLS];
+  meta_flags_t flags_gate_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      flags_gate_q <= '0;
       flags_out <= '0;
       for (int pol = 0; pol < POLS; pol++) begin
         lane_valid_q[pol] <= '0;
       end
     end else if (srst_i) begin
+      flags_gate_q <= '0;
       flags_out <= '0;
       for (int pol = 0; pol < POLS; pol++) begin
         lane_valid_q[pol] <= '0;
       end
     end else begin
-      flags_out <= flags_last;
+      flags_gate_q <= flags_last;
+      flags_out <= flags_gate_q;
       for (int pol = 0; pol < POLS; pol++) begin
         lane_valid_q[pol] <= {LANES{flags_last.valid}};
       end
@@ -526,36 +540,61 @@ module mkb_cpr
     meta_o.stop = flags_out.stop;
   end
 
-  // outputs of invalid beats are zero
-  always_comb begin
-    for (int pol = 0; pol < POLS; pol++) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        z_o[pol][lane] = lane_valid_q[pol][lane] ? z[pol][lane] : '0;
-        decision_o[pol][lane] = lane_valid_q[pol][lane] ? decision[pol][lane] : '0;
-        tentative_o[pol][lane] = lane_valid_q[pol][lane] ? tentative_out[pol][lane] : '0;
-        phasor_o[pol][lane] = lane_valid_q[pol][lane] ? phasor[pol][lane] : '0;
+  sym_beat_t z_q;
+  decision_beat_t decision_q;
+  decision_beat_t tentative_q;
+  phasor_beat_t phasor_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      z_q <= '0;
+      decision_q <= '0;
+      tentative_q <= '0;
+      phasor_q <= '0;
+    end else if (srst_i) begin
+      z_q <= '0;
+      decision_q <= '0;
+      tentative_q <= '0;
+      phasor_q <= '0;
+    end else begin
+      for (int pol = 0; pol < POLS; pol++) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          z_q[pol][lane] <= lane_valid_q[pol][lane] ? z[pol][lane] : '0;
+          decision_q[pol][lane] <= lane_valid_q[pol][lane] ? decision[pol][lane] : '0;
+          tentative_q[pol][lane] <= lane_valid_q[pol][lane] ? tentative_out[pol][lane] : '0;
+          phasor_q[pol][lane] <= lane_valid_q[pol][lane] ? phasor[pol][lane] : '0;
+        end
       end
     end
   end
 
+  assign z_o = z_q;
+  assign decision_o = decision_q;
+  assign tentative_o = tentative_q;
+  assign phasor_o = phasor_q;
+
   // status
   logic joint_active_q;
+  logic pending_q;
+  logic floor_hold_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       joint_active_q <= 1'b0;
+      pending_q <= 1'b0;
+      floor_hold_q <= 1'b0;
     end else if (srst_i) begin
       joint_active_q <= 1'b0;
+      pending_q <= 1'b0;
+      floor_hold_q <= 1'b0;
     end else begin
       joint_active_q <= joint_allowed_i && tables[bank_now].joint;
+      pending_q <= pending;
+      floor_hold_q <= held && flags_gate_q.valid;
     end
   end
 
-  assign status_o = '{
-          pending: pending,
-          joint_active: joint_active_q,
-          floor_hold: held && flags_out.valid
-      };
+  assign status_o = '{pending: pending_q, joint_active: joint_active_q, floor_hold: floor_hold_q};
 
   // taps for the testbench binds, all at the normalization input
   logic v_tap_valid;
@@ -599,7 +638,7 @@ module mkb_cpr
     `MKB_ASSERT(terms_copies_equal, ctrl_terms_q[pol] == ctrl_terms_q[0], clk_i, rst_ni)
     `MKB_ASSERT(scan_copies_equal, ctrl_scan_q[pol] == ctrl_scan_q[0], clk_i, rst_ni)
     `MKB_ASSERT(join_copies_equal, ctrl_join_q[pol] == ctrl_join_q[0], clk_i, rst_ni)
-    `MKB_ASSERT(valid_copies_equal, lane_valid_q[pol] == {LANES{flags_out.valid}}, clk_i, rst_ni)
+    `MKB_ASSERT(valid_copies_equal, lane_valid_q[pol] == {LANES{flags_gate_q.valid}}, clk_i, rst_ni)
   end
   `MKB_ASSERT(phasor_copy_equal,
               relative_valid_q == ctrl_phasor_q.valid && relative_restart_q == ctrl_phasor_q.restart,

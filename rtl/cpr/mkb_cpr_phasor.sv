@@ -57,7 +57,7 @@ module mkb_cpr_phasor
   endfunction
 
   `MKB_ASSERT_INIT(phasor_unit_shift, (1 << PHASOR_SHIFT_W) == PHASOR_ONE)
-  `MKB_ASSERT_INIT(stages_match, AT_OUT == STAGE_OUT - STAGE_V)
+  `MKB_ASSERT_INIT(stages_match, AT_OUT == STAGE_GATE - STAGE_V)
 
   // beat control along the step
   beat_ctrl_t ctrl_stage[AT_OUT+1];

@@ -79,6 +79,7 @@ package mkb_cpr_pkg;
   localparam int unsigned HOLD_LATENCY = 1;
   localparam int unsigned JOINT_Y_LATENCY = 2;
   localparam int unsigned FINAL_LATENCY = 3;
+  localparam int unsigned GATE_LATENCY = 1;
 
   // stage of each step, counted from the input register (stage 0)
   localparam int unsigned STAGE_TENTATIVE = 0;
@@ -91,7 +92,8 @@ package mkb_cpr_pkg;
   localparam int unsigned STAGE_JOINT_Y = STAGE_HOLD_X + HOLD_LATENCY;
   localparam int unsigned STAGE_HOLD_Y = STAGE_JOINT_Y + JOINT_Y_LATENCY;
   localparam int unsigned STAGE_FINAL = STAGE_HOLD_Y + HOLD_LATENCY;
-  localparam int unsigned STAGE_OUT = STAGE_FINAL + FINAL_LATENCY;
+  localparam int unsigned STAGE_GATE = STAGE_FINAL + FINAL_LATENCY;
+  localparam int unsigned STAGE_OUT = STAGE_GATE + GATE_LATENCY;
 
   // beats in flight that may still read a table after it is replaced
   localparam int unsigned TABLE_GUARD = STAGE_V + 2;

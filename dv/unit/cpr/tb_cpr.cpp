@@ -452,6 +452,8 @@ Result Bench::run() {
     input.joint = requested.joint;
     input.magnitude_floor = static_cast<uint32_t>(cfg_.floor);
     input.relative_leak_shift = static_cast<uint32_t>(cfg_.leak_shift);
+    // status_o.pending is registered, so the rule applies to the state before this cycle's step
+    const bool pending_expected = model.pending(requested);
     const Setting before = model.applied;
     const int switch_lane = soft_reset ? -1
         : model.step(cycle, requested, valid, restart, cfg_.framed, sf_mask);
@@ -484,7 +486,6 @@ Result Bench::run() {
     }
     previous_valid = valid;
 
-    const bool pending_expected = model.pending(requested);
     if (soft_reset) {
       reference_.reset();
       expected_.clear();
