@@ -134,8 +134,9 @@ says whether that test exists and what it showed at the last run.
        estimate the ingress (DC mean) meets the clock by 17 ps and the
        equalizer adaptation by 8 ps, and the frequency-offset unit, whose
        average is one of these loops, misses by 35 ps on a derotation
-       product outside it. The carrier recovery glue misses by 26 ps. The
-       whole small build meets the clock by 45 ps, on an adder tree of the
+       product outside it. The carrier recovery glue meets it by 3 ps, with
+       its outputs registered and a copy of the beat control and the reset
+       for each of its parts. The whole small build meets the clock by 45 ps, on an adder tree of the
        adaptation's gradient (README, Known issues).
    * - 7
      - The skid buffer and the packing register exceed the 4,096-bit macro

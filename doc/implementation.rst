@@ -259,12 +259,12 @@ of the run itself.
      - 174
    * - ``mkb_cpr`` with boxes
      - 1
-     - 120,915
-     - 46,963
-     - 44,429
-     - −2671
-     - −26
-     - 891
+     - 136,637
+     - 54,961
+     - 47,787
+     - −2672
+     - +3
+     - 133
    * - ``mkb_top`` with boxes
      - 1
      - 423,594
@@ -282,10 +282,13 @@ of the run itself.
      -
      -
 
-The run on the RTL of this release, after the last change to the joint
-sum of ``mkb_cpr_phasor``, fails on two runs, and every other run meets the
-clock by the layout estimate. The whole invocation took 31 minutes on three
-threads (see `Run times`_).
+The run on the RTL before the output registers of the carrier recovery
+failed on two runs, ``mkb_foe`` and the carrier recovery glue, and every
+other run met the clock by the layout estimate. The whole invocation took 31
+minutes on three threads (see `Run times`_). The rows of the carrier
+recovery and its parts are from the current RTL, by the targets given below.
+The top run and the total were not repeated, and the total holds the glue
+at 15,722 cells and 3,358 µm² less than its row.
 
 ``mkb_foe`` misses by 35 ps, from the last stage of the symbol delay
 (``sym_q[4]``) to a product of the derotation, by the timing of the whole
@@ -299,13 +302,19 @@ With all three, the unit matched the unit as it was on random inputs over
 the module estimate was met, but the timing of the whole missed by 150 to
 178 ps on the same products, so none was kept.
 
-``mkb_cpr`` with its parts as boxes misses by 26 ps, from its beat control
-register ``ctrl_q`` to ``ctrl_i`` of ``mkb_cpr_tentative``. The part met the
-clock alone with that input at 174 ps, and the net from the register reaches
-the part 25 ps after that. The reset misses by 11 ps from ``srst_i`` to
-``clear_i`` of ``mkb_cpr_phasor``. The latest output of the unit, 891 ps
-after the edge, is the pending flag of ``mkb_cpr_alpha_table`` on its way to
-the status, with 45 ps to spare.
+Each part of the carrier recovery was run alone (``make
+synth-part-MODULE SYNTH_BUILD=large``) and gave the figures of the run
+before, because its RTL did not change. ``mkb_cpr`` with its six parts as
+boxes (``make synth-boxed SYNTH_BUILD=large BOXED_TOP=mkb_cpr
+BOXES="mkb_cpr_tentative mkb_cpr_terms mkb_cpr_scan mkb_cpr_recursion
+mkb_cpr_relative mkb_cpr_phasor"``) meets the clock by 3 ps, on the recompute
+multiply of ``mkb_cpr_alpha_table``. Before, it missed by 26 ps from the
+beat control register ``ctrl_q`` to ``ctrl_i`` of ``mkb_cpr_tentative`` and
+by 11 ps from ``srst_i`` to ``clear_i`` of ``mkb_cpr_phasor``. Each part now
+reads its beat control and its clear from registers of its own. Every output
+of the unit leaves a register, the latest 133 ps after the edge (a bit of
+``tentative_o``), where the pending flag of the status left at 891 ps
+before.
 
 The top with its nine boxes meets the clock by 2 ps, on the compaction of
 ``mkb_gearbox``, which it builds in place. From the registers of
@@ -330,7 +339,7 @@ the port, and they take the delay of that driver:
      - Input delay, ps
    * - ``mkb_cpr_tentative``
      - ``ctrl_i``
-     - beat control register of the input stage
+     - its copy of the beat control register of the input stage
      - 174
    * -
      - ``sym_i``, ``sym_cross_i``
@@ -342,7 +351,7 @@ the port, and they take the delay of that driver:
      - 261
    * - ``mkb_cpr_phasor``
      - ``ctrl_i``, ``relative_early_i``
-     - registers of the beat control delay
+     - its copies of the beat control
      - 174
    * -
      - ``v_i``
@@ -358,12 +367,13 @@ the port, and they take the delay of that driver:
        across the top
      - 348
 
-The glue of the carrier recovery passes its reset and settings straight to
-the ports of its parts. With the unit's inputs at 522 ps and the parts'
-inputs needed at 522 ps, the buffers of the reset net had no time, and the
-glue missed by 106 ps from ``srst_i`` to ``clear_i`` of
-``mkb_cpr_phasor``. These two inputs of the unit now take 348 ps, which the
-top run checks against the registers of ``mkb_regs`` that drive them.
+The glue of the carrier recovery passes its settings straight to the ports
+of its parts, and its reset through a register per part. With the unit's
+inputs at 522 ps and the parts' inputs needed at 522 ps, the buffers of the
+reset net had no time when it went straight to the parts, and the glue
+missed by 106 ps from ``srst_i`` to ``clear_i`` of ``mkb_cpr_phasor``. These
+two inputs of the unit take 348 ps, which the top run checks against the
+registers of ``mkb_regs`` that drive them.
 
 In a boxed run, the model of each box (``syn/box_model.py``) needs each
 input pin at the delay after the clock that the constraints give that port
@@ -442,8 +452,8 @@ run has a path from an input to an output is refused by the box model.
    * - ``mkb_cpr``
      -
      - ``srst_i`` (348 ps), ``meta_i``, ``sym_i``, ``quadrant_i``, ``sf_start_i``, ``framed_i``, ``cfg_i`` (348 ps), ``modulation_i``, ``joint_allowed_i``
-     - ``meta_o``
-     - ``z_o``, ``decision_o``, ``tentative_o``, ``phasor_o``, ``status_o``
+     - ``meta_o``, ``z_o``, ``decision_o``, ``tentative_o``, ``phasor_o``, ``status_o``
+     -
    * - ``mkb_cpr_tentative``
      - ``sym_late_i``
      - ``clear_i``, ``ctrl_i`` (174 ps), ``sym_i`` (174 ps), ``sym_cross_i`` (174 ps)
@@ -631,15 +641,11 @@ run has a path from an input to an output is refused by the box model.
      - ``armed_o``, ``done_o``
      - ``read_data_o``, ``filling_o``
 
-Every output of the boxed units and parts is registered, but for five
-outputs of ``mkb_cpr``. Its symbols, decisions, tentative decisions and
-phasors leave through the gate that zeroes the words of an invalid beat, and
-its status through the logic of the alpha-power table, so the model is early
-on them. The
-model is also early where the driving register is slower than 174 ps with
-its load. The own runs, built with 70 % of the cycle for their outputs,
-place their latest output 129 to 891 ps after the clock edge at the
-registers (Latest output in the table above). The top run does not time
+Every output of the boxed units and parts is registered. The model is early
+where the driving register is slower than 174 ps with its load. The own
+runs, built with 70 % of the cycle for their outputs, place their latest
+output 129 to 708 ps after the clock edge at the registers (Latest output in
+the table above). The top run does not time
 that difference. The paths that leave a box are therefore timed from
 174 ps, earlier than the units' own netlists leave them, and the top figure
 holds for them only where the unit is built again with its outputs at that
