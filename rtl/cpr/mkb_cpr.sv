@@ -282,8 +282,8 @@ module mkb_cpr
     if (!rst_ni) begin
       for (int pol = 0; pol < POLS; pol++) begin
         ctrl_terms_q[pol] <= '0;
-        ctrl_scan_q[pol] <= '0;
-        ctrl_join_q[pol] <= '0;
+        ctrl_scan_q[pol]  <= '0;
+        ctrl_join_q[pol]  <= '0;
       end
       relative_early_q <= '0;
       ctrl_phasor_q <= '0;
@@ -292,8 +292,8 @@ module mkb_cpr
     end else if (srst_i) begin
       for (int pol = 0; pol < POLS; pol++) begin
         ctrl_terms_q[pol] <= '0;
-        ctrl_scan_q[pol] <= '0;
-        ctrl_join_q[pol] <= '0;
+        ctrl_scan_q[pol]  <= '0;
+        ctrl_join_q[pol]  <= '0;
       end
       relative_early_q <= '0;
       ctrl_phasor_q <= '0;
@@ -302,8 +302,8 @@ module mkb_cpr
     end else begin
       for (int pol = 0; pol < POLS; pol++) begin
         ctrl_terms_q[pol] <= ctrl_terms_early;
-        ctrl_scan_q[pol] <= ctrl_scan_early;
-        ctrl_join_q[pol] <= ctrl_join_early;
+        ctrl_scan_q[pol]  <= ctrl_scan_early;
+        ctrl_join_q[pol]  <= ctrl_join_early;
       end
       relative_early_q <= ctrl_relative_early.relative;
       ctrl_phasor_q <= ctrl_v_early;
@@ -594,7 +594,11 @@ module mkb_cpr
     end
   end
 
-  assign status_o = '{pending: pending_q, joint_active: joint_active_q, floor_hold: floor_hold_q};
+  assign status_o = '{
+          pending: pending_q,
+          joint_active: joint_active_q,
+          floor_hold: floor_hold_q
+      };
 
   // taps for the testbench binds, all at the normalization input
   logic v_tap_valid;
@@ -640,14 +644,14 @@ module mkb_cpr
     `MKB_ASSERT(join_copies_equal, ctrl_join_q[pol] == ctrl_join_q[0], clk_i, rst_ni)
     `MKB_ASSERT(valid_copies_equal, lane_valid_q[pol] == {LANES{flags_gate_q.valid}}, clk_i, rst_ni)
   end
-  `MKB_ASSERT(phasor_copy_equal,
-              relative_valid_q == ctrl_phasor_q.valid && relative_restart_q == ctrl_phasor_q.restart,
-              clk_i, rst_ni)
-  `MKB_ASSERT(clear_copies_equal,
-              clear_terms_q == {POLS{clear_tentative_q}} && clear_scan_q == {POLS{clear_tentative_q}}
-              && clear_recursion_q == {POLS{clear_tentative_q}} && clear_relative_q == clear_tentative_q
-              && clear_phasor_q == clear_tentative_q && relative_stale_q == clear_tentative_q,
-              clk_i, rst_ni)
+  `MKB_ASSERT(
+      phasor_copy_equal,
+      relative_valid_q == ctrl_phasor_q.valid && relative_restart_q == ctrl_phasor_q.restart,
+      clk_i, rst_ni)
+  `MKB_ASSERT(
+      clear_copies_equal,
+      clear_terms_q == {POLS{clear_tentative_q}} && clear_scan_q == {POLS{clear_tentative_q}} && clear_recursion_q == {POLS{clear_tentative_q}} && clear_relative_q == clear_tentative_q && clear_phasor_q == clear_tentative_q && relative_stale_q == clear_tentative_q,
+      clk_i, rst_ni)
   `MKB_ASSERT(sym_copies_equal, sym_square_q === sym_q && sym_cross_q === sym_q, clk_i, rst_ni)
   `MKB_ASSERT(restart_after_gap, meta_i.valid && !valid_previous_q |-> restart_in, clk_i, rst_ni)
 
