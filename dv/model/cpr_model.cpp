@@ -18,7 +18,7 @@ constexpr int kQuarterTurn = 1 << 14;
 constexpr int kBlock = 64;
 constexpr int kRelativeSlots = 256;
 constexpr int kRelativeFraction = 16;
-constexpr uint64_t kRelativeFill = 18;
+constexpr uint64_t kRelativeFill = 19;
 constexpr int kRelativeShift = 12;
 constexpr int kPhaseMask = 0xfff;
 
@@ -93,6 +93,9 @@ int CprModel::step_switch(const CprInput& input, bool restart) {
   const bool joint = input.joint;
   const uint64_t recompute = 2 * static_cast<uint64_t>(std::max(2 * lanes_, kHistory + 1)) - 1;
 
+  // status_o.pending is registered, so it reads the state before this step
+  pending_ = busy_ || !applied_->same(alpha, window, joint);
+
   const bool ready = busy_ && cycle_ >= ready_at_ && target_->same(alpha, window, joint);
   const int position = restart ? 0 : block_;
   int lane = -1;
@@ -124,7 +127,6 @@ int CprModel::step_switch(const CprInput& input, bool restart) {
       ready_at_ = cycle_ + recompute;
     }
   }
-  pending_ = busy_ || !applied_->same(alpha, window, joint);
   return lane;
 }
 
@@ -256,7 +258,8 @@ CprOutput CprModel::process(size_t index) {
   const int delay = relative_delay(n);
   Complex64 average;
   if (beat.cycle >= static_cast<uint64_t>(delay)) average = relative_history_[(beat.cycle - delay) % kRelativeSlots];
-  // the relative phase register holds 0 until the angle pipeline has filled after a reset
+  // the relative phase register holds 0 until the angle pipeline has filled
+  // after a reset, which the parts take one cycle after the glue
   const int64_t psi = beat.cycle < kRelativeFill
                           ? 0
                           : phase12(cordic_angle(average.re >> kRelativeShift, average.im >> kRelativeShift, 18, 16));
