@@ -28,6 +28,7 @@ rtl/front/mkb_eq_adapt_update.sv
 rtl/front/mkb_eq_adapt_power.sv
 rtl/front/mkb_eq_adapt_dd.sv
 rtl/front/mkb_eq_guard.sv
+rtl/front/mkb_eq_seed.sv
 rtl/front/mkb_eq_adapt.sv
 rtl/front/mkb_foe_term.sv
 rtl/front/mkb_foe_estimator.sv

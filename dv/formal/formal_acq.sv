@@ -77,4 +77,28 @@ module formal_acq
     end
   end
 
+  // seed commands against the state of the clock before, LOS after either reset
+  acq_state_e state_before_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || srst_i) begin
+      state_before_q <= ACQ_LOS;
+    end else begin
+      state_before_q <= status.state;
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      estimate_in_timing : assert (cmd.seed_estimate == (status.state == ACQ_TIMING));
+      restart_leaving_los :
+      assert (cmd.seed_restart == (status.state == ACQ_TIMING && state_before_q == ACQ_LOS));
+      shift_entering_cma :
+      assert (cmd.adapt_shift_seed == (status.state == ACQ_CMA && state_before_q == ACQ_TIMING));
+      cover_seed_restart : cover (cmd.seed_restart && !cfg_i.manual);
+      cover_shift_seed : cover (cmd.adapt_shift_seed && !cfg_i.manual);
+      cover_timing_again : cover (cmd.seed_estimate && status.timeout);
+    end
+  end
+
 endmodule

@@ -72,6 +72,9 @@ AcqOutput AcqModel::output(const AcqInput& now) const {
   out.cpr_joint_allowed = state_ == kAcqLocked;
   out.locked = state_ == kAcqLocked;
   out.foe_restart = state_ == kAcqFoe && previous_ != kAcqFoe;
+  out.seed_estimate = state_ == kAcqTiming;
+  out.seed_restart = state_ == kAcqTiming && previous_ == kAcqLos;
+  out.adapt_shift_seed = state_ == kAcqCma && previous_ == kAcqTiming;
   return out;
 }
 

@@ -71,6 +71,9 @@ struct AcqOutput {
   bool cpr_joint_allowed = false;
   bool locked = false;
   bool foe_restart = false;
+  bool seed_estimate = false;
+  bool seed_restart = false;
+  bool adapt_shift_seed = false;
   bool lock_lost = false;
   bool relock = false;
   bool timeout = false;

@@ -8,6 +8,7 @@
 #include <map>
 #include <vector>
 
+#include "arith.h"
 #include "eq_params.h"
 
 namespace mkb::eq {
@@ -77,6 +78,9 @@ struct Controls {
   int leak_shift = 0;
   bool freeze = false;
   bool reseed = false;
+  bool shift_seed = false;
+  bool seed_estimate = false;
+  bool seed_restart = false;
   bool swap_rows = false;
   bool bypass = false;
   bool singular_enable = false;
@@ -105,6 +109,14 @@ class EqAdaptModel {
   static constexpr int kPrimeBeats = (kNtaps - 1 - kCentreOffset + kSamples - 1) / kSamples;
   static constexpr int kGuardLatency = 9 + log2_exact(2 * kNtaps - 1);
   static constexpr int kGuardNormW = 7;
+  // offset estimate for the shifted seed
+  static constexpr int kSeedLanes = 4;
+  static constexpr int kSeedSumW = 36;
+  static constexpr int kSeedCordicW = 16;
+  static constexpr int kSeedAngleW = 14;
+  static constexpr int kSeedPhaseW = 12;
+  static constexpr int kSeedTake = 7;
+  static constexpr int kSeedDelay = 21;
 
   EqAdaptModel() { reset(); }
 
@@ -119,6 +131,9 @@ class EqAdaptModel {
   int64_t blocks_done() const { return blocks_; }
   int64_t dd_blocks_done() const { return dd_blocks_; }
   int64_t writes_done() const { return writes_; }
+  int64_t shifted_seeds() const { return shifted_seeds_; }
+  int64_t seed_halvings() const { return seed_halvings_; }
+  Cplx seed_sum() const { return seed_sum_; }
 
   // advance over the clock edge that ends the current cycle
   void clock(const InBeat& in, const OutBeat& out, const CprBeat& cpr, const Controls& ctl,
@@ -128,6 +143,7 @@ class EqAdaptModel {
     queue_beats(out, cpr, ctl);
     write_taps(ctl);
     guard_evaluate(ctl);
+    estimate_offset(in, ctl);
     if (srst) soft_reset();
     ++cycle_;
     publish();
@@ -187,6 +203,33 @@ class EqAdaptModel {
     return bank;
   }
 
+  // half-band seed turned by exp(j theta (n - centre)), theta the angle of the
+  // lag-one sum, each coefficient rounded from the phasor table entry
+  static Bank shifted_taps(const Cplx& sum) {
+    Bank bank = lowpass_taps();
+    if (sum.re == 0 && sum.im == 0) return bank;
+    int64_t magnitude = (sum.re < 0 ? -sum.re - 1 : sum.re) | (sum.im < 0 ? -sum.im - 1 : sum.im);
+    int length = 0;
+    while ((magnitude >> length) != 0) ++length;
+    const int shift = length > kSeedCordicW - 1 ? length - (kSeedCordicW - 1) : 0;
+    const int64_t angle =
+        mkb::cordic_angle(floor_shift(sum.re, shift), floor_shift(sum.im, shift), kSeedCordicW, kSeedAngleW);
+    const int drop = kSeedAngleW - kSeedPhaseW;
+    for (int distance = 1; distance <= kCentreTap; ++distance) {
+      const int64_t seed = floor_shift(lowpass_taps()[0][kCentreTap + distance].re, kTapFrac);
+      const int64_t phase = ((angle * distance + (int64_t{1} << (drop - 1))) >> drop) & ((1 << kSeedPhaseW) - 1);
+      const mkb::Complex64 p = mkb::phasor(phase, kSeedPhaseW);
+      const int64_t re = floor_shift(seed * p.re + 512, 10);
+      const int64_t im = floor_shift(seed * p.im + 512, 10);
+      const int64_t im_below = floor_shift(-seed * p.im + 512, 10);
+      for (int filter : {0, 3}) {
+        bank[filter][kCentreTap + distance] = Cplx{re * (int64_t{1} << kTapFrac), im * (int64_t{1} << kTapFrac)};
+        bank[filter][kCentreTap - distance] = Cplx{re * (int64_t{1} << kTapFrac), im_below * (int64_t{1} << kTapFrac)};
+      }
+    }
+    return bank;
+  }
+
   static Bank round_bank(const Bank& taps) {
     Bank bank{};
     for (int filter = 0; filter < 4; ++filter) {
@@ -204,6 +247,7 @@ class EqAdaptModel {
   }
 
   void reset() {
+    clear_seed();
     taps_ = spike_taps();
     coef_now_ = round_bank(taps_);
     load_now_ = false;
@@ -225,6 +269,7 @@ class EqAdaptModel {
     rewrite_now_ = rewrite_prev_ = false;
     reseed_q_ = swap_q_ = bypass_q_ = false;
     reseed_prev_q_ = swap_prev_q_ = bypass_prev_q_ = false;
+    shift_q_ = shift_prev_q_ = false;
     eq_position_ = cpr_position_ = 0;
     eq_queue_.clear();
     cpr_queue_.clear();
@@ -232,7 +277,64 @@ class EqAdaptModel {
     prime_left_ = 0;
   }
 
+  void clear_seed() {
+    seed_sum_ = Cplx{};
+    seed_terms_.clear();
+    seed_sums_.clear();
+    seed_ready_ = 0;
+    seed_now_ = lowpass_taps();
+  }
+
+  // Lag-one sum over the last four lanes, both polarizations. A beat joins
+  // the sum kSeedTake clocks after its port, and the seed register follows
+  // the sum by kSeedDelay clocks.
+  void estimate_offset(const InBeat& in, const Controls& ctl) {
+    seed_sums_.push_back(seed_sum_);
+    if (static_cast<int>(seed_sums_.size()) > kSeedDelay) seed_sums_.pop_front();
+    if (seed_ready_ == kSeedDelay - 1) {
+      seed_now_ = shifted_taps(seed_sums_.size() == static_cast<size_t>(kSeedDelay) ? seed_sums_.front() : Cplx{});
+    } else {
+      ++seed_ready_;
+    }
+
+    if (!seed_terms_.empty() && seed_terms_.front().due == cycle_) {
+      const SeedTerm term = seed_terms_.front();
+      seed_terms_.pop_front();
+      if (term.take) {
+        const int64_t top = int64_t{1} << (kSeedSumW - 2);
+        const bool halve = seed_sum_.re >= top || seed_sum_.re < -top || seed_sum_.im >= top || seed_sum_.im < -top;
+        Cplx kept = seed_sum_;
+        if (term.restart) {
+          kept = Cplx{};
+        } else if (halve) {
+          kept = Cplx{floor_shift(kept.re, 1), floor_shift(kept.im, 1)};
+          ++seed_halvings_;
+        }
+        seed_sum_ = Cplx{kept.re + term.sum.re, kept.im + term.sum.im};
+      } else if (term.restart) {
+        seed_sum_ = Cplx{};
+      }
+    }
+
+    SeedTerm term;
+    term.due = cycle_ + kSeedTake;
+    term.take = in.valid && ctl.seed_estimate;
+    term.restart = ctl.seed_restart;
+    if (term.take) {
+      for (int pol = 0; pol < kPols; ++pol) {
+        for (int s = kSamples - 2 * kSeedLanes + 1; s < kSamples; ++s) {
+          const Cplx& a = in.sample[pol][s];
+          const Cplx& b = in.sample[pol][s - 1];
+          term.sum.re += a.re * b.re + a.im * b.im;
+          term.sum.im += a.im * b.re - a.re * b.im;
+        }
+      }
+    }
+    if (term.take || term.restart) seed_terms_.push_back(term);
+  }
+
   void soft_reset() {
+    clear_seed();
     taps_ = spike_taps();
     coef_next_override_ = true;
     clear_pipeline();
@@ -435,6 +537,7 @@ class EqAdaptModel {
     const bool bypass_rise = bypass_q_ && !bypass_prev_q_;
     const bool reseed_rise = reseed_q_ && !reseed_prev_q_;
     const bool swap_rise = swap_q_ && !swap_prev_q_;
+    const bool shift_rise = shift_q_ && !shift_prev_q_;
     auto due = updates_.find(cycle_);
     auto finding = guard_results_.find(cycle_);
     const bool request = guard_pending_ || (finding != guard_results_.end() && finding->second);
@@ -443,13 +546,17 @@ class EqAdaptModel {
     bool rewrite = false;
     bool guard_written = false;
     if (bypass_q_) {
-      if (bypass_rise || reseed_rise) {
+      if (bypass_rise || reseed_rise || shift_rise) {
         taps_ = spike_taps();
         written = rewrite = true;
       }
     } else if (reseed_rise) {
       taps_ = lowpass_taps();
       written = rewrite = true;
+    } else if (shift_rise) {
+      taps_ = seed_now_;
+      written = rewrite = true;
+      ++shifted_seeds_;
     } else if (swap_rise) {
       const Bank old = taps_;
       taps_[0] = old[2];
@@ -477,6 +584,8 @@ class EqAdaptModel {
     }
     if (guard_written) reseed_events_[cycle_ + kLoadDelay] = true;
     reseed_prev_q_ = reseed_q_;
+    shift_prev_q_ = shift_q_;
+    shift_q_ = ctl.shift_seed;
     swap_prev_q_ = swap_q_;
     bypass_prev_q_ = bypass_q_;
     reseed_q_ = ctl.reseed;
@@ -596,6 +705,21 @@ class EqAdaptModel {
   std::map<int64_t, int64_t> powers_;
   bool reseed_q_ = false, swap_q_ = false, bypass_q_ = false;
   bool reseed_prev_q_ = false, swap_prev_q_ = false, bypass_prev_q_ = false;
+  bool shift_q_ = false, shift_prev_q_ = false;
+
+  struct SeedTerm {
+    int64_t due = 0;
+    bool take = false;
+    bool restart = false;
+    Cplx sum;
+  };
+  std::deque<SeedTerm> seed_terms_;
+  std::deque<Cplx> seed_sums_;
+  Cplx seed_sum_;
+  int seed_ready_ = 0;
+  Bank seed_now_{};
+  int64_t shifted_seeds_ = 0;
+  int64_t seed_halvings_ = 0;
 };
 
 }  // namespace mkb::eq

@@ -27,11 +27,12 @@ unsigned swap_hold_of_build() {
 
 std::string text_of(const AcqOutput& out) {
   return format("state %s, ted_enable %d, freeze dc/iq/agc/adapt/foe %d%d%d%d%d, mode %u, reseed %d, swap %d, "
-                "search %d, joint %d, locked %d, foe_restart %d, lock_lost %d, relock %d, timeout %d, "
-                "guard_limit %d, return_limit %d",
+                "search %d, joint %d, locked %d, foe_restart %d, seed estimate/restart/shift %d%d%d, "
+                "lock_lost %d, relock %d, timeout %d, guard_limit %d, return_limit %d",
                 acq_state_name(out.state), out.ted_enable, out.dc_freeze, out.iq_freeze, out.agc_freeze,
                 out.adapt_freeze, out.foe_freeze, out.adapt_mode, out.adapt_reseed, out.adapt_swap_rows,
-                out.frame_search, out.cpr_joint_allowed, out.locked, out.foe_restart, out.lock_lost, out.relock,
+                out.frame_search, out.cpr_joint_allowed, out.locked, out.foe_restart, out.seed_estimate,
+                out.seed_restart, out.adapt_shift_seed, out.lock_lost, out.relock,
                 out.timeout, out.guard_limit, out.return_limit);
 }
 
@@ -63,11 +64,12 @@ class AcqTap {
   uint64_t events() const { return events_; }
 
   std::string counts() const {
-    return format("%llu clocks, %llu state changes, %llu reseeds, %llu row swaps, %llu foe restarts, "
+    return format("%llu clocks, %llu state changes, %llu reseeds, %llu shifted seeds, %llu row swaps, %llu foe restarts, "
                   "%llu mode changes, %llu search changes, %llu lock changes, %llu lock_lost, %llu relock, "
                   "%llu timeout, %llu guard_limit, %llu return_limit, %llu returns",
                   static_cast<unsigned long long>(tally_.clocks), static_cast<unsigned long long>(tally_.state_changes),
-                  static_cast<unsigned long long>(tally_.reseeds), static_cast<unsigned long long>(swaps_),
+                  static_cast<unsigned long long>(tally_.reseeds), static_cast<unsigned long long>(shift_seeds_),
+                  static_cast<unsigned long long>(swaps_),
                   static_cast<unsigned long long>(foe_restarts_), static_cast<unsigned long long>(mode_changes_),
                   static_cast<unsigned long long>(search_changes_), static_cast<unsigned long long>(lock_changes_),
                   static_cast<unsigned long long>(tally_.lock_losses), static_cast<unsigned long long>(tally_.relocks),
@@ -98,7 +100,9 @@ class AcqTap {
         got.adapt_freeze != expected.adapt_freeze || (running && got.adapt_mode != expected.adapt_mode) ||
         got.adapt_reseed != expected.adapt_reseed || got.adapt_swap_rows != expected.adapt_swap_rows ||
         got.foe_freeze != expected.foe_freeze || got.cpr_joint_allowed != expected.cpr_joint_allowed ||
-        got.locked != expected.locked || got.foe_restart != expected.foe_restart;
+        got.locked != expected.locked || got.foe_restart != expected.foe_restart ||
+        got.seed_estimate != expected.seed_estimate || got.seed_restart != expected.seed_restart ||
+        got.adapt_shift_seed != expected.adapt_shift_seed;
     const bool search_differs = got.frame_search != expected.frame_search;
     const bool pulses_differ = got.lock_lost != expected.lock_lost || got.relock != expected.relock ||
                                got.timeout != expected.timeout || got.guard_limit != expected.guard_limit ||
@@ -124,6 +128,7 @@ class AcqTap {
       tally_.reseeds += expected.adapt_reseed;
       swaps_ += expected.adapt_swap_rows;
       foe_restarts_ += expected.foe_restart;
+      shift_seeds_ += expected.adapt_shift_seed;
       mode_changes_ += mode_change;
       search_changes_ += expected.frame_search != last_.frame_search;
       lock_changes_ += expected.locked != last_.locked;
@@ -132,7 +137,8 @@ class AcqTap {
       tally_.relocks += expected.relock;
       tally_.guard_limits += expected.guard_limit;
       tally_.return_limits += expected.return_limit;
-      events_ += changed + expected.adapt_reseed + expected.adapt_swap_rows + expected.foe_restart + mode_change +
+      events_ += changed + expected.adapt_reseed + expected.adapt_swap_rows + expected.foe_restart +
+                 expected.seed_restart + expected.adapt_shift_seed + mode_change +
                  (expected.locked != last_.locked) + expected.timeout + expected.lock_lost + expected.relock +
                  expected.guard_limit + expected.return_limit;
     }
@@ -148,6 +154,7 @@ class AcqTap {
   uint64_t events_ = 0;
   uint64_t swaps_ = 0;
   uint64_t foe_restarts_ = 0;
+  uint64_t shift_seeds_ = 0;
   uint64_t mode_changes_ = 0;
   uint64_t search_changes_ = 0;
   uint64_t lock_changes_ = 0;
@@ -243,7 +250,7 @@ extern "C" void mkb_acq_tap(svBit in_reset, svBit in_srst, unsigned state, svBit
                             unsigned frame_returns, svBit ted_enable, svBit dc_freeze, svBit iq_freeze,
                             svBit agc_freeze, svBit adapt_freeze, unsigned adapt_mode, svBit reseed, svBit swap_rows,
                             svBit foe_freeze, svBit frame_search, svBit joint_allowed, svBit locked, svBit foe_restart,
-                            svBit lock_lost, svBit relock, svBit timeout, svBit guard_limit, svBit return_limit) {
+                            svBit seed_estimate, svBit seed_restart, svBit shift_seed, svBit lock_lost, svBit relock, svBit timeout, svBit guard_limit, svBit return_limit) {
   using namespace mkb;
   AcqInput input;
   input.srst = in_srst;
@@ -289,6 +296,9 @@ extern "C" void mkb_acq_tap(svBit in_reset, svBit in_srst, unsigned state, svBit
   got.cpr_joint_allowed = joint_allowed;
   got.locked = locked;
   got.foe_restart = foe_restart;
+  got.seed_estimate = seed_estimate;
+  got.seed_restart = seed_restart;
+  got.adapt_shift_seed = shift_seed;
   got.lock_lost = lock_lost;
   got.relock = relock;
   got.timeout = timeout;
@@ -346,6 +356,8 @@ extern "C" void mkb_acq_tap(svBit in_reset, svBit in_srst, unsigned state, svBit
   if (swap_rows) trace(cycle, "acq", format("row swap command, error power %u", error_power));
   if (reseed) trace(cycle, "acq", "reseed command");
   if (foe_restart) trace(cycle, "acq", "foe average restart command");
+  if (seed_restart) trace(cycle, "acq", "offset estimate restart command");
+  if (shift_seed) trace(cycle, "acq", "shifted seed command");
   if (timeout) trace(cycle, "acq", format("timeout in %s", acq_state_name(t.state)));
   if (return_limit) trace(cycle, "acq", "return limit");
   if (singular_event) trace(cycle, "acq", "singular event");

@@ -100,9 +100,10 @@ class EqTap {
                          static_cast<unsigned long long>(load_differ_),
                          static_cast<unsigned long long>(adapt_ ? adapt_->blocks_done() : 0),
                          static_cast<unsigned long long>(adapt_ ? adapt_->dd_blocks_done() : 0)));
-    checks().info(format("eq tap: commands seen: %llu mode changes, %llu reseeds, %llu row swaps, %llu bypass and "
-                         "%llu freeze rises",
+    checks().info(format("eq tap: commands seen: %llu mode changes, %llu reseeds, %llu shifted seeds, %llu row swaps, "
+                         "%llu bypass and %llu freeze rises",
                          static_cast<unsigned long long>(mode_changes_), static_cast<unsigned long long>(reseeds_),
+                         static_cast<unsigned long long>(shifted_seeds_),
                          static_cast<unsigned long long>(row_swaps_), static_cast<unsigned long long>(bypasses_),
                          static_cast<unsigned long long>(freezes_)));
   }
@@ -212,6 +213,7 @@ class EqTap {
     const eq::Controls& before = adaptation_.controls;
     mode_changes_ += now.mode != before.mode;
     reseeds_ += now.reseed && !before.reseed;
+    shifted_seeds_ += now.shift_seed && !before.shift_seed;
     row_swaps_ += now.swap_rows && !before.swap_rows;
     if (now.swap_rows && !before.swap_rows) {
       if (trace_level() > 0) trace(cycles_ + 1, "eq tap", "row swap rises at the adaptation");
@@ -249,6 +251,7 @@ class EqTap {
   uint64_t load_differ_ = 0;
   uint64_t mode_changes_ = 0;
   uint64_t reseeds_ = 0;
+  uint64_t shifted_seeds_ = 0;
   uint64_t row_swaps_ = 0;
   uint64_t bypasses_ = 0;
   uint64_t freezes_ = 0;
@@ -289,7 +292,8 @@ extern "C" void mkb_eq_adapt_tap(svBit in_reset, svBit in_srst, const svBitVecVa
                                  const svBitVecVal* cpr_decision, const svBitVecVal* cpr_phasor, unsigned mode,
                                  svBit qam16, unsigned cma_radius, unsigned radius_inner, unsigned radius_middle,
                                  unsigned radius_outer, unsigned mu, unsigned mu_dd, unsigned leak_shift, svBit freeze,
-                                 svBit reseed, svBit swap_rows, svBit bypass, svBit singular_enable,
+                                 svBit reseed, svBit shift_seed, svBit seed_estimate, svBit seed_restart,
+                                 svBit swap_rows, svBit bypass, svBit singular_enable,
                                  unsigned singular_threshold, unsigned error_power, svBit singular_event) {
   namespace m = mkb;
   m::AdaptationPorts ports;
@@ -326,6 +330,9 @@ extern "C" void mkb_eq_adapt_tap(svBit in_reset, svBit in_srst, const svBitVecVa
   controls.leak_shift = static_cast<int>(leak_shift);
   controls.freeze = freeze;
   controls.reseed = reseed;
+  controls.shift_seed = shift_seed;
+  controls.seed_estimate = seed_estimate;
+  controls.seed_restart = seed_restart;
   controls.swap_rows = swap_rows;
   controls.bypass = bypass;
   controls.singular_enable = singular_enable;

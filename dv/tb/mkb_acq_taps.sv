@@ -68,6 +68,9 @@ module mkb_acq_taps
     input bit          joint_allowed,
     input bit          locked,
     input bit          foe_restart,
+    input bit          seed_estimate,
+    input bit          seed_restart,
+    input bit          shift_seed,
     input bit          lock_lost,
     input bit          relock,
     input bit          timeout,
@@ -91,7 +94,7 @@ module mkb_acq_taps
                 cmd_o.dc_freeze, cmd_o.iq_freeze, cmd_o.agc_freeze, cmd_o.adapt_freeze,
                 32'(cmd_o.adapt_mode), cmd_o.adapt_reseed, cmd_o.adapt_swap_rows, cmd_o.foe_freeze,
                 cmd_o.frame_search, cmd_o.cpr_joint_allowed, cmd_o.locked, cmd_o.foe_restart,
-                status_o.lock_lost, status_o.relock, status_o.timeout, status_o.guard_limit,
+                cmd_o.seed_estimate, cmd_o.seed_restart, cmd_o.adapt_shift_seed, status_o.lock_lost, status_o.relock, status_o.timeout, status_o.guard_limit,
                 status_o.return_limit);
   end
 

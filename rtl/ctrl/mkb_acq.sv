@@ -56,6 +56,8 @@ module mkb_acq
   logic relock_q;
   logic relock_d;
   logic foe_entry_q;
+  logic seed_restart_q;
+  logic shift_seed_q;
   logic [GUARD_COUNT_W-1:0] guard_count_q;
   logic [GUARD_COUNT_W-1:0] guard_count_d;
   logic [GUARD_COUNT_W-1:0] guard_count_next;
@@ -353,6 +355,21 @@ module mkb_acq
     end
   end
 
+  // The offset estimate restarts only on leaving LOS, because a timeout
+  // usually passes TIMING in one clock and its sum would hold a single beat.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seed_restart_q <= 1'b0;
+      shift_seed_q   <= 1'b0;
+    end else if (srst_i) begin
+      seed_restart_q <= 1'b0;
+      shift_seed_q   <= 1'b0;
+    end else begin
+      seed_restart_q <= state_d == ACQ_TIMING && state_q == ACQ_LOS;
+      shift_seed_q   <= state_d == ACQ_CMA && state_q == ACQ_TIMING;
+    end
+  end
+
   // commands follow the state register
   logic adapt_running;
 
@@ -373,6 +390,9 @@ module mkb_acq
     cmd_o.adapt_reseed = reseed_q;
     cmd_o.adapt_swap_rows = swap_q;
     cmd_o.foe_restart = foe_entry_q;
+    cmd_o.seed_estimate = state_q == ACQ_TIMING;
+    cmd_o.seed_restart = seed_restart_q;
+    cmd_o.adapt_shift_seed = shift_seed_q;
 
     case (state_q)
       ACQ_RDE: cmd_o.adapt_mode = ADAPT_RDE;
@@ -413,6 +433,9 @@ module mkb_acq
   `MKB_ASSERT(swap_in_frame, swap_d |-> state_q == ACQ_FRAME && !cfg_i.manual, clk_i, rst_ni)
   `MKB_ASSERT(swap_holds_search, swap_q |-> hold_q == SWAP_SEARCH_HOLD && !cmd_o.frame_search,
               clk_i, rst_ni)
+  `MKB_ASSERT(seed_restart_enters_timing, seed_restart_q |-> state_q == ACQ_TIMING, clk_i, rst_ni)
+  `MKB_ASSERT(shift_seed_enters_cma, shift_seed_q |-> state_q == ACQ_CMA, clk_i, rst_ni)
+  `MKB_ASSERT_NEVER(shift_seed_with_reseed, shift_seed_q && reseed_q, clk_i, rst_ni)
   `MKB_ASSERT(relock_enters_locked, relock_d |-> state_d == ACQ_LOCKED, clk_i, rst_ni)
   `MKB_ASSERT(lock_lost_leaves_locked,
               lock_lost_d |-> state_q == ACQ_LOCKED && state_d != ACQ_LOCKED, clk_i, rst_ni)

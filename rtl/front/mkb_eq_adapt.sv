@@ -108,6 +108,11 @@ module mkb_eq_adapt
   logic bypass_q;
   logic bypass_prev_q;
   logic seed;
+  logic shift_seed_q;
+  logic shift_seed_prev_q;
+  logic shift_seed;
+  tap_bank_t shifted_bank;
+  tap_bank_t seed_bank;
   logic swap_rows;
   logic [POWER_OUT_W-1:0] error_power;
   logic bank_swap_q;
@@ -326,8 +331,37 @@ module mkb_eq_adapt
     end
   end
 
-  assign seed = (bypass_q && !bypass_prev_q) || (reseed_q && !reseed_prev_q);
+  assign seed = (bypass_q && !bypass_prev_q) || (reseed_q && !reseed_prev_q) || shift_seed;
   assign swap_rows = swap_rows_q && !swap_rows_prev_q;
+
+  // half-band seed moved to the carrier offset
+  mkb_eq_seed u_seed (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .srst_i    (srst_i),
+      .valid_i   (eq_in_meta_i.valid),
+      .sample_i  (eq_in_sample_i),
+      .estimate_i(cmd_i.seed_estimate),
+      .restart_i (cmd_i.seed_restart),
+      .seed_o    (shifted_bank)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shift_seed_q <= 1'b0;
+      shift_seed_prev_q <= 1'b0;
+    end else if (srst_i) begin
+      shift_seed_q <= 1'b0;
+      shift_seed_prev_q <= 1'b0;
+    end else begin
+      shift_seed_q <= cmd_i.adapt_shift_seed;
+      shift_seed_prev_q <= shift_seed_q;
+    end
+  end
+
+  // a plain reseed in the same clock wins
+  assign shift_seed = shift_seed_q && !shift_seed_prev_q;
+  assign seed_bank  = reseed_q && !reseed_prev_q ? lowpass_seed() : shifted_bank;
 
   // the update registers the step size one clock ahead of the gradient
   mkb_eq_adapt_update u_update (
@@ -340,6 +374,7 @@ module mkb_eq_adapt
       .leak_shift_i(merged_q[UPDATE_STAGE].leak_shift),
       .freeze_i    (merged_q[UPDATE_STAGE].freeze),
       .seed_i      (seed),
+      .seed_bank_i (seed_bank),
       .swap_rows_i (swap_rows),
       .hold_i      (bypass_q),
       .guard_i     (guard_singular),

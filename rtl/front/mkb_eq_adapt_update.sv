@@ -16,6 +16,7 @@ module mkb_eq_adapt_update
     input  logic           [LEAK_W-1:0] leak_shift_i,
     input  logic                        freeze_i,
     input  logic                        seed_i,
+    input  tap_bank_t                   seed_bank_i,
     input  logic                        swap_rows_i,
     input  logic                        hold_i,
     input  logic                        guard_i,
@@ -293,7 +294,7 @@ module mkb_eq_adapt_update
     tap_d = tap_q;
     case (write_select)
       WRITE_SEED: begin
-        tap_d = hold_i ? centre_spike() : lowpass_seed();
+        tap_d = hold_i ? centre_spike() : seed_bank_i;
       end
       WRITE_SWAP_ROWS: begin
         for (int filter = 0; filter < 4; filter++) begin

@@ -183,6 +183,9 @@ package mkb_pkg;
 
   // commands from acquisition control
   typedef struct packed {
+    logic seed_estimate;
+    logic seed_restart;
+    logic adapt_shift_seed;
     logic ted_enable;
     logic dc_freeze;
     logic iq_freeze;

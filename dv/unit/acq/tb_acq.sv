@@ -164,6 +164,9 @@ module tb_acq;
   int foe_entries = 0;
   int foe_restarts = 0;
   int bypass_foe_restarts = 0;
+  int seed_restarts = 0;
+  int shift_seeds = 0;
+  int timing_cma_entries = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -179,6 +182,27 @@ module tb_acq;
                    status.state.name(), state_before.name());
         end
         foe_entries <= foe_entries + int'(status.state == ACQ_FOE && state_before != ACQ_FOE);
+
+        // offset estimate over TIMING, restarted on leaving LOS, shifted seed on entering CMA
+        if (cmd.seed_estimate != (status.state == ACQ_TIMING)) begin
+          errors++;
+          $display("error at %0t: seed_estimate %0d in state %s", $time, cmd.seed_estimate,
+                   status.state.name());
+        end
+        if (cmd.seed_restart != (status.state == ACQ_TIMING && state_before == ACQ_LOS)) begin
+          errors++;
+          $display("error at %0t: seed_restart %0d with state %s after %s", $time,
+                   cmd.seed_restart, status.state.name(), state_before.name());
+        end
+        if (cmd.adapt_shift_seed != (status.state == ACQ_CMA && state_before == ACQ_TIMING)) begin
+          errors++;
+          $display("error at %0t: adapt_shift_seed %0d with state %s after %s", $time,
+                   cmd.adapt_shift_seed, status.state.name(), state_before.name());
+        end
+        seed_restarts <= seed_restarts + int'(cmd.seed_restart);
+        shift_seeds <= shift_seeds + int'(cmd.adapt_shift_seed);
+        timing_cma_entries <= timing_cma_entries +
+            int'(status.state == ACQ_CMA && state_before == ACQ_TIMING);
       end
       foe_restarts <= foe_restarts + int'(cmd.foe_restart);
       state_before <= srst ? ACQ_LOS : status.state;
@@ -729,6 +753,9 @@ module tb_acq;
     check(status.state inside {ACQ_LOS, ACQ_TIMING}, "software reset restarts");
     check(foe_restarts == foe_entries && foe_entries >= 4, $sformatf(
           "%0d FOE restart pulses for %0d entries to FOE", foe_restarts, foe_entries));
+    check(shift_seeds == timing_cma_entries && shift_seeds >= 4, $sformatf(
+          "%0d shifted seeds for %0d entries to CMA from TIMING", shift_seeds, timing_cma_entries));
+    check(seed_restarts >= 2, $sformatf("%0d offset estimate restarts", seed_restarts));
 
     // Block ticks are counted at the equalizer output whether or not the
     // taps load, so the sequence goes on with the adaptation bypassed.

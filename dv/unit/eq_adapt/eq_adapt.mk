@@ -6,6 +6,8 @@ EQ_ADAPT_RTL := \
 	rtl/common/mkb_ram_1r1w.sv \
 	rtl/common/mkb_phasor_table_pkg.sv \
 	rtl/common/mkb_phasor_rom.sv \
+	rtl/common/mkb_cordic_atan_pkg.sv \
+	rtl/common/mkb_cordic.sv \
 	rtl/front/mkb_adder_tree.sv \
 	rtl/front/mkb_eq_fir.sv \
 	rtl/front/mkb_mimo_eq.sv \
@@ -17,8 +19,10 @@ EQ_ADAPT_RTL := \
 	rtl/front/mkb_eq_adapt_power.sv \
 	rtl/front/mkb_eq_adapt_dd.sv \
 	rtl/front/mkb_eq_guard.sv \
+	rtl/front/mkb_eq_seed.sv \
 	rtl/front/mkb_eq_adapt.sv
-EQ_ADAPT_HEADERS := $(wildcard $(EQ_ADAPT_DIR)/*.h) dv/model/eq_params.h dv/model/eq_adapt_model.h dv/model/mimo_eq_model.h
+EQ_ADAPT_HEADERS := $(wildcard $(EQ_ADAPT_DIR)/*.h) dv/model/eq_params.h dv/model/eq_adapt_model.h dv/model/mimo_eq_model.h \
+	dv/model/arith.h
 
 # build parameters for the harness, matching the defines of each build
 eq_adapt_cflags = -CFLAGS "-DMKB_LANES=$(1) -DMKB_NTAPS=$(2) -DMKB_GRAD_LANES=$(3) \
@@ -27,7 +31,7 @@ eq_adapt_cflags = -CFLAGS "-DMKB_LANES=$(1) -DMKB_NTAPS=$(2) -DMKB_GRAD_LANES=$(
 # bit-exact against the reference model, test build
 TESTS += test-eq-adapt
 test-eq-adapt_TOP := mkb_eq_adapt
-test-eq-adapt_SRC := $(EQ_ADAPT_RTL) $(EQ_ADAPT_DIR)/tb_eq_adapt.cpp
+test-eq-adapt_SRC := $(EQ_ADAPT_RTL) $(EQ_ADAPT_DIR)/tb_eq_adapt.cpp dv/model/arith.cpp
 test-eq-adapt_DEFINES := MKB_LANES=4 MKB_NTAPS=15 MKB_GRAD_LANES=4
 test-eq-adapt_FLAGS := +incdir+rtl/common $(call eq_adapt_cflags,4,15,4)
 test-eq-adapt_ARGS := +cycles=200000
@@ -48,6 +52,7 @@ test-eq-adapt-large_ARGS := +cycles=50000 +cpr_delay=107
 # equalizer and adaptation in a loop: equalizer bit-exact, CMA convergence
 TESTS += test-eq-loop
 test-eq-loop_TOP := tb_eq_loop
-test-eq-loop_SRC := $(EQ_ADAPT_RTL) $(EQ_ADAPT_DIR)/tb_eq_loop.sv $(EQ_ADAPT_DIR)/tb_eq_loop.cpp
+test-eq-loop_SRC := $(EQ_ADAPT_RTL) $(EQ_ADAPT_DIR)/tb_eq_loop.sv $(EQ_ADAPT_DIR)/tb_eq_loop.cpp \
+	dv/model/arith.cpp
 test-eq-loop_DEFINES := MKB_LANES=4 MKB_NTAPS=15 MKB_GRAD_LANES=4
 test-eq-loop_FLAGS := +incdir+rtl/common $(call eq_adapt_cflags,4,15,4)

@@ -72,7 +72,10 @@ constexpr int kSwapRows = 5;
 constexpr int kReseed = 6;
 constexpr int kMode = 7;
 constexpr int kFreeze = 9;
-constexpr int kWidth = 14;
+constexpr int kShiftSeed = 14;
+constexpr int kSeedRestart = 15;
+constexpr int kSeedEstimate = 16;
+constexpr int kWidth = 17;
 }  // namespace cmd
 
 // adapt_status_t

@@ -118,6 +118,15 @@ int main(int argc, char** argv) {
 
   int64_t errors = 0, loads_seen = 0, nontrivial_loads = 0, saturated = 0;
 
+  // Offset estimates, some of them over a tone exp(j pi f n) whose shifted
+  // seed is also checked against the rule computed in floating point.
+  int estimate_left = 0, tone_left = 0, shift_hold = 0;
+  bool shift_next = false, tone_checked = false, episode_clean = false;
+  double tone_turns = 0.0;
+  double tone_amplitude[kPols] = {};
+  double tone_offset[kPols] = {};
+  int64_t check_cycle = -1, tone_checks = 0, shifts_seen = 0;
+
   // guard events and the block ends they must replace, by stream
   const int64_t update_delay_eq = 16 + kLogGradLanes;
   const int64_t update_delay_cpr = 18 + kLogGradLanes;
@@ -168,6 +177,44 @@ int main(int argc, char** argv) {
       reseed_hold = true;
     }
     ctl.reseed = reseed_hold || stim.chance(0.0005);
+
+    ctl.seed_restart = stim.chance(0.0002);
+    ctl.shift_seed = false;
+    if (estimate_left == 0 && tone_left == 0 && stim.chance(0.0005)) {
+      // a loud long tone makes the sum halve
+      const bool loud = stim.chance(0.3);
+      estimate_left = static_cast<int>(loud ? stim.uniform(6000, 12000) : stim.uniform(200, 8000));
+      tone_checked = loud || stim.chance(0.6);
+      tone_left = tone_checked ? estimate_left + 40 : 0;
+      tone_turns = std::uniform_real_distribution<double>(-0.45, 0.45)(stim.rng);
+      for (int pol = 0; pol < kPols; ++pol) {
+        tone_amplitude[pol] = static_cast<double>(loud ? stim.uniform(490, 505) : stim.uniform(60, 500));
+        tone_offset[pol] = std::uniform_real_distribution<double>(0, 6.283185307179586)(stim.rng);
+      }
+      ctl.seed_restart = tone_checked || stim.chance(0.5);
+      episode_clean = tone_checked;
+    }
+    if (estimate_left > 0) {
+      --estimate_left;
+      shift_next = estimate_left == 0;
+      ctl.seed_estimate = true;
+    } else if (shift_next) {
+      shift_next = false;
+      ctl.seed_estimate = false;
+      ctl.shift_seed = true;
+      shift_hold = stim.chance(0.2) ? static_cast<int>(stim.uniform(1, 20)) : 0;
+      if (episode_clean) check_cycle = cycle + 3;
+    } else {
+      ctl.seed_estimate = stim.chance(0.001) ? !ctl.seed_estimate : ctl.seed_estimate && stim.chance(0.99);
+      if (shift_hold > 0) {
+        --shift_hold;
+        ctl.shift_seed = true;
+      } else {
+        ctl.shift_seed = stim.chance(0.0003);
+      }
+    }
+    if (tone_left > 0) --tone_left;
+
     ctl.swap_rows = stim.chance(0.001);
     if (bypass_left > 0) {
       --bypass_left;
@@ -175,6 +222,14 @@ int main(int argc, char** argv) {
       bypass_left = static_cast<int>(stim.uniform(1, 300));
     }
     ctl.bypass = bypass_left > 0;
+
+    // nothing may outrank the shifted seed of a checked tone
+    if (episode_clean) {
+      reseed_hold = false;
+      ctl.reseed = false;
+      bypass_left = 0;
+      ctl.bypass = false;
+    }
     if (stim.chance(0.002)) ctl.singular_enable = stim.chance(0.85);
     if (stim.chance(0.002)) {
       static const int64_t kThresholds[] = {0, 1024, 16384, 40000, 65535};
@@ -191,6 +246,7 @@ int main(int argc, char** argv) {
       srst_left = static_cast<int>(stim.uniform(0, 3));
       srst = true;
     }
+    if (srst) episode_clean = false;
 
     // input beats in runs with gaps
     InBeat in;
@@ -217,8 +273,14 @@ int main(int argc, char** argv) {
       next_tag += kLanes;
       for (int pol = 0; pol < kPols; ++pol) {
         for (int s = 0; s < kSamples; ++s) {
-          in.sample[pol][s].re = stim.sample();
-          in.sample[pol][s].im = stim.sample();
+          if (tone_left > 0) {
+            const double angle = M_PI * tone_turns * (2.0 * in.tag + s) + tone_offset[pol];
+            in.sample[pol][s].re = std::lround(tone_amplitude[pol] * std::cos(angle)) + stim.uniform(-3, 3);
+            in.sample[pol][s].im = std::lround(tone_amplitude[pol] * std::sin(angle)) + stim.uniform(-3, 3);
+          } else {
+            in.sample[pol][s].re = stim.sample();
+            in.sample[pol][s].im = stim.sample();
+          }
         }
       }
     }
@@ -322,6 +384,9 @@ int main(int argc, char** argv) {
     cmd_bits.set(cmd::kReseed, 1, ctl.reseed);
     cmd_bits.set(cmd::kMode, 2, ctl.mode);
     cmd_bits.set(cmd::kFreeze, 1, ctl.freeze);
+    cmd_bits.set(cmd::kShiftSeed, 1, ctl.shift_seed);
+    cmd_bits.set(cmd::kSeedRestart, 1, ctl.seed_restart);
+    cmd_bits.set(cmd::kSeedEstimate, 1, ctl.seed_estimate);
     to_port(dut->cmd_i, cmd_bits);
     dut->modulation_i = ctl.qam16;
     dut->bank_swap_i = bank_swap;
@@ -358,6 +423,37 @@ int main(int argc, char** argv) {
         }
       nontrivial_loads += differs;
     }
+    // the shifted seed of a clean tone, against h[d] exp(j pi f d) rounded
+    if (cycle == check_cycle && episode_clean) {
+      episode_clean = false;
+      ++tone_checks;
+      if (!dut->coef_load_o) report("load of the shifted seed", cycle, 0, 1);
+      for (int filter = 0; filter < 4; ++filter) {
+        for (int tap = 0; tap < kNtaps; ++tap) {
+          const int distance = tap - kCentreTap;
+          const int reach = std::abs(distance);
+          double seed = 0.0;
+          if (reach == 0) {
+            seed = 181.0;
+          } else if (reach % 2 == 1) {
+            seed = std::round(362.0 / (M_PI * reach)) * (reach % 4 == 3 ? -1.0 : 1.0);
+          }
+          const bool diagonal = filter == 0 || filter == 3;
+          const double angle = M_PI * tone_turns * distance;
+          const double want_re = diagonal ? seed * std::cos(angle) : 0.0;
+          const double want_im = diagonal ? seed * std::sin(angle) : 0.0;
+          const int64_t re = coef_bits.get_signed(coef_lsb(filter, tap) + kCoefW, kCoefW);
+          const int64_t im = coef_bits.get_signed(coef_lsb(filter, tap), kCoefW);
+          if (std::abs(re - want_re) > 1.5 || std::abs(im - want_im) > 1.5) {
+            report("shifted seed against the tone", cycle, re * 10000 + im,
+                   std::lround(want_re) * 10000 + std::lround(want_im));
+          }
+        }
+      }
+    }
+    if (cycle == check_cycle) check_cycle = -1;
+    shifts_seen += ctl.shift_seed;
+
     from_port(dut->status_o, status_bits);
     const int64_t power = static_cast<int64_t>(status_bits.get(status::kErrorPower, 16));
     if (power != model.power()) report("error_power", cycle, power, model.power());
@@ -436,8 +532,12 @@ int main(int argc, char** argv) {
               static_cast<long long>(model.dd_blocks_done()),
               static_cast<long long>(model.writes_done()), static_cast<long long>(loads_seen),
               static_cast<long long>(nontrivial_loads), static_cast<long long>(saturated));
+  std::printf("shifted seeds %lld written, %lld checked against a tone, %lld halvings of the offset sum\n",
+              static_cast<long long>(model.shifted_seeds()), static_cast<long long>(tone_checks),
+              static_cast<long long>(model.seed_halvings()));
   const bool exercised = model.blocks_done() > 100 && model.dd_blocks_done() > 30 &&
-                         nontrivial_loads > 100 && determinants_checked > 10;
+                         nontrivial_loads > 100 && determinants_checked > 10 &&
+                         model.shifted_seeds() > 20 && tone_checks > 5 && model.seed_halvings() > 0;
   if (!exercised) std::printf("stimulus did not exercise the update\n");
   const bool pass = errors == 0 && exercised;
   std::printf("%s: eq_adapt bit-exact, %lld mismatches\n", pass ? "PASS" : "FAIL",

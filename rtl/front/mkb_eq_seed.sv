@@ -1,0 +1,325 @@
+`include "mkb_assert.svh"
+
+module mkb_eq_seed
+  import mkb_pkg::*;
+  import mkb_eq_adapt_pkg::*;
+(
+    input  logic         clk_i,
+    // the assertions sample the reset synchronously
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic         rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic         srst_i,
+    input  logic         valid_i,
+    // only the last lanes of the beat are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  sample_beat_t sample_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic         estimate_i,
+    input  logic         restart_i,
+    output tap_bank_t    seed_o
+);
+
+  localparam int unsigned SEED_LANES = 4;
+  localparam int unsigned SEED_PAIRS = 2 * SEED_LANES - 1;
+  localparam int unsigned SEED_SUM_W = 36;
+  localparam int unsigned SEED_CORDIC_W = 16;
+  localparam int unsigned SEED_ANGLE_W = 14;
+  localparam int unsigned SEED_PHASE_W = 12;
+  localparam int unsigned FIRST_SAMPLE = SAMPLES - 2 * SEED_LANES;
+  localparam int unsigned PRODUCT_W = 2 * SAMPLE_W;
+  localparam int unsigned PAIR_W = PRODUCT_W + 1;
+  localparam int unsigned TERMS = POLS * SEED_PAIRS;
+  localparam int unsigned TREE_LEVELS = $clog2(TERMS);
+  localparam int unsigned BEAT_W = PAIR_W + TREE_LEVELS;
+  localparam int unsigned CONTROL_STAGES = 3 + TREE_LEVELS;
+  localparam int unsigned LENGTH_W = $clog2(SEED_SUM_W + 1);
+  localparam int unsigned SHIFT_W = $clog2(SEED_SUM_W - SEED_CORDIC_W + 2);
+  localparam int unsigned CORDIC_LATENCY = SEED_ANGLE_W + 1;
+  localparam int unsigned SEED_DELAY = 2 + CORDIC_LATENCY + 1 + 2 + 1;
+  localparam int unsigned READY_W = $clog2(SEED_DELAY);
+  localparam logic [READY_W-1:0] READY = READY_W'(SEED_DELAY - 1);
+  localparam int unsigned TURN_W = SEED_ANGLE_W + 3;
+  localparam int unsigned SCALED_W = COEF_W + PHASOR_W + 1;
+
+  typedef logic signed [SEED_SUM_W-1:0] sum_t;
+  typedef logic signed [BEAT_W-1:0] beat_sum_t;
+  typedef logic signed [COEF_W-1:0] coef_value_t;
+  typedef logic signed [SCALED_W-1:0] scaled_t;
+
+  typedef struct packed {
+    logic signed [PRODUCT_W-1:0] re_re;
+    logic signed [PRODUCT_W-1:0] im_im;
+    logic signed [PRODUCT_W-1:0] im_re;
+    logic signed [PRODUCT_W-1:0] re_im;
+  } products_t;
+
+  // both parts halve together, which keeps the angle
+  function automatic logic halve(sum_t re, sum_t im);
+    return (re[SEED_SUM_W-1] != re[SEED_SUM_W-2]) || (im[SEED_SUM_W-1] != im[SEED_SUM_W-2]);
+  endfunction
+
+  function automatic int seed_tap(int tap);
+    logic [SEED_INDEX_W-1:0] reach;
+    reach = SEED_INDEX_W'(tap > CENTRE_TAP ? tap - CENTRE_TAP : CENTRE_TAP - tap);
+    return SEED_TAPS[reach];
+  endfunction
+
+  function automatic coef_value_t round_scaled(scaled_t value);
+    return COEF_W'((value + scaled_t'(PHASOR_ONE / 2)) >>> $clog2(PHASOR_ONE));
+  endfunction
+
+  // samples of the used lanes
+  sample_t [POLS-1:0][2*SEED_LANES-1:0] sample_q;
+  logic [CONTROL_STAGES-1:0] take_q;
+  logic [CONTROL_STAGES-1:0] restart_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int pol = 0; pol < POLS; pol++) begin
+      for (int index = 0; index < 2 * SEED_LANES; index++) begin
+        sample_q[pol][index] <= sample_i[pol][FIRST_SAMPLE+index];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_q <= '0;
+      restart_q <= '0;
+    end else if (srst_i) begin
+      take_q <= '0;
+      restart_q <= '0;
+    end else begin
+      take_q <= {take_q[CONTROL_STAGES-2:0], valid_i && estimate_i};
+      restart_q <= {restart_q[CONTROL_STAGES-2:0], restart_i};
+    end
+  end
+
+  // lag-one products x[n]·conj(x[n-1])
+  products_t [POLS-1:0][SEED_PAIRS-1:0] product_q;
+  logic [TERMS-1:0][BEAT_W-1:0] term_re_q;
+  logic [TERMS-1:0][BEAT_W-1:0] term_im_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int pol = 0; pol < POLS; pol++) begin
+      for (int pair = 0; pair < SEED_PAIRS; pair++) begin
+        product_q[pol][pair].re_re <= sample_q[pol][pair+1].re * sample_q[pol][pair].re;
+        product_q[pol][pair].im_im <= sample_q[pol][pair+1].im * sample_q[pol][pair].im;
+        product_q[pol][pair].im_re <= sample_q[pol][pair+1].im * sample_q[pol][pair].re;
+        product_q[pol][pair].re_im <= sample_q[pol][pair+1].re * sample_q[pol][pair].im;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int pol = 0; pol < POLS; pol++) begin
+      for (int pair = 0; pair < SEED_PAIRS; pair++) begin
+        term_re_q[pol*SEED_PAIRS+pair] <= BEAT_W'(product_q[pol][pair].re_re) +
+            BEAT_W'(product_q[pol][pair].im_im);
+        term_im_q[pol*SEED_PAIRS+pair] <= BEAT_W'(product_q[pol][pair].im_re) -
+            BEAT_W'(product_q[pol][pair].re_im);
+      end
+    end
+  end
+
+  beat_sum_t beat_re;
+  beat_sum_t beat_im;
+
+  mkb_adder_tree #(
+      .INPUTS(TERMS),
+      .WIDTH (BEAT_W)
+  ) u_tree_re (
+      .clk_i (clk_i),
+      .term_i(term_re_q),
+      .sum_o (beat_re)
+  );
+
+  mkb_adder_tree #(
+      .INPUTS(TERMS),
+      .WIDTH (BEAT_W)
+  ) u_tree_im (
+      .clk_i (clk_i),
+      .term_i(term_im_q),
+      .sum_o (beat_im)
+  );
+
+  // sum over the estimate
+  sum_t sum_re_q;
+  sum_t sum_im_q;
+  sum_t kept_re;
+  sum_t kept_im;
+  logic take;
+  logic restart;
+
+  assign take = take_q[CONTROL_STAGES-1];
+  assign restart = restart_q[CONTROL_STAGES-1];
+
+  always_comb begin
+    kept_re = sum_re_q;
+    kept_im = sum_im_q;
+    if (restart) begin
+      kept_re = '0;
+      kept_im = '0;
+    end else if (halve(sum_re_q, sum_im_q)) begin
+      kept_re = sum_re_q >>> 1;
+      kept_im = sum_im_q >>> 1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_re_q <= '0;
+      sum_im_q <= '0;
+    end else if (srst_i) begin
+      sum_re_q <= '0;
+      sum_im_q <= '0;
+    end else if (take) begin
+      sum_re_q <= kept_re + SEED_SUM_W'(beat_re);
+      sum_im_q <= kept_im + SEED_SUM_W'(beat_im);
+    end else if (restart) begin
+      sum_re_q <= '0;
+      sum_im_q <= '0;
+    end
+  end
+
+  // common shift into the angle's input width
+  sum_t magnitude;
+  logic [LENGTH_W-1:0] length;
+  logic [SHIFT_W-1:0] shift_q;
+  sum_t shift_re_q;
+  sum_t shift_im_q;
+  logic signed [SEED_CORDIC_W-1:0] cordic_x_q;
+  logic signed [SEED_CORDIC_W-1:0] cordic_y_q;
+  logic cordic_valid_q;
+
+  assign magnitude = (sum_re_q[SEED_SUM_W-1] ? ~sum_re_q : sum_re_q) |
+      (sum_im_q[SEED_SUM_W-1] ? ~sum_im_q : sum_im_q);
+
+  always_comb begin
+    length = '0;
+    for (int bit_index = 0; bit_index < SEED_SUM_W; bit_index++) begin
+      if (magnitude[bit_index]) length = LENGTH_W'(bit_index + 1);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    shift_q <= length > LENGTH_W'(SEED_CORDIC_W - 1) ?
+        SHIFT_W'(length - LENGTH_W'(SEED_CORDIC_W - 1)) : '0;
+    shift_re_q <= sum_re_q;
+    shift_im_q <= sum_im_q;
+    cordic_x_q <= SEED_CORDIC_W'(shift_re_q >>> shift_q);
+    cordic_y_q <= SEED_CORDIC_W'(shift_im_q >>> shift_q);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cordic_valid_q <= 1'b0;
+    end else begin
+      cordic_valid_q <= shift_re_q != '0 || shift_im_q != '0;
+    end
+  end
+
+  // angle of the sum, a zero sum leaves the seed unshifted
+  logic angle_valid;
+  logic [SEED_ANGLE_W-1:0] angle;
+
+  mkb_cordic #(
+      .IN_W   (SEED_CORDIC_W),
+      .ANGLE_W(SEED_ANGLE_W),
+      .LATENCY(CORDIC_LATENCY)
+  ) u_cordic (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(cordic_valid_q),
+      .x_i    (cordic_x_q),
+      .y_i    (cordic_y_q),
+      .valid_o(angle_valid),
+      .angle_o(angle)
+  );
+
+  // phasor of the angle times each distance from the centre tap
+  logic [CENTRE_TAP:1][SEED_PHASE_W-1:0] phase_q;
+  phasor_t [CENTRE_TAP:1] phasor;
+
+  for (genvar distance = 1; distance <= CENTRE_TAP; distance++) begin : g_distance
+    logic [TURN_W-1:0] turn;
+
+    assign turn = angle_valid ? TURN_W'(angle) * TURN_W'(distance) : '0;
+
+    always_ff @(posedge clk_i) begin
+      phase_q[distance] <= SEED_PHASE_W'((turn + TURN_W'(1 << (SEED_ANGLE_W - SEED_PHASE_W - 1)))
+                                           >> (SEED_ANGLE_W - SEED_PHASE_W));
+    end
+
+    mkb_phasor_rom #(
+        .PHASE_W(SEED_PHASE_W),
+        .LATENCY(2)
+    ) u_rom (
+        .clk_i   (clk_i),
+        .phase_i (phase_q[distance]),
+        .phasor_o(phasor[distance])
+    );
+  end
+
+  // Coefficients are taken only once the pipeline holds sums from after the
+  // last reset, so a seed is never built from a stale or unknown angle.
+  logic [READY_W-1:0] ready_q;
+  coef_value_t [NTAPS-1:0] seed_re_q;
+  coef_value_t [NTAPS-1:0] seed_im_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= '0;
+    end else if (srst_i) begin
+      ready_q <= '0;
+    end else if (ready_q != READY) begin
+      ready_q <= ready_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int tap = 0; tap < NTAPS; tap++) begin
+        seed_re_q[tap] <= COEF_W'(seed_tap(tap));
+        seed_im_q[tap] <= '0;
+      end
+    end else if (srst_i) begin
+      for (int tap = 0; tap < NTAPS; tap++) begin
+        seed_re_q[tap] <= COEF_W'(seed_tap(tap));
+        seed_im_q[tap] <= '0;
+      end
+    end else if (ready_q == READY) begin
+      for (int reach = 1; reach <= CENTRE_TAP; reach++) begin
+        seed_re_q[CENTRE_TAP+reach] <= round_scaled(
+            scaled_t'(SEED_TAPS[reach]) * scaled_t'(phasor[reach].re)
+        );
+        seed_im_q[CENTRE_TAP+reach] <= round_scaled(
+            scaled_t'(SEED_TAPS[reach]) * scaled_t'(phasor[reach].im)
+        );
+        seed_re_q[CENTRE_TAP-reach] <= round_scaled(
+            scaled_t'(SEED_TAPS[reach]) * scaled_t'(phasor[reach].re)
+        );
+        seed_im_q[CENTRE_TAP-reach] <= round_scaled(
+            -scaled_t'(SEED_TAPS[reach]) * scaled_t'(phasor[reach].im)
+        );
+      end
+    end
+  end
+
+  always_comb begin
+    seed_o = '0;
+    for (int tap = 0; tap < NTAPS; tap++) begin
+      seed_o[FILT_XX][tap].re = TAP_W'(seed_re_q[tap]) <<< TAP_FRAC;
+      seed_o[FILT_XX][tap].im = TAP_W'(seed_im_q[tap]) <<< TAP_FRAC;
+      seed_o[FILT_YY][tap].re = TAP_W'(seed_re_q[tap]) <<< TAP_FRAC;
+      seed_o[FILT_YY][tap].im = TAP_W'(seed_im_q[tap]) <<< TAP_FRAC;
+    end
+  end
+
+  `MKB_ASSERT_INIT(lanes_hold_seed_lanes, LANES >= SEED_LANES)
+  `MKB_ASSERT_INIT(beat_fits_sum, BEAT_W <= SEED_SUM_W - 2)
+  `MKB_ASSERT(restart_clears, $past(restart && !take && !srst_i)
+                              |-> sum_re_q == '0 && sum_im_q == '0, clk_i, rst_ni)
+  `MKB_ASSERT_KNOWN(control_known, {valid_i, estimate_i, restart_i}, clk_i, rst_ni)
+
+endmodule
