@@ -5,7 +5,7 @@ Acquisition control (``mkb_acq``) sequences the loops from loss of signal to
 lock. It is one state register with a clock timer and a block counter, and
 every command is decoded from the state register, so a command changes in
 the clock after the state does. The pulse commands (``adapt_reseed``,
-``adapt_swap_rows``) and the status pulses (``lock_lost``, ``relock``,
+``adapt_shift_seed``, ``adapt_swap_rows``, ``seed_restart``) and the status pulses (``lock_lost``, ``relock``,
 ``timeout``, ``guard_limit``, ``return_limit``) are registered and last one
 clock.
 
@@ -23,10 +23,11 @@ States
      - ``ted_enable`` low, DC, I/Q, AGC, adaptation and FOE frozen
      - ``los`` is low: TIMING with a reseed pulse
    * - TIMING
-     - TED enabled, adaptation and FOE frozen
+     - TED enabled, adaptation and FOE frozen, offset estimate running
+       (``seed_estimate``)
      - ``ted_status.locked``: CMA
    * - CMA
-     - adaptation in CMA, FOE frozen
+     - adaptation in CMA, FOE frozen, ``adapt_shift_seed`` in the first clock
      - ``cma_blocks`` block ticks: FOE
    * - FOE
      - FOE running, adaptation in CMA, ``foe_restart`` in the first clock
@@ -103,6 +104,26 @@ Manual entry to FOE raises it too, and a software reset clears it. It
 restarts the average of the frequency-offset unit (see the frequency-offset
 chapter, Reset and restart), so in the FOE state the average holds that
 state's terms only.
+
+``seed_estimate`` is high in every clock in which the state register holds
+TIMING, and the adaptation sums the lag-one products of the equalizer input in
+those clocks (equalizer adaptation chapter, Shifted seed). ``seed_restart`` is
+high for one clock, the first clock of TIMING after LOS, and clears that sum.
+``adapt_shift_seed`` is high for one clock, the first clock of CMA after
+TIMING, and makes the adaptation write the half-band seed moved to the
+estimated carrier offset, so CMA starts from it. Both pulses follow the state
+register as ``foe_restart`` does, in manual mode too, and a software reset
+clears them.
+
+The estimate restarts only when LOS is left, because a loss of signal may
+bring another carrier. A timeout or a return limit sends the unit to TIMING
+with a reseed, which writes the half-band seed, and the estimate goes on from
+the sum of the earlier visits. The TED usually still holds its lock then, so
+TIMING passes in one clock, and a restarted sum would hold a single beat. The
+next entry to CMA writes the shifted seed from the whole sum. A guard restart
+and a relock from FRAME do not pass TIMING and leave the taps to the
+adaptation. After a software reset the sum is zero, and the estimate restarts
+when LOS is left.
 
 ``cpr_joint_allowed`` is high only in LOCKED. It is withdrawn on loss of lock,
 on a reseed and on a row swap, all of which leave LOCKED first, so joint mode
@@ -459,8 +480,9 @@ Assertions
 The unit checks that joint mode is allowed only in LOCKED and never with a
 reseed or row swap, that a reseed is never two clocks long, that loss of
 signal always leads to LOS outside manual mode, that a row swap happens only
-in FRAME and starts the swap hold with the search low, and that a relock
-enters LOCKED. For the guard it checks that an accepted event goes to CMA
+in FRAME and starts the swap hold with the search low, that ``seed_restart``
+comes only in TIMING and ``adapt_shift_seed`` only in CMA and never with a
+reseed, and that a relock enters LOCKED. For the guard it checks that an accepted event goes to CMA
 with the count below ``guard_restarts`` and raises the count by one, that an
 entry to TIMING or LOCKED clears the count and the refusal mark, that a
 refused event sends no state but TIMING or CMA to CMA, restarts no timer in
@@ -499,8 +521,13 @@ preambles, loss of signal) and checks the ``lock_lost`` pulse, that
 path with or without a reseed, and the ``relock`` pulse and counts. In every
 clock it checks that ``lock_lost`` never comes while ``locked`` is commanded
 and ``relock`` never without it, and that ``foe_restart`` is high exactly in
-the first clock of each FOE state, automatic or manual. Clocks with
-``srst_i`` high are left out of that check. A second instance takes its
+the first clock of each FOE state, automatic or manual, that
+``seed_estimate`` is high exactly in TIMING, ``seed_restart`` exactly in the
+first clock of TIMING after LOS and ``adapt_shift_seed`` exactly in the first
+clock of CMA after TIMING. Clocks with ``srst_i`` high are left out of these
+checks. Before the bypass part it checks that every entry to CMA from TIMING
+gave one shifted-seed command, at least four of them, and that the estimate
+was restarted at least twice. A second instance takes its
 block ticks from an equalizer that never loads taps, as with the adaptation
 bypassed, and must pass from CMA through FOE and FRAME to LOCKED on the
 equalizer's block marks alone, one mark per block of valid output beats, one
@@ -574,7 +601,10 @@ inputs and settings (design overview, Verification, Formal proofs). The same
 proof shows that returns to FRAME are taken exactly while the attempt has
 returns left, that ``return_limit`` pulses after exactly the refused losses,
 and, with the settings held, the visit counts of `Attempt bound`_ and that
-no visit outlasts its timeout. The sum B itself is a product of settings and
+no visit outlasts its timeout. It also shows that ``seed_estimate``,
+``seed_restart`` and ``adapt_shift_seed`` follow the state register as
+described above, and its cover run reaches both pulses outside manual mode
+and a timeout of TIMING with the estimate running. The sum B itself is a product of settings and
 is checked in simulation only, by the control-properties testbench, which
 compares the clocks of every attempt run with held settings against B and
 against the running sum of the visits. A proof of that sum by k-induction

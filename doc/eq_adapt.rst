@@ -251,8 +251,8 @@ elsewhere, which rounds to the equalizer's reset bank.
 Commands
 --------
 
-``cmd_i`` and ``cfg_i.bypass`` are registered, and the reseed, row swap and
-bypass act on their rising edges. A rising edge presented in clock *t* writes
+``cmd_i`` and ``cfg_i.bypass`` are registered, and the reseed, shifted seed,
+row swap and bypass act on their rising edges. A rising edge presented in clock *t* writes
 the accumulators at the end of clock *t* + 1.
 
 .. list-table::
@@ -262,25 +262,29 @@ the accumulators at the end of clock *t* + 1.
      - Effect on the accumulators
    * - ``adapt_reseed`` rises
      - Half-band seed.
+   * - ``adapt_shift_seed`` rises
+     - Shifted seed (see `Shifted seed`_).
    * - ``adapt_swap_rows`` rises
      - Rows X and Y exchange: h\ :sub:`xx` ↔ h\ :sub:`yx` and
        h\ :sub:`xy` ↔ h\ :sub:`yy`, every tap, real and imaginary parts.
    * - ``cfg_i.bypass`` rises
      - Centre spike.
    * - ``cfg_i.bypass`` high
-     - No block update and no row swap. A reseed still writes the centre
-       spike.
+     - No block update and no row swap. A reseed or shifted seed still
+       writes the centre spike.
    * - ``adapt_freeze`` high with a block's last beat
      - That block does not update.
    * - Guard request pending at a block update
      - Y row re-seeded from the X row in place of that block's update.
 
 When several writes fall in one clock the first row of this list wins, and a
-block update that meets a reseed, a row swap or bypass is dropped:
+block update that meets a reseed, a shifted seed, a row swap or bypass is
+dropped:
 
-#. bypass rising, or a reseed rising while bypass is high, gives the centre
-   spike, and bypass high otherwise holds the accumulators;
+#. bypass rising, or a reseed or shifted seed rising while bypass is high,
+   gives the centre spike, and bypass high otherwise holds the accumulators;
 #. a reseed rising gives the half-band seed;
+#. a shifted seed rising gives the shifted seed;
 #. a row swap rising exchanges the rows;
 #. a block update whose freeze bit is clear re-seeds the Y row if a guard
    request is pending and applies the update otherwise.
@@ -330,6 +334,74 @@ only the in-band response, which adapts quickly, is left to learn.
 Every write of the accumulators, whatever its source, is followed two clocks
 later by one clock of ``coef_load_o`` with ``coef_o`` holding the rounded
 accumulators. ``coef_o`` holds its value between loads.
+
+Shifted seed
+------------
+
+A carrier offset *f*, in cycles per symbol, moves the signal band by *f*. The
+half-band seed is centred on zero frequency, so with an offset it passes noise
+over a band about *f* wide at one edge and cuts the signal at the other, and
+at the large build the taps keep part of that noise well into lock (design
+overview, Carrier offset and the equalizer seed). The unit therefore
+estimates the offset from the equalizer input while acquisition control is in
+TIMING, and CMA starts from the half-band seed moved to that offset.
+
+In every clock with ``cmd_i.seed_estimate`` high, a valid beat at
+``eq_in_meta_i`` adds its lag-one products to a sum *S*:
+
+   *S* ← *S* + Σ\ :sub:`b` Σ\ :sub:`i=1..7` x\ :sub:`b`\ (*s*\ :sub:`0` + *i*) ·
+   conj(x\ :sub:`b`\ (*s*\ :sub:`0` + *i* − 1))
+
+where *b* runs over both polarizations and *s*\ :sub:`0` = 2·``LANES`` − 8 is
+the first sample of the beat's last four lanes. The pairs stay inside the
+beat, so no history is kept and a restart beat needs no special case. At two
+samples per symbol the angle of *S* is θ = π·\ *f*, which has no ambiguity
+inside the sampled band. Four lanes are enough because TIMING lasts hundreds
+of beats at every build.
+
+Each part of *S* is 36 bits wide and a beat adds at most 14·2\ :sup:`19` to
+it. Before a beat is added, both parts are halved (⌊\ *S* / 2⌋) when either
+lies outside −2\ :sup:`34` … 2\ :sup:`34` − 1, which keeps the angle and rules
+out an overflow. A full-scale tone reaches that bound after about 2,350 beats.
+``cmd_i.seed_restart`` clears *S*. The beat presented in the same clock is
+then the first term of the new sum, and without a valid beat *S* is zero.
+
+The angle and the seed are formed from *S* as follows:
+
+   *M* = the bitwise OR of the two parts *v* of *S*, or of −\ *v* − 1 where
+   *v* < 0, and *k* = max(0, *b* − 15) with *b* the bit length of *M*
+
+   θ = the angle of (⌊\ *S*\ :sub:`re` / 2\ :sup:`k`\ ⌋,
+   ⌊\ *S*\ :sub:`im` / 2\ :sup:`k`\ ⌋) from ``mkb_cordic`` with ``IN_W`` = 16
+   and ``ANGLE_W`` = 14 (Shared arithmetic chapter), and θ = 0 when *S* is zero
+
+   φ\ :sub:`d` = ⌊(θ·\ *d* + 2) / 4⌋ mod 4,096, for each distance *d* = 1 …
+   ``CENTRE_TAP``
+
+   p\ :sub:`d` = the phasor table entry at the 12-bit phase φ\ :sub:`d`
+   (1.0 = 1,024)
+
+   tap *c* + *d*: ⌊(h\ :sub:`d`·Re p\ :sub:`d` + 512) / 1,024⌋ and
+   ⌊(h\ :sub:`d`·Im p\ :sub:`d` + 512) / 1,024⌋
+
+   tap *c* − *d*: ⌊(h\ :sub:`d`·Re p\ :sub:`d` + 512) / 1,024⌋ and
+   ⌊(−h\ :sub:`d`·Im p\ :sub:`d` + 512) / 1,024⌋
+
+where *c* is the centre tap and h\ :sub:`d` the half-band coefficient at
+distance *d*. The centre tap keeps 181. These coefficients, times
+2\ :sup:`22`, form the real and imaginary parts of h\ :sub:`xx` and
+h\ :sub:`yy`, and h\ :sub:`xy` and h\ :sub:`yx` are zero. Tap *n* thus holds
+the half-band coefficient times exp(j·θ·(*n* − *c*)), rounded to the
+coefficient grid, and its pass band is centred on *f*. θ = 0 gives exactly the
+half-band seed.
+
+The shifted seed is held in a register that follows *S* by 21 clocks, and a
+beat at ``eq_in_meta_i`` in clock *t* is part of *S* from clock *t* + 8. A
+rising ``adapt_shift_seed`` presented in clock *t* therefore writes the seed
+formed from the beats presented up to clock *t* − 28. Acquisition control
+raises the command in the first clock of CMA, so the last 27 beats of TIMING
+are left out of the estimate. After either reset *S* is zero and the register
+holds the half-band seed until it reads a sum formed after the reset.
 
 Singularity guard
 -----------------
@@ -655,6 +727,40 @@ Pipeline
 .. list-table::
    :header-rows: 1
 
+   * - Clock after the beat is on ``eq_in_meta_i``
+     - Offset estimate
+   * - 1
+     - samples of the last four lanes registered
+   * - 2
+     - real products
+   * - 3
+     - lag-one products
+   * - 4 to 7
+     - adder trees over the 14 products
+   * - 8
+     - *S*
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock after *S*
+     - Shifted seed
+   * - 1
+     - bit length of *M*, common shift
+   * - 2
+     - shifted parts
+   * - 3 to 17
+     - CORDIC
+   * - 18
+     - phases φ\ :sub:`d`
+   * - 19, 20
+     - phasor tables
+   * - 21
+     - seed register
+
+.. list-table::
+   :header-rows: 1
+
    * - Clock after the load
      - Singularity guard
    * - 1 to ⌈log\ :sub:`2` NTAPS⌉
@@ -691,6 +797,9 @@ build, 2,304 in the small build and 3,840 in the large build), the step size
 four per real accumulator, the CMA and RDE error 8·GRAD_LANES and the DD error
 16·GRAD_LANES, with one phasor table per used lane. The guard adds 16
 products of 7 × 7 bits, three of at most 16 × 16 bits and two of the threshold.
+The offset estimate takes 56 real multipliers of 10 × 10 bits and one CORDIC
+of 14 stages, and the shifted seed one phasor table per odd distance and
+products by constants.
 
 Reset
 -----
@@ -698,7 +807,8 @@ Reset
 ``rst_ni`` and ``srst_i`` have the same effect. The accumulators return to the
 centre spike, ``coef_o`` to the reset bank without a load, the block
 positions to 0, the stream choice to the equalizer stream and
-``error_power`` to 0, guard requests and judgements to none, and the
+``error_power`` to 0, guard requests and judgements to none, the offset sum
+to zero and the shifted seed to the half-band seed, and the
 registered commands clear, so a command held high through a reset rises again
 after it. Blocks, updates and
 loads in flight are dropped: ``srst_i`` in clock *s* cancels every
@@ -743,7 +853,8 @@ Ports
    * - ``cmd_i``
      - ``acq_cmd_t``
      - in
-     - Mode, freeze, reseed and row swap from acquisition control.
+     - Mode, freeze, reseed, shifted seed, offset estimate and row swap from
+       acquisition control.
    * - ``coef_load_o``, ``coef_o``
      - logic, ``coef_bank_t``
      - out
@@ -769,7 +880,9 @@ fixed seed: runs of valid beats separated by gaps of 1 to 80 clocks, input
 samples with full-scale outliers, output and CPR symbols near QPSK or 16-QAM
 points with outliers up to full scale, random decisions, carrier phasors,
 quadrants and NCO phases, changes of mode, modulation, radii, both step sizes and
-leakage, freeze, reseed pulses and held reseeds, row swaps, bypass windows,
+leakage, freeze, reseed pulses and held reseeds, offset estimates of 200 to
+12,000 clocks with restarts and a shifted seed after each, stray and held
+shifted-seed commands, row swaps, bypass windows,
 guard thresholds from 0 to 65,535 with the guard turned on and off, and
 software resets in mid-traffic. The random banks are often singular, so the
 guard re-seeds hundreds of times a run. At every ``singular_event`` the
@@ -777,7 +890,13 @@ testbench also checks, apart from the model, that a block's last beat was on
 ``eq_out_meta_i`` P clocks earlier or on ``cpr_meta_i`` P\ :sub:`DD` clocks
 earlier, and that the DC determinant of the loaded bank, computed in full
 precision, equals the X row's DC energy. The second check is skipped for a
-bank whose negated X parts include −512 or 511. The equalizer stream follows the input by
+bank whose negated X parts include −512 or 511. Most offset estimates run over
+a tone A·exp(j·π·\ *f*·\ *n*) on both inputs, with *f* from −0.45 to 0.45
+and amplitudes up to full scale, so that some sums are halved. After such an
+estimate, restarted at its start and not disturbed by a reseed, bypass or
+software reset, the testbench also checks the loaded bank against the half-band
+coefficients times exp(j·π·\ *f*·(*n* − *c*)) computed in floating point,
+within 1.5 in each part. The equalizer stream follows the input by
 9 clocks and the CPR stream by 92 (99 and 107 in the small and large
 builds). Runs with the equalizer stream 1 to 123
 clocks behind and the CPR stream 20 to 121 clocks behind pass as well, and
@@ -817,30 +936,32 @@ reach 15 dB on different polarizations.
      - Last result
    * - ``test-eq-adapt``, 200,000 clocks, seed 1
      - test
-     - pass, 11,539 blocks (3,440 DD), 5,900 loads, 5,000 banks judged,
-       544 guard re-seeds, 354 determinants checked and 190 skipped at a
-       clamp, no mismatch
+     - pass, 11,508 blocks (3,545 DD), 6,119 loads, 5,169 banks judged,
+       762 guard re-seeds, 372 determinants checked and 390 skipped at a
+       clamp, 52 shifted seeds, 13 of them checked against a tone, 6
+       halvings of the offset sum, no mismatch
    * - ``test-eq-adapt``, 100,000 clocks, CPR stream 98 clocks behind
      - small
      - pass before the guard, 23,774 blocks (6,732 DD) and 10,165 loads, no
-       mismatch. Not run since.
+       mismatch. Not run since, and not with the shifted seed.
    * - ``test-eq-adapt``, 50,000 clocks, CPR stream 106 clocks behind
      - large
      - pass before the separate DD step size, 47,782 blocks (16,381 DD),
        24,473 loads, 291 guard re-seeds, 135 determinants checked and 156
-       skipped at a clamp, no mismatch. Not run since.
+       skipped at a clamp, no mismatch. Not run since, and not with the
+       shifted seed.
    * - ``test-eq-loop``
      - test
      - pass, 21.3 and 21.5 dB over blocks 300 to 339 (5.6 and 4.6 dB with
        the reset bank), 15 dB first reached over blocks 30 to 39 and again
        over blocks 130 to 139 after the software reset, 21.4 and 21.8 dB
-       after the row swap, z at 21.3 and 21.6 dB with ``error_power`` 28 at
+       after the row swap, z at 21.3 and 21.6 dB with ``error_power`` 29 at
        the end of DD. No guard event up to block 647, events at blocks 698,
-       735 and 773 with X on both inputs and at block 908 while Y converged
+       737 and 776 with X on both inputs and at block 905 while Y converged
        again, each on a block end with the DC determinant equal to the X
-       row's DC energy (25,166, 24,006, 27,844 and 92,606). 23.0 and 23.0 dB
+       row's DC energy (25,166, 23,164, 28,832 and 91,226). 23.0 and 22.9 dB
        on different polarizations over blocks 1,008 to 1,047. 16,728 beats and
-       1,036 swaps without a mismatch
+       1,037 swaps without a mismatch
 
 The loop test runs on the test build only. The DD check relies on the
 harness stand-in, not on the real frequency-offset unit and carrier recovery.
@@ -856,5 +977,5 @@ after a switch, that a finished gradient comes with a block's last beat, that
 every load follows an accumulator write, that a guard re-seed replaces a block
 update and is loaded, that bypass drops a guard request, that a flush clears
 the guard's judgements, that \|D\|\ :sup:`2` never exceeds
-E\ :sub:`x`·E\ :sub:`y`, and that the valid, command and load bits are never
-unknown.
+E\ :sub:`x`·E\ :sub:`y`, that a restart without a beat leaves the offset sum at
+zero, and that the valid, command and load bits are never unknown.
