@@ -32,6 +32,10 @@ WORD_LIMIT = 2.0**23
 WORD_STEP = 2.0**-32
 ERROR_SCALE = 2.0**24
 
+# offset estimate of the shifted seed
+SEED_LANES = 4
+SEED_LAG = 27
+
 CMA_RADIUS = {mf.QPSK: 1.0, mf.QAM16: 338 / 256}
 RDE_RADII = np.array([51, 256, 461]) / 256
 
@@ -77,12 +81,12 @@ class Build:
         arrival = pick(82, 89, 97)
         self.dd_arrival = (self.block_beats - 1 + arrival) // self.block_beats
 
-        # Changes the block does not make. reshape replaces the taps by the
-        # seed moved to the frequency-offset estimate when RDE starts, and
         # seed_shift starts CMA from the seed moved to the offset that the
-        # lag-one autocorrelation of the equalizer input gives over TIMING.
+        # lag-one autocorrelation of the equalizer input gives over TIMING, as
+        # the block does. reshape, which the block does not do, replaces the
+        # taps by the seed moved to the frequency-offset estimate when RDE starts.
+        self.seed_shift = True
         self.reshape = False
-        self.seed_shift = False
 
         self.foe_shift = pick(12, 10, 8)
         # an estimate reaches the step 30 + K beats later, 2^K pairs a beat
@@ -362,8 +366,12 @@ def back_end(build, modulation, x, alpha, window, keep=None):
 
     bank = half_band_seed(taps)
     if build.seed_shift:
-        first, last = build.los_beats * build.beat, min(plan["cma"] * 2 * BLOCK, x.shape[1] - 1)
-        lag_one = (x[:, first + 1 : last + 1] * np.conj(x[:, first:last])).sum()
+        # the block sums the pairs inside the last four lanes of each beat and
+        # writes the seed from the sum as it stood SEED_LAG beats before CMA
+        first = build.los_beats
+        last = min(plan["cma"] * block_beats - SEED_LAG, x.shape[1] // build.beat)
+        beats = x[:, first * build.beat : last * build.beat].reshape(2, -1, build.beat)[:, :, -2 * SEED_LANES :]
+        lag_one = (beats[:, :, 1:] * np.conj(beats[:, :, :-1])).sum()
         bank = shifted_seed(bank, np.angle(lag_one) / math.pi)
     changes = {}
     y = np.zeros((2, symbols), complex)

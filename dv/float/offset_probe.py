@@ -55,7 +55,7 @@ def error_power(y, sent, keep):
     return 10 * math.log10(error / signal) if signal else float("nan")
 
 
-def float_run(stem, lanes=None, reshape=False, seed_shift=False):
+def float_run(stem, lanes=None, reshape=False, seed_shift=True):
     """Float chain model on the ADC record of one probe run: error power of
     its equalizer and derotated outputs over the probe's measured span, and
     its bit errors over the same span. lanes other than the record's regroups
@@ -121,8 +121,8 @@ def main():
     parser.add_argument("--lanes", type=int, help="lanes of the float model, by default the record's")
     parser.add_argument("--reshape", action="store_true",
                         help="replace the model's taps by the seed moved to the estimated offset when RDE starts")
-    parser.add_argument("--seed-shift", action="store_true",
-                        help="start CMA from the seed moved to the offset of the input's lag-one autocorrelation")
+    parser.add_argument("--no-seed-shift", dest="seed_shift", action="store_false",
+                        help="start CMA from the half-band seed centred on zero frequency")
     args = parser.parse_args()
 
     failures = []

@@ -185,8 +185,8 @@ offset-probe: $(TOP_BIN)
 	$(PYTHON) dv/float/offset_probe.py $(PROBE_DIR) $(if $(PROBE_DUMP),--float) --runs $(PROBE_RUNS)
 
 # the float chain model again on the records of an earlier PROBE_DUMP=1 run,
-# with PROBE_FLOAT_ARGS (--reshape or --seed-shift, changes of the model that
-# the block does not make)
+# with PROBE_FLOAT_ARGS (--reshape, a change of the model that the block does
+# not make, or --no-seed-shift, the unshifted seed)
 PROBE_FLOAT_ARGS ?=
 .PHONY: offset-probe-float
 offset-probe-float:
