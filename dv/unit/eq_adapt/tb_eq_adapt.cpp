@@ -537,7 +537,8 @@ int main(int argc, char** argv) {
               static_cast<long long>(model.seed_halvings()));
   const bool exercised = model.blocks_done() > 100 && model.dd_blocks_done() > 30 &&
                          nontrivial_loads > 100 && determinants_checked > 10 &&
-                         model.shifted_seeds() > 20 && tone_checks > 5 && model.seed_halvings() > 0;
+                         model.shifted_seeds() >= cycles / 10000 && tone_checks >= cycles / 40000 &&
+                         model.seed_halvings() > 0;
   if (!exercised) std::printf("stimulus did not exercise the update\n");
   const bool pass = errors == 0 && exercised;
   std::printf("%s: eq_adapt bit-exact, %lld mismatches\n", pass ? "PASS" : "FAIL",
