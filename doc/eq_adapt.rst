@@ -940,10 +940,12 @@ reach 15 dB on different polarizations.
        762 guard re-seeds, 372 determinants checked and 390 skipped at a
        clamp, 52 shifted seeds, 13 of them checked against a tone, 6
        halvings of the offset sum, no mismatch
-   * - ``test-eq-adapt``, 100,000 clocks, CPR stream 98 clocks behind
+   * - ``test-eq-adapt-small``, 100,000 clocks, CPR stream 99 clocks behind
      - small
-     - pass before the guard, 23,774 blocks (6,732 DD) and 10,165 loads, no
-       mismatch. Not run since, and not with the shifted seed.
+     - pass, 23,829 blocks (10,080 DD), 12,195 loads, 9,723 banks judged,
+       415 guard re-seeds, 188 determinants checked and 227 skipped at a
+       clamp, 19 shifted seeds, 7 of them checked against a tone, 3 halvings
+       of the offset sum, no mismatch
    * - ``test-eq-adapt``, 50,000 clocks, CPR stream 106 clocks behind
      - large
      - pass before the separate DD step size, 47,782 blocks (16,381 DD),

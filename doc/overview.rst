@@ -178,7 +178,8 @@ block. The first table gives the values of the test build.
        place of the sampling PLL
      - 31 beats from the error of a beat to the first beat that it moves
    * - Equalizer and adaptation
-     - 15 T/2-spaced taps from the half-band seed, CMA, RDE and DD errors of
+     - 15 T/2-spaced taps from the half-band seed moved to the offset
+       estimated over TIMING, CMA, RDE and DD errors of
        the adaptation chapter over the gradient lanes, a step of
        2\ :sup:`−10` per symbol in every mode and no leakage
      - The update from block *j* first filters block *j* + 3 (CMA and RDE)
@@ -264,103 +265,121 @@ boundary and the error power, FOE step and frequency word every 16 blocks, and
 Carrier offset and the equalizer seed
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-At the large build the equalizer output is noisier with a carrier offset
-than without one, and the float chain model shows the same growth on the
+CMA starts from the half-band seed moved to the carrier offset. While
+acquisition control is in TIMING, the adaptation sums the lag-one products
+x[*n*]·conj(x[*n* − 1]) of the equalizer input over the last four lanes of
+both polarizations. The angle of that sum is π·\ *f* at two samples per
+symbol, without ambiguity inside the sampled band, and at the entry to CMA
+each tap of the seed is turned by exp(j·π·\ *f*·(*n* − *c*)) (equalizer
+adaptation chapter, Shifted seed, and acquisition control chapter, States).
+
+A seed centred on zero frequency passes noise over a band about *f* wide at
+one edge, where the input carries no signal, and cuts the signal's other
+edge. The gradient moves the taps in that noise band roughly the input SNR
+times more slowly than in the band, and at the large build the blind step per
+block is held down by the update delay with 16 of the 64 lanes in the
+gradient. With the unshifted seed the taps kept part of that noise through
+acquisition and the first superframes of lock, and the equalizer output grew
+noisier with the offset. The float chain model showed the same growth on the
 same ADC samples, so it belongs to the algorithm and not to the fixed-point
-design. The table gives the error power of the equalizer output against the
-sent symbols in the 16-QAM front-end channel at 18 dB, after the channel's
-carrier phase is taken out and a complex gain per polarization is fitted
-over every 1,024 symbols. Each figure is the mean over both signs of the
-offset and seeds 1 to 4, taken over eight superframes from the third output
-superframe on. The offsets of ±1/8 are those of the front-end cases, 2 %
-inside the estimator's range.
+design. In a run of 40 superframes at +1/8 on seed 1 at the large build the
+excess over the run without an offset fell from 0.26 dB over the first 4,096
+symbols measured to 0.14 dB over the last, and the same residue disturbed the
+fourth-power estimate, whose step was 445 to 2,071 NCO units from the offset
+at the end of the FOE state in the three runs traced at ±1/8.
+
+The table gives the error power of the equalizer output against the sent
+symbols in the 16-QAM front-end channel at 18 dB, after the channel's carrier
+phase is taken out and a complex gain per polarization is fitted over every
+1,024 symbols. Each figure is the mean over both signs of the offset and
+seeds 1 to 4, taken over eight superframes from the third output superframe
+on. The offsets of ±1/8 are those of the front-end cases, 2 % inside the
+estimator's range.
 
 .. list-table:: Equalizer error power (dB), block and float chain model
    :header-rows: 1
 
-   * - Build
+   * - Build and seed
      - 0
      - ±0.05
      - ±0.1
      - ±1/8
-   * - test, block
+   * - test, block, shifted
+     - −17.93
+     - −17.93
+     - −17.94
+     - −17.93
+   * - test, float model, shifted
+     - −17.62
+     - −17.70
+     - −17.74
+     - −17.71
+   * - test, block, unshifted
      - −17.93
      - −17.92
      - −17.90
      - −17.88
-   * - test, float model
+   * - test, float model, unshifted
      - −17.62
      - −17.70
      - −17.70
      - −17.65
-   * - small, block
+   * - small, block, unshifted
      - −17.83
      - −17.82
      - −17.78
      - −17.75
-   * - small, float model
+   * - small, float model, unshifted
      - −17.74
      - −17.75
      - −17.72
      - −17.69
-   * - large, block
+   * - large, block, unshifted
      - −17.93
      - −17.88
      - −17.77
      - −17.72
-   * - large, float model
+   * - large, float model, unshifted
      - −17.89
      - −17.87
      - −17.76
      - −17.71
 
-The output of the frequency-offset unit, with the NCO phase also taken out,
-is within 0.01 dB of the equalizer output at every build and offset. The
-strobe jitter against the channel's symbol instants stays between 0.0014 and
-0.0017 symbol rms at the large build whatever the offset. At the large build
-the growth is unchanged when the sampling instants are held at the channel's
-rate, the I/Q and AGC loops are held or the NCO is driven with the exact
-step, and it widens to 0.25 dB when the adaptation is frozen after lock, so
-it lies in the taps.
+At the test build the shifted seed removes the block's growth of 0.05 dB at
+±1/8. The block's BER over the 28 runs was 6.1·10\ :sup:`−4` without an
+offset and 6.7·10\ :sup:`−4` at ±1/8, with four carrier slips in 224
+superframes, one at +0.05, one at +0.1 and two at +1/8. The small and large
+builds were not measured with the shifted seed. On the large build's ADC
+samples, seeds 1 to 4, a form of the model's rule that summed every sample
+pair of TIMING gave −17.84 to −17.96 dB at every offset up to ±1/8, and a BER
+of 7.1·10\ :sup:`−4` without an offset and 7.6·10\ :sup:`−4` at ±1/8 against
+6.3·10\ :sup:`−4` and 9.6·10\ :sup:`−4` with the unshifted seed.
 
-The half-band seed is centred on zero frequency (equalizer adaptation
-chapter, Commands). An offset f moves the signal band by f, so the seed
-passes noise over a band about f wide at one edge, where the input carries
-no signal, and cuts the signal's other edge. The gradient moves the taps in
-that noise band roughly the input SNR times more slowly than in the band,
-and at the large build the blind step per block is held down by the update
-delay with 16 of the 64 lanes in the gradient. The taps therefore keep part
-of that noise through acquisition and the first superframes of lock. In a
-run of 40 superframes at +1/8 on seed 1 the excess over the run without an
-offset fell from 0.26 dB over the first 4,096 symbols measured to 0.14 dB
-over the last. The same residue disturbs the fourth-power estimate. In the
-three runs traced at ±1/8 the step was 445 to 2,071 NCO units from the
-offset at the end of the FOE state.
+With the unshifted seed, the output of the frequency-offset unit, with the
+NCO phase also taken out, was within 0.01 dB of the equalizer output at every
+build and offset. The strobe jitter against the channel's symbol instants
+stayed between 0.0014 and 0.0017 symbol rms at the large build whatever the
+offset. At the large build the growth was unchanged when the sampling
+instants were held at the channel's rate, the I/Q and AGC loops were held or
+the NCO was driven with the exact step, and it widened to 0.25 dB when the
+adaptation was frozen after lock, so it lay in the taps.
 
-Two changes of the float model remove the growth on the large build's ADC
-samples, seeds 1 to 4. The first starts CMA from the seed moved to the
-offset given by the lag-one autocorrelation of the equalizer input over the
-TIMING state, whose angle is π·f at two samples per symbol and has no
-ambiguity inside the sampled band. The equalizer output then reads −17.84
-to −17.96 dB at every offset up to ±1/8, and the model's BER is 7.1·10\ :sup:`−4`
-without an offset and 7.6·10\ :sup:`−4` at ±1/8, against 6.3·10\ :sup:`−4`
-and 9.6·10\ :sup:`−4` unchanged. The second replaces the taps when RDE starts
-by the seed moved to the frequency-offset estimate, each of the four filters
-scaled by its own centre tap over the seed's centre tap. It gives about the same
-equalizer figures except in one run at +1/8, where the model's estimate had crossed
-the range end at that point and the shifted seed went the wrong way
-(−7.0 dB). The block's estimate was inside the range at the end of the FOE
-state in the three runs traced, but nothing holds it there. At the test and
-small builds the moved seed changes the model's equalizer output by 0.1 dB
-or less.
+A second change of the float model, which the block does not make, replaces
+the taps when RDE starts by the seed moved to the frequency-offset estimate,
+each of the four filters scaled by its own centre tap over the seed's centre
+tap. With the unshifted seed at CMA it gave about the same equalizer figures
+as the shifted seed except in one run at +1/8, where the model's estimate had
+crossed the range end at that point and the moved seed went the wrong way
+(−7.0 dB).
 
 The figures come from ``make offset-probe`` with ``PROBE_DUMP=1`` and the
 file list and model folder of each build. ``PROBE_FREEZE`` selects the loops
 held from one superframe after the first output beat (the I/Q and AGC hold
 in a model built with ``PROBE_HOLD=1``), ``PROBE_FRAMES=40``
-gives the long run and ``TRACE=2`` the frequency-offset step. The changed
-float model runs on the same records with ``make offset-probe-float`` and
-``PROBE_FLOAT_ARGS=--seed-shift`` or ``--reshape``.
+gives the long run and ``TRACE=2`` the frequency-offset step. The float
+model runs again on the same records with ``make offset-probe-float``, and
+``PROBE_FLOAT_ARGS=--no-seed-shift`` or ``--reshape`` select the unshifted
+seed or the second change.
 
 Formal proofs
 ~~~~~~~~~~~~~
@@ -410,9 +429,9 @@ bound of the cover run with the deepest step that a cover needed.
    * - Acquisition timeouts (``make formal-acq``)
      - whole unit, every input and setting free in every clock
      - 3
-     - 1 s each
-     - 16 (8)
-     - 8 s
+     - 2 s, 4 s, 3 s
+     - 16 (14)
+     - 35 s
 
 .. list-table::
    :header-rows: 1
@@ -460,7 +479,9 @@ bound of the cover run with the deepest step that a cover needed.
        ``frame_returns`` returns, ``return_limit`` pulses in exactly the
        clocks after the other losses, and with the settings held the visits
        of an attempt keep to the counts of the acquisition chapter (Attempt
-       bound).
+       bound). ``seed_estimate`` is high exactly in TIMING, ``seed_restart``
+       exactly in the first clock of TIMING after LOS and
+       ``adapt_shift_seed`` exactly in the first clock of CMA after TIMING.
 
 Each checker keeps its own copy of the state it needs and reads the ports of
 the unit, apart from two internal points. These are the active bank that the
