@@ -102,6 +102,7 @@ SlipOutput SlipModel::process(const SlipInput& input) {
       }
       if (!meta.framed) pending_[pol] = 0;
     }
+    out.pilot_quadrant[pol] = q_[pol];
     if (input.quadrant_valid) {
       const int start = lowest_lane(meta.sf_start);
       q_[pol] = input.quadrant[pol] & 3;

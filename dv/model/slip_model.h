@@ -25,7 +25,8 @@ struct SlipStatus {
 struct SlipOutput {
   SymbolBeat beat;
   SlipStatus status;
-  std::array<int, 2> quadrant{};  // quadrant_o in this clock
+  std::array<int, 2> quadrant{};        // quadrant_o in this clock
+  std::array<int, 2> pilot_quadrant{};  // Q after the beat's pilots, before its preamble result
 };
 
 // cycle-accurate model of the slip unit

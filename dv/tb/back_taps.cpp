@@ -94,13 +94,11 @@ struct FrameTap {
   FrameWatch watch;
 };
 
-// A preamble result enters with its beat and reaches quadrant_o two clocks
-// later, the clock between showing the Q it replaces.
+// a preamble result waits for its beat at the output
 struct PendingPreamble {
   int age = -1;
   bool counted = false;
   SlipEvent event;
-  std::array<int, 2> before{};
 };
 
 struct SlipTap {
@@ -111,7 +109,7 @@ struct SlipTap {
   uint64_t slips = 0;
   uint64_t preamble_moves = 0;
 
-  // quadrant_o one and two clocks back, for the turn of a confirmed slip
+  // quadrant_o one and two clocks back, before and after the output beat changed Q
   std::array<std::array<int, 2>, 2> history{};
   PendingPreamble preamble;
   int framed_results = 0;  // preamble results since the input was last unframed
@@ -280,30 +278,35 @@ extern "C" void mkb_slip_tap(svBit in_reset, const svBitVecVal* in_meta, const s
   tap.pilots += status.pilot_seen[0];
   tap.slips += status.slip_event[0] + status.slip_event[1];
 
-  // confirmed slips of the output beat, whose Q changed two clocks back
-  for (int pol = 0; pol < 2; ++pol) {
-    if (!status.slip_event[pol]) continue;
-    SlipEvent event;
-    event.tag = got.meta.tag;
-    event.sf_pos = got.meta.sf_pos;
-    event.pol = pol;
-    event.turns = (tap.history[0][pol] - tap.history[1][pol]) & 3;
-    tell_slip_listeners(event);
-  }
-
-  // preamble results after the first of a frame lock
+  // quadrant changes of the output beat, whose Q changed two clocks back
   PendingPreamble& pending = tap.preamble;
-  if (pending.age >= 0 && ++pending.age == 1) pending.before = quadrant;
-  if (pending.age == 2) {
-    pending.age = -1;
-    for (int pol = 0; pol < 2 && pending.counted; ++pol) {
-      if (quadrant[pol] == pending.before[pol]) continue;
-      ++tap.preamble_moves;
-      SlipEvent event = pending.event;
+  const bool preamble_out = pending.age >= 0 && ++pending.age == SlipModel::kLatency;
+  if (preamble_out) pending.age = -1;
+  for (int pol = 0; pol < 2; ++pol) {
+    const int before = tap.history[1][pol];
+    const int after = tap.history[0][pol];
+
+    // The preamble result of a beat sets Q after its pilots, so a slip
+    // confirmed in the same beat takes its turn from the model's Q between
+    // the two and the preamble lists only what it moved beyond that.
+    int pilots = before;
+    if (status.slip_event[pol]) {
+      pilots = expected.pilot_quadrant[pol];
+      SlipEvent event;
+      event.tag = got.meta.tag;
+      event.sf_pos = got.meta.sf_pos;
       event.pol = pol;
-      event.turns = (quadrant[pol] - pending.before[pol]) & 3;
+      event.turns = (pilots - before) & 3;
       tell_slip_listeners(event);
     }
+
+    // preamble results after the first of a frame lock
+    if (!preamble_out || !pending.counted || after == pilots) continue;
+    ++tap.preamble_moves;
+    SlipEvent event = pending.event;
+    event.pol = pol;
+    event.turns = (after - pilots) & 3;
+    tell_slip_listeners(event);
   }
   if (input.beat.meta.valid && !input.beat.meta.framed) tap.framed_results = 0;
   if (in_quadrant_valid) {

@@ -68,7 +68,7 @@ class SlipLog {
       case 3:
         return "-1 quarter turn";
       default:
-        return "a turn that quadrant_o did not show";
+        return "no turn";
     }
   }
 

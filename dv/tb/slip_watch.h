@@ -14,7 +14,7 @@ struct SlipEvent {
   int sf_pos = 0;    // superframe position of that beat's lane 0
   int lane = 0;      // superframe start lane, for a preamble result
   int pol = 0;
-  int turns = 0;  // quarter turns added to Q, 0 when quadrant_o did not show them
+  int turns = 0;  // quarter turns this source added to Q
   bool preamble = false;
 };
 
