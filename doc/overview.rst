@@ -170,11 +170,13 @@ symbols, and a step is taken where the average moves more than three quarters
 of a quarter turn from its level, as in the slip-rate comparison of the block
 with the float model. The step is looked for from eight pilot periods before
 the confirming pilot to two after it, and it must turn the other way from the
-slip unit's change of Q. The window covers the slipped
-polarization from the first symbol of the last run past the quadrant boundary
-(an eighth of a turn from the level before the step) up to the confirming
-pilot. The test prints each window with its slip, its symbols and the bits
-and errors it leaves out, and it fails when
+slip unit's change of Q. The nearest step before the pilot is taken ahead of a
+nearer one after it, and a step with no symbol past its boundary before the
+pilot is passed over, because it belongs to a later slip of the same
+polarization. The window covers the slipped polarization from the first symbol
+of the last run past the quadrant boundary (an eighth of a turn from the level
+before the step) up to the confirming pilot. The test prints each window with
+its slip, its symbols and the bits and errors it leaves out, and it fails when
 
 - a window is longer than two pilot periods (64 symbols),
 - the counted bits hold more than one carrier slip, or
@@ -183,6 +185,18 @@ and errors it leaves out, and it fails when
 The number of payload bits a test needs is counted over all its bits. A
 confirmed slip without a step, and a step without a confirmed slip (one that a
 preamble corrects, say), are printed and their errors stay counted.
+
+``make test-top-slips`` injects 24 slips of the channel's carrier phase on
+both polarizations, and each one counts as corrected when at most 5 % of the
+payload bits of both polarizations from two to ten pilot periods after it are
+wrong, and all 24 must be corrected. A carrier slip of the run is natural when
+no injected slip of its polarization lies between one pilot period before its
+step and its confirming pilot. The window of a natural slip is left out of the
+check window of an injected slip on the natural slip's polarization, and the
+injected slip is judged on the bits that remain. The test prints every window
+it leaves out with its beat, polarization, symbols and bits, and it fails when
+a natural slip in a check window is corrected more than two pilot periods
+after its step, or when one check window holds more than one natural slip.
 
 Float chain model
 ~~~~~~~~~~~~~~~~~

@@ -42,6 +42,11 @@ class CorrectionWindows {
     uint64_t errors = 0;
   };
 
+  struct Count {
+    uint64_t bits = 0;
+    uint64_t errors = 0;
+  };
+
   using BeatListener = std::function<void(const VTap&, const CarrierTruth::Beat*)>;
 
   CorrectionWindows(Bench& bench, Modulation modulation)
@@ -65,6 +70,93 @@ class CorrectionWindows {
   // Prints every window and every event the rule leaves aside, and fails a
   // slip corrected late and a second slip in the counted bits.
   const Result& apply() {
+    const uint64_t cycle = bench_.dut.cycle();
+    const Result& result = find();
+    for (const Window& window : result.windows) {
+      const int64_t length = window.confirm - window.step;
+      checks().info(format("slip windows: %s, quadrant step at symbol %lld, confirming pilot at %lld, %lld symbols, "
+                           "%llu bits with %llu errors left out",
+                           describe(window.slip).c_str(), static_cast<long long>(window.step),
+                           static_cast<long long>(window.confirm), static_cast<long long>(length),
+                           static_cast<unsigned long long>(window.bits),
+                           static_cast<unsigned long long>(window.errors)));
+      if (length > kCorrection)
+        checks().fail(cycle, "slip windows",
+                      format("%s corrected %lld symbols after its step, more than two pilot periods",
+                             describe(window.slip).c_str(), static_cast<long long>(length)));
+    }
+    if (result.windows.size() > 1)
+      checks().fail(cycle, "slip windows",
+                    format("%zu slips in the counted bits, at most one allowed", result.windows.size()));
+    return result;
+  }
+
+  // Natural carrier slips in the check window [from, to) of an injected slip.
+  // The window of each one on its own polarization is left out and returned,
+  // and the slip fails when corrected late or when a second one comes in the
+  // same check window.
+  Count leave_out(const std::vector<Slip>& injected, int64_t from, int64_t to, const std::string& what) const {
+    Count total;
+    int natural_slips = 0;
+    for (const Window& window : last_.windows) {
+      if (!natural(window, injected)) continue;
+      const int64_t begin = std::max(window.step, from);
+      const int64_t end = std::min(window.confirm, to);
+      if (begin >= end) continue;
+      const int pol = window.slip.event.pol;
+      const Count left = count(pol, begin, end);
+      ++natural_slips;
+      total.bits += left.bits;
+      total.errors += left.errors;
+
+      const int64_t length = window.confirm - window.step;
+      checks().info(format("%s: natural %s, quadrant step at symbol %lld, confirming pilot at %lld, symbols %lld to "
+                           "%lld of the check window, %llu bits with %llu errors left out",
+                           what.c_str(), describe(window.slip).c_str(), static_cast<long long>(window.step),
+                           static_cast<long long>(window.confirm), static_cast<long long>(begin),
+                           static_cast<long long>(end - 1), static_cast<unsigned long long>(left.bits),
+                           static_cast<unsigned long long>(left.errors)));
+      if (length > kCorrection)
+        checks().fail(bench_.dut.cycle(), "slip windows",
+                      format("%s: natural %s corrected %lld symbols after its step, more than two pilot periods",
+                             what.c_str(), describe(window.slip).c_str(), static_cast<long long>(length)));
+    }
+    if (natural_slips > 1)
+      checks().fail(bench_.dut.cycle(), "slip windows",
+                    format("%s: %d natural slips in the check window, at most one allowed", what.c_str(),
+                           natural_slips));
+    return total;
+  }
+
+  // payload bits and errors of one polarization counted in [from, to)
+  Count count(int pol, int64_t from, int64_t to) const {
+    Count total;
+    for (auto found = scored_.lower_bound(from); found != scored_.end() && found->first < to; ++found) {
+      total.bits += bits_per_pol_;
+      total.errors += found->second[pol];
+    }
+    return total;
+  }
+
+  static std::string describe(const SlipLog::Entry& entry) {
+    return format("slip of %s %+d confirmed in the output beat at tag %u, superframe %lld position %d",
+                  pol_name(entry.event.pol), signed_turns(entry.event.turns), entry.event.tag,
+                  static_cast<long long>(entry.superframe), entry.event.sf_pos);
+  }
+
+  // A slip is natural when no injected slip of its polarization comes
+  // between a pilot period before its step and its confirming pilot.
+  static bool natural(const Window& window, const std::vector<Slip>& injected) {
+    for (const Slip& slip : injected) {
+      if (slip.pol >= 0 && slip.pol != window.slip.event.pol) continue;
+      if (slip.symbol >= window.step - kPilotPeriod && slip.symbol <= window.confirm) return false;
+    }
+    return true;
+  }
+
+  // Matches every confirmed slip in the counted bits to its step and prints
+  // the slips and steps left without a partner.
+  const Result& find() {
     last_ = Result{};
     Result& result = last_;
     const uint64_t cycle = bench_.dut.cycle();
@@ -120,18 +212,6 @@ class CorrectionWindows {
       result.windows.push_back(window);
       result.bits += window.bits;
       result.errors += window.errors;
-
-      const int64_t length = window.confirm - window.step;
-      checks().info(format("slip windows: %s, quadrant step at symbol %lld, confirming pilot at %lld, %lld symbols, "
-                           "%llu bits with %llu errors left out",
-                           describe(entry).c_str(), static_cast<long long>(window.step),
-                           static_cast<long long>(window.confirm), static_cast<long long>(length),
-                           static_cast<unsigned long long>(window.bits),
-                           static_cast<unsigned long long>(window.errors)));
-      if (length > kCorrection)
-        checks().fail(cycle, "slip windows",
-                      format("%s corrected %lld symbols after its step, more than two pilot periods",
-                             describe(entry).c_str(), static_cast<long long>(length)));
     }
 
     for (const Step& step : steps)
@@ -141,9 +221,6 @@ class CorrectionWindows {
                              step.turns, pol_name(step.pol), static_cast<long long>(step.symbol),
                              static_cast<long long>(step.symbol / kSuperframe),
                              static_cast<long long>(step.symbol % kSuperframe)));
-    if (result.windows.size() > 1)
-      checks().fail(cycle, "slip windows",
-                    format("%zu slips in the counted bits, at most one allowed", result.windows.size()));
     return result;
   }
 
@@ -184,11 +261,6 @@ class CorrectionWindows {
   static int signed_turns(int turns) { return turns == 3 ? -1 : turns; }
   static double wrap(double angle) { return angle - 2.0 * M_PI * std::floor((angle + M_PI) / (2.0 * M_PI)); }
 
-  static std::string describe(const SlipLog::Entry& entry) {
-    return format("slip of %s %+d confirmed in the output beat at tag %u, superframe %lld position %d",
-                  pol_name(entry.event.pol), signed_turns(entry.event.turns), entry.event.tag,
-                  static_cast<long long>(entry.superframe), entry.event.sf_pos);
-  }
 
   static std::vector<int64_t> pilots_of(const SlipLog::Entry& entry) {
     std::vector<int64_t> pilots;
@@ -323,6 +395,14 @@ class CorrectionWindows {
     return step.turns * offset > kQuarter / 2.0;
   }
 
+  // A step before the pilot is preferred to a nearer one after it, which
+  // can be a later slip of the same polarization.
+  static bool closer(const Step& step, const Step& best, int64_t pilot) {
+    const bool before = step.symbol < pilot;
+    if (before != (best.symbol < pilot)) return before;
+    return std::llabs(step.symbol - pilot) < std::llabs(best.symbol - pilot);
+  }
+
   // The slip unit turns Q against the step, so a step of +1 is confirmed as
   // -1. The step of a window starts the last run of symbols past the
   // boundary before the confirming pilot.
@@ -330,27 +410,35 @@ class CorrectionWindows {
              Window& window) const {
     const int pol = entry.event.pol;
     const int expected = -signed_turns(entry.event.turns);
-    Step* best = nullptr;
+    std::vector<Step*> candidates;
     for (Step& step : steps) {
       if (step.used || step.pol != pol || step.turns != expected) continue;
       if (step.symbol < pilots.front() - kSearch || step.symbol > pilots.back() + kCorrection) continue;
-      if (!best || std::llabs(step.symbol - pilots.front()) < std::llabs(best->symbol - pilots.front())) best = &step;
+      candidates.push_back(&step);
     }
-    if (!best) return false;
-    const Segment& segment = segments_[best->segment];
+    std::stable_sort(candidates.begin(), candidates.end(),
+                     [&](const Step* a, const Step* b) { return closer(*a, *b, pilots.front()); });
 
-    for (int64_t confirm : pilots) {
-      if (!segment.holds(confirm)) continue;
-      int64_t symbol = confirm - 1;
-      while (symbol >= segment.first && symbol >= confirm - kSearch && past(*best, segment.at(pol, symbol))) --symbol;
-      window.step = symbol + 1;
-      window.confirm = confirm;
-      if (confirm - window.step >= kPilotPeriod) break;
+    // a step with no symbol past its boundary before the pilot belongs to another slip
+    for (Step* step : candidates) {
+      const Segment& segment = segments_[step->segment];
+      Window found = window;
+      for (int64_t confirm : pilots) {
+        if (!segment.holds(confirm)) continue;
+        int64_t symbol = confirm - 1;
+        while (symbol >= segment.first && symbol >= confirm - kSearch && past(*step, segment.at(pol, symbol)))
+          --symbol;
+        found.step = symbol + 1;
+        found.confirm = confirm;
+        if (confirm - found.step >= kPilotPeriod) break;
+      }
+      if (found.confirm == 0 || found.step == found.confirm) continue;
+      window = found;
+      step->used = true;
+      trace_error(pol, window.step - kCorrection, window.confirm, step->level);
+      return true;
     }
-    if (window.confirm == 0) return false;
-    best->used = true;
-    trace_error(pol, window.step - kCorrection, window.confirm, best->level);
-    return true;
+    return false;
   }
 
   // V(k) less the channel phase and a level, in degrees, from +trace=2

@@ -473,8 +473,9 @@ namespace mkb {
 // quarter-turn slips injected after lock, one every few pilot periods and
 // half of them one symbol before a pilot. A slip counts as corrected when
 // the payload from two pilot periods after it on is decided as well as
-// before it. A miss is listed with its errors per pilot period from the slip
-// and the slip unit's quadrant changes in that span.
+// before it, leaving out the correction window of a natural carrier slip
+// there. A miss is listed with its errors per pilot period from the slip and
+// the slip unit's quadrant changes in that span.
 void test_slips(const RunOptions& options) {
   constexpr int kSlips = 24;
   constexpr int64_t kSpacing = 40 * kPilotPeriod;
@@ -501,6 +502,7 @@ void test_slips(const RunOptions& options) {
   // counted from the first ADC beat, so the limit adds the settle time before it
   const uint64_t cycles = static_cast<uint64_t>(at.back() + kSpacing - channel.start_symbol) / kLanes + 4 * kFrameCycles;
   Bench bench(options, channel, kSettleCycles + cycles + kFrameCycles);
+  CorrectionWindows carrier_slips(bench, modulation);
   constexpr int64_t kPeriods = (kSettle + kCheck) / kPilotPeriod;
   std::vector<std::pair<int, int>> window(kSlips, {0, 0});
   std::vector<std::array<int, kPeriods>> period_errors(kSlips, std::array<int, kPeriods>{});
@@ -520,9 +522,26 @@ void test_slips(const RunOptions& options) {
 
   int corrected = 0;
   int seen = 0;
+  uint64_t left_bits = 0;
+  const CorrectionWindows::Result& found = carrier_slips.find();
+  std::vector<std::string> natural;
+  for (const CorrectionWindows::Window& window : found.windows)
+    if (CorrectionWindows::natural(window, channel.slips))
+      natural.push_back(format("%s, quadrant step at symbol %lld, confirming pilot at %lld",
+                               CorrectionWindows::describe(window.slip).c_str(), static_cast<long long>(window.step),
+                               static_cast<long long>(window.confirm)));
+  checks().info(format("%zu carrier slips confirmed in the output, %zu of them natural%s", found.windows.size(),
+                       natural.size(), natural.empty() ? "" : ":"));
+  for (const std::string& line : natural) checks().info("  " + line);
   for (int i = 0; i < kSlips; ++i) {
     if (window[i].second == 0) continue;
     ++seen;
+    const CorrectionWindows::Count left =
+        carrier_slips.leave_out(channel.slips, at[i] + kSettle, at[i] + kSettle + kCheck, format("slip %d", i));
+    left_bits += left.bits;
+    window[i].first -= static_cast<int>(left.errors);
+    window[i].second -= static_cast<int>(left.bits);
+    if (window[i].second == 0) continue;
     const double rate = static_cast<double>(window[i].first) / window[i].second;
     if (rate <= kCorrectedErrorRate) {
       ++corrected;
@@ -542,7 +561,9 @@ void test_slips(const RunOptions& options) {
                          static_cast<long long>(at[i] % kSuperframe), window[i].first, window[i].second,
                          periods.c_str(), changes.empty() ? " without a change there" : changes.c_str()));
   }
-  checks().info(format("%d of %d slips corrected within two pilot periods (%d inside the output)", corrected, kSlips, seen));
+  checks().info(format("%d of %d slips corrected within two pilot periods (%d inside the output, %llu bits of natural "
+                       "slips left out)",
+                       corrected, kSlips, seen, static_cast<unsigned long long>(left_bits)));
   if (seen < kSlips)
     checks().fail(bench.dut.cycle(), "slips", format("only %d of %d slips fell in checked output", seen, kSlips));
   else if (corrected < kTarget * kSlips)
