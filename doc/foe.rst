@@ -229,8 +229,17 @@ arithmetic chapter with ``PHASE_W`` = 10, addressed by the top ten bits of
 
    re = clamp(⌊(ac + bs + 512) / 1024⌋),  im = clamp(⌊(bc − as + 512) / 1024⌋)
 
-clamped to −2048 … 2047. The multiply takes one stage and the sum, rounding
-and clamp the next.
+clamped to −2048 … 2047.
+
+The lane phase and the table read take three clocks after the entry clock,
+and the derotation three more. The derotation first registers the symbol and
+the phasor again, one copy for each of the four products of a lane, so that
+no register bit drives more than one product. Each phasor component is split
+at bit 6 into its signed upper six bits and its lower six bits, taken as a
+positive number. The next stage forms the eight products of 12 × 6 bits and
+adds the two of equal weight that belong to the same output component (ac
+with bs, bc with −as). The last stage joins the two halves, adds the
+rounding constant and clamps. The result equals the formula above exactly.
 
 The beat leaves with ``nco_phase`` = φ\ :sub:`0` and ``nco_step`` = step as
 they were in its entry clock (the step as a 20-bit two's complement value).
@@ -427,13 +436,13 @@ Resources
 In the test build each symbol of each polarization uses ten multipliers in
 the estimator (two of 12 × 12 bits for \|r\|², three of 12 × 13 bits for d,
 two of at most 13 × 13 bits for d², and two squares and one product of
-15 × 15 bits for d⁴) and four of 12 × 12 bits for the derotation,
-28 · ``LANES`` = 112 in all. In the small and large builds the estimator
-forms \|r\|² for ``LANES``/2 + 1 symbols and ``LANES``/2 terms of eight
-multipliers per polarization, so the unit has 18 · ``LANES`` + 4
-multipliers, 292 and 1,156. The lane offsets j · step are multiplications
-by constants. One CORDIC of 19 stages serves the whole unit, and each lane
-has its own phasor table.
+15 × 15 bits for d⁴) and eight of 12 × 6 bits for the derotation, the
+halves of its four products, 36 · ``LANES`` = 144 in all. In the small and
+large builds the estimator forms \|r\|² for ``LANES``/2 + 1 symbols and
+``LANES``/2 terms of eight multipliers per polarization, so the unit has
+26 · ``LANES`` + 4 multipliers, 420 and 1,668. The lane offsets j · step
+are multiplications by constants. One CORDIC of 19 stages serves the whole
+unit, and each lane has its own phasor table.
 
 Verification
 ------------

@@ -12,16 +12,39 @@ module mkb_derotate
   localparam int unsigned PRODUCT_W = SYM_W + PHASOR_W;
   localparam int unsigned SUM_W = PRODUCT_W + 1;
   localparam int unsigned SHIFT = $clog2(PHASOR_ONE);
+  localparam int unsigned HALF_W = PHASOR_W / 2;
+  localparam int unsigned PARTIAL_W = SYM_W + HALF_W;
+  localparam int unsigned HALF_SUM_W = PARTIAL_W + 1;
 
-  typedef logic signed [PRODUCT_W-1:0] product_t;
-  typedef logic signed [SUM_W-1:0] sum_t;
+  // products of a lane, a = re and b = im of the symbol, c and s of the phasor
+  localparam int unsigned AC = 0;
+  localparam int unsigned BS = 1;
+  localparam int unsigned BC = 2;
+  localparam int unsigned AS = 3;
+  localparam int unsigned PRODUCTS = 4;
+
   typedef logic signed [SYM_W-1:0] component_t;
+  typedef logic signed [PHASOR_W-1:0] coefficient_t;
+  typedef logic signed [HALF_W:0] half_t;
+  typedef logic signed [PARTIAL_W-1:0] partial_t;
+  typedef logic signed [HALF_SUM_W-1:0] half_sum_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
 
-  localparam product_t ROUND = product_t'(1) <<< (SHIFT - 1);
+  localparam sum_t ROUND = sum_t'(1) <<< (SHIFT - 1);
   localparam component_t COMPONENT_MAX = component_t'((1 << (SYM_W - 1)) - 1);
   localparam component_t COMPONENT_MIN = component_t'(-(1 << (SYM_W - 1)));
 
   `MKB_ASSERT_INIT(phasor_one_power_of_two, PHASOR_ONE == (1 << SHIFT))
+
+  // halves of a phasor component, the upper one signed and the lower one
+  // taken as a positive number
+  function automatic half_t high_half(coefficient_t value);
+    return half_t'(value >>> HALF_W);
+  endfunction
+
+  function automatic half_t low_half(logic [HALF_W-1:0] value);
+    return half_t'({1'b0, value});
+  endfunction
 
   function automatic component_t saturate(sum_t value);
     sum_t shifted = value >>> SHIFT;
@@ -33,28 +56,64 @@ module mkb_derotate
     return component_t'(shifted);
   endfunction
 
-  // r * conj(p), products with the rounding constant folded in
+  // r * conj(p)
   for (genvar pol = 0; pol < POLS; pol++) begin : g_pol
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-      product_t product_rc_q;
-      product_t product_is_q;
-      product_t product_ic_q;
-      product_t product_rs_q;
+      // The symbol and the phasor are registered again for each product, so
+      // that no register bit drives more than one product. Keep stops
+      // synthesis from joining the equal copies.
+      (* keep *) component_t symbol_q[PRODUCTS];
+      (* keep *) coefficient_t phasor_q[PRODUCTS];
+      partial_t high[PRODUCTS];
+      partial_t low[PRODUCTS];
+      half_sum_t re_high_q;
+      half_sum_t re_low_q;
+      half_sum_t im_high_q;
+      half_sum_t im_low_q;
+      sum_t sum_re;
+      sum_t sum_im;
       sym_t result_q;
 
+      // operands
       always_ff @(posedge clk_i) begin
-        product_rc_q <= product_t'(sym_i[pol][lane].re) * product_t'(phasor_i[pol][lane].re) + ROUND;
-        product_is_q <= product_t'(sym_i[pol][lane].im) * product_t'(phasor_i[pol][lane].im);
-        product_ic_q <= product_t'(sym_i[pol][lane].im) * product_t'(phasor_i[pol][lane].re) + ROUND;
-        product_rs_q <= product_t'(sym_i[pol][lane].re) * product_t'(phasor_i[pol][lane].im);
+        symbol_q[AC] <= sym_i[pol][lane].re;
+        symbol_q[BS] <= sym_i[pol][lane].im;
+        symbol_q[BC] <= sym_i[pol][lane].im;
+        symbol_q[AS] <= sym_i[pol][lane].re;
+        phasor_q[AC] <= phasor_i[pol][lane].re;
+        phasor_q[BS] <= phasor_i[pol][lane].im;
+        phasor_q[BC] <= phasor_i[pol][lane].re;
+        phasor_q[AS] <= phasor_i[pol][lane].im;
+      end
+
+      // products split at bit 6 of the phasor, halves of equal weight summed
+      for (genvar index = 0; index < PRODUCTS; index++) begin : g_product
+        assign high[index] = symbol_q[index] * high_half(phasor_q[index]);
+        assign low[index]  = symbol_q[index] * low_half(phasor_q[index][HALF_W-1:0]);
       end
 
       always_ff @(posedge clk_i) begin
-        result_q.re <= saturate(sum_t'(product_rc_q) + sum_t'(product_is_q));
-        result_q.im <= saturate(sum_t'(product_ic_q) - sum_t'(product_rs_q));
+        re_high_q <= half_sum_t'(high[AC]) + half_sum_t'(high[BS]);
+        re_low_q  <= half_sum_t'(low[AC]) + half_sum_t'(low[BS]);
+        im_high_q <= half_sum_t'(high[BC]) - half_sum_t'(high[AS]);
+        im_low_q  <= half_sum_t'(low[BC]) - half_sum_t'(low[AS]);
+      end
+
+      // sums with the rounding constant, then the clamp
+      assign sum_re = (sum_t'(re_high_q) <<< HALF_W) + sum_t'(re_low_q) + ROUND;
+      assign sum_im = (sum_t'(im_high_q) <<< HALF_W) + sum_t'(im_low_q) + ROUND;
+
+      always_ff @(posedge clk_i) begin
+        result_q.re <= saturate(sum_re);
+        result_q.im <= saturate(sum_im);
       end
 
       assign sym_o[pol][lane] = result_q;
+
+      `MKB_ASSERT(re_copies_equal, symbol_q[AS] === symbol_q[AC], clk_i, 1'b1)
+      `MKB_ASSERT(im_copies_equal, symbol_q[BC] === symbol_q[BS], clk_i, 1'b1)
+      `MKB_ASSERT(cos_copies_equal, phasor_q[BC] === phasor_q[AC], clk_i, 1'b1)
+      `MKB_ASSERT(sin_copies_equal, phasor_q[AS] === phasor_q[BS], clk_i, 1'b1)
     end
   end
 

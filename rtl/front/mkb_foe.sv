@@ -20,8 +20,8 @@ module mkb_foe
 );
 
   localparam int unsigned NCO_TABLE_W = 10;
-  localparam int unsigned NCO_LATENCY = 4;
-  localparam int unsigned DEROTATE_LATENCY = 2;
+  localparam int unsigned NCO_LATENCY = 3;
+  localparam int unsigned DEROTATE_LATENCY = 3;
   localparam int unsigned SYM_DELAY = NCO_LATENCY;
 
   `MKB_ASSERT_INIT(latency_matches, LATENCY == 1 + NCO_LATENCY + DEROTATE_LATENCY)
@@ -129,19 +129,27 @@ module mkb_foe
   );
 
   // step register
+  // The status port reads a kept copy of the step, loaded alike, because the
+  // step itself drives every lane of the NCO and would leave the port late.
+  (* keep *) nco_t step_status_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       step_q <= '0;
+      step_status_q <= '0;
     end else if (srst_i) begin
       step_q <= '0;
+      step_status_q <= '0;
     end else if (cfg_q.step_override) begin
       step_q <= cfg_q.step_value;
+      step_status_q <= cfg_q.step_value;
     end else if (estimate_valid && !freeze_i) begin
       step_q <= estimate;
+      step_status_q <= estimate;
     end
   end
 
-  assign status_o.step = step_q;
+  assign status_o.step = step_status_q;
 
   // oscillator and derotation
   phasor_beat_t phasor;
@@ -167,6 +175,7 @@ module mkb_foe
 
   `MKB_ASSERT_KNOWN(meta_valid_known, meta_o.valid, clk_i, rst_ni)
   `MKB_ASSERT_KNOWN(step_known, step_q, clk_i, rst_ni)
+  `MKB_ASSERT(step_copy_equal, step_status_q == step_q, clk_i, rst_ni)
   `MKB_ASSERT(output_known, meta_o.valid |-> !$isunknown(sym_o), clk_i, rst_ni)
   `MKB_ASSERT(stop_passes, meta_i.stop |-> ##LATENCY meta_o.stop, clk_i, rst_ni && !srst_i)
   `MKB_ASSERT(tag_passes, meta_i.valid |-> ##LATENCY meta_o.valid && meta_o.tag == $past

@@ -4,7 +4,7 @@ module mkb_nco
   import mkb_pkg::*;
 #(
     parameter  int unsigned TABLE_W = 10,
-    localparam int unsigned LATENCY = 4
+    localparam int unsigned LATENCY = 3
 ) (
     input  logic         clk_i,
     input  logic         rst_ni,
@@ -49,30 +49,20 @@ module mkb_nco
     phasor_t phasor;
 
     // The lane add feeds the table read in the same clock, which has time to
-    // spare, so that the phasor can be registered again below.
+    // spare.
     assign index = TABLE_W'((first_q + offset_q[lane]) >> TABLE_SHIFT);
 
     mkb_phasor_rom #(
         .PHASE_W(TABLE_W),
-        .LATENCY(LATENCY - 2)
+        .LATENCY(LATENCY - 1)
     ) u_rom (
         .clk_i   (clk_i),
         .phase_i (index),
         .phasor_o(phasor)
     );
 
-    // One copy of the phasor per polarization halves the load on each bit
-    // at the derotation products. Keep stops synthesis from joining them.
-    (* keep *) phasor_t [POLS-1:0] phasor_q;
-
-    always_ff @(posedge clk_i) begin
-      for (int pol = 0; pol < POLS; pol++) begin
-        phasor_q[pol] <= phasor;
-      end
-    end
-
     for (genvar pol = 0; pol < POLS; pol++) begin : g_pol
-      assign phasor_o[pol][lane] = phasor_q[pol];
+      assign phasor_o[pol][lane] = phasor;
     end
   end
 
