@@ -187,12 +187,12 @@ of the run itself.
      - 378
    * - ``mkb_foe``
      - 1
-     - 489,043
-     - 73,276
-     - 70,525
-     - −243
-     - −35
-     - 708
+     - 521,928
+     - 75,343
+     - 73,653
+     - −234
+     - −20
+     - 218
    * - ``mkb_frame``
      - in the top
      - 234,954
@@ -287,17 +287,30 @@ sum of ``mkb_cpr_phasor``, fails on two runs, and every other run meets the
 clock by the layout estimate. The whole invocation took 31 minutes on three
 threads (see `Run times`_).
 
-``mkb_foe`` misses by 35 ps, from the last stage of the symbol delay
-(``sym_q[4]``) to a product of the derotation, by the timing of the whole
-unit. Its module estimate has the step register to the lane offsets of the
-NCO 13 ps late. Three changes that keep every result exact were tried:
-copies of the step register for the lane offsets, one per eight lanes, a
-kept copy of the last symbol stage for the products with the imaginary part
-of the phasor, and the rounding constant moved from the products to the sum.
-With all three, the unit matched the unit as it was on random inputs over
-200,000 clocks at 4, 16 and 64 lanes. In four runs with some or all of them
-the module estimate was met, but the timing of the whole missed by 150 to
-178 ps on the same products, so none was kept.
+The ``mkb_foe`` row is from ``make synth-part-mkb_foe SYNTH_BUILD=large``
+after the split of the derotation products (see `Changes for timing`_), and
+the total is from the invocation before it. The unit misses by 20 ps by the
+timing of the whole unit, on a path of the estimator in ``mkb_foe_term``
+from d² to the rounded u and v. Synthesis builds that module once for every
+pair, and its own module estimate meets the clock. The module estimate of
+the unit meets the clock as well, with the step register to the lane
+offsets of the NCO as its latest path (+5 ps), and no path of the
+derotation is among the 20 latest by ideal clocks. Before the split the
+unit missed by 35 ps from the last stage of the symbol delay to a product of
+the derotation. ``status_o`` now reads a kept copy of the step register,
+whose own bits drive every lane of the NCO, so the latest output leaves at
+218 ps and no longer at 708 ps.
+
+The timing of the whole estimates its wires from the area of the unit, and
+the paths of the modules that synthesis builds once get worse as the unit
+grows. Two forms of the split that registered all eight partial products
+of a lane and polarization missed by 149 ps (92,006 registers, with the
+phasor copies of the NCO kept and a latency of 8) and by 128 ps (85,583
+registers), on the estimator's CORDIC and on ``mkb_foe_term``. Earlier
+changes that kept each product in one stage (copies of the step register
+for the lane offsets, a kept copy of the last symbol stage, the rounding
+constant moved from the products to the sum) missed by 150 to 178 ps and
+were not kept.
 
 ``mkb_cpr`` with its parts as boxes misses by 26 ps, from its beat control
 register ``ctrl_q`` to ``ctrl_i`` of ``mkb_cpr_tentative``. The part met the
@@ -697,12 +710,12 @@ Other builds of single units
      - −20
      - ``make synth SYNTH_BUILD=small SYNTH_TOP=mkb_cpr``
    * - ``mkb_foe``, small
-     - 128,509
-     - 20,101
-     - 18,662
-     - −223
-     - +1
-     - ``make synth SYNTH_BUILD=small SYNTH_TOP=mkb_foe``
+     - 136,957
+     - 20,640
+     - 19,521
+     - −180
+     - −87
+     - ``make synth-part-mkb_foe SYNTH_BUILD=small``
    * - ``mkb_eq_adapt``, small
      - 1,333,864
      - 180,953
@@ -719,7 +732,11 @@ Other builds of single units
      - ``make synth SYNTH_BUILD=small SYNTH_TOP=mkb_monitor``
 
 These rows come from runs on earlier RTL, the carrier recovery before the
-last change to the joint sum of ``mkb_cpr_phasor``. A run of the carrier
+last change to the joint sum of ``mkb_cpr_phasor``, but for ``mkb_foe``,
+which is run on the split derotation. Its latest path lies in
+``mkb_foe_term``, from d² to the rounded u and v, by the timing of the whole
+unit, as at the large build. The same run on the RTL before the split met
+the clock with 0 ps to spare, on a stage of the estimator's CORDIC. A run of the carrier
 recovery before the change to ``mkb_cpr_scan`` and the copies of ê missed by
 58 ps, on a path through the table select of a scan combine, and that path
 now meets the clock. The latest path runs from a copy of ê to a product of
@@ -780,7 +797,7 @@ and is not counted. The budgets are those of the architecture.
      - 3,332
      - 2,500
    * - ``mkb_foe``
-     - 1,156
+     - 1,668
      - 1,300 with the NCO
    * - ``mkb_demap``
      - 514
@@ -795,12 +812,14 @@ and is not counted. The budgets are those of the architecture.
      - 0
      -
    * - Total
-     - 30,006
+     - 30,518
      -
 
 The budget of the adaptation covers its gradient alone, and the count of the
 unit includes the error path and the step-size products. The ingress is 832
-multipliers above its budget.
+multipliers above its budget. The frequency-offset unit is 368 above, because
+each of the 512 products of its derotation is formed as two products of
+12 × 6 bits, counted apart.
 
 The carrier recovery had 5,047 real multipliers at the large build, about 39
 per lane and polarization. Three steps used general multipliers where none is
@@ -1154,11 +1173,18 @@ chapter.
    * - ``mkb_nco``, ``mkb_derotate``
      - Each bit of the phasor register of an NCO lane fed the four products
        of both polarizations in the derotation, and ``mkb_foe`` missed the
-       clock by 18 ps at the small build on that path.
+       clock by 18 ps at the small build on that path. At the large build
+       the unit then missed by 35 ps from the last symbol stage, whose bits
+       each fed two products of 12 × 12 bits, each with the rounding
+       constant, in one stage.
      - The lane add of the NCO feeds the table read in the same clock, which
-       had over 700 ps to spare, and the stage this frees registers the
-       phasor again in one kept copy per polarization. The latency and every
-       result are unchanged.
+       had over 700 ps to spare. The derotation registers the symbol and the
+       phasor again in one kept copy per product and splits each product at
+       bit 6 of the phasor. One stage forms the products of 12 × 6 bits and
+       adds the two of equal weight for each output component, and the next
+       joins the halves, adds the rounding constant and clamps. The NCO no
+       longer keeps a copy of the phasor per polarization, so the latency
+       and every result are unchanged.
    * - ``mkb_regs``
      - The SRST bit of ``CTRL`` drove the synchronous reset of every unit,
        and the top with its largest units as black boxes missed by 47 ps at
@@ -1293,7 +1319,8 @@ Carrier recovery at the small build.
    which other units share, was not changed.
 
 Large build by unit.
-   ``mkb_foe`` misses by 35 ps on a product of the derotation, and the glue
+   ``mkb_foe`` misses by 20 ps on a path of the estimator's
+   ``mkb_foe_term`` (``make synth-part-mkb_foe SYNTH_BUILD=large``), and the glue
    of ``mkb_cpr`` by 26 ps from its beat control register to ``ctrl_i`` of
    ``mkb_cpr_tentative`` and by 11 ps on its reset (``make synth
    SYNTH_BUILD=large``, see `Units at the large build`_). Every part of the
