@@ -87,10 +87,10 @@ writes. The symbols of an invalid beat have no defined value at the output.
 A beat presented in clock *c* sits in the input register in clock
 *e* = *c* + 1, which is called its entry clock below. The NCO uses the step
 register and the phase accumulator as they are in the entry clock. The
-estimator's result for the beat reaches the step register 30 + ``K`` clocks
+estimator's result for the beat reaches the step register 31 + ``K`` clocks
 after the entry clock, so the step used for the beat presented in clock *c*
-includes every beat presented up to clock *c* − (30 + ``K``), that is 33, 34
-and 36 clocks earlier in the test, small and large builds.
+includes every beat presented up to clock *c* − (31 + ``K``), that is 34, 35
+and 37 clocks earlier in the test, small and large builds.
 
 Estimator
 ---------
@@ -132,8 +132,9 @@ For a used pair with r(k) = (a, b) and r(k − 1) = (c, e), all integers at
 three rounded steps. The widths below hold every input without overflow.
 The hardware forms d from three products, with the rounding constant of x
 and y folded into the first, as d\ :sub:`re` = c(a + b) − b(c − e) and
-d\ :sub:`im` = c(a + b) − a(c + e). It forms the real part of t from two
-squares as u² − v². Both equal the formulas below exactly.
+d\ :sub:`im` = c(a + b) − a(c + e). It forms t from three squares, the real
+part as u² − v² and the imaginary part as ((u + v)² − u² − v²) / 2. Both
+equal the formulas below exactly.
 
 .. list-table::
    :header-rows: 1
@@ -164,6 +165,11 @@ squares as u² − v². Both equal the formulas below exactly.
 
 (u, v) is d² and t is d⁴, so u, v and t need no clamp. The beat sum
 S = Σ t over the used pairs of both polarizations has 19 + ``K`` bits.
+
+A term takes eight clocks. They hold, in order, the operand sums, the
+products of d, x and y, the factors of u, u and v, the sum u + v, the three
+squares, and t. The selection of the pair on the rings is delayed to meet
+the term, and the beat sum adds one level of its tree per clock.
 
 Average
 ~~~~~~~
@@ -209,8 +215,8 @@ clock later, while ``freeze_i`` acts in the clock it is high. A change of a
 setting under traffic reaches a beat at the stage that reads it. Counted from
 the beat's entry clock, the registered copy is read by the ring selection
 (with ``modulation_i``) in clock *e* + 2, by the rounding of T in
-*e* + 7 + ``K``, by the shift of T in *e* + 8 + ``K`` and by the average in
-*e* + 9 + ``K``.
+*e* + 8 + ``K``, by the shift of T in *e* + 9 + ``K`` and by the average in
+*e* + 10 + ``K``.
 
 NCO and derotation
 ------------------
@@ -435,8 +441,8 @@ Resources
 
 In the test build each symbol of each polarization uses ten multipliers in
 the estimator (two of 12 × 12 bits for \|r\|², three of 12 × 13 bits for d,
-two of at most 13 × 13 bits for d², and two squares and one product of
-15 × 15 bits for d⁴) and eight of 12 × 6 bits for the derotation, the
+two of at most 13 × 13 bits for d², and three squares of 15 and 16 bits
+for d⁴) and eight of 12 × 6 bits for the derotation, the
 halves of its four products, 36 · ``LANES`` = 144 in all. In the small and
 large builds the estimator forms \|r\|² for ``LANES``/2 + 1 symbols and
 ``LANES``/2 terms of eight multipliers per polarization, so the unit has

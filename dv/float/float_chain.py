@@ -85,8 +85,8 @@ class Build:
         self.seed_shift = False
 
         self.foe_shift = pick(12, 10, 8)
-        # an estimate reaches the step 30 + K beats later, 2^K pairs a beat
-        self.foe_delay = 30 + pick(3, 4, 6)
+        # an estimate reaches the step 31 + K beats later, 2^K pairs a beat
+        self.foe_delay = 31 + pick(3, 4, 6)
 
     def schedule(self, modulation):
         """First block of CMA, of the running frequency-offset estimator, of

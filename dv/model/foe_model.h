@@ -83,9 +83,9 @@ class FoeModel {
   };
 
   int64_t stage_sum() const { return 2; }
-  int64_t stage_round() const { return 7 + log_lanes2_; }
-  int64_t stage_shift() const { return 8 + log_lanes2_; }
-  int64_t stage_average() const { return 9 + log_lanes2_; }
+  int64_t stage_round() const { return 8 + log_lanes2_; }
+  int64_t stage_shift() const { return 9 + log_lanes2_; }
+  int64_t stage_average() const { return 10 + log_lanes2_; }
   static constexpr int64_t kCordicClocks = 20;
 
   bool on_ring(const Complex64& symbol, const FoeSettings& settings) const;

@@ -9,7 +9,7 @@ module mkb_foe_estimator
     localparam int unsigned TERMS = POLS * PAIRS,
     localparam int unsigned TREE_LEVELS = $clog2(TERMS),
     localparam int unsigned CORDIC_LATENCY = 19,
-    localparam int unsigned LATENCY = 10 + TREE_LEVELS + CORDIC_LATENCY,
+    localparam int unsigned LATENCY = 11 + TREE_LEVELS + CORDIC_LATENCY,
     localparam int unsigned LEAK_W = 4,
     localparam int unsigned THRESHOLD_W = 16
 ) (
@@ -39,7 +39,7 @@ module mkb_foe_estimator
   localparam int unsigned GUARD_W = AVERAGE_W - 1 - SUM_W;
   localparam int unsigned CORDIC_IN_W = 28;
   localparam int unsigned ANGLE_W = NCO_W - 2;
-  localparam int unsigned TERM_DELAY = 7;
+  localparam int unsigned TERM_DELAY = 8;
   localparam int unsigned RING_DELAY = 3;
   localparam int unsigned CONTROL_DELAY = TERM_DELAY + TREE_LEVELS + 2;
   localparam int unsigned FLUSH_W = $clog2(CORDIC_LATENCY + 1);

@@ -21,7 +21,8 @@ module mkb_foe_term
   localparam int unsigned D2_SHIFT = 9;
   localparam int unsigned D1_SUM_W = D1_W + 1;
   localparam int unsigned SQUARE_W = 2 * D1_SUM_W;
-  localparam int unsigned SQUARE_D2_W = 2 * D2_W;
+  localparam int unsigned D2_SUM_W = D2_W + 1;
+  localparam int unsigned SQUARE_D2_W = 2 * D2_SUM_W;
   localparam int unsigned TERM_SHIFT = 10;
 
   typedef logic signed [SYM_W:0] operand_t;
@@ -30,13 +31,13 @@ module mkb_foe_term
   typedef logic signed [D1_SUM_W-1:0] d1_sum_t;
   typedef logic signed [SQUARE_W-1:0] square_t;
   typedef logic signed [D2_W-1:0] d2_t;
+  typedef logic signed [D2_SUM_W-1:0] d2_sum_t;
   typedef logic signed [SQUARE_D2_W-1:0] square_d2_t;
 
   localparam sum_t D1_ROUND = sum_t'(1) <<< (D1_SHIFT - 1);
   localparam square_t D2_RE_ROUND = square_t'(1) <<< (D2_SHIFT - 1);
   localparam square_t D2_IM_ROUND = square_t'(1) <<< (D2_SHIFT - 2);
-  localparam square_d2_t TERM_RE_ROUND = square_d2_t'(1) <<< (TERM_SHIFT - 1);
-  localparam square_d2_t TERM_IM_ROUND = square_d2_t'(1) <<< (TERM_SHIFT - 2);
+  localparam square_d2_t TERM_ROUND = square_d2_t'(1) <<< (TERM_SHIFT - 1);
   localparam d1_t D1_MAX = d1_t'((1 << (D1_W - 1)) - 1);
 
   // the bounds of every stage assume 12-bit symbols
@@ -114,32 +115,42 @@ module mkb_foe_term
     d2_im_q <= d2_t'(d2_im_full >>> (D2_SHIFT - 1));
   end
 
-  // stage 6: squares and product of d^2
-  // The real part (u + v)(u - v) is formed as u^2 - v^2, so that no adder
-  // sits between the d^2 register and the multipliers.
-  square_d2_t u_square_q;
-  square_d2_t v_square_q;
-  square_d2_t uv_full;
-  logic signed [TERM_W-1:0] uv_rounded_q;
-
-  assign uv_full = square_d2_t'(d2_re_q) * square_d2_t'(d2_im_q) + TERM_IM_ROUND;
+  // stage 6: u + v
+  // The imaginary part uv is formed as ((u + v)^2 - u^2 - v^2) / 2, so that
+  // the stage of d^4 holds three squares, which are shallower than products.
+  d2_sum_t d2_sum_q;
+  d2_t d2_re_pass_q;
+  d2_t d2_im_pass_q;
 
   always_ff @(posedge clk_i) begin
-    u_square_q   <= square_d2_t'(d2_re_q) * square_d2_t'(d2_re_q) + TERM_RE_ROUND;
-    v_square_q   <= square_d2_t'(d2_im_q) * square_d2_t'(d2_im_q);
-    uv_rounded_q <= TERM_W'(uv_full >>> (TERM_SHIFT - 1));
+    d2_sum_q <= d2_sum_t'(d2_re_q) + d2_sum_t'(d2_im_q);
+    d2_re_pass_q <= d2_re_q;
+    d2_im_pass_q <= d2_im_q;
   end
 
-  // stage 7: d^4 rounded
+  // stage 7: squares of u, v and u + v
+  square_d2_t u_square_q;
+  square_d2_t v_square_q;
+  square_d2_t sum_square_q;
+
+  always_ff @(posedge clk_i) begin
+    u_square_q   <= square_d2_t'(d2_re_pass_q) * square_d2_t'(d2_re_pass_q);
+    v_square_q   <= square_d2_t'(d2_im_pass_q) * square_d2_t'(d2_im_pass_q);
+    sum_square_q <= square_d2_t'(d2_sum_q) * square_d2_t'(d2_sum_q);
+  end
+
+  // stage 8: d^4 rounded
   square_d2_t term_re_full;
+  square_d2_t term_im_full;
   logic signed [TERM_W-1:0] term_re_q;
   logic signed [TERM_W-1:0] term_im_q;
 
-  assign term_re_full = u_square_q - v_square_q;
+  assign term_re_full = u_square_q - v_square_q + TERM_ROUND;
+  assign term_im_full = sum_square_q - u_square_q - v_square_q + TERM_ROUND;
 
   always_ff @(posedge clk_i) begin
     term_re_q <= TERM_W'(term_re_full >>> TERM_SHIFT);
-    term_im_q <= uv_rounded_q;
+    term_im_q <= TERM_W'(term_im_full >>> TERM_SHIFT);
   end
 
   assign term_re_o = term_re_q;
