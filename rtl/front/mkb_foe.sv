@@ -23,6 +23,8 @@ module mkb_foe
   localparam int unsigned NCO_LATENCY = 3;
   localparam int unsigned DEROTATE_LATENCY = 3;
   localparam int unsigned SYM_DELAY = NCO_LATENCY;
+  localparam int unsigned LEAK_W = $bits(cfg_i.leak_shift);
+  localparam int unsigned LEAK_COPIES = 3;
 
   `MKB_ASSERT_INIT(latency_matches, LATENCY == 1 + NCO_LATENCY + DEROTATE_LATENCY)
 
@@ -37,6 +39,19 @@ module mkb_foe
     end else begin
       cfg_q <= cfg_i;
       modulation_q <= modulation_i;
+    end
+  end
+
+  // The leak selects three variable shifts of 32 bits, two of them inside the
+  // loops of the average. Each reads its own kept copy of the setting, loaded
+  // alike, so that no bit of the settings register drives all three.
+  (* keep *) logic [LEAK_COPIES-1:0][LEAK_W-1:0] leak_shift_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      leak_shift_q <= '0;
+    end else begin
+      leak_shift_q <= {LEAK_COPIES{cfg_i.leak_shift}};
     end
   end
 
@@ -118,7 +133,7 @@ module mkb_foe
       .restart_i        (estimator_restart),
       .sym_i            (sym_q[0]),
       .earlier_i        (earlier_q),
-      .leak_shift_i     (cfg_q.leak_shift),
+      .leak_shift_i     (leak_shift_q),
       .ring_inner_low_i (cfg_q.ring_inner_low),
       .ring_inner_high_i(cfg_q.ring_inner_high),
       .ring_outer_low_i (cfg_q.ring_outer_low),
@@ -176,6 +191,7 @@ module mkb_foe
   `MKB_ASSERT_KNOWN(meta_valid_known, meta_o.valid, clk_i, rst_ni)
   `MKB_ASSERT_KNOWN(step_known, step_q, clk_i, rst_ni)
   `MKB_ASSERT(step_copy_equal, step_status_q == step_q, clk_i, rst_ni)
+  `MKB_ASSERT(leak_copies_equal, leak_shift_q == {LEAK_COPIES{cfg_q.leak_shift}}, clk_i, rst_ni)
   `MKB_ASSERT(output_known, meta_o.valid |-> !$isunknown(sym_o), clk_i, rst_ni)
   `MKB_ASSERT(stop_passes, meta_i.stop |-> ##LATENCY meta_o.stop, clk_i, rst_ni && !srst_i)
   `MKB_ASSERT(tag_passes, meta_i.valid |-> ##LATENCY meta_o.valid && meta_o.tag == $past

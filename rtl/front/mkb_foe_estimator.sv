@@ -11,23 +11,24 @@ module mkb_foe_estimator
     localparam int unsigned CORDIC_LATENCY = 19,
     localparam int unsigned LATENCY = 11 + TREE_LEVELS + CORDIC_LATENCY,
     localparam int unsigned LEAK_W = 4,
+    localparam int unsigned LEAK_COPIES = 3,
     localparam int unsigned THRESHOLD_W = 16
 ) (
-    input  logic                                     clk_i,
-    input  logic                                     rst_ni,
-    input  logic                                     srst_i,
-    input  logic                                     valid_i,
-    input  logic                                     restart_i,
-    input  sym_beat_t                                sym_i,
-    input  sym_t        [       POLS-1:0][PAIRS-1:0] earlier_i,
-    input  logic        [     LEAK_W-1:0]            leak_shift_i,
-    input  logic        [THRESHOLD_W-1:0]            ring_inner_low_i,
-    input  logic        [THRESHOLD_W-1:0]            ring_inner_high_i,
-    input  logic        [THRESHOLD_W-1:0]            ring_outer_low_i,
-    input  logic        [THRESHOLD_W-1:0]            ring_outer_high_i,
-    input  modulation_e                              modulation_i,
-    output logic                                     estimate_valid_o,
-    output logic signed [      NCO_W-1:0]            estimate_o
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  logic                                      srst_i,
+    input  logic                                      valid_i,
+    input  logic                                      restart_i,
+    input  sym_beat_t                                 sym_i,
+    input  sym_t        [       POLS-1:0][ PAIRS-1:0] earlier_i,
+    input  logic        [LEAK_COPIES-1:0][LEAK_W-1:0] leak_shift_i,
+    input  logic        [THRESHOLD_W-1:0]             ring_inner_low_i,
+    input  logic        [THRESHOLD_W-1:0]             ring_inner_high_i,
+    input  logic        [THRESHOLD_W-1:0]             ring_outer_low_i,
+    input  logic        [THRESHOLD_W-1:0]             ring_outer_high_i,
+    input  modulation_e                               modulation_i,
+    output logic                                      estimate_valid_o,
+    output logic signed [      NCO_W-1:0]             estimate_o
 );
 
   localparam int unsigned TERM_W = 19;
@@ -43,10 +44,10 @@ module mkb_foe_estimator
   localparam int unsigned RING_DELAY = 3;
   localparam int unsigned CONTROL_DELAY = TERM_DELAY + TREE_LEVELS + 2;
   localparam int unsigned FLUSH_W = $clog2(CORDIC_LATENCY + 1);
-  localparam int unsigned BIT_INDEX_W = $clog2(AVERAGE_W);
 
   typedef logic signed [TERM_W-1:0] term_t;
   typedef logic signed [AVERAGE_W-1:0] average_t;
+  typedef logic signed [AVERAGE_W:0] cut_t;
   typedef logic signed [SQUARE_W-1:0] square_t;
   typedef logic [RING_LANES-1:0] lane_mask_t;
   typedef lane_mask_t [POLS-1:0] beat_mask_t;
@@ -284,6 +285,11 @@ module mkb_foe_estimator
     end
   end
 
+  // copies of the leak setting by reader
+  localparam int unsigned LEAK_INPUT = 0;
+  localparam int unsigned LEAK_RE = 1;
+  localparam int unsigned LEAK_IM = 2;
+
   // input of the average, sum * 2^(GUARD_W - leak_shift) rounded
   logic [LEAK_W-1:0] leak_shift;
   average_t half_lsb;
@@ -292,7 +298,7 @@ module mkb_foe_estimator
   average_t input_re_q;
   average_t input_im_q;
 
-  assign leak_shift = leak_shift_i;
+  assign leak_shift = leak_shift_i[LEAK_INPUT];
   assign half_lsb   = (leak_shift == '0) ? '0 : average_t'(1) <<< (leak_shift - 1'b1);
 
   always_ff @(posedge clk_i) begin
@@ -305,20 +311,27 @@ module mkb_foe_estimator
   // Leaky average, one shift and one add in the loop. The leak is rounded to
   // nearest by adding the bit below the cut, which the adder takes as a
   // carry, because a truncated leak pulls the average toward 45 degrees.
+  // Shifting {A, 0} gives that bit beside the leak, with no index to decode.
   average_t average_re_q;
   average_t average_im_q;
   logic average_valid_q;
   logic average_valid;
   logic average_restart;
-  logic [BIT_INDEX_W-1:0] round_index;
+  cut_t cut_re;
+  cut_t cut_im;
+  average_t leak_re;
+  average_t leak_im;
   logic round_re;
   logic round_im;
 
   assign average_valid = valid_q[CONTROL_DELAY-1];
   assign average_restart = restart_q[CONTROL_DELAY-1];
-  assign round_index = BIT_INDEX_W'(leak_shift) - 1'b1;
-  assign round_re = (leak_shift != '0) && average_re_q[round_index];
-  assign round_im = (leak_shift != '0) && average_im_q[round_index];
+  assign cut_re = $signed({average_re_q, 1'b0}) >>> leak_shift_i[LEAK_RE];
+  assign cut_im = $signed({average_im_q, 1'b0}) >>> leak_shift_i[LEAK_IM];
+  assign leak_re = cut_re[AVERAGE_W:1];
+  assign leak_im = cut_im[AVERAGE_W:1];
+  assign round_re = cut_re[0];
+  assign round_im = cut_im[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -335,10 +348,8 @@ module mkb_foe_estimator
         average_re_q <= input_re_q;
         average_im_q <= input_im_q;
       end else if (average_valid) begin
-        average_re_q <= average_re_q - (average_re_q >>> leak_shift) - average_t'(round_re)
-            + input_re_q;
-        average_im_q <= average_im_q - (average_im_q >>> leak_shift) - average_t'(round_im)
-            + input_im_q;
+        average_re_q <= average_re_q - leak_re - average_t'(round_re) + input_re_q;
+        average_im_q <= average_im_q - leak_im - average_t'(round_im) + input_im_q;
       end
     end
   end
