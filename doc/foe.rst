@@ -387,20 +387,20 @@ row agrees with the table above within the scatter of twelve runs.
      - Deviation, QPSK
    * - test
      - 12
-     - 323.5 (697)
-     - 133.5 (678)
+     - 324.5 (698)
+     - 134.5 (679)
      - 1.2·10\ :sup:`−4`
      - 1.3·10\ :sup:`−4`
    * - small
      - 10
-     - 266.5 (532)
-     - 170.5 (367)
+     - 267.5 (533)
+     - 171.5 (368)
      - 1.5·10\ :sup:`−4`
      - 2.3·10\ :sup:`−4`
    * - large
      - 8
-     - 69 (143)
-     - 58.5 (83)
+     - 70 (144)
+     - 59.5 (84)
      - 1.6·10\ :sup:`−4`
      - 1.7·10\ :sup:`−4`
 
@@ -427,8 +427,8 @@ measured at 20 dB, and the larger noise at 16.5 dB raises it.
 The settling limit is one time constant of the average, 16,384 symbols,
 which is 4,096 beats in the test build, 1,024 in the small build and 256 in
 the large build. The slowest run of every point settles within it. The
-closest are 16-QAM in the large build at 143 beats and in the small build at
-532 beats, and no run left the band in the second half. The FOE state of
+closest are 16-QAM in the large build at 144 beats and in the small build at
+533 beats, and no run left the band in the second half. The FOE state of
 acquisition lasts one and a half time constants (acquisition chapter, FOE
 state length), because at the top level the equalizer output is still
 separating at the start of the state. The FOE state ends on its count of
