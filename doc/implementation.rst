@@ -187,12 +187,12 @@ of the run itself.
      - 378
    * - ``mkb_foe``
      - 1
-     - 521,928
-     - 75,343
-     - 73,653
-     - −234
-     - −20
-     - 218
+     - 531,527
+     - 78,937
+     - 74,686
+     - −144
+     - −18
+     - 229
    * - ``mkb_frame``
      - in the top
      - 234,954
@@ -288,29 +288,30 @@ clock by the layout estimate. The whole invocation took 31 minutes on three
 threads (see `Run times`_).
 
 The ``mkb_foe`` row is from ``make synth-part-mkb_foe SYNTH_BUILD=large``
-after the split of the derotation products (see `Changes for timing`_), and
-the total is from the invocation before it. The unit misses by 20 ps by the
-timing of the whole unit, on a path of the estimator in ``mkb_foe_term``
-from d² to the rounded u and v. Synthesis builds that module once for every
-pair, and its own module estimate meets the clock. The module estimate of
-the unit meets the clock as well, with the step register to the lane
-offsets of the NCO as its latest path (+5 ps), and no path of the
-derotation is among the 20 latest by ideal clocks. Before the split the
-unit missed by 35 ps from the last stage of the symbol delay to a product of
-the derotation. ``status_o`` now reads a kept copy of the step register,
-whose own bits drive every lane of the NCO, so the latest output leaves at
-218 ps and no longer at 708 ps.
+on the current RTL, and the total is from the invocation before the split
+of the derotation products (see `Changes for timing`_). The unit misses by
+18 ps on its own module estimate, from the step register through the lane
+offset j · step of NCO lane 43. Synthesis builds ``mkb_foe_term`` once for every pair, and the
+timing of the whole unit, which estimates its wires from the area of the
+unit, shows no later path.
 
-The timing of the whole estimates its wires from the area of the unit, and
-the paths of the modules that synthesis builds once get worse as the unit
-grows. Two forms of the split that registered all eight partial products
-of a lane and polarization missed by 149 ps (92,006 registers, with the
-phasor copies of the NCO kept and a latency of 8) and by 128 ps (85,583
-registers), on the estimator's CORDIC and on ``mkb_foe_term``. Earlier
-changes that kept each product in one stage (copies of the step register
-for the lane offsets, a kept copy of the last symbol stage, the rounding
-constant moved from the products to the sum) missed by 150 to 178 ps and
-were not kept.
+The latest output leaves 229 ps after the clock edge, from the last metadata
+register. Every output of the unit leaves a register that drives nothing but
+the port (``meta_q`` of the last stage, the derotation result and the kept
+copy of the step for ``status_o``). The constraints ask for these ports at
+30 % of the period, so synthesis builds their drivers small.
+
+The timing of the whole moved by up to 150 ps between runs whose RTL
+differed only in paths far from the latest one, and each such run showed a
+different path as its latest. With a term of seven clocks the unit
+missed by 20 ps in ``mkb_foe_term``, from d² to the rounded u and v. With
+that stage pipelined alone it missed by 136 ps from the settings register
+to the leaky average, whose leak selects three variable shifts of 32 bits.
+Variants with kept copies of the sign of y in the estimator's CORDIC, a
+copy of the leak per half of each shift, or copies of the step register per
+eight lanes of the NCO missed by 20 to 138 ps at the large build, on the
+CORDIC, on a product of d in ``mkb_foe_term`` or on a product of the
+derotation, and were not kept.
 
 ``mkb_cpr`` with its parts as boxes misses by 26 ps, from its beat control
 register ``ctrl_q`` to ``ctrl_i`` of ``mkb_cpr_tentative``. The part met the
@@ -710,11 +711,11 @@ Other builds of single units
      - −20
      - ``make synth SYNTH_BUILD=small SYNTH_TOP=mkb_cpr``
    * - ``mkb_foe``, small
-     - 136,957
-     - 20,640
-     - 19,521
-     - −180
-     - −87
+     - 140,218
+     - 21,546
+     - 19,835
+     - −151
+     - +6
      - ``make synth-part-mkb_foe SYNTH_BUILD=small``
    * - ``mkb_eq_adapt``, small
      - 1,333,864
@@ -733,10 +734,11 @@ Other builds of single units
 
 These rows come from runs on earlier RTL, the carrier recovery before the
 last change to the joint sum of ``mkb_cpr_phasor``, but for ``mkb_foe``,
-which is run on the split derotation. Its latest path lies in
-``mkb_foe_term``, from d² to the rounded u and v, by the timing of the whole
-unit, as at the large build. The same run on the RTL before the split met
-the clock with 0 ps to spare, on a stage of the estimator's CORDIC. A run of the carrier
+which is run on the current RTL. Its latest path is a stage of the
+estimator's CORDIC, and its latest output leaves at 200 ps. On the split
+derotation with the term of seven clocks it missed by 87 ps, in
+``mkb_foe_term`` from d² to the rounded u and v, and on the RTL before the
+split it met the clock with 0 ps to spare. A run of the carrier
 recovery before the change to ``mkb_cpr_scan`` and the copies of ê missed by
 58 ps, on a path through the table select of a scan combine, and that path
 now meets the clock. The latest path runs from a copy of ê to a product of
@@ -989,6 +991,24 @@ chapter.
        stage. The latency is unchanged, and each term holds one multiplier
        more, 1,156 in the unit at the large build. The layout estimate of the
        unit meets the clock by 1 ps.
+   * - ``mkb_foe_term``, ``mkb_foe_estimator``
+     - After the split of the derotation products the unit grew by 4.4 %,
+       and by the timing of the whole unit the stage of d⁴ (the squares of
+       u and v and the product uv with its rounding) missed by 20 ps at the
+       large build and 87 ps at the small build. With that stage pipelined,
+       the leaky average missed by 136 ps at the large build, from the
+       settings register, whose leak bits selected the three variable
+       shifts of 32 bits. With a copy of the leak for each shift it still
+       missed by 28 ps at the small build, from a copy to the average.
+     - The term takes eight clocks. The stage after d² registers u + v, and
+       the next forms u², v² and (u + v)², so that uv is
+       ((u + v)² − u² − v²) / 2 in the last stage. Three squares replace two
+       squares and a product, so the multiplier count is unchanged. The
+       average reads three kept copies of the leak setting, loaded with the
+       settings register, and takes the bit below the cut as the lowest bit
+       of {A, 0} shifted by s. The step follows the estimate one clock later,
+       as the frequency-offset chapter states, and every other result is
+       unchanged.
    * - ``mkb_cpr_relative``
      - ``cfg_i.relative_leak_shift`` drove two variable shifts and the
        three-operand add of the relative-phase average in one stage, with
@@ -1319,8 +1339,8 @@ Carrier recovery at the small build.
    which other units share, was not changed.
 
 Large build by unit.
-   ``mkb_foe`` misses by 20 ps on a path of the estimator's
-   ``mkb_foe_term`` (``make synth-part-mkb_foe SYNTH_BUILD=large``), and the glue
+   ``mkb_foe`` misses by 18 ps from its step register to a lane offset of
+   the NCO (``make synth-part-mkb_foe SYNTH_BUILD=large``), and the glue
    of ``mkb_cpr`` by 26 ps from its beat control register to ``ctrl_i`` of
    ``mkb_cpr_tentative`` and by 11 ps on its reset (``make synth
    SYNTH_BUILD=large``, see `Units at the large build`_). Every part of the
