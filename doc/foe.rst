@@ -87,10 +87,10 @@ writes. The symbols of an invalid beat have no defined value at the output.
 A beat presented in clock *c* sits in the input register in clock
 *e* = *c* + 1, which is called its entry clock below. The NCO uses the step
 register and the phase accumulator as they are in the entry clock. The
-estimator's result for the beat reaches the step register 30 + ``K`` clocks
+estimator's result for the beat reaches the step register 31 + ``K`` clocks
 after the entry clock, so the step used for the beat presented in clock *c*
-includes every beat presented up to clock *c* − (30 + ``K``), that is 33, 34
-and 36 clocks earlier in the test, small and large builds.
+includes every beat presented up to clock *c* − (31 + ``K``), that is 34, 35
+and 37 clocks earlier in the test, small and large builds.
 
 Estimator
 ---------
@@ -132,8 +132,9 @@ For a used pair with r(k) = (a, b) and r(k − 1) = (c, e), all integers at
 three rounded steps. The widths below hold every input without overflow.
 The hardware forms d from three products, with the rounding constant of x
 and y folded into the first, as d\ :sub:`re` = c(a + b) − b(c − e) and
-d\ :sub:`im` = c(a + b) − a(c + e). It forms the real part of t from two
-squares as u² − v². Both equal the formulas below exactly.
+d\ :sub:`im` = c(a + b) − a(c + e). It forms t from three squares, the real
+part as u² − v² and the imaginary part as ((u + v)² − u² − v²) / 2. Both
+equal the formulas below exactly.
 
 .. list-table::
    :header-rows: 1
@@ -164,6 +165,11 @@ squares as u² − v². Both equal the formulas below exactly.
 
 (u, v) is d² and t is d⁴, so u, v and t need no clamp. The beat sum
 S = Σ t over the used pairs of both polarizations has 19 + ``K`` bits.
+
+A term takes eight clocks. They hold, in order, the operand sums, the
+products of d, x and y, the factors of u, u and v, the sum u + v, the three
+squares, and t. The selection of the pair on the rings is delayed to meet
+the term, and the beat sum adds one level of its tree per clock.
 
 Average
 ~~~~~~~
@@ -209,8 +215,8 @@ clock later, while ``freeze_i`` acts in the clock it is high. A change of a
 setting under traffic reaches a beat at the stage that reads it. Counted from
 the beat's entry clock, the registered copy is read by the ring selection
 (with ``modulation_i``) in clock *e* + 2, by the rounding of T in
-*e* + 7 + ``K``, by the shift of T in *e* + 8 + ``K`` and by the average in
-*e* + 9 + ``K``.
+*e* + 8 + ``K``, by the shift of T in *e* + 9 + ``K`` and by the average in
+*e* + 10 + ``K``.
 
 NCO and derotation
 ------------------
@@ -229,8 +235,17 @@ arithmetic chapter with ``PHASE_W`` = 10, addressed by the top ten bits of
 
    re = clamp(⌊(ac + bs + 512) / 1024⌋),  im = clamp(⌊(bc − as + 512) / 1024⌋)
 
-clamped to −2048 … 2047. The multiply takes one stage and the sum, rounding
-and clamp the next.
+clamped to −2048 … 2047.
+
+The lane phase and the table read take three clocks after the entry clock,
+and the derotation three more. The derotation first registers the symbol and
+the phasor again, one copy for each of the four products of a lane, so that
+no register bit drives more than one product. Each phasor component is split
+at bit 6 into its signed upper six bits and its lower six bits, taken as a
+positive number. The next stage forms the eight products of 12 × 6 bits and
+adds the two of equal weight that belong to the same output component (ac
+with bs, bc with −as). The last stage joins the two halves, adds the
+rounding constant and clamps. The result equals the formula above exactly.
 
 The beat leaves with ``nco_phase`` = φ\ :sub:`0` and ``nco_step`` = step as
 they were in its entry clock (the step as a 20-bit two's complement value).
@@ -372,20 +387,20 @@ row agrees with the table above within the scatter of twelve runs.
      - Deviation, QPSK
    * - test
      - 12
-     - 323.5 (697)
-     - 133.5 (678)
+     - 324.5 (698)
+     - 134.5 (679)
      - 1.2·10\ :sup:`−4`
      - 1.3·10\ :sup:`−4`
    * - small
      - 10
-     - 266.5 (532)
-     - 170.5 (367)
+     - 267.5 (533)
+     - 171.5 (368)
      - 1.5·10\ :sup:`−4`
      - 2.3·10\ :sup:`−4`
    * - large
      - 8
-     - 69 (143)
-     - 58.5 (83)
+     - 70 (144)
+     - 59.5 (84)
      - 1.6·10\ :sup:`−4`
      - 1.7·10\ :sup:`−4`
 
@@ -412,8 +427,8 @@ measured at 20 dB, and the larger noise at 16.5 dB raises it.
 The settling limit is one time constant of the average, 16,384 symbols,
 which is 4,096 beats in the test build, 1,024 in the small build and 256 in
 the large build. The slowest run of every point settles within it. The
-closest are 16-QAM in the large build at 143 beats and in the small build at
-532 beats, and no run left the band in the second half. The FOE state of
+closest are 16-QAM in the large build at 144 beats and in the small build at
+533 beats, and no run left the band in the second half. The FOE state of
 acquisition lasts one and a half time constants (acquisition chapter, FOE
 state length), because at the top level the equalizer output is still
 separating at the start of the state. The FOE state ends on its count of
@@ -426,14 +441,14 @@ Resources
 
 In the test build each symbol of each polarization uses ten multipliers in
 the estimator (two of 12 × 12 bits for \|r\|², three of 12 × 13 bits for d,
-two of at most 13 × 13 bits for d², and two squares and one product of
-15 × 15 bits for d⁴) and four of 12 × 12 bits for the derotation,
-28 · ``LANES`` = 112 in all. In the small and large builds the estimator
-forms \|r\|² for ``LANES``/2 + 1 symbols and ``LANES``/2 terms of eight
-multipliers per polarization, so the unit has 18 · ``LANES`` + 4
-multipliers, 292 and 1,156. The lane offsets j · step are multiplications
-by constants. One CORDIC of 19 stages serves the whole unit, and each lane
-has its own phasor table.
+two of at most 13 × 13 bits for d², and three squares of 15 and 16 bits
+for d⁴) and eight of 12 × 6 bits for the derotation, the
+halves of its four products, 36 · ``LANES`` = 144 in all. In the small and
+large builds the estimator forms \|r\|² for ``LANES``/2 + 1 symbols and
+``LANES``/2 terms of eight multipliers per polarization, so the unit has
+26 · ``LANES`` + 4 multipliers, 420 and 1,668. The lane offsets j · step
+are multiplications by constants. One CORDIC of 19 stages serves the whole
+unit, and each lane has its own phasor table.
 
 Verification
 ------------

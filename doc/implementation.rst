@@ -187,12 +187,12 @@ of the run itself.
      - 378
    * - ``mkb_foe``
      - 1
-     - 489,043
-     - 73,276
-     - 70,525
-     - −243
-     - −35
-     - 708
+     - 531,527
+     - 78,937
+     - 74,686
+     - −144
+     - −18
+     - 229
    * - ``mkb_frame``
      - in the top
      - 234,954
@@ -290,17 +290,31 @@ recovery and its parts are from the current RTL, by the targets given below.
 The top run and the total were not repeated, and the total holds the glue
 at 15,722 cells and 3,358 µm² less than its row.
 
-``mkb_foe`` misses by 35 ps, from the last stage of the symbol delay
-(``sym_q[4]``) to a product of the derotation, by the timing of the whole
-unit. Its module estimate has the step register to the lane offsets of the
-NCO 13 ps late. Three changes that keep every result exact were tried:
-copies of the step register for the lane offsets, one per eight lanes, a
-kept copy of the last symbol stage for the products with the imaginary part
-of the phasor, and the rounding constant moved from the products to the sum.
-With all three, the unit matched the unit as it was on random inputs over
-200,000 clocks at 4, 16 and 64 lanes. In four runs with some or all of them
-the module estimate was met, but the timing of the whole missed by 150 to
-178 ps on the same products, so none was kept.
+The ``mkb_foe`` row is from ``make synth-part-mkb_foe SYNTH_BUILD=large``
+on the current RTL, and the total is from the invocation before the split
+of the derotation products (see `Changes for timing`_). The unit misses by
+18 ps on its own module estimate, from the step register through the lane
+offset j · step of NCO lane 43. Synthesis builds ``mkb_foe_term`` once for every pair, and the
+timing of the whole unit, which estimates its wires from the area of the
+unit, shows no later path.
+
+The latest output leaves 229 ps after the clock edge, from the last metadata
+register. Every output of the unit leaves a register that drives nothing but
+the port (``meta_q`` of the last stage, the derotation result and the kept
+copy of the step for ``status_o``). The constraints ask for these ports at
+30 % of the period, so synthesis builds their drivers small.
+
+The timing of the whole moved by up to 150 ps between runs whose RTL
+differed only in paths far from the latest one, and each such run showed a
+different path as its latest. With a term of seven clocks the unit
+missed by 20 ps in ``mkb_foe_term``, from d² to the rounded u and v. With
+that stage pipelined alone it missed by 136 ps from the settings register
+to the leaky average, whose leak selects three variable shifts of 32 bits.
+Variants with kept copies of the sign of y in the estimator's CORDIC, a
+copy of the leak per half of each shift, or copies of the step register per
+eight lanes of the NCO missed by 20 to 138 ps at the large build, on the
+CORDIC, on a product of d in ``mkb_foe_term`` or on a product of the
+derotation, and were not kept.
 
 Each part of the carrier recovery was run alone (``make
 synth-part-MODULE SYNTH_BUILD=large``) and gave the figures of the run
@@ -703,12 +717,12 @@ Other builds of single units
      - −20
      - ``make synth SYNTH_BUILD=small SYNTH_TOP=mkb_cpr``
    * - ``mkb_foe``, small
-     - 128,509
-     - 20,101
-     - 18,662
-     - −223
-     - +1
-     - ``make synth SYNTH_BUILD=small SYNTH_TOP=mkb_foe``
+     - 140,218
+     - 21,546
+     - 19,835
+     - −151
+     - +6
+     - ``make synth-part-mkb_foe SYNTH_BUILD=small``
    * - ``mkb_eq_adapt``, small
      - 1,333,864
      - 180,953
@@ -725,7 +739,12 @@ Other builds of single units
      - ``make synth SYNTH_BUILD=small SYNTH_TOP=mkb_monitor``
 
 These rows come from runs on earlier RTL, the carrier recovery before the
-last change to the joint sum of ``mkb_cpr_phasor``. A run of the carrier
+last change to the joint sum of ``mkb_cpr_phasor``, but for ``mkb_foe``,
+which is run on the current RTL. Its latest path is a stage of the
+estimator's CORDIC, and its latest output leaves at 200 ps. On the split
+derotation with the term of seven clocks it missed by 87 ps, in
+``mkb_foe_term`` from d² to the rounded u and v, and on the RTL before the
+split it met the clock with 0 ps to spare. A run of the carrier
 recovery before the change to ``mkb_cpr_scan`` and the copies of ê missed by
 58 ps, on a path through the table select of a scan combine, and that path
 now meets the clock. The latest path runs from a copy of ê to a product of
@@ -786,7 +805,7 @@ and is not counted. The budgets are those of the architecture.
      - 3,332
      - 2,500
    * - ``mkb_foe``
-     - 1,156
+     - 1,668
      - 1,300 with the NCO
    * - ``mkb_demap``
      - 514
@@ -801,12 +820,14 @@ and is not counted. The budgets are those of the architecture.
      - 0
      -
    * - Total
-     - 30,006
+     - 30,518
      -
 
 The budget of the adaptation covers its gradient alone, and the count of the
 unit includes the error path and the step-size products. The ingress is 832
-multipliers above its budget.
+multipliers above its budget. The frequency-offset unit is 368 above, because
+each of the 512 products of its derotation is formed as two products of
+12 × 6 bits, counted apart.
 
 The carrier recovery had 5,047 real multipliers at the large build, about 39
 per lane and polarization. Three steps used general multipliers where none is
@@ -976,6 +997,24 @@ chapter.
        stage. The latency is unchanged, and each term holds one multiplier
        more, 1,156 in the unit at the large build. The layout estimate of the
        unit meets the clock by 1 ps.
+   * - ``mkb_foe_term``, ``mkb_foe_estimator``
+     - After the split of the derotation products the unit grew by 4.4 %,
+       and by the timing of the whole unit the stage of d⁴ (the squares of
+       u and v and the product uv with its rounding) missed by 20 ps at the
+       large build and 87 ps at the small build. With that stage pipelined,
+       the leaky average missed by 136 ps at the large build, from the
+       settings register, whose leak bits selected the three variable
+       shifts of 32 bits. With a copy of the leak for each shift it still
+       missed by 28 ps at the small build, from a copy to the average.
+     - The term takes eight clocks. The stage after d² registers u + v, and
+       the next forms u², v² and (u + v)², so that uv is
+       ((u + v)² − u² − v²) / 2 in the last stage. Three squares replace two
+       squares and a product, so the multiplier count is unchanged. The
+       average reads three kept copies of the leak setting, loaded with the
+       settings register, and takes the bit below the cut as the lowest bit
+       of {A, 0} shifted by s. The step follows the estimate one clock later,
+       as the frequency-offset chapter states, and every other result is
+       unchanged.
    * - ``mkb_cpr_relative``
      - ``cfg_i.relative_leak_shift`` drove two variable shifts and the
        three-operand add of the relative-phase average in one stage, with
@@ -1160,11 +1199,18 @@ chapter.
    * - ``mkb_nco``, ``mkb_derotate``
      - Each bit of the phasor register of an NCO lane fed the four products
        of both polarizations in the derotation, and ``mkb_foe`` missed the
-       clock by 18 ps at the small build on that path.
+       clock by 18 ps at the small build on that path. At the large build
+       the unit then missed by 35 ps from the last symbol stage, whose bits
+       each fed two products of 12 × 12 bits, each with the rounding
+       constant, in one stage.
      - The lane add of the NCO feeds the table read in the same clock, which
-       had over 700 ps to spare, and the stage this frees registers the
-       phasor again in one kept copy per polarization. The latency and every
-       result are unchanged.
+       had over 700 ps to spare. The derotation registers the symbol and the
+       phasor again in one kept copy per product and splits each product at
+       bit 6 of the phasor. One stage forms the products of 12 × 6 bits and
+       adds the two of equal weight for each output component, and the next
+       joins the halves, adds the rounding constant and clamps. The NCO no
+       longer keeps a copy of the phasor per polarization, so the latency
+       and every result are unchanged.
    * - ``mkb_regs``
      - The SRST bit of ``CTRL`` drove the synchronous reset of every unit,
        and the top with its largest units as black boxes missed by 47 ps at
@@ -1299,7 +1345,8 @@ Carrier recovery at the small build.
    which other units share, was not changed.
 
 Large build by unit.
-   ``mkb_foe`` misses by 35 ps on a product of the derotation, and the glue
+   ``mkb_foe`` misses by 18 ps from its step register to a lane offset of
+   the NCO (``make synth-part-mkb_foe SYNTH_BUILD=large``), and the glue
    of ``mkb_cpr`` by 26 ps from its beat control register to ``ctrl_i`` of
    ``mkb_cpr_tentative`` and by 11 ps on its reset (``make synth
    SYNTH_BUILD=large``, see `Units at the large build`_). Every part of the
