@@ -129,6 +129,11 @@ const std::array<cplx, kPols>& Channel::impaired_symbol(int64_t n) {
     // one-polarization slips stay in force from their symbol on
     for (const Slip& slip : config_.slips)
       if (slip.pol >= 0 && index >= slip.symbol) impaired[slip.pol] *= std::polar(1.0, slip.quarter_turns * M_PI / 2.0);
+    for (const PhaseRamp& ramp : config_.ramps)
+      if (index >= ramp.symbol) {
+        const double done = std::min(1.0, static_cast<double>(index - ramp.symbol + 1) / ramp.length);
+        impaired[ramp.pol] *= std::polar(1.0, done * ramp.angle);
+      }
     for (const PolarizationOff& span : config_.polarization_off)
       if (index >= span.from && index < span.to) impaired[span.pol] = 0.0;
     symbols_.push_back(impaired);

@@ -23,6 +23,15 @@ struct Slip {
   int pol = -1;       // transmitted polarization, -1 for both
 };
 
+// phase of one transmitted polarization moving linearly by angle over length
+// symbols from symbol on, and staying there
+struct PhaseRamp {
+  int pol;
+  int64_t symbol;
+  int64_t length;
+  double angle;  // rad
+};
+
 // Jones matrix [[cos t, -e^-jp sin t], [e^jp sin t, cos t]] in force from a
 // transmitted symbol on
 struct PolarizationJump {
@@ -75,6 +84,7 @@ struct ChannelConfig {
   double rotation_phase = 0.0;
   double pdl_db = 0.0;          // loss of the second transmitted polarization
   std::vector<Slip> slips;
+  std::vector<PhaseRamp> ramps;
   std::vector<PolarizationJump> jumps;
   std::vector<SnrStep> snr_steps;
   std::vector<SymbolSpan> zero_spans;       // all-zero ADC codes
@@ -111,6 +121,7 @@ class Channel {
 
   // changes from a later symbol on; earlier symbols may already be impaired
   void add_slip(const Slip& slip) { config_.slips.push_back(slip); }
+  void add_ramp(const PhaseRamp& ramp) { config_.ramps.push_back(ramp); }
   void add_jump(const PolarizationJump& jump);
   void add_snr_step(const SnrStep& step) { config_.snr_steps.push_back(step); }
   void add_zero_span(const SymbolSpan& span) { config_.zero_spans.push_back(span); }

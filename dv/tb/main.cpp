@@ -50,6 +50,7 @@ const mkb::TestEntry kTests[] = {
     {"target_cpr", mkb::test_target_cpr},
     {"cpr_rewrite", mkb::test_cpr_rewrite},
     {"joint_r2", mkb::test_joint_r2},
+    {"joint_entry_y_slip", mkb::test_joint_entry_y_slip},
     {"target_ber", mkb::test_target_ber},
     {"monitor_qpsk", mkb::test_monitor_qpsk},
     {"monitor_qam16", mkb::test_monitor_qam16},

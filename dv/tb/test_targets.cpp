@@ -732,20 +732,17 @@ void test_cpr_rewrite(const RunOptions& options) {
   bench.complete(bench.apb.write(MKB_ACQ_CTRL, 0));
 }
 
-// Design review R2: joint carrier recovery programmed from reset in 16-QAM,
-// with Y 45 degrees from X, where a joint fourth-power reference would cancel.
-// Joint mode must stay off until acquisition is LOCKED, must then come on, and
-// the output must meet the end-to-end 16-QAM limit of the traffic tests.
-void test_joint_r2(const RunOptions& options) {
-  constexpr uint64_t kFrames = 8;
+namespace {
+
+// Runs a joint case programmed from reset in 16-QAM until kJointFrames
+// superframes are out. Joint mode must stay off until acquisition is LOCKED,
+// must then come on, and the output must meet the end-to-end 16-QAM limit of
+// the traffic tests.
+constexpr uint64_t kJointFrames = 8;
+
+void run_joint_from_reset(Bench& bench, const ChannelConfig& channel, const uint64_t& joint_beats) {
   constexpr uint64_t kPoll = 256;
   constexpr double kMarginDb = 1.5;
-
-  ChannelConfig channel = ber_channel(options.seed, 18.0);
-  channel.y_phase = M_PI / 4.0;
-  Bench bench(options, channel, kLockCycles + (kFrames + 4) * kFrameCycles);
-  uint64_t joint_beats = 0;
-  on_vtap([&](const VTap& beat) { joint_beats += beat.joint_lanes != 0; });
 
   bench.run_until([&] { return !bench.reset.active(); }, 4 * Bench::kResetCycles, "rst_ni never released");
   program_modulation(bench, Modulation::qam16);
@@ -756,7 +753,7 @@ void test_joint_r2(const RunOptions& options) {
   uint64_t early = 0;
   uint64_t active = 0;
   uint64_t reads = 0;
-  while (bench.running() && bench.sink.frames() < kFrames) {
+  while (bench.running() && bench.sink.frames() < kJointFrames) {
     const auto state = bench.apb.read(MKB_STATE);
     if (!bench.complete(state)) break;
     ++reads;
@@ -767,7 +764,6 @@ void test_joint_r2(const RunOptions& options) {
     active += joint && locked;
     bench.run(kPoll);
   }
-  on_vtap(nullptr);
   if (!bench.running()) return;
 
   checks().info(format("%llu STATE reads, joint active in %llu, %llu V(k) beats with joint lanes",
@@ -778,10 +774,133 @@ void test_joint_r2(const RunOptions& options) {
   checks().info(format("16-QAM at %.1f dB: %llu bits, %llu errors, BER %.3g (limit %.3g)", channel.snr_db,
                        static_cast<unsigned long long>(bench.score.bits()),
                        static_cast<unsigned long long>(bench.score.bit_errors()), bench.score.ber(), limit));
-  if (bench.score.bits() < (kFrames - 1) * kPayload * kPols * 4)
+  if (bench.score.bits() < (kJointFrames - 1) * kPayload * kPols * 4)
     checks().fail(bench.dut.cycle(), "scoreboard", "too few payload bits checked");
   else if (bench.score.ber() > limit)
     checks().fail(bench.dut.cycle(), "scoreboard", format("BER %.3g > %.3g", bench.score.ber(), limit));
+}
+
+}  // namespace
+
+// Design review R2: joint carrier recovery programmed from reset in 16-QAM,
+// with Y 45 degrees from X, where a joint fourth-power reference would cancel.
+void test_joint_r2(const RunOptions& options) {
+  ChannelConfig channel = ber_channel(options.seed, 18.0);
+  channel.y_phase = M_PI / 4.0;
+  Bench bench(options, channel, kLockCycles + (kJointFrames + 4) * kFrameCycles);
+  uint64_t joint_beats = 0;
+  on_vtap([&](const VTap& beat) { joint_beats += beat.joint_lanes != 0; });
+  run_joint_from_reset(bench, channel, joint_beats);
+  on_vtap(nullptr);
+}
+
+// The R2 case with a slip of the carrier recovery's Y reference a few blocks
+// before joint mode comes on. Y's carrier turns by a quarter turn over 32
+// symbols, which the carrier recovery follows, and then jumps back by a
+// quarter turn, which its fourth-power reference cannot see, so the channel
+// ends where it was and Y's reference a quarter turn away. The slip is placed
+// while acquisition counts its DD blocks, from the blocks still to come and
+// the sampling time of the beat at the carrier recovery input. DD ends before
+// the first framed superframe start reaches that input, so the place is
+// checked afterwards against the transmitted symbols of those starts, and the
+// test fails when the first joint lane does not come lead symbols (+lead=,
+// default 192) after the slip, to within a block.
+void test_joint_entry_y_slip(const RunOptions& options) {
+  constexpr int64_t kBlock = 64;
+  constexpr int64_t kRamp = 32;
+  constexpr uint64_t kPlaceBlocks = 24;
+  constexpr int64_t kAhead = 64;
+  const auto lead = static_cast<int64_t>(plusarg_number(options, "lead", 3 * kBlock));
+
+  ChannelConfig channel = ber_channel(options.seed, 18.0);
+  channel.y_phase = M_PI / 4.0;
+  Bench bench(options, channel, kLockCycles + (kJointFrames + 4) * kFrameCycles);
+  Rng rng(options.seed * 0x2545f4914f6cdd1dULL + 11);
+  const int turn = rng.bit() ? 1 : -1;
+
+  // transmitted symbol less tag at the carrier recovery input, from its superframe starts
+  int64_t offset = 0;
+  uint64_t anchors = 0;
+  uint32_t last_tag = 0;
+  on_cpr_entry([&](const CprEntry& entry) {
+    last_tag = entry.tag;
+    if (!entry.framed || entry.sf_start == 0) return;
+    int lane = 0;
+    while (!((entry.sf_start >> lane) & 1)) ++lane;
+    const uint32_t start_tag = entry.tag + static_cast<uint32_t>(lane);
+    double time = 0.0;
+    if (!bench.adc.tx_time(start_tag, time)) return;
+    const int64_t anchor = std::llround(time / kSuperframe) * kSuperframe - static_cast<int64_t>(start_tag);
+    if (anchors++ > 0 && anchor != offset)
+      checks().fail(bench.dut.cycle(), "slip", "the tags moved against the transmitted symbols");
+    offset = anchor;
+  });
+
+  // the slip, placed from the DD blocks still to come
+  uint64_t dd_blocks = 0;
+  uint64_t blocks = 0;
+  bool placed = false;
+  int64_t slip_end = 0;
+  int64_t guess = 0;
+  on_acq_cycle([&](const AcqCycle& now) {
+    if (now.state != MKB_ACQ_DD) {
+      blocks = 0;
+      return;
+    }
+    if (!now.block) return;
+    ++blocks;
+    double time = 0.0;
+    if (placed || blocks + kPlaceBlocks != dd_blocks || !bench.adc.tx_time(last_tag, time)) return;
+    placed = true;
+    guess = std::llround(time) - static_cast<int64_t>(last_tag);
+    slip_end = static_cast<int64_t>(last_tag) + guess + static_cast<int64_t>(kPlaceBlocks) * kBlock - lead;
+    if (slip_end - kRamp < static_cast<int64_t>(bench.adc.channel().symbol_time()) + kAhead) {
+      checks().fail(bench.dut.cycle(), "slip",
+                    format("symbol %lld already sampled", static_cast<long long>(slip_end - kRamp)));
+      return;
+    }
+    bench.adc.channel().add_ramp({1, slip_end - kRamp, kRamp, turn * M_PI / 2.0});
+    bench.adc.channel().add_slip({slip_end, -turn, 1});
+    checks().info(format("Y turned by %+d quarter turn over symbols %lld to %lld and back at %lld", turn,
+                         static_cast<long long>(slip_end - kRamp), static_cast<long long>(slip_end - 1),
+                         static_cast<long long>(slip_end)));
+  });
+
+  uint64_t joint_beats = 0;
+  int64_t first_joint = -1;
+  on_vtap([&](const VTap& beat) {
+    if (beat.joint_lanes == 0 || joint_beats++ > 0) return;
+    int lane = 0;
+    while (!((beat.joint_lanes >> lane) & 1)) ++lane;
+    first_joint = static_cast<int64_t>(beat.tag) + lane;
+  });
+
+  bench.run_until([&] { return !bench.reset.active(); }, 4 * Bench::kResetCycles, "rst_ni never released");
+  const auto read = bench.apb.read(MKB_ACQ_DD_BLOCKS);
+  if (!bench.complete(read)) return;
+  dd_blocks = read->read_data & 0xffff;
+  if (dd_blocks <= kPlaceBlocks) {
+    checks().fail(bench.dut.cycle(), "slip", format("ACQ_DD_BLOCKS %llu leaves no time to place the slip",
+                                                     static_cast<unsigned long long>(dd_blocks)));
+    return;
+  }
+  run_joint_from_reset(bench, channel, joint_beats);
+  on_vtap(nullptr);
+  on_acq_cycle(nullptr);
+  on_cpr_entry(nullptr);
+  if (!bench.running()) return;
+
+  if (!placed || anchors == 0 || first_joint < 0) {
+    checks().fail(bench.dut.cycle(), "slip", "the slip or the first joint lane could not be placed in the symbols");
+    return;
+  }
+  const int64_t entry = first_joint + offset;
+  checks().info(format("first joint lane at symbol %lld, %lld symbols after the slip (%lld intended, sampling "
+                       "time %lld symbols from the superframe starts)",
+                       static_cast<long long>(entry), static_cast<long long>(entry - slip_end),
+                       static_cast<long long>(lead), static_cast<long long>(guess - offset)));
+  if (std::llabs(entry - slip_end - lead) > kBlock)
+    checks().fail(bench.dut.cycle(), "slip", "joint mode did not come on a lead after the slip");
 }
 
 // Target (b), the block's half: BER at one SNR (+snr=) over +frames=

@@ -43,6 +43,7 @@ void test_slip_target_qam16(const RunOptions& options);
 void test_target_cpr(const RunOptions& options);
 void test_cpr_rewrite(const RunOptions& options);
 void test_joint_r2(const RunOptions& options);
+void test_joint_entry_y_slip(const RunOptions& options);
 void test_target_ber(const RunOptions& options);
 void test_monitor_qpsk(const RunOptions& options);
 void test_monitor_qam16(const RunOptions& options);
