@@ -259,7 +259,8 @@ changes.
 
 The reference phase of sub-block *s* is φ = c·2\ :sup:`14` + θ (16 bits) and
 its 12-bit phase is φ\ :sub:`12` = ((φ + 8) >> 4) mod 4096. In joint mode
-the Y channel uses (φ\ :sub:`12,X` − ψ) mod 4096 instead of its own. The
+the Y channel uses (φ\ :sub:`12,X` − ψ − 1024·T) mod 4096 instead of its
+own, T being the quarter-turn count of `Joint mode`_. The
 phasor ``P`` of sub-block *s* is the phasor table entry (``mkb_phasor_rom``)
 at φ\ :sub:`12`.
 
@@ -415,29 +416,70 @@ lane's table is set and ``joint_allowed_i`` was high when the beat entered.
 The tentative pass uses the mode of lane 4s for sub-block *s*.
 
 Each polarization keeps its own terms and window sums V_X and V_Y in both
-modes. The relative phase is tracked all the time:
+modes. The relative phase between them has two parts: ψ, the angle of an
+average A that is updated from V_X and V_Y at every beat, and a quarter-turn
+count T that the tentative pass takes from the two polarizations' own
+references. ψ is tracked as follows:
 
 1. At every valid beat, p_X and p_Y are V_X and V_Y of lane 0 normalized as
    above. When neither would hold, c = (rnd\ :sub:`10`\ ((p_X·p_Y*).re),
-   rnd\ :sub:`10`\ ((p_X·p_Y*).im)) (13 bits per component) and the average
-   A (30 bits per component) is updated to A − (A >>> s) + ((c << 16) >>> s),
-   s being ``relative_leak_shift``.
-2. A restart beat clears A to 0 in the cycle in which it would update it, so
+   rnd\ :sub:`10`\ ((p_X·p_Y*).im)) (13 bits per component).
+2. The fold k is the quarter turn of c against a = A >>> 12, A being the
+   average as it stood after the beat that entered three cycles earlier.
+   With d = c·a* formed exactly, k is 0 when d.re + d.im ≥ 0 and
+   d.re − d.im ≥ 0, 1 when only d.re − d.im is negative, 2 when both are
+   negative and 3 when only d.re + d.im is negative. k is 0 when the beat
+   that entered one or two cycles earlier is a restart beat.
+3. A (30 bits per component) is updated to A − (A >>> s) + ((c' << 16) >>> s),
+   s being ``relative_leak_shift`` and c' = c·j\ :sup:`−k`, which is (a, b),
+   (b, −a), (−a, −b) and (−b, a) for c = (a, b) and k = 0, 1, 2 and 3.
+4. A restart beat clears A to 0 in the cycle in which it would update it, so
    a restart beat leaves A at 0.
-3. ψ is angle(A >>> 12) from ``mkb_cordic`` (``IN_W`` = 18, ``ANGLE_W`` =
-   16) rounded to 12 bits, ((angle + 8) >> 4) mod 4096. ê is the phasor table
-   entry at ψ.
+5. ψ is angle(A >>> 12) from ``mkb_cordic`` (``IN_W`` = 18, ``ANGLE_W`` =
+   16) rounded to 12 bits, ((angle + 8) >> 4) mod 4096.
 
 A beat takes the ψ held in the register when it enters, and keeps it for all
 its uses. The register is 0 after either reset and takes its first angle 18
 cycles later, when the angle pipeline has filled, so beats entering in the
-first 18 cycles after a reset use ψ = 0. For a joint lane
+first 18 cycles after a reset use ψ = 0.
+
+T is formed in the tentative pass, sub-block by sub-block, from the reference
+phases φ\ :sub:`12,X` and φ\ :sub:`12,Y` of the two channels:
+
+1. A sub-block that is not in joint mode sets
+   T = ((φ\ :sub:`12,X` − φ\ :sub:`12,Y` − ψ + 512) mod 4096) >> 10.
+2. A joint sub-block keeps the T left by the sub-block before it, which for
+   sub-block 0 is the T of the last sub-block of the previous valid beat.
+3. T is 0 ahead of sub-block 0 of a restart beat, and after either reset.
+
+The T of a beat's joint lanes is the T of its sub-block 0 when that
+sub-block is joint, and the T left by its last sub-block otherwise. ê is the
+phasor table entry at (ψ + 1024·T) mod 4096 with that T, and for a joint
+lane
 
   V_J = (V_X.re + rnd\ :sub:`10`\ (V_Y·ê).re, V_X.im + rnd\ :sub:`10`\ (V_Y·ê).im)
 
 is normalized and held in the X chain instead of V_X. X is corrected with the
 held V̂_J, and Y with rnd\ :sub:`10`\ (V̂_J·ê*) per component, which is never
 held and becomes the Y chain's held phasor for the next lane.
+
+The quarter turn of the relative phase is taken only where V_Y does not
+depend on it. Outside joint mode each polarization is decided with its own
+reference, so T follows a quarter-turn slip of either reference at the next
+sub-block, and Y's joint reference starts in the quadrant of its own
+reference whenever joint mode comes on. A takes c turned to within 45
+degrees of itself and never changes its quadrant, in either mode. In joint
+mode Y is decided with X's reference less ψ and T, so c would confirm a
+wrong quadrant as readily as the right one, and T is held there. A slip of
+the joint count turns V_X and V_Y together, and a change of Q turns a
+polarization's input and its decisions together, so neither changes c. A
+table switch restarts the windows but leaves A and T alone. The fold is
+taken against A and not against fixed axes, so it acts alike at every
+relative phase. Without it A follows a quarter-turn step of c over about
+2\ :sup:`s` beats, and joint mode entered within that time can hold ψ near
+45 degrees from both quadrants, where the decisions of Y confirm it. Taking
+the quadrant from A would be too late as well, because a beat takes ψ E
+cycles after the update (see `Latency`_), which spans 356 to 6,656 symbols.
 
 Final decision
 --------------
@@ -580,7 +622,7 @@ step runs on every cycle, whether the beat is valid or not.
 
 The relative phase ψ that a beat takes at the input in cycle *t* is computed
 from the average A as it stood after the update by the beat that was at the
-input in cycle *t* − E, with E = 87, 94 and 102 cycles for 4, 16 and 64
+input in cycle *t* − E, with E = 89, 96 and 104 cycles for 4, 16 and 64
 lanes. When that cycle held no update (an invalid beat, or a held phasor)
 the average is the one left by the last update before it.
 
@@ -685,7 +727,7 @@ all at 64 lanes (``make multipliers``): 5 for the fourth power, 4 for the tentat
 for the scan input, about 4 in the scan, 2 in the join, 6 in the
 normalization (2 squares, 2 in the reciprocal square root, 2 to scale), 4 for
 the final correction, and in joint mode 4 for V_J and 2 for the Y phasor.
-Per beat there are N/2 CORDICs, two normalizations and four multipliers for
+Per beat there are N/2 CORDICs, two normalizations and eight multipliers for
 the relative phase, and the one multiplier of the table recompute. Every
 multiplier has a register stage of its own, and the product is rounded or
 added in the next stage. The widest (17 by 24 bits in the scan and the join)

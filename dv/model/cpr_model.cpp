@@ -20,12 +20,14 @@ constexpr int kRelativeSlots = 256;
 constexpr int kRelativeFraction = 16;
 constexpr uint64_t kRelativeFill = 18;
 constexpr int kRelativeShift = 12;
+constexpr int kRelativeFoldAge = 3;
 constexpr int kPhaseMask = 0xfff;
+constexpr int64_t kTurnHalf = 512;
 
 // cycles from a switch to the next recompute, and from an update of the
 // relative average to the beat that takes its phase
 int switch_guard(int lanes) { return lanes <= 4 ? 53 : (lanes <= 16 ? 60 : 68); }
-int relative_delay(int lanes) { return lanes <= 4 ? 87 : (lanes <= 16 ? 94 : 102); }
+int relative_delay(int lanes) { return lanes <= 4 ? 89 : (lanes <= 16 ? 96 : 104); }
 
 int64_t phase12(int64_t angle) { return ((angle + 8) >> 4) & kPhaseMask; }
 
@@ -46,6 +48,31 @@ Complex64 rotate(Complex64 r, int quadrant) {
 
 Complex64 round_each(Complex64 v, int n) { return {rnd(v.re, n), rnd(v.im, n)}; }
 
+// quarter turns k of c against a, c ~ a * j^k, from the signs of the
+// diagonals of c * conj(a)
+int fold_quadrant(Complex64 c, Complex64 a) {
+  const int64_t re = c.re * a.re + c.im * a.im;
+  const int64_t im = c.im * a.re - c.re * a.im;
+  const bool plus = re + im < 0;
+  const bool minus = re - im < 0;
+  if (!plus) return minus ? 1 : 0;
+  return minus ? 2 : 3;
+}
+
+// c * j^-k, exact for the relative measurement's range
+Complex64 turn_back(Complex64 c, int k) {
+  switch (k & 3) {
+    case 1:
+      return {c.im, -c.re};
+    case 2:
+      return {-c.re, -c.im};
+    case 3:
+      return {-c.im, c.re};
+    default:
+      return c;
+  }
+}
+
 }  // namespace
 
 CprModel::CprModel(int lanes) : lanes_(lanes), look_((kWindowBefore + lanes - 1) / lanes) { reset(); }
@@ -60,7 +87,7 @@ void CprModel::reset() {
   block_ = 0;
   pending_ = false;
   relative_ = {};
-  relative_history_.assign(kRelativeSlots, Complex64{});
+  relative_history_.assign(kRelativeSlots, Relative{});
 
   beats_.clear();
   for (int i = 0; i < look_; ++i) {
@@ -72,6 +99,7 @@ void CprModel::reset() {
   processed_ = static_cast<size_t>(look_);
   previous_valid_ = false;
   chain_ = {};
+  turn_ = 0;
 }
 
 std::shared_ptr<const CprModel::Bank> CprModel::make_bank(uint32_t alpha, int window, bool joint) const {
@@ -254,16 +282,17 @@ CprOutput CprModel::process(size_t index) {
 
   // relative phase the beat took at the input
   const int delay = relative_delay(n);
-  Complex64 average;
-  if (beat.cycle >= static_cast<uint64_t>(delay)) average = relative_history_[(beat.cycle - delay) % kRelativeSlots];
+  Relative taken;
+  if (beat.cycle >= static_cast<uint64_t>(delay)) taken = relative_history_[(beat.cycle - delay) % kRelativeSlots];
   // the relative phase register holds 0 until the angle pipeline has filled after a reset
-  const int64_t psi = beat.cycle < kRelativeFill
-                          ? 0
-                          : phase12(cordic_angle(average.re >> kRelativeShift, average.im >> kRelativeShift, 18, 16));
-  const Complex64 e_hat = phasor(psi, 12);
+  const int64_t psi =
+      beat.cycle < kRelativeFill
+          ? 0
+          : phase12(cordic_angle(taken.average.re >> kRelativeShift, taken.average.im >> kRelativeShift, 18, 16));
   const Complex64 e_hat4 = phasor((4 * psi) & kPhaseMask, 12);
 
   if (!in.valid) {
+    relative_.restart = false;
     relative_history_[beat.cycle % kRelativeSlots] = relative_;
     return out;
   }
@@ -281,7 +310,9 @@ CprOutput CprModel::process(size_t index) {
   if (beat.restart) {
     chain_[0].count = 0;
     chain_[1].count = 0;
+    turn_ = 0;
   }
+  const int turn_start = turn_;
   for (int s = 0; s < n / kSubBlock; ++s) {
     const bool joint = out.joint_lane[kSubBlock * s];
     std::array<Complex64, 2> sum = {window_sum(index, 0, s), window_sum(index, 1, s)};
@@ -304,7 +335,9 @@ CprOutput CprModel::process(size_t index) {
       chain.theta_last = theta;
       phase[pol] = ((chain.count * kQuarterTurn + theta + 8) >> 4) & kPhaseMask;
     }
-    if (joint) phase[1] = (phase[0] - psi) & kPhaseMask;
+    // quarter turns of the relative phase from the own references, kept in joint mode
+    if (!joint) turn_ = static_cast<int>(((phase[0] - phase[1] - psi + kTurnHalf) & kPhaseMask) >> 10);
+    if (joint) phase[1] = (phase[0] - psi - (static_cast<int64_t>(turn_) << 10)) & kPhaseMask;
     for (int pol = 0; pol < 2; ++pol) {
       const Complex64 reference = phasor(phase[pol], 12);
       for (int lane = kSubBlock * s; lane < kSubBlock * (s + 1); ++lane) {
@@ -313,6 +346,9 @@ CprOutput CprModel::process(size_t index) {
       }
     }
   }
+
+  const int turn_joint = out.joint_lane[0] ? turn_start : turn_;
+  const Complex64 e_hat = phasor((psi + (static_cast<int64_t>(turn_joint) << 10)) & kPhaseMask, 12);
 
   int levels = 0;
   while ((1 << levels) < n) ++levels;
@@ -427,17 +463,30 @@ CprOutput CprModel::process(size_t index) {
     }
   }
 
-  // relative phase average from lane 0
+  // relative phase average from lane 0, the measurement turned into the
+  // quadrant of the average as it stood kRelativeFoldAge cycles before
   const Complex64 vx = out.estimate[0][0];
   const Complex64 vy = out.estimate[1][0];
   if (beat.restart) {
     relative_ = {};
   } else if (!holds(vx, in.magnitude_floor) && !holds(vy, in.magnitude_floor)) {
     const Complex64 c = round_each(multiply_conj(normalize(vx), normalize(vy)), 10);
+    Complex64 reference;
+    bool cleared = false;
+    for (int age = 1; age <= kRelativeFoldAge; ++age) {
+      if (beat.cycle < static_cast<uint64_t>(age)) break;
+      const Relative& before = relative_history_[(beat.cycle - age) % kRelativeSlots];
+      if (age < kRelativeFoldAge) cleared = cleared || before.restart;
+      else reference = {before.average.re >> kRelativeShift, before.average.im >> kRelativeShift};
+    }
+    const int fold = cleared ? 0 : fold_quadrant(c, reference);
+    const Complex64 turned = turn_back(c, fold);
     const int shift = static_cast<int>(in.relative_leak_shift & 15);
-    relative_.re = relative_.re - (relative_.re >> shift) + ((c.re << kRelativeFraction) >> shift);
-    relative_.im = relative_.im - (relative_.im >> shift) + ((c.im << kRelativeFraction) >> shift);
+    Complex64& average = relative_.average;
+    average.re = average.re - (average.re >> shift) + ((turned.re << kRelativeFraction) >> shift);
+    average.im = average.im - (average.im >> shift) + ((turned.im << kRelativeFraction) >> shift);
   }
+  relative_.restart = beat.restart;
   relative_history_[beat.cycle % kRelativeSlots] = relative_;
   return out;
 }

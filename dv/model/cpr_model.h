@@ -113,6 +113,7 @@ class CprModel {
   size_t processed_ = 0;
   bool previous_valid_ = false;
   std::array<Chain, 2> chain_;
+  int turn_ = 0;  // quarter turns of the relative phase for joint sub-blocks
 
   // applied bank and recompute
   uint64_t cycle_ = 0;
@@ -125,8 +126,12 @@ class CprModel {
   bool pending_ = false;
 
   // relative phase average, and its value after every input cycle
-  Complex64 relative_;
-  std::vector<Complex64> relative_history_;
+  struct Relative {
+    Complex64 average;
+    bool restart = false;  // set by a restart beat in its own cycle
+  };
+  Relative relative_;
+  std::vector<Relative> relative_history_;
   std::string unsupported_;
 };
 

@@ -149,6 +149,8 @@ module mkb_cpr
       .data_o (sym_derotate_early)
   );
 
+  quadrant_t turn;
+
   mkb_cpr_tentative u_tentative (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -158,10 +160,12 @@ module mkb_cpr
       .sym_cross_i(sym_cross_q),
       .sym_late_i (sym_derotate_early),
       .sym_late_o (sym_derotate),
-      .tentative_o(tentative)
+      .tentative_o(tentative),
+      .turn_o     (turn)
   );
 
   // beat control taps
+  beat_ctrl_t ctrl_terms_early;
   beat_ctrl_t ctrl_terms;
   beat_ctrl_t ctrl_scan;
   beat_ctrl_t ctrl_join_early;
@@ -178,8 +182,14 @@ module mkb_cpr
       .rst_ni (rst_ni),
       .clear_i(srst_i),
       .data_i (ctrl_q),
-      .data_o (ctrl_terms)
+      .data_o (ctrl_terms_early)
   );
+
+  // from here on the relative phase includes the turns of the joint lanes
+  always_comb begin
+    ctrl_terms = ctrl_terms_early;
+    ctrl_terms.relative = ctrl_terms_early.relative + {turn, (PHASE_W - 2)'(0)};
+  end
 
   mkb_cpr_delay #(
       .WIDTH($bits(beat_ctrl_t)),

@@ -22,11 +22,16 @@ module mkb_cpr_relative
   localparam int unsigned PRODUCT_W = 2 * PHASOR_W + 1;
   localparam int unsigned PHASOR_SHIFT_W = 10;
   localparam int unsigned TRACK = NORMALIZE_LATENCY + 2;
+  localparam int unsigned FOLD_W = CROSS_W + RELATIVE_IN_W;
   localparam int unsigned PHASE_SHIFT = ANGLE_W - PHASE_W;
   localparam logic [ANGLE_W-1:0] PHASE_HALF = ANGLE_W'(1) << (PHASE_SHIFT - 1);
 
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [RELATIVE_W-1:0] average_t;
+  typedef logic signed [RELATIVE_IN_W-1:0] reference_t;
+  typedef logic signed [FOLD_W-1:0] fold_t;
+  typedef logic signed [FOLD_W:0] fold_sum_t;
+  typedef logic signed [CROSS_W-1:0] cross_t;
 
   `MKB_ASSERT_INIT(phasor_unit_shift, (1 << PHASOR_SHIFT_W) == PHASOR_ONE)
 
@@ -116,6 +121,121 @@ module mkb_cpr_relative
     cross_im_q <= cross_im;
   end
 
+  // quadrant of the measurement against the average
+  average_t average_re_q;
+  average_t average_im_q;
+  reference_t reference_re;
+  reference_t reference_im;
+  fold_t fold_re_re_q;
+  fold_t fold_im_im_q;
+  fold_t fold_im_re_q;
+  fold_t fold_re_im_q;
+  cross_t fold_cross_re_q;
+  cross_t fold_cross_im_q;
+  logic fold_use_q;
+  logic fold_restart_q;
+
+  assign reference_re = RELATIVE_IN_W'(average_re_q >>> RELATIVE_SHIFT);
+  assign reference_im = RELATIVE_IN_W'(average_im_q >>> RELATIVE_SHIFT);
+
+  always_ff @(posedge clk_i) begin
+    fold_re_re_q <= cross_re_q * reference_re;
+    fold_im_im_q <= cross_im_q * reference_im;
+    fold_im_re_q <= cross_im_q * reference_re;
+    fold_re_im_q <= cross_re_q * reference_im;
+    fold_cross_re_q <= cross_re_q;
+    fold_cross_im_q <= cross_im_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fold_use_q     <= 1'b0;
+      fold_restart_q <= 1'b0;
+    end else if (clear_i) begin
+      fold_use_q     <= 1'b0;
+      fold_restart_q <= 1'b0;
+    end else begin
+      fold_use_q     <= use_q;
+      fold_restart_q <= restart_q[TRACK-1];
+    end
+  end
+
+  // The fold reads the average as it stood three cycles before this update.
+  // When a restart beat has cleared it since, the fold is 0.
+  fold_sum_t product_re;
+  fold_sum_t product_im;
+  logic signed [FOLD_W+1:0] diagonal_plus;
+  logic signed [FOLD_W+1:0] diagonal_minus;
+  logic [1:0] fold;
+  logic update_restart_q;
+  logic applied_restart_q;
+  cross_t turned_re;
+  cross_t turned_im;
+
+  assign product_re = fold_sum_t'(fold_re_re_q) + fold_im_im_q;
+  assign product_im = fold_sum_t'(fold_im_re_q) - fold_re_im_q;
+  assign diagonal_plus = (FOLD_W + 2)'(product_re) + product_im;
+  assign diagonal_minus = (FOLD_W + 2)'(product_re) - product_im;
+
+  always_comb begin
+    if (update_restart_q || applied_restart_q) begin
+      fold = 2'd0;
+    end else begin
+      case ({diagonal_plus[FOLD_W+1], diagonal_minus[FOLD_W+1]})
+        2'b00: fold = 2'd0;
+        2'b01: fold = 2'd1;
+        2'b11: fold = 2'd2;
+        default: fold = 2'd3;
+      endcase
+    end
+  end
+
+  always_comb begin
+    case (fold)
+      2'd0: begin
+        turned_re = fold_cross_re_q;
+        turned_im = fold_cross_im_q;
+      end
+      2'd1: begin
+        turned_re = fold_cross_im_q;
+        turned_im = -fold_cross_re_q;
+      end
+      2'd2: begin
+        turned_re = -fold_cross_re_q;
+        turned_im = -fold_cross_im_q;
+      end
+      default: begin
+        turned_re = -fold_cross_im_q;
+        turned_im = fold_cross_re_q;
+      end
+    endcase
+  end
+
+  cross_t update_re_q;
+  cross_t update_im_q;
+  logic update_use_q;
+
+  always_ff @(posedge clk_i) begin
+    update_re_q <= turned_re;
+    update_im_q <= turned_im;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      update_use_q      <= 1'b0;
+      update_restart_q  <= 1'b0;
+      applied_restart_q <= 1'b0;
+    end else if (clear_i) begin
+      update_use_q      <= 1'b0;
+      update_restart_q  <= 1'b0;
+      applied_restart_q <= 1'b0;
+    end else begin
+      update_use_q      <= fold_use_q;
+      update_restart_q  <= fold_restart_q;
+      applied_restart_q <= update_restart_q;
+    end
+  end
+
   // The leak setting is registered once, which takes the port off the path
   // through both variable shifts and the three-operand add of the average.
   logic [3:0] leak_shift_q;
@@ -129,22 +249,20 @@ module mkb_cpr_relative
   end
 
   // leaky average with a power-of-two leak, one add per cycle
-  average_t average_re_q;
-  average_t average_im_q;
   average_t input_re;
   average_t input_im;
 
-  assign input_re = average_t'(cross_re_q) <<< RELATIVE_FRAC;
-  assign input_im = average_t'(cross_im_q) <<< RELATIVE_FRAC;
+  assign input_re = average_t'(update_re_q) <<< RELATIVE_FRAC;
+  assign input_im = average_t'(update_im_q) <<< RELATIVE_FRAC;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       average_re_q <= '0;
       average_im_q <= '0;
-    end else if (clear_i || restart_q[TRACK-1]) begin
+    end else if (clear_i || update_restart_q) begin
       average_re_q <= '0;
       average_im_q <= '0;
-    end else if (use_q) begin
+    end else if (update_use_q) begin
       average_re_q <= average_re_q - (average_re_q >>> leak_shift_q) + (input_re >>> leak_shift_q);
       average_im_q <= average_im_q - (average_im_q >>> leak_shift_q) + (input_im >>> leak_shift_q);
     end
@@ -164,8 +282,8 @@ module mkb_cpr_relative
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .valid_i(1'b1),
-      .x_i    (RELATIVE_IN_W'(average_re_q >>> RELATIVE_SHIFT)),
-      .y_i    (RELATIVE_IN_W'(average_im_q >>> RELATIVE_SHIFT)),
+      .x_i    (reference_re),
+      .y_i    (reference_im),
       .valid_o(angle_valid),
       .angle_o(angle)
   );

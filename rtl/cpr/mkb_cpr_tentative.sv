@@ -15,7 +15,8 @@ module mkb_cpr_tentative
     input  sym_beat_t      sym_cross_i,
     input  sym_beat_t      sym_late_i,
     output sym_beat_t      sym_late_o,
-    output decision_beat_t tentative_o
+    output decision_beat_t tentative_o,
+    output quadrant_t      turn_o
 );
 
   localparam int unsigned SPAN = 2 * SIDE_BEATS + 1;
@@ -321,20 +322,79 @@ module mkb_cpr_tentative
     );
   end
 
+  // Quarter turns of the relative phase for joint sub-blocks. A
+  // per-polarization sub-block takes them from its own two references, and
+  // a joint sub-block keeps those of the last per-polarization one, so Y's
+  // joint reference starts at the quadrant of its own reference.
+  localparam int unsigned TURN_SHIFT = PHASE_W - 2;
+  localparam phase_t TURN_HALF = phase_t'(1) << (TURN_SHIFT - 1);
+  localparam int unsigned STAGE_REFERENCE = STAGE_UNWRAP + 2;
+
+  quadrant_t turn_carry_q;
+  quadrant_t turn_start;
+  quadrant_t turn_used[SUBS];
+  quadrant_t turn_joint;
+  logic sub_joint[SUBS];
+
+  assign turn_start = ctrl_stage[STAGE_REFERENCE].restart ? 2'd0 : turn_carry_q;
+
+  for (genvar sub = 0; sub < SUBS; sub++) begin : g_sub_joint
+    assign sub_joint[sub] = ctrl_stage[STAGE_REFERENCE].joint[SUB_LEN*sub];
+  end
+
+  always_comb begin
+    quadrant_t running;
+    running = turn_start;
+    for (int sub = 0; sub < SUBS; sub++) begin
+      if (!sub_joint[sub]) begin
+        running = quadrant_t'((phase[0][sub] - phase[1][sub] - ctrl_stage[STAGE_REFERENCE].relative
+                               + TURN_HALF) >> TURN_SHIFT);
+      end
+      turn_used[sub] = running;
+    end
+  end
+
+  assign turn_joint = sub_joint[0] ? turn_start : turn_used[SUBS-1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_carry_q <= '0;
+    end else if (clear_i) begin
+      turn_carry_q <= '0;
+    end else if (ctrl_stage[STAGE_REFERENCE].valid) begin
+      turn_carry_q <= turn_used[SUBS-1];
+    end
+  end
+
   // reference phase; in joint mode Y follows X less the relative phase
   phase_t reference_q[POLS][SUBS];
 
   for (genvar sub = 0; sub < SUBS; sub++) begin : g_reference
-    logic joint;
-
-    assign joint = ctrl_stage[STAGE_UNWRAP+2].joint[SUB_LEN*sub];
-
     always_ff @(posedge clk_i) begin
       reference_q[0][sub] <= phase[0][sub];
-      reference_q[1][sub] <= joint ? phase[0][sub] - ctrl_stage[STAGE_UNWRAP+2].relative
+      reference_q[1][sub] <= sub_joint[sub]
+          ? phase[0][sub] - ctrl_stage[STAGE_REFERENCE].relative - {turn_used[sub], TURN_SHIFT'(0)}
           : phase[1][sub];
     end
   end
+
+  // turns of the joint lanes, out with the tentative decisions
+  quadrant_t turn_q[STAGE_DEROTATE+DEROTATE_LATENCY-STAGE_REFERENCE];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int stage = 0; stage < $size(turn_q); stage++) begin
+        turn_q[stage] <= '0;
+      end
+    end else begin
+      turn_q[0] <= turn_joint;
+      for (int stage = 1; stage < $size(turn_q); stage++) begin
+        turn_q[stage] <= turn_q[stage-1];
+      end
+    end
+  end
+
+  assign turn_o = turn_q[$size(turn_q)-1];
 
   // reference phasors
   phasor_t reference_phasor[POLS][SUBS];
