@@ -860,6 +860,39 @@ the first boundary that follows the commit as a write without HOLD takes from
 its boundary, and the unit must switch to the pair once, with one window
 restart at the V(k) taps.
 
+At the top level ``make test-top-joint-entry-y-slip`` runs the case of
+``test-top-joint-r2`` (16-QAM at 18 dB, Y 45 degrees from X, joint mode
+programmed from reset) with a slip of the unit's Y reference 192 symbols
+before the first joint lane. Y's carrier turns by a quarter turn over 32
+symbols, which the unit follows, and jumps back by a quarter turn, which its
+fourth-power reference cannot see. The case fails when the first joint lane
+comes more than a block from its place or the BER exceeds 1.05·10\ :sup:`−3`.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Current rule
+     - Relative phase averaged as it came
+   * - Joint entry, test build, seeds 1 to 4
+     - all pass, BER 5.1·10\ :sup:`−4` to 8.4·10\ :sup:`−4`
+     - seeds 1 and 3 fail (3.2·10\ :sup:`−2`, 3.9·10\ :sup:`−2`)
+   * - Joint entry, small build, seeds 1 to 4
+     - seeds 1 and 4 fail (1.23·10\ :sup:`−3`, 1.05·10\ :sup:`−3`)
+     - all fail (3.4·10\ :sup:`−3` to 3.1·10\ :sup:`−2`)
+   * - ``test-top-joint-r2``, small build, seeds 1 to 160
+     - seeds 6 and 11 fail (1.25·10\ :sup:`−3`, 1.08·10\ :sup:`−3`)
+     - seeds 1, 11, 38 and 121 fail (2.4·10\ :sup:`−2` to 1.07·10\ :sup:`−3`)
+
+Every run was bit exact at every tap. With the current rule the 160
+``joint-r2`` runs confirmed 14 slips in 12 runs, none of them undone by a
+later slip of the same polarization, against 39 in 11 runs with the earlier
+rule. Each of the two failing runs holds one slip of both polarizations at
+one beat, a slip of the joint count, and seed 11 fails alike with both
+rules. Seed 1 of the joint entry case at the small build holds a Y slip of
+the unit 723 symbols before the placed one, and the errors of seed 4 have
+not been traced.
+
 The default run also passed all 25 cases at 16 lanes (``CPR_LANES=16``),
 with the same Eq. 3 figures to three digits, because V(k) does not depend on
 the lane count except through rounding.
