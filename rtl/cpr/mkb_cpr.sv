@@ -190,6 +190,8 @@ module mkb_cpr
       .data_o (sym_derotate_early)
   );
 
+  quadrant_t turn;
+
   mkb_cpr_tentative u_tentative (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -199,11 +201,13 @@ module mkb_cpr
       .sym_cross_i(sym_cross_q),
       .sym_late_i (sym_derotate_early),
       .sym_late_o (sym_derotate),
-      .tentative_o(tentative)
+      .tentative_o(tentative),
+      .turn_o     (turn)
   );
 
   // beat control delay, ending one stage ahead of each part
   beat_ctrl_t ctrl_terms_early;
+  beat_ctrl_t ctrl_terms_turned;
   beat_ctrl_t ctrl_scan_early;
   beat_ctrl_t ctrl_join_early;
   beat_ctrl_t ctrl_relative_early;
@@ -221,6 +225,12 @@ module mkb_cpr
       .data_o (ctrl_terms_early)
   );
 
+  // from here on the relative phase includes the turns of the joint lanes
+  always_comb begin
+    ctrl_terms_turned = ctrl_terms_early;
+    ctrl_terms_turned.relative = ctrl_terms_early.relative + {turn, (PHASE_W - 2)'(0)};
+  end
+
   mkb_cpr_delay #(
       .WIDTH($bits(beat_ctrl_t)),
       .DEPTH(STAGE_SCAN - STAGE_TERMS),
@@ -229,7 +239,7 @@ module mkb_cpr
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .clear_i(srst_i),
-      .data_i (ctrl_terms_early),
+      .data_i (ctrl_terms_turned),
       .data_o (ctrl_scan_early)
   );
 
@@ -301,7 +311,7 @@ module mkb_cpr
       relative_restart_q <= 1'b0;
     end else begin
       for (int pol = 0; pol < POLS; pol++) begin
-        ctrl_terms_q[pol] <= ctrl_terms_early;
+        ctrl_terms_q[pol] <= ctrl_terms_turned;
         ctrl_scan_q[pol]  <= ctrl_scan_early;
         ctrl_join_q[pol]  <= ctrl_join_early;
       end
