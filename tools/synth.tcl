@@ -70,6 +70,7 @@ if {$stages eq ""} {
 report_results > $out_dir/results.txt
 report_checks -path_count 20 > $out_dir/timing.txt
 report_estimate -path_count 4 > $out_dir/estimate.txt
+report_checks -to [all_outputs] -path_count 1000000 -format end > $out_dir/outputs.txt
 report_design_area > $out_dir/area.txt
 report_cell_usage > $out_dir/cells.txt
 write_netlist $out_dir/$top.v

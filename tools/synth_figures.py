@@ -2,8 +2,8 @@
 """Reads the figures of one synthesis run into figures.json beside them.
 
 The run must have ended in pass, and every line of results.txt, the FLOW-040
-note of the record and every path line of the top module's estimate must be
-understood, or no figures are written."""
+note of the record, every path line of the top module's estimate and every
+line of the output report must be understood, or no figures are written."""
 
 import json
 import re
@@ -22,6 +22,7 @@ RESULT_LINES = {
 NOTE = re.compile(r"^(\d+) cells, (\d+) of them registers, area ([\d.]+); the clock of (\d+) ps is "
                   r"(met with|missed by) (\d+(?:\.\d+)?) ps")
 MODULE = re.compile(r"^Module (\S+): period")
+ENDPOINT = re.compile(r"^Endpoint (\S+?)(?:\[\d+\])?, slack (\S+), from (\S+)$")
 PATH = re.compile(r"^Path from (\S+) to (\S+): starts at (\S+), arrives at (\S+), is needed at (\S+), "
                   r"slack (\S+)$")
 
@@ -89,6 +90,24 @@ def read_estimate(path, top):
     return output_slack, output_arrival, through
 
 
+def read_outputs(path):
+    """Worst slack by ideal clocks of each output port and the start of its
+    path, from one line per output bit."""
+    if not path.is_file():
+        fail(f"{path} is missing")
+    ports = {}
+    for line in path.read_text().splitlines():
+        if not line.strip():
+            continue
+        match = ENDPOINT.match(line)
+        if not match:
+            fail(f"{path}: line not understood: {line!r}")
+        port, slack, start = match.group(1), float(match.group(2)), match.group(3)
+        if port not in ports or slack < ports[port]["slack_ideal"]:
+            ports[port] = {"slack_ideal": slack, "start": start}
+    return ports
+
+
 def main():
     if len(sys.argv) != 3:
         fail("usage: synth_figures.py RUN_FOLDER TOP")
@@ -109,6 +128,7 @@ def main():
     if int(note.group(1)) != results["cells"]:
         fail(f"{folder}: the cells of the note and of results.txt differ")
     output_slack, output_arrival, through = read_estimate(folder / "estimate.txt", top)
+    outputs = read_outputs(folder / "outputs.txt")
 
     figures = {
         "top": top,
@@ -121,6 +141,7 @@ def main():
         "output_slack": output_slack,
         "output_arrival": output_arrival,
         "through_paths": through,
+        "outputs": outputs,
         "wall_s": record["volatile"]["wall_s"],
         "peak_mb": record["volatile"]["peak_rss_mb"],
     }
