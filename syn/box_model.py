@@ -2,13 +2,13 @@
 """Write a Liberty timing model of units that are taken into a larger
 synthesis run as black boxes.
 
-Each box input is needed at the maximum input delay that the constraints
-give that port of the module, the delay with which the module met the clock
-when it was synthesized alone. Each output leaves at the delay that the
-constraints give a register. The figures are read from the constraints, and
-the area of each box from the figures of its own run, or as given where that
-run was made elsewhere. A box whose own run has a path from an input to an
-output is refused, because the model has no such path."""
+Each port of a box keeps the budget that the constraints give it, the share
+of the cycle with which the module met the clock when it was synthesized
+alone. An output leaves its budget after the clock, and an input is needed
+its budget before the next edge. The budgets are read from the constraints,
+and the area of each box from the figures of its own run, or as given where
+that run was made elsewhere. A box whose own run has a path from an input to
+an output is refused, because the model has no such path."""
 
 import argparse
 import json
@@ -16,18 +16,20 @@ import re
 from pathlib import Path
 
 
-def sdc_figures(path):
+def sdc_budgets(path):
+    """Period, default budgets and the budgets by module and port."""
     text = Path(path).read_text()
     period = float(re.search(r"^set clock_period (\S+)", text, re.M).group(1))
-    input_share = float(re.search(r"^set input_max \[expr \{(\S+) \*", text, re.M).group(1))
-    delays = {name: float(share) * period for name, share in
-              re.findall(r"^set (\w+_delay) \[expr \{(\S+) \* \$clock_period\}\]", text, re.M)}
-    block = re.search(r"^set driven_ports \[dict create \\\n(.*?)\]\]$", text, re.M | re.S)
-    driven = {}
-    for design, pairs in re.findall(r"(\w+) \[list ([^\]]*)", block.group(1)):
-        words = pairs.replace("\\", " ").split()
-        driven[design] = {port: delays[delay.lstrip("$")] for port, delay in zip(words[::2], words[1::2])}
-    return period, input_share, delays["register_delay"], driven
+    shares = {name: float(share) * period for name, share in
+              re.findall(r"^set (\w+) \[expr \{(\S+) \* \$clock_period\}\]", text, re.M)}
+    budgets = {"block": shares["block_budget"]}
+    for side in ("input", "output"):
+        block = re.search(rf"^set {side}_budgets \[dict create \\\n(.*?)\]\]$", text, re.M | re.S)
+        budgets[side] = {}
+        for design, pairs in re.findall(r"(\w+) \[list ([^\]]*)", block.group(1)):
+            words = pairs.replace("\\", " ").split()
+            budgets[side][design] = {port: shares[name.lstrip("$")] for port, name in zip(words[::2], words[1::2])}
+    return period, shares["input_budget"], shares["register_budget"], budgets
 
 
 def box_figures(results_dir, build, name):
@@ -42,9 +44,9 @@ def bus_type(width):
     return f"bus_{width}"
 
 
-def timing_group(direction, period, input_delay, output_delay):
+def timing_group(direction, budget):
     if direction == "input":
-        setup = (period - input_delay) / 1000.0
+        setup = budget / 1000.0
         return [
             "      timing () {",
             '        related_pin : "clk_i";',
@@ -59,7 +61,7 @@ def timing_group(direction, period, input_delay, output_delay):
             '        fall_constraint (scalar) { values ("0.0000"); }',
             "      }",
         ]
-    delay = output_delay / 1000.0
+    delay = budget / 1000.0
     return [
         "      timing () {",
         '        related_pin : "clk_i";',
@@ -86,7 +88,7 @@ def main():
     parser.add_argument("-o", "--output", required=True)
     args = parser.parse_args()
 
-    period, input_share, register_delay, driven = sdc_figures(args.sdc)
+    _, input_default, output_default, budgets = sdc_budgets(args.sdc)
     modules = json.load(open(args.ports))["modules"]
     given = dict(item.split("=") for item in args.area)
     boxes = []
@@ -145,11 +147,12 @@ def main():
             elif direction == "input":
                 lines.append("      capacitance : 1.0;")
                 if pin not in args.untimed:
-                    input_delay = driven.get(name, {}).get(pin, input_share * period)
-                    lines += timing_group(direction, period, input_delay, register_delay)
+                    budget = budgets["input"].get(name, {}).get(pin, input_default)
+                    lines += timing_group(direction, budget)
             else:
                 lines.append("      max_capacitance : 500.0;")
-                lines += timing_group(direction, period, 0.0, register_delay)
+                budget = budgets["output"].get(name, {}).get(pin, output_default)
+                lines += timing_group(direction, budget)
             lines.append("    }")
         lines.append("  }")
     lines.append("}")

@@ -1,16 +1,73 @@
 set clock_period 1739
-set input_max [expr {0.30 * $clock_period}]
-set input_min [expr {0.05 * $clock_period}]
-set output_max [expr {0.30 * $clock_period}]
-set output_min [expr {0.05 * $clock_period}]
 
 create_clock -name clk_i -period $clock_period [get_ports clk_i]
 
+# port budgets
+# A budget is the time of the cycle that a module spends on its side of a
+# port: from the clock edge to an output, or from an input to its registers.
+# The maximum delay of the port is the period less its budget. Every unit and
+# part registers its outputs, so an output takes the clock-to-output delay of
+# a register, or 15 % of the period where the register-file macro drives it
+# (its read data leaves 218 ps after the clock). An input takes 70 % of the
+# period, which leaves 20 % for the wire and glue between two units. The
+# ports of the block take 70 % on either side and leave 30 % to the chip.
+set register_budget [expr {0.10 * $clock_period}]
+set macro_budget [expr {0.15 * $clock_period}]
+set input_budget [expr {0.70 * $clock_period}]
+set block_budget [expr {0.70 * $clock_period}]
+
+# Some inputs of the parts of the carrier recovery are driven in place by a
+# register or a macro with no logic before the port, and take the rest of the
+# cycle after that driver. The carrier recovery passes its reset and settings
+# straight to its parts, so these inputs of the unit take the cycle after a
+# register of the register file and its wire across the top, which leaves the
+# unit time to buffer them.
+set after_register_budget [expr {0.90 * $clock_period}]
+set after_macro_budget [expr {0.85 * $clock_period}]
+set settings_budget [expr {0.80 * $clock_period}]
+set input_budgets [dict create \
+  mkb_cpr_tentative [list ctrl_i $after_register_budget sym_i $after_register_budget \
+    sym_cross_i $after_register_budget sym_late_i $after_macro_budget] \
+  mkb_cpr_phasor [list ctrl_i $after_register_budget relative_early_i $after_register_budget \
+    v_i $after_register_budget sym_i $after_macro_budget] \
+  mkb_cpr [list srst_i $settings_budget cfg_i $settings_budget]]
+
+# The APB read data and the stream output pass through the register file and
+# the skid buffer to pins of the block. These outputs take the block's budget
+# less 10 % for the wire to the pin.
+set pin_budget [expr {0.60 * $clock_period}]
+set output_budgets [dict create \
+  mkb_regs [list prdata_o $pin_budget pready_o $pin_budget pslverr_o $pin_budget irq_o $pin_budget] \
+  mkb_skid [list m_axis_tdata_o $pin_budget m_axis_tvalid_o $pin_budget m_axis_tlast_o $pin_budget \
+    m_axis_tuser_o $pin_budget]]
+
+set input_min [expr {0.05 * $clock_period}]
+set output_min [expr {0.05 * $clock_period}]
+
+# some tools return the design as an object, others by its name
+set design [current_design]
+catch {set design [get_name $design]}
+set output_default $register_budget
+if {$design eq "mkb_top"} {
+  set output_default $block_budget
+}
+
 set inputs [all_inputs -no_clocks]
-set_input_delay -clock clk_i -max $input_max $inputs
+set_input_delay -clock clk_i -max [expr {$clock_period - $input_budget}] $inputs
 set_input_delay -clock clk_i -min $input_min $inputs
-set_output_delay -clock clk_i -max $output_max [all_outputs]
+set_output_delay -clock clk_i -max [expr {$clock_period - $output_default}] [all_outputs]
 set_output_delay -clock clk_i -min $output_min [all_outputs]
+
+if {[dict exists $input_budgets $design]} {
+  foreach {port budget} [dict get $input_budgets $design] {
+    set_input_delay -clock clk_i -max [expr {$clock_period - $budget}] [get_ports $port*]
+  }
+}
+if {[dict exists $output_budgets $design]} {
+  foreach {port budget} [dict get $output_budgets $design] {
+    set_output_delay -clock clk_i -max [expr {$clock_period - $budget}] [get_ports $port*]
+  }
+}
 
 # At the top rst_ni is asynchronous and reaches only the reset synchronizer.
 # A unit's rst_ni is the synchronized reset, which the layout of the unit
@@ -19,31 +76,4 @@ set_output_delay -clock clk_i -min $output_min [all_outputs]
 set reset_port [get_ports -quiet rst_ni]
 if {![info exists ::env(TIME_UNIT_RESET)] && [llength $reset_port] > 0} {
   set_false_path -from $reset_port
-}
-
-# Some parts of a unit are synthesized alone, and a port that a register or
-# a RAM macro of the unit drives has no logic before it in place. Such a port
-# takes the clock-to-output delay of its driver as its maximum delay: 10 % of
-# the period for a register, and 15 % for the register-file macro, whose read
-# data leaves 218 ps after the clock. The carrier recovery passes its reset
-# and settings straight to its parts, so these inputs of the unit take 20 %,
-# the delay of a register of the register file and its wire across the top,
-# which leaves the unit time to buffer them.
-set register_delay [expr {0.10 * $clock_period}]
-set macro_delay [expr {0.15 * $clock_period}]
-set settings_delay [expr {0.20 * $clock_period}]
-set driven_ports [dict create \
-  mkb_cpr_tentative [list ctrl_i $register_delay sym_i $register_delay \
-    sym_cross_i $register_delay sym_late_i $macro_delay] \
-  mkb_cpr_phasor [list ctrl_i $register_delay relative_early_i $register_delay \
-    v_i $register_delay sym_i $macro_delay] \
-  mkb_cpr [list srst_i $settings_delay cfg_i $settings_delay]]
-
-# some tools return the design as an object, others by its name
-set design [current_design]
-catch {set design [get_name $design]}
-if {[dict exists $driven_ports $design]} {
-  foreach {port delay} [dict get $driven_ports $design] {
-    set_input_delay -clock clk_i -max $delay [get_ports $port*]
-  }
 }

@@ -3,6 +3,10 @@
 and fail on a negative slack by the layout estimate, a missing or stale
 result, or figures that cannot be read.
 
+Below the table every output port that misses its budget by ideal clocks is
+listed with its arrival and the start of its latest path, and every run
+whose latest output misses by the layout estimate.
+
 A result is stale when a source file of its hierarchy, the constraints, the
 synthesis script, the box model or the figures of one of its boxes are newer
 than it. Each box is counted at the figures of its own run, once for each of
@@ -16,7 +20,10 @@ import subprocess
 import sys
 from pathlib import Path
 
-SOURCES = ["syn/mkb.sdc", "tools/synth.tcl"]
+from box_model import sdc_budgets
+
+SDC = "syn/mkb.sdc"
+SOURCES = [SDC, "tools/synth.tcl"]
 FILE_LIST = "rtl/mkb_{build}.f"
 
 
@@ -66,6 +73,9 @@ def main():
             errors.append(f"{name}: stale result, older than {', '.join(newer[:3])}")
         if figures[name]["slack_estimate"] < 0:
             errors.append(f"{name}: misses the clock by {-figures[name]['slack_estimate']:g} ps")
+        if figures[name]["output_slack"] is not None and figures[name]["output_slack"] < 0:
+            errors.append(f"{name}: its latest output misses its budget by "
+                          f"{-figures[name]['output_slack']:g} ps by the layout estimate")
 
     # instances of each run, from the top down
     count = dict.fromkeys(folders, 0)
@@ -97,18 +107,32 @@ def main():
         total_area += count[name] * own_area
         where = "top" if name == args.top else "box" if count[name] else "built in place"
         latest = "-" if run["output_arrival"] is None else f"{run['output_arrival']:.0f}"
+        output_slack = "-" if run["output_slack"] is None else f"{run['output_slack']:+.0f}"
         rows.append((name, str(count[name]), f"{own_cells:,}", f"{run['registers']:,}", f"{own_area:,.0f}",
-                     f"{run['slack_estimate']:+g}", f"{run['slack_ideal']:+.0f}", latest, where))
+                     f"{run['slack_estimate']:+g}", f"{run['slack_ideal']:+.0f}", latest, output_slack, where))
 
     header = ("Run", "Instances", "Cells", "Registers", "Area", "Slack, estimate", "Slack, ideal",
-              "Latest output", "Counted as")
+              "Latest output", "Output slack", "Counted as")
     widths = [max(len(row[column]) for row in rows + [header]) for column in range(len(header))]
     lines = ["  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip()
              for row in [header] + rows]
     lines += ["", f"total {total_cells:,.0f} cells, area {total_area:,.0f} um2, outside the boxes of each run, "
               f"each run counted once per instance",
               "cells, registers and area of a boxed run leave its boxes out; slack in ps; latest output is "
-              "the latest arrival at an output port after the clock edge at the registers, in ps"]
+              "the latest arrival at an output port after the clock edge at the registers, and output slack "
+              "that of the latest output against its budget, both by the layout estimate, in ps"]
+
+    # outputs late by ideal clocks, arrival counted from the clock at the port
+    _, _, output_default, budgets = sdc_budgets(SDC)
+    late = []
+    for name, run in figures.items():
+        default = budgets["block"] if name == args.top else output_default
+        for port, item in sorted(run.get("outputs", {}).items()):
+            if item["slack_ideal"] < 0:
+                budget = budgets["output"].get(name, {}).get(port, default)
+                late.append(f"{name} {port}: arrives at {budget - item['slack_ideal']:.0f} ps, budget "
+                            f"{budget:.0f} ps, from {item['start']}")
+    lines += ["", "outputs late by ideal clocks:"] + (late or ["none"])
     lines += [f"error: {error}" for error in errors]
     Path(args.output).write_text("\n".join(lines) + "\n")
     print("\n".join(lines))
