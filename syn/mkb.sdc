@@ -16,6 +16,11 @@ set macro_budget [expr {0.15 * $clock_period}]
 set input_budget [expr {0.70 * $clock_period}]
 set block_budget [expr {0.70 * $clock_period}]
 
+# Ports of the units that are wired to pins of the block (the ADC samples, the
+# APB and the stream) take the block's budget less 10 % for the wire to the
+# pin.
+set pin_budget [expr {0.60 * $clock_period}]
+
 # Some inputs of the parts of the carrier recovery are driven in place by a
 # register or a macro with no logic before the port, and take the rest of the
 # cycle after that driver. The carrier recovery passes its reset and settings
@@ -30,12 +35,13 @@ set input_budgets [dict create \
     sym_cross_i $after_register_budget sym_late_i $after_macro_budget] \
   mkb_cpr_phasor [list ctrl_i $after_register_budget relative_early_i $after_register_budget \
     v_i $after_register_budget sym_i $after_macro_budget] \
-  mkb_cpr [list srst_i $settings_budget cfg_i $settings_budget]]
+  mkb_cpr [list srst_i $settings_budget cfg_i $settings_budget] \
+  mkb_ingress [list adc_valid_i $pin_budget adc_xi_i $pin_budget adc_xq_i $pin_budget \
+    adc_yi_i $pin_budget adc_yq_i $pin_budget] \
+  mkb_regs [list psel_i $pin_budget penable_i $pin_budget pwrite_i $pin_budget paddr_i $pin_budget \
+    pwdata_i $pin_budget pstrb_i $pin_budget pprot_i $pin_budget] \
+  mkb_skid [list m_axis_tready_i $pin_budget]]
 
-# The APB read data and the stream output pass through the register file and
-# the skid buffer to pins of the block. These outputs take the block's budget
-# less 10 % for the wire to the pin.
-set pin_budget [expr {0.60 * $clock_period}]
 set output_budgets [dict create \
   mkb_regs [list prdata_o $pin_budget pready_o $pin_budget pslverr_o $pin_budget irq_o $pin_budget] \
   mkb_skid [list m_axis_tdata_o $pin_budget m_axis_tvalid_o $pin_budget m_axis_tlast_o $pin_budget \
