@@ -95,7 +95,7 @@ def main():
     total_cells = total_area = 0.0
     for name in folders:
         if name not in figures:
-            rows.append((name, "-", "-", "-", "-", "-", "-", "-", "missing"))
+            rows.append((name, "-", "-", "-", "-", "-", "-", "-", "-", "missing"))
             continue
         run = figures[name]
         box_cells = sum(placed.get(name, {}).values())
