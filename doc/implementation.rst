@@ -2,9 +2,9 @@ Implementation
 ==============
 
 The design is synthesized to the ASAP7 slow corner (regular threshold cells)
-at 575 MHz, a period of 1,739 ps, against ``syn/mkb.sdc``. Inputs and outputs
-have a maximum delay of 30 % of the period, so a path from a port has 70 % of
-the cycle, but for the ports listed in `Ports of the units`_. ``make synth``
+at 575 MHz, a period of 1,739 ps, against ``syn/mkb.sdc``. Every port of a
+unit has a budget, the share of the cycle that the unit spends on its side
+of the port (see `Ports of the units`_). ``make synth``
 runs one build and one top (``SYNTH_BUILD``, ``SYNTH_TOP``), and the large
 build with the top by unit (see `Units at the large build`_). ``make
 synth-part-MODULE`` runs one module. The flow and its output files are
@@ -63,12 +63,16 @@ synthesis script, and for a boxed run the box model and the figures of its
 boxes. ``syn/synth_table.py`` checks the same files again and writes the
 table below to ``build/synth/large-summary.txt``. After writing it, the
 target fails when a result is missing or stale, when a report line cannot
-be read, or when a run misses the clock by the layout estimate.
+be read, or when a run misses the clock or its latest output misses its
+budget by the layout estimate. Below the table it lists every output that
+misses its budget by ideal clocks (see `Outputs late against their
+budgets`_).
 
 Cells, registers and area of a boxed run leave its boxes out, and the total
 counts each run once per instance. Latest output is the latest arrival at an
-output port after the clock edge at the registers, from the layout estimate
-of the run itself.
+output port after the clock edge at the registers, and output slack is that
+of the latest output against its budget, both from the layout estimate of
+the run itself.
 
 .. list-table:: ``make synth SYNTH_BUILD=large``
    :header-rows: 1
@@ -81,310 +85,396 @@ of the run itself.
      - Slack, ideal clocks
      - Slack, layout estimate
      - Latest output, ps
+     - Output slack, ps
    * - ``mkb_eq_fir``
      - 128
-     - 33,015
+     - 33,128
      - 5,040
-     - 4,860
-     - −268
-     - +1
-     - 129
+     - 4,901
+     - −198
+     - −28
+     - 123
+     - −28
    * - ``mkb_cpr_tentative``
      - 1
-     - 731,029
+     - 752,072
      - 101,973
-     - 104,939
-     - −342
-     - +3
-     - 470
+     - 106,725
+     - −516
+     - −86
+     - 178
+     - −86
    * - ``mkb_cpr_terms``
      - 2
-     - 244,304
+     - 244,303
      - 20,955
-     - 34,236
-     - −239
-     - +23
-     - 154
+     - 34,218
+     - −228
+     - −41
+     - 134
+     - −41
    * - ``mkb_cpr_scan``
      - 2
-     - 324,600
+     - 320,170
      - 76,350
-     - 49,606
-     - −317
-     - +15
-     - 169
+     - 49,255
+     - −505
+     - −46
+     - 139
+     - −46
    * - ``mkb_cpr_recursion``
      - 2
-     - 129,210
+     - 125,064
      - 16,675
-     - 19,136
-     - −361
-     - +32
-     - 156
+     - 18,786
+     - −335
+     - −41
+     - 134
+     - −41
    * - ``mkb_cpr_relative``
      - 1
-     - 16,128
+     - 16,247
      - 2,919
-     - 2,364
-     - −99
-     - +12
-     - 136
+     - 2,374
+     - −126
+     - −24
+     - 130
+     - −24
    * - ``mkb_cpr_phasor``
      - 1
-     - 1,233,058
+     - 1,237,264
      - 205,027
-     - 177,964
-     - −315
-     - +8
-     - 316
+     - 178,521
+     - −343
+     - −76
+     - 164
+     - −76
    * - ``mkb_rst_sync``
      - in the top
      - 5
      - 2
      - 1
-     - +1125
-     - +1028
-     - 113
+     - +82
+     - −4
+     - 112
+     - −4
    * - ``mkb_regs``
      - in the top
-     - 6,554
+     - 6,809
      - 1,491
-     - 1,029
-     - +9
-     - +12
-     - 590
+     - 1,061
+     - −608
+     - −602
+     - 146
+     - −94
    * - ``mkb_acq``
      - in the top
-     - 745
+     - 748
      - 106
-     - 104
-     - −32
-     - +29
-     - 324
+     - 105
+     - −461
+     - −451
+     - 207
+     - −110
    * - ``mkb_ingress``
      - 1
-     - 1,380,025
+     - 1,384,002
      - 236,189
-     - 209,827
-     - −2364
-     - +17
-     - 548
+     - 209,635
+     - −2878
+     - −73
+     - 166
+     - −73
    * - ``mkb_ted``
      - 1
-     - 181,951
+     - 182,782
      - 23,488
-     - 26,730
-     - −143
-     - +11
-     - 192
+     - 26,748
+     - −125
+     - −51
+     - 154
+     - −51
    * - ``mkb_eq_adapt``
      - 1
-     - 2,056,974
+     - 2,026,640
      - 279,152
-     - 320,756
-     - −914
-     - +8
-     - 378
+     - 318,398
+     - −1051
+     - −71
+     - 173
+     - −71
    * - ``mkb_foe``
      - 1
-     - 489,043
+     - 486,401
      - 73,276
-     - 70,525
-     - −243
-     - −35
-     - 708
+     - 70,204
+     - −414
+     - −209
+     - 516
+     - −131
    * - ``mkb_frame``
      - in the top
-     - 234,954
+     - 230,593
      - 58,957
-     - 35,670
-     - −77
-     - +156
-     - 319
+     - 35,597
+     - −445
+     - −420
+     - 165
+     - −121
    * - ``mkb_slip``
      - 1
-     - 41,631
+     - 41,621
      - 12,040
-     - 6,075
-     - −76
-     - +41
-     - 414
+     - 6,135
+     - −153
+     - −45
+     - 150
+     - −45
    * - ``mkb_demap``
      - 1
-     - 287,858
+     - 291,407
      - 35,227
-     - 42,034
-     - −226
-     - +9
-     - 187
+     - 42,438
+     - −283
+     - −52
+     - 155
+     - −52
    * - ``mkb_gearbox``
      - in the top
-     - 73,907
+     - 77,858
      - 10,026
-     - 9,986
-     - −152
-     - +31
-     - 940
+     - 10,393
+     - −720
+     - −726
+     - 768
+     - −415
    * - ``mkb_skid``
      - in the top
-     - 99,924
+     - 99,968
      - 27,985
-     - 14,684
-     - +481
-     - +8
-     - 922
+     - 14,768
+     - +12
+     - −77
+     - 715
+     - −77
    * - ``mkb_monitor``
      - 1
-     - 136,134
+     - 136,161
      - 27,044
-     - 20,694
-     - −232
-     - +7
-     - 310
+     - 20,710
+     - −260
+     - −55
+     - 158
+     - −55
    * - ``mkb_capture``
      - in the top
-     - 16,261
+     - 17,704
      - 2,071
-     - 14,138
-     - +269
-     - +16
-     - 762
+     - 14,233
+     - −405
+     - −487
+     - 475
+     - −254
    * - ``mkb_mimo_eq`` with boxes
      - 1
-     - 29,657
+     - 29,670
      - 10,624
-     - 5,073
+     - 5,079
      - −174
-     - +160
-     - 174
+     - −211
+     - 139
+     - −34
    * - ``mkb_cpr`` with boxes
      - 1
-     - 120,915
+     - 121,185
      - 46,963
-     - 44,429
-     - −2671
-     - −26
-     - 891
+     - 44,455
+     - −3763
+     - −332
+     - 524
+     - −332
    * - ``mkb_top`` with boxes
      - 1
-     - 423,594
+     - 424,436
      - 100,643
-     - 75,583
-     - −330
-     - +2
-     - 872
+     - 75,631
+     - −293
+     - +16
+     - 883
+     - +29
    * - Total
      -
-     - 12,750,145
+     - 12,749,346
      -
-     - 1,935,041
+     - 1,938,942
+     -
      -
      -
      -
 
-The run on the RTL of this release, after the last change to the joint
-sum of ``mkb_cpr_phasor``, fails on two runs, and every other run meets the
-clock by the layout estimate. The whole invocation took 31 minutes on three
-threads (see `Run times`_).
+The run above is of the current RTL with the port budgets of `Ports of the
+units`_, on two threads. It predates the registered outputs of
+``mkb_foe`` and of ``mkb_cpr`` (``z_o``, ``decision_o``, ``tentative_o``,
+``phasor_o`` and ``status_o``), which are made on other branches. The
+summary fails: every unit and part misses the clock by the layout estimate,
+at least on its latest output, and the top meets it by 16 ps.
 
-``mkb_foe`` misses by 35 ps, from the last stage of the symbol delay
-(``sym_q[4]``) to a product of the derotation, by the timing of the whole
-unit. Its module estimate has the step register to the lane offsets of the
-NCO 13 ps late. Three changes that keep every result exact were tried:
-copies of the step register for the lane offsets, one per eight lanes, a
-kept copy of the last symbol stage for the products with the imaginary part
-of the phasor, and the rounding constant moved from the products to the sum.
-With all three, the unit matched the unit as it was on random inputs over
-200,000 clocks at 4, 16 and 64 lanes. In four runs with some or all of them
-the module estimate was met, but the timing of the whole missed by 150 to
-178 ps on the same products, so none was kept.
+A register that drives an output port alone does not meet the budget of
+10 % by the layout estimate. The estimate counts the port from the clock at
+the port and the register from the end of the clock tree, so the output of a
+register is needed 68 to 86 ps before its budget, at 88 to 106 ps after the
+edge at the registers. The register and its inverter take 112 to 178 ps from
+that edge. The outputs of such runs are on time by ideal clocks, and their
+output slack by the estimate grows with the tree, from −4 ps in
+``mkb_rst_sync`` (a tree of 49 ps) to −86 ps in ``mkb_cpr_tentative``
+(275 ps). No change to the RTL removes this part of the miss.
 
-``mkb_cpr`` with its parts as boxes misses by 26 ps, from its beat control
-register ``ctrl_q`` to ``ctrl_i`` of ``mkb_cpr_tentative``. The part met the
-clock alone with that input at 174 ps, and the net from the register reaches
-the part 25 ps after that. The reset misses by 11 ps from ``srst_i`` to
-``clear_i`` of ``mkb_cpr_phasor``. The latest output of the unit, 891 ps
-after the edge, is the pending flag of ``mkb_cpr_alpha_table`` on its way to
-the status, with 45 ps to spare.
+The glue of ``mkb_mimo_eq`` passes the outputs of its 128 filters straight
+to its own ``sym_o``, and the path from a box to the port across the glue
+misses by 211 ps by the timing of the whole. The budget of a part whose
+output leaves the unit unchanged leaves no time for that wire.
 
-The top with its nine boxes meets the clock by 2 ps, on the compaction of
-``mkb_gearbox``, which it builds in place. From the registers of
-``mkb_regs`` to the box inputs the latest path has 26 ps to spare (a
-command bit to ``mkb_eq_adapt``).
+The top with its nine boxes meets the clock by 16 ps, on the path from a
+register of ``mkb_regs`` to ``cmd_i`` of ``mkb_eq_adapt``. Its latest output,
+883 ps after the edge, is the stream data of ``mkb_skid`` with 29 ps to
+spare.
 
 Ports of the units
 ~~~~~~~~~~~~~~~~~~
 
-Every unit and part runs alone against ``syn/mkb.sdc``. An input that the
-constraints do not name has a maximum delay of 30 % of the period (522 ps),
-and every output must arrive 30 % of the period before the next edge. Some
-inputs are driven in place by a register or RAM macro with no logic before
-the port, and they take the delay of that driver:
+Every unit and part runs alone against ``syn/mkb.sdc``, which gives each of
+its ports a budget: the time of the cycle that the module spends on its side
+of the port. An output must reach its port its budget after the clock edge,
+and an input has its budget from the port to the registers behind it. The
+maximum delay of a port is the period less its budget, and its minimum delay
+is 5 % of the period. The reset input is untimed in synthesis.
 
-.. list-table::
+.. list-table:: Budgets in ``syn/mkb.sdc``
    :header-rows: 1
 
-   * - Module
-     - Port
-     - Driver in place
-     - Input delay, ps
-   * - ``mkb_cpr_tentative``
-     - ``ctrl_i``
-     - beat control register of the input stage
+   * - Ports
+     - Budget, ps
+     - Share of the period
+     - Maximum delay, ps
+   * - Every output of a unit or part, but those below (a register's
+       clock-to-output delay)
      - 174
-   * -
-     - ``sym_i``, ``sym_cross_i``
-     - copies of the input symbol register
-     - 174
-   * -
-     - ``sym_late_i``
-     - read data of the symbol delay (RAM macros, 218 ps)
+     - 10 %
+     - 1,565
+   * - An output driven straight by the register-file macro, whose read data
+       leaves 218 ps after the clock (no such port at present)
      - 261
-   * - ``mkb_cpr_phasor``
-     - ``ctrl_i``, ``relative_early_i``
-     - registers of the beat control delay
+     - 15 %
+     - 1,478
+   * - Every input of a unit or part, but those below
+     - 1,217
+     - 70 %
+     - 522
+   * - Inputs of parts of ``mkb_cpr`` driven in place by a register
+     - 1,565
+     - 90 %
      - 174
-   * -
-     - ``v_i``
-     - output registers of ``mkb_cpr_recursion``
-     - 174
-   * -
-     - ``sym_i``
-     - read data of the final symbol delay (RAM macros)
+   * - Inputs of parts of ``mkb_cpr`` driven in place by the register-file
+       macro
+     - 1,478
+     - 85 %
      - 261
-   * - ``mkb_cpr``
-     - ``srst_i``, ``cfg_i``
-     - reset copy and settings registers of ``mkb_regs``, and their wire
-       across the top
+   * - ``srst_i`` and ``cfg_i`` of ``mkb_cpr``
+     - 1,391
+     - 80 %
      - 348
+   * - Ports of a unit wired to pins of the block: the ADC inputs of
+       ``mkb_ingress``, the APB ports of ``mkb_regs`` and the stream ports of
+       ``mkb_skid``
+     - 1,043
+     - 60 %
+     - 696
+   * - Pins of ``mkb_top``, inputs and outputs
+     - 1,217
+     - 70 %
+     - 522
 
-The glue of the carrier recovery passes its reset and settings straight to
-the ports of its parts. With the unit's inputs at 522 ps and the parts'
-inputs needed at 522 ps, the buffers of the reset net had no time, and the
-glue missed by 106 ps from ``srst_i`` to ``clear_i`` of
-``mkb_cpr_phasor``. These two inputs of the unit now take 348 ps, which the
-top run checks against the registers of ``mkb_regs`` that drive them.
+The block's own pins leave 30 % of the period to the chip on either side.
+A unit port wired to a pin takes 60 %, which leaves 10 % for the wire across
+the top. The carrier recovery passes its reset and settings straight to the
+ports of its parts. With the unit's inputs at 70 % and the parts' inputs at
+70 %, the buffers of the reset net had no time and the glue missed by
+106 ps from ``srst_i`` to ``clear_i`` of ``mkb_cpr_phasor``, so these two
+inputs take 80 %.
 
-In a boxed run, the model of each box (``syn/box_model.py``) needs each
-input pin at the delay after the clock that the constraints give that port
-of that module, so its setup time is the period less that delay. The script
-reads the period, the share of 30 %, the driver delays and the list of
-driven ports from ``syn/mkb.sdc`` itself. The budget at which a box input is
-needed is therefore, port by port, the input delay with which its own run
-met the clock. A path that crosses the port is timed up to that delay in the
-boxed run and onward from it in the run of the unit, so the two runs time it
-whole. The reset input is untimed in both runs.
+In a boxed run, the model of each box (``syn/box_model.py``) releases every
+output its budget after the clock and needs every input its budget before the
+next edge. The script reads the period, the shares and the budgets by module
+and port from ``syn/mkb.sdc`` itself, so a box is timed in the run that
+holds it by exactly the budgets with which its own run was built. A path that
+crosses a port is timed up to the port in one run and onward from it in the
+other, so the two runs time it whole. A box whose own run has a path from an
+input to an output is refused by the box model.
 
-A box output leaves 10 % of the period (174 ps) after the clock, the delay
-of a register. This holds only for an output that a register drives
-through buffers and inverters alone. ``syn/port_sides.py`` reads the
-netlist of a run and tells, for each port, whether a register or RAM macro
-meets it directly. Its result for every port of every unit and part at the
-large build is below (the reset input left out). A port marked box meets a
-part that is itself registered at that port. An input with logic before a
-register is needed at 522 ps, or at the delay in parentheses, and the ports
-of a unit built in place are timed in place by the top run. A box whose own
-run has a path from an input to an output is refused by the box model.
+Each connection between two units passes the output budget of the driver,
+the wire and glue logic across the top, and the input budget of the
+receiver, in one cycle. The top run times the middle part against the box
+models and builds the units without boxes in place.
+
+.. list-table:: Budgets of the connections
+   :header-rows: 1
+
+   * - Connection
+     - Output budget, ps
+     - Input budget, ps
+     - Sum, ps
+     - Left for wire and glue, ps
+   * - Every output of a unit to an input of another unit, but those below
+     - 174
+     - 1,217
+     - 1,391
+     - 348
+   * - ``srst_o`` and ``cfg_o`` of ``mkb_regs`` to ``srst_i`` and ``cfg_i``
+       of ``mkb_cpr``
+     - 174
+     - 1,391
+     - 1,565
+     - 174
+   * - A pin of the block to a unit (ADC, APB, ``m_axis_tready_i``)
+     - 522 (the chip)
+     - 1,043
+     - 1,565
+     - 174
+   * - A unit to a pin of the block (APB read, stream)
+     - 1,043
+     - 522 (the chip)
+     - 1,565
+     - 174
+   * - ``freq_word_o`` of ``mkb_ted`` to ``pll_freq_word_o``
+     - 174
+     - 522 (the chip)
+     - 696
+     - 1,043
+   * - A register of the glue of ``mkb_cpr``, or an output of a part, to a
+       part input driven in place by a register
+     - 174
+     - 1,565
+     - 1,739
+     - 0
+   * - A symbol delay of ``mkb_cpr`` (register-file macro) to a part input
+     - 261
+     - 1,478
+     - 1,739
+     - 0
+
+The glue logic across the top is one gate deep: the lock-lost flag of the
+gearbox's beat, its locked input and the slip trigger of the capture. The
+connections inside the carrier recovery leave nothing on paper for the wire,
+and the run of its glue times them with the delay of the real register or
+macro that drives each part input.
+
+The table below gives for every port of every unit and part at the large
+build whether a register or RAM macro meets it directly
+(``syn/port_sides.py`` on the netlist of its own run), and the budget of each
+port that does not take the default of its side in parentheses. A port
+marked box meets a part that is itself registered at that port. The ports
+of a unit built in place are timed again by the top run. The reset input is
+left out.
 
 .. list-table::
    :header-rows: 1
@@ -401,17 +491,17 @@ run has a path from an input to an output is refused by the box model.
      -
    * - ``mkb_regs`` (in place)
      - ``output_status_i``
-     - ``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i``, ``pwdata_i``, ``pstrb_i``, ``boundary_i``, ``capture_read_data_i``, ``capture_armed_i``, ``capture_filling_i``, ``capture_done_i``, ``ingress_status_i``, ``ted_status_i``, ``adapt_status_i``, ``foe_status_i``, ``cpr_status_i``, ``frame_status_i``, ``slip_status_i``, ``monitor_status_i``, ``acq_status_i``
-     - ``pready_o``, ``srst_o``, ``cfg_o``, ``capture_cfg_o``, ``capture_arm_o``, ``capture_trigger_o``, ``capture_read_addr_o``
-     - ``prdata_o``, ``pslverr_o``, ``irq_o``, ``capture_read_o``
+     - ``psel_i`` (60 %), ``penable_i`` (60 %), ``pwrite_i`` (60 %), ``paddr_i`` (60 %), ``pwdata_i`` (60 %), ``pstrb_i`` (60 %), ``boundary_i``, ``capture_read_data_i``, ``capture_armed_i``, ``capture_filling_i``, ``capture_done_i``, ``ingress_status_i``, ``ted_status_i``, ``adapt_status_i``, ``foe_status_i``, ``cpr_status_i``, ``frame_status_i``, ``slip_status_i``, ``monitor_status_i``, ``acq_status_i``
+     - ``pready_o`` (60 %), ``srst_o``, ``cfg_o``, ``capture_cfg_o``, ``capture_arm_o``, ``capture_trigger_o``, ``capture_read_addr_o``
+     - ``prdata_o`` (60 %), ``pslverr_o`` (60 %), ``irq_o`` (60 %), ``capture_read_o``
    * - ``mkb_acq`` (in place)
      -
      - ``srst_i``, ``cfg_i``, ``modulation_i``, ``block_i``, ``ingress_status_i``, ``ted_status_i``, ``adapt_status_i``, ``frame_status_i``, ``slip_status_i``
      - ``status_o``
      - ``cmd_o``
    * - ``mkb_ingress``
-     - ``adc_xi_i``, ``adc_xq_i``, ``adc_yi_i``, ``adc_yq_i``, ``cfg_i``
-     - ``srst_i``, ``adc_valid_i``, ``cmd_i``
+     - ``adc_xi_i`` (60 %), ``adc_xq_i`` (60 %), ``adc_yi_i`` (60 %), ``adc_yq_i`` (60 %), ``cfg_i``
+     - ``srst_i``, ``adc_valid_i`` (60 %), ``cmd_i``
      - ``meta_o``, ``sample_o``, ``status_o``
      -
    * - ``mkb_ted``
@@ -441,12 +531,12 @@ run has a path from an input to an output is refused by the box model.
      -
    * - ``mkb_cpr``
      -
-     - ``srst_i`` (348 ps), ``meta_i``, ``sym_i``, ``quadrant_i``, ``sf_start_i``, ``framed_i``, ``cfg_i`` (348 ps), ``modulation_i``, ``joint_allowed_i``
+     - ``srst_i`` (80 %), ``meta_i``, ``sym_i``, ``quadrant_i``, ``sf_start_i``, ``framed_i``, ``cfg_i`` (80 %), ``modulation_i``, ``joint_allowed_i``
      - ``meta_o``
      - ``z_o``, ``decision_o``, ``tentative_o``, ``phasor_o``, ``status_o``
    * - ``mkb_cpr_tentative``
-     - ``sym_late_i``
-     - ``clear_i``, ``ctrl_i`` (174 ps), ``sym_i`` (174 ps), ``sym_cross_i`` (174 ps)
+     - ``sym_late_i`` (85 %)
+     - ``clear_i``, ``ctrl_i`` (90 %), ``sym_i`` (90 %), ``sym_cross_i`` (90 %)
      - ``sym_late_o``, ``tentative_o``
      -
    * - ``mkb_cpr_terms``
@@ -470,8 +560,8 @@ run has a path from an input to an output is refused by the box model.
      - ``relative_o``
      -
    * - ``mkb_cpr_phasor``
-     - ``v_i``, ``sym_i``
-     - ``clear_i``, ``ctrl_i`` (174 ps), ``relative_early_i`` (174 ps), ``floor_i``
+     - ``v_i`` (90 %), ``sym_i`` (85 %)
+     - ``clear_i``, ``ctrl_i`` (90 %), ``relative_early_i`` (90 %), ``floor_i``
      - ``v_o``, ``v_joint_o``, ``z_o``, ``decision_o``, ``phasor_o``, ``held_o``
      -
    * - ``mkb_frame`` (in place)
@@ -496,9 +586,9 @@ run has a path from an input to an output is refused by the box model.
      - ``push_o``, ``push_data_o``, ``push_last_o``, ``push_user_o``, ``push_close_o``, ``status_o``
    * - ``mkb_skid`` (in place)
      -
-     - ``push_i``, ``push_data_i``, ``push_last_i``, ``push_user_i``, ``push_close_i``, ``m_axis_tready_i``
+     - ``push_i``, ``push_data_i``, ``push_last_i``, ``push_user_i``, ``push_close_i``, ``m_axis_tready_i`` (60 %)
      - ``reserve_free_o``
-     - ``full_o``, ``m_axis_tdata_o``, ``m_axis_tvalid_o``, ``m_axis_tlast_o``, ``m_axis_tuser_o``
+     - ``full_o``, ``m_axis_tdata_o`` (60 %), ``m_axis_tvalid_o`` (60 %), ``m_axis_tlast_o`` (60 %), ``m_axis_tuser_o`` (60 %)
    * - ``mkb_monitor``
      - ``modulation_i``, ``cpr_phasor_i``
      - ``srst_i``, ``cfg_i``, ``cpr_window_i``, ``frame_meta_i``, ``frame_z_i``, ``frame_decision_i``, ``slip_status_i``
@@ -510,140 +600,78 @@ run has a path from an input to an output is refused by the box model.
      - ``armed_o``, ``done_o``
      - ``read_data_o``, ``filling_o``
 
-   * - Unit or part
-     - Inputs registered on entry
-     - Inputs with logic before a register
-     - Outputs from a register
-     - Outputs with logic behind a register
-   * - ``mkb_rst_sync`` (in place)
-     -
-     -
-     - ``rst_no``
-     -
+Outputs late against their budgets
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+By ideal clocks, which leave the clock tree out, these outputs arrive after
+their budget of 174 ps in the run above. Arrival is the budget less the
+slack of the worst bit, from the clock at the port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Output
+     - Arrival, ps
+     - Start of the path
+   * - ``mkb_acq`` (in place)
+     - ``cmd_o``
+     - 635
+     - ``cfg_i``
    * - ``mkb_regs`` (in place)
-     - ``output_status_i``
-     - ``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i``, ``pwdata_i``, ``pstrb_i``, ``boundary_i``, ``capture_read_data_i``, ``capture_armed_i``, ``capture_filling_i``, ``capture_done_i``, ``ingress_status_i``, ``ted_status_i``, ``adapt_status_i``, ``foe_status_i``, ``cpr_status_i``, ``frame_status_i``, ``slip_status_i``, ``monitor_status_i``, ``acq_status_i``
-     - ``pready_o``, ``srst_o``, ``cfg_o``, ``capture_cfg_o``, ``capture_arm_o``, ``capture_trigger_o``, ``capture_read_addr_o``
-     - ``prdata_o``, ``pslverr_o``, ``irq_o``, ``capture_read_o``
-   * - ``mkb_acq`` (in place)
-     -
-     - ``srst_i``, ``cfg_i``, ``modulation_i``, ``block_i``, ``ingress_status_i``, ``ted_status_i``, ``adapt_status_i``, ``frame_status_i``, ``slip_status_i``
-     - ``status_o``
-     - ``cmd_o``
-   * - ``mkb_ingress``
-     - ``adc_xi_i``, ``adc_xq_i``, ``adc_yi_i``, ``adc_yq_i``, ``cfg_i``
-     - ``srst_i``, ``adc_valid_i``, ``cmd_i``
-     - ``meta_o``, ``sample_o``, ``status_o``
-     -
-   * - ``mkb_ted``
-     -
-     - ``srst_i``, ``meta_i``, ``sample_i``, ``cfg_i``, ``enable_i``
-     - ``freq_word_o``, ``status_o``
-     -
-   * - ``mkb_mimo_eq``
-     -
-     - ``srst_i``, ``meta_i``, ``sample_i``, ``coef_load_i``, ``coef_i``
-     - ``bank_swap_o``, ``block_o``, ``meta_o``, ``sym_o`` (box)
-     -
-   * - ``mkb_eq_fir``
-     -
-     - ``window_i``, ``coef_i``
-     - ``sym_o``
-     -
-   * - ``mkb_eq_adapt``
-     - ``eq_out_sym_i``, ``cpr_z_i``, ``cpr_phasor_i``
-     - ``srst_i``, ``eq_in_meta_i``, ``eq_in_sample_i``, ``eq_out_meta_i``, ``cpr_meta_i``, ``cpr_decision_i``, ``bank_swap_i``, ``cfg_i``, ``modulation_i``, ``cmd_i``
-     - ``coef_load_o``, ``coef_o``, ``status_o``
-     -
-   * - ``mkb_foe``
-     - ``sym_i``, ``cfg_i``, ``modulation_i``
-     - ``srst_i``, ``meta_i``, ``freeze_i``, ``average_restart_i``
-     - ``meta_o``, ``sym_o``, ``status_o``
-     -
-   * - ``mkb_cpr``
-     -
-     - ``srst_i``, ``meta_i``, ``sym_i``, ``quadrant_i``, ``sf_start_i``, ``framed_i``, ``cfg_i``, ``modulation_i``, ``joint_allowed_i``
-     - ``meta_o``
-     - ``z_o``, ``decision_o``, ``tentative_o``, ``phasor_o``, ``status_o``
-   * - ``mkb_cpr_tentative``
-     - ``sym_late_i``
-     - ``clear_i``, ``ctrl_i`` (174 ps), ``sym_i`` (174 ps), ``sym_cross_i`` (174 ps)
-     - ``sym_late_o``, ``tentative_o``
-     -
-   * - ``mkb_cpr_terms``
-     -
-     - ``clear_i``, ``ctrl_i``, ``sym_i``, ``tentative_i``, ``tables_i``
-     - ``x_o``
-     -
-   * - ``mkb_cpr_scan``
-     -
-     - ``clear_i``, ``ctrl_i``, ``x_i``, ``tables_i``
-     - ``y_o``
-     -
-   * - ``mkb_cpr_recursion``
-     - ``y_i``
-     - ``clear_i``, ``ctrl_i``, ``tables_i``
-     - ``v_o``
-     -
-   * - ``mkb_cpr_relative``
-     - ``leak_shift_i``
-     - ``clear_i``, ``valid_i``, ``restart_i``, ``v_x_i``, ``v_y_i``, ``floor_i``
-     - ``relative_o``
-     -
-   * - ``mkb_cpr_phasor``
-     - ``v_i``, ``sym_i``
-     - ``clear_i``, ``ctrl_i`` (174 ps), ``relative_early_i`` (174 ps), ``floor_i``
-     - ``v_o``, ``v_joint_o``, ``z_o``, ``decision_o``, ``phasor_o``, ``held_o``
-     -
+     - ``capture_read_o``
+     - 782
+     - ``paddr_i``
    * - ``mkb_frame`` (in place)
-     - ``z_i``
-     - ``srst_i``, ``meta_i``, ``decision_i``, ``cpr_in_meta_i``, ``cfg_i``, ``search_i``
-     - ``meta_o``, ``z_o``, ``decision_o``, ``preamble_quadrant_valid_o``, ``preamble_quadrant_o``, ``status_o``
-     - ``cpr_sf_start_o``, ``cpr_framed_o``
-   * - ``mkb_slip``
-     - ``z_i``, ``preamble_quadrant_i``
-     - ``srst_i``, ``meta_i``, ``decision_i``, ``preamble_quadrant_valid_i``, ``cfg_i``
-     - ``quadrant_o``, ``meta_o``, ``z_o``, ``decision_o``, ``status_o``
-     -
-   * - ``mkb_demap``
-     - ``decision_i``
-     - ``srst_i``, ``meta_i``, ``z_i``, ``modulation_i``, ``cfg_i``, ``scale_x_i``, ``scale_y_i``
-     - ``meta_o``, ``llr_o``
-     -
+     - ``cpr_sf_start_o``
+     - 619
+     - ``cpr_in_meta_i``
    * - ``mkb_gearbox`` (in place)
-     -
-     - ``srst_i``, ``meta_i``, ``llr_i``, ``modulation_i``, ``locked_i``, ``skid_full_i``, ``skid_reserve_free_i``
-     -
-     - ``push_o``, ``push_data_o``, ``push_last_o``, ``push_user_o``, ``push_close_o``, ``status_o``
-   * - ``mkb_skid`` (in place)
-     -
-     - ``push_i``, ``push_data_i``, ``push_last_i``, ``push_user_i``, ``push_close_i``, ``m_axis_tready_i``
-     - ``reserve_free_o``
-     - ``full_o``, ``m_axis_tdata_o``, ``m_axis_tvalid_o``, ``m_axis_tlast_o``, ``m_axis_tuser_o``
-   * - ``mkb_monitor``
-     - ``modulation_i``, ``cpr_phasor_i``
-     - ``srst_i``, ``cfg_i``, ``cpr_window_i``, ``frame_meta_i``, ``frame_z_i``, ``frame_decision_i``, ``slip_status_i``
-     - ``status_o``
-     -
+     - ``push_o``, ``push_close_o``, ``push_last_o``, ``push_user_o``,
+       ``push_data_o``, ``status_o``
+     - 816 to 893
+     - ``skid_full_i``
    * - ``mkb_capture`` (in place)
-     -
-     - ``srst_i``, ``cfg_i``, ``arm_i``, ``trigger_software_i``, ``trigger_slip_i``, ``trigger_lock_loss_i``, ``eq_meta_i``, ``eq_sym_i``, ``cpr_meta_i``, ``cpr_z_i``, ``read_i``, ``read_addr_i``
-     - ``armed_o``, ``done_o``
-     - ``read_data_o``, ``filling_o``
+     - ``read_data_o``
+     - 579
+     - ``lane_sel_q``, through the lane select behind the RAM
+   * - ``mkb_ingress``
+     - ``sample_o``
+     - 362
+     - the output register of the gain stage, which also feeds the unit
+   * - ``mkb_foe``
+     - ``status_o``
+     - 327
+     - ``step_q``
+   * - ``mkb_cpr_tentative``
+     - ``sym_late_o``
+     - 400
+     - ``sym_late_q``, which also feeds the derotation products
+   * - ``mkb_cpr_phasor``
+     - ``v_o``
+     - 312
+     - ``v_3_q``, which also feeds the joint sum
+   * - ``mkb_cpr``
+     - ``z_o``, ``decision_o``, ``tentative_o``, ``phasor_o``
+     - 252
+     - ``lane_valid_q``, through the gate of an invalid beat
+   * -
+     - ``meta_o``
+     - 218
+     - read data of the meta delay (register-file macro)
+   * -
+     - ``status_o``
+     - 718
+     - ``cfg_i``
 
-Every output of the boxed units and parts is registered, but for five
-outputs of ``mkb_cpr``. Its symbols, decisions, tentative decisions and
-phasors leave through the gate that zeroes the words of an invalid beat, and
-its status through the logic of the alpha-power table, so the model is early
-on them. The
-model is also early where the driving register is slower than 174 ps with
-its load. The own runs, built with 70 % of the cycle for their outputs,
-place their latest output 129 to 891 ps after the clock edge at the
-registers (Latest output in the table above). The top run does not time
-that difference. The paths that leave a box are therefore timed from
-174 ps, earlier than the units' own netlists leave them, and the top figure
-holds for them only where the unit is built again with its outputs at that
-delay.
+Every other output of every run is on time by ideal clocks. ``mkb_skid``
+meets its budget of 60 % at its pins, and its ``full_o`` has 12 ps to spare
+by ideal clocks. The outputs of ``mkb_acq``, ``mkb_regs``, ``mkb_frame``
+and ``mkb_gearbox`` above, and ``status_o`` of ``mkb_cpr``, follow an input
+of the unit in the same clock. Registering them would move the command of
+the acquisition control, the APB read of the capture buffer, the
+superframe start given to the carrier recovery and the handshake between
+the gearbox and the skid buffer by one clock, and this has not been done.
 
 Whole block
 ~~~~~~~~~~~
@@ -740,8 +768,8 @@ Area by build
      - Area
      - Source
    * - large
-     - 12,750,145
-     - 1,935,041
+     - 12,749,346
+     - 1,938,942
      - total of `Units at the large build`_, ``make synth SYNTH_BUILD=large``
    * - small
      - 3,617,561
@@ -1329,8 +1357,9 @@ density of 0.60. The RAM macros are read in every run and are placed with a
 halo of 2 µm. At the test build ``mkb_capture`` and the adaptation's
 delay line hold macros.
 
-Every port but the clock has a maximum delay of 30 % and a minimum delay of
-5 % of the period. At the top, ``rst_ni`` reaches only the reset
+Every port but the clock takes the maximum delay of its budget and a
+minimum delay of 5 % of the period (see `Ports of the units`_). The layouts
+below were run when every port had a maximum delay of 30 %. At the top, ``rst_ni`` reaches only the reset
 synchronizer and is a false path. In a unit it is the synchronized reset,
 so the layout of a unit times it against the recovery and removal checks of
 the registers (``TIME_UNIT_RESET`` in the configuration). Synthesis still
