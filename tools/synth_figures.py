@@ -3,7 +3,10 @@
 
 The run must have ended in pass, and every line of results.txt, the FLOW-040
 note of the record, every path line of the top module's estimate and every
-line of the output report must be understood, or no figures are written."""
+line of the output report must be understood, or no figures are written.
+
+A path from an input port to an output port is taken from the estimate's
+worst paths and from the worst path of every output bit by ideal clocks."""
 
 import json
 import re
@@ -22,7 +25,7 @@ RESULT_LINES = {
 NOTE = re.compile(r"^(\d+) cells, (\d+) of them registers, area ([\d.]+); the clock of (\d+) ps is "
                   r"(met with|missed by) (\d+(?:\.\d+)?) ps")
 MODULE = re.compile(r"^Module (\S+): period")
-ENDPOINT = re.compile(r"^Endpoint (\S+?)(?:\[\d+\])?, slack (\S+), from (\S+)$")
+ENDPOINT = re.compile(r"^Endpoint ((\S+?)(?:\[\d+\])?), slack (\S+), from (\S+)$")
 PATH = re.compile(r"^Path from (\S+) to (\S+): starts at (\S+), arrives at (\S+), is needed at (\S+), "
                   r"slack (\S+)$")
 
@@ -92,20 +95,33 @@ def read_estimate(path, top):
 
 def read_outputs(path):
     """Worst slack by ideal clocks of each output port and the start of its
-    path, from one line per output bit."""
+    path, from one line per output bit, and the bits whose worst path starts
+    at an input port."""
     if not path.is_file():
         fail(f"{path} is missing")
     ports = {}
+    through = []
     for line in path.read_text().splitlines():
         if not line.strip():
             continue
         match = ENDPOINT.match(line)
         if not match:
             fail(f"{path}: line not understood: {line!r}")
-        port, slack, start = match.group(1), float(match.group(2)), match.group(3)
+        bit, port, slack, start = match.group(1), match.group(2), float(match.group(3)), match.group(4)
         if port not in ports or slack < ports[port]["slack_ideal"]:
             ports[port] = {"slack_ideal": slack, "start": start}
-    return ports
+        if "/" not in start:
+            through.append(f"{start} to {bit}")
+    return ports, through
+
+
+def port_pairs(paths):
+    """The first path of each pair of ports."""
+    pairs = {}
+    for path in paths:
+        start, end = (re.sub(r"\[\d+\]$", "", name) for name in path.split(" to "))
+        pairs.setdefault((start, end), path)
+    return list(pairs.values())
 
 
 def main():
@@ -128,7 +144,8 @@ def main():
     if int(note.group(1)) != results["cells"]:
         fail(f"{folder}: the cells of the note and of results.txt differ")
     output_slack, output_arrival, through = read_estimate(folder / "estimate.txt", top)
-    outputs = read_outputs(folder / "outputs.txt")
+    outputs, through_outputs = read_outputs(folder / "outputs.txt")
+    through = port_pairs(through + through_outputs)
 
     figures = {
         "top": top,
