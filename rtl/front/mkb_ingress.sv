@@ -80,6 +80,7 @@ module mkb_ingress
   logic [POLS-1:0][GAIN_W-1:0] gain;
   logic [POLS-1:0][GAIN_W-1:0] q_gain;
   logic [POLS-1:0][GAIN_W-1:0] beat_gain;
+  sample_beat_t loop_sample;
   logic unused_cmd;
   logic weak_beat;
   logic [WEAK_LOOPS:0] weak_q;
@@ -224,16 +225,17 @@ module mkb_ingress
 
   for (genvar p = 0; p < POLS; p++) begin : g_pol
     mkb_ingress_gain u_gain (
-        .clk_i   (clk_i),
-        .rst_ni  (rst_ni),
-        .valid_i (mark_q[STAGE_GAIN].valid),
-        .i_i     (d[2*p]),
-        .q_i     (d[2*p+1]),
-        .cross_i (cross_coef[p]),
-        .gain_i  (gain[p]),
-        .q_gain_i(q_gain[p]),
-        .sample_o(sample_o[p]),
-        .gain_o  (beat_gain[p])
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .valid_i      (mark_q[STAGE_GAIN].valid),
+        .i_i          (d[2*p]),
+        .q_i          (d[2*p+1]),
+        .cross_i      (cross_coef[p]),
+        .gain_i       (gain[p]),
+        .q_gain_i     (q_gain[p]),
+        .sample_o     (sample_o[p]),
+        .loop_sample_o(loop_sample[p]),
+        .gain_o       (beat_gain[p])
     );
 
     mkb_ingress_loops u_loops (
@@ -241,7 +243,7 @@ module mkb_ingress
         .rst_ni          (rst_ni),
         .srst_i          (srst_i),
         .valid_i         (mark_q[STAGE_OUT].valid),
-        .sample_i        (sample_o[p]),
+        .sample_i        (loop_sample[p]),
         .gain_i          (beat_gain[p]),
         .iq_step_shift_i (cfg_q.iq_step_shift),
         .agc_step_shift_i(cfg_q.agc_step_shift),

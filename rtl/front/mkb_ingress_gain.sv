@@ -21,6 +21,7 @@ module mkb_ingress_gain
     input  logic          [ GAIN_W-1:0]          gain_i,
     input  logic          [ GAIN_W-1:0]          q_gain_i,
     output sample_lanes_t                        sample_o,
+    output sample_lanes_t                        loop_sample_o,
     output logic          [ GAIN_W-1:0]          gain_o
 );
 
@@ -43,12 +44,13 @@ module mkb_ingress_gain
   localparam int unsigned GROUP = 4;
   localparam int unsigned COPIES = (SAMPLES + GROUP - 1) / GROUP;
 
-  (* keep *)logic signed [          CROSS_W-1:0] cross_q  [ COPIES];
-  (* keep *)logic        [           GAIN_W-1:0] gain_q   [ COPIES];
-  (* keep *)logic        [           GAIN_W-1:0] q_gain_q [ COPIES];
-  logic signed [             QP_W+1:0] q_diff   [SAMPLES];
-  logic signed [SCALED_W-GAIN_ROUND:0] i_rounded[SAMPLES];
-  logic signed [SCALED_W-GAIN_ROUND:0] q_rounded[SAMPLES];
+  (* keep *)logic signed   [          CROSS_W-1:0] cross_q  [ COPIES];
+  (* keep *)logic          [           GAIN_W-1:0] gain_q   [ COPIES];
+  (* keep *)logic          [           GAIN_W-1:0] q_gain_q [ COPIES];
+  logic signed   [             QP_W+1:0] q_diff   [SAMPLES];
+  logic signed   [SCALED_W-GAIN_ROUND:0] i_rounded[SAMPLES];
+  logic signed   [SCALED_W-GAIN_ROUND:0] q_rounded[SAMPLES];
+  sample_lanes_t                         sample_d;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -115,25 +117,39 @@ module mkb_ingress_gain
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_comb begin
     for (int j = 0; j < SAMPLES; j++) begin
       if (i_rounded[j] > (SCALED_W - GAIN_ROUND + 1)'(SAMPLE_MAX)) begin
-        sample_o[j].re <= SAMPLE_MAX;
+        sample_d[j].re = SAMPLE_MAX;
       end else if (i_rounded[j] < (SCALED_W - GAIN_ROUND + 1)'(SAMPLE_MIN)) begin
-        sample_o[j].re <= SAMPLE_MIN;
+        sample_d[j].re = SAMPLE_MIN;
       end else begin
-        sample_o[j].re <= SAMPLE_W'(i_rounded[j]);
+        sample_d[j].re = SAMPLE_W'(i_rounded[j]);
       end
       if (q_rounded[j] > (SCALED_W - GAIN_ROUND + 1)'(SAMPLE_MAX)) begin
-        sample_o[j].im <= SAMPLE_MAX;
+        sample_d[j].im = SAMPLE_MAX;
       end else if (q_rounded[j] < (SCALED_W - GAIN_ROUND + 1)'(SAMPLE_MIN)) begin
-        sample_o[j].im <= SAMPLE_MIN;
+        sample_d[j].im = SAMPLE_MIN;
       end else begin
-        sample_o[j].im <= SAMPLE_W'(q_rounded[j]);
+        sample_d[j].im = SAMPLE_W'(q_rounded[j]);
       end
     end
-    gain_o <= gain_s12;
   end
+
+  // The port and the loops take copies of their own of the output register,
+  // so that the loops do not load the output of the unit. keep stops
+  // synthesis from joining the copies.
+  (* keep *)sample_lanes_t sample_q;
+  (* keep *)sample_lanes_t loop_sample_q;
+
+  always_ff @(posedge clk_i) begin
+    sample_q      <= sample_d;
+    loop_sample_q <= sample_d;
+    gain_o        <= gain_s12;
+  end
+
+  assign sample_o      = sample_q;
+  assign loop_sample_o = loop_sample_q;
 
   for (genvar j = 0; j < SAMPLES; j++) begin : g_check
     `MKB_ASSERT(a_q_range, !valid_q[10] || q_diff[j] == (QP_W + 2)'(QP_W'(q_diff[j])), clk_i,
