@@ -355,11 +355,17 @@ module mkb_cpr_tentative
   // derotation and slicing, from symbols registered at the input
   sym_beat_t sym_late_q;
 
+  // The port takes a copy of its own of the input register, so that the
+  // products do not load the output of the part. keep stops synthesis from
+  // joining the copies.
+  (* keep *)sym_beat_t sym_late_out_q;
+
   always_ff @(posedge clk_i) begin
-    sym_late_q <= sym_late_i;
+    sym_late_q     <= sym_late_i;
+    sym_late_out_q <= sym_late_i;
   end
 
-  assign sym_late_o = sym_late_q;
+  assign sym_late_o = sym_late_out_q;
 
   for (genvar pol = 0; pol < POLS; pol++) begin : g_derotate_pol
     for (genvar lane = 0; lane < LANES; lane++) begin : g_derotate
