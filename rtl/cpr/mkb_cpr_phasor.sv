@@ -139,10 +139,16 @@ module mkb_cpr_phasor
   vsum_beat_t  v_3_q;
   vsum_lanes_t joint_q;
 
+  // The port takes a copy of its own of the last stage, so that the
+  // normalization does not load the output of the part. keep stops synthesis
+  // from joining the copies.
+  (* keep *)vsum_beat_t  v_out_q;
+
   always_ff @(posedge clk_i) begin
-    v_1_q <= v_i;
-    v_2_q <= v_1_q;
-    v_3_q <= v_2_q;
+    v_1_q   <= v_i;
+    v_2_q   <= v_1_q;
+    v_3_q   <= v_2_q;
+    v_out_q <= v_2_q;
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_joint
@@ -186,7 +192,7 @@ module mkb_cpr_phasor
     end
   end
 
-  assign v_o = v_3_q;
+  assign v_o = v_out_q;
   assign v_joint_o = joint_q;
 
   // normalization, X chain on V_J in joint lanes
