@@ -5,7 +5,10 @@ synthesis run as black boxes.
 Each port of a box keeps the budget that the constraints give it, the share
 of the cycle with which the module met the clock when it was synthesized
 alone. An output leaves its budget after the clock, and an input is needed
-its budget before the next edge. The budgets are read from the constraints,
+its budget before the next edge. The budget of an output of a unit or part
+holds the clock tree of its own run, so the top run, whose clock is ideal
+up to the boxes, checks the wire and glue between two boxes against the
+share of the cycle that their budgets leave. The budgets are read from the constraints,
 and the area of each box from the figures of its own run, or as given where
 that run was made elsewhere. A box whose own run has a path from an input to
 an output is refused, because the model has no such path."""
@@ -22,7 +25,8 @@ def sdc_budgets(path):
     period = float(re.search(r"^set clock_period (\S+)", text, re.M).group(1))
     shares = {name: float(share) * period for name, share in
               re.findall(r"^set (\w+) \[expr \{(\S+) \* \$clock_period\}\]", text, re.M)}
-    budgets = {"block": shares["block_budget"]}
+    budgets = {"block": shares["block_budget"], "in_place": shares["in_place_budget"]}
+    budgets["in_place_units"] = re.search(r"^set in_place_units \[list ([^\]]*)\]", text, re.M).group(1).split()
     for side in ("input", "output"):
         block = re.search(rf"^set {side}_budgets \[dict create \\\n(.*?)\]\]$", text, re.M | re.S)
         budgets[side] = {}
@@ -99,8 +103,9 @@ def main():
         else:
             figures, path = box_figures(args.results, args.build, name)
             if figures["through_paths"]:
-                raise SystemExit(f"error: {name} has a path from an input to an output "
-                                 f"({figures['through_paths'][0]}), which a box cannot model")
+                raise SystemExit(f"error: {name} is refused as a box, because its run has a path from an "
+                                 f"input to an output, which the model has no arc for: "
+                                 f"{', '.join(figures['through_paths'])}")
             area = figures["area"]
             print(f"{name}: area {area:.1f} from {path}")
         boxes.append((name, area))
