@@ -6,11 +6,9 @@ create_clock -name clk_i -period $clock_period [get_ports clk_i]
 # A budget is the time of the cycle that a module spends on its side of a
 # port: from the clock edge at the port to an output, or from an input to its
 # registers. The maximum delay of the port is the period less its budget.
-# Every unit and part registers its outputs, so an output takes the
-# clock-to-output delay of a register behind the clock tree of its module.
-# The trees of the unit runs reach 304 ps by the layout estimate, and a
-# register adds about 100 ps at the slow corner, so a register takes 20 % of
-# the period. An input takes 70 %, which leaves 10 % for the wire and glue
+# Every unit and part registers its outputs, so an output takes 20 % of the
+# period for the clock tree of its module and the clock-to-output delay of a
+# register. An input takes 70 %, which leaves 10 % for the wire and glue
 # between two units. The ports of the block take 70 % on either side and
 # leave 30 % to the chip.
 set register_budget [expr {0.20 * $clock_period}]
@@ -23,9 +21,9 @@ set macro_budget [expr {0.30 * $clock_period}]
 
 # The glue of the equalizer passes the outputs of its filters straight to its
 # own output, because a register there would add a clock to the adaptation
-# loop. The filters take 15 % and leave 5 % of the register budget to the
-# wire in the glue.
-set filter_budget [expr {0.15 * $clock_period}]
+# loop. That output takes the budget of the filter's register and 5 % for the
+# wire and port buffer in the glue.
+set glue_budget [expr {0.25 * $clock_period}]
 
 # The ADC inputs of the ingress are wired to pins of the block and take the
 # block's budget less 10 % for the wire to the pin.
@@ -45,8 +43,7 @@ set input_budgets [dict create \
     adc_yi_i $pin_budget adc_yq_i $pin_budget]]
 
 set output_budgets [dict create \
-  mkb_eq_fir [list sym_o $filter_budget] \
-  mkb_mimo_eq [list sym_o $register_budget] \
+  mkb_mimo_eq [list sym_o $glue_budget] \
   mkb_cpr [list meta_o $macro_budget]]
 
 # timed in place

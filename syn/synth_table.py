@@ -5,7 +5,9 @@ result, or figures that cannot be read.
 
 Below the table every output port that misses its budget by ideal clocks is
 listed with its arrival and the start of its latest path, and every run
-whose latest output misses by the layout estimate.
+whose latest output misses by the layout estimate. A run of a unit that is
+timed in place, inside the top run, is judged on its slack alone. A run
+that is taken in as a box must have no path from an input to an output.
 
 A result is stale when a source file of its hierarchy, the constraints, the
 synthesis script, the box model or the figures of one of its boxes are newer
@@ -56,6 +58,9 @@ def main():
     folders = dict(item.split("=", 1) for item in args.run)
     boxes = {name: [box for box in value.split(",") if box]
              for name, value in (item.split("=", 1) for item in args.boxes)}
+    boxed = {box for names in boxes.values() for box in names}
+    _, _, output_default, budgets = sdc_budgets(SDC)
+    in_place = budgets["in_place_units"]
     errors = []
     figures = {}
     for name, folder in folders.items():
@@ -73,9 +78,14 @@ def main():
             errors.append(f"{name}: stale result, older than {', '.join(newer[:3])}")
         if figures[name]["slack_estimate"] < 0:
             errors.append(f"{name}: misses the clock by {-figures[name]['slack_estimate']:g} ps")
+        if name in in_place:
+            continue
         if figures[name]["output_slack"] is not None and figures[name]["output_slack"] < 0:
             errors.append(f"{name}: its latest output misses its budget by "
                           f"{-figures[name]['output_slack']:g} ps by the layout estimate")
+        if name in boxed and figures[name]["through_paths"]:
+            errors.append(f"{name}: refused as a box, path from an input to an output: "
+                          f"{', '.join(figures[name]['through_paths'])}")
 
     # instances of each run, from the top down
     count = dict.fromkeys(folders, 0)
@@ -105,7 +115,8 @@ def main():
         own_area = run["area"] - box_area
         total_cells += count[name] * own_cells
         total_area += count[name] * own_area
-        where = "top" if name == args.top else "box" if count[name] else "built in place"
+        where = "top" if name == args.top else "box" if name in boxed else "timed in place" if name in in_place \
+            else "built in place"
         latest = "-" if run["output_arrival"] is None else f"{run['output_arrival']:.0f}"
         output_slack = "-" if run["output_slack"] is None else f"{run['output_slack']:+.0f}"
         rows.append((name, str(count[name]), f"{own_cells:,}", f"{run['registers']:,}", f"{own_area:,.0f}",
@@ -123,10 +134,11 @@ def main():
               "that of the latest output against its budget, both by the layout estimate, in ps"]
 
     # outputs late by ideal clocks, arrival counted from the clock at the port
-    _, _, output_default, budgets = sdc_budgets(SDC)
     late = []
     for name, run in figures.items():
         default = budgets["block"] if name == args.top else output_default
+        if name in in_place:
+            default = budgets["in_place"]
         for port, item in sorted(run.get("outputs", {}).items()):
             if item["slack_ideal"] < 0:
                 budget = budgets["output"].get(name, {}).get(port, default)
