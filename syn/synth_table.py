@@ -65,11 +65,12 @@ def main():
     figures = {}
     for name, folder in folders.items():
         path = Path(folder) / "figures.json"
-        if not path.is_file():
-            errors.append(f"{name}: no result ({path} is missing)")
+        record = Path(folder) / "run.json"
+        if not path.is_file() or not record.is_file():
+            errors.append(f"{name}: no result ({path if not path.is_file() else record} is missing)")
             continue
         figures[name] = json.loads(path.read_text())
-        result_time = min(path.stat().st_mtime, (Path(folder) / "run.json").stat().st_mtime)
+        result_time = min(path.stat().st_mtime, record.stat().st_mtime)
         inputs = sources(name, args.build)
         if name in boxes:
             inputs += ["syn/box_model.py"] + [str(Path(folders[box]) / "figures.json") for box in boxes[name]]
@@ -92,7 +93,7 @@ def main():
     count[args.top] = 1
     placed = {}
     for name in [args.top] + [run for run in boxes if run != args.top]:
-        if name not in figures or not count[name]:
+        if name not in figures:
             continue
         netlist = Path(folders[name]) / f"{name}.v"
         placed[name] = instances(netlist, boxes.get(name, []))
@@ -119,7 +120,8 @@ def main():
             else "built in place"
         latest = "-" if run["output_arrival"] is None else f"{run['output_arrival']:.0f}"
         output_slack = "-" if run["output_slack"] is None else f"{run['output_slack']:+.0f}"
-        rows.append((name, str(count[name]), f"{own_cells:,}", f"{run['registers']:,}", f"{own_area:,.0f}",
+        instances_shown = str(count[name]) if args.top in figures else "-"
+        rows.append((name, instances_shown, f"{own_cells:,}", f"{run['registers']:,}", f"{own_area:,.0f}",
                      f"{run['slack_estimate']:+g}", f"{run['slack_ideal']:+.0f}", latest, output_slack, where))
 
     header = ("Run", "Instances", "Cells", "Registers", "Area", "Slack, estimate", "Slack, ideal",
@@ -127,8 +129,10 @@ def main():
     widths = [max(len(row[column]) for row in rows + [header]) for column in range(len(header))]
     lines = ["  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip()
              for row in [header] + rows]
-    lines += ["", f"total {total_cells:,.0f} cells, area {total_area:,.0f} um2, outside the boxes of each run, "
-              f"each run counted once per instance",
+    total = (f"total {total_cells:,.0f} cells, area {total_area:,.0f} um2, outside the boxes of each run, "
+             f"each run counted once per instance" if args.top in figures
+             else "no total and no instances, because the top run is missing")
+    lines += ["", total,
               "cells, registers and area of a boxed run leave its boxes out; slack in ps; latest output is "
               "the latest arrival at an output port after the clock edge at the registers, and output slack "
               "that of the latest output against its budget, both by the layout estimate, in ps"]
