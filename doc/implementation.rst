@@ -50,12 +50,13 @@ growing.
    ``mkb_cpr``, ``mkb_slip``, ``mkb_demap`` and ``mkb_monitor``.
 
 The other seven units (``mkb_rst_sync``, ``mkb_regs``, ``mkb_acq``,
-``mkb_frame``, ``mkb_gearbox``, ``mkb_skid`` and ``mkb_capture``) are built
-again in place in the top run. The reset synchronizer holds two registers on
-the asynchronous reset, and each of the others has a path from an input to
-an output or logic behind its output registers (see `Ports of the units`_),
-which a box cannot model. Their own runs are listed, but their cells and
-area are counted in the top.
+``mkb_frame``, ``mkb_gearbox``, ``mkb_skid`` and ``mkb_capture``) are timed
+in place: the top run builds them again and times them with their real
+neighbours. The reset synchronizer holds two registers on the asynchronous
+reset, and each of the others has a path from an input to an output or
+logic behind its output registers (see `Ports of the units`_), which a box
+cannot model. Their own runs are listed, but their cells and area are
+counted in the top.
 
 A run is repeated only when a file that it reads is newer than its result:
 a source file of its hierarchy (``syn/rtl_deps.py``), the constraints, the
@@ -63,8 +64,10 @@ synthesis script, and for a boxed run the box model and the figures of its
 boxes. ``syn/synth_table.py`` checks the same files again and writes the
 table below to ``build/synth/large-summary.txt``. After writing it, the
 target fails when a result is missing or stale, when a report line cannot
-be read, or when a run misses the clock or its latest output misses its
-budget by the layout estimate. Below the table it lists every output that
+be read, when a run misses the clock by the layout estimate, when the
+latest output of a boxed run misses its budget by the estimate, or when a
+box has a path from an input to an output. A unit timed in place is judged
+on its slack alone. Below the table the script lists every output that
 misses its budget by ideal clocks (see `Outputs late against their
 budgets`_).
 
@@ -74,11 +77,10 @@ output port after the clock edge at the registers, and output slack is that
 of the latest output against its budget, both from the layout estimate of
 the run itself.
 
-.. list-table:: ``make synth SYNTH_BUILD=large``
+.. list-table:: ``make synth SYNTH_BUILD=large SYNTH_THREADS=2 SYNTH_FREE_GB=6``
    :header-rows: 1
 
    * - Run
-     - Instances
      - Cells
      - Registers
      - Area
@@ -87,151 +89,134 @@ the run itself.
      - Latest output, ps
      - Output slack, ps
    * - ``mkb_eq_fir``
-     - 128
-     - 33,128
+     - 32,999
      - 5,040
-     - 4,901
-     - −198
-     - −28
-     - 123
-     - −28
+     - 4,883
+     - −263
+     - +0
+     - 121
+     - +6
    * - ``mkb_cpr_tentative``
-     - 1
-     - 752,072
-     - 101,973
-     - 106,725
-     - −516
-     - −86
-     - 178
-     - −86
+     - 747,472
+     - 105,044
+     - 106,643
+     - −527
+     - −60
+     - 147
+     - −60
    * - ``mkb_cpr_terms``
-     - 2
-     - 244,303
+     - 242,834
      - 20,955
-     - 34,218
-     - −228
+     - 34,076
+     - −320
      - −41
      - 134
      - −41
    * - ``mkb_cpr_scan``
-     - 2
-     - 320,170
+     - 318,097
      - 76,350
-     - 49,255
-     - −505
+     - 48,999
+     - −391
      - −46
      - 139
      - −46
    * - ``mkb_cpr_recursion``
-     - 2
-     - 125,064
+     - 127,286
      - 16,675
-     - 18,786
-     - −335
-     - −41
+     - 19,012
+     - −441
+     - −49
      - 134
      - −41
    * - ``mkb_cpr_relative``
-     - 1
-     - 16,247
+     - 16,174
      - 2,919
-     - 2,374
+     - 2,369
      - −126
-     - −24
-     - 130
-     - −24
+     - +2
+     - 129
+     - +15
    * - ``mkb_cpr_phasor``
-     - 1
-     - 1,237,264
-     - 205,027
-     - 178,521
-     - −343
-     - −76
-     - 164
-     - −76
-   * - ``mkb_rst_sync``
-     - in the top
+     - 1,243,139
+     - 211,171
+     - 180,033
+     - −405
+     - −88
+     - 156
+     - −70
+   * - ``mkb_rst_sync`` (in place)
      - 5
      - 2
      - 1
-     - +82
-     - −4
-     - 112
-     - −4
-   * - ``mkb_regs``
-     - in the top
-     - 6,809
+     - +1125
+     - +1028
+     - 113
+     - +1028
+   * - ``mkb_regs`` (in place)
+     - 6,554
      - 1,491
-     - 1,061
-     - −608
-     - −602
-     - 146
-     - −94
-   * - ``mkb_acq``
-     - in the top
-     - 748
+     - 1,029
+     - +9
+     - +12
+     - 590
+     - +186
+   * - ``mkb_acq`` (in place)
+     - 745
      - 106
-     - 105
-     - −461
-     - −451
-     - 207
-     - −110
+     - 104
+     - −32
+     - +29
+     - 324
+     - +356
    * - ``mkb_ingress``
-     - 1
-     - 1,384,002
-     - 236,189
-     - 209,635
-     - −2878
-     - −73
-     - 166
-     - −73
+     - 1,394,036
+     - 241,309
+     - 211,525
+     - −2950
+     - −71
+     - 156
+     - −71
    * - ``mkb_ted``
-     - 1
-     - 182,782
+     - 182,481
      - 23,488
-     - 26,748
-     - −125
-     - −51
+     - 26,745
+     - −133
+     - −50
      - 154
-     - −51
+     - −50
    * - ``mkb_eq_adapt``
-     - 1
-     - 2,026,640
+     - 2,018,654
      - 279,152
-     - 318,398
+     - 317,659
      - −1051
-     - −71
-     - 173
-     - −71
+     - −69
+     - 227
+     - −69
    * - ``mkb_foe``
-     - 1
-     - 486,401
+     - 486,742
      - 73,276
-     - 70,204
-     - −414
-     - −209
-     - 516
-     - −131
-   * - ``mkb_frame``
-     - in the top
-     - 230,593
+     - 70,302
+     - −301
+     - −204
+     - 529
+     - −144
+   * - ``mkb_frame`` (in place)
+     - 234,954
      - 58,957
-     - 35,597
-     - −445
-     - −420
-     - 165
-     - −121
+     - 35,670
+     - −77
+     - +156
+     - 319
+     - +379
    * - ``mkb_slip``
-     - 1
-     - 41,621
+     - 41,630
      - 12,040
-     - 6,135
-     - −153
-     - −45
-     - 150
-     - −45
+     - 6,132
+     - −154
+     - −43
+     - 149
+     - −43
    * - ``mkb_demap``
-     - 1
      - 291,407
      - 35,227
      - 42,438
@@ -239,26 +224,23 @@ the run itself.
      - −52
      - 155
      - −52
-   * - ``mkb_gearbox``
-     - in the top
-     - 77,858
+   * - ``mkb_gearbox`` (in place)
+     - 73,907
      - 10,026
-     - 10,393
-     - −720
-     - −726
-     - 768
-     - −415
-   * - ``mkb_skid``
-     - in the top
-     - 99,968
+     - 9,986
+     - −152
+     - +31
+     - 940
+     - +33
+   * - ``mkb_skid`` (in place)
+     - 99,924
      - 27,985
-     - 14,768
-     - +12
-     - −77
-     - 715
-     - −77
+     - 14,684
+     - +481
+     - +8
+     - 922
+     - +8
    * - ``mkb_monitor``
-     - 1
      - 136,161
      - 27,044
      - 20,710
@@ -266,88 +248,75 @@ the run itself.
      - −55
      - 158
      - −55
-   * - ``mkb_capture``
-     - in the top
-     - 17,704
+   * - ``mkb_capture`` (in place)
+     - 16,261
      - 2,071
-     - 14,233
-     - −405
-     - −487
-     - 475
-     - −254
-   * - ``mkb_mimo_eq`` with boxes
-     - 1
-     - 29,670
-     - 10,624
-     - 5,079
-     - −174
-     - −211
-     - 139
-     - −34
-   * - ``mkb_cpr`` with boxes
-     - 1
-     - 121,185
-     - 46,963
-     - 44,455
-     - −3763
-     - −332
-     - 524
-     - −332
-   * - ``mkb_top`` with boxes
-     - 1
-     - 424,436
-     - 100,643
-     - 75,631
-     - −293
+     - 14,138
+     - +269
      - +16
-     - 883
-     - +29
-   * - Total
-     -
-     - 12,749,346
-     -
-     - 1,938,942
-     -
-     -
-     -
-     -
+     - 762
+     - +260
+   * - ``mkb_mimo_eq`` with boxes
+     - 29,666
+     - 10,624
+     - 5,078
+     - −188
+     - −24
+     - 131
+     - −24
+   * - ``mkb_cpr`` with boxes
+     - 121,496
+     - 46,963
+     - 44,470
+     - −2781
+     - −230
+     - 349
+     - −230
 
-The run above is of the current RTL with the port budgets of `Ports of the
-units`_, on two threads. It predates the registered outputs of
-``mkb_foe`` and of ``mkb_cpr`` (``z_o``, ``decision_o``, ``tentative_o``,
-``phasor_o`` and ``status_o``), which are made on other branches. The
-summary fails: every unit and part misses the clock by the layout estimate,
-at least on its latest output, and the top meets it by 16 ps.
+The run above is of the current RTL with the budgets of `Ports of the
+units`_, on two threads. ``mkb_ingress`` was stopped by the memory of the
+shared machine once and ran again in a second call of the same target. The
+summary fails. ``mkb_cpr`` is refused as a box, because its ``status_o``
+follows ``cfg_i`` in the same clock, so the top run was not made, the
+connections between the boxes are not timed, and no total is given. The
+registered ``status_o`` of ``mkb_cpr`` and of ``mkb_foe`` are made on other
+branches.
 
-A register that drives an output port alone does not meet the budget of
-10 % by the layout estimate. The estimate counts the port from the clock at
-the port and the register from the end of the clock tree, so the output of a
-register is needed 68 to 86 ps before its budget, at 88 to 106 ps after the
-edge at the registers. The register and its inverter take 112 to 178 ps from
-that edge. The outputs of such runs are on time by ideal clocks, and their
-output slack by the estimate grows with the tree, from −4 ps in
-``mkb_rst_sync`` (a tree of 49 ps) to −86 ps in ``mkb_cpr_tentative``
-(275 ps). No change to the RTL removes this part of the miss.
+Every boxed unit and part whose clock tree is deeper than 190 ps misses the
+clock by the layout estimate, and the latest output of each misses its
+budget. The estimate needs such an output its budget less the clock tree
+and a port buffer of about 32 ps after the edge at the registers, but never
+earlier than 85 to 107 ps after that edge. The outputs of registers arrive
+121 to 227 ps after that edge, so at 20 % of the period they miss by 24 to
+71 ps, about as much as at 10 %. The output
+of a register with a tree of 300 ps needs about 28 % of the period by the
+estimate. ``mkb_eq_fir`` (a tree of 190 ps) meets 20 % with 0 ps to spare,
+and ``mkb_cpr_relative`` (174 ps) with 15 ps.
 
-The glue of ``mkb_mimo_eq`` passes the outputs of its 128 filters straight
-to its own ``sym_o``, and the path from a box to the port across the glue
-misses by 211 ps by the timing of the whole. The budget of a part whose
-output leaves the unit unchanged leaves no time for that wire.
+Paths inside a run miss as well: ``mkb_cpr_recursion`` by 49 ps on a carry
+of the join, ``mkb_cpr_terms`` by 41 ps on a leaving term, and
+``mkb_cpr_phasor`` by 88 ps by the note of the run. ``mkb_foe`` misses by
+204 ps, and its ``status_o`` arrives 529 ps after the edge at the registers,
+through logic behind ``step_q``. The glue of ``mkb_mimo_eq`` misses by 24 ps
+on ``meta_o``, a register of the glue, and its ``sym_o`` is on time with
+87 ps to spare by ideal clocks. The glue of ``mkb_cpr`` misses by 230 ps
+from ``cfg_i`` to ``status_o``, and its ``z_o``, ``decision_o`` and
+``phasor_o`` arrive 30 to 31 ps after their budget by ideal clocks, through
+the gate of an invalid beat behind ``mkb_cpr_phasor``.
 
-The top with its nine boxes meets the clock by 16 ps, on the path from a
-register of ``mkb_regs`` to ``cmd_i`` of ``mkb_eq_adapt``. Its latest output,
-883 ps after the edge, is the stream data of ``mkb_skid`` with 29 ps to
-spare.
+The seven units timed in place meet the clock in their own runs, where the
+ports take 70 %.
 
 Ports of the units
 ~~~~~~~~~~~~~~~~~~
 
 Every unit and part runs alone against ``syn/mkb.sdc``, which gives each of
 its ports a budget: the time of the cycle that the module spends on its side
-of the port. An output must reach its port its budget after the clock edge,
-and an input has its budget from the port to the registers behind it. The
-maximum delay of a port is the period less its budget, and its minimum delay
-is 5 % of the period. The reset input is untimed in synthesis.
+of the port, counted from the clock edge at its clock port. An output must
+reach its port its budget after the clock edge, and an input has its budget
+from the port to the registers behind it. The maximum delay of a port is the
+period less its budget, and its minimum delay is 5 % of the period. The
+reset input is untimed in synthesis.
 
 .. list-table:: Budgets in ``syn/mkb.sdc``
    :header-rows: 1
@@ -356,51 +325,65 @@ is 5 % of the period. The reset input is untimed in synthesis.
      - Budget, ps
      - Share of the period
      - Maximum delay, ps
-   * - Every output of a unit or part, but those below (a register's
-       clock-to-output delay)
-     - 174
-     - 10 %
-     - 1,565
-   * - An output driven straight by the register-file macro, whose read data
-       leaves 218 ps after the clock (no such port at present)
-     - 261
-     - 15 %
-     - 1,478
-   * - Every input of a unit or part, but those below
+   * - Every output of a boxed unit or part, but those below (the clock tree
+       of the module and a register's clock-to-output delay)
+     - 348
+     - 20 %
+     - 1,391
+   * - ``meta_o`` of ``mkb_cpr``, driven by the register-file macro
+     - 522
+     - 30 %
+     - 1,217
+   * - ``sym_o`` of ``mkb_mimo_eq``, passed from the filters through the glue
+     - 435
+     - 25 %
+     - 1,304
+   * - Every input of a boxed unit or part, but those below
      - 1,217
      - 70 %
      - 522
    * - Inputs of parts of ``mkb_cpr`` driven in place by a register
-     - 1,565
-     - 90 %
-     - 174
-   * - Inputs of parts of ``mkb_cpr`` driven in place by the register-file
-       macro
-     - 1,478
-     - 85 %
-     - 261
-   * - ``srst_i`` and ``cfg_i`` of ``mkb_cpr``
      - 1,391
      - 80 %
      - 348
-   * - Ports of a unit wired to pins of the block: the ADC inputs of
-       ``mkb_ingress``, the APB ports of ``mkb_regs`` and the stream ports of
-       ``mkb_skid``
+   * - Inputs of parts of ``mkb_cpr`` driven in place by the register-file
+       macro
+     - 1,217
+     - 70 %
+     - 522
+   * - ADC inputs of ``mkb_ingress``, wired to pins of the block
      - 1,043
      - 60 %
      - 696
+   * - Every port of a unit timed in place, in its own run
+     - 1,217
+     - 70 %
+     - 522
    * - Pins of ``mkb_top``, inputs and outputs
      - 1,217
      - 70 %
      - 522
 
-The block's own pins leave 30 % of the period to the chip on either side.
-A unit port wired to a pin takes 60 %, which leaves 10 % for the wire across
-the top. The carrier recovery passes its reset and settings straight to the
-ports of its parts. With the unit's inputs at 70 % and the parts' inputs at
-70 %, the buffers of the reset net had no time and the glue missed by
-106 ps from ``srst_i`` to ``clear_i`` of ``mkb_cpr_phasor``, so these two
-inputs take 80 %.
+The output budget of a unit or part holds its own clock tree, because the
+box model releases the output at that time after the clock at the box. The
+read data of the register-file macro leaves 218 ps after the clock at the
+macro, and the macro sits behind a clock tree of up to 304 ps (the deepest
+of the unit runs, in ``mkb_eq_adapt``), so ``meta_o`` of ``mkb_cpr`` takes
+30 %. The glue of the equalizer passes the outputs of its 128 filters
+straight to its own ``sym_o``, because a register there would add a clock to
+the adaptation loop. The filters keep the register budget, which their
+clock tree of 190 ps needs, and ``sym_o`` adds 5 % for the wire and port
+buffer in the glue. The carrier recovery passes its reset and settings
+straight to its parts, and these inputs now take the default of 70 %, the
+cycle after a register of the register file and its wire across the top.
+
+Seven units are timed in place: ``mkb_rst_sync``, ``mkb_regs``,
+``mkb_acq``, ``mkb_frame``, ``mkb_gearbox``, ``mkb_skid`` and
+``mkb_capture``. The top run builds them again with their real neighbours
+and times every path through them there, so a path from an input to an
+output of such a unit is allowed. Their own runs give area and internal
+paths only, with 30 % of the period outside every port, and the summary
+judges them on their slack alone.
 
 In a boxed run, the model of each box (``syn/box_model.py``) releases every
 output its budget after the clock and needs every input its budget before the
@@ -409,12 +392,15 @@ and port from ``syn/mkb.sdc`` itself, so a box is timed in the run that
 holds it by exactly the budgets with which its own run was built. A path that
 crosses a port is timed up to the port in one run and onward from it in the
 other, so the two runs time it whole. A box whose own run has a path from an
-input to an output is refused by the box model.
+input port to an output port is refused by the box model, which prints each
+such pair of ports. The path is found both among the worst paths of the
+layout estimate and as the start of the worst path of every output bit by
+ideal clocks.
 
-Each connection between two units passes the output budget of the driver,
+Each connection between two boxes passes the output budget of the driver,
 the wire and glue logic across the top, and the input budget of the
 receiver, in one cycle. The top run times the middle part against the box
-models and builds the units without boxes in place.
+models, and times the units that are built in place whole.
 
 .. list-table:: Budgets of the connections
    :header-rows: 1
@@ -424,57 +410,62 @@ models and builds the units without boxes in place.
      - Input budget, ps
      - Sum, ps
      - Left for wire and glue, ps
-   * - Every output of a unit to an input of another unit, but those below
-     - 174
-     - 1,217
-     - 1,391
+   * - An output of a boxed unit to an input of another, but those below
      - 348
-   * - ``srst_o`` and ``cfg_o`` of ``mkb_regs`` to ``srst_i`` and ``cfg_i``
-       of ``mkb_cpr``
-     - 174
-     - 1,391
+     - 1,217
      - 1,565
      - 174
-   * - A pin of the block to a unit (ADC, APB, ``m_axis_tready_i``)
+   * - ``sym_o`` of ``mkb_mimo_eq`` to ``mkb_eq_adapt`` and ``mkb_foe``
+     - 435
+     - 1,217
+     - 1,652
+     - 87
+   * - ``meta_o`` of ``mkb_cpr`` to ``mkb_eq_adapt`` and ``mkb_monitor``
+     - 522
+     - 1,217
+     - 1,739
+     - 0
+   * - A pin of the block to the ADC inputs of ``mkb_ingress``
      - 522 (the chip)
      - 1,043
-     - 1,565
-     - 174
-   * - A unit to a pin of the block (APB read, stream)
-     - 1,043
-     - 522 (the chip)
      - 1,565
      - 174
    * - ``freq_word_o`` of ``mkb_ted`` to ``pll_freq_word_o``
-     - 174
+     - 348
      - 522 (the chip)
-     - 696
-     - 1,043
+     - 870
+     - 869
+   * - An output of a filter to ``sym_o`` of ``mkb_mimo_eq``, across the glue
+     - 348
+     - 1,304 (the maximum delay of ``sym_o``)
+     - 1,652
+     - 87
    * - A register of the glue of ``mkb_cpr``, or an output of a part, to a
        part input driven in place by a register
-     - 174
-     - 1,565
+     - 348
+     - 1,391
      - 1,739
      - 0
    * - A symbol delay of ``mkb_cpr`` (register-file macro) to a part input
-     - 261
-     - 1,478
+     - 522
+     - 1,217
      - 1,739
      - 0
 
-The glue logic across the top is one gate deep: the lock-lost flag of the
-gearbox's beat, its locked input and the slip trigger of the capture. The
-connections inside the carrier recovery leave nothing on paper for the wire,
-and the run of its glue times them with the delay of the real register or
-macro that drives each part input.
+Connections to and from a unit timed in place, and the pins of the APB and
+the stream, are timed whole by the top run. The connections inside the
+carrier recovery, and ``meta_o`` of ``mkb_cpr``, leave nothing on paper for
+the wire. The run of the glue times those inside with the delay of the real
+register or macro that drives each part input, and the top run times
+``meta_o`` against the budget of the macro.
 
 The table below gives for every port of every unit and part at the large
 build whether a register or RAM macro meets it directly
 (``syn/port_sides.py`` on the netlist of its own run), and the budget of each
 port that does not take the default of its side in parentheses. A port
-marked box meets a part that is itself registered at that port. The ports
-of a unit built in place are timed again by the top run. The reset input is
-left out.
+marked box meets a part that is itself registered at that port. A unit
+marked in place is timed in place, and its ports take 70 % in its own run.
+The reset input is left out.
 
 .. list-table::
    :header-rows: 1
@@ -491,9 +482,9 @@ left out.
      -
    * - ``mkb_regs`` (in place)
      - ``output_status_i``
-     - ``psel_i`` (60 %), ``penable_i`` (60 %), ``pwrite_i`` (60 %), ``paddr_i`` (60 %), ``pwdata_i`` (60 %), ``pstrb_i`` (60 %), ``boundary_i``, ``capture_read_data_i``, ``capture_armed_i``, ``capture_filling_i``, ``capture_done_i``, ``ingress_status_i``, ``ted_status_i``, ``adapt_status_i``, ``foe_status_i``, ``cpr_status_i``, ``frame_status_i``, ``slip_status_i``, ``monitor_status_i``, ``acq_status_i``
-     - ``pready_o`` (60 %), ``srst_o``, ``cfg_o``, ``capture_cfg_o``, ``capture_arm_o``, ``capture_trigger_o``, ``capture_read_addr_o``
-     - ``prdata_o`` (60 %), ``pslverr_o`` (60 %), ``irq_o`` (60 %), ``capture_read_o``
+     - ``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i``, ``pwdata_i``, ``pstrb_i``, ``boundary_i``, ``capture_read_data_i``, ``capture_armed_i``, ``capture_filling_i``, ``capture_done_i``, ``ingress_status_i``, ``ted_status_i``, ``adapt_status_i``, ``foe_status_i``, ``cpr_status_i``, ``frame_status_i``, ``slip_status_i``, ``monitor_status_i``, ``acq_status_i``
+     - ``pready_o``, ``srst_o``, ``cfg_o``, ``capture_cfg_o``, ``capture_arm_o``, ``capture_trigger_o``, ``capture_read_addr_o``
+     - ``prdata_o``, ``pslverr_o``, ``irq_o``, ``capture_read_o``
    * - ``mkb_acq`` (in place)
      -
      - ``srst_i``, ``cfg_i``, ``modulation_i``, ``block_i``, ``ingress_status_i``, ``ted_status_i``, ``adapt_status_i``, ``frame_status_i``, ``slip_status_i``
@@ -512,7 +503,7 @@ left out.
    * - ``mkb_mimo_eq``
      -
      - ``srst_i``, ``meta_i``, ``sample_i``, ``coef_load_i``, ``coef_i``
-     - ``bank_swap_o``, ``block_o``, ``meta_o``, ``sym_o`` (box)
+     - ``bank_swap_o``, ``block_o``, ``meta_o``, ``sym_o`` (box, 25 %)
      -
    * - ``mkb_eq_fir``
      -
@@ -531,12 +522,12 @@ left out.
      -
    * - ``mkb_cpr``
      -
-     - ``srst_i`` (80 %), ``meta_i``, ``sym_i``, ``quadrant_i``, ``sf_start_i``, ``framed_i``, ``cfg_i`` (80 %), ``modulation_i``, ``joint_allowed_i``
-     - ``meta_o``
+     - ``srst_i``, ``meta_i``, ``sym_i``, ``quadrant_i``, ``sf_start_i``, ``framed_i``, ``cfg_i``, ``modulation_i``, ``joint_allowed_i``
+     - ``meta_o`` (30 %)
      - ``z_o``, ``decision_o``, ``tentative_o``, ``phasor_o``, ``status_o``
    * - ``mkb_cpr_tentative``
-     - ``sym_late_i`` (85 %)
-     - ``clear_i``, ``ctrl_i`` (90 %), ``sym_i`` (90 %), ``sym_cross_i`` (90 %)
+     - ``sym_late_i``
+     - ``clear_i``, ``ctrl_i`` (80 %), ``sym_i`` (80 %), ``sym_cross_i`` (80 %)
      - ``sym_late_o``, ``tentative_o``
      -
    * - ``mkb_cpr_terms``
@@ -560,8 +551,8 @@ left out.
      - ``relative_o``
      -
    * - ``mkb_cpr_phasor``
-     - ``v_i`` (90 %), ``sym_i`` (85 %)
-     - ``clear_i``, ``ctrl_i`` (90 %), ``relative_early_i`` (90 %), ``floor_i``
+     - ``v_i`` (80 %), ``sym_i``
+     - ``clear_i``, ``ctrl_i`` (80 %), ``relative_early_i`` (80 %), ``floor_i``
      - ``v_o``, ``v_joint_o``, ``z_o``, ``decision_o``, ``phasor_o``, ``held_o``
      -
    * - ``mkb_frame`` (in place)
@@ -586,9 +577,9 @@ left out.
      - ``push_o``, ``push_data_o``, ``push_last_o``, ``push_user_o``, ``push_close_o``, ``status_o``
    * - ``mkb_skid`` (in place)
      -
-     - ``push_i``, ``push_data_i``, ``push_last_i``, ``push_user_i``, ``push_close_i``, ``m_axis_tready_i`` (60 %)
+     - ``push_i``, ``push_data_i``, ``push_last_i``, ``push_user_i``, ``push_close_i``, ``m_axis_tready_i``
      - ``reserve_free_o``
-     - ``full_o``, ``m_axis_tdata_o`` (60 %), ``m_axis_tvalid_o`` (60 %), ``m_axis_tlast_o`` (60 %), ``m_axis_tuser_o`` (60 %)
+     - ``full_o``, ``m_axis_tdata_o``, ``m_axis_tvalid_o``, ``m_axis_tlast_o``, ``m_axis_tuser_o``
    * - ``mkb_monitor``
      - ``modulation_i``, ``cpr_phasor_i``
      - ``srst_i``, ``cfg_i``, ``cpr_window_i``, ``frame_meta_i``, ``frame_z_i``, ``frame_decision_i``, ``slip_status_i``
@@ -604,7 +595,7 @@ Outputs late against their budgets
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 By ideal clocks, which leave the clock tree out, these outputs arrive after
-their budget of 174 ps in the run above. Arrival is the budget less the
+their budget of 348 ps in the run above. Arrival is the budget less the
 slack of the worst bit, from the clock at the port.
 
 .. list-table::
@@ -614,64 +605,25 @@ slack of the worst bit, from the clock at the port.
      - Output
      - Arrival, ps
      - Start of the path
-   * - ``mkb_acq`` (in place)
-     - ``cmd_o``
-     - 635
-     - ``cfg_i``
-   * - ``mkb_regs`` (in place)
-     - ``capture_read_o``
-     - 782
-     - ``paddr_i``
-   * - ``mkb_frame`` (in place)
-     - ``cpr_sf_start_o``
-     - 619
-     - ``cpr_in_meta_i``
-   * - ``mkb_gearbox`` (in place)
-     - ``push_o``, ``push_close_o``, ``push_last_o``, ``push_user_o``,
-       ``push_data_o``, ``status_o``
-     - 816 to 893
-     - ``skid_full_i``
-   * - ``mkb_capture`` (in place)
-     - ``read_data_o``
-     - 579
-     - ``lane_sel_q``, through the lane select behind the RAM
-   * - ``mkb_ingress``
-     - ``sample_o``
-     - 362
-     - the output register of the gain stage, which also feeds the unit
-   * - ``mkb_foe``
-     - ``status_o``
-     - 327
-     - ``step_q``
-   * - ``mkb_cpr_tentative``
-     - ``sym_late_o``
-     - 400
-     - ``sym_late_q``, which also feeds the derotation products
-   * - ``mkb_cpr_phasor``
-     - ``v_o``
-     - 312
-     - ``v_3_q``, which also feeds the joint sum
    * - ``mkb_cpr``
-     - ``z_o``, ``decision_o``, ``tentative_o``, ``phasor_o``
-     - 252
-     - ``lane_valid_q``, through the gate of an invalid beat
-   * -
-     - ``meta_o``
-     - 218
-     - read data of the meta delay (register-file macro)
+     - ``z_o``, ``decision_o``, ``phasor_o``
+     - 378 to 379
+     - the clock of the ``mkb_cpr_phasor`` box, through the gate of an
+       invalid beat
    * -
      - ``status_o``
-     - 718
+     - 786
      - ``cfg_i``
 
-Every other output of every run is on time by ideal clocks. ``mkb_skid``
-meets its budget of 60 % at its pins, and its ``full_o`` has 12 ps to spare
-by ideal clocks. The outputs of ``mkb_acq``, ``mkb_regs``, ``mkb_frame``
-and ``mkb_gearbox`` above, and ``status_o`` of ``mkb_cpr``, follow an input
-of the unit in the same clock. Registering them would move the command of
-the acquisition control, the APB read of the capture buffer, the
-superframe start given to the carrier recovery and the handshake between
-the gearbox and the skid buffer by one clock, and this has not been done.
+Every other output of every run is on time by ideal clocks. The duplicated
+registers of ``sample_o`` in ``mkb_ingress``, ``sym_late_o`` in
+``mkb_cpr_tentative`` and ``v_o`` in ``mkb_cpr_phasor`` drive their ports
+alone, and these outputs, late by ideal clocks under the single register,
+are now on time. The outputs of the units timed in place that follow an
+input in the same clock (``cmd_o`` of ``mkb_acq``, ``capture_read_o`` of
+``mkb_regs``, ``cpr_sf_start_o`` of ``mkb_frame`` and the push outputs and
+``status_o`` of ``mkb_gearbox``) are on time against their budget of 70 %
+in their own runs, and the top run times them with their neighbours.
 
 Whole block
 ~~~~~~~~~~~
@@ -966,6 +918,14 @@ chapter.
    * - Module
      - Path
      - Change
+   * - ``mkb_ingress_gain``, ``mkb_cpr_tentative``, ``mkb_cpr_phasor``
+     - The register behind ``sample_o`` of ``mkb_ingress``, ``sym_late_o``
+       and ``v_o`` also fed logic inside its unit, and the output arrived
+       312 to 400 ps after the clock by ideal clocks, before the clock tree
+       of the unit is counted.
+     - Each of these registers is held twice, one copy for the port and one
+       for the logic inside. The copies are kept apart in synthesis, and
+       latency and values are unchanged.
    * - ``mkb_foe_term``
      - Each bit of the input symbol register fed about nine multipliers of
        12 × 12 bits across the whole unit, and the layout estimate missed
@@ -1357,12 +1317,15 @@ density of 0.60. The RAM macros are read in every run and are placed with a
 halo of 2 µm. At the test build ``mkb_capture`` and the adaptation's
 delay line hold macros.
 
-Every port but the clock takes the maximum delay of its budget and a
+The layout reads the same constraints as synthesis, ``syn/mkb.sdc``, so
+every port but the clock takes the maximum delay of its budget and a
 minimum delay of 5 % of the period (see `Ports of the units`_). The layouts
-below were run when every port had a maximum delay of 30 %. At the top, ``rst_ni`` reaches only the reset
-synchronizer and is a false path. In a unit it is the synchronized reset,
-so the layout of a unit times it against the recovery and removal checks of
-the registers (``TIME_UNIT_RESET`` in the configuration). Synthesis still
+below were run under earlier constraints, with a maximum delay of 30 % of
+the period on every port, and have not been repeated under the budgets.
+At the top, ``rst_ni`` reaches only the reset synchronizer and is a false
+path. In a unit it is the synchronized reset, so the layout of a unit times
+it against the recovery and removal checks of the registers
+(``TIME_UNIT_RESET`` in the configuration). Synthesis still
 leaves it untimed, because before the layout buffers the net its fan-out
 would set the slack of the whole unit.
 
