@@ -2,9 +2,9 @@ Implementation
 ==============
 
 The design is synthesized to the ASAP7 slow corner (regular threshold cells)
-at 575 MHz, a period of 1,739 ps, against ``syn/mkb.sdc``. Inputs and outputs
-have a maximum delay of 30 % of the period, so a path from a port has 70 % of
-the cycle, but for the ports listed in `Ports of the units`_. ``make synth``
+at 575 MHz, a period of 1,739 ps, against ``syn/mkb.sdc``. Every port of a
+unit has a budget, the share of the cycle that the unit spends on its side
+of the port (see `Ports of the units`_). ``make synth``
 runs one build and one top (``SYNTH_BUILD``, ``SYNTH_TOP``), and the large
 build with the top by unit (see `Units at the large build`_). ``make
 synth-part-MODULE`` runs one module. The flow and its output files are
@@ -50,12 +50,13 @@ growing.
    ``mkb_cpr``, ``mkb_slip``, ``mkb_demap`` and ``mkb_monitor``.
 
 The other seven units (``mkb_rst_sync``, ``mkb_regs``, ``mkb_acq``,
-``mkb_frame``, ``mkb_gearbox``, ``mkb_skid`` and ``mkb_capture``) are built
-again in place in the top run. The reset synchronizer holds two registers on
-the asynchronous reset, and each of the others has a path from an input to
-an output or logic behind its output registers (see `Ports of the units`_),
-which a box cannot model. Their own runs are listed, but their cells and
-area are counted in the top.
+``mkb_frame``, ``mkb_gearbox``, ``mkb_skid`` and ``mkb_capture``) are timed
+in place: the top run builds them again and times them with their real
+neighbours. The reset synchronizer holds two registers on the asynchronous
+reset, and each of the others has a path from an input to an output or
+logic behind its output registers (see `Ports of the units`_), which a box
+cannot model. Their own runs are listed, but their cells and area are
+counted in the top.
 
 A run is repeated only when a file that it reads is newer than its result:
 a source file of its hierarchy (``syn/rtl_deps.py``), the constraints, the
@@ -63,352 +64,408 @@ synthesis script, and for a boxed run the box model and the figures of its
 boxes. ``syn/synth_table.py`` checks the same files again and writes the
 table below to ``build/synth/large-summary.txt``. After writing it, the
 target fails when a result is missing or stale, when a report line cannot
-be read, or when a run misses the clock by the layout estimate.
+be read, when a run misses the clock by the layout estimate, when the
+latest output of a boxed run misses its budget by the estimate, or when a
+box has a path from an input to an output. A unit timed in place is judged
+on its slack alone. Below the table the script lists every output that
+misses its budget by ideal clocks (see `Outputs late against their
+budgets`_).
 
 Cells, registers and area of a boxed run leave its boxes out, and the total
 counts each run once per instance. Latest output is the latest arrival at an
-output port after the clock edge at the registers, from the layout estimate
-of the run itself.
+output port after the clock edge at the registers, and output slack is that
+of the latest output against its budget, both from the layout estimate of
+the run itself.
 
-.. list-table:: ``make synth SYNTH_BUILD=large``
+.. list-table:: ``make synth SYNTH_BUILD=large SYNTH_THREADS=2 SYNTH_FREE_GB=6``
    :header-rows: 1
 
    * - Run
-     - Instances
      - Cells
      - Registers
      - Area
      - Slack, ideal clocks
      - Slack, layout estimate
      - Latest output, ps
+     - Output slack, ps
    * - ``mkb_eq_fir``
-     - 128
-     - 33,015
+     - 32,999
      - 5,040
-     - 4,860
-     - −268
-     - +1
-     - 129
+     - 4,883
+     - −263
+     - +0
+     - 121
+     - +6
    * - ``mkb_cpr_tentative``
-     - 1
-     - 731,029
-     - 101,973
-     - 104,939
-     - −342
-     - +3
-     - 470
+     - 747,472
+     - 105,044
+     - 106,643
+     - −527
+     - −60
+     - 147
+     - −60
    * - ``mkb_cpr_terms``
-     - 2
-     - 244,304
+     - 242,834
      - 20,955
-     - 34,236
-     - −239
-     - +23
-     - 154
+     - 34,076
+     - −320
+     - −41
+     - 134
+     - −41
    * - ``mkb_cpr_scan``
-     - 2
-     - 324,600
+     - 318,097
      - 76,350
-     - 49,606
-     - −317
-     - +15
-     - 169
+     - 48,999
+     - −391
+     - −46
+     - 139
+     - −46
    * - ``mkb_cpr_recursion``
-     - 2
-     - 129,210
+     - 127,286
      - 16,675
-     - 19,136
-     - −361
-     - +32
-     - 156
+     - 19,012
+     - −441
+     - −49
+     - 134
+     - −41
    * - ``mkb_cpr_relative``
-     - 1
-     - 16,128
+     - 16,174
      - 2,919
-     - 2,364
-     - −99
-     - +12
-     - 136
+     - 2,369
+     - −126
+     - +2
+     - 129
+     - +15
    * - ``mkb_cpr_phasor``
-     - 1
-     - 1,233,058
-     - 205,027
-     - 177,964
-     - −315
-     - +8
-     - 316
-   * - ``mkb_rst_sync``
-     - in the top
+     - 1,243,139
+     - 211,171
+     - 180,033
+     - −405
+     - −88
+     - 156
+     - −70
+   * - ``mkb_rst_sync`` (in place)
      - 5
      - 2
      - 1
      - +1125
      - +1028
      - 113
-   * - ``mkb_regs``
-     - in the top
+     - +1028
+   * - ``mkb_regs`` (in place)
      - 6,554
      - 1,491
      - 1,029
      - +9
      - +12
      - 590
-   * - ``mkb_acq``
-     - in the top
+     - +186
+   * - ``mkb_acq`` (in place)
      - 745
      - 106
      - 104
      - −32
      - +29
      - 324
+     - +356
    * - ``mkb_ingress``
-     - 1
-     - 1,380,025
-     - 236,189
-     - 209,827
-     - −2364
-     - +17
-     - 548
+     - 1,394,036
+     - 241,309
+     - 211,525
+     - −2950
+     - −71
+     - 156
+     - −71
    * - ``mkb_ted``
-     - 1
-     - 181,951
+     - 182,481
      - 23,488
-     - 26,730
-     - −143
-     - +11
-     - 192
+     - 26,745
+     - −133
+     - −50
+     - 154
+     - −50
    * - ``mkb_eq_adapt``
-     - 1
-     - 2,056,974
+     - 2,018,654
      - 279,152
-     - 320,756
-     - −914
-     - +8
-     - 378
+     - 317,659
+     - −1051
+     - −69
+     - 227
+     - −69
    * - ``mkb_foe``
-     - 1
-     - 531,527
-     - 78,937
-     - 74,686
+     - 486,742
+     - 73,276
+     - 70,302
+     - −301
+     - −204
+     - 529
      - −144
-     - −18
-     - 229
-   * - ``mkb_frame``
-     - in the top
+   * - ``mkb_frame`` (in place)
      - 234,954
      - 58,957
      - 35,670
      - −77
      - +156
      - 319
+     - +379
    * - ``mkb_slip``
-     - 1
-     - 41,631
+     - 41,630
      - 12,040
-     - 6,075
-     - −76
-     - +41
-     - 414
+     - 6,132
+     - −154
+     - −43
+     - 149
+     - −43
    * - ``mkb_demap``
-     - 1
-     - 287,858
+     - 291,407
      - 35,227
-     - 42,034
-     - −226
-     - +9
-     - 187
-   * - ``mkb_gearbox``
-     - in the top
+     - 42,438
+     - −283
+     - −52
+     - 155
+     - −52
+   * - ``mkb_gearbox`` (in place)
      - 73,907
      - 10,026
      - 9,986
      - −152
      - +31
      - 940
-   * - ``mkb_skid``
-     - in the top
+     - +33
+   * - ``mkb_skid`` (in place)
      - 99,924
      - 27,985
      - 14,684
      - +481
      - +8
      - 922
+     - +8
    * - ``mkb_monitor``
-     - 1
-     - 136,134
+     - 136,161
      - 27,044
-     - 20,694
-     - −232
-     - +7
-     - 310
-   * - ``mkb_capture``
-     - in the top
+     - 20,710
+     - −260
+     - −55
+     - 158
+     - −55
+   * - ``mkb_capture`` (in place)
      - 16,261
      - 2,071
      - 14,138
      - +269
      - +16
      - 762
+     - +260
    * - ``mkb_mimo_eq`` with boxes
-     - 1
-     - 29,657
+     - 29,666
      - 10,624
-     - 5,073
-     - −174
-     - +160
-     - 174
+     - 5,078
+     - −188
+     - −24
+     - 131
+     - −24
    * - ``mkb_cpr`` with boxes
-     - 1
-     - 136,637
-     - 54,961
-     - 47,787
-     - −2672
-     - +3
-     - 133
-   * - ``mkb_top`` with boxes
-     - 1
-     - 423,594
-     - 100,643
-     - 75,583
-     - −330
-     - +2
-     - 872
-   * - Total
-     -
-     - 12,750,145
-     -
-     - 1,935,041
-     -
-     -
-     -
+     - 121,496
+     - 46,963
+     - 44,470
+     - −2781
+     - −230
+     - 349
+     - −230
 
-The run on the RTL before the output registers of the carrier recovery
-failed on two runs, ``mkb_foe`` and the carrier recovery glue, and every
-other run met the clock by the layout estimate. The whole invocation took 31
-minutes on three threads (see `Run times`_). The rows of the carrier
-recovery and its parts are from the current RTL, by the targets given below.
-The top run and the total were not repeated, and the total holds the glue
-at 15,722 cells and 3,358 µm² less than its row.
+The run above is of the current RTL with the budgets of `Ports of the
+units`_, on two threads. ``mkb_ingress`` was stopped by the memory of the
+shared machine once and ran again in a second call of the same target. The
+summary fails. ``mkb_cpr`` is refused as a box, because its ``status_o``
+follows ``cfg_i`` in the same clock, so the top run was not made, the
+connections between the boxes are not timed, and no total is given. The
+registered ``status_o`` of ``mkb_cpr`` and of ``mkb_foe`` are made on other
+branches.
 
-The ``mkb_foe`` row is from ``make synth-part-mkb_foe SYNTH_BUILD=large``
-on the current RTL, and the total is from the invocation before the split
-of the derotation products (see `Changes for timing`_). The unit misses by
-18 ps on its own module estimate, from the step register through the lane
-offset j · step of NCO lane 43. Synthesis builds ``mkb_foe_term`` once for every pair, and the
-timing of the whole unit, which estimates its wires from the area of the
-unit, shows no later path.
+Every boxed unit and part whose clock tree is deeper than 190 ps misses the
+clock by the layout estimate, and the latest output of each misses its
+budget. The estimate needs such an output its budget less the clock tree
+and a port buffer of about 32 ps after the edge at the registers, but never
+earlier than 85 to 107 ps after that edge. The outputs of registers arrive
+121 to 227 ps after that edge, so at 20 % of the period they miss by 24 to
+71 ps, about as much as at 10 %. The output
+of a register with a tree of 300 ps needs about 28 % of the period by the
+estimate. ``mkb_eq_fir`` (a tree of 190 ps) meets 20 % with 0 ps to spare,
+and ``mkb_cpr_relative`` (174 ps) with 15 ps.
 
-The latest output leaves 229 ps after the clock edge, from the last metadata
-register. Every output of the unit leaves a register that drives nothing but
-the port (``meta_q`` of the last stage, the derotation result and the kept
-copy of the step for ``status_o``). The constraints ask for these ports at
-30 % of the period, so synthesis builds their drivers small.
+Paths inside a run miss as well: ``mkb_cpr_recursion`` by 49 ps on a carry
+of the join, ``mkb_cpr_terms`` by 41 ps on a leaving term, and
+``mkb_cpr_phasor`` by 88 ps by the note of the run. ``mkb_foe`` misses by
+204 ps, and its ``status_o`` arrives 529 ps after the edge at the registers,
+through logic behind ``step_q``. The glue of ``mkb_mimo_eq`` misses by 24 ps
+on ``meta_o``, a register of the glue, and its ``sym_o`` is on time with
+87 ps to spare by ideal clocks. The glue of ``mkb_cpr`` misses by 230 ps
+from ``cfg_i`` to ``status_o``, and its ``z_o``, ``decision_o`` and
+``phasor_o`` arrive 30 to 31 ps after their budget by ideal clocks, through
+the gate of an invalid beat behind ``mkb_cpr_phasor``.
 
-The timing of the whole moved by up to 150 ps between runs whose RTL
-differed only in paths far from the latest one, and each such run showed a
-different path as its latest. With a term of seven clocks the unit
-missed by 20 ps in ``mkb_foe_term``, from d² to the rounded u and v. With
-that stage pipelined alone it missed by 136 ps from the settings register
-to the leaky average, whose leak selects three variable shifts of 32 bits.
-Variants with kept copies of the sign of y in the estimator's CORDIC, a
-copy of the leak per half of each shift, or copies of the step register per
-eight lanes of the NCO missed by 20 to 138 ps at the large build, on the
-CORDIC, on a product of d in ``mkb_foe_term`` or on a product of the
-derotation, and were not kept.
-
-Each part of the carrier recovery was run alone (``make
-synth-part-MODULE SYNTH_BUILD=large``) and gave the figures of the run
-before, because its RTL did not change. ``mkb_cpr`` with its six parts as
-boxes (``make synth-boxed SYNTH_BUILD=large BOXED_TOP=mkb_cpr
-BOXES="mkb_cpr_tentative mkb_cpr_terms mkb_cpr_scan mkb_cpr_recursion
-mkb_cpr_relative mkb_cpr_phasor"``) meets the clock by 3 ps, on the recompute
-multiply of ``mkb_cpr_alpha_table``. Before, it missed by 26 ps from the
-beat control register ``ctrl_q`` to ``ctrl_i`` of ``mkb_cpr_tentative`` and
-by 11 ps from ``srst_i`` to ``clear_i`` of ``mkb_cpr_phasor``. Each part now
-reads its beat control and its clear from registers of its own. Every output
-of the unit leaves a register, the latest 133 ps after the edge (a bit of
-``tentative_o``), where the pending flag of the status left at 891 ps
-before.
-
-The top with its nine boxes meets the clock by 2 ps, on the compaction of
-``mkb_gearbox``, which it builds in place. From the registers of
-``mkb_regs`` to the box inputs the latest path has 26 ps to spare (a
-command bit to ``mkb_eq_adapt``).
+The seven units timed in place meet the clock in their own runs, where the
+ports take 70 %.
 
 Ports of the units
 ~~~~~~~~~~~~~~~~~~
 
-Every unit and part runs alone against ``syn/mkb.sdc``. An input that the
-constraints do not name has a maximum delay of 30 % of the period (522 ps),
-and every output must arrive 30 % of the period before the next edge. Some
-inputs are driven in place by a register or RAM macro with no logic before
-the port, and they take the delay of that driver:
+Every unit and part runs alone against ``syn/mkb.sdc``, which gives each of
+its ports a budget: the time of the cycle that the module spends on its side
+of the port, counted from the clock edge at its clock port. An output must
+reach its port its budget after the clock edge, and an input has its budget
+from the port to the registers behind it. The maximum delay of a port is the
+period less its budget, and its minimum delay is 5 % of the period. The
+reset input is untimed in synthesis.
 
-.. list-table::
+.. list-table:: Budgets in ``syn/mkb.sdc``
    :header-rows: 1
 
-   * - Module
-     - Port
-     - Driver in place
-     - Input delay, ps
-   * - ``mkb_cpr_tentative``
-     - ``ctrl_i``
-     - its copy of the beat control register of the input stage
-     - 174
-   * -
-     - ``sym_i``, ``sym_cross_i``
-     - copies of the input symbol register
-     - 174
-   * -
-     - ``sym_late_i``
-     - read data of the symbol delay (RAM macros, 218 ps)
-     - 261
-   * - ``mkb_cpr_phasor``
-     - ``ctrl_i``, ``relative_early_i``
-     - its copies of the beat control
-     - 174
-   * -
-     - ``v_i``
-     - output registers of ``mkb_cpr_recursion``
-     - 174
-   * -
-     - ``sym_i``
-     - read data of the final symbol delay (RAM macros)
-     - 261
-   * - ``mkb_cpr``
-     - ``srst_i``, ``cfg_i``
-     - reset copy and settings registers of ``mkb_regs``, and their wire
-       across the top
+   * - Ports
+     - Budget, ps
+     - Share of the period
+     - Maximum delay, ps
+   * - Every output of a boxed unit or part, but those below (the clock tree
+       of the module and a register's clock-to-output delay)
      - 348
+     - 20 %
+     - 1,391
+   * - ``meta_o`` of ``mkb_cpr``, driven by the register-file macro
+     - 522
+     - 30 %
+     - 1,217
+   * - ``sym_o`` of ``mkb_mimo_eq``, passed from the filters through the glue
+     - 435
+     - 25 %
+     - 1,304
+   * - Every input of a boxed unit or part, but those below
+     - 1,217
+     - 70 %
+     - 522
+   * - Inputs of parts of ``mkb_cpr`` driven in place by a register
+     - 1,391
+     - 80 %
+     - 348
+   * - Inputs of parts of ``mkb_cpr`` driven in place by the register-file
+       macro
+     - 1,217
+     - 70 %
+     - 522
+   * - ADC inputs of ``mkb_ingress``, wired to pins of the block
+     - 1,043
+     - 60 %
+     - 696
+   * - Every port of a unit timed in place, in its own run
+     - 1,217
+     - 70 %
+     - 522
+   * - Pins of ``mkb_top``, inputs and outputs
+     - 1,217
+     - 70 %
+     - 522
 
-The glue of the carrier recovery passes its settings straight to the ports
-of its parts, and its reset through a register per part. With the unit's
-inputs at 522 ps and the parts' inputs needed at 522 ps, the buffers of the
-reset net had no time when it went straight to the parts, and the glue
-missed by 106 ps from ``srst_i`` to ``clear_i`` of ``mkb_cpr_phasor``. These
-two inputs of the unit take 348 ps, which the top run checks against the
-registers of ``mkb_regs`` that drive them.
+The output budget of a unit or part holds its own clock tree, because the
+box model releases the output at that time after the clock at the box. The
+read data of the register-file macro leaves 218 ps after the clock at the
+macro, and the macro sits behind a clock tree of up to 304 ps (the deepest
+of the unit runs, in ``mkb_eq_adapt``), so ``meta_o`` of ``mkb_cpr`` takes
+30 %. The glue of the equalizer passes the outputs of its 128 filters
+straight to its own ``sym_o``, because a register there would add a clock to
+the adaptation loop. The filters keep the register budget, which their
+clock tree of 190 ps needs, and ``sym_o`` adds 5 % for the wire and port
+buffer in the glue. The carrier recovery passes its reset and settings
+straight to its parts, and these inputs now take the default of 70 %, the
+cycle after a register of the register file and its wire across the top.
 
-In a boxed run, the model of each box (``syn/box_model.py``) needs each
-input pin at the delay after the clock that the constraints give that port
-of that module, so its setup time is the period less that delay. The script
-reads the period, the share of 30 %, the driver delays and the list of
-driven ports from ``syn/mkb.sdc`` itself. The budget at which a box input is
-needed is therefore, port by port, the input delay with which its own run
-met the clock. A path that crosses the port is timed up to that delay in the
-boxed run and onward from it in the run of the unit, so the two runs time it
-whole. The reset input is untimed in both runs.
+Seven units are timed in place: ``mkb_rst_sync``, ``mkb_regs``,
+``mkb_acq``, ``mkb_frame``, ``mkb_gearbox``, ``mkb_skid`` and
+``mkb_capture``. The top run builds them again with their real neighbours
+and times every path through them there, so a path from an input to an
+output of such a unit is allowed. Their own runs give area and internal
+paths only, with 30 % of the period outside every port, and the summary
+judges them on their slack alone.
 
-A box output leaves 10 % of the period (174 ps) after the clock, the delay
-of a register. This holds only for an output that a register drives
-through buffers and inverters alone. ``syn/port_sides.py`` reads the
-netlist of a run and tells, for each port, whether a register or RAM macro
-meets it directly. Its result for every port of every unit and part at the
-large build is below (the reset input left out). A port marked box meets a
-part that is itself registered at that port. An input with logic before a
-register is needed at 522 ps, or at the delay in parentheses, and the ports
-of a unit built in place are timed in place by the top run. A box whose own
-run has a path from an input to an output is refused by the box model.
+In a boxed run, the model of each box (``syn/box_model.py``) releases every
+output its budget after the clock and needs every input its budget before the
+next edge. The script reads the period, the shares and the budgets by module
+and port from ``syn/mkb.sdc`` itself, so a box is timed in the run that
+holds it by exactly the budgets with which its own run was built. A path that
+crosses a port is timed up to the port in one run and onward from it in the
+other, so the two runs time it whole. A box whose own run has a path from an
+input port to an output port is refused by the box model, which prints each
+such pair of ports. The path is found both among the worst paths of the
+layout estimate and as the start of the worst path of every output bit by
+ideal clocks.
+
+Each connection between two boxes passes the output budget of the driver,
+the wire and glue logic across the top, and the input budget of the
+receiver, in one cycle. The top run times the middle part against the box
+models, and times the units that are built in place whole.
+
+.. list-table:: Budgets of the connections
+   :header-rows: 1
+
+   * - Connection
+     - Output budget, ps
+     - Input budget, ps
+     - Sum, ps
+     - Left for wire and glue, ps
+   * - An output of a boxed unit to an input of another, but those below
+     - 348
+     - 1,217
+     - 1,565
+     - 174
+   * - ``sym_o`` of ``mkb_mimo_eq`` to ``mkb_eq_adapt`` and ``mkb_foe``
+     - 435
+     - 1,217
+     - 1,652
+     - 87
+   * - ``meta_o`` of ``mkb_cpr`` to ``mkb_eq_adapt`` and ``mkb_monitor``
+     - 522
+     - 1,217
+     - 1,739
+     - 0
+   * - A pin of the block to the ADC inputs of ``mkb_ingress``
+     - 522 (the chip)
+     - 1,043
+     - 1,565
+     - 174
+   * - ``freq_word_o`` of ``mkb_ted`` to ``pll_freq_word_o``
+     - 348
+     - 522 (the chip)
+     - 870
+     - 869
+   * - An output of a filter to ``sym_o`` of ``mkb_mimo_eq``, across the glue
+     - 348
+     - 1,304 (the maximum delay of ``sym_o``)
+     - 1,652
+     - 87
+   * - A register of the glue of ``mkb_cpr``, or an output of a part, to a
+       part input driven in place by a register
+     - 348
+     - 1,391
+     - 1,739
+     - 0
+   * - A symbol delay of ``mkb_cpr`` (register-file macro) to a part input
+     - 522
+     - 1,217
+     - 1,739
+     - 0
+
+Connections to and from a unit timed in place, and the pins of the APB and
+the stream, are timed whole by the top run. The connections inside the
+carrier recovery, and ``meta_o`` of ``mkb_cpr``, leave nothing on paper for
+the wire. The run of the glue times those inside with the delay of the real
+register or macro that drives each part input, and the top run times
+``meta_o`` against the budget of the macro.
+
+The table below gives for every port of every unit and part at the large
+build whether a register or RAM macro meets it directly
+(``syn/port_sides.py`` on the netlist of its own run), and the budget of each
+port that does not take the default of its side in parentheses. A port
+marked box meets a part that is itself registered at that port. A unit
+marked in place is timed in place, and its ports take 70 % in its own run.
+The reset input is left out.
 
 .. list-table::
    :header-rows: 1
@@ -434,8 +491,8 @@ run has a path from an input to an output is refused by the box model.
      - ``status_o``
      - ``cmd_o``
    * - ``mkb_ingress``
-     - ``adc_xi_i``, ``adc_xq_i``, ``adc_yi_i``, ``adc_yq_i``, ``cfg_i``
-     - ``srst_i``, ``adc_valid_i``, ``cmd_i``
+     - ``adc_xi_i`` (60 %), ``adc_xq_i`` (60 %), ``adc_yi_i`` (60 %), ``adc_yq_i`` (60 %), ``cfg_i``
+     - ``srst_i``, ``adc_valid_i`` (60 %), ``cmd_i``
      - ``meta_o``, ``sample_o``, ``status_o``
      -
    * - ``mkb_ted``
@@ -446,128 +503,7 @@ run has a path from an input to an output is refused by the box model.
    * - ``mkb_mimo_eq``
      -
      - ``srst_i``, ``meta_i``, ``sample_i``, ``coef_load_i``, ``coef_i``
-     - ``bank_swap_o``, ``block_o``, ``meta_o``, ``sym_o`` (box)
-     -
-   * - ``mkb_eq_fir``
-     -
-     - ``window_i``, ``coef_i``
-     - ``sym_o``
-     -
-   * - ``mkb_eq_adapt``
-     - ``eq_out_sym_i``, ``cpr_z_i``, ``cpr_phasor_i``
-     - ``srst_i``, ``eq_in_meta_i``, ``eq_in_sample_i``, ``eq_out_meta_i``, ``cpr_meta_i``, ``cpr_decision_i``, ``bank_swap_i``, ``cfg_i``, ``modulation_i``, ``cmd_i``
-     - ``coef_load_o``, ``coef_o``, ``status_o``
-     -
-   * - ``mkb_foe``
-     - ``sym_i``, ``cfg_i``, ``modulation_i``
-     - ``srst_i``, ``meta_i``, ``freeze_i``, ``average_restart_i``
-     - ``meta_o``, ``sym_o``, ``status_o``
-     -
-   * - ``mkb_cpr``
-     -
-     - ``srst_i`` (348 ps), ``meta_i``, ``sym_i``, ``quadrant_i``, ``sf_start_i``, ``framed_i``, ``cfg_i`` (348 ps), ``modulation_i``, ``joint_allowed_i``
-     - ``meta_o``, ``z_o``, ``decision_o``, ``tentative_o``, ``phasor_o``, ``status_o``
-     -
-   * - ``mkb_cpr_tentative``
-     - ``sym_late_i``
-     - ``clear_i``, ``ctrl_i`` (174 ps), ``sym_i`` (174 ps), ``sym_cross_i`` (174 ps)
-     - ``sym_late_o``, ``tentative_o``
-     -
-   * - ``mkb_cpr_terms``
-     -
-     - ``clear_i``, ``ctrl_i``, ``sym_i``, ``tentative_i``, ``tables_i``
-     - ``x_o``
-     -
-   * - ``mkb_cpr_scan``
-     -
-     - ``clear_i``, ``ctrl_i``, ``x_i``, ``tables_i``
-     - ``y_o``
-     -
-   * - ``mkb_cpr_recursion``
-     - ``y_i``
-     - ``clear_i``, ``ctrl_i``, ``tables_i``
-     - ``v_o``
-     -
-   * - ``mkb_cpr_relative``
-     - ``leak_shift_i``
-     - ``clear_i``, ``valid_i``, ``restart_i``, ``v_x_i``, ``v_y_i``, ``floor_i``
-     - ``relative_o``
-     -
-   * - ``mkb_cpr_phasor``
-     - ``v_i``, ``sym_i``
-     - ``clear_i``, ``ctrl_i`` (174 ps), ``relative_early_i`` (174 ps), ``floor_i``
-     - ``v_o``, ``v_joint_o``, ``z_o``, ``decision_o``, ``phasor_o``, ``held_o``
-     -
-   * - ``mkb_frame`` (in place)
-     - ``z_i``
-     - ``srst_i``, ``meta_i``, ``decision_i``, ``cpr_in_meta_i``, ``cfg_i``, ``search_i``
-     - ``meta_o``, ``z_o``, ``decision_o``, ``preamble_quadrant_valid_o``, ``preamble_quadrant_o``, ``status_o``
-     - ``cpr_sf_start_o``, ``cpr_framed_o``
-   * - ``mkb_slip``
-     - ``z_i``, ``preamble_quadrant_i``
-     - ``srst_i``, ``meta_i``, ``decision_i``, ``preamble_quadrant_valid_i``, ``cfg_i``
-     - ``quadrant_o``, ``meta_o``, ``z_o``, ``decision_o``, ``status_o``
-     -
-   * - ``mkb_demap``
-     - ``decision_i``
-     - ``srst_i``, ``meta_i``, ``z_i``, ``modulation_i``, ``cfg_i``, ``scale_x_i``, ``scale_y_i``
-     - ``meta_o``, ``llr_o``
-     -
-   * - ``mkb_gearbox`` (in place)
-     -
-     - ``srst_i``, ``meta_i``, ``llr_i``, ``modulation_i``, ``locked_i``, ``skid_full_i``, ``skid_reserve_free_i``
-     -
-     - ``push_o``, ``push_data_o``, ``push_last_o``, ``push_user_o``, ``push_close_o``, ``status_o``
-   * - ``mkb_skid`` (in place)
-     -
-     - ``push_i``, ``push_data_i``, ``push_last_i``, ``push_user_i``, ``push_close_i``, ``m_axis_tready_i``
-     - ``reserve_free_o``
-     - ``full_o``, ``m_axis_tdata_o``, ``m_axis_tvalid_o``, ``m_axis_tlast_o``, ``m_axis_tuser_o``
-   * - ``mkb_monitor``
-     - ``modulation_i``, ``cpr_phasor_i``
-     - ``srst_i``, ``cfg_i``, ``cpr_window_i``, ``frame_meta_i``, ``frame_z_i``, ``frame_decision_i``, ``slip_status_i``
-     - ``status_o``
-     -
-   * - ``mkb_capture`` (in place)
-     -
-     - ``srst_i``, ``cfg_i``, ``arm_i``, ``trigger_software_i``, ``trigger_slip_i``, ``trigger_lock_loss_i``, ``eq_meta_i``, ``eq_sym_i``, ``cpr_meta_i``, ``cpr_z_i``, ``read_i``, ``read_addr_i``
-     - ``armed_o``, ``done_o``
-     - ``read_data_o``, ``filling_o``
-
-   * - Unit or part
-     - Inputs registered on entry
-     - Inputs with logic before a register
-     - Outputs from a register
-     - Outputs with logic behind a register
-   * - ``mkb_rst_sync`` (in place)
-     -
-     -
-     - ``rst_no``
-     -
-   * - ``mkb_regs`` (in place)
-     - ``output_status_i``
-     - ``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i``, ``pwdata_i``, ``pstrb_i``, ``boundary_i``, ``capture_read_data_i``, ``capture_armed_i``, ``capture_filling_i``, ``capture_done_i``, ``ingress_status_i``, ``ted_status_i``, ``adapt_status_i``, ``foe_status_i``, ``cpr_status_i``, ``frame_status_i``, ``slip_status_i``, ``monitor_status_i``, ``acq_status_i``
-     - ``pready_o``, ``srst_o``, ``cfg_o``, ``capture_cfg_o``, ``capture_arm_o``, ``capture_trigger_o``, ``capture_read_addr_o``
-     - ``prdata_o``, ``pslverr_o``, ``irq_o``, ``capture_read_o``
-   * - ``mkb_acq`` (in place)
-     -
-     - ``srst_i``, ``cfg_i``, ``modulation_i``, ``block_i``, ``ingress_status_i``, ``ted_status_i``, ``adapt_status_i``, ``frame_status_i``, ``slip_status_i``
-     - ``status_o``
-     - ``cmd_o``
-   * - ``mkb_ingress``
-     - ``adc_xi_i``, ``adc_xq_i``, ``adc_yi_i``, ``adc_yq_i``, ``cfg_i``
-     - ``srst_i``, ``adc_valid_i``, ``cmd_i``
-     - ``meta_o``, ``sample_o``, ``status_o``
-     -
-   * - ``mkb_ted``
-     -
-     - ``srst_i``, ``meta_i``, ``sample_i``, ``cfg_i``, ``enable_i``
-     - ``freq_word_o``, ``status_o``
-     -
-   * - ``mkb_mimo_eq``
-     -
-     - ``srst_i``, ``meta_i``, ``sample_i``, ``coef_load_i``, ``coef_i``
-     - ``bank_swap_o``, ``block_o``, ``meta_o``, ``sym_o`` (box)
+     - ``bank_swap_o``, ``block_o``, ``meta_o``, ``sym_o`` (box, 25 %)
      -
    * - ``mkb_eq_fir``
      -
@@ -587,11 +523,11 @@ run has a path from an input to an output is refused by the box model.
    * - ``mkb_cpr``
      -
      - ``srst_i``, ``meta_i``, ``sym_i``, ``quadrant_i``, ``sf_start_i``, ``framed_i``, ``cfg_i``, ``modulation_i``, ``joint_allowed_i``
-     - ``meta_o``
+     - ``meta_o`` (30 %)
      - ``z_o``, ``decision_o``, ``tentative_o``, ``phasor_o``, ``status_o``
    * - ``mkb_cpr_tentative``
      - ``sym_late_i``
-     - ``clear_i``, ``ctrl_i`` (174 ps), ``sym_i`` (174 ps), ``sym_cross_i`` (174 ps)
+     - ``clear_i``, ``ctrl_i`` (80 %), ``sym_i`` (80 %), ``sym_cross_i`` (80 %)
      - ``sym_late_o``, ``tentative_o``
      -
    * - ``mkb_cpr_terms``
@@ -615,8 +551,8 @@ run has a path from an input to an output is refused by the box model.
      - ``relative_o``
      -
    * - ``mkb_cpr_phasor``
-     - ``v_i``, ``sym_i``
-     - ``clear_i``, ``ctrl_i`` (174 ps), ``relative_early_i`` (174 ps), ``floor_i``
+     - ``v_i`` (80 %), ``sym_i``
+     - ``clear_i``, ``ctrl_i`` (80 %), ``relative_early_i`` (80 %), ``floor_i``
      - ``v_o``, ``v_joint_o``, ``z_o``, ``decision_o``, ``phasor_o``, ``held_o``
      -
    * - ``mkb_frame`` (in place)
@@ -655,15 +591,39 @@ run has a path from an input to an output is refused by the box model.
      - ``armed_o``, ``done_o``
      - ``read_data_o``, ``filling_o``
 
-Every output of the boxed units and parts is registered. The model is early
-where the driving register is slower than 174 ps with its load. The own
-runs, built with 70 % of the cycle for their outputs, place their latest
-output 129 to 708 ps after the clock edge at the registers (Latest output in
-the table above). The top run does not time
-that difference. The paths that leave a box are therefore timed from
-174 ps, earlier than the units' own netlists leave them, and the top figure
-holds for them only where the unit is built again with its outputs at that
-delay.
+Outputs late against their budgets
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+By ideal clocks, which leave the clock tree out, these outputs arrive after
+their budget of 348 ps in the run above. Arrival is the budget less the
+slack of the worst bit, from the clock at the port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Output
+     - Arrival, ps
+     - Start of the path
+   * - ``mkb_cpr``
+     - ``z_o``, ``decision_o``, ``phasor_o``
+     - 378 to 379
+     - the clock of the ``mkb_cpr_phasor`` box, through the gate of an
+       invalid beat
+   * -
+     - ``status_o``
+     - 786
+     - ``cfg_i``
+
+Every other output of every run is on time by ideal clocks. The duplicated
+registers of ``sample_o`` in ``mkb_ingress``, ``sym_late_o`` in
+``mkb_cpr_tentative`` and ``v_o`` in ``mkb_cpr_phasor`` drive their ports
+alone, and these outputs, late by ideal clocks under the single register,
+are now on time. The outputs of the units timed in place that follow an
+input in the same clock (``cmd_o`` of ``mkb_acq``, ``capture_read_o`` of
+``mkb_regs``, ``cpr_sf_start_o`` of ``mkb_frame`` and the push outputs and
+``status_o`` of ``mkb_gearbox``) are on time against their budget of 70 %
+in their own runs, and the top run times them with their neighbours.
 
 Whole block
 ~~~~~~~~~~~
@@ -765,8 +725,8 @@ Area by build
      - Area
      - Source
    * - large
-     - 12,750,145
-     - 1,935,041
+     - 12,749,346
+     - 1,938,942
      - total of `Units at the large build`_, ``make synth SYNTH_BUILD=large``
    * - small
      - 3,617,561
@@ -965,6 +925,14 @@ chapter.
    * - Module
      - Path
      - Change
+   * - ``mkb_ingress_gain``, ``mkb_cpr_tentative``, ``mkb_cpr_phasor``
+     - The register behind ``sample_o`` of ``mkb_ingress``, ``sym_late_o``
+       and ``v_o`` also fed logic inside its unit, and the output arrived
+       312 to 400 ps after the clock by ideal clocks, before the clock tree
+       of the unit is counted.
+     - Each of these registers is held twice, one copy for the port and one
+       for the logic inside. The copies are kept apart in synthesis, and
+       latency and values are unchanged.
    * - ``mkb_foe_term``
      - Each bit of the input symbol register fed about nine multipliers of
        12 × 12 bits across the whole unit, and the layout estimate missed
@@ -1382,11 +1350,15 @@ density of 0.60. The RAM macros are read in every run and are placed with a
 halo of 2 µm. At the test build ``mkb_capture`` and the adaptation's
 delay line hold macros.
 
-Every port but the clock has a maximum delay of 30 % and a minimum delay of
-5 % of the period. At the top, ``rst_ni`` reaches only the reset
-synchronizer and is a false path. In a unit it is the synchronized reset,
-so the layout of a unit times it against the recovery and removal checks of
-the registers (``TIME_UNIT_RESET`` in the configuration). Synthesis still
+The layout reads the same constraints as synthesis, ``syn/mkb.sdc``, so
+every port but the clock takes the maximum delay of its budget and a
+minimum delay of 5 % of the period (see `Ports of the units`_). The layouts
+below were run under earlier constraints, with a maximum delay of 30 % of
+the period on every port, and have not been repeated under the budgets.
+At the top, ``rst_ni`` reaches only the reset synchronizer and is a false
+path. In a unit it is the synchronized reset, so the layout of a unit times
+it against the recovery and removal checks of the registers
+(``TIME_UNIT_RESET`` in the configuration). Synthesis still
 leaves it untimed, because before the layout buffers the net its fan-out
 would set the slack of the whole unit.
 

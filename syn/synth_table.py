@@ -3,6 +3,12 @@
 and fail on a negative slack by the layout estimate, a missing or stale
 result, or figures that cannot be read.
 
+Below the table every output port that misses its budget by ideal clocks is
+listed with its arrival and the start of its latest path, and every run
+whose latest output misses by the layout estimate. A run of a unit that is
+timed in place, inside the top run, is judged on its slack alone. A run
+that is taken in as a box must have no path from an input to an output.
+
 A result is stale when a source file of its hierarchy, the constraints, the
 synthesis script, the box model or the figures of one of its boxes are newer
 than it. Each box is counted at the figures of its own run, once for each of
@@ -16,7 +22,10 @@ import subprocess
 import sys
 from pathlib import Path
 
-SOURCES = ["syn/mkb.sdc", "tools/synth.tcl"]
+from box_model import sdc_budgets
+
+SDC = "syn/mkb.sdc"
+SOURCES = [SDC, "tools/synth.tcl"]
 FILE_LIST = "rtl/mkb_{build}.f"
 
 
@@ -49,15 +58,19 @@ def main():
     folders = dict(item.split("=", 1) for item in args.run)
     boxes = {name: [box for box in value.split(",") if box]
              for name, value in (item.split("=", 1) for item in args.boxes)}
+    boxed = {box for names in boxes.values() for box in names}
+    _, _, output_default, budgets = sdc_budgets(SDC)
+    in_place = budgets["in_place_units"]
     errors = []
     figures = {}
     for name, folder in folders.items():
         path = Path(folder) / "figures.json"
-        if not path.is_file():
-            errors.append(f"{name}: no result ({path} is missing)")
+        record = Path(folder) / "run.json"
+        if not path.is_file() or not record.is_file():
+            errors.append(f"{name}: no result ({path if not path.is_file() else record} is missing)")
             continue
         figures[name] = json.loads(path.read_text())
-        result_time = min(path.stat().st_mtime, (Path(folder) / "run.json").stat().st_mtime)
+        result_time = min(path.stat().st_mtime, record.stat().st_mtime)
         inputs = sources(name, args.build)
         if name in boxes:
             inputs += ["syn/box_model.py"] + [str(Path(folders[box]) / "figures.json") for box in boxes[name]]
@@ -66,13 +79,21 @@ def main():
             errors.append(f"{name}: stale result, older than {', '.join(newer[:3])}")
         if figures[name]["slack_estimate"] < 0:
             errors.append(f"{name}: misses the clock by {-figures[name]['slack_estimate']:g} ps")
+        if name in in_place:
+            continue
+        if figures[name]["output_slack"] is not None and figures[name]["output_slack"] < 0:
+            errors.append(f"{name}: its latest output misses its budget by "
+                          f"{-figures[name]['output_slack']:g} ps by the layout estimate")
+        if name in boxed and figures[name]["through_paths"]:
+            errors.append(f"{name}: refused as a box, path from an input to an output: "
+                          f"{', '.join(figures[name]['through_paths'])}")
 
     # instances of each run, from the top down
     count = dict.fromkeys(folders, 0)
     count[args.top] = 1
     placed = {}
     for name in [args.top] + [run for run in boxes if run != args.top]:
-        if name not in figures or not count[name]:
+        if name not in figures:
             continue
         netlist = Path(folders[name]) / f"{name}.v"
         placed[name] = instances(netlist, boxes.get(name, []))
@@ -85,7 +106,7 @@ def main():
     total_cells = total_area = 0.0
     for name in folders:
         if name not in figures:
-            rows.append((name, "-", "-", "-", "-", "-", "-", "-", "missing"))
+            rows.append((name, "-", "-", "-", "-", "-", "-", "-", "-", "missing"))
             continue
         run = figures[name]
         box_cells = sum(placed.get(name, {}).values())
@@ -95,20 +116,39 @@ def main():
         own_area = run["area"] - box_area
         total_cells += count[name] * own_cells
         total_area += count[name] * own_area
-        where = "top" if name == args.top else "box" if count[name] else "built in place"
+        where = "top" if name == args.top else "box" if name in boxed else "timed in place" if name in in_place \
+            else "built in place"
         latest = "-" if run["output_arrival"] is None else f"{run['output_arrival']:.0f}"
-        rows.append((name, str(count[name]), f"{own_cells:,}", f"{run['registers']:,}", f"{own_area:,.0f}",
-                     f"{run['slack_estimate']:+g}", f"{run['slack_ideal']:+.0f}", latest, where))
+        output_slack = "-" if run["output_slack"] is None else f"{run['output_slack']:+.0f}"
+        instances_shown = str(count[name]) if args.top in figures else "-"
+        rows.append((name, instances_shown, f"{own_cells:,}", f"{run['registers']:,}", f"{own_area:,.0f}",
+                     f"{run['slack_estimate']:+g}", f"{run['slack_ideal']:+.0f}", latest, output_slack, where))
 
     header = ("Run", "Instances", "Cells", "Registers", "Area", "Slack, estimate", "Slack, ideal",
-              "Latest output", "Counted as")
+              "Latest output", "Output slack", "Counted as")
     widths = [max(len(row[column]) for row in rows + [header]) for column in range(len(header))]
     lines = ["  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip()
              for row in [header] + rows]
-    lines += ["", f"total {total_cells:,.0f} cells, area {total_area:,.0f} um2, outside the boxes of each run, "
-              f"each run counted once per instance",
+    total = (f"total {total_cells:,.0f} cells, area {total_area:,.0f} um2, outside the boxes of each run, "
+             f"each run counted once per instance" if args.top in figures
+             else "no total and no instances, because the top run is missing")
+    lines += ["", total,
               "cells, registers and area of a boxed run leave its boxes out; slack in ps; latest output is "
-              "the latest arrival at an output port after the clock edge at the registers, in ps"]
+              "the latest arrival at an output port after the clock edge at the registers, and output slack "
+              "that of the latest output against its budget, both by the layout estimate, in ps"]
+
+    # outputs late by ideal clocks, arrival counted from the clock at the port
+    late = []
+    for name, run in figures.items():
+        default = budgets["block"] if name == args.top else output_default
+        if name in in_place:
+            default = budgets["in_place"]
+        for port, item in sorted(run.get("outputs", {}).items()):
+            if item["slack_ideal"] < 0:
+                budget = budgets["output"].get(name, {}).get(port, default)
+                late.append(f"{name} {port}: arrives at {budget - item['slack_ideal']:.0f} ps, budget "
+                            f"{budget:.0f} ps, from {item['start']}")
+    lines += ["", "outputs late by ideal clocks:"] + (late or ["none"])
     lines += [f"error: {error}" for error in errors]
     Path(args.output).write_text("\n".join(lines) + "\n")
     print("\n".join(lines))
