@@ -35,6 +35,8 @@ void AcqModel::reset() {
   window_errors_ = 0;
   window_closed_ = false;
   closed_errors_ = 0;
+  window_passed_ = false;
+  orientation_ = kOrientDiagonal;
 }
 
 uint32_t AcqModel::timeout_of(const AcqSettings& settings) const {
@@ -75,6 +77,7 @@ AcqOutput AcqModel::output(const AcqInput& now) const {
   out.seed_estimate = state_ == kAcqTiming;
   out.seed_restart = state_ == kAcqTiming && previous_ == kAcqLos;
   out.adapt_shift_seed = state_ == kAcqCma && previous_ == kAcqTiming;
+  out.seed_orientation = orientation_;
   return out;
 }
 
@@ -159,7 +162,13 @@ void AcqModel::clock(const AcqInput& in) {
           }
           break;
         case kAcqLocked:
-          if (!in.frame_locked || pilot_loss) {
+          // a visit whose first pilot window fails is a failed attempt
+          if (in.frame_locked && pilot_loss && !window_passed_) {
+            next = kAcqTiming;
+            pulses.adapt_reseed = true;
+            pulses.lock_lost = true;
+            ++early_losses_;
+          } else if (!in.frame_locked || pilot_loss) {
             next = kAcqFrame;
             pulses.lock_lost = true;
             pilot_hold = in.frame_locked;
@@ -178,6 +187,20 @@ void AcqModel::clock(const AcqInput& in) {
       pulses.relock = true;
       relock_pending_ = false;
     }
+  }
+
+  // every reseed after a failed attempt turns the seed, loss of signal resets it
+  if (next == kAcqLos) {
+    orientation_ = kOrientDiagonal;
+  } else if (pulses.adapt_reseed && state != kAcqLos) {
+    orientation_ = (orientation_ + 1) % 3;
+  }
+
+  // a clean window closed in this visit to LOCKED
+  if (state != kAcqLocked || next != kAcqLocked) {
+    window_passed_ = false;
+  } else if (window_closed_ && !pilot_loss) {
+    window_passed_ = true;
   }
 
   // a new attempt at every entry to TIMING or LOCKED

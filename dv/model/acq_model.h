@@ -18,6 +18,8 @@ enum AcqState : unsigned {
 
 enum AdaptMode : unsigned { kAdaptCma = 0, kAdaptRde = 1, kAdaptDd = 2 };
 
+enum SeedOrientation : unsigned { kOrientDiagonal = 0, kOrientReal = 1, kOrientComplex = 2 };
+
 const char* acq_state_name(unsigned state);
 
 // acq_cfg_t as presented at the unit
@@ -74,6 +76,7 @@ struct AcqOutput {
   bool seed_estimate = false;
   bool seed_restart = false;
   bool adapt_shift_seed = false;
+  unsigned seed_orientation = kOrientDiagonal;
   bool lock_lost = false;
   bool relock = false;
   bool timeout = false;
@@ -102,6 +105,8 @@ class AcqModel {
   unsigned guard_count() const { return restarts_; }
   unsigned return_count() const { return returns_; }
   uint64_t returns_taken() const { return returns_taken_; }
+  uint64_t early_losses() const { return early_losses_; }
+  unsigned orientation() const { return orientation_; }
 
  private:
   uint32_t timeout_of(const AcqSettings& settings) const;
@@ -125,6 +130,9 @@ class AcqModel {
   bool window_closed_ = false;
   uint64_t closed_errors_ = 0;
   uint64_t returns_taken_ = 0;
+  bool window_passed_ = false;
+  unsigned orientation_ = kOrientDiagonal;
+  uint64_t early_losses_ = 0;
 };
 
 }  // namespace mkb

@@ -79,6 +79,7 @@ struct Controls {
   bool freeze = false;
   bool reseed = false;
   bool shift_seed = false;
+  int seed_orientation = 0;
   bool seed_estimate = false;
   bool seed_restart = false;
   bool swap_rows = false;
@@ -185,8 +186,9 @@ class EqAdaptModel {
   }
 
   // half-band seed: 181 at the centre tap, round(362 / (pi d)) at odd
-  // distances d with the sign alternating, zero at even distances
-  static Bank lowpass_taps() {
+  // distances d with the sign alternating, zero at even distances; the
+  // turned seeds start from each of these over sqrt(2), rounded to nearest
+  static Bank lowpass_taps(bool half = false) {
     Bank bank{};
     for (int tap = 0; tap < kNtaps; ++tap) {
       const int distance = std::abs(tap - kCentreTap);
@@ -197,6 +199,7 @@ class EqAdaptModel {
         value = std::lround(362.0 / (M_PI * distance));
         if (distance % 4 == 3) value = -value;
       }
+      if (half) value = std::lround(static_cast<double>(value) / std::sqrt(2.0));
       bank[0][tap].re = value * (int64_t{1} << kTapFrac);
       bank[3][tap].re = value * (int64_t{1} << kTapFrac);
     }
@@ -205,8 +208,8 @@ class EqAdaptModel {
 
   // half-band seed turned by exp(j theta (n - centre)), theta the angle of the
   // lag-one sum, each coefficient rounded from the phasor table entry
-  static Bank shifted_taps(const Cplx& sum) {
-    Bank bank = lowpass_taps();
+  static Bank shifted_taps(const Cplx& sum, bool half = false) {
+    Bank bank = lowpass_taps(half);
     if (sum.re == 0 && sum.im == 0) return bank;
     int64_t magnitude = (sum.re < 0 ? -sum.re - 1 : sum.re) | (sum.im < 0 ? -sum.im - 1 : sum.im);
     int length = 0;
@@ -216,7 +219,7 @@ class EqAdaptModel {
         mkb::cordic_angle(floor_shift(sum.re, shift), floor_shift(sum.im, shift), kSeedCordicW, kSeedAngleW);
     const int drop = kSeedAngleW - kSeedPhaseW;
     for (int distance = 1; distance <= kCentreTap; ++distance) {
-      const int64_t seed = floor_shift(lowpass_taps()[0][kCentreTap + distance].re, kTapFrac);
+      const int64_t seed = floor_shift(lowpass_taps(half)[0][kCentreTap + distance].re, kTapFrac);
       const int64_t phase = ((angle * distance + (int64_t{1} << (drop - 1))) >> drop) & ((1 << kSeedPhaseW) - 1);
       const mkb::Complex64 p = mkb::phasor(phase, kSeedPhaseW);
       const int64_t re = floor_shift(seed * p.re + 512, 10);
@@ -226,6 +229,24 @@ class EqAdaptModel {
         bank[filter][kCentreTap + distance] = Cplx{re * (int64_t{1} << kTapFrac), im * (int64_t{1} << kTapFrac)};
         bank[filter][kCentreTap - distance] = Cplx{re * (int64_t{1} << kTapFrac), im_below * (int64_t{1} << kTapFrac)};
       }
+    }
+    return bank;
+  }
+
+  // Seed of an orientation (acquisition chapter): the diagonal seed, or both
+  // rows from the turned taps h, by a real rotation (xy = -h, yx = h) or a
+  // complex one (xy = yx = -j h).
+  static Bank oriented_taps(const Cplx& sum, int orientation) {
+    if (orientation != kSeedReal && orientation != kSeedComplex) return shifted_taps(sum);
+    const Bank turned = shifted_taps(sum, true);
+    Bank bank{};
+    for (int tap = 0; tap < kNtaps; ++tap) {
+      const Cplx h = turned[0][tap];
+      const Cplx cross = orientation == kSeedReal ? Cplx{-h.re, -h.im} : Cplx{h.im, -h.re};
+      bank[0][tap] = h;
+      bank[1][tap] = cross;
+      bank[2][tap] = orientation == kSeedReal ? h : cross;
+      bank[3][tap] = h;
     }
     return bank;
   }
@@ -270,6 +291,7 @@ class EqAdaptModel {
     reseed_q_ = swap_q_ = bypass_q_ = false;
     reseed_prev_q_ = swap_prev_q_ = bypass_prev_q_ = false;
     shift_q_ = shift_prev_q_ = false;
+    orientation_q_ = kSeedDiagonal;
     eq_position_ = cpr_position_ = 0;
     eq_queue_.clear();
     cpr_queue_.clear();
@@ -282,7 +304,7 @@ class EqAdaptModel {
     seed_terms_.clear();
     seed_sums_.clear();
     seed_ready_ = 0;
-    seed_now_ = lowpass_taps();
+    seed_source_ = Cplx{};
   }
 
   // Lag-one sum over the last four lanes, both polarizations. A beat joins
@@ -292,7 +314,7 @@ class EqAdaptModel {
     seed_sums_.push_back(seed_sum_);
     if (static_cast<int>(seed_sums_.size()) > kSeedDelay) seed_sums_.pop_front();
     if (seed_ready_ == kSeedDelay - 1) {
-      seed_now_ = shifted_taps(seed_sums_.size() == static_cast<size_t>(kSeedDelay) ? seed_sums_.front() : Cplx{});
+      seed_source_ = seed_sums_.size() == static_cast<size_t>(kSeedDelay) ? seed_sums_.front() : Cplx{};
     } else {
       ++seed_ready_;
     }
@@ -554,7 +576,7 @@ class EqAdaptModel {
       taps_ = lowpass_taps();
       written = rewrite = true;
     } else if (shift_rise) {
-      taps_ = seed_now_;
+      taps_ = oriented_taps(seed_source_, orientation_q_);
       written = rewrite = true;
       ++shifted_seeds_;
     } else if (swap_rise) {
@@ -586,6 +608,7 @@ class EqAdaptModel {
     reseed_prev_q_ = reseed_q_;
     shift_prev_q_ = shift_q_;
     shift_q_ = ctl.shift_seed;
+    orientation_q_ = ctl.seed_orientation;
     swap_prev_q_ = swap_q_;
     bypass_prev_q_ = bypass_q_;
     reseed_q_ = ctl.reseed;
@@ -717,7 +740,8 @@ class EqAdaptModel {
   std::deque<Cplx> seed_sums_;
   Cplx seed_sum_;
   int seed_ready_ = 0;
-  Bank seed_now_{};
+  Cplx seed_source_{};
+  int orientation_q_ = 0;
   int64_t shifted_seeds_ = 0;
   int64_t seed_halvings_ = 0;
 };

@@ -39,4 +39,8 @@ constexpr int kModeCma = 0;
 constexpr int kModeRde = 1;
 constexpr int kModeDd = 2;
 
+constexpr int kSeedDiagonal = 0;
+constexpr int kSeedReal = 1;
+constexpr int kSeedComplex = 2;
+
 }  // namespace mkb::eq

@@ -27,12 +27,12 @@ unsigned swap_hold_of_build() {
 
 std::string text_of(const AcqOutput& out) {
   return format("state %s, ted_enable %d, freeze dc/iq/agc/adapt/foe %d%d%d%d%d, mode %u, reseed %d, swap %d, "
-                "search %d, joint %d, locked %d, foe_restart %d, seed estimate/restart/shift %d%d%d, "
+                "search %d, joint %d, locked %d, foe_restart %d, seed estimate/restart/shift %d%d%d, orientation %u, "
                 "lock_lost %d, relock %d, timeout %d, guard_limit %d, return_limit %d",
                 acq_state_name(out.state), out.ted_enable, out.dc_freeze, out.iq_freeze, out.agc_freeze,
                 out.adapt_freeze, out.foe_freeze, out.adapt_mode, out.adapt_reseed, out.adapt_swap_rows,
                 out.frame_search, out.cpr_joint_allowed, out.locked, out.foe_restart, out.seed_estimate,
-                out.seed_restart, out.adapt_shift_seed, out.lock_lost, out.relock,
+                out.seed_restart, out.adapt_shift_seed, out.seed_orientation, out.lock_lost, out.relock,
                 out.timeout, out.guard_limit, out.return_limit);
 }
 
@@ -66,7 +66,8 @@ class AcqTap {
   std::string counts() const {
     return format("%llu clocks, %llu state changes, %llu reseeds, %llu shifted seeds, %llu row swaps, %llu foe restarts, "
                   "%llu mode changes, %llu search changes, %llu lock changes, %llu lock_lost, %llu relock, "
-                  "%llu timeout, %llu guard_limit, %llu return_limit, %llu returns",
+                  "%llu timeout, %llu guard_limit, %llu return_limit, %llu returns, %llu early losses, "
+                  "%llu seed turns",
                   static_cast<unsigned long long>(tally_.clocks), static_cast<unsigned long long>(tally_.state_changes),
                   static_cast<unsigned long long>(tally_.reseeds), static_cast<unsigned long long>(shift_seeds_),
                   static_cast<unsigned long long>(swaps_),
@@ -76,10 +77,13 @@ class AcqTap {
                   static_cast<unsigned long long>(tally_.timeouts),
                   static_cast<unsigned long long>(tally_.guard_limits),
                   static_cast<unsigned long long>(tally_.return_limits),
-                  static_cast<unsigned long long>(model_.returns_taken()));
+                  static_cast<unsigned long long>(model_.returns_taken()),
+                  static_cast<unsigned long long>(model_.early_losses()),
+                  static_cast<unsigned long long>(tally_.turns));
   }
 
   uint64_t returns_taken() const { return model_.returns_taken(); }
+  uint64_t early_losses() const { return model_.early_losses(); }
 
   std::string differences() const {
     return format("clocks with the state, other commands, frame_search and status pulses differing %llu/%llu/%llu/%llu",
@@ -102,7 +106,7 @@ class AcqTap {
         got.foe_freeze != expected.foe_freeze || got.cpr_joint_allowed != expected.cpr_joint_allowed ||
         got.locked != expected.locked || got.foe_restart != expected.foe_restart ||
         got.seed_estimate != expected.seed_estimate || got.seed_restart != expected.seed_restart ||
-        got.adapt_shift_seed != expected.adapt_shift_seed;
+        got.adapt_shift_seed != expected.adapt_shift_seed || got.seed_orientation != expected.seed_orientation;
     const bool search_differs = got.frame_search != expected.frame_search;
     const bool pulses_differ = got.lock_lost != expected.lock_lost || got.relock != expected.relock ||
                                got.timeout != expected.timeout || got.guard_limit != expected.guard_limit ||
@@ -137,6 +141,7 @@ class AcqTap {
       tally_.relocks += expected.relock;
       tally_.guard_limits += expected.guard_limit;
       tally_.return_limits += expected.return_limit;
+      tally_.turns += expected.seed_orientation != last_.seed_orientation && expected.state != kAcqLos;
       events_ += changed + expected.adapt_reseed + expected.adapt_swap_rows + expected.foe_restart +
                  expected.seed_restart + expected.adapt_shift_seed + mode_change +
                  (expected.locked != last_.locked) + expected.timeout + expected.lock_lost + expected.relock +
@@ -206,6 +211,8 @@ AcqTally acq_tally() {
     sum.clocks += one.clocks;
     sum.state_changes += one.state_changes;
     sum.returns += entry.second.returns_taken();
+    sum.early_losses += entry.second.early_losses();
+    sum.turns += one.turns;
     sum.reseeds += one.reseeds;
     sum.timeouts += one.timeouts;
     sum.lock_losses += one.lock_losses;
@@ -250,7 +257,7 @@ extern "C" void mkb_acq_tap(svBit in_reset, svBit in_srst, unsigned state, svBit
                             unsigned frame_returns, svBit ted_enable, svBit dc_freeze, svBit iq_freeze,
                             svBit agc_freeze, svBit adapt_freeze, unsigned adapt_mode, svBit reseed, svBit swap_rows,
                             svBit foe_freeze, svBit frame_search, svBit joint_allowed, svBit locked, svBit foe_restart,
-                            svBit seed_estimate, svBit seed_restart, svBit shift_seed, svBit lock_lost, svBit relock, svBit timeout, svBit guard_limit, svBit return_limit) {
+                            svBit seed_estimate, svBit seed_restart, svBit shift_seed, unsigned orientation, svBit lock_lost, svBit relock, svBit timeout, svBit guard_limit, svBit return_limit) {
   using namespace mkb;
   AcqInput input;
   input.srst = in_srst;
@@ -299,6 +306,7 @@ extern "C" void mkb_acq_tap(svBit in_reset, svBit in_srst, unsigned state, svBit
   got.seed_estimate = seed_estimate;
   got.seed_restart = seed_restart;
   got.adapt_shift_seed = shift_seed;
+  got.seed_orientation = orientation;
   got.lock_lost = lock_lost;
   got.relock = relock;
   got.timeout = timeout;
@@ -326,6 +334,7 @@ extern "C" void mkb_acq_tap(svBit in_reset, svBit in_srst, unsigned state, svBit
     now.manual = manual;
     now.guard_restarts = guard_restarts;
     now.frame_returns = frame_returns;
+    now.orientation = orientation;
     cycle_listener()(now);
   }
   AcqTrace& t = acq_trace();
@@ -357,7 +366,7 @@ extern "C" void mkb_acq_tap(svBit in_reset, svBit in_srst, unsigned state, svBit
   if (reseed) trace(cycle, "acq", "reseed command");
   if (foe_restart) trace(cycle, "acq", "foe average restart command");
   if (seed_restart) trace(cycle, "acq", "offset estimate restart command");
-  if (shift_seed) trace(cycle, "acq", "shifted seed command");
+  if (shift_seed) trace(cycle, "acq", format("shifted seed command, orientation %u", orientation));
   if (timeout) trace(cycle, "acq", format("timeout in %s", acq_state_name(t.state)));
   if (return_limit) trace(cycle, "acq", "return limit");
   if (singular_event) trace(cycle, "acq", "singular event");

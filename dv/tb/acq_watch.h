@@ -25,6 +25,7 @@ struct AcqCycle {
   bool manual = false;
   unsigned guard_restarts = 0;
   unsigned frame_returns = 0;
+  unsigned orientation = 0;
 };
 
 // called in every clock, also with the trace off
@@ -42,6 +43,8 @@ struct AcqTally {
   uint64_t relocks = 0;
   uint64_t guard_limits = 0;
   uint64_t return_limits = 0;
+  uint64_t early_losses = 0;  // pilot error losses in the first window of a visit to LOCKED
+  uint64_t turns = 0;         // seed orientations taken after a failed attempt
   uint64_t differ = 0;  // clocks in which the design differed from the model
 };
 

@@ -292,7 +292,7 @@ extern "C" void mkb_eq_adapt_tap(svBit in_reset, svBit in_srst, const svBitVecVa
                                  const svBitVecVal* cpr_decision, const svBitVecVal* cpr_phasor, unsigned mode,
                                  svBit qam16, unsigned cma_radius, unsigned radius_inner, unsigned radius_middle,
                                  unsigned radius_outer, unsigned mu, unsigned mu_dd, unsigned leak_shift, svBit freeze,
-                                 svBit reseed, svBit shift_seed, svBit seed_estimate, svBit seed_restart,
+                                 svBit reseed, svBit shift_seed, unsigned orientation, svBit seed_estimate, svBit seed_restart,
                                  svBit swap_rows, svBit bypass, svBit singular_enable,
                                  unsigned singular_threshold, unsigned error_power, svBit singular_event) {
   namespace m = mkb;
@@ -331,6 +331,7 @@ extern "C" void mkb_eq_adapt_tap(svBit in_reset, svBit in_srst, const svBitVecVa
   controls.freeze = freeze;
   controls.reseed = reseed;
   controls.shift_seed = shift_seed;
+  controls.seed_orientation = static_cast<int>(orientation);
   controls.seed_estimate = seed_estimate;
   controls.seed_restart = seed_restart;
   controls.swap_rows = swap_rows;

@@ -71,6 +71,7 @@ module mkb_acq_taps
     input bit          seed_estimate,
     input bit          seed_restart,
     input bit          shift_seed,
+    input int unsigned orientation,
     input bit          lock_lost,
     input bit          relock,
     input bit          timeout,
@@ -94,7 +95,8 @@ module mkb_acq_taps
                 cmd_o.dc_freeze, cmd_o.iq_freeze, cmd_o.agc_freeze, cmd_o.adapt_freeze,
                 32'(cmd_o.adapt_mode), cmd_o.adapt_reseed, cmd_o.adapt_swap_rows, cmd_o.foe_freeze,
                 cmd_o.frame_search, cmd_o.cpr_joint_allowed, cmd_o.locked, cmd_o.foe_restart,
-                cmd_o.seed_estimate, cmd_o.seed_restart, cmd_o.adapt_shift_seed, status_o.lock_lost, status_o.relock, status_o.timeout, status_o.guard_limit,
+                cmd_o.seed_estimate, cmd_o.seed_restart, cmd_o.adapt_shift_seed, 32'(cmd_o.seed_orientation),
+                status_o.lock_lost, status_o.relock, status_o.timeout, status_o.guard_limit,
                 status_o.return_limit);
   end
 

@@ -39,6 +39,7 @@ module mkb_eq_adapt_taps
     input bit                              freeze,
     input bit                              reseed,
     input bit                              shift_seed,
+    input int unsigned                     orientation,
     input bit                              seed_estimate,
     input bit                              seed_restart,
     input bit                              swap_rows,
@@ -55,7 +56,7 @@ module mkb_eq_adapt_taps
                      modulation_i == MOD_QAM16, 32'(cfg_i.cma_radius), 32'(cfg_i.rde_radius_inner),
                      32'(cfg_i.rde_radius_middle), 32'(cfg_i.rde_radius_outer), 32'(cfg_i.mu),
                      32'(cfg_i.mu_dd), 32'(cfg_i.leak_shift), cmd_i.adapt_freeze, cmd_i.adapt_reseed,
-                     cmd_i.adapt_shift_seed, cmd_i.seed_estimate, cmd_i.seed_restart,
+                     cmd_i.adapt_shift_seed, 32'(cmd_i.seed_orientation), cmd_i.seed_estimate, cmd_i.seed_restart,
                      cmd_i.adapt_swap_rows, cfg_i.bypass, cfg_i.singular_enable,
                      32'(cfg_i.singular_threshold), 32'(status_o.error_power),
                      status_o.singular_event);

@@ -69,6 +69,10 @@ module mkb_acq
   logic [RETURN_COUNT_W-1:0] return_count_d;
   logic return_limit_q;
   logic return_limit_d;
+  logic early_loss;
+  logic window_passed_q;
+  seed_orientation_e orientation_q;
+  seed_orientation_e orientation_d;
 
   // timeout of the current state, 0 turns it off
   logic [TIMER_W-1:0] timeout_limit;
@@ -162,6 +166,18 @@ module mkb_acq
   assign pilot_failed = check_q && error_sum_q > ERROR_SUM_W'(cfg_i.pilot_error_limit);
   assign lock_held = frame_status_i.locked && !pilot_failed;
 
+  // A visit to LOCKED whose first pilot window fails never delivered data,
+  // so it ends the attempt and the next one starts from another seed.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_passed_q <= 1'b0;
+    end else if (srst_i || state_q != ACQ_LOCKED || state_d != ACQ_LOCKED) begin
+      window_passed_q <= 1'b0;
+    end else if (check_q && !pilot_failed) begin
+      window_passed_q <= 1'b1;
+    end
+  end
+
   // state sequence
   always_comb begin
     state_d = state_q;
@@ -174,6 +190,7 @@ module mkb_acq
     lock_lost_d = 1'b0;
     relock_d = 1'b0;
     return_limit_d = 1'b0;
+    early_loss = 1'b0;
     frame_returned = 1'b0;
 
     if (cfg_i.manual) begin
@@ -248,14 +265,20 @@ module mkb_acq
           end
         end
         ACQ_LOCKED: begin
-          if (!lock_held) begin
+          if (frame_status_i.locked && pilot_failed && !window_passed_q) begin
+            state_d = ACQ_TIMING;
+            reseed_d = 1'b1;
+            early_loss = 1'b1;
+            lock_lost_d = 1'b1;
+            lost_d = 1'b1;
+          end else if (!lock_held) begin
             state_d = ACQ_FRAME;
             lock_lost_d = 1'b1;
             lost_d = 1'b1;
-          end
-          // the frame unit still holds its lock, so its search is restarted
-          if (frame_status_i.locked && pilot_failed) begin
-            hold_d = SEARCH_HOLD;
+            // the frame unit still holds its lock, so its search is restarted
+            if (frame_status_i.locked) begin
+              hold_d = SEARCH_HOLD;
+            end
           end
         end
         default: state_d = ACQ_LOS;
@@ -264,6 +287,30 @@ module mkb_acq
         relock_d = 1'b1;
         lost_d   = 1'b0;
       end
+    end
+  end
+
+  // seed orientation, turned by every reseed that ends a failed attempt
+  always_comb begin
+    orientation_d = orientation_q;
+    if (state_d == ACQ_LOS) begin
+      orientation_d = SEED_DIAGONAL;
+    end else if (reseed_d && state_q != ACQ_LOS) begin
+      case (orientation_q)
+        SEED_DIAGONAL: orientation_d = SEED_REAL;
+        SEED_REAL: orientation_d = SEED_COMPLEX;
+        default: orientation_d = SEED_DIAGONAL;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      orientation_q <= SEED_DIAGONAL;
+    end else if (srst_i) begin
+      orientation_q <= SEED_DIAGONAL;
+    end else begin
+      orientation_q <= orientation_d;
     end
   end
 
@@ -393,6 +440,7 @@ module mkb_acq
     cmd_o.seed_estimate = state_q == ACQ_TIMING;
     cmd_o.seed_restart = seed_restart_q;
     cmd_o.adapt_shift_seed = shift_seed_q;
+    cmd_o.seed_orientation = orientation_q;
 
     case (state_q)
       ACQ_RDE: cmd_o.adapt_mode = ADAPT_RDE;
@@ -472,6 +520,14 @@ module mkb_acq
               rst_ni)
   `MKB_ASSERT(return_limit_restarts, return_limit_d |-> state_d == ACQ_TIMING && reseed_d, clk_i,
               rst_ni)
+  `MKB_ASSERT(early_loss_restarts,
+              early_loss |-> state_q == ACQ_LOCKED && state_d == ACQ_TIMING && reseed_d, clk_i,
+              rst_ni)
+  `MKB_ASSERT_NEVER(early_loss_after_clean_window, early_loss && window_passed_q, clk_i, rst_ni)
+  `MKB_ASSERT(orientation_diagonal_in_los, state_q == ACQ_LOS |-> orientation_q == SEED_DIAGONAL,
+              clk_i, rst_ni)
+  `MKB_ASSERT_KNOWN(orientation_known, orientation_q, clk_i, rst_ni)
+  `MKB_ASSERT_NEVER(orientation_unused, orientation_q == seed_orientation_e'(2'd3), clk_i, rst_ni)
   `MKB_ASSERT(return_limit_at_bound,
               return_limit_d |-> state_q == ACQ_DD && return_count_q >= cfg_i.frame_returns, clk_i,
               rst_ni)

@@ -111,6 +111,7 @@ module mkb_eq_adapt
   logic shift_seed_q;
   logic shift_seed_prev_q;
   logic shift_seed;
+  seed_orientation_e orientation_q;
   tap_bank_t shifted_bank;
   tap_bank_t seed_bank;
   logic swap_rows;
@@ -336,26 +337,30 @@ module mkb_eq_adapt
 
   // half-band seed moved to the carrier offset
   mkb_eq_seed u_seed (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .srst_i    (srst_i),
-      .valid_i   (eq_in_meta_i.valid),
-      .sample_i  (eq_in_sample_i),
-      .estimate_i(cmd_i.seed_estimate),
-      .restart_i (cmd_i.seed_restart),
-      .seed_o    (shifted_bank)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .srst_i       (srst_i),
+      .valid_i      (eq_in_meta_i.valid),
+      .sample_i     (eq_in_sample_i),
+      .estimate_i   (cmd_i.seed_estimate),
+      .restart_i    (cmd_i.seed_restart),
+      .orientation_i(orientation_q),
+      .seed_o       (shifted_bank)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       shift_seed_q <= 1'b0;
       shift_seed_prev_q <= 1'b0;
+      orientation_q <= SEED_DIAGONAL;
     end else if (srst_i) begin
       shift_seed_q <= 1'b0;
       shift_seed_prev_q <= 1'b0;
+      orientation_q <= SEED_DIAGONAL;
     end else begin
       shift_seed_q <= cmd_i.adapt_shift_seed;
       shift_seed_prev_q <= shift_seed_q;
+      orientation_q <= cmd_i.seed_orientation;
     end
   end
 

@@ -80,6 +80,9 @@ package mkb_eq_adapt_pkg;
   localparam int unsigned SEED_INDEX_W = $clog2(SEED_REACH);
   localparam int signed SEED_TAPS[SEED_REACH] = '{181, 115, 0, -38, 0, 23, 0, -16};
 
+  // the same taps over the square root of two, rounded to nearest, for the turned seeds
+  localparam int signed SEED_HALF_TAPS[SEED_REACH] = '{128, 81, 0, -27, 0, 16, 0, -11};
+
   function automatic tap_bank_t lowpass_seed();
     tap_bank_t bank;
     logic [SEED_INDEX_W-1:0] distance;

@@ -4,20 +4,21 @@ module mkb_eq_seed
   import mkb_pkg::*;
   import mkb_eq_adapt_pkg::*;
 (
-    input  logic         clk_i,
+    input  logic              clk_i,
     // the assertions sample the reset synchronously
     /* verilator lint_off SYNCASYNCNET */
-    input  logic         rst_ni,
+    input  logic              rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic         srst_i,
-    input  logic         valid_i,
+    input  logic              srst_i,
+    input  logic              valid_i,
     // only the last lanes of the beat are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  sample_beat_t sample_i,
+    input  sample_beat_t      sample_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic         estimate_i,
-    input  logic         restart_i,
-    output tap_bank_t    seed_o
+    input  logic              estimate_i,
+    input  logic              restart_i,
+    input  seed_orientation_e orientation_i,
+    output tap_bank_t         seed_o
 );
 
   localparam int unsigned SEED_LANES = 4;
@@ -59,10 +60,10 @@ module mkb_eq_seed
     return (re[SEED_SUM_W-1] != re[SEED_SUM_W-2]) || (im[SEED_SUM_W-1] != im[SEED_SUM_W-2]);
   endfunction
 
-  function automatic int seed_tap(int tap);
+  function automatic int seed_tap(int tap, logic half);
     logic [SEED_INDEX_W-1:0] reach;
     reach = SEED_INDEX_W'(tap > CENTRE_TAP ? tap - CENTRE_TAP : CENTRE_TAP - tap);
-    return SEED_TAPS[reach];
+    return half ? SEED_HALF_TAPS[reach] : SEED_TAPS[reach];
   endfunction
 
   function automatic coef_value_t round_scaled(scaled_t value);
@@ -266,6 +267,8 @@ module mkb_eq_seed
   logic [READY_W-1:0] ready_q;
   coef_value_t [NTAPS-1:0] seed_re_q;
   coef_value_t [NTAPS-1:0] seed_im_q;
+  coef_value_t [NTAPS-1:0] half_re_q;
+  coef_value_t [NTAPS-1:0] half_im_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -280,13 +283,17 @@ module mkb_eq_seed
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int tap = 0; tap < NTAPS; tap++) begin
-        seed_re_q[tap] <= COEF_W'(seed_tap(tap));
+        seed_re_q[tap] <= COEF_W'(seed_tap(tap, 1'b0));
         seed_im_q[tap] <= '0;
+        half_re_q[tap] <= COEF_W'(seed_tap(tap, 1'b1));
+        half_im_q[tap] <= '0;
       end
     end else if (srst_i) begin
       for (int tap = 0; tap < NTAPS; tap++) begin
-        seed_re_q[tap] <= COEF_W'(seed_tap(tap));
+        seed_re_q[tap] <= COEF_W'(seed_tap(tap, 1'b0));
         seed_im_q[tap] <= '0;
+        half_re_q[tap] <= COEF_W'(seed_tap(tap, 1'b1));
+        half_im_q[tap] <= '0;
       end
     end else if (ready_q == READY) begin
       for (int reach = 1; reach <= CENTRE_TAP; reach++) begin
@@ -302,17 +309,54 @@ module mkb_eq_seed
         seed_im_q[CENTRE_TAP-reach] <= round_scaled(
             -scaled_t'(SEED_TAPS[reach]) * scaled_t'(phasor[reach].im)
         );
+        half_re_q[CENTRE_TAP+reach] <= round_scaled(
+            scaled_t'(SEED_HALF_TAPS[reach]) * scaled_t'(phasor[reach].re)
+        );
+        half_im_q[CENTRE_TAP+reach] <= round_scaled(
+            scaled_t'(SEED_HALF_TAPS[reach]) * scaled_t'(phasor[reach].im)
+        );
+        half_re_q[CENTRE_TAP-reach] <= round_scaled(
+            scaled_t'(SEED_HALF_TAPS[reach]) * scaled_t'(phasor[reach].re)
+        );
+        half_im_q[CENTRE_TAP-reach] <= round_scaled(
+            -scaled_t'(SEED_HALF_TAPS[reach]) * scaled_t'(phasor[reach].im)
+        );
       end
     end
   end
 
+  // orientation of the rows
   always_comb begin
     seed_o = '0;
     for (int tap = 0; tap < NTAPS; tap++) begin
-      seed_o[FILT_XX][tap].re = TAP_W'(seed_re_q[tap]) <<< TAP_FRAC;
-      seed_o[FILT_XX][tap].im = TAP_W'(seed_im_q[tap]) <<< TAP_FRAC;
-      seed_o[FILT_YY][tap].re = TAP_W'(seed_re_q[tap]) <<< TAP_FRAC;
-      seed_o[FILT_YY][tap].im = TAP_W'(seed_im_q[tap]) <<< TAP_FRAC;
+      case (orientation_i)
+        SEED_REAL: begin
+          seed_o[FILT_XX][tap].re = TAP_W'(half_re_q[tap]) <<< TAP_FRAC;
+          seed_o[FILT_XX][tap].im = TAP_W'(half_im_q[tap]) <<< TAP_FRAC;
+          seed_o[FILT_XY][tap].re = -(TAP_W'(half_re_q[tap]) <<< TAP_FRAC);
+          seed_o[FILT_XY][tap].im = -(TAP_W'(half_im_q[tap]) <<< TAP_FRAC);
+          seed_o[FILT_YX][tap].re = TAP_W'(half_re_q[tap]) <<< TAP_FRAC;
+          seed_o[FILT_YX][tap].im = TAP_W'(half_im_q[tap]) <<< TAP_FRAC;
+          seed_o[FILT_YY][tap].re = TAP_W'(half_re_q[tap]) <<< TAP_FRAC;
+          seed_o[FILT_YY][tap].im = TAP_W'(half_im_q[tap]) <<< TAP_FRAC;
+        end
+        SEED_COMPLEX: begin
+          seed_o[FILT_XX][tap].re = TAP_W'(half_re_q[tap]) <<< TAP_FRAC;
+          seed_o[FILT_XX][tap].im = TAP_W'(half_im_q[tap]) <<< TAP_FRAC;
+          seed_o[FILT_XY][tap].re = TAP_W'(half_im_q[tap]) <<< TAP_FRAC;
+          seed_o[FILT_XY][tap].im = -(TAP_W'(half_re_q[tap]) <<< TAP_FRAC);
+          seed_o[FILT_YX][tap].re = TAP_W'(half_im_q[tap]) <<< TAP_FRAC;
+          seed_o[FILT_YX][tap].im = -(TAP_W'(half_re_q[tap]) <<< TAP_FRAC);
+          seed_o[FILT_YY][tap].re = TAP_W'(half_re_q[tap]) <<< TAP_FRAC;
+          seed_o[FILT_YY][tap].im = TAP_W'(half_im_q[tap]) <<< TAP_FRAC;
+        end
+        default: begin
+          seed_o[FILT_XX][tap].re = TAP_W'(seed_re_q[tap]) <<< TAP_FRAC;
+          seed_o[FILT_XX][tap].im = TAP_W'(seed_im_q[tap]) <<< TAP_FRAC;
+          seed_o[FILT_YY][tap].re = TAP_W'(seed_re_q[tap]) <<< TAP_FRAC;
+          seed_o[FILT_YY][tap].im = TAP_W'(seed_im_q[tap]) <<< TAP_FRAC;
+        end
+      endcase
     end
   end
 
@@ -320,6 +364,6 @@ module mkb_eq_seed
   `MKB_ASSERT_INIT(beat_fits_sum, BEAT_W <= SEED_SUM_W - 2)
   `MKB_ASSERT(restart_clears, $past(restart && !take && !srst_i)
                               |-> sum_re_q == '0 && sum_im_q == '0, clk_i, rst_ni)
-  `MKB_ASSERT_KNOWN(control_known, {valid_i, estimate_i, restart_i}, clk_i, rst_ni)
+  `MKB_ASSERT_KNOWN(control_known, {valid_i, estimate_i, restart_i, orientation_i}, clk_i, rst_ni)
 
 endmodule

@@ -175,6 +175,13 @@ package mkb_pkg;
     ACQ_LOCKED = 4'd7
   } acq_state_e;
 
+  // equalizer seed orientation, taken in turn by the attempts after a failed one
+  typedef enum logic [1:0] {
+    SEED_DIAGONAL = 2'd0,
+    SEED_REAL = 2'd1,
+    SEED_COMPLEX = 2'd2
+  } seed_orientation_e;
+
   typedef enum logic [1:0] {
     ADAPT_CMA = 2'd0,
     ADAPT_RDE = 2'd1,
@@ -183,6 +190,7 @@ package mkb_pkg;
 
   // commands from acquisition control
   typedef struct packed {
+    seed_orientation_e seed_orientation;
     logic seed_estimate;
     logic seed_restart;
     logic adapt_shift_seed;
