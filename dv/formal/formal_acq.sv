@@ -101,4 +101,51 @@ module formal_acq
     end
   end
 
+  // seed orientation, turned by a reseed that does not leave LOS
+  seed_orientation_e orientation_q;
+  seed_orientation_e orientation;
+
+  always_comb begin
+    orientation = orientation_q;
+    if (cmd.adapt_reseed && state_before_q != ACQ_LOS) begin
+      case (orientation_q)
+        SEED_DIAGONAL: orientation = SEED_REAL;
+        SEED_REAL: orientation = SEED_COMPLEX;
+        default: orientation = SEED_DIAGONAL;
+      endcase
+    end else if (status.state == ACQ_LOS) begin
+      orientation = SEED_DIAGONAL;
+    end
+  end
+
+  logic complex_seen_q;
+  logic manual_before_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || srst_i) begin
+      orientation_q   <= SEED_DIAGONAL;
+      complex_seen_q  <= 1'b0;
+      manual_before_q <= 1'b0;
+    end else begin
+      orientation_q <= orientation;
+      manual_before_q <= cfg_i.manual;
+      complex_seen_q <= (complex_seen_q || cmd.seed_orientation == SEED_COMPLEX) &&
+          status.state != ACQ_LOS;
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      orientation_turned : assert (cmd.seed_orientation == orientation);
+      locked_to_timing_reseeds :
+      assert (!(state_before_q == ACQ_LOCKED && status.state == ACQ_TIMING && !manual_before_q) ||
+              (cmd.adapt_reseed && status.lock_lost && !status.timeout));
+      cover_early_loss :
+      cover (state_before_q == ACQ_LOCKED && status.state == ACQ_TIMING && !manual_before_q);
+      cover_complex_seed : cover (cmd.adapt_shift_seed && cmd.seed_orientation == SEED_COMPLEX);
+      cover_diagonal_again :
+      cover (cmd.adapt_shift_seed && cmd.seed_orientation == SEED_DIAGONAL && complex_seen_q);
+    end
+  end
+
 endmodule

@@ -217,6 +217,33 @@ module tb_acq;
     end
   end
 
+  // seed orientation, turned by every reseed that does not leave LOS
+  seed_orientation_e orientation_expected = SEED_DIAGONAL;
+  int turns = 0;
+  int shifted_orientations[3] = '{0, 0, 0};
+
+  always @(posedge clk) begin
+    if (!rst_n || srst) begin
+      orientation_expected = SEED_DIAGONAL;
+    end else begin
+      if (cmd.adapt_reseed && state_before != ACQ_LOS) begin
+        orientation_expected = orientation_expected == SEED_DIAGONAL ? SEED_REAL :
+            orientation_expected == SEED_REAL ? SEED_COMPLEX : SEED_DIAGONAL;
+        turns++;
+      end else if (status.state == ACQ_LOS) begin
+        orientation_expected = SEED_DIAGONAL;
+      end
+      if (cmd.seed_orientation != orientation_expected) begin
+        errors++;
+        $display("error at %0t: seed orientation %s, expected %s", $time,
+                 cmd.seed_orientation.name(), orientation_expected.name());
+      end
+      if (cmd.adapt_shift_seed && cmd.seed_orientation <= SEED_COMPLEX) begin
+        shifted_orientations[int'(cmd.seed_orientation)]++;
+      end
+    end
+  end
+
   // one contiguous run of equalizer input beats, the first one a restart
   logic eq_enable = 1'b0;
   int unsigned eq_beats = 0;
@@ -515,6 +542,15 @@ module tb_acq;
     relocks_before = relocks;
     step(2);
     expect_state(ACQ_LOCKED, "locked before the polarization jump");
+    repeat (4 / PILOTS_PER_BEAT) begin
+      slip_status.pilot_seen  = 2'b11;
+      slip_status.pilot_count = PILOTS_PER_BEAT_W'(PILOTS_PER_BEAT);
+      step();
+      slip_status = '0;
+      step();
+    end
+    step(2);
+    expect_state(ACQ_LOCKED, "a clean window before the polarization jump");
     repeat (4) begin
       slip_status.pilot_seen = 2'b11;
       slip_status.pilot_count = PILOTS_PER_BEAT_W'(PILOTS_PER_BEAT);
@@ -744,6 +780,79 @@ module tb_acq;
     dd_lock_lost(1'b1, "all: loss after 255 returns refused");
     check(timeouts == timeouts_before, "all: no timeout on the way");
     cfg.frame_returns = 8'd4;
+
+    // pilot errors in the first window of a visit to LOCKED end the attempt
+    cfg.dd_blocks = 16'd0;
+    frame_status.locked = 1'b1;
+    blocks(3);
+    blocks(2);
+    expect_state(ACQ_LOCKED, "early: locked");
+    for (int visit = 0; visit < 4; visit++) begin
+      seed_orientation_e orientation_before;
+      orientation_before = cmd.seed_orientation;
+      reseeds_before = reseeds;
+      lock_losses_before = lock_losses;
+      timeouts_before = timeouts;
+      repeat (4) begin
+        slip_status.pilot_seen = 2'b11;
+        slip_status.pilot_count = PILOTS_PER_BEAT_W'(PILOTS_PER_BEAT);
+        slip_status.pilot_bit_errors[0] = 3'd2;
+        slip_status.pilot_bit_errors[1] = 3'd2;
+        step();
+        slip_status = '0;
+      end
+      step();
+      check(status.lock_lost && !cmd.locked, $sformatf("early %0d: lock_lost pulse", visit));
+      step();
+      check(
+          status.state == ACQ_CMA && reseeds == reseeds_before + 1 &&
+                lock_losses == lock_losses_before + 1 && timeouts == timeouts_before,
+          $sformatf("early %0d: TIMING with a reseed, no timeout, CMA with the TED locked", visit));
+      check(cmd.seed_orientation != orientation_before, $sformatf("early %0d: seed turned", visit));
+      blocks(3);
+      blocks(2);
+      expect_state(ACQ_LOCKED, $sformatf("early %0d: locked again", visit));
+    end
+
+    // a clean first window keeps the later loss of the visit on FRAME
+    repeat (4 / PILOTS_PER_BEAT) begin
+      slip_status.pilot_seen  = 2'b11;
+      slip_status.pilot_count = PILOTS_PER_BEAT_W'(PILOTS_PER_BEAT);
+      step();
+      slip_status = '0;
+      step();
+    end
+    step(2);
+    reseeds_before = reseeds;
+    repeat (4) begin
+      slip_status.pilot_seen = 2'b11;
+      slip_status.pilot_count = PILOTS_PER_BEAT_W'(PILOTS_PER_BEAT);
+      slip_status.pilot_bit_errors[0] = 3'd2;
+      slip_status.pilot_bit_errors[1] = 3'd2;
+      step();
+      slip_status = '0;
+    end
+    step(2);
+    check(status.state == ACQ_FRAME && reseeds == reseeds_before,
+          "late: back to FRAME without a reseed");
+    step(5);
+    expect_state(ACQ_LOCKED, "late: relocked");
+
+    // loss of signal turns the seed back to diagonal
+    ingress_status.los = 1'b1;
+    step(2);
+    check(cmd.seed_orientation == SEED_DIAGONAL, "LOS: diagonal seed");
+    ingress_status.los = 1'b0;
+    step(2);
+    check(cmd.seed_orientation == SEED_DIAGONAL, "LOS left: diagonal seed");
+    check(turns >= 6, $sformatf("%0d seed turns", turns));
+    check(shifted_orientations[0] > 0 && shifted_orientations[1] > 0 && shifted_orientations[2] > 0,
+          $sformatf(
+          "shifted seeds of each orientation %0d/%0d/%0d",
+          shifted_orientations[0],
+          shifted_orientations[1],
+          shifted_orientations[2]
+          ));
 
     // software reset
     srst = 1'b1;
