@@ -45,6 +45,7 @@ const mkb::TestEntry kTests[] = {
     {"singular", mkb::test_singular},
     {"lock_time", mkb::test_lock_time},
     {"lock_rotation", mkb::test_lock_rotation},
+    {"lock_45_degrees", mkb::test_lock_45_degrees},
     {"slip_target_qpsk", mkb::test_slip_target_qpsk},
     {"slip_target_qam16", mkb::test_slip_target_qam16},
     {"target_cpr", mkb::test_target_cpr},

@@ -38,6 +38,7 @@ void test_dd_quadrants(const RunOptions& options);
 void test_singular(const RunOptions& options);
 void test_lock_time(const RunOptions& options);
 void test_lock_rotation(const RunOptions& options);
+void test_lock_45_degrees(const RunOptions& options);
 void test_slip_target_qpsk(const RunOptions& options);
 void test_slip_target_qam16(const RunOptions& options);
 void test_target_cpr(const RunOptions& options);

@@ -17,6 +17,7 @@ TOP_NTAPS ?= $(shell sed -n 's/^+define+MKB_NTAPS=//p' $(TOP_FILELIST))
 TOP_GRAD_LANES ?= $(shell sed -n 's/^+define+MKB_GRAD_LANES=//p' $(TOP_FILELIST))
 TOP_TESTS := smoke qpsk qam16 ted-edge backpressure overflow hw-reset sw-reset gap zero slips slip-target-qpsk slip-target-qam16
 TOP_TESTS += frontend-qpsk frontend-qam16 slip-rate backend relock dd-quadrants singular lock-time lock-rotation
+TOP_TESTS += lock-45-degrees
 TOP_TESTS += target-cpr cpr-rewrite joint-r2 target-ber
 TOP_TESTS += monitor-qpsk monitor-qam16 monitor-offset capture
 TOP_TESTS += bypass
