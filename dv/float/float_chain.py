@@ -87,6 +87,9 @@ class Build:
         # taps by the seed moved to the frequency-offset estimate when RDE starts.
         self.seed_shift = True
         self.reshape = False
+        # seed orientation of the attempt (0 diagonal, 1 real, 2 complex
+        # rotation by 45 degrees), which acquisition turns after a failed one
+        self.seed_orientation = 0
 
         self.foe_shift = pick(12, 10, 8)
         # an estimate reaches the step 30 + K beats later, 2^K pairs a beat
@@ -263,6 +266,17 @@ def shifted_seed(bank, step):
     return bank[:, :, centre, None] / seed[centre] * (seed * turn)
 
 
+def oriented_seed(bank, orientation):
+    """Both rows of the seed from its h_xx over the square root of two:
+    h_xy = -h, h_yx = h for the real rotation and h_xy = h_yx = -jh for the
+    complex one."""
+    if orientation == 0:
+        return bank
+    h = bank[0, 0] / math.sqrt(2)
+    cross = -h if orientation == 1 else -1j * h
+    return np.array([[h, cross], [h if orientation == 1 else cross, h]])
+
+
 def blind_error(modulation, mode, y):
     """CMA or RDE error y·(|y|² − R)."""
     power = np.abs(y) ** 2
@@ -373,6 +387,7 @@ def back_end(build, modulation, x, alpha, window, keep=None):
         beats = x[:, first * build.beat : last * build.beat].reshape(2, -1, build.beat)[:, :, -2 * SEED_LANES :]
         lag_one = (beats[:, :, 1:] * np.conj(beats[:, :, :-1])).sum()
         bank = shifted_seed(bank, np.angle(lag_one) / math.pi)
+    bank = oriented_seed(bank, build.seed_orientation)
     changes = {}
     y = np.zeros((2, symbols), complex)
     u = np.zeros((2, symbols), complex)
