@@ -75,7 +75,8 @@ constexpr int kFreeze = 9;
 constexpr int kShiftSeed = 14;
 constexpr int kSeedRestart = 15;
 constexpr int kSeedEstimate = 16;
-constexpr int kWidth = 17;
+constexpr int kSeedOrientation = 17;
+constexpr int kWidth = 19;
 }  // namespace cmd
 
 // adapt_status_t

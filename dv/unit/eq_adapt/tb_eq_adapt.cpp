@@ -126,6 +126,8 @@ int main(int argc, char** argv) {
   double tone_amplitude[kPols] = {};
   double tone_offset[kPols] = {};
   int64_t check_cycle = -1, tone_checks = 0, shifts_seen = 0;
+  int tone_orientation = 0;
+  int64_t orientation_checks[3] = {};
 
   // guard events and the block ends they must replace, by stream
   const int64_t update_delay_eq = 16 + kLogGradLanes;
@@ -193,6 +195,7 @@ int main(int argc, char** argv) {
       }
       ctl.seed_restart = tone_checked || stim.chance(0.5);
       episode_clean = tone_checked;
+      tone_orientation = static_cast<int>(stim.uniform(0, 2));
     }
     if (estimate_left > 0) {
       --estimate_left;
@@ -214,6 +217,9 @@ int main(int argc, char** argv) {
       }
     }
     if (tone_left > 0) --tone_left;
+
+    if (stim.chance(0.002)) ctl.seed_orientation = static_cast<int>(stim.uniform(0, 2));
+    if (episode_clean) ctl.seed_orientation = tone_orientation;
 
     ctl.swap_rows = stim.chance(0.001);
     if (bypass_left > 0) {
@@ -387,6 +393,7 @@ int main(int argc, char** argv) {
     cmd_bits.set(cmd::kShiftSeed, 1, ctl.shift_seed);
     cmd_bits.set(cmd::kSeedRestart, 1, ctl.seed_restart);
     cmd_bits.set(cmd::kSeedEstimate, 1, ctl.seed_estimate);
+    cmd_bits.set(cmd::kSeedOrientation, 2, static_cast<uint64_t>(ctl.seed_orientation));
     to_port(dut->cmd_i, cmd_bits);
     dut->modulation_i = ctl.qam16;
     dut->bank_swap_i = bank_swap;
@@ -427,6 +434,7 @@ int main(int argc, char** argv) {
     if (cycle == check_cycle && episode_clean) {
       episode_clean = false;
       ++tone_checks;
+      ++orientation_checks[tone_orientation];
       if (!dut->coef_load_o) report("load of the shifted seed", cycle, 0, 1);
       for (int filter = 0; filter < 4; ++filter) {
         for (int tap = 0; tap < kNtaps; ++tap) {
@@ -438,10 +446,22 @@ int main(int argc, char** argv) {
           } else if (reach % 2 == 1) {
             seed = std::round(362.0 / (M_PI * reach)) * (reach % 4 == 3 ? -1.0 : 1.0);
           }
+          // the turned seeds take round(h / sqrt 2), xy = -g or -jg, yx = g or -jg
           const bool diagonal = filter == 0 || filter == 3;
           const double angle = M_PI * tone_turns * distance;
-          const double want_re = diagonal ? seed * std::cos(angle) : 0.0;
-          const double want_im = diagonal ? seed * std::sin(angle) : 0.0;
+          const double scale = tone_orientation == 0 ? seed : std::round(seed / std::sqrt(2.0));
+          double want_re = scale * std::cos(angle);
+          double want_im = scale * std::sin(angle);
+          if (tone_orientation == 0 && !diagonal) {
+            want_re = want_im = 0.0;
+          } else if (tone_orientation == 1 && filter == 1) {
+            want_re = -want_re;
+            want_im = -want_im;
+          } else if (tone_orientation == 2 && !diagonal) {
+            const double turned_re = want_im;
+            want_im = -want_re;
+            want_re = turned_re;
+          }
           const int64_t re = coef_bits.get_signed(coef_lsb(filter, tap) + kCoefW, kCoefW);
           const int64_t im = coef_bits.get_signed(coef_lsb(filter, tap), kCoefW);
           if (std::abs(re - want_re) > 1.5 || std::abs(im - want_im) > 1.5) {
@@ -532,13 +552,16 @@ int main(int argc, char** argv) {
               static_cast<long long>(model.dd_blocks_done()),
               static_cast<long long>(model.writes_done()), static_cast<long long>(loads_seen),
               static_cast<long long>(nontrivial_loads), static_cast<long long>(saturated));
-  std::printf("shifted seeds %lld written, %lld checked against a tone, %lld halvings of the offset sum\n",
+  std::printf("shifted seeds %lld written, %lld checked against a tone (%lld/%lld/%lld diagonal, real, complex), "
+              "%lld halvings of the offset sum\n",
               static_cast<long long>(model.shifted_seeds()), static_cast<long long>(tone_checks),
-              static_cast<long long>(model.seed_halvings()));
+              static_cast<long long>(orientation_checks[0]), static_cast<long long>(orientation_checks[1]),
+              static_cast<long long>(orientation_checks[2]), static_cast<long long>(model.seed_halvings()));
   const bool exercised = model.blocks_done() > 100 && model.dd_blocks_done() > 30 &&
                          nontrivial_loads > 100 && determinants_checked > 10 &&
                          model.shifted_seeds() >= cycles / 10000 && tone_checks >= cycles / 40000 &&
-                         model.seed_halvings() > 0;
+                         model.seed_halvings() > 0 && orientation_checks[0] > 0 && orientation_checks[1] > 0 &&
+                         orientation_checks[2] > 0;
   if (!exercised) std::printf("stimulus did not exercise the update\n");
   const bool pass = errors == 0 && exercised;
   std::printf("%s: eq_adapt bit-exact, %lld mismatches\n", pass ? "PASS" : "FAIL",
