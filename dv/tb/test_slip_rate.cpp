@@ -1,7 +1,9 @@
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 #include <string>
 
+#include "../../sw/mkb_regs.h"
 #include "acquisition.h"
 #include "check.h"
 #include "slip_recorder.h"
@@ -34,6 +36,11 @@ void test_slip_rate(const RunOptions& options) {
   const char* settle_text = plusarg_value(options, "settle");
   const uint64_t settle = settle_text ? std::strtoull(settle_text, nullptr, 0) : 1;
 
+  // Lock budget in attempts of 2^17 symbols, one by default. A channel whose
+  // first attempts fail locks on a later seed orientation beyond the first.
+  const char* attempts_text = plusarg_value(options, "attempts");
+  const uint64_t attempts = attempts_text ? std::max<uint64_t>(1, std::strtoull(attempts_text, nullptr, 0)) : 1;
+
   // carrier offset as a fraction of the symbol rate, none by default
   const char* offset_text = plusarg_value(options, "offset");
   ChannelConfig channel = traffic_channel(Modulation::qam16, options.seed);
@@ -46,7 +53,7 @@ void test_slip_rate(const RunOptions& options) {
   }
 
   {
-    Bench bench(options, channel, kFirstBeatCycles + (frames + settle + 3) * kFrameCycles);
+    Bench bench(options, channel, kFirstBeatCycles + (attempts - 1) * kLockCycles + (frames + settle + 3) * kFrameCycles);
     SlipRecorder recorder(bench.adc, file);
     StatusWatch watch(bench);
     CaseSettings settings;
@@ -55,7 +62,7 @@ void test_slip_rate(const RunOptions& options) {
       std::fclose(file);
       return;
     }
-    const int64_t lock = await_lock(bench, watch, kLockCycles);
+    const int64_t lock = await_lock(bench, watch, attempts * kLockCycles);
     if (lock < 0) {
       std::fclose(file);
       return;
@@ -78,6 +85,12 @@ void test_slip_rate(const RunOptions& options) {
     if (recorder.recorded() < (frames - 1) * kSuperframe)
       checks().fail(bench.dut.cycle(), "slip rate", "fewer symbols recorded than the run holds");
     write_slip_info(bench, stem, channel, options.seed, recorder, recording);
+
+    uint32_t losses = 0;
+    uint32_t relocks = 0;
+    if (read_register(bench, MKB_CNT_LOCK_LOSSES, losses) && read_register(bench, MKB_CNT_RELOCKS, relocks))
+      checks().info(format("%u lock losses and %u relocks from the first lock to the end of the recording", losses,
+                           relocks));
   }
   if (file) std::fclose(file);
 }
