@@ -28,6 +28,7 @@ States
      - ``ted_status.locked``: CMA
    * - CMA
      - adaptation in CMA, FOE frozen, ``adapt_shift_seed`` in the first clock
+       with the seed orientation of the attempt
      - ``cma_blocks`` block ticks: FOE
    * - FOE
      - FOE running, adaptation in CMA, ``foe_restart`` in the first clock
@@ -47,7 +48,9 @@ States
      - ``locked`` and ``cpr_joint_allowed`` high, adaptation in DD when
        ``dd_blocks`` is not 0, else as in FRAME
      - frame lock lost or pilot errors over the limit: FRAME with a
-       ``lock_lost`` pulse
+       ``lock_lost`` pulse. Pilot errors over the limit in the first window
+       of the visit: TIMING with a reseed and a ``lock_lost`` pulse (see
+       `Seed orientation`_)
 
 The block tick ``block_i`` is the equalizer's ``block_o``, one per 64-symbol
 block at the equalizer output whether the taps load or not. The block counter
@@ -255,6 +258,63 @@ timeout, which the lock budget of `Budgets`_ does not hold. The reset value
 of 4 therefore only keeps a frame unit that drops a marginal lock a few times
 from restarting the whole sequence.
 
+Seed orientation
+----------------
+
+CMA moves the taps along the gradient of its cost, and the diagonal seed
+starts it at a saddle of that cost for a channel that splits each
+transmitted polarization equally between the two inputs (a rotation near
+45°). Away from the saddle the gradient separates the outputs within the
+CMA and FOE states, but near it the separation needs more blocks than those
+states hold at the large build, and the outputs stay mixed. A mixed lock
+then loses and regains lock every few superframes without end, because a
+relock from FRAME keeps the taps.
+
+Each attempt that follows a failed one therefore starts CMA from another
+orientation of the seed (equalizer adaptation chapter, Seed orientation).
+The orientation register ``seed_orientation`` has three values, taken in
+this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Seed
+   * - ``SEED_DIAGONAL``
+     - h\ :sub:`xx` = h\ :sub:`yy` = *s*, cross filters zero
+   * - ``SEED_REAL``
+     - h\ :sub:`xx` = h\ :sub:`yy` = h\ :sub:`yx` = *s*/√2,
+       h\ :sub:`xy` = −\ *s*/√2
+   * - ``SEED_COMPLEX``
+     - h\ :sub:`xx` = h\ :sub:`yy` = *s*/√2,
+       h\ :sub:`xy` = h\ :sub:`yx` = −j·\ *s*/√2
+
+where *s* is the shifted seed. A channel's effect on the split is set by its
+Stokes vector (*s*\ :sub:`1`, *s*\ :sub:`2`, *s*\ :sub:`3`), and the three
+seeds leave output X with the power (1 + *s*\ :sub:`1`)/2, (1 −
+*s*\ :sub:`2`)/2 and (1 + *s*\ :sub:`3`)/2 of one transmitted polarization. One
+component of the unit vector is at least 1/√3 in magnitude, so at least one
+seed starts CMA with a split of 0.21 to 0.79 or better, far from the saddle.
+
+Every reseed pulse outside LOS advances the register: a timeout, a return
+limit and an early loss (below). The register returns to ``SEED_DIAGONAL``
+in LOS and on either reset, so the reseed that leaves LOS keeps the diagonal
+seed. The register goes out as ``cmd_o.seed_orientation``, and the adaptation
+applies it to the shifted seed written at the entry to CMA.
+
+A lock that never delivered a clean pilot window ended a failed attempt. In
+LOCKED, when the first pilot window of the visit closes over the limit and
+the frame unit still holds its lock, the unit goes to TIMING with a reseed
+and a ``lock_lost`` pulse instead of to FRAME. A window that closes within
+the limit marks the visit, and every later loss of the visit goes to FRAME as
+before. A loss of frame lock always goes to FRAME. The event has no status
+pulse or counter of its own and counts in ``CNT_LOCK_LOSSES``, and the
+lock that follows gives a ``relock`` pulse.
+
+A channel near 45° thus takes up to three attempts, each of about one lock
+time plus a pilot window (8,192 symbols), and misses the lock target of
+2\ :sup:`17` symbols. The measured lock times are in `Test`_.
+
 Attempt bound
 -------------
 
@@ -277,8 +337,8 @@ one clock more. At the reset values B is 263,392 clocks in the test build,
 leaves its state, and so the attempt, without a bound.
 
 A channel that locks and then keeps firing the guard, or keeps losing lock
-on pilot errors, is not bounded across attempts, because each entry to
-LOCKED starts a new attempt and clears both counts. This cycle is left
+on pilot errors after a clean first window, is not bounded across attempts,
+because each entry to LOCKED starts a new attempt and clears both counts. This cycle is left
 without a bound of its own. Each pass through LOCKED delivers superframes and
 gives a ``lock_lost`` and a ``relock`` pulse, and each stay outside LOCKED
 is bounded as above, so the unit never stays outside LOCKED without limit.
@@ -492,7 +552,9 @@ For the frame returns it checks that a return to FRAME happens only from DD
 with the count below ``frame_returns`` and raises the count by one, that an
 entry to TIMING or LOCKED clears the count, and that ``return_limit`` comes
 only from DD with the count at the bound and sends the unit to TIMING with a
-reseed.
+reseed. It checks that an early loss goes from LOCKED to TIMING with a reseed
+and never after a clean window of the visit, that the orientation is
+diagonal in LOS and that it never holds the unused value 3.
 
 Test
 ----
@@ -515,8 +577,8 @@ with a reseed and a ``return_limit`` pulse and no timeout, that the entry to
 TIMING clears the count while a guard restart keeps it, and that the entry
 to LOCKED clears it. With ``frame_returns`` at 0 the first loss in DD is
 refused, and at 255 the unit returns 255 times and refuses the 256th. It then takes each of the three lock losses
-from LOCKED (pilot errors at the rate of a polarization jump, four missed
-preambles, loss of signal) and checks the ``lock_lost`` pulse, that
+from LOCKED (pilot errors at the rate of a polarization jump after a clean
+window, four missed preambles, loss of signal) and checks the ``lock_lost`` pulse, that
 ``locked`` is withdrawn with it and stays low until the relock, the relock
 path with or without a reseed, and the ``relock`` pulse and counts. In every
 clock it checks that ``lock_lost`` never comes while ``locked`` is commanded
@@ -527,7 +589,13 @@ first clock of TIMING after LOS and ``adapt_shift_seed`` exactly in the first
 clock of CMA after TIMING. Clocks with ``srst_i`` high are left out of these
 checks. Before the bypass part it checks that every entry to CMA from TIMING
 gave one shifted-seed command, at least four of them, and that the estimate
-was restarted at least twice. A second instance takes its
+was restarted at least twice. In every clock it checks the seed orientation
+against its own count of reseed pulses outside LOS. With the pilot window at
+four pilots it checks that four losses in the first window of each visit
+return through TIMING with a reseed, a ``lock_lost`` pulse and a turned seed
+and no timeout, that a loss after a clean window of the visit returns to
+FRAME without a reseed, that LOS turns the seed back to diagonal, and that
+each orientation was written by a shifted seed. A second instance takes its
 block ticks from an equalizer that never loads taps, as with the adaptation
 bypassed, and must pass from CMA through FOE and FRAME to LOCKED on the
 equalizer's block marks alone, one mark per block of valid output beats, one
@@ -583,6 +651,97 @@ loss must return to FRAME, since the count was cleared on entry to TIMING,
 and the block must then lock and deliver within the BER limit of the
 top-level QPSK test.
 
+``make test-top-lock-45-degrees`` runs 16-QAM at 18 dB through a fixed
+rotation of 45° (an equal split) with the phase of −0.195 rad between the
+columns, as in random channel 114, where the diagonal seed leaves CMA at the
+saddle at the large build. It allows four lock budgets of 2\ :sup:`17`
+symbols, takes as the lock the first visit to LOCKED that holds through
+three superframes, and then checks the BER over four superframes against
+the limit of the top-level 16-QAM test and that no lock loss is counted and
+no output beat is flagged lock lost after it. It reports the lock time, the
+visits to LOCKED, the timeouts, the early losses and the seed turns.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build, seed
+     - Attempts
+     - Lock held from (symbols)
+     - BER (limit 1.05e-3)
+   * - Test, 1
+     - diagonal
+     - 68,592
+     - 6.2e-4
+   * - Small, 1
+     - diagonal
+     - 61,824
+     - 9.0e-4
+   * - Small, 2
+     - diagonal
+     - 62,784
+     - 0.12, fails
+   * - Small, 3
+     - diagonal
+     - 59,008
+     - 8.0e-4 outside one slip window
+   * - Small, 4
+     - diagonal
+     - 60,480
+     - 0.13, fails
+   * - Large, 1
+     - diagonal timed out, real
+     - 160,000
+     - 5.9e-4
+   * - Large, 2
+     - diagonal timed out, real
+     - 156,736
+     - 7.8e-4
+   * - Large, 3
+     - diagonal timed out, real
+     - 173,760
+     - 6.2e-4 outside one slip window
+   * - Large, 4
+     - diagonal timed out, real
+     - 166,912
+     - 7.4e-4
+
+The test build passes on seeds 2 to 4 as on seed 1, each locking on the
+diagonal seed. On seeds 2 and 4 of the small build the diagonal attempt
+locks on outputs that are still mixed, with a DD error power of about 150
+(``ADAPT_ERROR``), and slips about 15 times per superframe. The slip unit
+corrects the pilots, so the first pilot window stays within the limit, the
+attempt is not ended, and the test fails on its BER. A check of the DD error
+power before LOCKED would end such an attempt. It is not part of the design.
+
+At the large build the slip-rate run (``+test=slip_rate +settle=0
++frames=4``) locked within 2\ :sup:`17` symbols on 146 of the random
+channels 1 to 150 (16-QAM at 18 dB). The others are listed below with the
+runs that followed them further (``+attempts=4`` and more superframes).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channels
+     - Acquisition
+     - Lock held from (symbols)
+     - Slips after it
+   * - 23, 58, 84, 96
+     - diagonal timed out, real
+     - 152,064 to 167,360
+     - 0, 1, 0, 0 in 8 superframes
+   * - 24, 31, 33, 70, 114
+     - diagonal locked mixed, early loss, real
+     - 147,264 to 169,408
+     - none in 9 to 11 superframes
+
+Channels 13, 54 and 89 locked on outputs that were still mixed, passed the
+first pilot window and slipped 64 to 111 times in the first four
+superframes, after which the DD adaptation had separated the outputs and
+the slips stopped. Every other channel slipped at most five times in its
+four superframes. The DD error power at the entry to LOCKED was 52 to 140 on
+the other 138 channels that locked and 162 to 295 on the eight that locked
+mixed.
+
 In every top-level test a C++ model written from this chapter runs beside
 the unit on the unit's own inputs and compares the state, every command and
 every status pulse in every clock, the adaptation mode only while the
@@ -604,7 +763,12 @@ and, with the settings held, the visit counts of `Attempt bound`_ and that
 no visit outlasts its timeout. It also shows that ``seed_estimate``,
 ``seed_restart`` and ``adapt_shift_seed`` follow the state register as
 described above, and its cover run reaches both pulses outside manual mode
-and a timeout of TIMING with the estimate running. The sum B itself is a product of settings and
+and a timeout of TIMING with the estimate running. It proves that the
+orientation turns with every reseed pulse outside LOS and is diagonal in
+LOS, and that LOCKED is left for TIMING outside manual mode only with a
+reseed and a ``lock_lost`` pulse and no timeout, and its cover run reaches
+an early loss, a shifted seed in the complex orientation and a diagonal one
+after it. The sum B itself is a product of settings and
 is checked in simulation only, by the control-properties testbench, which
 compares the clocks of every attempt run with held settings against B and
 against the running sum of the visits. A proof of that sum by k-induction

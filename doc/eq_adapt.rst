@@ -263,7 +263,8 @@ the accumulators at the end of clock *t* + 1.
    * - ``adapt_reseed`` rises
      - Half-band seed.
    * - ``adapt_shift_seed`` rises
-     - Shifted seed (see `Shifted seed`_).
+     - Shifted seed in the orientation of ``cmd_i.seed_orientation`` (see
+       `Shifted seed`_ and `Seed orientation`_).
    * - ``adapt_swap_rows`` rises
      - Rows X and Y exchange: h\ :sub:`xx` ↔ h\ :sub:`yx` and
        h\ :sub:`xy` ↔ h\ :sub:`yy`, every tap, real and imaginary parts.
@@ -284,7 +285,7 @@ dropped:
 #. bypass rising, or a reseed or shifted seed rising while bypass is high,
    gives the centre spike, and bypass high otherwise holds the accumulators;
 #. a reseed rising gives the half-band seed;
-#. a shifted seed rising gives the shifted seed;
+#. a shifted seed rising gives the shifted seed in its orientation;
 #. a row swap rising exchanges the rows;
 #. a block update whose freeze bit is clear re-seeds the Y row if a guard
    request is pending and applies the update otherwise.
@@ -402,6 +403,62 @@ formed from the beats presented up to clock *t* − 28. Acquisition control
 raises the command in the first clock of CMA, so the last 27 beats of TIMING
 are left out of the estimate. After either reset *S* is zero and the register
 holds the half-band seed until it reads a sum formed after the reset.
+
+Seed orientation
+----------------
+
+The shifted seed is written in one of three orientations, chosen by
+``cmd_i.seed_orientation`` (acquisition chapter, Seed orientation). The
+command is registered together with ``adapt_shift_seed``, so the orientation
+presented with the rising command is the one written. ``SEED_DIAGONAL``
+writes the seed above. The two turned orientations start from the half-band
+coefficients divided by √2 and rounded to the nearest integer:
+
+.. list-table::
+   :header-rows: 1
+
+   * - *d*
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+   * - h\ :sub:`d` / √2
+     - 128
+     - 81
+     - 0
+     - −27
+     - 0
+     - 16
+     - 0
+     - −11
+
+These are moved to the offset by the same phasors and rounding as the
+diagonal seed, which gives the turned taps *g*. The centre tap keeps 128.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Orientation
+     - h\ :sub:`xx`, h\ :sub:`yy`
+     - h\ :sub:`xy`
+     - h\ :sub:`yx`
+   * - ``SEED_REAL``
+     - *g*
+     - −\ *g*
+     - *g*
+   * - ``SEED_COMPLEX``
+     - *g*
+     - −j·\ *g* (Im *g*, −Re *g*)
+     - −j·\ *g* (Im *g*, −Re *g*)
+
+Up to the rounding, both turned banks hold the Y row that the singularity
+guard would form from their X row, as the diagonal seed does. A reseed
+pulse still writes the diagonal half-band seed, because only the shifted
+seed at the entry to CMA starts an adaptation.
 
 Singularity guard
 -----------------

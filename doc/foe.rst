@@ -197,6 +197,19 @@ turn, is 4·f in units of 2\ :sup:`−18` turn, and is therefore f in units of
 2\ :sup:`−20` turn, the NCO unit. Sign-extended to 20 bits it is the estimate.
 When x and y are both zero there is no estimate and the step holds.
 
+The estimate needs separated polarizations. An output that carries both
+transmitted polarizations, y = α·x\ :sub:`1` + β·x\ :sub:`2`, has the mean
+fourth power α\ :sup:`4`·E[x\ :sub:`1`\ :sup:`4`] +
+β\ :sup:`4`·E[x\ :sub:`2`\ :sup:`4`], because the cross terms of two
+independent QPSK-like streams average to zero. At an equal split
+(\|α\| = \|β\|) the two terms have the same size, and where the phases of
+α\ :sup:`4` and β\ :sup:`4` differ by about half a turn they cancel. A is
+then a sum of cross terms and noise with no steady angle, so the step
+wanders while the phases drift with the adapting taps, and a lock on such
+outputs slips often and is lost. Acquisition control starts the next attempt
+from another seed orientation in that case (acquisition chapter, Seed
+orientation).
+
 The step register is updated in each clock, with this priority:
 
 1. ``srst_i`` clears it.

@@ -516,6 +516,9 @@ bound of the cover run with the deepest step that a cover needed.
        bound). ``seed_estimate`` is high exactly in TIMING, ``seed_restart``
        exactly in the first clock of TIMING after LOS and
        ``adapt_shift_seed`` exactly in the first clock of CMA after TIMING.
+       The seed orientation turns with every reseed pulse outside LOS and is
+       diagonal in LOS, and LOCKED is left for TIMING outside manual mode
+       only with a reseed and a ``lock_lost`` pulse.
 
 Each checker keeps its own copy of the state it needs and reads the ports of
 the unit, apart from two internal points. These are the active bank that the
