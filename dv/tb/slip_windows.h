@@ -34,12 +34,15 @@ class CorrectionWindows {
     int64_t confirm = 0;  // confirming pilot
     uint64_t bits = 0;    // counted bits inside, left out
     uint64_t errors = 0;
+    int64_t placed = -1;  // symbol of the placed slip it belongs to
+    int partner = -1;     // window of the other polarization in one joint slip
   };
 
   struct Result {
     std::vector<Window> windows;
     uint64_t bits = 0;
     uint64_t errors = 0;
+    size_t slips = 0;  // carrier slips, placed ones left aside
   };
 
   struct Count {
@@ -67,27 +70,71 @@ class CorrectionWindows {
   const Result& last() const { return last_; }
   void on_beat(BeatListener listener) { beat_listener_ = std::move(listener); }
 
+  // Slips of the channel that a test places as its stimulus. The carrier
+  // recovery follows each one and the slip unit must correct it within two
+  // pilot periods of its symbol.
+  void place(std::vector<Slip> slips) { placed_ = std::move(slips); }
+
   // Prints every window and every event the rule leaves aside, and fails a
-  // slip corrected late and a second slip in the counted bits.
+  // slip corrected late, a placed slip left uncorrected and a second slip in
+  // the counted bits.
   const Result& apply() {
     const uint64_t cycle = bench_.dut.cycle();
-    const Result& result = find();
+    find();
+    Result& result = last_;
+    std::vector<bool> corrected(placed_.size(), false);
+    for (Window& window : result.windows)
+      for (size_t index = 0; index < placed_.size(); ++index)
+        if (!natural(window, {placed_[index]})) {
+          window.placed = placed_[index].symbol;
+          corrected[index] = true;
+          break;
+        }
+    pair_joint(result);
+
     for (const Window& window : result.windows) {
       const int64_t length = window.confirm - window.step;
-      checks().info(format("slip windows: %s, quadrant step at symbol %lld, confirming pilot at %lld, %lld symbols, "
+      std::string kind;
+      if (window.placed >= 0)
+        kind = format(", placed at symbol %lld", static_cast<long long>(window.placed));
+      else if (window.partner >= 0)
+        kind = format(", with the window on %s one slip of the joint reference",
+                      pol_name(result.windows[static_cast<size_t>(window.partner)].slip.event.pol));
+      checks().info(format("slip windows: %s%s, quadrant step at symbol %lld, confirming pilot at %lld, %lld symbols, "
                            "%llu bits with %llu errors left out",
-                           describe(window.slip).c_str(), static_cast<long long>(window.step),
+                           describe(window.slip).c_str(), kind.c_str(), static_cast<long long>(window.step),
                            static_cast<long long>(window.confirm), static_cast<long long>(length),
                            static_cast<unsigned long long>(window.bits),
                            static_cast<unsigned long long>(window.errors)));
+      if (window.placed >= 0) {
+        if (window.confirm - window.placed > kCorrection)
+          checks().fail(cycle, "slip windows",
+                        format("%s corrected %lld symbols after its placed symbol, more than two pilot periods",
+                               describe(window.slip).c_str(), static_cast<long long>(window.confirm - window.placed)));
+        continue;
+      }
       if (length > kCorrection)
         checks().fail(cycle, "slip windows",
                       format("%s corrected %lld symbols after its step, more than two pilot periods",
                              describe(window.slip).c_str(), static_cast<long long>(length)));
     }
-    if (result.windows.size() > 1)
+
+    for (size_t index = 0; index < placed_.size(); ++index) {
+      const Slip& slip = placed_[index];
+      if (corrected[index]) continue;
+      bool stepped = false;
+      for (const Step& step : steps_)
+        stepped |= (slip.pol < 0 || step.pol == slip.pol) && step.symbol >= slip.symbol - kSearch &&
+                   step.symbol <= slip.symbol + kCorrection;
       checks().fail(cycle, "slip windows",
-                    format("%zu slips in the counted bits, at most one allowed", result.windows.size()));
+                    format("placed slip of %s at symbol %lld has no window in the counted bits, %s",
+                           slip.pol < 0 ? "X and Y" : pol_name(slip.pol), static_cast<long long>(slip.symbol),
+                           stepped ? "so the slip unit did not correct it within two pilot periods"
+                                   : "because the carrier recovery shows no quarter-turn step there"));
+    }
+    if (result.slips > 1)
+      checks().fail(cycle, "slip windows",
+                    format("%zu slips in the counted bits, at most one allowed", result.slips));
     return result;
   }
 
@@ -176,7 +223,8 @@ class CorrectionWindows {
     const int64_t first = scored_.begin()->first;
     const int64_t last = scored_.rbegin()->first;
 
-    std::vector<Step> steps = find_steps();
+    steps_ = find_steps();
+    std::vector<Step>& steps = steps_;
     for (const SlipLog::Entry& entry : bench_.slips.entries()) {
       if (entry.event.preamble) continue;
       if (entry.superframe < 0) {
@@ -230,6 +278,7 @@ class CorrectionWindows {
   struct Segment {
     int64_t first = 0;
     std::array<std::vector<float>, kPols> error;
+    std::vector<bool> joint;
 
     int64_t end() const { return first + static_cast<int64_t>(error[0].size()); }
     bool holds(int64_t symbol) const { return symbol >= first && symbol < end(); }
@@ -346,6 +395,7 @@ class CorrectionWindows {
         const double angle = std::atan2(static_cast<double>(v.im), static_cast<double>(v.re));
         segments_.back().error[pol].push_back(static_cast<float>(wrap(angle - truth)));
       }
+      segments_.back().joint.push_back(((beat.joint_lanes >> lane) & 1) != 0);
     }
   }
 
@@ -441,6 +491,34 @@ class CorrectionWindows {
     return false;
   }
 
+  bool joint_at(int64_t symbol) const {
+    for (const Segment& segment : segments_)
+      if (segment.holds(symbol)) return segment.joint[static_cast<size_t>(symbol - segment.first)];
+    return false;
+  }
+
+  // In joint mode one slip of the joint reference turns X and Y alike, so
+  // the slip unit confirms it on both at the same pilot. The two windows are
+  // one carrier slip.
+  void pair_joint(Result& result) const {
+    result.slips = 0;
+    std::vector<Window>& windows = result.windows;
+    for (size_t index = 0; index < windows.size(); ++index) {
+      Window& window = windows[index];
+      if (window.placed >= 0) continue;
+      for (size_t other = 0; other < index && window.partner < 0; ++other) {
+        Window& earlier = windows[other];
+        if (earlier.placed >= 0 || earlier.partner >= 0) continue;
+        if (earlier.slip.event.pol == window.slip.event.pol || earlier.confirm != window.confirm ||
+            earlier.slip.event.turns != window.slip.event.turns || !joint_at(window.confirm))
+          continue;
+        window.partner = static_cast<int>(other);
+        earlier.partner = static_cast<int>(index);
+      }
+      if (window.partner < 0) ++result.slips;
+    }
+  }
+
   // V(k) less the channel phase and a level, in degrees, from +trace=2
   void trace_error(int pol, int64_t from, int64_t to, double level) const {
     if (trace_level() < 2) return;
@@ -473,6 +551,8 @@ class CorrectionWindows {
   std::map<int64_t, std::array<int, kPols>> scored_;
   uint64_t tally_bits_ = 0;
   uint64_t tally_errors_ = 0;
+  std::vector<Slip> placed_;
+  std::vector<Step> steps_;
   Result last_;
 };
 

@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <array>
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
@@ -6,6 +7,7 @@
 #include <deque>
 #include <fstream>
 #include <functional>
+#include <map>
 #include <string>
 #include <vector>
 
@@ -15,6 +17,7 @@
 #include "cpr_vtap.h"
 #include "../../sw/mkb_regs.h"
 #include "regmap.h"
+#include "slip_windows.h"
 #include "tests.h"
 
 namespace mkb {
@@ -737,10 +740,11 @@ namespace {
 // Runs a joint case programmed from reset in 16-QAM until kJointFrames
 // superframes are out. Joint mode must stay off until acquisition is LOCKED,
 // must then come on, and the output must meet the end-to-end 16-QAM limit of
-// the traffic tests.
+// the traffic tests on the bits outside the slip windows.
 constexpr uint64_t kJointFrames = 8;
 
-void run_joint_from_reset(Bench& bench, const ChannelConfig& channel, const uint64_t& joint_beats) {
+void run_joint_from_reset(Bench& bench, const ChannelConfig& channel, const uint64_t& joint_beats,
+                          CorrectionWindows& windows) {
   constexpr uint64_t kPoll = 256;
   constexpr double kMarginDb = 1.5;
 
@@ -774,10 +778,19 @@ void run_joint_from_reset(Bench& bench, const ChannelConfig& channel, const uint
   checks().info(format("16-QAM at %.1f dB: %llu bits, %llu errors, BER %.3g (limit %.3g)", channel.snr_db,
                        static_cast<unsigned long long>(bench.score.bits()),
                        static_cast<unsigned long long>(bench.score.bit_errors()), bench.score.ber(), limit));
+  const CorrectionWindows::Result& result = windows.apply();
+  const uint64_t bits = bench.score.bits() - result.bits;
+  const uint64_t errors = bench.score.bit_errors() - result.errors;
+  const double ber = bits ? static_cast<double>(errors) / static_cast<double>(bits) : 0.0;
+  checks().info(format("outside %zu slip window%s: %llu bits, %llu errors, BER %.3g, limit %.3g, with %llu bits and "
+                       "%llu errors left out",
+                       result.windows.size(), result.windows.size() == 1 ? "" : "s",
+                       static_cast<unsigned long long>(bits), static_cast<unsigned long long>(errors), ber, limit,
+                       static_cast<unsigned long long>(result.bits), static_cast<unsigned long long>(result.errors)));
   if (bench.score.bits() < (kJointFrames - 1) * kPayload * kPols * 4)
     checks().fail(bench.dut.cycle(), "scoreboard", "too few payload bits checked");
-  else if (bench.score.ber() > limit)
-    checks().fail(bench.dut.cycle(), "scoreboard", format("BER %.3g > %.3g", bench.score.ber(), limit));
+  else if (ber > limit)
+    checks().fail(bench.dut.cycle(), "scoreboard", format("BER %.3g > %.3g outside the slip windows", ber, limit));
 }
 
 }  // namespace
@@ -788,10 +801,11 @@ void test_joint_r2(const RunOptions& options) {
   ChannelConfig channel = ber_channel(options.seed, 18.0);
   channel.y_phase = M_PI / 4.0;
   Bench bench(options, channel, kLockCycles + (kJointFrames + 4) * kFrameCycles);
+  CorrectionWindows windows(bench, Modulation::qam16);
   uint64_t joint_beats = 0;
-  on_vtap([&](const VTap& beat) { joint_beats += beat.joint_lanes != 0; });
-  run_joint_from_reset(bench, channel, joint_beats);
-  on_vtap(nullptr);
+  windows.on_beat([&](const VTap& beat, const CarrierTruth::Beat*) { joint_beats += beat.joint_lanes != 0; });
+  run_joint_from_reset(bench, channel, joint_beats, windows);
+  windows.on_beat(nullptr);
 }
 
 // The R2 case with a slip of the carrier recovery's Y reference a few blocks
@@ -805,16 +819,26 @@ void test_joint_r2(const RunOptions& options) {
 // checked afterwards against the transmitted symbols of those starts, and the
 // test fails when the first joint lane does not come lead symbols (+lead=,
 // default 192) after the slip, to within a block.
+//
+// The placed slip belongs to the stimulus, so its window is left out and the
+// slip unit must correct it within two pilot periods of the jump. From a
+// pilot period after that correction the relative phase of V_X and V_Y, with
+// the quadrants applied at the carrier recovery input, must keep its level
+// from before the slip to within an eighth of a turn, apart from runs of at
+// most two pilot periods.
 void test_joint_entry_y_slip(const RunOptions& options) {
   constexpr int64_t kBlock = 64;
   constexpr int64_t kRamp = 32;
   constexpr uint64_t kPlaceBlocks = 24;
   constexpr int64_t kAhead = 64;
+  constexpr int64_t kLevelSymbols = 8 * kPilotPeriod;
+  constexpr double kTrack = 1.0 / 64.0;
   const auto lead = static_cast<int64_t>(plusarg_number(options, "lead", 3 * kBlock));
 
   ChannelConfig channel = ber_channel(options.seed, 18.0);
   channel.y_phase = M_PI / 4.0;
   Bench bench(options, channel, kLockCycles + (kJointFrames + 4) * kFrameCycles);
+  CorrectionWindows windows(bench, Modulation::qam16);
   Rng rng(options.seed * 0x2545f4914f6cdd1dULL + 11);
   const int turn = rng.bit() ? 1 : -1;
 
@@ -822,12 +846,15 @@ void test_joint_entry_y_slip(const RunOptions& options) {
   int64_t offset = 0;
   uint64_t anchors = 0;
   uint32_t last_tag = 0;
-  on_cpr_entry([&](const CprEntry& entry) {
-    last_tag = entry.tag;
-    if (!entry.framed || entry.sf_start == 0) return;
+  std::deque<std::pair<uint32_t, std::array<int, kPols>>> quadrants;
+  on_cpr_input([&](const CprInput& input) {
+    last_tag = input.tag;
+    quadrants.push_back({input.tag, {input.quadrant[0] & 3, input.quadrant[1] & 3}});
+    if (quadrants.size() > 2 * kFrameCycles) quadrants.pop_front();
+    if (!input.framed || input.sf_start == 0) return;
     int lane = 0;
-    while (!((entry.sf_start >> lane) & 1)) ++lane;
-    const uint32_t start_tag = entry.tag + static_cast<uint32_t>(lane);
+    while (!((input.sf_start >> lane) & 1)) ++lane;
+    const uint32_t start_tag = input.tag + static_cast<uint32_t>(lane);
     double time = 0.0;
     if (!bench.adc.tx_time(start_tag, time)) return;
     const int64_t anchor = std::llround(time / kSuperframe) * kSuperframe - static_cast<int64_t>(start_tag);
@@ -861,18 +888,40 @@ void test_joint_entry_y_slip(const RunOptions& options) {
     }
     bench.adc.channel().add_ramp({1, slip_end - kRamp, kRamp, turn * M_PI / 2.0});
     bench.adc.channel().add_slip({slip_end, -turn, 1});
+    windows.place({{slip_end, -turn, 1}});
     checks().info(format("Y turned by %+d quarter turn over symbols %lld to %lld and back at %lld", turn,
                          static_cast<long long>(slip_end - kRamp), static_cast<long long>(slip_end - 1),
                          static_cast<long long>(slip_end)));
   });
 
+  // first joint lane, and the relative phase of every tied symbol from the placed slip's ramp on
   uint64_t joint_beats = 0;
   int64_t first_joint = -1;
-  on_vtap([&](const VTap& beat) {
-    if (beat.joint_lanes == 0 || joint_beats++ > 0) return;
-    int lane = 0;
-    while (!((beat.joint_lanes >> lane) & 1)) ++lane;
-    first_joint = static_cast<int64_t>(beat.tag) + lane;
+  struct Relative {
+    double phase = 0.0;
+    int quadrant = 0;  // Y's quadrant at the carrier recovery input
+  };
+  std::map<int64_t, Relative> relative;
+  windows.on_beat([&](const VTap& beat, const CarrierTruth::Beat* entry) {
+    if (beat.joint_lanes != 0 && joint_beats++ == 0) {
+      int lane = 0;
+      while (!((beat.joint_lanes >> lane) & 1)) ++lane;
+      first_joint = static_cast<int64_t>(beat.tag) + lane;
+    }
+    if (!placed || !entry || !entry->anchored) return;
+    while (!quadrants.empty() && quadrants.front().first != beat.tag) quadrants.pop_front();
+    if (quadrants.empty()) return;
+    const std::array<int, kPols>& quadrant = quadrants.front().second;
+    for (int lane = 0; lane < kLanes; ++lane) {
+      const int64_t symbol = static_cast<int64_t>(beat.tag) + lane + entry->offset;
+      if (symbol < slip_end - kRamp - kLevelSymbols) continue;
+      std::array<double, kPols> turned{};
+      for (int pol = 0; pol < kPols; ++pol) {
+        const Complex64 v = beat.v[pol][lane];
+        turned[pol] = std::atan2(static_cast<double>(v.im), static_cast<double>(v.re)) + quadrant[pol] * M_PI / 2.0;
+      }
+      relative[symbol] = {turned[0] - turned[1], quadrant[1]};
+    }
   });
 
   bench.run_until([&] { return !bench.reset.active(); }, 4 * Bench::kResetCycles, "rst_ni never released");
@@ -884,10 +933,10 @@ void test_joint_entry_y_slip(const RunOptions& options) {
                                                      static_cast<unsigned long long>(dd_blocks)));
     return;
   }
-  run_joint_from_reset(bench, channel, joint_beats);
-  on_vtap(nullptr);
+  run_joint_from_reset(bench, channel, joint_beats, windows);
+  windows.on_beat(nullptr);
   on_acq_cycle(nullptr);
-  on_cpr_entry(nullptr);
+  on_cpr_input(nullptr);
   if (!bench.running()) return;
 
   if (!placed || anchors == 0 || first_joint < 0) {
@@ -901,6 +950,102 @@ void test_joint_entry_y_slip(const RunOptions& options) {
                        static_cast<long long>(lead), static_cast<long long>(guess - offset)));
   if (std::llabs(entry - slip_end - lead) > kBlock)
     checks().fail(bench.dut.cycle(), "slip", "joint mode did not come on a lead after the slip");
+
+  // relative phase against its level before the ramp, in blocks of a pilot period
+  auto block_mean = [&](int64_t from, int64_t to, double& mean) {
+    double re = 0.0;
+    double im = 0.0;
+    int64_t count = 0;
+    for (auto found = relative.lower_bound(from); found != relative.end() && found->first < to; ++found) {
+      re += std::cos(found->second.phase);
+      im += std::sin(found->second.phase);
+      ++count;
+    }
+    mean = std::atan2(im, re);
+    return count;
+  };
+  auto wrap = [](double angle) { return angle - 2.0 * M_PI * std::floor((angle + M_PI) / (2.0 * M_PI)); };
+  double level = 0.0;
+  if (block_mean(slip_end - kRamp - kLevelSymbols, slip_end - kRamp, level) < kLevelSymbols / 2) {
+    checks().fail(bench.dut.cycle(), "relative phase", "too few tied symbols before the placed slip for a level");
+    return;
+  }
+  if (trace_level() >= 2) {
+    std::string text;
+    for (int64_t block = slip_end - kRamp - kLevelSymbols; block < entry + 2 * kLevelSymbols; block += kPilotPeriod) {
+      double mean = 0.0;
+      if (block_mean(block, block + kPilotPeriod, mean) > 0)
+        text += format(" %lld:%.0f", static_cast<long long>(block), wrap(mean - level) * 180.0 / M_PI);
+    }
+    trace(bench.dut.cycle(), "relative phase", "offset from the level by block, degrees:" + text);
+  }
+
+  // The slip unit corrects the symbols in flight, and the quadrant at the
+  // carrier recovery input follows later, so the check starts a pilot period
+  // after Y's input quadrant has changed.
+  int64_t corrected = slip_end + 2 * kPilotPeriod;
+  for (const CorrectionWindows::Window& window : windows.last().windows) {
+    if (window.placed != slip_end) continue;
+    const auto before = relative.lower_bound(window.step);
+    corrected = -1;
+    for (auto found = relative.lower_bound(window.confirm); before != relative.end() && found != relative.end();
+         ++found)
+      if (found->second.quadrant != before->second.quadrant) {
+        corrected = found->first;
+        break;
+      }
+  }
+  if (corrected < 0) {
+    checks().fail(bench.dut.cycle(), "relative phase",
+                  "Y's quadrant at the carrier recovery input never followed the placed slip's correction");
+    return;
+  }
+  const int64_t from = corrected + kPilotPeriod;
+  const int64_t last = relative.empty() ? from : relative.rbegin()->first;
+  const double start_level = level;
+  int64_t checked = 0;
+  int64_t off = 0;
+  int64_t run = 0;
+  int64_t longest = 0;
+  int64_t longest_at = -1;
+  double worst = 0.0;
+  double final_offset = 0.0;
+  bool final_off = false;
+  for (int64_t block = from; block + kPilotPeriod <= last + 1; block += kPilotPeriod) {
+    double mean = 0.0;
+    if (block_mean(block, block + kPilotPeriod, mean) < kPilotPeriod / 2) {
+      run = 0;
+      continue;
+    }
+    const double offset_now = wrap(mean - level);
+    ++checked;
+    final_offset = offset_now;
+    worst = std::max(worst, std::fabs(offset_now));
+    final_off = std::fabs(offset_now) > M_PI / 4.0;
+    if (final_off) {
+      ++off;
+      if (++run > longest) {
+        longest = run;
+        longest_at = block - (run - 1) * kPilotPeriod;
+      }
+      continue;
+    }
+    run = 0;
+    level += kTrack * offset_now;
+  }
+  checks().info(format("relative phase of V_X and V_Y with the quadrants, level %.1f degrees before the ramp, %lld "
+                       "blocks of a pilot period from symbol %lld: %lld an eighth of a turn or more off, longest run "
+                       "%lld, worst %.1f degrees, %.1f at the end",
+                       start_level * 180.0 / M_PI, static_cast<long long>(checked), static_cast<long long>(from),
+                       static_cast<long long>(off), static_cast<long long>(longest), worst * 180.0 / M_PI,
+                       final_offset * 180.0 / M_PI));
+  if (checked == 0)
+    checks().fail(bench.dut.cycle(), "relative phase", "no block after the placed slip's correction");
+  else if (longest > 2 || final_off)
+    checks().fail(bench.dut.cycle(), "relative phase",
+                  format("a quadrant error of the relative phase stays %lld symbols from symbol %lld%s",
+                         static_cast<long long>(longest * kPilotPeriod), static_cast<long long>(longest_at),
+                         final_off ? " and at the end of the run" : ""));
 }
 
 // Target (b), the block's half: BER at one SNR (+snr=) over +frames=
