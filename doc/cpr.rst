@@ -903,7 +903,18 @@ programmed from reset) with a slip of the unit's Y reference 192 symbols
 before the first joint lane. Y's carrier turns by a quarter turn over 32
 symbols, which the unit follows, and jumps back by a quarter turn, which its
 fourth-power reference cannot see. The case fails when the first joint lane
-comes more than a block from its place or the BER exceeds 1.05·10\ :sup:`−3`.
+comes more than a block from its place, when the unit shows no quarter-turn
+step of Y at the placed slip, when the slip unit does not confirm that slip
+within two pilot periods of the jump, or when the BER outside the slip
+windows exceeds 1.05·10\ :sup:`−3` (design overview, Bit errors and carrier
+slips). The placed slip belongs to the stimulus, so its window is left out of
+the bits and it is not counted as a carrier slip. The slip unit corrects the
+symbols in flight, and Y's quadrant at the unit's input follows later. From a
+pilot period after that change, the relative phase of V_X and V_Y, each
+turned by its quadrant at the input, is averaged over each pilot period and
+must stay within an eighth of a turn of its level before the ramp, apart from
+runs of at most two pilot periods. A quadrant error of ψ and T shows there as
+a quarter-turn offset. ``test-top-joint-r2`` applies the same slip windows.
 
 .. list-table::
    :header-rows: 1
@@ -929,6 +940,24 @@ one beat, a slip of the joint count, and seed 11 fails alike with both
 rules. Seed 1 of the joint entry case at the small build holds a Y slip of
 the unit 723 symbols before the placed one, and the errors of seed 4 have
 not been traced.
+
+The figures below are from the RTL with the frequency-offset term one clock
+longer, with the slip windows. ``joint-r2`` at the small build passes seeds 1
+to 160. Seeds 6 and 84 each hold one slip of the joint count, confirmed on X
+and Y at one pilot, and read 1.24·10\ :sup:`−3` and 1.10·10\ :sup:`−3` on
+all bits and 4.9·10\ :sup:`−4` and 4.6·10\ :sup:`−4` outside the windows.
+At the test build seeds 1 to 4 pass. The joint entry case passes seeds 1 and
+3 at the test build and seeds 2, 3, 4, 6, 7 and 8 at the small build, each
+with the placed slip confirmed 34 to 63 symbols after the jump and no
+quadrant error of the relative phase afterwards. On test-build seeds 2 and 4
+and small-build seeds 1 and 5 the unit's Y reference does not follow the ramp
+into the next quadrant, so it holds the right quadrant after the jump back,
+no slip arises and the case fails. Seed 4 at
+the small build reads 281 errors in 274,048 bits. Of these, 156 are Y errors
+of superframe 13 in the ramp and between the jump and the confirming pilot,
+2 fall in the 5,396 bits from the first joint lane to the change of Y's
+input quadrant, and the rest are spread over superframes 13 to 21 at about
+5·10\ :sup:`−4`.
 
 The default run also passed all 25 cases at 16 lanes (``CPR_LANES=16``),
 with the same Eq. 3 figures to three digits, because V(k) does not depend on

@@ -159,9 +159,9 @@ modulation taken 1.5 dB below the channel's SNR. In 16-QAM at 18 dB this
 allows about 100 errors in three superframes, and a carrier slip that the
 slip unit corrects costs about 84 of them. The 16-QAM tests at 18 dB
 (``make test-top-qam16``, ``-backpressure``, ``-overflow``, ``-hw-reset``,
-``-sw-reset``, ``-gap``, ``-zero`` and the cases of ``-frontend-qam16``)
-therefore apply the limit to the bits outside the correction window of each
-carrier slip.
+``-sw-reset``, ``-gap``, ``-zero``, the cases of ``-frontend-qam16``, and the
+joint-mode cases ``-joint-r2`` and ``-joint-entry-y-slip``) therefore apply
+the limit to the bits outside the correction window of each carrier slip.
 
 A carrier slip is a slip that the slip unit confirms and that the carrier
 recovery's phase shows as a quarter-turn step. The angle of V(k) less the
@@ -181,6 +181,18 @@ its slip, its symbols and the bits and errors it leaves out, and it fails when
 - a window is longer than two pilot periods (64 symbols),
 - the counted bits hold more than one carrier slip, or
 - the errors outside the windows exceed the limit on the bits outside them.
+
+In joint mode a slip of the joint reference turns X and Y together, and the
+slip unit confirms it on both polarizations at the same pilot. Two windows
+that turn the same way and end at the same pilot, where that pilot's lane is
+in joint mode, count as one carrier slip with a window on each polarization.
+
+A slip that a test places in the channel as its stimulus is left out of the
+count of carrier slips. Its window is left out of the bits like any other,
+and the test fails when the slip unit has not confirmed it within two pilot
+periods of the symbol at which it was placed, or when no window belongs to
+it. A window belongs to a placed slip of its polarization that lies between
+one pilot period before its step and its confirming pilot.
 
 The number of payload bits a test needs is counted over all its bits. A
 confirmed slip without a step, and a step without a confirmed slip (one that a
