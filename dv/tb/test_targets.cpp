@@ -809,7 +809,7 @@ void test_joint_r2(const RunOptions& options) {
 }
 
 // The R2 case with a slip of the carrier recovery's Y reference a few blocks
-// before joint mode comes on. Y's carrier turns by a quarter turn over 32
+// before joint mode comes on. Y's carrier turns by a quarter turn over 64
 // symbols, which the carrier recovery follows, and then jumps back by a
 // quarter turn, which its fourth-power reference cannot see, so the channel
 // ends where it was and Y's reference a quarter turn away. The slip is placed
@@ -828,8 +828,16 @@ void test_joint_r2(const RunOptions& options) {
 // most two pilot periods.
 void test_joint_entry_y_slip(const RunOptions& options) {
   constexpr int64_t kBlock = 64;
-  constexpr int64_t kRamp = 32;
-  constexpr uint64_t kPlaceBlocks = 24;
+  // 64 symbols, because the fourth power turns a full turn over the ramp. At
+  // 32 the outer-ring terms of a 16-symbol tentative window can cancel and the
+  // quadrant count misses the turn. At 128 the relative-phase average (2^s
+  // beats, 64 symbols at 4 lanes) follows the ramp instead of folding it, and
+  // psi turns a quadrant E cycles later, inside joint mode.
+  constexpr int64_t kRamp = 64;
+  // the ADC runs about 32 beats ahead of the carrier recovery's input, 2,048 symbols at 64 lanes
+  constexpr uint64_t kPlaceBlocks = 40;
+  // clocks from the last DD block tick to the first joint beat at the carrier recovery's input, as measured
+  constexpr int64_t kJointDelay = 3;
   constexpr int64_t kAhead = 64;
   constexpr int64_t kLevelSymbols = 8 * kPilotPeriod;
   constexpr double kTrack = 1.0 / 64.0;
@@ -850,7 +858,7 @@ void test_joint_entry_y_slip(const RunOptions& options) {
   on_cpr_input([&](const CprInput& input) {
     last_tag = input.tag;
     quadrants.push_back({input.tag, {input.quadrant[0] & 3, input.quadrant[1] & 3}});
-    if (quadrants.size() > 2 * kFrameCycles) quadrants.pop_front();
+    if (quadrants.size() > 4 * kFrameCycles) quadrants.pop_front();
     if (!input.framed || input.sf_start == 0) return;
     int lane = 0;
     while (!((input.sf_start >> lane) & 1)) ++lane;
@@ -880,7 +888,8 @@ void test_joint_entry_y_slip(const RunOptions& options) {
     if (placed || blocks + kPlaceBlocks != dd_blocks || !bench.adc.tx_time(last_tag, time)) return;
     placed = true;
     guess = std::llround(time) - static_cast<int64_t>(last_tag);
-    slip_end = static_cast<int64_t>(last_tag) + guess + static_cast<int64_t>(kPlaceBlocks) * kBlock - lead;
+    slip_end = static_cast<int64_t>(last_tag) + guess + static_cast<int64_t>(kPlaceBlocks) * kBlock +
+               kJointDelay * kLanes - lead;
     if (slip_end - kRamp < static_cast<int64_t>(bench.adc.channel().symbol_time()) + kAhead) {
       checks().fail(bench.dut.cycle(), "slip",
                     format("symbol %lld already sampled", static_cast<long long>(slip_end - kRamp)));
@@ -909,8 +918,10 @@ void test_joint_entry_y_slip(const RunOptions& options) {
       first_joint = static_cast<int64_t>(beat.tag) + lane;
     }
     if (!placed || !entry || !entry->anchored) return;
-    while (!quadrants.empty() && quadrants.front().first != beat.tag) quadrants.pop_front();
-    if (quadrants.empty()) return;
+    // A beat held until a superframe start ties it can be older than the
+    // whole history, and it must not empty it.
+    while (!quadrants.empty() && static_cast<int32_t>(quadrants.front().first - beat.tag) < 0) quadrants.pop_front();
+    if (quadrants.empty() || quadrants.front().first != beat.tag) return;
     const std::array<int, kPols>& quadrant = quadrants.front().second;
     for (int lane = 0; lane < kLanes; ++lane) {
       const int64_t symbol = static_cast<int64_t>(beat.tag) + lane + entry->offset;
