@@ -900,15 +900,26 @@ restart at the V(k) taps.
 At the top level ``make test-top-joint-entry-y-slip`` runs the case of
 ``test-top-joint-r2`` (16-QAM at 18 dB, Y 45 degrees from X, joint mode
 programmed from reset) with a slip of the unit's Y reference 192 symbols
-before the first joint lane. Y's carrier turns by a quarter turn over 32
+before the first joint lane. Y's carrier turns by a quarter turn over 64
 symbols, which the unit follows, and jumps back by a quarter turn, which its
-fourth-power reference cannot see. The case fails when the first joint lane
-comes more than a block from its place, when the unit shows no quarter-turn
-step of Y at the placed slip, when the slip unit does not confirm that slip
-within two pilot periods of the jump, or when the BER outside the slip
-windows exceeds 1.05·10\ :sup:`−3` (design overview, Bit errors and carrier
-slips). The placed slip belongs to the stimulus, so its window is left out of
-the bits and it is not counted as a carrier slip. The slip unit corrects the
+fourth-power reference cannot see. The fourth power turns by a full turn over
+the ramp. Over 32 symbols the few outer-ring terms of a 16-symbol tentative
+window can cancel, and the quarter-turn count then misses the turn on some
+seeds. Over 64 symbols every term lies within an eighth of a turn of the
+window's middle. The ramp must still be short against the relative-phase
+average, which follows c over 2\ :sup:`s` beats (64 symbols at 4 lanes). At
+4 lanes a ramp of 128 symbols is followed instead of folded, so ψ turns by a
+quarter turn and reaches the beats E cycles later, after joint mode has come
+on with T held. The slip is placed when 40 DD blocks are left, because the
+ADC runs about 32 beats ahead of the unit's input (2,048 symbols at 64
+lanes). The first joint beat was measured to enter the unit three clocks
+after the last DD block tick, and the placement allows for it. The case fails
+when the first joint lane comes more than a block from its place, when the
+unit shows no quarter-turn step of Y at the placed slip, when the slip unit
+does not confirm that slip within two pilot periods of the jump, or when the
+BER outside the slip windows exceeds 1.05·10\ :sup:`−3` (design overview,
+Bit errors and carrier slips). The placed slip belongs to the stimulus, so
+its window is left out of the bits and it is not counted as a carrier slip. The slip unit corrects the
 symbols in flight, and Y's quadrant at the unit's input follows later. From a
 pilot period after that change, the relative phase of V_X and V_Y, each
 turned by its quadrant at the input, is averaged over each pilot period and
@@ -946,18 +957,57 @@ longer, with the slip windows. ``joint-r2`` at the small build passes seeds 1
 to 160. Seeds 6 and 84 each hold one slip of the joint count, confirmed on X
 and Y at one pilot, and read 1.24·10\ :sup:`−3` and 1.10·10\ :sup:`−3` on
 all bits and 4.9·10\ :sup:`−4` and 4.6·10\ :sup:`−4` outside the windows.
-At the test build seeds 1 to 4 pass. The joint entry case passes seeds 1 and
-3 at the test build and seeds 2, 3, 4, 6, 7 and 8 at the small build, each
-with the placed slip confirmed 34 to 63 symbols after the jump and no
-quadrant error of the relative phase afterwards. On test-build seeds 2 and 4
-and small-build seeds 1 and 5 the unit's Y reference does not follow the ramp
-into the next quadrant, so it holds the right quadrant after the jump back,
-no slip arises and the case fails. Seed 4 at
-the small build reads 281 errors in 274,048 bits. Of these, 156 are Y errors
-of superframe 13 in the ramp and between the jump and the confirming pilot,
-2 fall in the 5,396 bits from the first joint lane to the change of Y's
-input quadrant, and the rest are spread over superframes 13 to 21 at about
-5·10\ :sup:`−4`.
+At the test build seeds 1 to 4 pass.
+
+The joint entry rows of the table above were run with a 32-symbol ramp, which
+the unit's Y reference did not follow on test-build seeds 2 and 4 and
+small-build seeds 1 and 5, so no slip arose there. With the 64-symbol ramp
+the case was run as ``make test-top-joint-entry-y-slip SEED=n``, with
+``TOP_FILELIST`` and ``TOP_BUILD`` set for the small and large builds. On
+every seed the unit showed the quarter-turn step of Y at the placed slip and
+the first joint lane came 188 to 190 symbols after it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Seeds
+     - Result
+     - Placed slip confirmed after the jump
+     - BER outside the slip windows
+     - Largest offset after the correction
+   * - Test
+     - 1 to 8
+     - seed 6 fails
+     - 32 to 63 symbols
+     - 3.7·10\ :sup:`−4` to 4.7·10\ :sup:`−4`
+     - 5.1 degrees, seed 6 left aside
+   * - Small
+     - 1 to 8
+     - all pass
+     - 35 to 60 symbols
+     - 4.0·10\ :sup:`−4` to 6.2·10\ :sup:`−4`
+     - 5.0 degrees
+   * - Large
+     - 1 to 4
+     - all pass
+     - 9 to 63 symbols
+     - 6.1·10\ :sup:`−4` to 7.9·10\ :sup:`−4`
+     - 4.1 degrees
+
+Seed 6 at the test build holds a slip of the unit's own Y reference that the
+slip unit confirms at symbol 53,791, before the ramp. Y's quadrant at the
+unit's input follows it only in the pilot period from symbol 54,210, so the
+level taken over the 256 symbols before the ramp is a quarter turn from the
+level that the relative phase keeps before that slip and after the placed
+one. The check therefore reports a quadrant error from the correction of the
+placed slip to the end of the run, although the relative phase is back at its
+earlier level and the BER outside the windows is 3.9·10\ :sup:`−4`. Seed 6
+at the small build holds one slip of the joint count at superframe 21,
+confirmed on X and Y at one pilot and left out by its windows. With the
+measured relative phase turned by a quarter turn from the first joint lane
+on, as a quadrant error of ψ would turn it, every test-build seed from 1 to 8
+fails the relative phase check.
 
 The default run also passed all 25 cases at 16 lanes (``CPR_LANES=16``),
 with the same Eq. 3 figures to three digits, because V(k) does not depend on
