@@ -94,7 +94,10 @@ class IngressModel {
 
   // loop registers, per polarization
   const std::array<int64_t, 2>& c_acc() const { return c_acc_; }
+  const std::array<int64_t, 2>& g_acc() const { return g_acc_; }
   const std::array<int64_t, 2>& a_acc() const { return a_acc_; }
+  int iq_updates() const { return iq_updates_; }
+  int agc_updates() const { return agc_updates_; }
 
  private:
   // one accepted beat until its loop update

@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdint>
 #include <functional>
 #include <map>
@@ -188,6 +189,11 @@ struct AcqTrace {
   bool frame_swap = false;
   bool frame_search = false;
   unsigned adapt_mode = 0;
+
+  // error power and FOE step summed over the blocks since the last superframe boundary
+  uint64_t frame_blocks = 0;
+  double frame_error_power = 0.0;
+  double frame_foe_step = 0.0;
 };
 
 AcqTrace& acq_trace() {
@@ -360,8 +366,16 @@ extern "C" void mkb_acq_tap(svBit in_reset, svBit in_srst, unsigned state, svBit
     if (adapt_mode != t.adapt_mode) trace(cycle, "acq", format("adaptation mode %u", adapt_mode));
   }
   if (frame_miss) trace(cycle, "acq", "preamble miss");
-  if (frame_boundary && trace_level() >= 2)
-    trace(cycle, "acq", format("superframe boundary, pilot errors 0x%x", pilot_errors));
+  if (frame_boundary && trace_level() >= 2) {
+    const double blocks = static_cast<double>(std::max<uint64_t>(t.frame_blocks, 1));
+    trace(cycle, "acq",
+          format("superframe boundary, pilot errors 0x%x, mean error power %.1f and foe step %.1f over %llu blocks",
+                 pilot_errors, t.frame_error_power / blocks, t.frame_foe_step / blocks,
+                 static_cast<unsigned long long>(t.frame_blocks)));
+    t.frame_blocks = 0;
+    t.frame_error_power = 0.0;
+    t.frame_foe_step = 0.0;
+  }
   if (swap_rows) trace(cycle, "acq", format("row swap command, error power %u", error_power));
   if (reseed) trace(cycle, "acq", "reseed command");
   if (foe_restart) trace(cycle, "acq", "foe average restart command");
@@ -372,6 +386,9 @@ extern "C" void mkb_acq_tap(svBit in_reset, svBit in_srst, unsigned state, svBit
   if (singular_event) trace(cycle, "acq", "singular event");
   if (guard_limit) trace(cycle, "acq", "guard limit");
   if (block) {
+    ++t.frame_blocks;
+    t.frame_error_power += error_power;
+    t.frame_foe_step += foe_step;
     if (trace_level() >= 2 && t.blocks % 16 == 0)
       trace(cycle, "acq", format("block %llu in %s, error power %u, foe step %d, freq word %d",
                                  static_cast<unsigned long long>(t.blocks), acq_state_name(state), error_power,

@@ -240,6 +240,7 @@ class IngressTap {
     compare_status(model_->status(), observed);
     model_->clock(written);
     if (observed.valid) spread_.add(model_->a_acc(), model_->c_acc());
+    if (observed.valid && trace_level() >= 2 && beats_ % kTraceBeats == 0) trace_loops();
   }
 
   void access(const ApbTransfer& transfer) { registers_.access(transfer); }
@@ -265,6 +266,21 @@ class IngressTap {
   }
 
  private:
+  static constexpr uint64_t kTraceBeats = 64;
+
+  // c and g in Q.30, the AGC gain in Q.27
+  void trace_loops() const {
+    const auto& c = model_->c_acc();
+    const auto& g = model_->g_acc();
+    const auto& a = model_->a_acc();
+    trace(cycles_, "ingress",
+          format("beat %llu, updates %d I/Q and %d AGC, c %+.5f/%+.5f, g %.5f/%.5f, gain %.5f/%.5f",
+                 static_cast<unsigned long long>(beats_), model_->iq_updates(), model_->agc_updates(),
+                 std::ldexp(static_cast<double>(c[0]), -30), std::ldexp(static_cast<double>(c[1]), -30),
+                 std::ldexp(static_cast<double>(g[0]), -30), std::ldexp(static_cast<double>(g[1]), -30),
+                 std::ldexp(static_cast<double>(a[0]), -27), std::ldexp(static_cast<double>(a[1]), -27)));
+  }
+
   void compare_beat(const IngressOutput& expected, const IngressCycle& got, const svBitVecVal* meta_bits) {
     const BeatMeta meta = tap_meta(meta_bits);
     std::string what;
