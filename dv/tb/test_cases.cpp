@@ -1,5 +1,8 @@
+#include <algorithm>
 #include <array>
 #include <cmath>
+#include <cstdlib>
+#include <cstring>
 #include <map>
 #include <set>
 #include <string>
@@ -18,6 +21,17 @@ namespace mkb {
 namespace {
 
 constexpr uint64_t kCaseFrames = 4;
+
+// a whole-number plusarg such as +case_frames=12, or fallback when it is absent
+uint64_t plusarg_count(const RunOptions& options, const char* name, uint64_t fallback) {
+  const size_t length = std::strlen(name);
+  for (int i = 1; i < options.argc; ++i) {
+    const char* arg = options.argv[i];
+    if (arg[0] == '+' && std::strncmp(arg + 1, name, length) == 0 && arg[1 + length] == '=')
+      return std::strtoull(arg + 2 + length, nullptr, 10);
+  }
+  return fallback;
+}
 
 struct FrontEndCase {
   const char* name;
@@ -67,7 +81,9 @@ bool in_counted(const SlipLog::Entry& entry, int64_t first, int64_t last) {
 // lock, the first superframe, then the BER over the next ones
 void locked_traffic(const RunOptions& options, const ChannelConfig& channel, const CaseSettings& settings,
                     CaseReport* report = nullptr) {
-  Bench bench(options, channel, kStartCycles + kFirstBeatCycles + (kCaseFrames + 3) * kFrameCycles);
+  // +case_frames lengthens the run to follow the errors per superframe after lock
+  const uint64_t frames = std::max<uint64_t>(plusarg_count(options, "case_frames", kCaseFrames), 3);
+  Bench bench(options, channel, kStartCycles + kFirstBeatCycles + (frames + 3) * kFrameCycles);
   const auto windows = correction_windows(bench, settings.modulation);
   StatusWatch watch(bench);
   std::map<int64_t, int> frame_errors;
@@ -83,9 +99,9 @@ void locked_traffic(const RunOptions& options, const ChannelConfig& channel, con
   bench.score.restart_counts();
   const int64_t first = bench.score.last_superframe() + 1;
   counting = true;
-  if (!await_frames(bench, kCaseFrames - 1)) return;
+  if (!await_frames(bench, frames - 1)) return;
   check_clean_stream(bench);
-  check_ber(bench, settings.modulation, channel.snr_db, (kCaseFrames - 2) * frame_bits(settings.modulation),
+  check_ber(bench, settings.modulation, channel.snr_db, (frames - 2) * frame_bits(settings.modulation),
             windows.get());
   if (!report) return;
 
@@ -120,7 +136,15 @@ void locked_traffic(const RunOptions& options, const ChannelConfig& channel, con
 
 void front_end(const RunOptions& options, Modulation modulation) {
   std::vector<CaseReport> reports;
+  // +front_end_case=N runs case N alone, counted from 1
+  const uint64_t only = plusarg_count(options, "front_end_case", 0);
+  if (only > std::size(kFrontEndCases)) {
+    checks().fail(0, "front end", format("no case %llu of %zu", static_cast<unsigned long long>(only),
+                                         std::size(kFrontEndCases)));
+    return;
+  }
   for (const FrontEndCase& entry : kFrontEndCases) {
+    if (only != 0 && &entry != &kFrontEndCases[only - 1]) continue;
     ChannelConfig channel = traffic_channel(modulation, options.seed);
     channel.skew = entry.skew;
     channel.freq_offset = entry.offset;
