@@ -14,6 +14,7 @@ that run was made elsewhere. A box whose own run has a path from an input to
 an output is refused, because the model has no such path."""
 
 import argparse
+import fnmatch
 import json
 import re
 from pathlib import Path
@@ -27,13 +28,27 @@ def sdc_budgets(path):
               re.findall(r"^set (\w+) \[expr \{(\S+) \* \$clock_period\}\]", text, re.M)}
     budgets = {"block": shares["block_budget"], "in_place": shares["in_place_budget"]}
     budgets["in_place_units"] = re.search(r"^set in_place_units \[list ([^\]]*)\]", text, re.M).group(1).split()
-    for side in ("input", "output"):
-        block = re.search(rf"^set {side}_budgets \[dict create \\\n(.*?)\]\]$", text, re.M | re.S)
-        budgets[side] = {}
-        for design, pairs in re.findall(r"(\w+) \[list ([^\]]*)", block.group(1)):
-            words = pairs.replace("\\", " ").split()
-            budgets[side][design] = {port: shares[name.lstrip("$")] for port, name in zip(words[::2], words[1::2])}
-    return period, shares["input_budget"], shares["register_budget"], budgets
+    budgets["register_ports"] = re.search(r"^set register_driven_ports \[list ([^\]]*)\]", text, re.M).group(1).split()
+    block = re.search(r"^set module_output_budgets \[dict create \\\n(.*?)\]$", text, re.M | re.S)
+    words = block.group(1).replace("\\", " ").split()
+    budgets["output"] = {design: shares[name.lstrip("$")] for design, name in zip(words[::2], words[1::2])}
+    block = re.search(r"^set input_budgets \[dict create \\\n(.*?)\]\]$", text, re.M | re.S)
+    budgets["input"] = {}
+    for design, pairs in re.findall(r"(\w+) \[list ([^\]]*)", block.group(1)):
+        words = pairs.replace("\\", " ").split()
+        budgets["input"][design] = [(port, shares[name.lstrip("$")]) for port, name in zip(words[::2], words[1::2])]
+    budgets["after_register"] = shares["after_register_budget"]
+    return period, shares["input_budget"], shares["output_budget"], budgets
+
+
+def input_budget(budgets, default, design, port):
+    """Budget of an input as the constraints set it, the last match winning."""
+    budget = default
+    pairs = [] if design == "mkb_top" else [(name, budgets["after_register"]) for name in budgets["register_ports"]]
+    for pattern, value in pairs + budgets["input"].get(design, []):
+        if fnmatch.fnmatchcase(port, pattern + "*"):
+            budget = value
+    return budget
 
 
 def box_figures(results_dir, build, name):
@@ -152,11 +167,11 @@ def main():
             elif direction == "input":
                 lines.append("      capacitance : 1.0;")
                 if pin not in args.untimed:
-                    budget = budgets["input"].get(name, {}).get(pin, input_default)
+                    budget = input_budget(budgets, input_default, name, pin)
                     lines += timing_group(direction, budget)
             else:
                 lines.append("      max_capacitance : 500.0;")
-                budget = budgets["output"].get(name, {}).get(pin, output_default)
+                budget = budgets["output"].get(name, output_default)
                 lines += timing_group(direction, budget)
             lines.append("    }")
         lines.append("  }")

@@ -4,53 +4,75 @@ create_clock -name clk_i -period $clock_period [get_ports clk_i]
 
 # port budgets
 # A budget is the time of the cycle that a module spends on its side of a
-# port: from the clock edge at the port to an output, or from an input to its
-# registers. The maximum delay of the port is the period less its budget.
-# Every unit and part registers its outputs, so an output takes 20 % of the
-# period for the clock tree of its module and the clock-to-output delay of a
-# register. An input takes 70 %, which leaves 10 % for the wire and glue
-# between two units. The ports of the block take 70 % on either side and
-# leave 30 % to the chip.
-set register_budget [expr {0.20 * $clock_period}]
-set input_budget [expr {0.70 * $clock_period}]
+# port, counted from the clock edge at the port. The maximum delay of the port
+# is the period less its budget. Along every connection the budget of the
+# driver, the wire and glue between the two modules and the budget of the
+# receiver must fit in the period, and the top run checks the middle part.
+#
+# Every unit and part registers its outputs. A register launches at the end
+# of its module's clock tree (up to 304 ps at the large build), and its
+# output leaves through a port buffer of about 32 ps, 121 to 185 ps after
+# that edge, so an output takes 30 %. An input driven by another unit or part
+# takes 60 %, which leaves 10 % for the wire and glue between the two. The
+# block takes 70 % on either side of its pins and leaves 30 % to the chip.
+set output_budget [expr {0.30 * $clock_period}]
+set input_budget [expr {0.60 * $clock_period}]
 set block_budget [expr {0.70 * $clock_period}]
 
-# The read data of the register-file macro leaves 218 ps after the clock at
-# the macro, which sits behind a clock tree of up to 304 ps like a register.
-set macro_budget [expr {0.30 * $clock_period}]
+# The adaptation's coefficient registers sit behind clock gates and launch up
+# to 55 ps after the end of a tree of 304 ps, and the frequency-offset unit's
+# outputs leave 229 ps after a tree of 268 ps. Both units take 33 % at their
+# outputs, which leaves 7 % for the wire to an input of 60 %.
+set late_output_budget [expr {0.33 * $clock_period}]
 
-# The glue of the equalizer passes the outputs of its filters straight to its
-# own output, because a register there would add a clock to the adaptation
-# loop. That output takes the budget of the filter's register and 5 % for the
-# wire and port buffer in the glue.
-set glue_budget [expr {0.25 * $clock_period}]
+# The filters of the equalizer sit behind a tree of about 190 ps and their
+# outputs take 25 %. The glue of the equalizer passes them straight to its
+# own output within the 30 % of that output, because a register there would
+# add a clock to the adaptation loop.
+set filter_budget [expr {0.25 * $clock_period}]
 
-# The ADC inputs of the ingress are wired to pins of the block and take the
-# block's budget less 10 % for the wire to the pin.
-set pin_budget [expr {0.60 * $clock_period}]
+set module_output_budgets [dict create \
+  mkb_eq_adapt $late_output_budget \
+  mkb_foe $late_output_budget \
+  mkb_eq_fir $filter_budget]
 
-# Some inputs of the parts of the carrier recovery are driven in place by a
-# register or a macro with no logic before the port, and take the rest of the
-# cycle after that driver.
+# An input that a register drives with no logic before the port, where that
+# register shares the clock tree of the run that holds both, takes 80 %. The
+# register leaves within 10 % and the wire takes the other 10 %. This holds
+# for the glue registers in front of the filters of the equalizer and the
+# parts of the carrier recovery, and at the top for the settings and resets
+# of the register file and the registered outputs of the frame unit. The read
+# data of a macro leaves 218 ps after its clock, so an input that a macro
+# drives takes 70 %.
 set after_register_budget [expr {0.80 * $clock_period}]
 set after_macro_budget [expr {0.70 * $clock_period}]
+set register_driven_ports [list srst_i cfg_i modulation_i cpr_window_i]
 set input_budgets [dict create \
-  mkb_cpr_tentative [list ctrl_i $after_register_budget sym_i $after_register_budget \
-    sym_cross_i $after_register_budget sym_late_i $after_macro_budget] \
-  mkb_cpr_phasor [list ctrl_i $after_register_budget relative_early_i $after_register_budget \
-    v_i $after_register_budget sym_i $after_macro_budget] \
-  mkb_ingress [list adc_valid_i $pin_budget adc_xi_i $pin_budget adc_xq_i $pin_budget \
-    adc_yi_i $pin_budget adc_yq_i $pin_budget]]
-
-set output_budgets [dict create \
-  mkb_mimo_eq [list sym_o $glue_budget] \
-  mkb_cpr [list meta_o $macro_budget]]
+  mkb_eq_fir [list window_i $after_register_budget coef_i $after_register_budget] \
+  mkb_cpr_tentative [list clear_i $after_register_budget ctrl_i $after_register_budget \
+    sym_i $after_register_budget sym_cross_i $after_register_budget sym_late_i $after_macro_budget] \
+  mkb_cpr_terms [list clear_i $after_register_budget ctrl_i $after_register_budget \
+    tables_i $after_register_budget sym_i $after_macro_budget] \
+  mkb_cpr_scan [list clear_i $after_register_budget ctrl_i $after_register_budget \
+    tables_i $after_register_budget] \
+  mkb_cpr_recursion [list clear_i $after_register_budget ctrl_i $after_register_budget \
+    tables_i $after_register_budget] \
+  mkb_cpr_relative [list clear_i $after_register_budget valid_i $after_register_budget \
+    restart_i $after_register_budget] \
+  mkb_cpr_phasor [list clear_i $after_register_budget ctrl_i $after_register_budget \
+    relative_early_i $after_register_budget sym_i $after_macro_budget] \
+  mkb_slip [list meta_i $after_register_budget z_i $after_register_budget \
+    decision_i $after_register_budget preamble_quadrant_valid_i $after_register_budget \
+    preamble_quadrant_i $after_register_budget] \
+  mkb_monitor [list frame_meta_i $after_register_budget frame_z_i $after_register_budget \
+    frame_decision_i $after_register_budget] \
+  mkb_cpr [list framed_i $after_register_budget]]
 
 # timed in place
 # These units are built inside the top run and timed there with their real
 # neighbours, so a path through one of them from an input to an output is
 # allowed. Their own runs give area and internal paths only, with 30 % of the
-# period outside every port.
+# period, the budget of an output, outside every port.
 set in_place_units [list mkb_rst_sync mkb_regs mkb_acq mkb_frame mkb_gearbox mkb_skid mkb_capture]
 set in_place_budget [expr {0.70 * $clock_period}]
 
@@ -61,12 +83,16 @@ set output_min [expr {0.05 * $clock_period}]
 set design [current_design]
 catch {set design [get_name $design]}
 set input_default $input_budget
-set output_default $register_budget
+set output_default $output_budget
 if {$design eq "mkb_top"} {
+  set input_default $block_budget
   set output_default $block_budget
 } elseif {$design in $in_place_units} {
   set input_default $in_place_budget
   set output_default $in_place_budget
+}
+if {[dict exists $module_output_budgets $design]} {
+  set output_default [dict get $module_output_budgets $design]
 }
 
 set inputs [all_inputs -no_clocks]
@@ -75,14 +101,19 @@ set_input_delay -clock clk_i -min $input_min $inputs
 set_output_delay -clock clk_i -max [expr {$clock_period - $output_default}] [all_outputs]
 set_output_delay -clock clk_i -min $output_min [all_outputs]
 
-if {[dict exists $input_budgets $design]} {
-  foreach {port budget} [dict get $input_budgets $design] {
-    set_input_delay -clock clk_i -max [expr {$clock_period - $budget}] [get_ports $port*]
+set port_budgets {}
+if {$design ne "mkb_top"} {
+  foreach port $register_driven_ports {
+    lappend port_budgets $port $after_register_budget
   }
 }
-if {[dict exists $output_budgets $design]} {
-  foreach {port budget} [dict get $output_budgets $design] {
-    set_output_delay -clock clk_i -max [expr {$clock_period - $budget}] [get_ports $port*]
+if {[dict exists $input_budgets $design]} {
+  lappend port_budgets {*}[dict get $input_budgets $design]
+}
+foreach {port budget} $port_budgets {
+  set ports [get_ports -quiet $port*]
+  if {[llength $ports] > 0} {
+    set_input_delay -clock clk_i -max [expr {$clock_period - $budget}] $ports
   }
 }
 

@@ -140,12 +140,11 @@ def main():
     # outputs late by ideal clocks, arrival counted from the clock at the port
     late = []
     for name, run in figures.items():
-        default = budgets["block"] if name == args.top else output_default
+        budget = budgets["block"] if name == args.top else budgets["output"].get(name, output_default)
         if name in in_place:
-            default = budgets["in_place"]
+            budget = budgets["in_place"]
         for port, item in sorted(run.get("outputs", {}).items()):
             if item["slack_ideal"] < 0:
-                budget = budgets["output"].get(name, {}).get(port, default)
                 late.append(f"{name} {port}: arrives at {budget - item['slack_ideal']:.0f} ps, budget "
                             f"{budget:.0f} ps, from {item['start']}")
     lines += ["", "outputs late by ideal clocks:"] + (late or ["none"])
