@@ -28,7 +28,8 @@ def sdc_budgets(path):
               re.findall(r"^set (\w+) \[expr \{(\S+) \* \$clock_period\}\]", text, re.M)}
     budgets = {"block": shares["block_budget"], "in_place": shares["in_place_budget"]}
     budgets["in_place_units"] = re.search(r"^set in_place_units \[list ([^\]]*)\]", text, re.M).group(1).split()
-    budgets["register_ports"] = re.search(r"^set register_driven_ports \[list ([^\]]*)\]", text, re.M).group(1).split()
+    words = re.search(r"^set common_input_budgets \[list ([^\]]*)\]", text, re.M).group(1).replace("\\", " ").split()
+    budgets["common_input"] = [(port, shares[name.lstrip("$")]) for port, name in zip(words[::2], words[1::2])]
     block = re.search(r"^set module_output_budgets \[dict create \\\n(.*?)\]$", text, re.M | re.S)
     words = block.group(1).replace("\\", " ").split()
     budgets["output"] = {design: shares[name.lstrip("$")] for design, name in zip(words[::2], words[1::2])}
@@ -37,14 +38,13 @@ def sdc_budgets(path):
     for design, pairs in re.findall(r"(\w+) \[list ([^\]]*)", block.group(1)):
         words = pairs.replace("\\", " ").split()
         budgets["input"][design] = [(port, shares[name.lstrip("$")]) for port, name in zip(words[::2], words[1::2])]
-    budgets["after_register"] = shares["after_register_budget"]
     return period, shares["input_budget"], shares["output_budget"], budgets
 
 
 def input_budget(budgets, default, design, port):
     """Budget of an input as the constraints set it, the last match winning."""
     budget = default
-    pairs = [] if design == "mkb_top" else [(name, budgets["after_register"]) for name in budgets["register_ports"]]
+    pairs = [] if design == "mkb_top" else budgets["common_input"]
     for pattern, value in pairs + budgets["input"].get(design, []):
         if fnmatch.fnmatchcase(port, pattern + "*"):
             budget = value

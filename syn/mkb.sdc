@@ -19,10 +19,9 @@ set output_budget [expr {0.30 * $clock_period}]
 set input_budget [expr {0.60 * $clock_period}]
 set block_budget [expr {0.70 * $clock_period}]
 
-# The adaptation's coefficient registers sit behind clock gates and launch up
-# to 55 ps after the end of a tree of 304 ps, and the frequency-offset unit's
-# outputs leave 229 ps after a tree of 268 ps. Both units take 33 % at their
-# outputs, which leaves 7 % for the wire to an input of 60 %.
+# The adaptation's coefficient registers sit behind clock gates and launch
+# about 45 ps after the end of a tree of 304 ps, so its outputs take 33 %,
+# which leaves 7 % for the wire to an input of 60 %.
 set late_output_budget [expr {0.33 * $clock_period}]
 
 # The filters of the equalizer sit behind a tree of about 190 ps and their
@@ -33,7 +32,6 @@ set filter_budget [expr {0.25 * $clock_period}]
 
 set module_output_budgets [dict create \
   mkb_eq_adapt $late_output_budget \
-  mkb_foe $late_output_budget \
   mkb_eq_fir $filter_budget]
 
 # An input that a register drives with no logic before the port, where that
@@ -46,7 +44,12 @@ set module_output_budgets [dict create \
 # drives takes 70 %.
 set after_register_budget [expr {0.80 * $clock_period}]
 set after_macro_budget [expr {0.70 * $clock_period}]
-set register_driven_ports [list srst_i cfg_i modulation_i cpr_window_i]
+
+# The modulation setting is one register whose net reaches every unit, 179
+# pins at the top, so modulation_i takes 75 % and leaves 15 % for that tree.
+set broadcast_budget [expr {0.75 * $clock_period}]
+set common_input_budgets [list srst_i $after_register_budget cfg_i $after_register_budget \
+  cpr_window_i $after_register_budget modulation_i $broadcast_budget]
 set input_budgets [dict create \
   mkb_eq_fir [list window_i $after_register_budget coef_i $after_register_budget] \
   mkb_cpr_tentative [list clear_i $after_register_budget ctrl_i $after_register_budget \
@@ -103,9 +106,7 @@ set_output_delay -clock clk_i -min $output_min [all_outputs]
 
 set port_budgets {}
 if {$design ne "mkb_top"} {
-  foreach port $register_driven_ports {
-    lappend port_budgets $port $after_register_budget
-  }
+  set port_budgets $common_input_budgets
 }
 if {[dict exists $input_budgets $design]} {
   lappend port_budgets {*}[dict get $input_budgets $design]
