@@ -77,10 +77,11 @@ output port after the clock edge at the registers, and output slack is that
 of the latest output against its budget, both from the layout estimate of
 the run itself.
 
-.. list-table:: ``make synth SYNTH_BUILD=large SYNTH_THREADS=2 SYNTH_FREE_GB=6``
+.. list-table:: ``make synth SYNTH_BUILD=large SYNTH_THREADS=2 SYNTH_FREE_GB=7``
    :header-rows: 1
 
    * - Run
+     - Instances
      - Cells
      - Registers
      - Area
@@ -89,62 +90,70 @@ the run itself.
      - Latest output, ps
      - Output slack, ps
    * - ``mkb_eq_fir``
-     - 32,999
+     - 128
+     - 32,747
      - 5,040
-     - 4,883
-     - −263
-     - +0
-     - 121
+     - 4,849
+     - −274
      - +6
+     - 130
+     - +80
    * - ``mkb_cpr_tentative``
-     - 747,472
-     - 105,044
-     - 106,643
-     - −527
-     - −60
-     - 147
-     - −60
+     - 1
+     - 752,458
+     - 105,059
+     - 107,641
+     - −316
+     - +13
+     - 149
+     - +66
    * - ``mkb_cpr_terms``
-     - 242,834
+     - 2
+     - 242,959
      - 20,955
-     - 34,076
-     - −320
-     - −41
-     - 134
-     - −41
+     - 34,284
+     - −255
+     - +19
+     - 143
+     - +109
    * - ``mkb_cpr_scan``
-     - 318,097
+     - 2
+     - 316,850
      - 76,350
-     - 48,999
-     - −391
-     - −46
-     - 139
-     - −46
+     - 48,858
+     - −442
+     - +21
+     - 143
+     - +74
    * - ``mkb_cpr_recursion``
-     - 127,286
+     - 2
+     - 129,295
      - 16,675
-     - 19,012
-     - −441
-     - −49
-     - 134
-     - −41
+     - 19,149
+     - −282
+     - +26
+     - 143
+     - +115
    * - ``mkb_cpr_relative``
-     - 16,174
-     - 2,919
-     - 2,369
-     - −126
-     - +2
-     - 129
-     - +15
+     - 1
+     - 18,555
+     - 3,100
+     - 2,699
+     - −105
+     - +5
+     - 134
+     - +179
    * - ``mkb_cpr_phasor``
-     - 1,243,139
+     - 1
+     - 1,252,278
      - 211,171
-     - 180,033
-     - −405
-     - −88
-     - 156
-     - −70
+     - 180,912
+     - −437
+     - −42
+     - 166
+     - +25
    * - ``mkb_rst_sync`` (in place)
+     - 0
      - 5
      - 2
      - 1
@@ -153,6 +162,7 @@ the run itself.
      - 113
      - +1028
    * - ``mkb_regs`` (in place)
+     - 0
      - 6,554
      - 1,491
      - 1,029
@@ -161,78 +171,88 @@ the run itself.
      - 590
      - +186
    * - ``mkb_acq`` (in place)
-     - 745
-     - 106
-     - 104
-     - −32
-     - +29
-     - 324
-     - +356
+     - 0
+     - 751
+     - 108
+     - 105
+     - −25
+     - +1
+     - 363
+     - +531
    * - ``mkb_ingress``
-     - 1,394,036
+     - 1
+     - 1,390,651
      - 241,309
-     - 211,525
-     - −2950
-     - −71
-     - 156
-     - −71
+     - 211,246
+     - −2819
+     - +1
+     - 166
+     - +23
    * - ``mkb_ted``
-     - 182,481
+     - 1
+     - 181,773
      - 23,488
-     - 26,745
-     - −133
-     - −50
-     - 154
-     - −50
+     - 26,629
+     - −192
+     - −19
+     - 186
+     - +53
    * - ``mkb_eq_adapt``
-     - 2,018,654
-     - 279,152
-     - 317,659
-     - −1051
-     - −69
-     - 227
-     - −69
+     - 1
+     - 2,086,559
+     - 283,048
+     - 325,229
+     - −914
+     - −23
+     - 223
+     - +13
    * - ``mkb_foe``
-     - 486,742
-     - 73,276
-     - 70,302
-     - −301
-     - −204
-     - 529
-     - −144
+     - 1
+     - 530,846
+     - 78,937
+     - 74,678
+     - −179
+     - +15
+     - 167
+     - +53
    * - ``mkb_frame`` (in place)
-     - 234,954
+     - 0
+     - 234,898
      - 58,957
-     - 35,670
-     - −77
-     - +156
+     - 35,671
+     - +30
+     - +184
      - 319
-     - +379
+     - +385
    * - ``mkb_slip``
-     - 41,630
+     - 1
+     - 41,637
      - 12,040
-     - 6,132
-     - −154
-     - −43
-     - 149
-     - −43
+     - 6,075
+     - −92
+     - +30
+     - 233
+     - +30
    * - ``mkb_demap``
-     - 291,407
+     - 1
+     - 291,494
      - 35,227
-     - 42,438
-     - −283
-     - −52
-     - 155
-     - −52
+     - 42,510
+     - −306
+     - +2
+     - 158
+     - +82
    * - ``mkb_gearbox`` (in place)
-     - 73,907
+     - 0
+     - 73,777
      - 10,026
-     - 9,986
-     - −152
-     - +31
-     - 940
-     - +33
+     - 9,989
+     - −188
+     - +34
+     - 944
+     - +34
    * - ``mkb_skid`` (in place)
+     - 0
      - 99,924
      - 27,985
      - 14,684
@@ -241,71 +261,129 @@ the run itself.
      - 922
      - +8
    * - ``mkb_monitor``
-     - 136,161
+     - 1
+     - 136,418
      - 27,044
-     - 20,710
-     - −260
-     - −55
-     - 158
-     - −55
+     - 20,704
+     - −174
+     - +15
+     - 195
+     - +45
    * - ``mkb_capture`` (in place)
-     - 16,261
+     - 0
+     - 16,628
      - 2,071
-     - 14,138
-     - +269
-     - +16
-     - 762
-     - +260
+     - 14,131
+     - +235
+     - +17
+     - 734
+     - +288
    * - ``mkb_mimo_eq`` with boxes
-     - 29,666
+     - 1
+     - 29,702
      - 10,624
-     - 5,078
-     - −188
-     - −24
-     - 131
-     - −24
+     - 5,077
+     - −348
+     - +2
+     - 435
+     - +5
    * - ``mkb_cpr`` with boxes
-     - 121,496
-     - 46,963
-     - 44,470
-     - −2781
-     - −230
-     - 349
-     - −230
+     - 1
+     - 136,603
+     - 54,961
+     - 47,787
+     - −2737
+     - +5
+     - 125
+     - +110
+   * - ``mkb_top`` with boxes
+     - 1
+     - 424,110
+     - 100,645
+     - 75,672
+     - −321
+     - +8
+     - 842
+     - +71
 
-The run above is of the current RTL with the budgets of `Ports of the
-units`_, on two threads. ``mkb_ingress`` was stopped by the memory of the
-shared machine once and ran again in a second call of the same target. The
-summary fails. ``mkb_cpr`` is refused as a box, because its ``status_o``
-follows ``cfg_i`` in the same clock, so the top run was not made, the
-connections between the boxes are not timed, and no total is given. The
-registered ``status_o`` of ``mkb_cpr`` and of ``mkb_foe`` are made on other
-branches.
+The total counts each run once per instance: 12,842,908 cells and
+1,952,098 µm², with the logic of the top, of the units built in place and of
+the glue of the equalizer and the carrier recovery.
 
-Every boxed unit and part whose clock tree is deeper than 190 ps misses the
-clock by the layout estimate, and the latest output of each misses its
-budget. The estimate needs such an output its budget less the clock tree
-and a port buffer of about 32 ps after the edge at the registers, but never
-earlier than 85 to 107 ps after that edge. The outputs of registers arrive
-121 to 227 ps after that edge, so at 20 % of the period they miss by 24 to
-71 ps, about as much as at 10 %. The output
-of a register with a tree of 300 ps needs about 28 % of the period by the
-estimate. ``mkb_eq_fir`` (a tree of 190 ps) meets 20 % with 0 ps to spare,
-and ``mkb_cpr_relative`` (174 ps) with 15 ps.
+The run above is of the RTL of this release with the budgets of `Ports of
+the units`_, on two threads, and it took 13 minutes. The top with its nine
+boxes meets the clock by 8 ps, on the compaction of ``mkb_gearbox``, which
+it builds in place, from ``meta_o`` of the ``mkb_demap`` box. Every boxed
+unit and part meets its output budget by the layout estimate, with 5 to
+179 ps to spare, every output of every box leaves a register, and no box
+has a path from an input to an output. The summary fails, because three
+runs miss the clock on paths inside them (see `Failing paths`_):
 
-Paths inside a run miss as well: ``mkb_cpr_recursion`` by 49 ps on a carry
-of the join, ``mkb_cpr_terms`` by 41 ps on a leaving term, and
-``mkb_cpr_phasor`` by 88 ps by the note of the run. ``mkb_foe`` misses by
-204 ps, and its ``status_o`` arrives 529 ps after the edge at the registers,
-through logic behind ``step_q``. The glue of ``mkb_mimo_eq`` misses by 24 ps
-on ``meta_o``, a register of the glue, and its ``sym_o`` is on time with
-87 ps to spare by ideal clocks. The glue of ``mkb_cpr`` misses by 230 ps
-from ``cfg_i`` to ``status_o``, and its ``z_o``, ``decision_o`` and
-``phasor_o`` arrive 30 to 31 ps after their budget by ideal clocks, through
-the gate of an invalid beat behind ``mkb_cpr_phasor``.
+.. list-table::
+   :header-rows: 1
 
-The seven units timed in place meet the clock in their own runs, where the
-ports take 70 %.
+   * - Run
+     - Slack, ps
+     - Latest path
+   * - ``mkb_cpr_phasor``
+     - −42
+     - From a copy of the relative phasor ê (``relative_q``) to a product of
+       the joint sum (``im_re_high_q`` of lane 8), by the timing of the whole
+       part. Its module estimate meets the clock by 5 ps.
+   * - ``mkb_eq_adapt``
+     - −23
+     - From the delay line (``current_q``) to a product of the gradient
+       (``product_ii_q``).
+   * - ``mkb_ted``
+     - −19
+     - From level 2 to level 3 of the adder tree of the contrast sum, an add
+       of 25 bits.
+
+The same target was run once before with the outputs of ``mkb_foe`` at 33 %
+and ``modulation_i`` at 80 %, on the same RTL. The top then missed by
+72 ps, from the modulation register of ``mkb_regs`` to ``modulation_i`` of
+``mkb_demap`` through a net of 179 pins, and by 27 ps from ``meta_o`` of
+``mkb_foe`` through the superframe start of ``mkb_frame`` to ``sf_start_i``
+of ``mkb_cpr``. The outputs of ``mkb_foe`` left 167 ps after the edge at its
+registers, 55 ps inside 30 %, so they take the 30 % of every unit, and
+``modulation_i`` takes 75 %. Every unit and part gave the same figures in
+both invocations, but ``mkb_foe`` (−144 ps by the timing of the whole unit on a
+stage of the estimator's CORDIC, against +15 ps now) and ``mkb_demap``
+(+7 ps, against +2 ps now).
+
+The seven units timed in place meet the clock in their own runs.
+
+``mkb_foe`` meets the clock by 15 ps, on the adder tree of the estimator's
+beat sum from level 4 to level 5, and the step register through the lane
+offset j · step of NCO lane 23 follows with 27 ps to spare. Every output of
+the unit leaves a register that drives nothing but the port (``meta_q`` of
+the last stage, the derotation result and the kept copy of the step for
+``status_o``), the latest 167 ps after the edge. Under the earlier
+constraints, which gave these ports 70 % of the period, synthesis built
+those drivers small and the latest output left at 229 ps. Synthesis builds
+``mkb_foe_term`` once for every pair. The timing of the whole unit, which
+estimates its wires from the area of the unit, moved by up to 150 ps
+between runs whose RTL differed only in paths far from the latest one, and
+each such run showed a different path as its latest. With a term of seven
+clocks the unit missed by 20 ps in ``mkb_foe_term``, from d² to the rounded
+u and v. With that stage pipelined alone it missed by 136 ps from the
+settings register to the leaky average, whose leak selects three variable
+shifts of 32 bits. Variants with kept copies of the sign of y in the
+estimator's CORDIC, a copy of the leak per half of each shift, or copies of
+the step register per eight lanes of the NCO missed by 20 to 138 ps at the
+large build, on the CORDIC, on a product of d in ``mkb_foe_term`` or on a
+product of the derotation, and were not kept.
+
+Each part of the carrier recovery reads its beat control and its clear from
+registers of its own in the glue, and every output of ``mkb_cpr`` leaves a
+register (see `Changes for timing`_). The glue with its six parts as boxes
+meets the clock by 5 ps, on the recompute multiply of
+``mkb_cpr_alpha_table``, and its latest output leaves 125 ps after the edge.
+Before these changes the glue missed by 26 ps from its beat control register
+``ctrl_q`` to ``ctrl_i`` of ``mkb_cpr_tentative`` and by 11 ps from
+``srst_i`` to ``clear_i`` of ``mkb_cpr_phasor``, and its status followed
+``cfg_i`` in the same clock, so that it was refused as a box. Every part but
+``mkb_cpr_phasor`` meets the clock alone.
 
 Ports of the units
 ~~~~~~~~~~~~~~~~~~
@@ -318,6 +396,11 @@ from the port to the registers behind it. The maximum delay of a port is the
 period less its budget, and its minimum delay is 5 % of the period. The
 reset input is untimed in synthesis.
 
+The budgets follow one rule. Along every connection, the output budget of
+the driver, the wire and glue between the two modules and the input budget
+of the receiver must fit in one period, and every budget is taken from the
+clock trees and arrivals of the runs at the large build.
+
 .. list-table:: Budgets in ``syn/mkb.sdc``
    :header-rows: 1
 
@@ -325,82 +408,102 @@ reset input is untimed in synthesis.
      - Budget, ps
      - Share of the period
      - Maximum delay, ps
-   * - Every output of a boxed unit or part, but those below (the clock tree
-       of the module and a register's clock-to-output delay)
-     - 348
-     - 20 %
-     - 1,391
-   * - ``meta_o`` of ``mkb_cpr``, driven by the register-file macro
+     - Reason
+   * - Every output of a boxed unit or part, but those below
      - 522
      - 30 %
      - 1,217
-   * - ``sym_o`` of ``mkb_mimo_eq``, passed from the filters through the glue
+     - A register launches at the end of the module's clock tree (up to
+       299 ps) and its output leaves through a port buffer of about 32 ps,
+       121 to 233 ps after that edge, at most 497 ps after the clock at the
+       port.
+   * - Every output of ``mkb_eq_adapt``
+     - 574
+     - 33 %
+     - 1,165
+     - The coefficient registers sit behind clock gates and launch about
+       45 ps after the end of a tree of 304 ps.
+   * - ``sym_o`` of ``mkb_eq_fir``
      - 435
      - 25 %
      - 1,304
+     - The filter sits behind a tree of about 190 ps, and the glue of the
+       equalizer passes its output to ``sym_o`` of ``mkb_mimo_eq``, which
+       takes the 30 % of every unit.
    * - Every input of a boxed unit or part, but those below
-     - 1,217
-     - 70 %
-     - 522
-   * - Inputs of parts of ``mkb_cpr`` driven in place by a register
-     - 1,391
-     - 80 %
-     - 348
-   * - Inputs of parts of ``mkb_cpr`` driven in place by the register-file
-       macro
-     - 1,217
-     - 70 %
-     - 522
-   * - ADC inputs of ``mkb_ingress``, wired to pins of the block
      - 1,043
      - 60 %
      - 696
-   * - Every port of a unit timed in place, in its own run
+     - The driver takes 30 %, and 10 % is left for the wire and glue.
+   * - Inputs driven by a register of the same run with no logic before the
+       port: ``srst_i``, ``cfg_i`` and ``cpr_window_i`` of every unit, the
+       inputs of ``mkb_slip`` and ``mkb_monitor`` from the registered outputs
+       of ``mkb_frame``, ``framed_i`` of ``mkb_cpr``, both inputs of
+       ``mkb_eq_fir``, and the clear, beat control, tables and registered
+       symbols of the parts of ``mkb_cpr``
+     - 1,391
+     - 80 %
+     - 348
+     - The register shares the clock tree of the run that holds both and
+       leaves within 10 %, and the wire takes another 10 %.
+   * - ``modulation_i`` of every unit
+     - 1,304
+     - 75 %
+     - 435
+     - The modulation setting is one register whose net reaches 179 pins
+       at the top, and its tree takes 15 %.
+   * - Inputs of parts of ``mkb_cpr`` driven by a symbol delay
+       (``sym_late_i`` of ``mkb_cpr_tentative``, ``sym_i`` of
+       ``mkb_cpr_terms`` and ``mkb_cpr_phasor``)
      - 1,217
      - 70 %
      - 522
+     - The read data of the register-file macro leaves 218 ps after the
+       clock at the macro.
+   * - Every other port of a unit timed in place, in its own run
+     - 1,217
+     - 70 %
+     - 522
+     - The 30 % outside the port is the output budget of a box.
    * - Pins of ``mkb_top``, inputs and outputs
      - 1,217
      - 70 %
      - 522
+     - 30 % is left to the chip.
 
-The output budget of a unit or part holds its own clock tree, because the
-box model releases the output at that time after the clock at the box. The
-read data of the register-file macro leaves 218 ps after the clock at the
-macro, and the macro sits behind a clock tree of up to 304 ps (the deepest
-of the unit runs, in ``mkb_eq_adapt``), so ``meta_o`` of ``mkb_cpr`` takes
-30 %. The glue of the equalizer passes the outputs of its 128 filters
-straight to its own ``sym_o``, because a register there would add a clock to
-the adaptation loop. The filters keep the register budget, which their
-clock tree of 190 ps needs, and ``sym_o`` adds 5 % for the wire and port
-buffer in the glue. The carrier recovery passes its reset and settings
-straight to its parts, and these inputs now take the default of 70 %, the
-cycle after a register of the register file and its wire across the top.
+The ADC inputs of ``mkb_ingress`` take the default of 60 %, the 70 % of the
+block less 10 % for the wire to the pin. The budget of an output holds the
+clock tree of its own run, because the box model releases the output that
+long after the clock at the box. The budget of an input does not, because
+the run of the unit adds its own tree to the time from the port to its
+registers. ``framed_i`` of ``mkb_cpr`` is the AND of two registers of
+``mkb_frame``, which the top run times against its 80 %.
 
 Seven units are timed in place: ``mkb_rst_sync``, ``mkb_regs``,
 ``mkb_acq``, ``mkb_frame``, ``mkb_gearbox``, ``mkb_skid`` and
 ``mkb_capture``. The top run builds them again with their real neighbours
 and times every path through them there, so a path from an input to an
 output of such a unit is allowed. Their own runs give area and internal
-paths only, with 30 % of the period outside every port, and the summary
-judges them on their slack alone.
+paths only. Their reset, settings and modulation inputs take the budgets
+above, and every other port takes 70 %. The summary judges them on their
+slack alone.
 
 In a boxed run, the model of each box (``syn/box_model.py``) releases every
 output its budget after the clock and needs every input its budget before the
-next edge. The script reads the period, the shares and the budgets by module
-and port from ``syn/mkb.sdc`` itself, so a box is timed in the run that
-holds it by exactly the budgets with which its own run was built. A path that
-crosses a port is timed up to the port in one run and onward from it in the
-other, so the two runs time it whole. A box whose own run has a path from an
-input port to an output port is refused by the box model, which prints each
-such pair of ports. The path is found both among the worst paths of the
-layout estimate and as the start of the worst path of every output bit by
-ideal clocks.
+next edge. The script reads the period, the shares, the budgets by module
+and the budgets by port from ``syn/mkb.sdc`` itself, so a box is timed in
+the run that holds it by exactly the budgets with which its own run was
+built. A path that crosses a port is timed up to the port in one run and
+onward from it in the other, so the two runs time it whole. A box whose own
+run has a path from an input port to an output port is refused by the box
+model, which prints each such pair of ports. The path is found both among
+the worst paths of the layout estimate and as the start of the worst path
+of every output bit by ideal clocks.
 
-Each connection between two boxes passes the output budget of the driver,
-the wire and glue logic across the top, and the input budget of the
-receiver, in one cycle. The top run times the middle part against the box
-models, and times the units that are built in place whole.
+The top run times the middle part of every connection between two boxes
+against the box models, and times the units that are built in place whole.
+The run of the glue of ``mkb_mimo_eq`` or ``mkb_cpr`` does the same for the
+connections inside that unit.
 
 .. list-table:: Budgets of the connections
    :header-rows: 1
@@ -410,62 +513,61 @@ models, and times the units that are built in place whole.
      - Input budget, ps
      - Sum, ps
      - Left for wire and glue, ps
-   * - An output of a boxed unit to an input of another, but those below
-     - 348
+   * - An output of a boxed unit or part to an input of another, but those
+       below
+     - 522
+     - 1,043
+     - 1,565
+     - 174
+   * - An output of ``mkb_eq_adapt`` to ``mkb_mimo_eq``
+     - 574
+     - 1,043
+     - 1,617
+     - 122
+   * - An output of a filter to ``sym_o`` of ``mkb_mimo_eq``, across the glue
+     - 435
+     - 1,217 (the maximum delay of ``sym_o``)
+     - 1,652
+     - 87
+   * - A register of the same run to an input of 80 %
+     - 174 (the register)
+     - 1,391
+     - 1,565
+     - 174
+   * - The modulation register of ``mkb_regs`` to ``modulation_i``
+     - 174 (the register)
+     - 1,304
+     - 1,478
+     - 261
+   * - A symbol delay of ``mkb_cpr`` to a part input
+     - 348 (the macro)
      - 1,217
      - 1,565
      - 174
-   * - ``sym_o`` of ``mkb_mimo_eq`` to ``mkb_eq_adapt`` and ``mkb_foe``
-     - 435
-     - 1,217
-     - 1,652
-     - 87
-   * - ``meta_o`` of ``mkb_cpr`` to ``mkb_eq_adapt`` and ``mkb_monitor``
-     - 522
-     - 1,217
-     - 1,739
-     - 0
    * - A pin of the block to the ADC inputs of ``mkb_ingress``
      - 522 (the chip)
      - 1,043
      - 1,565
      - 174
    * - ``freq_word_o`` of ``mkb_ted`` to ``pll_freq_word_o``
-     - 348
-     - 522 (the chip)
-     - 870
-     - 869
-   * - An output of a filter to ``sym_o`` of ``mkb_mimo_eq``, across the glue
-     - 348
-     - 1,304 (the maximum delay of ``sym_o``)
-     - 1,652
-     - 87
-   * - A register of the glue of ``mkb_cpr``, or an output of a part, to a
-       part input driven in place by a register
-     - 348
-     - 1,391
-     - 1,739
-     - 0
-   * - A symbol delay of ``mkb_cpr`` (register-file macro) to a part input
      - 522
-     - 1,217
-     - 1,739
-     - 0
+     - 522 (the chip)
+     - 1,044
+     - 695
 
-Connections to and from a unit timed in place, and the pins of the APB and
-the stream, are timed whole by the top run. The connections inside the
-carrier recovery, and ``meta_o`` of ``mkb_cpr``, leave nothing on paper for
-the wire. The run of the glue times those inside with the delay of the real
-register or macro that drives each part input, and the top run times
-``meta_o`` against the budget of the macro.
+A unit timed in place has no budget of its own in the top run, which times
+each path from a box output through its logic to a register, a box input or
+a pin with the real wire. Its own run assumes a driver that leaves at 30 %,
+so it leaves nothing on paper for that wire. The same holds for the pins of
+the APB and the stream.
 
 The table below gives for every port of every unit and part at the large
 build whether a register or RAM macro meets it directly
-(``syn/port_sides.py`` on the netlist of its own run), and the budget of each
-port that does not take the default of its side in parentheses. A port
-marked box meets a part that is itself registered at that port. A unit
-marked in place is timed in place, and its ports take 70 % in its own run.
-The reset input is left out.
+(``syn/port_sides.py`` on the netlist of its own run in the run above), and
+the budget of each port that does not take the default of its side in
+parentheses. A port marked box meets a part that is itself registered at
+that port. A unit marked in place is timed in place. The reset input and
+inputs that a unit leaves unused are left out.
 
 .. list-table::
    :header-rows: 1
@@ -487,92 +589,92 @@ The reset input is left out.
      - ``prdata_o``, ``pslverr_o``, ``irq_o``, ``capture_read_o``
    * - ``mkb_acq`` (in place)
      -
-     - ``srst_i``, ``cfg_i``, ``modulation_i``, ``block_i``, ``ingress_status_i``, ``ted_status_i``, ``adapt_status_i``, ``frame_status_i``, ``slip_status_i``
+     - ``srst_i`` (80 %), ``cfg_i`` (80 %), ``modulation_i`` (75 %), ``block_i``, ``ingress_status_i``, ``ted_status_i``, ``adapt_status_i``, ``frame_status_i``, ``slip_status_i``
      - ``status_o``
      - ``cmd_o``
    * - ``mkb_ingress``
-     - ``adc_xi_i`` (60 %), ``adc_xq_i`` (60 %), ``adc_yi_i`` (60 %), ``adc_yq_i`` (60 %), ``cfg_i``
-     - ``srst_i``, ``adc_valid_i`` (60 %), ``cmd_i``
+     - ``adc_xi_i``, ``adc_xq_i``, ``adc_yi_i``, ``adc_yq_i``, ``cfg_i`` (80 %)
+     - ``srst_i`` (80 %), ``adc_valid_i``, ``cmd_i``
      - ``meta_o``, ``sample_o``, ``status_o``
      -
    * - ``mkb_ted``
      -
-     - ``srst_i``, ``meta_i``, ``sample_i``, ``cfg_i``, ``enable_i``
+     - ``srst_i`` (80 %), ``meta_i``, ``sample_i``, ``cfg_i`` (80 %), ``enable_i``
      - ``freq_word_o``, ``status_o``
      -
    * - ``mkb_mimo_eq``
      -
-     - ``srst_i``, ``meta_i``, ``sample_i``, ``coef_load_i``, ``coef_i``
-     - ``bank_swap_o``, ``block_o``, ``meta_o``, ``sym_o`` (box, 25 %)
+     - ``srst_i`` (80 %), ``meta_i``, ``sample_i``, ``coef_load_i``, ``coef_i``
+     - ``bank_swap_o``, ``block_o``, ``meta_o``, ``sym_o`` (box)
      -
    * - ``mkb_eq_fir``
      -
-     - ``window_i``, ``coef_i``
-     - ``sym_o``
+     - ``window_i`` (80 %), ``coef_i`` (80 %)
+     - ``sym_o`` (25 %)
      -
    * - ``mkb_eq_adapt``
      - ``eq_out_sym_i``, ``cpr_z_i``, ``cpr_phasor_i``
-     - ``srst_i``, ``eq_in_meta_i``, ``eq_in_sample_i``, ``eq_out_meta_i``, ``cpr_meta_i``, ``cpr_decision_i``, ``bank_swap_i``, ``cfg_i``, ``modulation_i``, ``cmd_i``
-     - ``coef_load_o``, ``coef_o``, ``status_o``
+     - ``srst_i`` (80 %), ``eq_in_meta_i``, ``eq_in_sample_i``, ``eq_out_meta_i``, ``cpr_meta_i``, ``cpr_decision_i``, ``bank_swap_i``, ``cfg_i`` (80 %), ``modulation_i`` (75 %), ``cmd_i``
+     - ``coef_load_o`` (33 %), ``coef_o`` (33 %), ``status_o`` (33 %)
      -
    * - ``mkb_foe``
-     - ``sym_i``, ``cfg_i``, ``modulation_i``
-     - ``srst_i``, ``meta_i``, ``freeze_i``, ``average_restart_i``
+     - ``sym_i``, ``cfg_i`` (80 %), ``modulation_i`` (75 %)
+     - ``srst_i`` (80 %), ``meta_i``, ``freeze_i``, ``average_restart_i``
      - ``meta_o``, ``sym_o``, ``status_o``
      -
    * - ``mkb_cpr``
      -
-     - ``srst_i``, ``meta_i``, ``sym_i``, ``quadrant_i``, ``sf_start_i``, ``framed_i``, ``cfg_i``, ``modulation_i``, ``joint_allowed_i``
-     - ``meta_o`` (30 %)
-     - ``z_o``, ``decision_o``, ``tentative_o``, ``phasor_o``, ``status_o``
+     - ``srst_i`` (80 %), ``meta_i``, ``sym_i``, ``quadrant_i``, ``sf_start_i``, ``framed_i`` (80 %), ``cfg_i`` (80 %), ``modulation_i`` (75 %), ``joint_allowed_i``
+     - ``meta_o``, ``z_o``, ``decision_o``, ``tentative_o``, ``phasor_o``, ``status_o``
+     -
    * - ``mkb_cpr_tentative``
-     - ``sym_late_i``
-     - ``clear_i``, ``ctrl_i`` (80 %), ``sym_i`` (80 %), ``sym_cross_i`` (80 %)
-     - ``sym_late_o``, ``tentative_o``
+     - ``sym_late_i`` (70 %)
+     - ``clear_i`` (80 %), ``ctrl_i`` (80 %), ``sym_i`` (80 %), ``sym_cross_i`` (80 %)
+     - ``sym_late_o``, ``tentative_o``, ``turn_o``
      -
    * - ``mkb_cpr_terms``
      -
-     - ``clear_i``, ``ctrl_i``, ``sym_i``, ``tentative_i``, ``tables_i``
+     - ``clear_i`` (80 %), ``ctrl_i`` (80 %), ``sym_i`` (70 %), ``tentative_i``, ``tables_i`` (80 %)
      - ``x_o``
      -
    * - ``mkb_cpr_scan``
      -
-     - ``clear_i``, ``ctrl_i``, ``x_i``, ``tables_i``
+     - ``clear_i`` (80 %), ``ctrl_i`` (80 %), ``x_i``, ``tables_i`` (80 %)
      - ``y_o``
      -
    * - ``mkb_cpr_recursion``
      - ``y_i``
-     - ``clear_i``, ``ctrl_i``, ``tables_i``
+     - ``clear_i`` (80 %), ``ctrl_i`` (80 %), ``tables_i`` (80 %)
      - ``v_o``
      -
    * - ``mkb_cpr_relative``
      - ``leak_shift_i``
-     - ``clear_i``, ``valid_i``, ``restart_i``, ``v_x_i``, ``v_y_i``, ``floor_i``
+     - ``clear_i`` (80 %), ``valid_i`` (80 %), ``restart_i`` (80 %), ``v_x_i``, ``v_y_i``, ``floor_i``
      - ``relative_o``
      -
    * - ``mkb_cpr_phasor``
-     - ``v_i`` (80 %), ``sym_i``
-     - ``clear_i``, ``ctrl_i`` (80 %), ``relative_early_i`` (80 %), ``floor_i``
+     - ``v_i``, ``sym_i`` (70 %)
+     - ``clear_i`` (80 %), ``ctrl_i`` (80 %), ``relative_early_i`` (80 %), ``floor_i``
      - ``v_o``, ``v_joint_o``, ``z_o``, ``decision_o``, ``phasor_o``, ``held_o``
      -
    * - ``mkb_frame`` (in place)
      - ``z_i``
-     - ``srst_i``, ``meta_i``, ``decision_i``, ``cpr_in_meta_i``, ``cfg_i``, ``search_i``
+     - ``srst_i`` (80 %), ``meta_i``, ``decision_i``, ``cpr_in_meta_i``, ``cfg_i`` (80 %), ``search_i``
      - ``meta_o``, ``z_o``, ``decision_o``, ``preamble_quadrant_valid_o``, ``preamble_quadrant_o``, ``status_o``
      - ``cpr_sf_start_o``, ``cpr_framed_o``
    * - ``mkb_slip``
-     - ``z_i``, ``preamble_quadrant_i``
-     - ``srst_i``, ``meta_i``, ``decision_i``, ``preamble_quadrant_valid_i``, ``cfg_i``
+     - ``z_i`` (80 %), ``preamble_quadrant_i`` (80 %)
+     - ``srst_i`` (80 %), ``meta_i`` (80 %), ``decision_i`` (80 %), ``preamble_quadrant_valid_i`` (80 %), ``cfg_i`` (80 %)
      - ``quadrant_o``, ``meta_o``, ``z_o``, ``decision_o``, ``status_o``
      -
    * - ``mkb_demap``
      - ``decision_i``
-     - ``srst_i``, ``meta_i``, ``z_i``, ``modulation_i``, ``cfg_i``, ``scale_x_i``, ``scale_y_i``
+     - ``srst_i`` (80 %), ``meta_i``, ``z_i``, ``modulation_i`` (75 %), ``cfg_i`` (80 %), ``scale_x_i``, ``scale_y_i``
      - ``meta_o``, ``llr_o``
      -
    * - ``mkb_gearbox`` (in place)
      -
-     - ``srst_i``, ``meta_i``, ``llr_i``, ``modulation_i``, ``locked_i``, ``skid_full_i``, ``skid_reserve_free_i``
+     - ``srst_i`` (80 %), ``meta_i``, ``llr_i``, ``modulation_i`` (75 %), ``locked_i``, ``skid_full_i``, ``skid_reserve_free_i``
      -
      - ``push_o``, ``push_data_o``, ``push_last_o``, ``push_user_o``, ``push_close_o``, ``status_o``
    * - ``mkb_skid`` (in place)
@@ -581,49 +683,28 @@ The reset input is left out.
      - ``reserve_free_o``
      - ``full_o``, ``m_axis_tdata_o``, ``m_axis_tvalid_o``, ``m_axis_tlast_o``, ``m_axis_tuser_o``
    * - ``mkb_monitor``
-     - ``modulation_i``, ``cpr_phasor_i``
-     - ``srst_i``, ``cfg_i``, ``cpr_window_i``, ``frame_meta_i``, ``frame_z_i``, ``frame_decision_i``, ``slip_status_i``
+     - ``modulation_i`` (75 %), ``cpr_phasor_i``
+     - ``srst_i`` (80 %), ``cfg_i`` (80 %), ``cpr_window_i`` (80 %), ``frame_meta_i`` (80 %), ``frame_z_i`` (80 %), ``frame_decision_i`` (80 %), ``slip_status_i``
      - ``status_o``
      -
    * - ``mkb_capture`` (in place)
      -
-     - ``srst_i``, ``cfg_i``, ``arm_i``, ``trigger_software_i``, ``trigger_slip_i``, ``trigger_lock_loss_i``, ``eq_meta_i``, ``eq_sym_i``, ``cpr_meta_i``, ``cpr_z_i``, ``read_i``, ``read_addr_i``
+     - ``srst_i`` (80 %), ``cfg_i`` (80 %), ``arm_i``, ``trigger_software_i``, ``trigger_slip_i``, ``trigger_lock_loss_i``, ``eq_meta_i``, ``eq_sym_i``, ``cpr_meta_i``, ``cpr_z_i``, ``read_i``, ``read_addr_i``
      - ``armed_o``, ``done_o``
      - ``read_data_o``, ``filling_o``
 
 Outputs late against their budgets
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-By ideal clocks, which leave the clock tree out, these outputs arrive after
-their budget of 348 ps in the run above. Arrival is the budget less the
-slack of the worst bit, from the clock at the port.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Output
-     - Arrival, ps
-     - Start of the path
-   * - ``mkb_cpr``
-     - ``z_o``, ``decision_o``, ``phasor_o``
-     - 378 to 379
-     - the clock of the ``mkb_cpr_phasor`` box, through the gate of an
-       invalid beat
-   * -
-     - ``status_o``
-     - 786
-     - ``cfg_i``
-
-Every other output of every run is on time by ideal clocks. The duplicated
-registers of ``sample_o`` in ``mkb_ingress``, ``sym_late_o`` in
-``mkb_cpr_tentative`` and ``v_o`` in ``mkb_cpr_phasor`` drive their ports
-alone, and these outputs, late by ideal clocks under the single register,
-are now on time. The outputs of the units timed in place that follow an
-input in the same clock (``cmd_o`` of ``mkb_acq``, ``capture_read_o`` of
-``mkb_regs``, ``cpr_sf_start_o`` of ``mkb_frame`` and the push outputs and
-``status_o`` of ``mkb_gearbox``) are on time against their budget of 70 %
-in their own runs, and the top run times them with their neighbours.
+By ideal clocks, which leave the clock tree out, no output of any run above
+arrives after its budget. The duplicated registers of ``sample_o`` in
+``mkb_ingress``, ``sym_late_o`` in ``mkb_cpr_tentative`` and ``v_o`` in
+``mkb_cpr_phasor`` drive their ports alone. The outputs of the units timed
+in place that follow an input in the same clock (``cmd_o`` of ``mkb_acq``,
+``capture_read_o`` of ``mkb_regs``, ``cpr_sf_start_o`` of ``mkb_frame`` and
+the push outputs and ``status_o`` of ``mkb_gearbox``) are on time against
+their budget of 70 % in their own runs, and the top run times them with
+their neighbours.
 
 Whole block
 ~~~~~~~~~~~
@@ -725,8 +806,8 @@ Area by build
      - Area
      - Source
    * - large
-     - 12,749,346
-     - 1,938,942
+     - 12,842,908
+     - 1,952,098
      - total of `Units at the large build`_, ``make synth SYNTH_BUILD=large``
    * - small
      - 3,617,561
@@ -849,13 +930,13 @@ that step or a stage more of latency. This has not been done.
 Run times
 ~~~~~~~~~
 
-On a machine shared with other jobs, with three threads, ``make synth
-SYNTH_BUILD=large`` took 31 minutes for every run of the hierarchy. The
-largest runs were ``mkb_eq_adapt`` (6.5 minutes, peak 7.3 GB),
-``mkb_ingress`` (4 minutes, 5.3 GB), ``mkb_cpr_phasor`` (4 minutes,
-3.2 GB), ``mkb_cpr_tentative`` (3 minutes, 2.6 GB) and the top with its
-boxes (3.5 minutes, 2.0 GB). Every other run took under 2 minutes and
-1.7 GB, and the glue of the equalizer 6 seconds. A run whose result was
+On a machine shared with other jobs, with two threads, ``make synth
+SYNTH_BUILD=large`` took 13 minutes for every run of the hierarchy. The
+largest runs were ``mkb_eq_adapt`` (3.5 minutes, peak 5.8 GB),
+``mkb_ingress`` (1.8 minutes, 3.9 GB), ``mkb_cpr_phasor`` (1.1 minutes,
+3.0 GB), ``mkb_cpr_tentative`` (1 minute, 2.1 GB) and the top with its
+boxes (1 minute, 1.9 GB). Every other run took under 31 seconds and
+1.3 GB, and the glue of the equalizer 2 seconds. A run whose result was
 newer than its inputs was taken as it stood, so a second invocation on
 unchanged RTL took 18 seconds. The carrier recovery at the small build took
 9 to 13 minutes with 2.3 GB, and the whole block 3 to 9 minutes at the test
@@ -913,9 +994,11 @@ Changes for timing
 ------------------
 
 Every change below keeps the results bit exact, except that the small and
-large builds of the frequency-offset estimator take half the pairs and that
-the carrier CORDIC of the monitor drops two bits. The first change and the
-registered inputs of the monitor change a latency. The frequency-offset
+large builds of the frequency-offset estimator take half the pairs, that
+the carrier CORDIC of the monitor drops two bits and that the relative phase
+of the carrier recovery takes its first angle one cycle later after a
+reset. The first change to ``mkb_foe_term``, the registered inputs of the
+monitor and the output registers of the carrier recovery change a latency. The frequency-offset
 changes are described in its chapter and the monitor changes in the monitor
 chapter.
 
@@ -933,6 +1016,28 @@ chapter.
      - Each of these registers is held twice, one copy for the port and one
        for the logic inside. The copies are kept apart in synthesis, and
        latency and values are unchanged.
+   * - ``mkb_cpr``
+     - With its six parts as boxes, the glue missed by 26 ps from its beat
+       control register ``ctrl_q``, which drove the pins of several parts, to
+       ``ctrl_i`` of ``mkb_cpr_tentative``, and by 11 ps from ``srst_i`` to
+       ``clear_i`` of ``mkb_cpr_phasor``.
+     - Each instance of a part reads a copy of the beat control of its own,
+       and the delay line to the next part another, so that no glue register
+       drives the pins of two parts. Each part takes its clear one clock
+       after the glue, from a register of its own that is set during the
+       hardware reset, and the first beat after a software reset takes the
+       relative phase as 0. The latency is unchanged.
+   * - ``mkb_cpr``
+     - The symbols, decisions, tentative decisions and phasors left through
+       the gate that zeroes the words of an invalid beat, the status followed
+       ``cfg_i`` and the pending flag of the alpha-power table in the same
+       clock, and ``meta_o`` left a RAM macro. A box model has no arc for
+       such outputs, and the pending flag reached the status 891 ps after the
+       clock edge.
+     - The gate sits ahead of new output registers, the status is registered
+       with them, and the metadata delay ends one stage short so that
+       ``meta_o`` leaves a register. The latency is one cycle longer, 77, 84
+       and 92 cycles at 4, 16 and 64 lanes.
    * - ``mkb_foe_term``
      - Each bit of the input symbol register fed about nine multipliers of
        12 × 12 bits across the whole unit, and the layout estimate missed
@@ -1313,13 +1418,22 @@ Carrier recovery at the small build.
    which other units share, was not changed.
 
 Large build by unit.
-   ``mkb_foe`` misses by 18 ps from its step register to a lane offset of
-   the NCO (``make synth-part-mkb_foe SYNTH_BUILD=large``), and the glue
-   of ``mkb_cpr`` by 26 ps from its beat control register to ``ctrl_i`` of
-   ``mkb_cpr_tentative`` and by 11 ps on its reset (``make synth
-   SYNTH_BUILD=large``, see `Units at the large build`_). Every part of the
-   carrier recovery meets the clock alone, ``mkb_cpr_tentative`` by 3 ps and
-   ``mkb_cpr_phasor`` by 8 ps.
+   Three runs of ``make synth SYNTH_BUILD=large`` miss the clock on paths
+   inside them (see `Units at the large build`_). ``mkb_cpr_phasor``
+   misses by 42 ps by the timing of the whole part, from a copy of the
+   relative phasor ê to the high half of a product of the joint sum
+   (``relative_q[8]`` to ``g_joint[8].im_re_high_q``), and its module
+   estimate meets the clock by 5 ps. ``mkb_eq_adapt`` misses by 23 ps, from
+   a word of the delay line (``u_delay_line.current_q``) to a product of
+   the gradient (``u_grad`` tap 4, ``product_ii_q``). ``mkb_ted`` misses by
+   19 ps in the adder tree of its contrast sum (``u_contrast_sum``), an add
+   of 25 bits between the registers of level 2 and level 3. Each of these
+   paths runs from a register to a register inside the unit. The path of
+   ``mkb_ted`` is a carry chain, which a copy of a register does not
+   shorten. By the notes of their runs, synthesis at a higher effort meets
+   two such misses in three for ``mkb_eq_adapt`` and ``mkb_ted``, and more
+   effort seldom meets that of ``mkb_cpr_phasor``. None of these was tried.
+   The top and every other unit and part meet the clock.
 
 Copies of the sign of y in ``mkb_cordic``, marked ``keep``, were tried for
 the CORDIC stages of ``mkb_monitor_angles``. With them synthesis built the
@@ -2087,8 +2201,8 @@ of ``mkb_mimo_eq`` (3,778 ports) stopped at pin placement
 on every second track, and they are given every track
 (``PLACE_PINS_ARGS`` in the configuration).
 
-The glue of ``mkb_cpr`` takes its reset and settings at 20 % of the period,
-as in synthesis (see `Ports of the units`_).
+In these layouts the glue of ``mkb_cpr`` took its reset and settings at an
+input delay of 20 % of the period.
 
 Gate-level simulation
 ---------------------
