@@ -10,11 +10,12 @@ create_clock -name clk_i -period $clock_period [get_ports clk_i]
 # receiver must fit in the period, and the top run checks the middle part.
 #
 # Every unit and part registers its outputs. A register launches at the end
-# of its module's clock tree (up to 304 ps at the large build), and its
-# output leaves through a port buffer of about 32 ps, 121 to 185 ps after
-# that edge, so an output takes 30 %. An input driven by another unit or part
-# takes 60 %, which leaves 10 % for the wire and glue between the two. The
-# block takes 70 % on either side of its pins and leaves 30 % to the chip.
+# of its module's clock tree (up to 299 ps at the large build), and its
+# output leaves through a port buffer of about 32 ps, 121 to 233 ps after
+# that edge and at most 497 ps after the clock at the port, so an output
+# takes 30 %. An input driven by another unit or part takes 60 %, which
+# leaves 10 % for the wire and glue between the two. The block takes 70 % on
+# either side of its pins and leaves 30 % to the chip.
 set output_budget [expr {0.30 * $clock_period}]
 set input_budget [expr {0.60 * $clock_period}]
 set block_budget [expr {0.70 * $clock_period}]
