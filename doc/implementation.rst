@@ -30,8 +30,8 @@ Units at the large build
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The large build is synthesized by unit. The whole small build peaked at
-11.1 GB (``make synth SYNTH_BUILD=small``), and the large build holds about
-four times its logic, so a flat run of the large top does not fit in the
+10.8 GB (``make synth SYNTH_BUILD=small``), and the large build holds about
+three and a half times its cells, so a flat run of the large top does not fit in the
 24 GiB of the machine. Earlier whole runs of the carrier recovery and of the
 equalizer at this build ran out of memory or were stopped while still
 growing.
@@ -729,12 +729,12 @@ Whole block
      - +36
      - ``make synth SYNTH_BUILD=test``
    * - small
-     - 3,617,561
-     - 558,058
+     - 3,679,220
+     - 570,079
      - 83
-     - 562,526
-     - −540
-     - +45
+     - 570,646
+     - −336
+     - +61
      - ``make synth SYNTH_BUILD=small``
 
 Other builds of single units
@@ -810,8 +810,8 @@ Area by build
      - 1,952,098
      - total of `Units at the large build`_, ``make synth SYNTH_BUILD=large``
    * - small
-     - 3,617,561
-     - 562,526
+     - 3,679,220
+     - 570,646
      - ``make synth SYNTH_BUILD=small``
 
 The large figures count every run once per instance, with the logic of the
@@ -942,10 +942,11 @@ unchanged RTL took 18 seconds. The carrier recovery at the small build took
 9 to 13 minutes with 2.3 GB, and the whole block 3 to 9 minutes at the test
 build, with a peak of 5.4 GB.
 
-The small row is a run of the RTL of this release with three threads. It
-took 13 minutes (17 minutes of processor time) with a peak of 11.1 GB, and
-its latest path lies in an adder tree of the adaptation's gradient, from
-the third level to the fourth. The test row is a run on earlier RTL with a
+The small row is a run of the RTL of this release with two threads, under
+the budgets of `Ports of the units`_, which set only the pins of the top in
+a flat run. It took 6 minutes (9 minutes of processor time) with a peak of
+10.8 GB, and its latest path lies in an adder tree of the adaptation's
+gradient, from the first level to the second. The test row is a run on earlier RTL with a
 peak of 5.4 GB, whose latest path ran from the adaptation's delay line into
 a gradient product. The registers by unit below are from a test build run
 before this release cycle's last changes, those of the two kept CORDIC
@@ -1402,7 +1403,7 @@ Whole block at the test build.
    gradient input port that in place starts at a register.
 
 Whole block at the small build.
-   The whole block meets the clock by 45 ps (``make synth
+   The whole block meets the clock by 61 ps (``make synth
    SYNTH_BUILD=small``), on an adder tree of ``mkb_eq_adapt_grad``. The
    run before the copies of the reset bit and the kept CORDIC instances of
    ``mkb_cpr_tentative`` missed by 57 ps on three CORDIC stages of one
