@@ -999,9 +999,9 @@ large builds of the frequency-offset estimator take half the pairs, that
 the carrier CORDIC of the monitor drops two bits and that the relative phase
 of the carrier recovery takes its first angle one cycle later after a
 reset. The first change to ``mkb_foe_term``, the registered inputs of the
-monitor and the output registers of the carrier recovery change a latency. The frequency-offset
-changes are described in its chapter and the monitor changes in the monitor
-chapter.
+monitor and the output registers of the carrier recovery change a latency.
+The frequency-offset changes are described in its chapter and the monitor
+changes in the monitor chapter.
 
 .. list-table::
    :header-rows: 1
