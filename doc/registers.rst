@@ -224,6 +224,9 @@ counter adds the ``pilot_bit_errors`` of each beat that holds a pilot.
    * - ``CNT_RETURN_LIMIT``
      - 0x074
      - Attempts ended by the return limit (``return_limit`` pulses).
+   * - ``CNT_EARLY_LOSSES``
+     - 0x078
+     - Attempts ended by an early loss in LOCKED (``early_loss`` pulses).
 
 Monitor results
 ---------------

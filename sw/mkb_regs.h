@@ -30,6 +30,7 @@
 #define MKB_CNT_SINGULAR          0x06Cu
 #define MKB_CNT_GUARD_LIMIT       0x070u
 #define MKB_CNT_RETURN_LIMIT      0x074u
+#define MKB_CNT_EARLY_LOSSES      0x078u
 
 /* monitor results */
 #define MKB_MON_EVM               0x080u

@@ -99,7 +99,8 @@ module acq_props
   assign attempt_start = srst_q || (left && (state_i == ACQ_TIMING || state_i == ACQ_LOCKED));
   assign restarts = attempt_start ? '0 : restarts_q;
   assign refused_seen = attempt_start ? 1'b0 : refused_seen_q;
-  assign guard_event = singular_event_i && !cfg_i.manual && !los_i && !srst_i && !expired;
+  assign guard_event = singular_event_i && !cfg_i.manual && !los_i && !srst_i && !expired &&
+      state_i != ACQ_LOS && state_i != ACQ_TIMING;
   assign guard_accepted = guard_event && (restarts < cfg_i.guard_restarts);
   assign guard_refused = guard_event && !guard_accepted;
   assign returns = attempt_start ? '0 : returns_q;
@@ -138,8 +139,7 @@ module acq_props
 
   // Clocks of the attempt in the timed states, counted from its start or
   // from leaving LOCKED or LOS, while every setting keeps its value of the
-  // attempt's first clock. The bound needs every timeout in use. A guard
-  // event in the clock that leaves LOS goes to CMA and starts no attempt.
+  // attempt's first clock. The bound needs every timeout in use.
   acq_cfg_t cfg_q;
   logic held_q;
   logic held;

@@ -148,4 +148,38 @@ module formal_acq
     end
   end
 
+  // joint mode withdrawn by a guard event in LOCKED until LOCKED is entered again
+  logic joint_withdrawn_q;
+  logic pilot_failed_before_q;
+
+  always_ff @(posedge clk_i) begin
+    pilot_failed_before_q <= u_acq.pilot_failed;
+    if (!rst_ni || srst_i) begin
+      joint_withdrawn_q <= 1'b0;
+    end else begin
+      joint_withdrawn_q <= status.state == ACQ_LOCKED &&
+          (joint_withdrawn_q || adapt_status_i.singular_event);
+    end
+  end
+
+  // row swap below the general rules, its hold ended with FRAME
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      joint_rule :
+      assert (cmd.cpr_joint_allowed == (status.state == ACQ_LOCKED && !joint_withdrawn_q));
+      swap_keeps_frame :
+      assert (!cmd.adapt_swap_rows || (status.state == ACQ_FRAME && state_before_q == ACQ_FRAME));
+      swap_hold_left_with_frame :
+      assert (!(state_before_q == ACQ_FRAME && status.state != ACQ_FRAME) ||
+              (u_acq.hold_q == '0 && !u_acq.swap_wait_q));
+      early_loss_pulse :
+      assert (status.early_loss == (state_before_q == ACQ_LOCKED && status.state == ACQ_TIMING &&
+                                    !manual_before_q));
+      cover_joint_withdrawn :
+      cover (joint_withdrawn_q && status.state == ACQ_LOCKED && !cfg_i.manual);
+      cover_slip_early_loss :
+      cover (status.early_loss && !pilot_failed_before_q);
+    end
+  end
+
 endmodule

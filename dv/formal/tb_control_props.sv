@@ -515,6 +515,10 @@ module tb_control_props;
   int unsigned return_limits = 0;
   int unsigned bounded_attempts = 0;
   int unsigned locks = 0;
+  int unsigned ignored_events = 0;
+  int unsigned joint_withdrawals = 0;
+  int unsigned joint_errors = 0;
+  logic joint_withdrawn_q = 1'b0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -540,7 +544,19 @@ module tb_control_props;
       if (u_acq_props.attempt_start && u_acq_props.bounded_q && u_acq_props.elapsed_q != 0)
         bounded_attempts++;
       if (acq_status.state == ACQ_LOCKED && u_acq_props.previous_state_q != ACQ_LOCKED) locks++;
+
+      // guard events outside CMA to LOCKED, and joint mode after one in LOCKED
+      if (singular_event && !acq_cfg.manual && !los &&
+          (acq_status.state == ACQ_LOS || acq_status.state == ACQ_TIMING))
+        ignored_events++;
+      if (!srst.acq && acq_cmd.cpr_joint_allowed !=
+          (acq_status.state == ACQ_LOCKED && !joint_withdrawn_q))
+        joint_errors++;
+      if (singular_event && acq_status.state == ACQ_LOCKED && !joint_withdrawn_q)
+        joint_withdrawals++;
     end
+    joint_withdrawn_q <= rst_n && !srst.acq && acq_status.state == ACQ_LOCKED &&
+        (joint_withdrawn_q || singular_event);
   end
 
   initial begin
@@ -576,19 +592,22 @@ module tb_control_props;
         commit_applications == 0 || held_events == 0 || refused_reads == 0 ||
         watched_reads == 0 || finished_reads == 0 || fills == 0 || timeouts == 0 ||
         guard_restarts == 0 || guard_refusals == 0 || guard_limits == 0 || frame_returns == 0 ||
-        return_limits == 0 || bounded_attempts == 0 || locks == 0) begin
+        return_limits == 0 || bounded_attempts == 0 || locks == 0 || ignored_events == 0 ||
+        joint_withdrawals == 0 || joint_errors != 0) begin
       $display(
-          "FAIL tb_control_props: a case was not reached (%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d)",
+          "FAIL tb_control_props: a case was not reached or joint mode differed (%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d)",
           bank_swaps, boundary_applications, tick_applications, commit_applications, held_events,
           refused_reads, watched_reads, finished_reads, fills, timeouts, guard_restarts,
-          guard_refusals, guard_limits, frame_returns, return_limits, bounded_attempts, locks);
+          guard_refusals, guard_limits, frame_returns, return_limits, bounded_attempts, locks,
+          ignored_events, joint_withdrawals, joint_errors);
       $fatal(1);
     end
     $display(
-        "PASS tb_control_props seed %0d: %0d bank swaps, %0d settings applied at a boundary and %0d at a block tick, %0d applied by a commit under hold, %0d events held, %0d refused data reads, %0d watched reads (%0d of a finished fill), %0d fills, %0d timeouts, %0d guard restarts, %0d refused guard events, %0d guard_limit pulses, %0d returns to FRAME, %0d return_limit pulses, %0d attempts ended under the time bound, %0d locks",
+        "PASS tb_control_props seed %0d: %0d bank swaps, %0d settings applied at a boundary and %0d at a block tick, %0d applied by a commit under hold, %0d events held, %0d refused data reads, %0d watched reads (%0d of a finished fill), %0d fills, %0d timeouts, %0d guard restarts, %0d refused guard events, %0d guard_limit pulses, %0d returns to FRAME, %0d return_limit pulses, %0d attempts ended under the time bound, %0d locks, %0d guard events ignored in LOS or TIMING, %0d joint withdrawals",
         seed, bank_swaps, boundary_applications, tick_applications, commit_applications,
         held_events, refused_reads, watched_reads, finished_reads, fills, timeouts, guard_restarts,
-        guard_refusals, guard_limits, frame_returns, return_limits, bounded_attempts, locks);
+        guard_refusals, guard_limits, frame_returns, return_limits, bounded_attempts, locks,
+        ignored_events, joint_withdrawals);
     $display("1 passed, 0 failed");
     $finish;
   end

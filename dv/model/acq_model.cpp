@@ -1,11 +1,15 @@
 #include "acq_model.h"
 
+#include <algorithm>
+
 namespace mkb {
 
 namespace {
 
 constexpr uint32_t kDwellMax = (1u << 20) - 1;
 constexpr unsigned kPilotHoldClocks = 3;
+constexpr unsigned kEarlySlipLimit = 4;
+constexpr unsigned kWindowSlipsMax = 15;
 
 bool searching_state(unsigned state) { return state == kAcqFrame || state == kAcqDd || state == kAcqLocked; }
 
@@ -29,12 +33,15 @@ void AcqModel::reset() {
   returns_ = 0;
   relock_pending_ = false;
   swap_hold_left_ = 0;
-  swap_holding_ = false;
+  swap_waiting_ = false;
   pilot_hold_left_ = 0;
   window_pilots_ = 0;
   window_errors_ = 0;
   window_closed_ = false;
   closed_errors_ = 0;
+  window_slips_ = 0;
+  closed_slips_ = 0;
+  joint_withdrawn_ = false;
   window_passed_ = false;
   orientation_ = kOrientDiagonal;
 }
@@ -70,8 +77,8 @@ AcqOutput AcqModel::output(const AcqInput& now) const {
     default: out.adapt_mode = kAdaptCma; break;
   }
 
-  out.frame_search = searching_state(state_) && !swap_holding_ && pilot_hold_left_ == 0;
-  out.cpr_joint_allowed = state_ == kAcqLocked;
+  out.frame_search = searching_state(state_) && !swap_waiting_ && swap_hold_left_ == 0 && pilot_hold_left_ == 0;
+  out.cpr_joint_allowed = state_ == kAcqLocked && !joint_withdrawn_;
   out.locked = state_ == kAcqLocked;
   out.foe_restart = state_ == kAcqFoe && previous_ != kAcqFoe;
   out.seed_estimate = state_ == kAcqTiming;
@@ -95,6 +102,9 @@ void AcqModel::clock(const AcqInput& in) {
   bool pilot_hold = false;
 
   const bool pilot_loss = state == kAcqLocked && window_closed_ && closed_errors_ > s.pilot_error_limit;
+  const bool slip_loss = state == kAcqLocked && window_closed_ && closed_slips_ > kEarlySlipLimit;
+  const bool holding = swap_waiting_ || swap_hold_left_ > 0 || pilot_hold_left_ > 0;
+  bool general = true;
   const auto blocks_done = [&](uint32_t count) { return blocks_ >= count; };
 
   // priority: manual, loss of signal, timeout, accepted guard event, own transitions
@@ -108,7 +118,9 @@ void AcqModel::clock(const AcqInput& in) {
     pulses.adapt_reseed = true;
     pulses.timeout = true;
   } else {
-    if (in.singular_event) {
+    general = false;
+    // events in LOS and TIMING, the clock that leaves LOS included, are ignored
+    if (in.singular_event && state != kAcqLos && state != kAcqTiming) {
       if (restarts_ < s.guard_restarts) {
         guard_accepted = true;
         ++restarts_;
@@ -119,6 +131,7 @@ void AcqModel::clock(const AcqInput& in) {
         pulses.guard_limit = true;
       }
     }
+    general = guard_accepted;
     if (!guard_accepted) {
       switch (state) {
         case kAcqLos:
@@ -139,11 +152,13 @@ void AcqModel::clock(const AcqInput& in) {
           break;
         case kAcqFrame:
           // a lock reported while the search is held low is the stale one being dropped
-          if (in.frame_locked && !swap_holding_ && pilot_hold_left_ == 0) {
-            next = s.dd_blocks ? kAcqDd : kAcqLocked;
-          } else if (in.swap_detected && !swap_holding_) {
+          if (holding) {
+            break;
+          } else if (in.swap_detected) {
             pulses.adapt_swap_rows = true;
             swap_start = true;
+          } else if (in.frame_locked) {
+            next = s.dd_blocks ? kAcqDd : kAcqLocked;
           }
           break;
         case kAcqDd:
@@ -163,10 +178,11 @@ void AcqModel::clock(const AcqInput& in) {
           break;
         case kAcqLocked:
           // a visit whose first pilot window fails is a failed attempt
-          if (in.frame_locked && pilot_loss && !window_passed_) {
+          if (in.frame_locked && (pilot_loss || slip_loss) && !window_passed_) {
             next = kAcqTiming;
             pulses.adapt_reseed = true;
             pulses.lock_lost = true;
+            pulses.early_loss = true;
             ++early_losses_;
           } else if (!in.frame_locked || pilot_loss) {
             next = kAcqFrame;
@@ -199,9 +215,12 @@ void AcqModel::clock(const AcqInput& in) {
   // a clean window closed in this visit to LOCKED
   if (state != kAcqLocked || next != kAcqLocked) {
     window_passed_ = false;
-  } else if (window_closed_ && !pilot_loss) {
+  } else if (window_closed_ && !pilot_loss && !slip_loss) {
     window_passed_ = true;
   }
+
+  // joint mode stays withdrawn after a guard event in LOCKED until LOCKED is entered again
+  joint_withdrawn_ = state == kAcqLocked && (joint_withdrawn_ || in.singular_event);
 
   // a new attempt at every entry to TIMING or LOCKED
   if ((next != state || pulses.timeout) && (next == kAcqTiming || next == kAcqLocked)) {
@@ -210,36 +229,49 @@ void AcqModel::clock(const AcqInput& in) {
     returns_ = 0;
   }
 
-  // pilot window of DD and LOCKED
+  // pilot window of DD and LOCKED, whose comparison clock belongs to no window
   const bool in_window = state == kAcqDd || state == kAcqLocked;
+  const bool comparing = window_closed_;
   const uint64_t pilots = window_pilots_ + in.pilot_count;
   const uint64_t errors = window_errors_ + in.pilot_bit_errors[0] + in.pilot_bit_errors[1];
+  const unsigned slips = std::min(window_slips_ + in.slip_event[0] + in.slip_event[1], kWindowSlipsMax);
   window_closed_ = false;
-  if (entered || !in_window) {
+  if (next != state || !in_window || comparing) {
     window_pilots_ = 0;
     window_errors_ = 0;
-  } else if (pilots >= (uint64_t{1} << s.pilot_window_log2)) {
-    window_closed_ = true;
-    closed_errors_ = errors;
-    window_pilots_ = 0;
-    window_errors_ = 0;
+    window_slips_ = 0;
   } else {
-    window_pilots_ = pilots;
-    window_errors_ = errors;
+    window_slips_ = slips;
+    if (in.pilot_count != 0) {
+      if (pilots >= (uint64_t{1} << s.pilot_window_log2)) {
+        window_closed_ = true;
+        closed_errors_ = errors;
+        closed_slips_ = slips;
+      }
+      window_pilots_ = pilots;
+      window_errors_ = errors;
+    }
   }
 
-  // frame search holds after a row swap and after a pilot error loss
-  const bool was_holding = swap_holding_;
+  // Frame search holds after a row swap and after a pilot error loss. The
+  // swap flag is followed only while the state's own transitions decide,
+  // and every hold ends when FRAME is left.
   if (swap_start) {
     swap_hold_left_ = swap_hold_;
-  } else if (swap_hold_left_ > 0) {
-    --swap_hold_left_;
+    swap_waiting_ = true;
+  } else {
+    if (swap_hold_left_ > 0) --swap_hold_left_;
+    swap_waiting_ = swap_waiting_ && !general && state == kAcqFrame && in.swap_detected;
   }
-  swap_holding_ = swap_hold_left_ > 0 || (was_holding && in.swap_detected);
   if (pilot_hold) {
     pilot_hold_left_ = kPilotHoldClocks;
   } else if (pilot_hold_left_ > 0) {
     --pilot_hold_left_;
+  }
+  if (state == kAcqFrame && next != kAcqFrame) {
+    swap_hold_left_ = 0;
+    pilot_hold_left_ = 0;
+    swap_waiting_ = false;
   }
 
   dwell_ = entered ? 0 : (dwell_ < kDwellMax ? dwell_ + 1 : dwell_);

@@ -55,6 +55,7 @@ struct AcqInput {
   bool swap_detected = false;
   unsigned pilot_count = 0;
   std::array<unsigned, 2> pilot_bit_errors{};
+  std::array<bool, 2> slip_event{};
 };
 
 // acq_cmd_t and acq_status_t in one clock
@@ -82,6 +83,7 @@ struct AcqOutput {
   bool timeout = false;
   bool guard_limit = false;
   bool return_limit = false;
+  bool early_loss = false;
 };
 
 // Clock-exact model of acquisition control, written from the acquisition
@@ -123,12 +125,15 @@ class AcqModel {
   unsigned returns_ = 0;
   bool relock_pending_ = false;
   unsigned swap_hold_left_ = 0;
-  bool swap_holding_ = false;
+  bool swap_waiting_ = false;
   unsigned pilot_hold_left_ = 0;
   uint64_t window_pilots_ = 0;
   uint64_t window_errors_ = 0;
   bool window_closed_ = false;
   uint64_t closed_errors_ = 0;
+  unsigned window_slips_ = 0;
+  unsigned closed_slips_ = 0;
+  bool joint_withdrawn_ = false;
   uint64_t returns_taken_ = 0;
   bool window_passed_ = false;
   unsigned orientation_ = kOrientDiagonal;

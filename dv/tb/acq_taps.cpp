@@ -28,12 +28,12 @@ unsigned swap_hold_of_build() {
 std::string text_of(const AcqOutput& out) {
   return format("state %s, ted_enable %d, freeze dc/iq/agc/adapt/foe %d%d%d%d%d, mode %u, reseed %d, swap %d, "
                 "search %d, joint %d, locked %d, foe_restart %d, seed estimate/restart/shift %d%d%d, orientation %u, "
-                "lock_lost %d, relock %d, timeout %d, guard_limit %d, return_limit %d",
+                "lock_lost %d, relock %d, timeout %d, guard_limit %d, return_limit %d, early_loss %d",
                 acq_state_name(out.state), out.ted_enable, out.dc_freeze, out.iq_freeze, out.agc_freeze,
                 out.adapt_freeze, out.foe_freeze, out.adapt_mode, out.adapt_reseed, out.adapt_swap_rows,
                 out.frame_search, out.cpr_joint_allowed, out.locked, out.foe_restart, out.seed_estimate,
                 out.seed_restart, out.adapt_shift_seed, out.seed_orientation, out.lock_lost, out.relock,
-                out.timeout, out.guard_limit, out.return_limit);
+                out.timeout, out.guard_limit, out.return_limit, out.early_loss);
 }
 
 // The model runs clock for clock beside the unit on the unit's own inputs,
@@ -110,7 +110,8 @@ class AcqTap {
     const bool search_differs = got.frame_search != expected.frame_search;
     const bool pulses_differ = got.lock_lost != expected.lock_lost || got.relock != expected.relock ||
                                got.timeout != expected.timeout || got.guard_limit != expected.guard_limit ||
-                               got.return_limit != expected.return_limit;
+                               got.return_limit != expected.return_limit ||
+                               got.early_loss != expected.early_loss;
     state_differ_ += state_differs;
     command_differ_ += commands_differ;
     search_differ_ += search_differs;
@@ -145,7 +146,7 @@ class AcqTap {
       events_ += changed + expected.adapt_reseed + expected.adapt_swap_rows + expected.foe_restart +
                  expected.seed_restart + expected.adapt_shift_seed + mode_change +
                  (expected.locked != last_.locked) + expected.timeout + expected.lock_lost + expected.relock +
-                 expected.guard_limit + expected.return_limit;
+                 expected.guard_limit + expected.return_limit + expected.early_loss;
     }
     last_ = expected;
   }
@@ -249,7 +250,7 @@ void report_acq_tap() {
 extern "C" void mkb_acq_tap(svBit in_reset, svBit in_srst, unsigned state, svBit block, svBit los, svBit ted_locked,
                             int ted_freq_word, unsigned error_power, svBit singular_event, int foe_step,
                             svBit frame_locked, svBit frame_swap, svBit frame_miss, svBit frame_boundary,
-                            unsigned frame_quadrant, unsigned pilot_count, unsigned pilot_errors, svBit qam16,
+                            unsigned frame_quadrant, unsigned pilot_count, unsigned pilot_errors, unsigned slip_events, svBit qam16,
                             svBit manual, unsigned manual_state, unsigned timeout_timing, unsigned timeout_cma,
                             unsigned timeout_foe, unsigned timeout_rde, unsigned timeout_frame, unsigned timeout_dd,
                             unsigned cma_blocks, unsigned foe_settle_blocks, unsigned rde_blocks, unsigned dd_blocks,
@@ -257,7 +258,8 @@ extern "C" void mkb_acq_tap(svBit in_reset, svBit in_srst, unsigned state, svBit
                             unsigned frame_returns, svBit ted_enable, svBit dc_freeze, svBit iq_freeze,
                             svBit agc_freeze, svBit adapt_freeze, unsigned adapt_mode, svBit reseed, svBit swap_rows,
                             svBit foe_freeze, svBit frame_search, svBit joint_allowed, svBit locked, svBit foe_restart,
-                            svBit seed_estimate, svBit seed_restart, svBit shift_seed, unsigned orientation, svBit lock_lost, svBit relock, svBit timeout, svBit guard_limit, svBit return_limit) {
+                            svBit seed_estimate, svBit seed_restart, svBit shift_seed, unsigned orientation, svBit lock_lost, svBit relock, svBit timeout, svBit guard_limit, svBit return_limit,
+                            svBit early_loss) {
   using namespace mkb;
   AcqInput input;
   input.srst = in_srst;
@@ -287,6 +289,7 @@ extern "C" void mkb_acq_tap(svBit in_reset, svBit in_srst, unsigned state, svBit
   input.swap_detected = frame_swap;
   input.pilot_count = pilot_count;
   input.pilot_bit_errors = {pilot_errors & 7, (pilot_errors >> 3) & 7};
+  input.slip_event = {(slip_events & 1) != 0, (slip_events & 2) != 0};
 
   AcqOutput got;
   got.state = state;
@@ -312,6 +315,7 @@ extern "C" void mkb_acq_tap(svBit in_reset, svBit in_srst, unsigned state, svBit
   got.timeout = timeout;
   got.guard_limit = guard_limit;
   got.return_limit = return_limit;
+  got.early_loss = early_loss;
   acq_taps()[svGetScope()].cycle(in_reset, in_srst, input, got);
 
   if (cycle_listener()) {
@@ -369,6 +373,7 @@ extern "C" void mkb_acq_tap(svBit in_reset, svBit in_srst, unsigned state, svBit
   if (shift_seed) trace(cycle, "acq", format("shifted seed command, orientation %u", orientation));
   if (timeout) trace(cycle, "acq", format("timeout in %s", acq_state_name(t.state)));
   if (return_limit) trace(cycle, "acq", "return limit");
+  if (early_loss) trace(cycle, "acq", "early loss");
   if (singular_event) trace(cycle, "acq", "singular event");
   if (guard_limit) trace(cycle, "acq", "guard limit");
   if (block) {

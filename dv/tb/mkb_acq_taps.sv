@@ -38,6 +38,7 @@ module mkb_acq_taps
     input int unsigned frame_quadrant,
     input int unsigned pilot_count,
     input int unsigned pilot_errors,
+    input int unsigned slip_events,
     input bit          qam16,
     input bit          manual,
     input int unsigned manual_state,
@@ -76,7 +77,8 @@ module mkb_acq_taps
     input bit          relock,
     input bit          timeout,
     input bit          guard_limit,
-    input bit          return_limit
+    input bit          return_limit,
+    input bit          early_loss
   );
 
   always @(posedge clk_i) begin
@@ -86,6 +88,7 @@ module mkb_acq_taps
                 frame_status_i.swap_detected, frame_status_i.preamble_miss,
                 frame_status_i.sf_boundary, 32'(frame_status_i.quadrant),
                 32'(slip_status_i.pilot_count), 32'(slip_status_i.pilot_bit_errors),
+                32'(slip_status_i.slip_event),
                 modulation_i == MOD_QAM16, cfg_i.manual, 32'(cfg_i.manual_state),
                 32'(cfg_i.timeout_timing), 32'(cfg_i.timeout_cma), 32'(cfg_i.timeout_foe),
                 32'(cfg_i.timeout_rde), 32'(cfg_i.timeout_frame), 32'(cfg_i.timeout_dd),
@@ -97,7 +100,7 @@ module mkb_acq_taps
                 cmd_o.frame_search, cmd_o.cpr_joint_allowed, cmd_o.locked, cmd_o.foe_restart,
                 cmd_o.seed_estimate, cmd_o.seed_restart, cmd_o.adapt_shift_seed, 32'(cmd_o.seed_orientation),
                 status_o.lock_lost, status_o.relock, status_o.timeout, status_o.guard_limit,
-                status_o.return_limit);
+                status_o.return_limit, status_o.early_loss);
   end
 
 endmodule

@@ -34,6 +34,8 @@ module mkb_acq
   localparam int unsigned HOLD_W = $clog2(HOLD_MAX + 1);
   localparam logic [HOLD_W-1:0] SEARCH_HOLD = HOLD_W'(SEARCH_HOLD_CLOCKS);
   localparam logic [HOLD_W-1:0] SWAP_SEARCH_HOLD = HOLD_W'(SWAP_HOLD);
+  localparam int unsigned WINDOW_SLIPS_W = 4;
+  localparam logic [WINDOW_SLIPS_W-1:0] EARLY_SLIP_LIMIT = WINDOW_SLIPS_W'(4);
 
   acq_state_e state_q;
   acq_state_e state_d;
@@ -70,7 +72,12 @@ module mkb_acq
   logic return_limit_q;
   logic return_limit_d;
   logic early_loss;
+  logic early_loss_q;
   logic window_passed_q;
+  logic [WINDOW_SLIPS_W-1:0] window_slips_q;
+  logic slips_failed;
+  logic guard_open;
+  logic joint_withdrawn_q;
   seed_orientation_e orientation_q;
   seed_orientation_e orientation_d;
 
@@ -121,9 +128,13 @@ module mkb_acq
   assign blocks_done = blocks_q >= block_limit;
   assign dd_used = cfg_i.dd_blocks != '0;
 
+  // Events that reach LOS or TIMING come from blocks adapted before the
+  // freeze, so they are ignored, also in the clock that leaves LOS.
+  assign guard_open = state_q != ACQ_LOS && state_q != ACQ_TIMING;
+
   // guard events, accepted while the attempt has restarts left
   assign guard_event = adapt_status_i.singular_event && !cfg_i.manual && !ingress_status_i.los &&
-      !timed_out;
+      !timed_out && guard_open;
   assign guard_restart = guard_event && guard_count_q < cfg_i.guard_restarts;
   assign guard_refused = guard_event && !guard_restart;
 
@@ -166,6 +177,28 @@ module mkb_acq
   assign pilot_failed = check_q && error_sum_q > ERROR_SUM_W'(cfg_i.pilot_error_limit);
   assign lock_held = frame_status_i.locked && !pilot_failed;
 
+  // Slips confirmed by the slip unit over the same window. Corrected pilots
+  // hide the slips of mixed outputs from the error sum, so the first window
+  // of LOCKED also fails on more than EARLY_SLIP_LIMIT of them.
+  logic [WINDOW_SLIPS_W:0] window_slips_next;
+
+  assign window_slips_next = {1'b0, window_slips_q} + (WINDOW_SLIPS_W + 1)'(slip_status_i.slip_event[0]) +
+      (WINDOW_SLIPS_W + 1)'(slip_status_i.slip_event[1]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_slips_q <= '0;
+    end else if (srst_i || !counting || state_d != state_q || check_q) begin
+      window_slips_q <= '0;
+    end else if (window_slips_next[WINDOW_SLIPS_W]) begin
+      window_slips_q <= '1;
+    end else begin
+      window_slips_q <= window_slips_next[WINDOW_SLIPS_W-1:0];
+    end
+  end
+
+  assign slips_failed = check_q && window_slips_q > EARLY_SLIP_LIMIT;
+
   // A visit to LOCKED whose first pilot window fails never delivered data,
   // so it ends the attempt and the next one starts from another seed.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -173,7 +206,7 @@ module mkb_acq
       window_passed_q <= 1'b0;
     end else if (srst_i || state_q != ACQ_LOCKED || state_d != ACQ_LOCKED) begin
       window_passed_q <= 1'b0;
-    end else if (check_q && !pilot_failed) begin
+    end else if (check_q && !pilot_failed && !slips_failed) begin
       window_passed_q <= 1'b1;
     end
   end
@@ -265,7 +298,7 @@ module mkb_acq
           end
         end
         ACQ_LOCKED: begin
-          if (frame_status_i.locked && pilot_failed && !window_passed_q) begin
+          if (frame_status_i.locked && (pilot_failed || slips_failed) && !window_passed_q) begin
             state_d = ACQ_TIMING;
             reseed_d = 1'b1;
             early_loss = 1'b1;
@@ -287,6 +320,33 @@ module mkb_acq
         relock_d = 1'b1;
         lost_d   = 1'b0;
       end
+    end
+
+    // the swap hold ends when FRAME is left
+    if (state_q == ACQ_FRAME && state_d != ACQ_FRAME) begin
+      hold_d = '0;
+    end
+  end
+
+  // A guard event in LOCKED withdraws joint mode until the next entry to
+  // LOCKED, refused or not, because the adaptation has re-seeded the Y row.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      joint_withdrawn_q <= 1'b0;
+    end else if (srst_i || state_q != ACQ_LOCKED) begin
+      joint_withdrawn_q <= 1'b0;
+    end else if (adapt_status_i.singular_event) begin
+      joint_withdrawn_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      early_loss_q <= 1'b0;
+    end else if (srst_i) begin
+      early_loss_q <= 1'b0;
+    end else begin
+      early_loss_q <= early_loss;
     end
   end
 
@@ -432,7 +492,7 @@ module mkb_acq
     cmd_o.foe_freeze = !adapt_running || state_q == ACQ_CMA;
     cmd_o.frame_search = (state_q == ACQ_FRAME || state_q == ACQ_DD || state_q == ACQ_LOCKED) &&
         !swap_wait_q && hold_q == '0;
-    cmd_o.cpr_joint_allowed = state_q == ACQ_LOCKED;
+    cmd_o.cpr_joint_allowed = state_q == ACQ_LOCKED && !joint_withdrawn_q;
     cmd_o.locked = state_q == ACQ_LOCKED;
     cmd_o.adapt_reseed = reseed_q;
     cmd_o.adapt_swap_rows = swap_q;
@@ -463,11 +523,12 @@ module mkb_acq
   assign status_o.timeout = timeout_q;
   assign status_o.guard_limit = guard_limit_q;
   assign status_o.return_limit = return_limit_q;
+  assign status_o.early_loss = early_loss_q;
 
   logic unused_status;
   assign unused_status = ^{adapt_status_i, foe_status_i, cpr_status_i, frame_status_i.preamble_miss,
                            frame_status_i.sf_boundary, frame_status_i.quadrant,
-                           slip_status_i.slip_event, slip_status_i.pilot_seen,
+                           slip_status_i.pilot_seen,
                            ingress_status_i.power_x, ingress_status_i.power_y,
                            ted_status_i.freq_word};
 
@@ -479,6 +540,12 @@ module mkb_acq
   `MKB_ASSERT(los_freezes, ingress_status_i.los && !cfg_i.manual |-> state_d == ACQ_LOS, clk_i,
               rst_ni)
   `MKB_ASSERT(swap_in_frame, swap_d |-> state_q == ACQ_FRAME && !cfg_i.manual, clk_i, rst_ni)
+  `MKB_ASSERT(swap_stays_in_frame, swap_d |-> state_d == ACQ_FRAME, clk_i, rst_ni)
+  `MKB_ASSERT(swap_hold_ends_with_frame,
+              state_q == ACQ_FRAME && state_d != ACQ_FRAME && !srst_i |=> hold_q == '0 && !swap_wait_q,
+              clk_i, rst_ni)
+  `MKB_ASSERT_NEVER(guard_in_los_or_timing,
+                    guard_restart && (state_q == ACQ_LOS || state_q == ACQ_TIMING), clk_i, rst_ni)
   `MKB_ASSERT(swap_holds_search, swap_q |-> hold_q == SWAP_SEARCH_HOLD && !cmd_o.frame_search,
               clk_i, rst_ni)
   `MKB_ASSERT(seed_restart_enters_timing, seed_restart_q |-> state_q == ACQ_TIMING, clk_i, rst_ni)
@@ -524,6 +591,8 @@ module mkb_acq
               early_loss |-> state_q == ACQ_LOCKED && state_d == ACQ_TIMING && reseed_d, clk_i,
               rst_ni)
   `MKB_ASSERT_NEVER(early_loss_after_clean_window, early_loss && window_passed_q, clk_i, rst_ni)
+  `MKB_ASSERT(early_loss_judged_on_window, early_loss |-> pilot_failed || slips_failed, clk_i,
+              rst_ni)
   `MKB_ASSERT(orientation_diagonal_in_los, state_q == ACQ_LOS |-> orientation_q == SEED_DIAGONAL,
               clk_i, rst_ni)
   `MKB_ASSERT_KNOWN(orientation_known, orientation_q, clk_i, rst_ni)

@@ -392,6 +392,7 @@ module mkb_regs
     step_d[CNT_SINGULAR] = COUNT_STEP_W'(adapt_status_i.singular_event);
     step_d[CNT_GUARD_LIMIT] = COUNT_STEP_W'(acq_status_i.guard_limit);
     step_d[CNT_RETURN_LIMIT] = COUNT_STEP_W'(acq_status_i.return_limit);
+    step_d[CNT_EARLY_LOSSES] = COUNT_STEP_W'(acq_status_i.early_loss);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

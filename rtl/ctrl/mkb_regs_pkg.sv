@@ -20,7 +20,7 @@ package mkb_regs_pkg;
 
   // counters
   localparam addr_t ADDR_COUNTER_BASE = 12'h040;
-  localparam int unsigned COUNTERS = 14;
+  localparam int unsigned COUNTERS = 15;
   localparam int unsigned CNT_SLIP_X = 0;
   localparam int unsigned CNT_SLIP_Y = 1;
   localparam int unsigned CNT_PILOT_ERRORS_X = 2;
@@ -35,6 +35,7 @@ package mkb_regs_pkg;
   localparam int unsigned CNT_SINGULAR = 11;
   localparam int unsigned CNT_GUARD_LIMIT = 12;
   localparam int unsigned CNT_RETURN_LIMIT = 13;
+  localparam int unsigned CNT_EARLY_LOSSES = 14;
   localparam int unsigned COUNT_STEP_W = 3;
 
   // monitor results

@@ -432,6 +432,7 @@ package mkb_pkg;
     logic timeout;
     logic guard_limit;
     logic return_limit;
+    logic early_loss;
   } acq_status_t;
 
 endpackage

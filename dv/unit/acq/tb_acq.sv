@@ -100,6 +100,7 @@ module tb_acq;
   logic guard_limit_last = 1'b0;
   int   return_limits = 0;
   logic return_limit_last = 1'b0;
+  int   early_losses = 0;
 
   task automatic check(bit condition, string what);
     checks++;
@@ -137,6 +138,11 @@ module tb_acq;
         $display("error at %0t: guard_limit longer than one clock", $time);
       end
       return_limits <= return_limits + int'(status.return_limit);
+      early_losses <= early_losses + int'(status.early_loss);
+      if (status.early_loss && !(status.lock_lost && status.state == ACQ_TIMING && cmd.adapt_reseed)) begin
+        errors++;
+        $display("error at %0t: early_loss without lock_lost, reseed and TIMING", $time);
+      end
       return_limit_last <= status.return_limit;
       if (status.return_limit && return_limit_last) begin
         errors++;
@@ -347,6 +353,11 @@ module tb_acq;
     int relocks_before;
     int timeouts_before;
     int restarts_before;
+    int early_before;
+    int limits_before;
+    int shifts_before;
+    int swaps_before;
+    seed_orientation_e orientation_before;
 
     cfg = '0;
     cfg.timeout_timing = 20'd200;
@@ -707,11 +718,15 @@ module tb_acq;
     // no restarts at all, a refused event keeps the lock
     cfg.guard_restarts = 8'd0;
     lock_losses_before = lock_losses;
+    check(cmd.cpr_joint_allowed, "none: joint allowed before the event");
     guard_event(1'b1, "none: event in LOCKED refused");
     expect_state(ACQ_LOCKED, "none: lock kept");
     check(cmd.locked && lock_losses == lock_losses_before, "none: no lock loss");
+    check(!cmd.cpr_joint_allowed, "none: joint withdrawn by the refused event");
     guard_event(1'b0, "none: one pulse per attempt");
     expect_state(ACQ_LOCKED, "none: still locked");
+    step(200);
+    check(!cmd.cpr_joint_allowed, "none: joint withdrawn until LOCKED is entered again");
     cfg.guard_restarts = 8'd8;
 
     // two returns from DD to FRAME per attempt, the third loss in DD restarts
@@ -754,6 +769,7 @@ module tb_acq;
     frame_relock("returns: before lock");
     blocks(2);
     expect_state(ACQ_LOCKED, "returns: locked");
+    check(cmd.cpr_joint_allowed, "returns: joint allowed again on entry to LOCKED");
     frame_status.locked = 1'b0;
     step(2);
     frame_relock("returns: lost from LOCKED");
@@ -802,7 +818,8 @@ module tb_acq;
         slip_status = '0;
       end
       step();
-      check(status.lock_lost && !cmd.locked, $sformatf("early %0d: lock_lost pulse", visit));
+      check(status.lock_lost && status.early_loss && !cmd.locked, $sformatf(
+            "early %0d: lock_lost and early_loss pulses", visit));
       step();
       check(
           status.state == ACQ_CMA && reseeds == reseeds_before + 1 &&
@@ -837,6 +854,158 @@ module tb_acq;
           "late: back to FRAME without a reseed");
     step(5);
     expect_state(ACQ_LOCKED, "late: relocked");
+
+    // confirmed slips in the first window: four pass, five end the attempt
+    early_before = early_losses;
+    repeat (2) begin
+      slip_status.slip_event = 2'b11;
+      step();
+      slip_status = '0;
+    end
+    repeat (4 / PILOTS_PER_BEAT) begin
+      slip_status.pilot_seen  = 2'b11;
+      slip_status.pilot_count = PILOTS_PER_BEAT_W'(PILOTS_PER_BEAT);
+      step();
+      slip_status = '0;
+      step();
+    end
+    step(2);
+    expect_state(ACQ_LOCKED, "slips: four slips in the first window keep the lock");
+    repeat (3) begin
+      slip_status.slip_event = 2'b11;
+      step();
+      slip_status = '0;
+    end
+    repeat (4 / PILOTS_PER_BEAT) begin
+      slip_status.pilot_seen  = 2'b11;
+      slip_status.pilot_count = PILOTS_PER_BEAT_W'(PILOTS_PER_BEAT);
+      step();
+      slip_status = '0;
+      step();
+    end
+    step(2);
+    expect_state(ACQ_LOCKED, "slips: six slips in a later window keep the lock");
+    check(early_losses == early_before, "slips: no early loss after a clean first window");
+    frame_status.locked = 1'b0;
+    step(2);
+    frame_status.locked = 1'b1;
+    step(2);
+    expect_state(ACQ_LOCKED, "slips: a new visit");
+    reseeds_before = reseeds;
+    lock_losses_before = lock_losses;
+    timeouts_before = timeouts;
+    repeat (2) begin
+      slip_status.slip_event = 2'b11;
+      step();
+      slip_status = '0;
+    end
+    slip_status.slip_event = 2'b10;
+    step();
+    slip_status = '0;
+    repeat (4 / PILOTS_PER_BEAT) begin
+      slip_status.pilot_seen  = 2'b11;
+      slip_status.pilot_count = PILOTS_PER_BEAT_W'(PILOTS_PER_BEAT);
+      step();
+      slip_status = '0;
+    end
+    step();
+    check(status.early_loss && status.lock_lost && status.state == ACQ_TIMING,
+          "slips: five slips in the first window are an early loss");
+    step();
+    check(
+        status.state == ACQ_CMA && reseeds == reseeds_before + 1 &&
+          lock_losses == lock_losses_before + 1 && timeouts == timeouts_before &&
+          early_losses == early_before + 1,
+        "slips: TIMING with a reseed and one early_loss pulse, no timeout");
+    blocks(3);
+    blocks(2);
+    expect_state(ACQ_LOCKED, "slips: locked again");
+
+    // guard events in LOS, in the clock that leaves LOS and in TIMING are ignored
+    limits_before = guard_limits;
+    shifts_before = shift_seeds;
+    reseeds_before = reseeds;
+    ingress_status.los = 1'b1;
+    step(2);
+    adapt_status.singular_event = 1'b1;
+    step();
+    adapt_status.singular_event = 1'b0;
+    step();
+    expect_state(ACQ_LOS, "ignored: event in LOS");
+    ted_status.locked = 1'b0;
+    ingress_status.los = 1'b0;
+    adapt_status.singular_event = 1'b1;
+    step();
+    adapt_status.singular_event = 1'b0;
+    expect_state(ACQ_TIMING, "ignored: event in the clock that leaves LOS");
+    step();
+    check(reseeds == reseeds_before + 1, "ignored: LOS left with a reseed");
+    adapt_status.singular_event = 1'b1;
+    step();
+    adapt_status.singular_event = 1'b0;
+    step(3);
+    expect_state(ACQ_TIMING, "ignored: event in TIMING");
+    cfg.guard_restarts = 8'd0;
+    adapt_status.singular_event = 1'b1;
+    step();
+    adapt_status.singular_event = 1'b0;
+    step(3);
+    expect_state(ACQ_TIMING, "ignored: event in TIMING with no restarts left");
+    check(guard_limits == limits_before, "ignored: no guard_limit pulse");
+    cfg.guard_restarts = 8'd8;
+    ted_status.locked = 1'b1;
+    step(2);
+    expect_state(ACQ_CMA, "ignored: TIMING locked");
+    check(shift_seeds == shifts_before + 1, "ignored: CMA starts from the shifted seed");
+
+    // a guard restart in FRAME ends the swap hold
+    frame_status.locked = 1'b0;
+    blocks(3);
+    blocks(2);
+    expect_state(ACQ_FRAME, "hold: in FRAME");
+    swaps_before = swaps;
+    frame_status.swap_detected = 1'b1;
+    step();
+    frame_status.swap_detected = 1'b0;
+    step();
+    check(swaps == swaps_before + 1 && !cmd.frame_search, "hold: swap hold running");
+    guard_event(1'b0, "hold: guard event during the swap hold");
+    expect_state(ACQ_CMA, "hold: guard restart leaves FRAME");
+    blocks(3);
+    blocks(2);
+    expect_state(ACQ_FRAME, "hold: FRAME again within the old hold");
+    check(cmd.frame_search, "hold: searching at once in the new visit");
+
+    // swap and an accepted guard event in one clock, the guard event wins
+    frame_status.swap_detected = 1'b1;
+    adapt_status.singular_event = 1'b1;
+    step();
+    frame_status.swap_detected = 1'b0;
+    adapt_status.singular_event = 1'b0;
+    expect_state(ACQ_CMA, "priority: guard event before the swap");
+    step();
+    check(swaps == swaps_before + 1, "priority: no row swap with the guard event");
+    blocks(3);
+    blocks(2);
+    frame_status.locked = 1'b1;
+    step(2);
+    expect_state(ACQ_LOCKED, "priority: locked");
+
+    // manual entry to TIMING keeps the orientation and gives no reseed
+    orientation_before = cmd.seed_orientation;
+    reseeds_before = reseeds;
+    cfg.manual = 1'b1;
+    cfg.manual_state = ACQ_TIMING;
+    step(2);
+    expect_state(ACQ_TIMING, "manual TIMING");
+    cfg.manual_state = ACQ_CMA;
+    step(2);
+    check(cmd.seed_orientation == orientation_before && reseeds == reseeds_before,
+          "manual TIMING: orientation kept, no reseed");
+    cfg.manual = 1'b0;
+    blocks(3);
+    blocks(2);
+    expect_state(ACQ_LOCKED, "manual TIMING: locked");
 
     // loss of signal turns the seed back to diagonal
     ingress_status.los = 1'b1;

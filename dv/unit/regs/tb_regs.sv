@@ -78,6 +78,7 @@ module tb_regs;
   localparam int unsigned ADDR_CNT_GUARD_LIMIT = 'h070;
   localparam int unsigned ADDR_ACQ_RETURNS = 'h23C;
   localparam int unsigned ADDR_CNT_RETURN_LIMIT = 'h074;
+  localparam int unsigned ADDR_CNT_EARLY_LOSSES = 'h078;
   localparam int unsigned ADDR_STATUS = 'h008;
   localparam int unsigned ADDR_STATE = 'h010;
   localparam int unsigned ADDR_SLIP_X = 'h040;
@@ -1264,6 +1265,20 @@ module tb_regs;
     write_reg(ADDR_CNT_RETURN_LIMIT, 0, 4'b0001);
     expect_reg(ADDR_CNT_RETURN_LIMIT, 0, "CNT_RETURN_LIMIT cleared");
     write_reg('h00C, 0);
+
+    // early losses: a counter without a status bit
+    expect_reg(ADDR_CNT_EARLY_LOSSES, 0, "CNT_EARLY_LOSSES at reset");
+    for (int pulse = 0; pulse < 3; pulse++) begin
+      @(negedge clk);
+      acq_status.early_loss = 1'b1;
+      @(negedge clk);
+      acq_status.early_loss = 1'b0;
+    end
+    repeat (2) @(negedge clk);
+    expect_reg(ADDR_CNT_EARLY_LOSSES, 3, "CNT_EARLY_LOSSES counts the pulses");
+    expect_reg(ADDR_STATUS, 0, "no status bit for an early loss");
+    write_reg(ADDR_CNT_EARLY_LOSSES, 0, 4'b0001);
+    expect_reg(ADDR_CNT_EARLY_LOSSES, 0, "CNT_EARLY_LOSSES cleared");
 
     // monitor estimates and their threshold events
     monitor_status.sigma_p_x = 16'h1234;
