@@ -6,8 +6,8 @@ lock. It is one state register with a clock timer and a block counter, and
 every command is decoded from the state register, so a command changes in
 the clock after the state does. The pulse commands (``adapt_reseed``,
 ``adapt_shift_seed``, ``adapt_swap_rows``, ``seed_restart``) and the status pulses (``lock_lost``, ``relock``,
-``timeout``, ``guard_limit``, ``return_limit``) are registered and last one
-clock.
+``timeout``, ``guard_limit``, ``return_limit``, ``early_loss``) are registered
+and last one clock.
 
 States
 ------
@@ -48,9 +48,10 @@ States
      - ``locked`` and ``cpr_joint_allowed`` high, adaptation in DD when
        ``dd_blocks`` is not 0, else as in FRAME
      - frame lock lost or pilot errors over the limit: FRAME with a
-       ``lock_lost`` pulse. Pilot errors over the limit in the first window
-       of the visit: TIMING with a reseed and a ``lock_lost`` pulse (see
-       `Seed orientation`_)
+       ``lock_lost`` pulse. Pilot errors over the limit or more than four
+       confirmed slips in the first window of the visit: TIMING with a
+       reseed, a ``lock_lost`` and an ``early_loss`` pulse (see `Early
+       loss`_)
 
 The block tick ``block_i`` is the equalizer's ``block_o``, one per 64-symbol
 block at the equalizer output whether the taps load or not. The block counter
@@ -98,8 +99,13 @@ Rules that apply in every state, in this order of priority:
    goes out, because the adaptation has already re-seeded the Y row from the
    X row, and CMA is the state that converges that row blind onto the other
    polarization. Leaving LOCKED this way gives a ``lock_lost`` pulse. The
-   event comes only from unfrozen blocks, so it does not arise in LOS or
-   TIMING.
+   event is ignored while the state register holds LOS or TIMING, which
+   includes the clock in which LOS is left. Blocks that ended before the
+   adaptation froze can still load about 20 clocks after a timeout, and a
+   pending guard request replaces one of those loads, so an event can reach
+   TIMING or a short LOS. Taken there, it would send the unit to CMA without
+   the reseed of TIMING and without the shifted seed. An ignored event is not
+   counted and gives no ``guard_limit`` pulse.
 
 ``foe_restart`` is high for exactly one clock, the first clock in which the
 state register holds FOE after holding another state in the clock before.
@@ -130,7 +136,12 @@ when LOS is left.
 
 ``cpr_joint_allowed`` is high only in LOCKED. It is withdrawn on loss of lock,
 on a reseed and on a row swap, all of which leave LOCKED first, so joint mode
-never starts before the relative phase of a settled lock exists.
+never starts before the relative phase of a settled lock exists. Every
+``singular_event`` in LOCKED, accepted or refused, also withdraws it from the
+next clock until the next entry to LOCKED. A refused event keeps LOCKED, but
+the adaptation has re-seeded the Y row, so the relative phase jumps while the
+joint sum still holds the old one, and the joint decisions of X would fail
+until the sum has followed it.
 
 Guard restarts
 --------------
@@ -149,7 +160,8 @@ status pulses, and later refused events of the same attempt give none. The
 register file holds the pulse as a sticky status bit and counts it.
 
 A guard event that meets a timeout, loss of signal, manual mode or a
-software reset is neither accepted nor refused. Those rules come first, the
+software reset, or that comes in LOS or TIMING, is neither accepted nor
+refused. Those rules come first, the
 event is not counted and no ``guard_limit`` pulse goes out. A value of 0
 refuses every guard event. The reset value of 8 leaves a wide margin over
 the top-level singularity test, which sees exactly one guard event before
@@ -163,7 +175,8 @@ in TIMING or LOCKED. With the settings held, the unit spends at most
 CMA timeout, and every visit of another state with a nonzero timeout lasts at
 most its timeout plus one clock, since a guard event there leaves the state.
 A refused event in CMA lets the block count run on, so CMA ends on
-``cma_blocks`` or on its timeout. A refused event in LOCKED keeps the lock.
+``cma_blocks`` or on its timeout. A refused event in LOCKED keeps the lock
+and withdraws ``cpr_joint_allowed`` until the next entry to LOCKED.
 The adaptation has still re-seeded the Y row, which then reconverges in the
 LOCKED adaptation mode or gives pilot errors that end the lock (see `Swap and
 relock`_). With ``guard_restarts`` at 1 or more, a refused event in LOCKED
@@ -296,24 +309,57 @@ seeds leave output X with the power (1 + *s*\ :sub:`1`)/2, (1 −
 component of the unit vector is at least 1/√3 in magnitude, so at least one
 seed starts CMA with a split of 0.21 to 0.79 or better, far from the saddle.
 
-Every reseed pulse outside LOS advances the register: a timeout, a return
-limit and an early loss (below). The register returns to ``SEED_DIAGONAL``
-in LOS and on either reset, so the reseed that leaves LOS keeps the diagonal
-seed. The register goes out as ``cmd_o.seed_orientation``, and the adaptation
-applies it to the shifted seed written at the entry to CMA.
-
-A lock that never delivered a clean pilot window ended a failed attempt. In
-LOCKED, when the first pilot window of the visit closes over the limit and
-the frame unit still holds its lock, the unit goes to TIMING with a reseed
-and a ``lock_lost`` pulse instead of to FRAME. A window that closes within
-the limit marks the visit, and every later loss of the visit goes to FRAME as
-before. A loss of frame lock always goes to FRAME. The event has no status
-pulse or counter of its own and counts in ``CNT_LOCK_LOSSES``, and the
-lock that follows gives a ``relock`` pulse.
+The register advances by one value at every reseed that the unit decides
+outside LOS and outside manual mode, which is a reseed on a timeout, on a
+return limit or on an early loss. The reseed that leaves LOS does not advance
+it. After ``SEED_COMPLEX`` the register wraps to ``SEED_DIAGONAL``. It is set
+to ``SEED_DIAGONAL`` whenever the next state is LOS, a manual LOS included,
+and on either reset, so every attempt after a loss of signal starts from the
+diagonal seed. Manual mode gives no reseed, so a manual entry to TIMING
+leaves the register as it is, and the next entry to CMA writes the shifted
+seed in that orientation. The register goes out as ``cmd_o.seed_orientation``,
+and the adaptation applies it to the shifted seed written at the entry to CMA.
 
 A channel near 45° thus takes up to three attempts, each of about one lock
 time plus a pilot window (8,192 symbols), and misses the lock target of
 2\ :sup:`17` symbols. The measured lock times are in `Test`_.
+
+Early loss
+----------
+
+A lock that never delivered a clean pilot window ends a failed attempt. In
+LOCKED, when the first pilot window of the visit closes with an error sum over
+``pilot_error_limit`` or with more than four slips confirmed by the slip unit
+(``slip_status.slip_event``, a slip of both polarizations counting twice), and
+the frame unit still holds its lock, the unit goes to TIMING with a reseed, a
+``lock_lost`` pulse and an ``early_loss`` pulse instead of to FRAME. A window
+that closes within both limits marks the visit, and every later loss of the
+visit goes to FRAME as before, whatever its slips. A loss of frame lock always
+goes to FRAME. The register file counts the ``early_loss`` pulses in
+``CNT_EARLY_LOSSES``, which has no status bit or interrupt. The early loss
+also counts in ``CNT_LOCK_LOSSES``, and the lock that follows gives a
+``relock`` pulse.
+
+The slips are needed because the slip unit corrects the pilots. Outputs that
+are still mixed slip about 15 times per superframe, each slip costs only the
+pilots that confirm it, and the first window stays within the error limit
+while about a sixth of the data symbols are wrong. Such a window holds about
+30 confirmed slips. A separated channel at 18 dB slips 0.024 to 0.029 times
+per superframe (``make test-top-slip-rate``), so the reset window of 256
+pilots, two superframes, holds 0.06 slips on average and more than four with
+a probability below 10\ :sup:`−8`. The limit of four is fixed in the unit.
+A window of 2\ :sup:`11` pilots (16 superframes) holds 0.5 slips on average
+and more than four with a probability of 2·10\ :sup:`−4`. Longer windows
+would end good locks on their slips, so ``pilot_window_log2`` must stay at 11
+or below.
+
+A channel on which every orientation locks on mixed outputs is not bounded.
+Each attempt ends in an early loss, the next one starts from the next
+orientation, and the unit cycles through the three orientations for as long
+as the channel stays. Each attempt costs about a lock time and a pilot window
+and delivers the superframes of its one window in LOCKED.
+This cycle stands beside the guard and pilot-loss cycles of `Attempt bound`_,
+and software sees it in ``CNT_EARLY_LOSSES``.
 
 Attempt bound
 -------------
@@ -338,18 +384,15 @@ leaves its state, and so the attempt, without a bound.
 
 A channel that locks and then keeps firing the guard, or keeps losing lock
 on pilot errors after a clean first window, is not bounded across attempts,
-because each entry to LOCKED starts a new attempt and clears both counts. This cycle is left
-without a bound of its own. Each pass through LOCKED delivers superframes and
+because each entry to LOCKED starts a new attempt and clears both counts. These
+cycles, and the early-loss cycle of `Early loss`_, are left without a bound
+of their own. Each pass through LOCKED delivers superframes and
 gives a ``lock_lost`` and a ``relock`` pulse, and each stay outside LOCKED
 is bounded as above, so the unit never stays outside LOCKED without limit.
 A bound across attempts would have to forget old events over time, because a
 link that sees a rare guard event over days of traffic must keep its
-restarts. Software sees the cycle in ``CNT_LOCK_LOSSES`` and
-``CNT_RELOCKS`` and decides on it.
-
-A guard event in the clock in which LOS is left sends the unit to CMA without
-passing TIMING, so that attempt goes on without a reseed. The adaptation is
-frozen in LOS, so the top level gives no such event.
+restarts. Software sees the cycles in ``CNT_LOCK_LOSSES``, ``CNT_RELOCKS``
+and ``CNT_EARLY_LOSSES`` and decides on them.
 
 Swap and relock
 ---------------
@@ -396,6 +439,15 @@ the carrier recovery and the frame unit up to its search.
 In the test and small builds the search is back before the next preamble. In
 the large build the hold is longer than a superframe, so the preamble after the
 swap is passed over and the search finds the one after it.
+
+Swap handling ranks with the state's own transitions, below a software reset,
+manual mode, loss of signal, a timeout and an accepted guard event. When one
+of these decides a clock in FRAME, no ``adapt_swap_rows`` pulse goes out,
+even with ``swap_detected`` high, and a refused guard event lets the swap go
+ahead. In FRAME a high ``swap_detected`` comes before the frame lock, and
+neither is taken while the search is held low. The swap hold, like the search
+hold after a loss on pilot errors, ends when FRAME is left, whatever the rule
+that leaves it, so the next visit to FRAME searches from its first clock.
 
 Lock is lost only from LOCKED, in the three ways below. Each gives one
 ``lock_lost`` pulse in the first clock outside LOCKED, and ``locked`` and
@@ -448,7 +500,10 @@ In DD and LOCKED the unit adds the ``pilot_count`` of every beat and sums
 2\ :sup:`pilot_window_log2` pilots. A window closes with the beat that brings
 its count to the window size or past it. In the clock after a window closes
 the sum is compared with ``pilot_error_limit``, and a larger sum is a loss of
-lock. The window restarts at every state change.
+lock. The window also counts the confirmed slips for the rule of `Early
+loss`_. It restarts at every state change, and the next window starts in the
+clock after the comparison, so the pilots and slips of the comparison clock
+belong to no window.
 
 The window is counted in pilots and not in beats because a beat holds two
 pilots at 64 lanes. Counted in beats, the large build's window would hold
@@ -504,17 +559,33 @@ about twice the budgets, counted in clocks.
      - 4,096
      - 4,096
      - 4,096
+   * - Fixed overhead
+     - 564
+     - 752
+     - 1,600
    * - Sum
-     - 59,840
-     - 72,736
-     - 130,688
+     - 60,404
+     - 73,488
+     - 132,288
 
 The lock time is counted in symbols from the first valid ADC beat after the
 settings are written to the entry to LOCKED, which includes the search for
-the first preamble. Every sum is under the lock target of 2\ :sup:`17`
-(131,072) symbols. The
-large build has 384 symbols of margin, which is the tightest. The default
-register values of each build are in the register map chapter.
+the first preamble. The fixed overhead is the time the states take beyond
+their budgets. After the first ADC beat ``los`` falls 136, 42 and 20 clocks
+later in the test, small and large builds (ingress chapter, Loss of signal),
+LOS takes one more clock before TIMING, and CMA, FOE, RDE and DD each last
+one clock beyond their block counts. That is 141, 47 and 25 clocks, or 564,
+752 and 1,600 symbols.
+
+Against the lock target of 2\ :sup:`17` (131,072) symbols the test build
+has 70,668 symbols of margin and the small build 57,584. The large build's
+16-QAM sum exceeds the target by 1,216 symbols, so its budget no longer
+closes. Its QPSK sum leaves out RDE (4,096 symbols and one clock) and closes
+with 2,944 symbols of margin. The state lengths were not changed for this.
+The budgets are expected durations, and the measured lock times of the large
+build (worst 108,608 symbols from the first ADC beat over 40 random channels)
+are well inside the target. The default register values of each build are in
+the register map chapter.
 
 FOE state length
 ----------------
@@ -569,8 +640,9 @@ events restart the CMA block count and the fourth is refused with one
 in FOE gives no pulse and keeps FOE, that the count is cleared on entry to
 LOCKED and to TIMING, and that a refused event 100 clocks after the last
 accepted one leaves the CMA timeout of 200 clocks running from that accepted
-one. With ``guard_restarts`` at 0 an event in LOCKED is refused with a pulse
-and the lock is kept. In every clock it checks that ``guard_limit`` and
+one. With ``guard_restarts`` at 0 an event in LOCKED is refused with a pulse,
+the lock is kept and ``cpr_joint_allowed`` falls and stays low for 200 clocks,
+until it rises again at the next entry to LOCKED. In every clock it checks that ``guard_limit`` and
 ``return_limit`` last one clock. With ``frame_returns`` at 2 it checks that
 two losses of frame lock in DD return to FRAME and the third goes to TIMING
 with a reseed and a ``return_limit`` pulse and no timeout, that the entry to
@@ -595,7 +667,19 @@ four pilots it checks that four losses in the first window of each visit
 return through TIMING with a reseed, a ``lock_lost`` pulse and a turned seed
 and no timeout, that a loss after a clean window of the visit returns to
 FRAME without a reseed, that LOS turns the seed back to diagonal, and that
-each orientation was written by a shifted seed. A second instance takes its
+each orientation was written by a shifted seed. Each early loss must give
+one ``early_loss`` pulse with the ``lock_lost`` pulse and the reseed. Four
+confirmed slips in the first window of a visit keep the lock, six in a later
+window as well, and five in the first window of the next visit end it in
+TIMING with a reseed, one ``early_loss`` pulse and no timeout. Guard events
+in LOS, in the clock that leaves LOS and in TIMING, with restarts left and
+with none, must leave the state alone and give no ``guard_limit`` pulse, and
+the next entry to CMA must bring the shifted seed. A guard restart during the
+swap hold must end the hold, so that the next visit to FRAME searches at
+once, and a guard event in the clock of a swap flag must win with no row
+swap. A manual entry to TIMING must keep the orientation and give no reseed.
+Run against the unit before these rules, 15 of these checks fail. A second
+instance takes its
 block ticks from an equalizer that never loads taps, as with the adaptation
 bypassed, and must pass from CMA through FOE and FRAME to LOCKED on the
 equalizer's block marks alone, one mark per block of valid output beats, one
@@ -709,9 +793,10 @@ The test build passes on seeds 2 to 4 as on seed 1, each locking on the
 diagonal seed. On seeds 2 and 4 of the small build the diagonal attempt
 locks on outputs that are still mixed, with a DD error power of about 150
 (``ADAPT_ERROR``), and slips about 15 times per superframe. The slip unit
-corrects the pilots, so the first pilot window stays within the limit, the
-attempt is not ended, and the test fails on its BER. A check of the DD error
-power before LOCKED would end such an attempt. It is not part of the design.
+corrects the pilots, so the first pilot window stayed within the error limit,
+the attempt was not ended, and the test failed on its BER. The slip limit of
+`Early loss`_ now ends such an attempt. The small build was not run again
+after that rule, so its rows give the results before it.
 
 At the large build the slip-rate run (``+test=slip_rate +settle=0
 +frames=4``) locked within 2\ :sup:`17` symbols on 146 of the random
@@ -760,15 +845,20 @@ inputs and settings (design overview, Verification, Formal proofs). The same
 proof shows that returns to FRAME are taken exactly while the attempt has
 returns left, that ``return_limit`` pulses after exactly the refused losses,
 and, with the settings held, the visit counts of `Attempt bound`_ and that
-no visit outlasts its timeout. It also shows that ``seed_estimate``,
-``seed_restart`` and ``adapt_shift_seed`` follow the state register as
+no visit outlasts its timeout. Its guard rule ignores events in LOS and
+TIMING. It also shows that ``seed_estimate``, ``seed_restart`` and ``adapt_shift_seed`` follow the state register as
 described above, and its cover run reaches both pulses outside manual mode
 and a timeout of TIMING with the estimate running. It proves that the
 orientation turns with every reseed pulse outside LOS and is diagonal in
 LOS, and that LOCKED is left for TIMING outside manual mode only with a
 reseed and a ``lock_lost`` pulse and no timeout, and its cover run reaches
 an early loss, a shifted seed in the complex orientation and a diagonal one
-after it. The sum B itself is a product of settings and
+after it. It proves that ``early_loss`` pulses exactly on a move from LOCKED
+to TIMING outside manual mode, that ``cpr_joint_allowed`` is high exactly in
+LOCKED without a ``singular_event`` since the entry, that a row swap keeps
+FRAME, and that the swap hold has ended once FRAME is left. Its cover run
+reaches an early loss on slips alone and a LOCKED state with joint mode
+withdrawn. The sum B itself is a product of settings and
 is checked in simulation only, by the control-properties testbench, which
 compares the clocks of every attempt run with held settings against B and
 against the running sum of the visits. A proof of that sum by k-induction

@@ -363,7 +363,10 @@ of beats at every build.
 Each part of *S* is 36 bits wide and a beat adds at most 14·2\ :sup:`19` to
 it. Before a beat is added, both parts are halved (⌊\ *S* / 2⌋) when either
 lies outside −2\ :sup:`34` … 2\ :sup:`34` − 1, which keeps the angle and rules
-out an overflow. A full-scale tone reaches that bound after about 2,350 beats.
+out an overflow. A full-scale tone, whose samples have a magnitude of 511,
+adds at most 14·511\ :sup:`2` per beat and reaches that bound after about
+4,700 beats. Only samples at ±511 ± 511j, whose products reach
+2·511\ :sup:`2`, get there in about 2,350.
 ``cmd_i.seed_restart`` clears *S*. The beat presented in the same clock is
 then the first term of the new sum, and without a valid beat *S* is zero.
 
@@ -629,9 +632,9 @@ level.
      - 2
      - 1,024
      - 0.27
-     - 7
+     - 8
      - 1,024
-     - 0.30
+     - 0.34
    * - small
      - 64
      - 8
@@ -645,9 +648,9 @@ level.
      - 29
      - 1,024
      - 0.77
-     - 129
+     - 130
      - 512
-     - 0.64
+     - 0.65
 
 The large build takes a quarter of the small build's symbols per block and
 waits 29 blocks for its CMA and RDE updates against 8, so no stable step gives
@@ -955,9 +958,10 @@ software reset, the testbench also checks the loaded bank against the half-band
 coefficients times exp(j·π·\ *f*·(*n* − *c*)) computed in floating point,
 within 1.5 in each part. The equalizer stream follows the input by
 9 clocks and the CPR stream by 92 (99 and 107 in the small and large
-builds). Runs with the equalizer stream 1 to 123
-clocks behind and the CPR stream 20 to 121 clocks behind pass as well, and
-one clock more trips the delay-line assertion, as intended.
+builds), one clock less than the 93, 100 and 108 of the top level (see
+`Gradient`_). Runs with the equalizer stream 1 to 123 clocks behind and the
+CPR stream 20 to 121 clocks behind, which include the top level's distances,
+pass as well, and one clock more trips the delay-line assertion, as intended.
 
 ``test-eq-loop`` connects the equalizer and the unit as at the top level. The
 input is dual-polarization QPSK at 20 dB SNR with a raised-cosine pulse
