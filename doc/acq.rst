@@ -825,7 +825,13 @@ superframes, after which the DD adaptation had separated the outputs and
 the slips stopped. Every other channel slipped at most five times in its
 four superframes. The DD error power at the entry to LOCKED was 52 to 140 on
 the other 138 channels that locked and 162 to 295 on the eight that locked
-mixed.
+mixed. With the slip limit of `Early loss`_ the same run on channels 13, 54 and 89
+ends the first lock in an early loss and turns the seed, and channel 114
+does the same. Each run stops four superframes after the first lock, so the
+next lock was not reached, and these channels were not followed further.
+The large build's ``test-top-lock-45-degrees`` gave the table's lock times
+and BER again on seeds 1 to 4 with the limit, each lock without an early
+loss.
 
 In every top-level test a C++ model written from this chapter runs beside
 the unit on the unit's own inputs and compares the state, every command and
