@@ -829,9 +829,9 @@ mixed. With the slip limit of `Early loss`_ the same run on channels 13, 54 and 
 ends the first lock in an early loss and turns the seed, and channel 114
 does the same. Each run stops four superframes after the first lock, so the
 next lock was not reached, and these channels were not followed further.
-The large build's ``test-top-lock-45-degrees`` gave the table's lock times
-and BER again on seeds 1 to 4 with the limit, each lock without an early
-loss.
+With the limit the large build's ``test-top-lock-45-degrees`` gave the
+table's lock times and BER again on seeds 1, 2 and 4, and seed 3 passed with
+6.9e-4 outside one slip window, each lock without an early loss.
 
 In every top-level test a C++ model written from this chapter runs beside
 the unit on the unit's own inputs and compares the state, every command and
