@@ -15,3 +15,6 @@ lint_off -rule UNOPTFLAT -file "*rtl/front/mkb_ingress_deskew.sv"
 
 // the monitor checks the slip unit's delay on the beat tags, a $past of 10 to 27 cycles
 lint_off -rule TICKCOUNT -file "*rtl/ctrl/mkb_monitor.sv"
+
+// the chosen seed orientation is read by the testbench through a bind
+lint_off -rule UNUSEDSIGNAL -file "*rtl/front/mkb_eq_adapt.sv" -match "*best_orientation*"

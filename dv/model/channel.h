@@ -116,6 +116,9 @@ class Channel {
 
   const ChannelConfig& config() const { return config_; }
 
+  // Jones matrix in force before any jump, received polarization first
+  const std::array<std::array<cplx, kPols>, kPols>& jones() const { return jones_; }
+
   // transmitted-symbol time of the next sample
   double symbol_time() const { return time_ / tx_period_; }
 

@@ -118,6 +118,11 @@ class EqAdaptModel {
   static constexpr int kSeedPhaseW = 12;
   static constexpr int kSeedTake = 7;
   static constexpr int kSeedDelay = 21;
+  // fourth-moment sums of the seed orientations' first rows
+  static constexpr int kSeedRows = 3;
+  static constexpr int kPowerShift = 8;
+  static constexpr int kFourthSumW = 40;
+  static constexpr int kFourthTake = 5 + log2_exact(2 * kSeedLanes);
 
   EqAdaptModel() { reset(); }
 
@@ -135,6 +140,14 @@ class EqAdaptModel {
   int64_t shifted_seeds() const { return shifted_seeds_; }
   int64_t seed_halvings() const { return seed_halvings_; }
   Cplx seed_sum() const { return seed_sum_; }
+  const std::array<int64_t, kSeedRows>& fourth_sums() const { return fourth_sums_; }
+  int best_orientation() const { return best_; }
+  int64_t fourth_halvings() const { return fourth_halvings_; }
+  // orientation of every shifted seed written, in order
+  const std::vector<int>& seed_orientations() const { return seed_orientations_; }
+
+  // orientation the given turn of the acquisition register makes of another
+  static int turned(int from, int steps) { return (from + steps) % kSeedRows; }
 
   // advance over the clock edge that ends the current cycle
   void clock(const InBeat& in, const OutBeat& out, const CprBeat& cpr, const Controls& ctl,
@@ -145,6 +158,7 @@ class EqAdaptModel {
     write_taps(ctl);
     guard_evaluate(ctl);
     estimate_offset(in, ctl);
+    estimate_orientation(in, ctl);
     if (srst) soft_reset();
     ++cycle_;
     publish();
@@ -305,6 +319,71 @@ class EqAdaptModel {
     seed_sums_.clear();
     seed_ready_ = 0;
     seed_source_ = Cplx{};
+    fourth_sums_ = {};
+    fourth_terms_.clear();
+    real_below_diagonal_ = complex_below_diagonal_ = complex_below_real_ = false;
+    best_ = kSeedDiagonal;
+  }
+
+  // |u|^4 of the first rows x, x - y and x - jy over the seed lanes, each
+  // |u|^2 taken in the scale of |x - y|^2 and shifted down before squaring
+  static std::array<int64_t, kSeedRows> fourth_terms(const InBeat& in) {
+    std::array<int64_t, kSeedRows> sum{};
+    for (int s = kSamples - 2 * kSeedLanes; s < kSamples; ++s) {
+      const Cplx& x = in.sample[0][s];
+      const Cplx& y = in.sample[1][s];
+      const int64_t power[kSeedRows] = {
+          x.re * x.re + x.im * x.im,
+          (x.re - y.re) * (x.re - y.re) + (x.im - y.im) * (x.im - y.im),
+          (x.re + y.im) * (x.re + y.im) + (x.im - y.re) * (x.im - y.re)};
+      for (int row = 0; row < kSeedRows; ++row) {
+        const int64_t level = row == kSeedDiagonal ? power[row] >> (kPowerShift - 1) : power[row] >> kPowerShift;
+        sum[row] += level * level;
+      }
+    }
+    return sum;
+  }
+
+  // Sums of the orientations, halved together once one reaches a quarter of
+  // the range. The compare and the choice each take one clock.
+  void estimate_orientation(const InBeat& in, const Controls& ctl) {
+    if (complex_below_diagonal_ && complex_below_real_) {
+      best_ = kSeedComplex;
+    } else {
+      best_ = real_below_diagonal_ ? kSeedReal : kSeedDiagonal;
+    }
+    real_below_diagonal_ = fourth_sums_[kSeedReal] < fourth_sums_[kSeedDiagonal];
+    complex_below_diagonal_ = fourth_sums_[kSeedComplex] < fourth_sums_[kSeedDiagonal];
+    complex_below_real_ = fourth_sums_[kSeedComplex] < fourth_sums_[kSeedReal];
+
+    if (!fourth_terms_.empty() && fourth_terms_.front().due == cycle_) {
+      const FourthTerm term = fourth_terms_.front();
+      fourth_terms_.pop_front();
+      const int64_t top = int64_t{1} << (kFourthSumW - 2);
+      bool halve = false;
+      for (int64_t sum : fourth_sums_) halve = halve || sum >= top;
+      for (int row = 0; row < kSeedRows; ++row) {
+        int64_t kept = fourth_sums_[row];
+        if (term.restart) {
+          kept = 0;
+        } else if (halve) {
+          kept >>= 1;
+        }
+        if (term.take) {
+          fourth_sums_[row] = kept + term.sum[row];
+        } else if (term.restart) {
+          fourth_sums_[row] = 0;
+        }
+      }
+      if (term.take && halve && !term.restart) ++fourth_halvings_;
+    }
+
+    FourthTerm term;
+    term.due = cycle_ + kFourthTake;
+    term.take = in.valid && ctl.seed_estimate;
+    term.restart = ctl.seed_restart;
+    if (term.take) term.sum = fourth_terms(in);
+    if (term.take || term.restart) fourth_terms_.push_back(term);
   }
 
   // Lag-one sum over the last four lanes, both polarizations. A beat joins
@@ -576,9 +655,11 @@ class EqAdaptModel {
       taps_ = lowpass_taps();
       written = rewrite = true;
     } else if (shift_rise) {
-      taps_ = oriented_taps(seed_source_, orientation_q_);
+      const int orientation = turned(best_, orientation_q_);
+      taps_ = oriented_taps(seed_source_, orientation);
       written = rewrite = true;
       ++shifted_seeds_;
+      seed_orientations_.push_back(orientation);
     } else if (swap_rise) {
       const Bank old = taps_;
       taps_[0] = old[2];
@@ -744,6 +825,20 @@ class EqAdaptModel {
   int orientation_q_ = 0;
   int64_t shifted_seeds_ = 0;
   int64_t seed_halvings_ = 0;
+  struct FourthTerm {
+    int64_t due = 0;
+    bool take = false;
+    bool restart = false;
+    std::array<int64_t, kSeedRows> sum{};
+  };
+  std::deque<FourthTerm> fourth_terms_;
+  std::array<int64_t, kSeedRows> fourth_sums_{};
+  bool real_below_diagonal_ = false;
+  bool complex_below_diagonal_ = false;
+  bool complex_below_real_ = false;
+  int best_ = kSeedDiagonal;
+  std::vector<int> seed_orientations_;
+  int64_t fourth_halvings_ = 0;
 };
 
 }  // namespace mkb::eq

@@ -209,4 +209,25 @@ double median(std::vector<double> values) {
   return values.size() % 2 ? values[middle] : 0.5 * (values[middle - 1] + values[middle]);
 }
 
+std::string seed_orientation_text(const Channel& channel) {
+  const auto& jones = channel.jones();
+  const cplx rows[3][kPols] = {{1.0, 0.0}, {M_SQRT1_2, -M_SQRT1_2}, {M_SQRT1_2, cplx(0.0, -M_SQRT1_2)}};
+  std::string text = "seed orientation: X split";
+  int best = 0;
+  double furthest = -1.0;
+  for (int row = 0; row < 3; ++row) {
+    const cplx a = rows[row][0] * jones[0][0] + rows[row][1] * jones[1][0];
+    const cplx b = rows[row][0] * jones[0][1] + rows[row][1] * jones[1][1];
+    const double split = std::norm(a) / (std::norm(a) + std::norm(b));
+    text += format(" %.3f", split);
+    if (std::abs(split - 0.5) > furthest) {
+      furthest = std::abs(split - 0.5);
+      best = row;
+    }
+  }
+  text += format(", best by the channel %d, taken", best);
+  for (int orientation : eq_seed_orientations()) text += format(" %d", orientation);
+  return text;
+}
+
 }  // namespace mkb

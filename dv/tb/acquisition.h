@@ -93,4 +93,12 @@ bool await_state(Bench& bench, uint32_t state, uint64_t budget);
 
 double median(std::vector<double> values);
 
+// orientation of every shifted seed the adaptation model wrote, in order
+std::vector<int> eq_seed_orientations();
+
+// power split of transmitted X in output X for each seed orientation, from
+// the channel's Jones matrix, the orientation that splits furthest from one
+// half, and the orientations the seeds took
+std::string seed_orientation_text(const Channel& channel);
+
 }  // namespace mkb

@@ -1,5 +1,6 @@
 #include <memory>
 #include <string>
+#include <vector>
 
 #include "../model/eq_adapt_model.h"
 #include "../model/mimo_eq_model.h"
@@ -68,6 +69,7 @@ struct AdaptationPorts {
   eq::Controls controls;
   int64_t error_power = 0;
   bool singular_event = false;
+  int best_orientation = 0;
 };
 
 // The equalizer and adaptation models run in a closed loop on the observed
@@ -106,6 +108,15 @@ class EqTap {
                          static_cast<unsigned long long>(shifted_seeds_),
                          static_cast<unsigned long long>(row_swaps_), static_cast<unsigned long long>(bypasses_),
                          static_cast<unsigned long long>(freezes_)));
+    if (adapt_ && !adapt_->seed_orientations().empty()) {
+      std::string taken;
+      for (int orientation : adapt_->seed_orientations()) taken += format(" %d", orientation);
+      checks().info("eq tap: shifted seed orientations (0 diagonal, 1 real, 2 complex):" + taken);
+    }
+  }
+
+  std::vector<int> seed_orientations() const {
+    return adapt_ ? adapt_->seed_orientations() : std::vector<int>{};
   }
 
  private:
@@ -204,6 +215,9 @@ class EqTap {
                     static_cast<long long>(adapt_->power()));
     if (what.empty() && adaptation_.singular_event != adapt_->singular())
       what = format("singular_event %d, model %d", adaptation_.singular_event, adapt_->singular());
+    if (what.empty() && adaptation_.best_orientation != adapt_->best_orientation())
+      what = format("seed orientation of the smallest sum %d, model %d", adaptation_.best_orientation,
+                    adapt_->best_orientation());
     if (what.empty()) return;
     if (load_differ_ == 0) checks().fail(cycles_, "eq tap", "adaptation: " + what);
     ++load_differ_;
@@ -266,6 +280,8 @@ EqTap& tap() {
 
 void report_eq_tap() { tap().summary(); }
 
+std::vector<int> eq_seed_orientations() { return tap().seed_orientations(); }
+
 }  // namespace mkb
 
 extern "C" void mkb_eq_tap(svBit in_reset, svBit in_srst, const svBitVecVal* in_meta, const svBitVecVal* in_sample,
@@ -294,7 +310,8 @@ extern "C" void mkb_eq_adapt_tap(svBit in_reset, svBit in_srst, const svBitVecVa
                                  unsigned radius_outer, unsigned mu, unsigned mu_dd, unsigned leak_shift, svBit freeze,
                                  svBit reseed, svBit shift_seed, unsigned orientation, svBit seed_estimate, svBit seed_restart,
                                  svBit swap_rows, svBit bypass, svBit singular_enable,
-                                 unsigned singular_threshold, unsigned error_power, svBit singular_event) {
+                                 unsigned singular_threshold, unsigned error_power, svBit singular_event,
+                                 unsigned best) {
   namespace m = mkb;
   m::AdaptationPorts ports;
   ports.reset = in_reset;
@@ -341,5 +358,6 @@ extern "C" void mkb_eq_adapt_tap(svBit in_reset, svBit in_srst, const svBitVecVa
 
   ports.error_power = error_power;
   ports.singular_event = singular_event;
+  ports.best_orientation = static_cast<int>(best);
   m::tap().adaptation(ports);
 }

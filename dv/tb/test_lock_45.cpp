@@ -55,6 +55,7 @@ void test_lock_45_degrees(const RunOptions& options) {
     checks().info(format("lock after %lld symbols lost %lld symbols later", static_cast<long long>(entered),
                          static_cast<long long>(watch.cycle() - start) * kLanes - entered));
   }
+  checks().info(seed_orientation_text(bench.adc.channel()));
   const AcqTally tally = acq_tally();
   checks().info(format("%d visits to LOCKED, %llu timeouts, %llu early losses, %llu seed turns",
                        visits, static_cast<unsigned long long>(tally.timeouts),

@@ -32,6 +32,7 @@ LockTime lock_run(const RunOptions& options, const ChannelConfig& channel, const
   if (!start_case(bench, channel, settings)) return result;
   const uint64_t start = bench.dut.cycle();
   result.locked = watch.poll(MKB_ST_LOCKED, kLockSymbols / kLanes);
+  checks().info(label + ", " + seed_orientation_text(bench.adc.channel()));
   if (!result.locked) {
     uint32_t state = 0;
     uint32_t timeouts = 0;

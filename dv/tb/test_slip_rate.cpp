@@ -63,6 +63,7 @@ void test_slip_rate(const RunOptions& options) {
       return;
     }
     const int64_t lock = await_lock(bench, watch, attempts * kLockCycles);
+    checks().info(seed_orientation_text(bench.adc.channel()));
     if (lock < 0) {
       std::fclose(file);
       return;

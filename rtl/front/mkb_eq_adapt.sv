@@ -112,6 +112,7 @@ module mkb_eq_adapt
   logic shift_seed_prev_q;
   logic shift_seed;
   seed_orientation_e orientation_q;
+  seed_orientation_e best_orientation;
   tap_bank_t shifted_bank;
   tap_bank_t seed_bank;
   logic swap_rows;
@@ -345,7 +346,8 @@ module mkb_eq_adapt
       .estimate_i   (cmd_i.seed_estimate),
       .restart_i    (cmd_i.seed_restart),
       .orientation_i(orientation_q),
-      .seed_o       (shifted_bank)
+      .seed_o       (shifted_bank),
+      .best_o       (best_orientation)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -18,7 +18,8 @@ module mkb_eq_seed
     input  logic              estimate_i,
     input  logic              restart_i,
     input  seed_orientation_e orientation_i,
-    output tap_bank_t         seed_o
+    output tap_bank_t         seed_o,
+    output seed_orientation_e best_o
 );
 
   localparam int unsigned SEED_LANES = 4;
@@ -42,11 +43,30 @@ module mkb_eq_seed
   localparam logic [READY_W-1:0] READY = READY_W'(SEED_DELAY - 1);
   localparam int unsigned TURN_W = SEED_ANGLE_W + 3;
   localparam int unsigned SCALED_W = COEF_W + PHASOR_W + 1;
+  localparam int unsigned POL_X = 0;
+  localparam int unsigned POL_Y = 1;
+  localparam int unsigned ROWS = 3;
+  localparam int unsigned ROW_W = SAMPLE_W + 1;
+  localparam int unsigned ROW_POWER_W = 2 * ROW_W - 1;
+  localparam int unsigned POWER_SHIFT = 8;
+  localparam int unsigned LEVEL_W = ROW_POWER_W - POWER_SHIFT;
+  localparam int unsigned FOURTH_W = 2 * LEVEL_W;
+  localparam int unsigned ROW_TERMS = 2 * SEED_LANES;
+  localparam int unsigned FOURTH_BEAT_W = FOURTH_W + $clog2(ROW_TERMS) + 1;
+  localparam int unsigned FOURTH_SUM_W = 40;
+  localparam int unsigned FOURTH_STAGES = 5 + $clog2(ROW_TERMS);
 
   typedef logic signed [SEED_SUM_W-1:0] sum_t;
   typedef logic signed [BEAT_W-1:0] beat_sum_t;
   typedef logic signed [COEF_W-1:0] coef_value_t;
   typedef logic signed [SCALED_W-1:0] scaled_t;
+
+  typedef logic [FOURTH_SUM_W-1:0] fourth_sum_t;
+
+  typedef struct packed {
+    logic signed [ROW_W-1:0] re;
+    logic signed [ROW_W-1:0] im;
+  } row_sample_t;
 
   typedef struct packed {
     logic signed [PRODUCT_W-1:0] re_re;
@@ -66,14 +86,21 @@ module mkb_eq_seed
     return half ? SEED_HALF_TAPS[reach] : SEED_TAPS[reach];
   endfunction
 
+  // orientation turned on by the steps of the acquisition register
+  function automatic seed_orientation_e turned(seed_orientation_e from, seed_orientation_e steps);
+    logic [2:0] index;
+    index = 3'(from) + 3'(steps);
+    return seed_orientation_e'(index >= 3'd3 ? 2'(index - 3'd3) : 2'(index));
+  endfunction
+
   function automatic coef_value_t round_scaled(scaled_t value);
     return COEF_W'((value + scaled_t'(PHASOR_ONE / 2)) >>> $clog2(PHASOR_ONE));
   endfunction
 
   // samples of the used lanes
   sample_t [POLS-1:0][2*SEED_LANES-1:0] sample_q;
-  logic [CONTROL_STAGES-1:0] take_q;
-  logic [CONTROL_STAGES-1:0] restart_q;
+  logic [FOURTH_STAGES-1:0] take_q;
+  logic [FOURTH_STAGES-1:0] restart_q;
 
   always_ff @(posedge clk_i) begin
     for (int pol = 0; pol < POLS; pol++) begin
@@ -91,8 +118,8 @@ module mkb_eq_seed
       take_q <= '0;
       restart_q <= '0;
     end else begin
-      take_q <= {take_q[CONTROL_STAGES-2:0], valid_i && estimate_i};
-      restart_q <= {restart_q[CONTROL_STAGES-2:0], restart_i};
+      take_q <= {take_q[FOURTH_STAGES-2:0], valid_i && estimate_i};
+      restart_q <= {restart_q[FOURTH_STAGES-2:0], restart_i};
     end
   end
 
@@ -325,11 +352,146 @@ module mkb_eq_seed
     end
   end
 
+  // first rows of the three orientations, x, x - y and x - jy, the diagonal
+  // one doubled in power to match the others
+  row_sample_t [ROWS-1:0][ROW_TERMS-1:0] row_q;
+  logic [ROWS-1:0][ROW_TERMS-1:0][ROW_POWER_W-1:0] square_re_q;
+  logic [ROWS-1:0][ROW_TERMS-1:0][ROW_POWER_W-1:0] square_im_q;
+  logic [ROWS-1:0][ROW_TERMS-1:0][LEVEL_W-1:0] level_q;
+  logic [ROWS-1:0][ROW_TERMS-1:0][FOURTH_BEAT_W-1:0] fourth_term_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int index = 0; index < ROW_TERMS; index++) begin
+      row_q[SEED_DIAGONAL][index].re <= ROW_W'(sample_q[POL_X][index].re);
+      row_q[SEED_DIAGONAL][index].im <= ROW_W'(sample_q[POL_X][index].im);
+      row_q[SEED_REAL][index].re <= ROW_W'(sample_q[POL_X][index].re) -
+          ROW_W'(sample_q[POL_Y][index].re);
+      row_q[SEED_REAL][index].im <= ROW_W'(sample_q[POL_X][index].im) -
+          ROW_W'(sample_q[POL_Y][index].im);
+      row_q[SEED_COMPLEX][index].re <= ROW_W'(sample_q[POL_X][index].re) +
+          ROW_W'(sample_q[POL_Y][index].im);
+      row_q[SEED_COMPLEX][index].im <= ROW_W'(sample_q[POL_X][index].im) -
+          ROW_W'(sample_q[POL_Y][index].re);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int row = 0; row < ROWS; row++) begin
+      for (int index = 0; index < ROW_TERMS; index++) begin
+        square_re_q[row][index] <= row_q[row][index].re * row_q[row][index].re;
+        square_im_q[row][index] <= row_q[row][index].im * row_q[row][index].im;
+      end
+    end
+  end
+
+  // |u|^2 >> POWER_SHIFT, then its square
+  always_ff @(posedge clk_i) begin
+    for (int row = 0; row < ROWS; row++) begin
+      for (int index = 0; index < ROW_TERMS; index++) begin
+        if (row == int'(SEED_DIAGONAL)) begin
+          level_q[row][index] <= LEVEL_W'((square_re_q[row][index] + square_im_q[row][index])
+                                          >> (POWER_SHIFT - 1));
+        end else begin
+          level_q[row][index] <= LEVEL_W'((square_re_q[row][index] + square_im_q[row][index])
+                                          >> POWER_SHIFT);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int row = 0; row < ROWS; row++) begin
+      for (int index = 0; index < ROW_TERMS; index++) begin
+        fourth_term_q[row][index] <= level_q[row][index] * level_q[row][index];
+      end
+    end
+  end
+
+  logic [ROWS-1:0][FOURTH_BEAT_W-1:0] fourth_beat;
+
+  for (genvar row = 0; row < ROWS; row++) begin : g_row
+    mkb_adder_tree #(
+        .INPUTS(ROW_TERMS),
+        .WIDTH (FOURTH_BEAT_W)
+    ) u_tree_fourth (
+        .clk_i (clk_i),
+        .term_i(fourth_term_q[row]),
+        .sum_o (fourth_beat[row])
+    );
+  end
+
+  // fourth-moment sums, halved together so that their order is kept
+  fourth_sum_t [ROWS-1:0] fourth_q;
+  fourth_sum_t [ROWS-1:0] fourth_kept;
+  logic fourth_take;
+  logic fourth_restart;
+  logic fourth_halve;
+
+  assign fourth_take = take_q[FOURTH_STAGES-1];
+  assign fourth_restart = restart_q[FOURTH_STAGES-1];
+
+  always_comb begin
+    fourth_halve = 1'b0;
+    for (int row = 0; row < ROWS; row++) begin
+      fourth_halve |= fourth_q[row][FOURTH_SUM_W-1:FOURTH_SUM_W-2] != '0;
+    end
+    for (int row = 0; row < ROWS; row++) begin
+      if (fourth_restart) fourth_kept[row] = '0;
+      else if (fourth_halve) fourth_kept[row] = fourth_q[row] >> 1;
+      else fourth_kept[row] = fourth_q[row];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fourth_q <= '0;
+    end else if (srst_i) begin
+      fourth_q <= '0;
+    end else if (fourth_take) begin
+      for (int row = 0; row < ROWS; row++) begin
+        fourth_q[row] <= fourth_kept[row] + FOURTH_SUM_W'(fourth_beat[row]);
+      end
+    end else if (fourth_restart) begin
+      fourth_q <= '0;
+    end
+  end
+
+  // orientation of the smallest sum, the earlier one on a tie
+  logic real_below_diagonal_q;
+  logic complex_below_diagonal_q;
+  logic complex_below_real_q;
+  seed_orientation_e best_q;
+  seed_orientation_e orientation;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      real_below_diagonal_q <= 1'b0;
+      complex_below_diagonal_q <= 1'b0;
+      complex_below_real_q <= 1'b0;
+      best_q <= SEED_DIAGONAL;
+    end else if (srst_i) begin
+      real_below_diagonal_q <= 1'b0;
+      complex_below_diagonal_q <= 1'b0;
+      complex_below_real_q <= 1'b0;
+      best_q <= SEED_DIAGONAL;
+    end else begin
+      real_below_diagonal_q <= fourth_q[SEED_REAL] < fourth_q[SEED_DIAGONAL];
+      complex_below_diagonal_q <= fourth_q[SEED_COMPLEX] < fourth_q[SEED_DIAGONAL];
+      complex_below_real_q <= fourth_q[SEED_COMPLEX] < fourth_q[SEED_REAL];
+      if (complex_below_diagonal_q && complex_below_real_q) best_q <= SEED_COMPLEX;
+      else if (real_below_diagonal_q) best_q <= SEED_REAL;
+      else best_q <= SEED_DIAGONAL;
+    end
+  end
+
+  assign orientation = turned(best_q, orientation_i);
+  assign best_o = best_q;
+
   // orientation of the rows
   always_comb begin
     seed_o = '0;
     for (int tap = 0; tap < NTAPS; tap++) begin
-      case (orientation_i)
+      case (orientation)
         SEED_REAL: begin
           seed_o[FILT_XX][tap].re = TAP_W'(half_re_q[tap]) <<< TAP_FRAC;
           seed_o[FILT_XX][tap].im = TAP_W'(half_im_q[tap]) <<< TAP_FRAC;
@@ -364,6 +526,10 @@ module mkb_eq_seed
   `MKB_ASSERT_INIT(beat_fits_sum, BEAT_W <= SEED_SUM_W - 2)
   `MKB_ASSERT(restart_clears, $past(restart && !take && !srst_i)
                               |-> sum_re_q == '0 && sum_im_q == '0, clk_i, rst_ni)
+  `MKB_ASSERT_INIT(fourth_beat_fits_sum, FOURTH_BEAT_W <= FOURTH_SUM_W - 2)
+  `MKB_ASSERT(fourth_restart_clears, $past(fourth_restart && !fourth_take && !srst_i)
+                                     |-> fourth_q == '0, clk_i, rst_ni)
+  `MKB_ASSERT(best_is_orientation, best_q != 2'd3, clk_i, rst_ni)
   `MKB_ASSERT_KNOWN(control_known, {valid_i, estimate_i, restart_i, orientation_i}, clk_i, rst_ni)
 
 endmodule

@@ -6,6 +6,7 @@
 #include <memory>
 #include <random>
 #include <string>
+#include <vector>
 
 #include "Vmkb_eq_adapt.h"
 #include "bits.h"
@@ -128,6 +129,8 @@ int main(int argc, char** argv) {
   int64_t check_cycle = -1, tone_checks = 0, shifts_seen = 0;
   int tone_orientation = 0;
   int64_t orientation_checks[3] = {};
+  int64_t best_checks[3] = {};
+  int64_t ambiguous_checks = 0;
 
   // guard events and the block ends they must replace, by stream
   const int64_t update_delay_eq = 16 + kLogGradLanes;
@@ -430,45 +433,72 @@ int main(int argc, char** argv) {
         }
       nontrivial_loads += differs;
     }
-    // the shifted seed of a clean tone, against h[d] exp(j pi f d) rounded
+    // The shifted seed of a clean tone, against h[d] exp(j pi f d) rounded.
+    // The tone fixes |u|^2 of each first row x, x - y and x - jy, so the
+    // orientation of the smallest fourth moment comes from the amplitudes and
+    // the phase between the polarizations. Near a tie either orientation of
+    // the two smallest is accepted.
     if (cycle == check_cycle && episode_clean) {
       episode_clean = false;
       ++tone_checks;
-      ++orientation_checks[tone_orientation];
       if (!dut->coef_load_o) report("load of the shifted seed", cycle, 0, 1);
-      for (int filter = 0; filter < 4; ++filter) {
-        for (int tap = 0; tap < kNtaps; ++tap) {
-          const int distance = tap - kCentreTap;
-          const int reach = std::abs(distance);
-          double seed = 0.0;
-          if (reach == 0) {
-            seed = 181.0;
-          } else if (reach % 2 == 1) {
-            seed = std::round(362.0 / (M_PI * reach)) * (reach % 4 == 3 ? -1.0 : 1.0);
-          }
-          // the turned seeds take round(h / sqrt 2), xy = -g or -jg, yx = g or -jg
-          const bool diagonal = filter == 0 || filter == 3;
-          const double angle = M_PI * tone_turns * distance;
-          const double scale = tone_orientation == 0 ? seed : std::round(seed / std::sqrt(2.0));
-          double want_re = scale * std::cos(angle);
-          double want_im = scale * std::sin(angle);
-          if (tone_orientation == 0 && !diagonal) {
-            want_re = want_im = 0.0;
-          } else if (tone_orientation == 1 && filter == 1) {
-            want_re = -want_re;
-            want_im = -want_im;
-          } else if (tone_orientation == 2 && !diagonal) {
-            const double turned_re = want_im;
-            want_im = -want_re;
-            want_re = turned_re;
-          }
-          const int64_t re = coef_bits.get_signed(coef_lsb(filter, tap) + kCoefW, kCoefW);
-          const int64_t im = coef_bits.get_signed(coef_lsb(filter, tap), kCoefW);
-          if (std::abs(re - want_re) > 1.5 || std::abs(im - want_im) > 1.5) {
-            report("shifted seed against the tone", cycle, re * 10000 + im,
-                   std::lround(want_re) * 10000 + std::lround(want_im));
+      const double ax = tone_amplitude[0];
+      const double ay = tone_amplitude[1];
+      const double between = tone_offset[0] - tone_offset[1];
+      const double row_power[3] = {2.0 * ax * ax, ax * ax + ay * ay - 2.0 * ax * ay * std::cos(between),
+                                   ax * ax + ay * ay - 2.0 * ax * ay * std::sin(between)};
+      int order[3] = {0, 1, 2};
+      std::sort(order, order + 3, [&](int a, int b) { return row_power[a] < row_power[b]; });
+      std::vector<int> candidates = {order[0]};
+      if (row_power[order[1]] < 1.1 * row_power[order[0]] + 200.0) candidates.push_back(order[1]);
+      auto differences = [&](int orientation) {
+        int count = 0;
+        for (int filter = 0; filter < 4; ++filter) {
+          for (int tap = 0; tap < kNtaps; ++tap) {
+            const int distance = tap - kCentreTap;
+            const int reach = std::abs(distance);
+            double seed = 0.0;
+            if (reach == 0) {
+              seed = 181.0;
+            } else if (reach % 2 == 1) {
+              seed = std::round(362.0 / (M_PI * reach)) * (reach % 4 == 3 ? -1.0 : 1.0);
+            }
+            // the turned seeds take round(h / sqrt 2), xy = -g or -jg, yx = g or -jg
+            const bool diagonal = filter == 0 || filter == 3;
+            const double angle = M_PI * tone_turns * distance;
+            const double scale = orientation == 0 ? seed : std::round(seed / std::sqrt(2.0));
+            double want_re = scale * std::cos(angle);
+            double want_im = scale * std::sin(angle);
+            if (orientation == 0 && !diagonal) {
+              want_re = want_im = 0.0;
+            } else if (orientation == 1 && filter == 1) {
+              want_re = -want_re;
+              want_im = -want_im;
+            } else if (orientation == 2 && !diagonal) {
+              const double turned_re = want_im;
+              want_im = -want_re;
+              want_re = turned_re;
+            }
+            const int64_t re = coef_bits.get_signed(coef_lsb(filter, tap) + kCoefW, kCoefW);
+            const int64_t im = coef_bits.get_signed(coef_lsb(filter, tap), kCoefW);
+            count += std::abs(re - want_re) > 1.5 || std::abs(im - want_im) > 1.5;
           }
         }
+        return count;
+      };
+      int matched = -1;
+      for (int best : candidates) {
+        const int orientation = EqAdaptModel::turned(best, tone_orientation);
+        if (matched < 0 && differences(orientation) == 0) {
+          matched = orientation;
+          ++best_checks[best];
+        }
+      }
+      if (matched < 0) {
+        report("shifted seed against the tone, orientation", cycle, model.best_orientation(), candidates[0]);
+      } else {
+        ++orientation_checks[matched];
+        ambiguous_checks += candidates.size() > 1;
       }
     }
     if (cycle == check_cycle) check_cycle = -1;
@@ -557,11 +587,16 @@ int main(int argc, char** argv) {
               static_cast<long long>(model.shifted_seeds()), static_cast<long long>(tone_checks),
               static_cast<long long>(orientation_checks[0]), static_cast<long long>(orientation_checks[1]),
               static_cast<long long>(orientation_checks[2]), static_cast<long long>(model.seed_halvings()));
+  std::printf("smallest fourth moment of a tone on the diagonal, real and complex row %lld/%lld/%lld times, "
+              "%lld near a tie, %lld halvings of the fourth-moment sums\n",
+              static_cast<long long>(best_checks[0]), static_cast<long long>(best_checks[1]),
+              static_cast<long long>(best_checks[2]), static_cast<long long>(ambiguous_checks),
+              static_cast<long long>(model.fourth_halvings()));
   const bool exercised = model.blocks_done() > 100 && model.dd_blocks_done() > 30 &&
                          nontrivial_loads > 100 && determinants_checked > 10 &&
                          model.shifted_seeds() >= cycles / 10000 && tone_checks >= cycles / 40000 &&
                          model.seed_halvings() > 0 && orientation_checks[0] > 0 && orientation_checks[1] > 0 &&
-                         orientation_checks[2] > 0;
+                         orientation_checks[2] > 0 && best_checks[0] > 0 && best_checks[1] > 0 && best_checks[2] > 0;
   if (!exercised) std::printf("stimulus did not exercise the update\n");
   const bool pass = errors == 0 && exercised;
   std::printf("%s: eq_adapt bit-exact, %lld mismatches\n", pass ? "PASS" : "FAIL",
