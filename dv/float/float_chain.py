@@ -87,9 +87,13 @@ class Build:
         # taps by the seed moved to the frequency-offset estimate when RDE starts.
         self.seed_shift = True
         self.reshape = False
-        # seed orientation of the attempt (0 diagonal, 1 real, 2 complex
-        # rotation by 45 degrees), which acquisition turns after a failed one
+        # Turn of the seed orientation (0 diagonal, 1 real, 2 complex
+        # rotation by 45 degrees), which acquisition advances after a failed
+        # attempt. seed_choice starts the turn from the orientation whose
+        # first row has the smallest fourth moment over TIMING, as the block
+        # does, and without it the turn is the orientation.
         self.seed_orientation = 0
+        self.seed_choice = True
 
         self.foe_shift = pick(12, 10, 8)
         # an estimate reaches the step 31 + K beats later, 2^K pairs a beat
@@ -379,15 +383,20 @@ def back_end(build, modulation, x, alpha, window, keep=None):
     used_lanes = (np.arange(BLOCK) % lanes >= lanes - build.grad_lanes)[None, :, None]
 
     bank = half_band_seed(taps)
+    # the block sums over the last four lanes of each beat and writes the seed
+    # from the sums as they stood SEED_LAG beats before CMA
+    first = build.los_beats
+    last = min(plan["cma"] * block_beats - SEED_LAG, x.shape[1] // build.beat)
+    beats = x[:, first * build.beat : last * build.beat].reshape(2, -1, build.beat)[:, :, -2 * SEED_LANES :]
     if build.seed_shift:
-        # the block sums the pairs inside the last four lanes of each beat and
-        # writes the seed from the sum as it stood SEED_LAG beats before CMA
-        first = build.los_beats
-        last = min(plan["cma"] * block_beats - SEED_LAG, x.shape[1] // build.beat)
-        beats = x[:, first * build.beat : last * build.beat].reshape(2, -1, build.beat)[:, :, -2 * SEED_LANES :]
         lag_one = (beats[:, :, 1:] * np.conj(beats[:, :, :-1])).sum()
         bank = shifted_seed(bank, np.angle(lag_one) / math.pi)
-    bank = oriented_seed(bank, build.seed_orientation)
+    orientation = build.seed_orientation
+    if build.seed_choice:
+        rows = (beats[0], (beats[0] - beats[1]) / math.sqrt(2), (beats[0] - 1j * beats[1]) / math.sqrt(2))
+        fourth = [np.sum(np.abs(row) ** 4) for row in rows]
+        orientation = (int(np.argmin(fourth)) + build.seed_orientation) % 3
+    bank = oriented_seed(bank, orientation)
     changes = {}
     y = np.zeros((2, symbols), complex)
     u = np.zeros((2, symbols), complex)
