@@ -270,10 +270,10 @@ states hold at the large build, and the outputs stay mixed. A mixed lock
 then loses and regains lock every few superframes without end, because a
 relock from FRAME keeps the taps.
 
-Each attempt that follows a failed one therefore starts CMA from another
-orientation of the seed (equalizer adaptation chapter, Seed orientation).
-The orientation register ``seed_orientation`` has three values, taken in
-this order:
+The first attempt therefore starts CMA from the orientation of the seed that
+the adaptation chooses from the equalizer input over TIMING, and each attempt
+that follows a failed one turns it one step further (equalizer adaptation
+chapter, Seed orientation). The three orientations are:
 
 .. list-table::
    :header-rows: 1
@@ -295,12 +295,24 @@ seeds leave output X with the power (1 + *s*\ :sub:`1`)/2, (1 −
 *s*\ :sub:`2`)/2 and (1 + *s*\ :sub:`3`)/2 of one transmitted polarization. One
 component of the unit vector is at least 1/√3 in magnitude, so at least one
 seed starts CMA with a split of 0.21 to 0.79 or better, far from the saddle.
+The chosen orientation is the one whose first row has the smallest fourth
+moment, which for a unitary channel is the one with the split furthest from
+one half.
+
+The register ``seed_orientation`` holds the turn from the chosen orientation,
+in the order of the table: ``SEED_DIAGONAL`` keeps it, ``SEED_REAL`` takes the
+next one and ``SEED_COMPLEX`` the one after, wrapping round. The register
+goes out as ``cmd_o.seed_orientation``, and the adaptation applies the turn to
+the shifted seed written at the entry to CMA.
 
 Every reseed pulse outside LOS advances the register: a timeout, a return
 limit and an early loss (below). The register returns to ``SEED_DIAGONAL``
-in LOS and on either reset, so the reseed that leaves LOS keeps the diagonal
-seed. The register goes out as ``cmd_o.seed_orientation``, and the adaptation
-applies it to the shifted seed written at the entry to CMA.
+in LOS and on either reset, so the reseed that leaves LOS keeps the chosen
+orientation. ``seed_restart`` in the first clock of TIMING after LOS restarts
+the fourth-moment sums together with the offset estimate, and a software reset
+clears both. A timeout or another reseed outside LOS does not restart them,
+so the sums run on through the later visits to TIMING, and a later attempt
+turns from the choice as it then stands.
 
 A lock that never delivered a clean pilot window ended a failed attempt. In
 LOCKED, when the first pilot window of the visit closes over the limit and
@@ -311,9 +323,10 @@ before. A loss of frame lock always goes to FRAME. The event has no status
 pulse or counter of its own and counts in ``CNT_LOCK_LOSSES``, and the
 lock that follows gives a ``relock`` pulse.
 
-A channel near 45° thus takes up to three attempts, each of about one lock
-time plus a pilot window (8,192 symbols), and misses the lock target of
-2\ :sup:`17` symbols. The measured lock times are in `Test`_.
+A channel near 45° therefore locks in its first attempt like any other. An
+attempt that fails all the same costs about one lock time plus a pilot window
+(8,192 symbols) before the next orientation is tried. The measured lock times
+are in `Test`_.
 
 Attempt bound
 -------------
@@ -659,7 +672,9 @@ symbols, takes as the lock the first visit to LOCKED that holds through
 three superframes, and then checks the BER over four superframes against
 the limit of the top-level 16-QAM test and that no lock loss is counted and
 no output beat is flagged lock lost after it. It reports the lock time, the
-visits to LOCKED, the timeouts, the early losses and the seed turns.
+visits to LOCKED, the timeouts, the early losses and the seed turns, and the
+orientations taken against the split that each orientation gives the channel's
+Jones matrix. ``make test-top-lock-time`` and the slip-rate run report the same.
 
 .. list-table::
    :header-rows: 1
@@ -669,78 +684,93 @@ visits to LOCKED, the timeouts, the early losses and the seed turns.
      - Lock held from (symbols)
      - BER (limit 1.05e-3)
    * - Test, 1
-     - diagonal
-     - 68,592
-     - 6.2e-4
+     - real
+     - 56,112
+     - 6.3e-4
+   * - Test, 2
+     - real
+     - 52,912
+     - 7.3e-4
+   * - Test, 3
+     - real
+     - 53,296
+     - 6.5e-4 outside one slip window
+   * - Test, 4
+     - real
+     - 54,768
+     - 5.4e-4
    * - Small, 1
-     - diagonal
+     - real
      - 61,824
-     - 9.0e-4
+     - 8.0e-4
    * - Small, 2
-     - diagonal
+     - real
      - 62,784
-     - 0.12, fails
+     - 6.3e-4
    * - Small, 3
-     - diagonal
-     - 59,008
-     - 8.0e-4 outside one slip window
+     - real
+     - 63,168
+     - 7.6e-4
    * - Small, 4
-     - diagonal
-     - 60,480
-     - 0.13, fails
+     - real
+     - 64,640
+     - 7.2e-4
    * - Large, 1
-     - diagonal timed out, real
-     - 160,000
-     - 5.9e-4
+     - real
+     - 93,440
+     - 6.2e-4
    * - Large, 2
-     - diagonal timed out, real
-     - 156,736
-     - 7.8e-4
+     - real
+     - 94,336
+     - 6.0e-4
    * - Large, 3
-     - diagonal timed out, real
-     - 173,760
-     - 6.2e-4 outside one slip window
+     - real
+     - 107,200
+     - 5.4e-4
    * - Large, 4
-     - diagonal timed out, real
-     - 166,912
-     - 7.4e-4
+     - real
+     - 100,352
+     - 6.5e-4
 
-The test build passes on seeds 2 to 4 as on seed 1, each locking on the
-diagonal seed. On seeds 2 and 4 of the small build the diagonal attempt
-locks on outputs that are still mixed, with a DD error power of about 150
-(``ADAPT_ERROR``), and slips about 15 times per superframe. The slip unit
-corrects the pilots, so the first pilot window stays within the limit, the
-attempt is not ended, and the test fails on its BER. A check of the DD error
-power before LOCKED would end such an attempt. It is not part of the design.
+The channel leaves output X with 0.500, 0.009 and 0.403 of one transmitted
+polarization in the diagonal, real and complex orientations, and every run
+chose the real one and locked in its first attempt, with no timeout, early
+loss or seed turn. On the diagonal seed alone, seeds 2 and 4 of the small
+build had locked on outputs that were still mixed (BER 0.12 and 0.13), and
+the large build had needed a second attempt (156,736 to 173,760 symbols).
 
-At the large build the slip-rate run (``+test=slip_rate +settle=0
-+frames=4``) locked within 2\ :sup:`17` symbols on 146 of the random
-channels 1 to 150 (16-QAM at 18 dB). The others are listed below with the
-runs that followed them further (``+attempts=4`` and more superframes).
+At the large build the slip-rate run (``+test=slip_rate +settle=0 +frames=4
++attempts=4``, 16-QAM at 18 dB) locked on every one of the random channels 1
+to 150 in its first attempt, within 81,728 to 107,584 symbols (median
+94,336), with no timeout, early loss or seed turn. No lock was lost in the
+four superframes that followed, 129 channels did not slip and 21 slipped once
+or twice (23 slips in all). The eleven channels whose diagonal split lies
+within 0.04 of one half (13, 23, 24, 31, 33, 54, 58, 70, 84, 96 and 114) chose
+the real or the complex orientation and locked within 81,728 to 102,080
+symbols. On the diagonal seed alone 146 channels had locked within
+2\ :sup:`17` symbols, those near 45° only in a second attempt, and three had
+slipped 64 to 111 times on mixed outputs.
 
-.. list-table::
-   :header-rows: 1
+The orientation taken was the one that the channel's Jones matrix separates
+best on 130 of the 150 channels. The others took an orientation with a split
+close to the best one in all but two cases. Channel 38 (splits 0.101, 0.441
+and 0.795) took the real orientation and channel 133 (0.033, 0.539 and 0.325)
+the complex one, and both still locked in the first attempt without a slip.
+A float simulation of the three sums over 740 beats, the length of channel
+38's TIMING, with a Jones matrix of the same splits, additive noise and no
+front end, chose the diagonal orientation in 397 of 400 runs and never the
+real one. What separates the block's input during TIMING from that
+simulation has not been traced. Every tap was bit exact in every run.
 
-   * - Channels
-     - Acquisition
-     - Lock held from (symbols)
-     - Slips after it
-   * - 23, 58, 84, 96
-     - diagonal timed out, real
-     - 152,064 to 167,360
-     - 0, 1, 0, 0 in 8 superframes
-   * - 24, 31, 33, 70, 114
-     - diagonal locked mixed, early loss, real
-     - 147,264 to 169,408
-     - none in 9 to 11 superframes
-
-Channels 13, 54 and 89 locked on outputs that were still mixed, passed the
-first pilot window and slipped 64 to 111 times in the first four
-superframes, after which the DD adaptation had separated the outputs and
-the slips stopped. Every other channel slipped at most five times in its
-four superframes. The DD error power at the entry to LOCKED was 52 to 140 on
-the other 138 channels that locked and 162 to 295 on the eight that locked
-mixed.
+``make test-top-lock-time`` (target (c), 20 runs per modulation with rail
+skew and a carrier offset) locked every run within 2\ :sup:`17` symbols of
+the first ADC beat. The test build (seed 1) took at most 53,616 symbols in
+QPSK and 57,776 in 16-QAM, the small build (seed 1) 62,336 and 65,920, and the
+large build (seeds 1 to 3) 104,704 and 105,792, with medians of 89,472 to
+95,744. The orientation taken was the best one for the channel's Jones matrix
+in 37 and 35 of the 40 runs at the test and small builds and in 104 of the
+120 at the large build, and it never left output X with a split within 0.21
+of one half.
 
 In every top-level test a C++ model written from this chapter runs beside
 the unit on the unit's own inputs and compares the state, every command and

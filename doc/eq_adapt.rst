@@ -263,7 +263,7 @@ the accumulators at the end of clock *t* + 1.
    * - ``adapt_reseed`` rises
      - Half-band seed.
    * - ``adapt_shift_seed`` rises
-     - Shifted seed in the orientation of ``cmd_i.seed_orientation`` (see
+     - Shifted seed in the chosen orientation turned by ``cmd_i.seed_orientation`` (see
        `Shifted seed`_ and `Seed orientation`_).
    * - ``adapt_swap_rows`` rises
      - Rows X and Y exchange: h\ :sub:`xx` ↔ h\ :sub:`yx` and
@@ -407,12 +407,74 @@ holds the half-band seed until it reads a sum formed after the reset.
 Seed orientation
 ----------------
 
-The shifted seed is written in one of three orientations, chosen by
-``cmd_i.seed_orientation`` (acquisition chapter, Seed orientation). The
-command is registered together with ``adapt_shift_seed``, so the orientation
-presented with the rising command is the one written. ``SEED_DIAGONAL``
-writes the seed above. The two turned orientations start from the half-band
-coefficients divided by √2 and rounded to the nearest integer:
+The shifted seed is written in one of three orientations (acquisition
+chapter, Seed orientation). The unit chooses one from the equalizer input
+over TIMING, and ``cmd_i.seed_orientation`` turns it on by zero, one or two
+steps in the order diagonal, real, complex, wrapping round. The command is
+registered together with ``adapt_shift_seed``, so the turn presented with the
+rising command is the one applied.
+
+For a unitary channel whose transmitted polarizations are independent and of
+equal power, the first row of a seed gives the output *u* = *a*·X +
+*b*·Y with \|\ *a*\|\ :sup:`2` + \|\ *b*\|\ :sup:`2` = 1, and
+
+   E\|\ *u*\|\ :sup:`4` = *m*\ :sub:`4` − 2·\|\ *a*\|\ :sup:`2`\ ·\|\ *b*\|\ :sup:`2`\ ·(*m*\ :sub:`4` − 2)
+
+where *m*\ :sub:`4` is the fourth moment of one polarization's sample at unit
+power. QPSK and 16-QAM have *m*\ :sub:`4` < 2. At two samples per symbol the
+pulse mixes neighbouring symbols, which scales *m*\ :sub:`4` − 2 by the same
+factor in every row, and additive noise adds the same term to every row.
+The row that separates the polarizations best therefore has the smallest
+fourth moment, while the power of *u* is the same in every row. The carrier
+phase and offset leave \|\ *u*\|\  unchanged.
+
+In every clock with ``cmd_i.seed_estimate`` high, a valid beat adds to three
+sums *F*\ :sub:`k`, one for the first row of each orientation, over the eight
+samples *s* = *s*\ :sub:`0` … *s*\ :sub:`0` + 7 of the lag-one sum:
+
+.. list-table::
+   :header-rows: 1
+
+   * - *k*
+     - Row
+     - *P*\ :sub:`k`\ (*s*) in LSB²
+   * - ``SEED_DIAGONAL``
+     - x
+     - 2·\|x(*s*)\|\ :sup:`2`
+   * - ``SEED_REAL``
+     - (x − y)/√2
+     - \|x(*s*) − y(*s*)\|\ :sup:`2`
+   * - ``SEED_COMPLEX``
+     - (x − j·y)/√2
+     - (Re x + Im y)\ :sup:`2` + (Im x − Re y)\ :sup:`2`
+
+Each *P*\ :sub:`k` is twice the row's power, at most 2\ :sup:`21` − 1, and
+
+   *F*\ :sub:`k` ← *F*\ :sub:`k` + Σ\ :sub:`s` ⌊\ *P*\ :sub:`k`\ (*s*) / 2\ :sup:`8`\ ⌋\ :sup:`2`
+
+The shifted power has 13 bits and its square 26, so a beat adds less than
+2\ :sup:`29`. The sums are 40 bits wide and unsigned. Before a beat is added,
+all three are halved (⌊\ *F* / 2⌋) when any of them is 2\ :sup:`38` or more,
+which keeps their order and rules out an overflow. At the default AGC target
+a sum grows by about 2\ :sup:`20` per beat, so TIMING seldom halves it.
+``cmd_i.seed_restart`` and a software reset clear the sums as they clear *S*.
+No divide is needed, because the rows of the three orientations have the same
+power.
+
+The chosen orientation is that of the smallest sum, and of the earlier in the
+order diagonal, real, complex on a tie, so all-zero sums choose the diagonal
+seed. The three comparisons are registered in one clock and the choice in the
+next. A beat at ``eq_in_meta_i`` in clock *t* is part of the sums from clock
+*t* + 9 and of the choice from clock *t* + 11, so a rising
+``adapt_shift_seed`` presented in clock *t* writes the orientation chosen from
+the beats presented up to clock *t* − 10. The path is one register per step:
+the rows, their squared parts, the shifted power, its square, three adder
+levels and the sum. It holds 48 products of 11 by 11 bits and 24 of 13 by 13
+bits at every build.
+
+``SEED_DIAGONAL`` writes the seed above. The two turned orientations start
+from the half-band coefficients divided by √2 and rounded to the nearest
+integer:
 
 .. list-table::
    :header-rows: 1
@@ -459,6 +521,15 @@ Up to the rounding, both turned banks hold the Y row that the singularity
 guard would form from their X row, as the diagonal seed does. A reseed
 pulse still writes the diagonal half-band seed, because only the shifted
 seed at the entry to CMA starts an adaptation.
+
+The chosen orientation removes the collapse that ``make test-top-singular``
+needs for its case without the guard. Its channel (a rotation of 0.6 rad with
+6 dB of loss on Y) chooses the real orientation, and with the guard off the
+outputs correlate at 0.035 in FRAME at the test build and 0.031 at the small
+build (seed 1), against the 0.5 that the case requires, so the test fails.
+With the guard on it locks at both builds, the outputs correlating at 0.026
+and 0.033. A channel that collapses the rows from the chosen orientation has
+not been found, and the test is left as it is.
 
 Singularity guard
 -----------------
@@ -953,7 +1024,12 @@ and amplitudes up to full scale, so that some sums are halved. After such an
 estimate, restarted at its start and not disturbed by a reseed, bypass or
 software reset, the testbench also checks the loaded bank against the half-band
 coefficients times exp(j·π·\ *f*·(*n* − *c*)) computed in floating point,
-within 1.5 in each part. The equalizer stream follows the input by
+within 1.5 in each part, in the orientation that the tone's fourth moments
+give turned by the command. The tone fixes the power of each first row from
+the two amplitudes and the phase between the polarizations, so the smallest
+is found in floating point. When the second smallest lies within 10 % (and
+200 LSB²) of it, either of the two is accepted. A run must see each of the
+three orientations chosen by a tone and each written. The equalizer stream follows the input by
 9 clocks and the CPR stream by 92 (99 and 107 in the small and large
 builds). Runs with the equalizer stream 1 to 123
 clocks behind and the CPR stream 20 to 121 clocks behind pass as well, and
@@ -993,22 +1069,29 @@ reach 15 dB on different polarizations.
      - Last result
    * - ``test-eq-adapt``, 200,000 clocks, seed 1
      - test
-     - pass, 11,508 blocks (3,545 DD), 6,119 loads, 5,169 banks judged,
-       762 guard re-seeds, 372 determinants checked and 390 skipped at a
-       clamp, 52 shifted seeds, 13 of them checked against a tone, 6
-       halvings of the offset sum, no mismatch
+     - pass, 11,472 blocks (3,861 DD), 5,943 loads, 4,985 banks judged,
+       900 guard re-seeds, 639 determinants checked and 261 skipped at a
+       clamp, 42 shifted seeds, 10 of them checked against a tone (written
+       diagonal, real and complex 2, 2 and 6 times, chosen 6, 1 and 3 times,
+       2 near a tie), 9 halvings of the offset sum and 31 of the
+       fourth-moment sums, no mismatch
    * - ``test-eq-adapt-small``, 100,000 clocks, CPR stream 99 clocks behind
      - small
-     - pass, 23,829 blocks (10,080 DD), 12,195 loads, 9,723 banks judged,
-       415 guard re-seeds, 188 determinants checked and 227 skipped at a
-       clamp, 19 shifted seeds, 7 of them checked against a tone, 3 halvings
-       of the offset sum, no mismatch
+     - pass, 23,872 blocks (8,502 DD), 11,268 loads, 8,528 banks judged,
+       460 guard re-seeds, 240 determinants checked and 220 skipped at a
+       clamp, 15 shifted seeds, 6 of them checked against a tone (written
+       diagonal, real and complex 4, 1 and 1 times, chosen 1, 3 and 2
+       times), 4 halvings of the offset sum and 9 of the fourth-moment sums,
+       no mismatch
    * - ``test-eq-adapt``, 50,000 clocks, CPR stream 106 clocks behind
      - large
      - pass before the separate DD step size, 47,782 blocks (16,381 DD),
        24,473 loads, 291 guard re-seeds, 135 determinants checked and 156
-       skipped at a clamp, no mismatch. Not run since, and not with the
-       shifted seed.
+       skipped at a clamp, no mismatch. With the chosen orientation it is
+       bit exact (48,098 blocks, 26,691 loads, no mismatch) but fails its
+       check of the stimulus, because 50,000 clocks hold only two tone
+       checks (the real orientation chosen twice, written once real and once
+       complex) and no halving of the offset sum.
    * - ``test-eq-loop``
      - test
      - pass, 21.3 and 21.5 dB over blocks 300 to 339 (5.6 and 4.6 dB with

@@ -212,8 +212,9 @@ independent QPSK-like streams average to zero. At an equal split
 α\ :sup:`4` and β\ :sup:`4` differ by about half a turn they cancel. A is
 then a sum of cross terms and noise with no steady angle, so the step
 wanders while the phases drift with the adapting taps, and a lock on such
-outputs slips often and is lost. Acquisition control starts the next attempt
-from another seed orientation in that case (acquisition chapter, Seed
+outputs slips often and is lost. The seed orientation of the first attempt
+is therefore chosen to separate the polarizations, and a failed attempt is
+followed by one from another orientation (acquisition chapter, Seed
 orientation).
 
 The step register is updated in each clock, with this priority:
