@@ -122,7 +122,8 @@ class EqAdaptModel {
   static constexpr int kSeedRows = 3;
   static constexpr int kPowerShift = 8;
   static constexpr int kFourthSumW = 40;
-  static constexpr int kFourthTake = 5 + log2_exact(2 * kSeedLanes);
+  static constexpr int kFourthLanes = kLanes > 16 ? 16 : kSeedLanes;
+  static constexpr int kFourthTake = 5 + log2_exact(2 * kFourthLanes);
 
   EqAdaptModel() { reset(); }
 
@@ -325,11 +326,11 @@ class EqAdaptModel {
     best_ = kSeedDiagonal;
   }
 
-  // |u|^4 of the first rows x, x - y and x - jy over the seed lanes, each
+  // |u|^4 of the first rows x, x - y and x - jy over the last lanes, each
   // |u|^2 taken in the scale of |x - y|^2 and shifted down before squaring
   static std::array<int64_t, kSeedRows> fourth_terms(const InBeat& in) {
     std::array<int64_t, kSeedRows> sum{};
-    for (int s = kSamples - 2 * kSeedLanes; s < kSamples; ++s) {
+    for (int s = kSamples - 2 * kFourthLanes; s < kSamples; ++s) {
       const Cplx& x = in.sample[0][s];
       const Cplx& y = in.sample[1][s];
       const int64_t power[kSeedRows] = {

@@ -51,7 +51,9 @@ module mkb_eq_seed
   localparam int unsigned POWER_SHIFT = 8;
   localparam int unsigned LEVEL_W = ROW_POWER_W - POWER_SHIFT;
   localparam int unsigned FOURTH_W = 2 * LEVEL_W;
-  localparam int unsigned ROW_TERMS = 2 * SEED_LANES;
+  localparam int unsigned FOURTH_LANES = LANES > 16 ? 16 : SEED_LANES;
+  localparam int unsigned FOURTH_FIRST = SAMPLES - 2 * FOURTH_LANES;
+  localparam int unsigned ROW_TERMS = 2 * FOURTH_LANES;
   localparam int unsigned FOURTH_BEAT_W = FOURTH_W + $clog2(ROW_TERMS) + 1;
   localparam int unsigned FOURTH_SUM_W = 40;
   localparam int unsigned FOURTH_STAGES = 5 + $clog2(ROW_TERMS);
@@ -352,6 +354,18 @@ module mkb_eq_seed
     end
   end
 
+  // The fourth moments take more lanes than the offset estimate at the large
+  // build, whose TIMING holds too few beats for four.
+  sample_t [POLS-1:0][ROW_TERMS-1:0] fourth_sample_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int pol = 0; pol < POLS; pol++) begin
+      for (int index = 0; index < ROW_TERMS; index++) begin
+        fourth_sample_q[pol][index] <= sample_i[pol][FOURTH_FIRST+index];
+      end
+    end
+  end
+
   // first rows of the three orientations, x, x - y and x - jy, the diagonal
   // one doubled in power to match the others
   row_sample_t [ROWS-1:0][ROW_TERMS-1:0] row_q;
@@ -362,16 +376,16 @@ module mkb_eq_seed
 
   always_ff @(posedge clk_i) begin
     for (int index = 0; index < ROW_TERMS; index++) begin
-      row_q[SEED_DIAGONAL][index].re <= ROW_W'(sample_q[POL_X][index].re);
-      row_q[SEED_DIAGONAL][index].im <= ROW_W'(sample_q[POL_X][index].im);
-      row_q[SEED_REAL][index].re <= ROW_W'(sample_q[POL_X][index].re) -
-          ROW_W'(sample_q[POL_Y][index].re);
-      row_q[SEED_REAL][index].im <= ROW_W'(sample_q[POL_X][index].im) -
-          ROW_W'(sample_q[POL_Y][index].im);
-      row_q[SEED_COMPLEX][index].re <= ROW_W'(sample_q[POL_X][index].re) +
-          ROW_W'(sample_q[POL_Y][index].im);
-      row_q[SEED_COMPLEX][index].im <= ROW_W'(sample_q[POL_X][index].im) -
-          ROW_W'(sample_q[POL_Y][index].re);
+      row_q[SEED_DIAGONAL][index].re <= ROW_W'(fourth_sample_q[POL_X][index].re);
+      row_q[SEED_DIAGONAL][index].im <= ROW_W'(fourth_sample_q[POL_X][index].im);
+      row_q[SEED_REAL][index].re <= ROW_W'(fourth_sample_q[POL_X][index].re) -
+          ROW_W'(fourth_sample_q[POL_Y][index].re);
+      row_q[SEED_REAL][index].im <= ROW_W'(fourth_sample_q[POL_X][index].im) -
+          ROW_W'(fourth_sample_q[POL_Y][index].im);
+      row_q[SEED_COMPLEX][index].re <= ROW_W'(fourth_sample_q[POL_X][index].re) +
+          ROW_W'(fourth_sample_q[POL_Y][index].im);
+      row_q[SEED_COMPLEX][index].im <= ROW_W'(fourth_sample_q[POL_X][index].im) -
+          ROW_W'(fourth_sample_q[POL_Y][index].re);
     end
   end
 
@@ -523,6 +537,7 @@ module mkb_eq_seed
   end
 
   `MKB_ASSERT_INIT(lanes_hold_seed_lanes, LANES >= SEED_LANES)
+  `MKB_ASSERT_INIT(lanes_hold_fourth_lanes, LANES >= FOURTH_LANES)
   `MKB_ASSERT_INIT(beat_fits_sum, BEAT_W <= SEED_SUM_W - 2)
   `MKB_ASSERT(restart_clears, $past(restart && !take && !srst_i)
                               |-> sum_re_q == '0 && sum_im_q == '0, clk_i, rst_ni)
