@@ -741,34 +741,41 @@ the large build had needed a second attempt (156,736 to 173,760 symbols).
 
 At the large build the slip-rate run (``+test=slip_rate +settle=0 +frames=4
 +attempts=4``, 16-QAM at 18 dB) locked on every one of the random channels 1
-to 150 in its first attempt, within 81,728 to 107,584 symbols (median
-94,336), with no timeout, early loss or seed turn. No lock was lost in the
-four superframes that followed, 129 channels did not slip and 21 slipped once
+to 150 in its first attempt, within 80,512 to 107,584 symbols (median
+93,888), with no timeout, early loss or seed turn. No lock was lost in the
+four superframes that followed, 130 channels did not slip and 20 slipped once
 or twice (23 slips in all). The eleven channels whose diagonal split lies
 within 0.04 of one half (13, 23, 24, 31, 33, 54, 58, 70, 84, 96 and 114) chose
 the real or the complex orientation and locked within 81,728 to 102,080
 symbols. On the diagonal seed alone 146 channels had locked within
 2\ :sup:`17` symbols, those near 45° only in a second attempt, and three had
-slipped 64 to 111 times on mixed outputs.
+slipped 64 to 111 times on mixed outputs. Every tap was bit exact in every
+run.
 
 The orientation taken was the one that the channel's Jones matrix separates
-best on 130 of the 150 channels. The others took an orientation with a split
-close to the best one in all but two cases. Channel 38 (splits 0.101, 0.441
-and 0.795) took the real orientation and channel 133 (0.033, 0.539 and 0.325)
-the complex one, and both still locked in the first attempt without a slip.
-A float simulation of the three sums over 740 beats, the length of channel
-38's TIMING, with a Jones matrix of the same splits, additive noise and no
-front end, chose the diagonal orientation in 397 of 400 runs and never the
-real one. What separates the block's input during TIMING from that
-simulation has not been traced. Every tap was bit exact in every run.
+best on 138 of the 150 channels, and the others took one whose split was
+close to the best in all cases but channel 22 (splits 0.844, 0.831 and
+0.648), which took the complex orientation and locked in its first attempt
+with two slips. No channel took an orientation that left output X with a
+split within 0.148 of one half. With the sums over four lanes at the large
+build, the same run took the best orientation on 130 channels, and channel 38
+(0.101, 0.441 and 0.795) took the real one, 0.059 from one half (equalizer
+adaptation chapter, Seed orientation). Every channel locked in its first
+attempt then too.
+
+The same run at the test and small builds locked every channel in its first
+attempt, within 57,904 and 66,496 symbols at most, and lost no lock. It took
+the best orientation on 137 and 139 of the 150 channels, never one within
+0.25 and 0.23 of one half, and the channels slipped 20 and 22 times in all,
+at most twice each.
 
 ``make test-top-lock-time`` (target (c), 20 runs per modulation with rail
 skew and a carrier offset) locked every run within 2\ :sup:`17` symbols of
 the first ADC beat. The test build (seed 1) took at most 53,616 symbols in
 QPSK and 57,776 in 16-QAM, the small build (seed 1) 62,336 and 65,920, and the
-large build (seeds 1 to 3) 104,704 and 105,792, with medians of 89,472 to
-95,744. The orientation taken was the best one for the channel's Jones matrix
-in 37 and 35 of the 40 runs at the test and small builds and in 104 of the
+large build (seeds 1 to 3) 104,704 and 106,816, with medians of 89,472 to
+96,576. The orientation taken was the best one for the channel's Jones matrix
+in 37 and 35 of the 40 runs at the test and small builds and in 112 of the
 120 at the large build, and it never left output X with a split within 0.21
 of one half.
 

@@ -429,8 +429,10 @@ fourth moment, while the power of *u* is the same in every row. The carrier
 phase and offset leave \|\ *u*\|\  unchanged.
 
 In every clock with ``cmd_i.seed_estimate`` high, a valid beat adds to three
-sums *F*\ :sub:`k`, one for the first row of each orientation, over the eight
-samples *s* = *s*\ :sub:`0` … *s*\ :sub:`0` + 7 of the lag-one sum:
+sums *F*\ :sub:`k`, one for the first row of each orientation, over the
+samples *s* of its last *L*\ :sub:`F` lanes, 2·``LANES`` − 2·\ *L*\ :sub:`F` …
+2·``LANES`` − 1. *L*\ :sub:`F` is 4 at the test and small builds, the lanes of
+the lag-one sum, and 16 at the large build (see below):
 
 .. list-table::
    :header-rows: 1
@@ -453,10 +455,12 @@ Each *P*\ :sub:`k` is twice the row's power, at most 2\ :sup:`21` − 1, and
    *F*\ :sub:`k` ← *F*\ :sub:`k` + Σ\ :sub:`s` ⌊\ *P*\ :sub:`k`\ (*s*) / 2\ :sup:`8`\ ⌋\ :sup:`2`
 
 The shifted power has 13 bits and its square 26, so a beat adds less than
-2\ :sup:`29`. The sums are 40 bits wide and unsigned. Before a beat is added,
+2\ :sup:`29` at four lanes and 2\ :sup:`31` at sixteen. The sums are 40 bits
+wide and unsigned. Before a beat is added,
 all three are halved (⌊\ *F* / 2⌋) when any of them is 2\ :sup:`38` or more,
 which keeps their order and rules out an overflow. At the default AGC target
-a sum grows by about 2\ :sup:`20` per beat, so TIMING seldom halves it.
+a sum grows by about 2\ :sup:`20` per beat at four lanes and 2\ :sup:`22` at
+sixteen, so TIMING seldom halves it.
 ``cmd_i.seed_restart`` and a software reset clear the sums as they clear *S*.
 No divide is needed, because the rows of the three orientations have the same
 power.
@@ -465,12 +469,30 @@ The chosen orientation is that of the smallest sum, and of the earlier in the
 order diagonal, real, complex on a tie, so all-zero sums choose the diagonal
 seed. The three comparisons are registered in one clock and the choice in the
 next. A beat at ``eq_in_meta_i`` in clock *t* is part of the sums from clock
-*t* + 9 and of the choice from clock *t* + 11, so a rising
-``adapt_shift_seed`` presented in clock *t* writes the orientation chosen from
-the beats presented up to clock *t* − 10. The path is one register per step:
-the rows, their squared parts, the shifted power, its square, three adder
-levels and the sum. It holds 48 products of 11 by 11 bits and 24 of 13 by 13
-bits at every build.
+*t* + 9 and of the choice from clock *t* + 11 (*t* + 11 and *t* + 13 at the
+large build), so a rising ``adapt_shift_seed`` presented in clock *t* writes
+the orientation chosen from the beats presented up to clock *t* − 10 (*t* −
+12). The path is one register per step: the samples, the rows, their squared
+parts, the shifted power, its square, log\ :sub:`2`\ (2·\ *L*\ :sub:`F`) adder
+levels and the sum. It holds 6·2·\ *L*\ :sub:`F` products of 11 by 11 bits and
+3·2·\ *L*\ :sub:`F` of 13 by 13 bits, 48 and 24 at the test and small builds
+and 192 and 96 at the large build.
+
+The large build takes sixteen lanes because its TIMING holds only about 600
+to 800 beats. With four lanes there, channel 38 of the slip-rate run (16-QAM
+at 18 dB, splits of 0.101, 0.441 and 0.795 in the three orientations) chose
+the real orientation. Read every 50 clocks, the ratio of the real row's
+growth to the diagonal row's had a spread of 9 % from one reading to the
+next, and 50 clocks before the end of TIMING the two sums stood within 0.4 %
+of each other, while the formula above puts the means of these rows only a
+few percent apart. A float simulation of the sums over the same 740 beats,
+with a Jones matrix of the same splits and additive noise but without the
+front end and the timing loop's acquisition, chose the diagonal orientation
+in 397 of 400 runs, so the block's input during TIMING spreads the sums more
+than that simulation. Sixteen lanes hold four times the samples and halve
+the spread, and with them channel 38 chose the diagonal orientation
+(acquisition chapter, Test). At the test and small builds TIMING holds more
+beats, and four lanes chose the diagonal orientation for channel 38 there.
 
 ``SEED_DIAGONAL`` writes the seed above. The two turned orientations start
 from the half-band coefficients divided by √2 and rounded to the nearest
@@ -525,10 +547,10 @@ seed at the entry to CMA starts an adaptation.
 The chosen orientation removes the collapse that ``make test-top-singular``
 needs for its case without the guard. Its channel (a rotation of 0.6 rad with
 6 dB of loss on Y) chooses the real orientation, and with the guard off the
-outputs correlate at 0.035 in FRAME at the test build and 0.031 at the small
-build (seed 1), against the 0.5 that the case requires, so the test fails.
-With the guard on it locks at both builds, the outputs correlating at 0.026
-and 0.033. A channel that collapses the rows from the chosen orientation has
+outputs correlate at 0.035, 0.031 and 0.027 in FRAME at the test, small and
+large builds (seed 1), against the 0.5 that the case requires, so the test
+fails at every build. With the guard on it locks at every build, the outputs
+correlating at 0.026, 0.033 and 0.038. A channel that collapses the rows from the chosen orientation has
 not been found, and the test is left as it is.
 
 Singularity guard
@@ -1088,8 +1110,9 @@ reach 15 dB on different polarizations.
      - pass before the separate DD step size, 47,782 blocks (16,381 DD),
        24,473 loads, 291 guard re-seeds, 135 determinants checked and 156
        skipped at a clamp, no mismatch. With the chosen orientation it is
-       bit exact (48,098 blocks, 26,691 loads, no mismatch) but fails its
-       check of the stimulus, because 50,000 clocks hold only two tone
+       bit exact with sixteen lanes in the sums (48,098 blocks, 26,691
+       loads, 25 halvings of the fourth-moment sums, no mismatch) but fails
+       its check of the stimulus, because 50,000 clocks hold only two tone
        checks (the real orientation chosen twice, written once real and once
        complex) and no halving of the offset sum.
    * - ``test-eq-loop``

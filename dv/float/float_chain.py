@@ -90,10 +90,12 @@ class Build:
         # Turn of the seed orientation (0 diagonal, 1 real, 2 complex
         # rotation by 45 degrees), which acquisition advances after a failed
         # attempt. seed_choice starts the turn from the orientation whose
-        # first row has the smallest fourth moment over TIMING, as the block
-        # does, and without it the turn is the orientation.
+        # first row has the smallest fourth moment over TIMING, summed over the
+        # last fourth_lanes lanes as the block does, and without it the turn is
+        # the orientation.
         self.seed_orientation = 0
         self.seed_choice = True
+        self.fourth_lanes = pick(4, 4, 16)
 
         self.foe_shift = pick(12, 10, 8)
         # an estimate reaches the step 31 + K beats later, 2^K pairs a beat
@@ -387,12 +389,14 @@ def back_end(build, modulation, x, alpha, window, keep=None):
     # from the sums as they stood SEED_LAG beats before CMA
     first = build.los_beats
     last = min(plan["cma"] * block_beats - SEED_LAG, x.shape[1] // build.beat)
-    beats = x[:, first * build.beat : last * build.beat].reshape(2, -1, build.beat)[:, :, -2 * SEED_LANES :]
+    timing = x[:, first * build.beat : last * build.beat].reshape(2, -1, build.beat)
+    beats = timing[:, :, -2 * SEED_LANES :]
     if build.seed_shift:
         lag_one = (beats[:, :, 1:] * np.conj(beats[:, :, :-1])).sum()
         bank = shifted_seed(bank, np.angle(lag_one) / math.pi)
     orientation = build.seed_orientation
     if build.seed_choice:
+        beats = timing[:, :, -2 * build.fourth_lanes :]
         rows = (beats[0], (beats[0] - beats[1]) / math.sqrt(2), (beats[0] - 1j * beats[1]) / math.sqrt(2))
         fourth = [np.sum(np.abs(row) ** 4) for row in rows]
         orientation = (int(np.argmin(fourth)) + build.seed_orientation) % 3
