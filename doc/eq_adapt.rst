@@ -263,7 +263,7 @@ the accumulators at the end of clock *t* + 1.
    * - ``adapt_reseed`` rises
      - Half-band seed.
    * - ``adapt_shift_seed`` rises
-     - Shifted seed in the orientation of ``cmd_i.seed_orientation`` (see
+     - Shifted seed in the chosen orientation turned by ``cmd_i.seed_orientation`` (see
        `Shifted seed`_ and `Seed orientation`_).
    * - ``adapt_swap_rows`` rises
      - Rows X and Y exchange: h\ :sub:`xx` ↔ h\ :sub:`yx` and
@@ -410,12 +410,96 @@ holds the half-band seed until it reads a sum formed after the reset.
 Seed orientation
 ----------------
 
-The shifted seed is written in one of three orientations, chosen by
-``cmd_i.seed_orientation`` (acquisition chapter, Seed orientation). The
-command is registered together with ``adapt_shift_seed``, so the orientation
-presented with the rising command is the one written. ``SEED_DIAGONAL``
-writes the seed above. The two turned orientations start from the half-band
-coefficients divided by √2 and rounded to the nearest integer:
+The shifted seed is written in one of three orientations (acquisition
+chapter, Seed orientation). The unit chooses one from the equalizer input
+over TIMING, and ``cmd_i.seed_orientation`` turns it on by zero, one or two
+steps in the order diagonal, real, complex, wrapping round. The command is
+registered together with ``adapt_shift_seed``, so the turn presented with the
+rising command is the one applied.
+
+For a unitary channel whose transmitted polarizations are independent and of
+equal power, the first row of a seed gives the output *u* = *a*·X +
+*b*·Y with \|\ *a*\|\ :sup:`2` + \|\ *b*\|\ :sup:`2` = 1, and
+
+   E\|\ *u*\|\ :sup:`4` = *m*\ :sub:`4` − 2·\|\ *a*\|\ :sup:`2`\ ·\|\ *b*\|\ :sup:`2`\ ·(*m*\ :sub:`4` − 2)
+
+where *m*\ :sub:`4` is the fourth moment of one polarization's sample at unit
+power. QPSK and 16-QAM have *m*\ :sub:`4` < 2. At two samples per symbol the
+pulse mixes neighbouring symbols, which scales *m*\ :sub:`4` − 2 by the same
+factor in every row, and additive noise adds the same term to every row.
+The row that separates the polarizations best therefore has the smallest
+fourth moment, while the power of *u* is the same in every row. The carrier
+phase and offset leave \|\ *u*\|\  unchanged.
+
+In every clock with ``cmd_i.seed_estimate`` high, a valid beat adds to three
+sums *F*\ :sub:`k`, one for the first row of each orientation, over the
+samples *s* of its last *L*\ :sub:`F` lanes, 2·``LANES`` − 2·\ *L*\ :sub:`F` …
+2·``LANES`` − 1. *L*\ :sub:`F` is 4 at the test and small builds, the lanes of
+the lag-one sum, and 16 at the large build (see below):
+
+.. list-table::
+   :header-rows: 1
+
+   * - *k*
+     - Row
+     - *P*\ :sub:`k`\ (*s*) in LSB²
+   * - ``SEED_DIAGONAL``
+     - x
+     - 2·\|x(*s*)\|\ :sup:`2`
+   * - ``SEED_REAL``
+     - (x − y)/√2
+     - \|x(*s*) − y(*s*)\|\ :sup:`2`
+   * - ``SEED_COMPLEX``
+     - (x − j·y)/√2
+     - (Re x + Im y)\ :sup:`2` + (Im x − Re y)\ :sup:`2`
+
+Each *P*\ :sub:`k` is twice the row's power, at most 2\ :sup:`21` − 1, and
+
+   *F*\ :sub:`k` ← *F*\ :sub:`k` + Σ\ :sub:`s` ⌊\ *P*\ :sub:`k`\ (*s*) / 2\ :sup:`8`\ ⌋\ :sup:`2`
+
+The shifted power has 13 bits and its square 26, so a beat adds less than
+2\ :sup:`29` at four lanes and 2\ :sup:`31` at sixteen. The sums are 40 bits
+wide and unsigned. Before a beat is added,
+all three are halved (⌊\ *F* / 2⌋) when any of them is 2\ :sup:`38` or more,
+which keeps their order and rules out an overflow. At the default AGC target
+a sum grows by about 2\ :sup:`20` per beat at four lanes and 2\ :sup:`22` at
+sixteen, so TIMING seldom halves it.
+``cmd_i.seed_restart`` and a software reset clear the sums as they clear *S*.
+No divide is needed, because the rows of the three orientations have the same
+power.
+
+The chosen orientation is that of the smallest sum, and of the earlier in the
+order diagonal, real, complex on a tie, so all-zero sums choose the diagonal
+seed. The three comparisons are registered in one clock and the choice in the
+next. A beat at ``eq_in_meta_i`` in clock *t* is part of the sums from clock
+*t* + 9 and of the choice from clock *t* + 11 (*t* + 11 and *t* + 13 at the
+large build), so a rising ``adapt_shift_seed`` presented in clock *t* writes
+the orientation chosen from the beats presented up to clock *t* − 10 (*t* −
+12). The path is one register per step: the samples, the rows, their squared
+parts, the shifted power, its square, log\ :sub:`2`\ (2·\ *L*\ :sub:`F`) adder
+levels and the sum. It holds 6·2·\ *L*\ :sub:`F` products of 11 by 11 bits and
+3·2·\ *L*\ :sub:`F` of 13 by 13 bits, 48 and 24 at the test and small builds
+and 192 and 96 at the large build.
+
+The large build takes sixteen lanes because its TIMING holds only about 600
+to 800 beats. With four lanes there, channel 38 of the slip-rate run (16-QAM
+at 18 dB, splits of 0.101, 0.441 and 0.795 in the three orientations) chose
+the real orientation. Read every 50 clocks, the ratio of the real row's
+growth to the diagonal row's had a spread of 9 % from one reading to the
+next, and 50 clocks before the end of TIMING the two sums stood within 0.4 %
+of each other, while the formula above puts the means of these rows only a
+few percent apart. A float simulation of the sums over the same 740 beats,
+with a Jones matrix of the same splits and additive noise but without the
+front end and the timing loop's acquisition, chose the diagonal orientation
+in 397 of 400 runs, so the block's input during TIMING spreads the sums more
+than that simulation. Sixteen lanes hold four times the samples and halve
+the spread, and with them channel 38 chose the diagonal orientation
+(acquisition chapter, Test). At the test and small builds TIMING holds more
+beats, and four lanes chose the diagonal orientation for channel 38 there.
+
+``SEED_DIAGONAL`` writes the seed above. The two turned orientations start
+from the half-band coefficients divided by √2 and rounded to the nearest
+integer:
 
 .. list-table::
    :header-rows: 1
@@ -462,6 +546,15 @@ Up to the rounding, both turned banks hold the Y row that the singularity
 guard would form from their X row, as the diagonal seed does. A reseed
 pulse still writes the diagonal half-band seed, because only the shifted
 seed at the entry to CMA starts an adaptation.
+
+The chosen orientation removes the collapse that ``make test-top-singular``
+needs for its case without the guard. Its channel (a rotation of 0.6 rad with
+6 dB of loss on Y) chooses the real orientation, and with the guard off the
+outputs correlate at 0.035, 0.031 and 0.027 in FRAME at the test, small and
+large builds (seed 1), against the 0.5 that the case requires, so the test
+fails at every build. With the guard on it locks at every build, the outputs
+correlating at 0.026, 0.033 and 0.038. A channel that collapses the rows from the chosen orientation has
+not been found, and the test is left as it is.
 
 Singularity guard
 -----------------
@@ -956,7 +1049,12 @@ and amplitudes up to full scale, so that some sums are halved. After such an
 estimate, restarted at its start and not disturbed by a reseed, bypass or
 software reset, the testbench also checks the loaded bank against the half-band
 coefficients times exp(j·π·\ *f*·(*n* − *c*)) computed in floating point,
-within 1.5 in each part. The equalizer stream follows the input by
+within 1.5 in each part, in the orientation that the tone's fourth moments
+give turned by the command. The tone fixes the power of each first row from
+the two amplitudes and the phase between the polarizations, so the smallest
+is found in floating point. When the second smallest lies within 10 % (and
+200 LSB²) of it, either of the two is accepted. A run must see each of the
+three orientations chosen by a tone and each written. The equalizer stream follows the input by
 9 clocks and the CPR stream by 92 (99 and 107 in the small and large
 builds), one clock less than the 93, 100 and 108 of the top level (see
 `Gradient`_). Runs with the equalizer stream 1 to 123 clocks behind and the
@@ -997,22 +1095,30 @@ reach 15 dB on different polarizations.
      - Last result
    * - ``test-eq-adapt``, 200,000 clocks, seed 1
      - test
-     - pass, 11,508 blocks (3,545 DD), 6,119 loads, 5,169 banks judged,
-       762 guard re-seeds, 372 determinants checked and 390 skipped at a
-       clamp, 52 shifted seeds, 13 of them checked against a tone, 6
-       halvings of the offset sum, no mismatch
+     - pass, 11,472 blocks (3,861 DD), 5,943 loads, 4,985 banks judged,
+       900 guard re-seeds, 639 determinants checked and 261 skipped at a
+       clamp, 42 shifted seeds, 10 of them checked against a tone (written
+       diagonal, real and complex 2, 2 and 6 times, chosen 6, 1 and 3 times,
+       2 near a tie), 9 halvings of the offset sum and 31 of the
+       fourth-moment sums, no mismatch
    * - ``test-eq-adapt-small``, 100,000 clocks, CPR stream 99 clocks behind
      - small
-     - pass, 23,829 blocks (10,080 DD), 12,195 loads, 9,723 banks judged,
-       415 guard re-seeds, 188 determinants checked and 227 skipped at a
-       clamp, 19 shifted seeds, 7 of them checked against a tone, 3 halvings
-       of the offset sum, no mismatch
+     - pass, 23,872 blocks (8,502 DD), 11,268 loads, 8,528 banks judged,
+       460 guard re-seeds, 240 determinants checked and 220 skipped at a
+       clamp, 15 shifted seeds, 6 of them checked against a tone (written
+       diagonal, real and complex 4, 1 and 1 times, chosen 1, 3 and 2
+       times), 4 halvings of the offset sum and 9 of the fourth-moment sums,
+       no mismatch
    * - ``test-eq-adapt``, 50,000 clocks, CPR stream 106 clocks behind
      - large
      - pass before the separate DD step size, 47,782 blocks (16,381 DD),
        24,473 loads, 291 guard re-seeds, 135 determinants checked and 156
-       skipped at a clamp, no mismatch. Not run since, and not with the
-       shifted seed.
+       skipped at a clamp, no mismatch. With the chosen orientation it is
+       bit exact with sixteen lanes in the sums (48,098 blocks, 26,691
+       loads, 25 halvings of the fourth-moment sums, no mismatch) but fails
+       its check of the stimulus, because 50,000 clocks hold only two tone
+       checks (the real orientation chosen twice, written once real and once
+       complex) and no halving of the offset sum.
    * - ``test-eq-loop``
      - test
      - pass, 21.3 and 21.5 dB over blocks 300 to 339 (5.6 and 4.6 dB with
