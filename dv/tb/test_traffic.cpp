@@ -6,6 +6,7 @@
 
 #include "check.h"
 #include "../../sw/mkb_regs.h"
+#include "acq_watch.h"
 #include "acquisition.h"
 #include "regmap.h"
 #include "slip_recorder.h"
@@ -276,9 +277,12 @@ void test_overflow(const RunOptions& options) {
 
 // rst_ni in mid-superframe with 16-QAM programmed. The first read starts in
 // the first cycle after the reset and must see MODULATION back at QPSK, and
-// every register then reads its reset value.
+// every register then reads its reset value. 16-QAM is written again only
+// after beats have flowed for a while, so beats sliced as QPSK are still on
+// their way to the demapper when the new setting is applied.
 void test_hw_reset(const RunOptions& options) {
   constexpr int kPulse = 5;
+  constexpr uint64_t kFlowCycles = 256;
   const Modulation modulation = Modulation::qam16;
   const ChannelConfig channel = traffic_channel(modulation, options.seed);
   Bench bench(options, channel, 2 * kFirstBeatCycles + 6 * kFrameCycles);
@@ -300,6 +304,14 @@ void test_hw_reset(const RunOptions& options) {
   if (!check_registers(bench, reset_values(), "after rst_ni")) return;
 
   // settings are lost with rst_ni
+  uint64_t flowing_from = 0;
+  on_acq_cycle([&](const AcqCycle& now) {
+    if (flowing_from == 0 && !now.reset && now.state != MKB_ACQ_LOS) flowing_from = bench.dut.cycle();
+  });
+  const bool flowing = bench.run_until([&] { return flowing_from != 0 && bench.dut.cycle() >= flowing_from + kFlowCycles; },
+                                       kFlowCycles + kFrameCycles, "acquisition control stayed in LOS after rst_ni");
+  on_acq_cycle(nullptr);
+  if (!flowing) return;
   const auto setting = program_modulation(bench, modulation);
   if (!setting || !bench.complete(setting)) return;
   if (!await_first_beat(bench) || !await_frames(bench, 2)) return;
