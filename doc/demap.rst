@@ -108,7 +108,13 @@ Pipeline
 ``LATENCY`` is 4: a beat presented at the inputs in cycle *t* appears at
 ``meta_o`` and ``llr_o`` in cycle *t* + 4. The scale inputs, the override
 setting and ``modulation_i`` are sampled in the same cycle as the beat they
-apply to, so a change takes effect from the beat presented with it. The
+apply to, so a change takes effect from the beat presented with it. At the
+top level ``modulation_i`` is the ``MODULATION`` setting delayed by the
+latencies of the carrier recovery, the frame unit and the slip unit (104
+cycles at the test and large builds, 99 at the small build), which is the
+setting the carrier recovery sliced the beat with. A beat is therefore
+demapped in the format of its own decisions when the setting changes while
+it is in flight, and its LLR signs still agree with them. The
 software reset clears the metadata pipeline, and the LLR registers carry no
 reset because the metadata valid bit qualifies them.
 
@@ -146,7 +152,7 @@ Ports
    * - ``modulation_i``
      - ``modulation_e``
      - in
-     - QPSK or 16-QAM
+     - QPSK or 16-QAM, the format the decisions of the beat were sliced in
    * - ``cfg_i``
      - ``demap_cfg_t``
      - in

@@ -446,6 +446,12 @@ its setup phase.
      - The transfer is held with wait states and completes after the
        release, as in `Reset`_.
      - ``test-regs``
+   * - A new ``MODULATION`` applied while valid beats are between the
+       carrier recovery input and the demapper
+     - Each of these beats is demapped in the modulation it was sliced with
+       (soft demapper chapter, Pipeline), so every LLR sign agrees with its
+       decision.
+     - ``test-top-hw-reset``
    * - A new carrier recovery α, L or joint setting at the carrier recovery
        input in the clock of a table switch
      - The switch is not made. The new setting restarts the table recompute

@@ -336,6 +336,23 @@ module mkb_top
       .status_o                 (slip_status)
   );
 
+  // modulation of the beat at the demapper
+  // The carrier recovery slices each beat with the modulation it samples at its
+  // input, so the demapper takes that setting delayed to the same beat. A change
+  // would otherwise meet beats still in flight with decisions of the old one.
+  localparam int unsigned SLIP_LATENCY = 3;
+  localparam int unsigned SLICE_DELAY = CPR_LATENCY + mkb_frame_pkg::FRAME_LATENCY + SLIP_LATENCY;
+
+  modulation_e [SLICE_DELAY-1:0] slice_modulation_q;
+
+  always_ff @(posedge clk_i or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      slice_modulation_q <= {SLICE_DELAY{MOD_QPSK}};
+    end else begin
+      slice_modulation_q <= {slice_modulation_q[SLICE_DELAY-2:0], cfg.modulation};
+    end
+  end
+
   // soft demapper
   mkb_demap u_demap (
       .clk_i       (clk_i),
@@ -344,7 +361,7 @@ module mkb_top
       .meta_i      (slip_meta),
       .z_i         (slip_z),
       .decision_i  (slip_decision),
-      .modulation_i(cfg.modulation),
+      .modulation_i(slice_modulation_q[SLICE_DELAY-1]),
       .cfg_i       (cfg.demap),
       .scale_x_i   (monitor_status.llr_scale_x),
       .scale_y_i   (monitor_status.llr_scale_y),
