@@ -3,6 +3,8 @@
 #include <set>
 
 #include "../../sw/mkb_regs.h"
+#include "../model/eq_params.h"
+#include "acq_watch.h"
 #include "acquisition.h"
 #include "check.h"
 #include "frame_watch.h"
@@ -188,6 +190,34 @@ bool error_power(Bench& bench, double& mean) {
   return true;
 }
 
+class CollapseChannel {
+ public:
+  explicit CollapseChannel(Bench& bench) : bench_(bench) {
+    on_acq_cycle([this](const AcqCycle& now) { cycle(now); });
+  }
+  ~CollapseChannel() { on_acq_cycle(nullptr); }
+
+ private:
+  void cycle(const AcqCycle& now) {
+    const std::vector<int> seeds = eq_seed_orientations();
+    if (now.reset || seeds.size() <= seen_) {
+      seen_ = std::min(seen_, seeds.size());
+      return;
+    }
+    seen_ = seeds.size();
+
+    const int orientation = seeds.back();
+    const double phase = orientation == eq::kSeedReal ? M_PI / 2.0 : 0.0;
+    Channel& line = bench_.adc.channel();
+    line.add_jump({line.symbol_time(), M_PI / 4.0, phase});
+    checks().info(format("shifted seed in orientation %d at cycle %llu, channel turned to 45 degrees with phase %.2f rad",
+                         orientation, static_cast<unsigned long long>(bench_.dut.cycle()), phase));
+  }
+
+  Bench& bench_;
+  size_t seen_ = 0;
+};
+
 }  // namespace
 
 void test_relock(const RunOptions& options) {
@@ -266,14 +296,17 @@ void test_dd_quadrants(const RunOptions& options) {
     checks().fail(0, "frame", format("the preamble set %zu distinct quadrants on X, 4 needed", quadrants.size()));
 }
 
-// Transmitted Y loses 6 dB ahead of a 34 degree rotation, so both received
-// rows are mostly transmitted X and CMA from the centre spike takes both
-// outputs there. Without the guard the equalizer output is captured once
-// acquisition reaches FRAME, with it once the block has locked. Independent
-// sources correlate at about 1/64 over 4,096 symbols and one source with
-// itself at nearly 1, so 0.5 tells the two apart. Without the guard
-// the outputs must show the collapse; with it Y is re-seeded orthogonal to X
-// and the block locks within the target.
+// The seed orientation is chosen on a channel whose transmitted Y loses 6 dB
+// ahead of a 34 degree rotation, and at every shifted seed the channel turns
+// to 45 degrees, with a phase of a quarter turn after the real orientation and
+// none after the others, so that the seed's first row splits transmitted X
+// equally. Both rows of the seed then see transmitted X at four times the
+// power of Y, and CMA takes both outputs there. Without the guard the
+// equalizer output is captured once acquisition reaches FRAME, with it once
+// the block has locked. Independent sources correlate at about 1/64 over
+// 4,096 symbols and one source with itself at nearly 1, so 0.5 tells the two
+// apart. Without the guard the outputs must show the collapse, and with it Y
+// is re-seeded orthogonal to X and the block locks within the target.
 void test_singular(const RunOptions& options) {
   // capture fill and one APB read per symbol, two clocks each with margin
   constexpr uint64_t kCaptureCycles = 2 * MKB_CAPTURE_SYMBOLS / kLanes + 4 * MKB_CAPTURE_SYMBOLS;
@@ -297,6 +330,7 @@ void test_singular(const RunOptions& options) {
 
     Bench bench(options, channel, kFirstBeatCycles + 8 * kFrameCycles + kCaptureCycles);
     StatusWatch watch(bench);
+    CollapseChannel collapse(bench);
     if (!start_case(bench, channel, settings)) continue;
     const uint64_t start = bench.dut.cycle();
 
