@@ -60,10 +60,25 @@ says whether that test exists and what it showed at the last run.
        Y converges again afterwards. It passed with no event on the healthy
        signal, three events with X on both inputs and one more while Y
        converged, after which both outputs reached 23.0 dB on different
-       polarizations. ``test-top-singular`` passes: with the guard off a
-       rotated channel with 6 dB loss on Y leaves both outputs correlated at
-       1.000 in FRAME, and with it on they correlate at 0.025 and the block
-       locks after 75,508 symbols.
+       polarizations. ``test-top-singular`` chooses the seed orientation on
+       a rotated channel with 6 dB of loss on Y and then, at every shifted
+       seed, turns the channel so that both rows of that seed start on
+       transmitted X (equalizer adaptation chapter, Seed orientation). It
+       passes on seeds 1 to 4 at the test build and on seeds 1 and 2 at the
+       small and large builds. With the guard off the outputs correlate at
+       1.000 in FRAME at the test and small builds and at 0.996 and 0.997 at
+       the large build. With the guard on they correlate at 0.024 to 0.033
+       after lock at the test build, 0.025 and 0.027 at the small build and
+       0.057 and 0.051 at the large build, and the block locks after 50,608
+       to 53,296, 65,984 and 66,944, and 110,080 and 115,136 symbols. The
+       guard fires once before lock in every run except seed 1 at the large
+       build, where it fires twice. In a run with the guard turned on in the
+       first phase as well, the outputs correlated at 0.027 to 0.046 in
+       FRAME on seeds 1 to 4 at the test build, so that phase fails. With
+       the first channel changed so that acquisition chooses the diagonal
+       orientation (no rotation) or the complex one (45° with a phase of
+       −90°), the outputs also correlated at 1.000 without the guard (seeds
+       1 and 2, test build).
    * - 3
      - Joint carrier recovery summed X and Y terms whose phases differ by the
        equalizer's arbitrary output phase and by independent quarter-turn

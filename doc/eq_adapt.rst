@@ -547,14 +547,18 @@ guard would form from their X row, as the diagonal seed does. A reseed
 pulse still writes the diagonal half-band seed, because only the shifted
 seed at the entry to CMA starts an adaptation.
 
-The chosen orientation removes the collapse that ``make test-top-singular``
+The chosen orientation would undo the collapse that ``make test-top-singular``
 needs for its case without the guard. Its channel (a rotation of 0.6 rad with
-6 dB of loss on Y) chooses the real orientation, and with the guard off the
-outputs correlate at 0.035, 0.031 and 0.027 in FRAME at the test, small and
-large builds (seed 1), against the 0.5 that the case requires, so the test
-fails at every build. With the guard on it locks at every build, the outputs
-correlating at 0.026, 0.033 and 0.038. A channel that collapses the rows from the chosen orientation has
-not been found, and the test is left as it is.
+6 dB of loss on Y) chooses the real orientation, whose rows separate the
+polarizations, and the outputs correlated at only 0.035, 0.031 and 0.027 in
+FRAME at the test, small and large builds (seed 1). The case therefore keeps
+that channel over TIMING and turns it to a rotation of 45° at every shifted
+seed, with a phase of 90° after the real orientation and of 0° after the other
+two. The splits of the acquisition chapter (Seed orientation) then give one
+half for the first row of the seed written, and the second row, being
+orthogonal to it, also takes half of transmitted X. Transmitted Y reaches each
+row at a quarter of that power, so CMA takes both outputs to X from any of the
+three orientations. The results are in the design review (finding 2).
 
 Singularity guard
 -----------------
