@@ -278,6 +278,8 @@ const BackEndCase kBackEndCases[] = {
 void back_end_slips(const RunOptions& options, std::set<int>& lanes) {
   constexpr int kSlips = 4;
   constexpr int64_t kSpacing = 20 * kPilotPeriod;
+  // 256 pilots at the reset value of ACQ_PILOT_WINDOW, two superframes on every build
+  constexpr int64_t kFirstPilotWindow = 2 * kSuperframe;
   const Modulation modulation = Modulation::qpsk;
 
   for (int run = 0; run < 4; ++run) {
@@ -289,7 +291,7 @@ void back_end_slips(const RunOptions& options, std::set<int>& lanes) {
     settings.modulation = modulation;
     settings.joint = entry.joint;
 
-    Bench bench(options, channel, kFirstBeatCycles + 8 * kFrameCycles);
+    Bench bench(options, channel, kFirstBeatCycles + 10 * kFrameCycles);
     FrameLog log(bench);
     SlipWindows slips;
     slips.attach(bench, modulation);
@@ -298,9 +300,11 @@ void back_end_slips(const RunOptions& options, std::set<int>& lanes) {
     if (!start_case(bench, channel, settings)) continue;
     if (await_lock(bench, watch, kLockCycles) < 0 || !await_first_beat(bench)) continue;
 
-    // slips from a superframe ahead of the channel's present symbol
+    // Slips start a superframe after the first pilot window of the LOCKED visit, which has begun by now, because
+    // more than four confirmed slips in that window end the lock as an early loss. A common slip counts on both
+    // polarizations.
     Rng rng(options.seed * 0x94d049bb133111ebULL + 11 + run);
-    int64_t symbol = static_cast<int64_t>(bench.adc.channel().symbol_time()) + kSuperframe;
+    int64_t symbol = static_cast<int64_t>(bench.adc.channel().symbol_time()) + kFirstPilotWindow + kSuperframe;
     for (int i = 0; i < kSlips; ++i) {
       symbol += kSpacing + rng.range(0, kSpacing / 2);
       const int64_t position = symbol % kSuperframe;
