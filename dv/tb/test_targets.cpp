@@ -194,10 +194,17 @@ constexpr uint64_t kTableCycles = 2 * (2 * kLanes > 33 ? 2 * kLanes : 33) - 1 + 
 // waits until no shadowed setting and no carrier-recovery table is pending
 bool await_settings(Bench& bench, uint64_t budget) {
   const uint64_t end = bench.dut.cycle() + budget + kTableCycles;
+  // A read can fall in the clocks after the register file applies the copy and
+  // before the carrier recovery shows its table pending, so the settings count
+  // as applied only after two clear reads. The table stays pending for longer
+  // than a poll.
+  bool clear = false;
   while (bench.running() && bench.dut.cycle() < end) {
     const auto state = bench.apb.read(MKB_STATE);
     if (!bench.complete(state)) return false;
-    if ((state->read_data & (MKB_STATE_CPR_PENDING | MKB_STATE_SHADOW_PENDING)) == 0) return true;
+    const bool idle = (state->read_data & (MKB_STATE_CPR_PENDING | MKB_STATE_SHADOW_PENDING)) == 0;
+    if (idle && clear) return true;
+    clear = idle;
     bench.run(32);
   }
   bench.stop("the carrier-recovery settings were still pending after the allowance");
