@@ -150,10 +150,8 @@ module formal_acq
 
   // joint mode withdrawn by a guard event in LOCKED until LOCKED is entered again
   logic joint_withdrawn_q;
-  logic pilot_failed_before_q;
 
   always_ff @(posedge clk_i) begin
-    pilot_failed_before_q <= u_acq.pilot_failed;
     if (!rst_ni || srst_i) begin
       joint_withdrawn_q <= 1'b0;
     end else begin
@@ -177,8 +175,6 @@ module formal_acq
                                     !manual_before_q));
       cover_joint_withdrawn :
       cover (joint_withdrawn_q && status.state == ACQ_LOCKED && !cfg_i.manual);
-      cover_slip_early_loss :
-      cover (status.early_loss && !pilot_failed_before_q);
     end
   end
 

@@ -1,15 +1,11 @@
 #include "acq_model.h"
 
-#include <algorithm>
-
 namespace mkb {
 
 namespace {
 
 constexpr uint32_t kDwellMax = (1u << 20) - 1;
 constexpr unsigned kPilotHoldClocks = 3;
-constexpr unsigned kEarlySlipLimit = 4;
-constexpr unsigned kWindowSlipsMax = 15;
 
 bool searching_state(unsigned state) { return state == kAcqFrame || state == kAcqDd || state == kAcqLocked; }
 
@@ -39,8 +35,6 @@ void AcqModel::reset() {
   window_errors_ = 0;
   window_closed_ = false;
   closed_errors_ = 0;
-  window_slips_ = 0;
-  closed_slips_ = 0;
   joint_withdrawn_ = false;
   window_passed_ = false;
   orientation_ = kOrientDiagonal;
@@ -102,7 +96,6 @@ void AcqModel::clock(const AcqInput& in) {
   bool pilot_hold = false;
 
   const bool pilot_loss = state == kAcqLocked && window_closed_ && closed_errors_ > s.pilot_error_limit;
-  const bool slip_loss = state == kAcqLocked && window_closed_ && closed_slips_ > kEarlySlipLimit;
   const bool holding = swap_waiting_ || swap_hold_left_ > 0 || pilot_hold_left_ > 0;
   bool general = true;
   const auto blocks_done = [&](uint32_t count) { return blocks_ >= count; };
@@ -178,7 +171,7 @@ void AcqModel::clock(const AcqInput& in) {
           break;
         case kAcqLocked:
           // a visit whose first pilot window fails is a failed attempt
-          if (in.frame_locked && (pilot_loss || slip_loss) && !window_passed_) {
+          if (in.frame_locked && pilot_loss && !window_passed_) {
             next = kAcqTiming;
             pulses.adapt_reseed = true;
             pulses.lock_lost = true;
@@ -215,7 +208,7 @@ void AcqModel::clock(const AcqInput& in) {
   // a clean window closed in this visit to LOCKED
   if (state != kAcqLocked || next != kAcqLocked) {
     window_passed_ = false;
-  } else if (window_closed_ && !pilot_loss && !slip_loss) {
+  } else if (window_closed_ && !pilot_loss) {
     window_passed_ = true;
   }
 
@@ -234,23 +227,17 @@ void AcqModel::clock(const AcqInput& in) {
   const bool comparing = window_closed_;
   const uint64_t pilots = window_pilots_ + in.pilot_count;
   const uint64_t errors = window_errors_ + in.pilot_bit_errors[0] + in.pilot_bit_errors[1];
-  const unsigned slips = std::min(window_slips_ + in.slip_event[0] + in.slip_event[1], kWindowSlipsMax);
   window_closed_ = false;
   if (next != state || !in_window || comparing) {
     window_pilots_ = 0;
     window_errors_ = 0;
-    window_slips_ = 0;
-  } else {
-    window_slips_ = slips;
-    if (in.pilot_count != 0) {
-      if (pilots >= (uint64_t{1} << s.pilot_window_log2)) {
-        window_closed_ = true;
-        closed_errors_ = errors;
-        closed_slips_ = slips;
-      }
-      window_pilots_ = pilots;
-      window_errors_ = errors;
+  } else if (in.pilot_count != 0) {
+    if (pilots >= (uint64_t{1} << s.pilot_window_log2)) {
+      window_closed_ = true;
+      closed_errors_ = errors;
     }
+    window_pilots_ = pilots;
+    window_errors_ = errors;
   }
 
   // Frame search holds after a row swap and after a pilot error loss. The

@@ -55,7 +55,6 @@ struct AcqInput {
   bool swap_detected = false;
   unsigned pilot_count = 0;
   std::array<unsigned, 2> pilot_bit_errors{};
-  std::array<bool, 2> slip_event{};
 };
 
 // acq_cmd_t and acq_status_t in one clock
@@ -131,8 +130,6 @@ class AcqModel {
   uint64_t window_errors_ = 0;
   bool window_closed_ = false;
   uint64_t closed_errors_ = 0;
-  unsigned window_slips_ = 0;
-  unsigned closed_slips_ = 0;
   bool joint_withdrawn_ = false;
   uint64_t returns_taken_ = 0;
   bool window_passed_ = false;

@@ -256,7 +256,7 @@ void report_acq_tap() {
 extern "C" void mkb_acq_tap(svBit in_reset, svBit in_srst, unsigned state, svBit block, svBit los, svBit ted_locked,
                             int ted_freq_word, unsigned error_power, svBit singular_event, int foe_step,
                             svBit frame_locked, svBit frame_swap, svBit frame_miss, svBit frame_boundary,
-                            unsigned frame_quadrant, unsigned pilot_count, unsigned pilot_errors, unsigned slip_events, svBit qam16,
+                            unsigned frame_quadrant, unsigned pilot_count, unsigned pilot_errors, svBit qam16,
                             svBit manual, unsigned manual_state, unsigned timeout_timing, unsigned timeout_cma,
                             unsigned timeout_foe, unsigned timeout_rde, unsigned timeout_frame, unsigned timeout_dd,
                             unsigned cma_blocks, unsigned foe_settle_blocks, unsigned rde_blocks, unsigned dd_blocks,
@@ -295,7 +295,6 @@ extern "C" void mkb_acq_tap(svBit in_reset, svBit in_srst, unsigned state, svBit
   input.swap_detected = frame_swap;
   input.pilot_count = pilot_count;
   input.pilot_bit_errors = {pilot_errors & 7, (pilot_errors >> 3) & 7};
-  input.slip_event = {(slip_events & 1) != 0, (slip_events & 2) != 0};
 
   AcqOutput got;
   got.state = state;

@@ -34,8 +34,6 @@ module mkb_acq
   localparam int unsigned HOLD_W = $clog2(HOLD_MAX + 1);
   localparam logic [HOLD_W-1:0] SEARCH_HOLD = HOLD_W'(SEARCH_HOLD_CLOCKS);
   localparam logic [HOLD_W-1:0] SWAP_SEARCH_HOLD = HOLD_W'(SWAP_HOLD);
-  localparam int unsigned WINDOW_SLIPS_W = 4;
-  localparam logic [WINDOW_SLIPS_W-1:0] EARLY_SLIP_LIMIT = WINDOW_SLIPS_W'(4);
 
   acq_state_e state_q;
   acq_state_e state_d;
@@ -74,8 +72,6 @@ module mkb_acq
   logic early_loss;
   logic early_loss_q;
   logic window_passed_q;
-  logic [WINDOW_SLIPS_W-1:0] window_slips_q;
-  logic slips_failed;
   logic guard_open;
   logic joint_withdrawn_q;
   seed_orientation_e orientation_q;
@@ -177,28 +173,6 @@ module mkb_acq
   assign pilot_failed = check_q && error_sum_q > ERROR_SUM_W'(cfg_i.pilot_error_limit);
   assign lock_held = frame_status_i.locked && !pilot_failed;
 
-  // Slips confirmed by the slip unit over the same window. Corrected pilots
-  // hide the slips of mixed outputs from the error sum, so the first window
-  // of LOCKED also fails on more than EARLY_SLIP_LIMIT of them.
-  logic [WINDOW_SLIPS_W:0] window_slips_next;
-
-  assign window_slips_next = {1'b0, window_slips_q} + (WINDOW_SLIPS_W + 1)'(slip_status_i.slip_event[0]) +
-      (WINDOW_SLIPS_W + 1)'(slip_status_i.slip_event[1]);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      window_slips_q <= '0;
-    end else if (srst_i || !counting || state_d != state_q || check_q) begin
-      window_slips_q <= '0;
-    end else if (window_slips_next[WINDOW_SLIPS_W]) begin
-      window_slips_q <= '1;
-    end else begin
-      window_slips_q <= window_slips_next[WINDOW_SLIPS_W-1:0];
-    end
-  end
-
-  assign slips_failed = check_q && window_slips_q > EARLY_SLIP_LIMIT;
-
   // A visit to LOCKED whose first pilot window fails never delivered data,
   // so it ends the attempt and the next one starts from another seed.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -206,7 +180,7 @@ module mkb_acq
       window_passed_q <= 1'b0;
     end else if (srst_i || state_q != ACQ_LOCKED || state_d != ACQ_LOCKED) begin
       window_passed_q <= 1'b0;
-    end else if (check_q && !pilot_failed && !slips_failed) begin
+    end else if (check_q && !pilot_failed) begin
       window_passed_q <= 1'b1;
     end
   end
@@ -298,7 +272,7 @@ module mkb_acq
           end
         end
         ACQ_LOCKED: begin
-          if (frame_status_i.locked && (pilot_failed || slips_failed) && !window_passed_q) begin
+          if (frame_status_i.locked && pilot_failed && !window_passed_q) begin
             state_d = ACQ_TIMING;
             reseed_d = 1'b1;
             early_loss = 1'b1;
@@ -528,7 +502,7 @@ module mkb_acq
   logic unused_status;
   assign unused_status = ^{adapt_status_i, foe_status_i, cpr_status_i, frame_status_i.preamble_miss,
                            frame_status_i.sf_boundary, frame_status_i.quadrant,
-                           slip_status_i.pilot_seen,
+                           slip_status_i.slip_event, slip_status_i.pilot_seen,
                            ingress_status_i.power_x, ingress_status_i.power_y,
                            ted_status_i.freq_word};
 
@@ -591,8 +565,7 @@ module mkb_acq
               early_loss |-> state_q == ACQ_LOCKED && state_d == ACQ_TIMING && reseed_d, clk_i,
               rst_ni)
   `MKB_ASSERT_NEVER(early_loss_after_clean_window, early_loss && window_passed_q, clk_i, rst_ni)
-  `MKB_ASSERT(early_loss_judged_on_window, early_loss |-> pilot_failed || slips_failed, clk_i,
-              rst_ni)
+  `MKB_ASSERT(early_loss_judged_on_window, early_loss |-> pilot_failed, clk_i, rst_ni)
   `MKB_ASSERT(orientation_diagonal_in_los, state_q == ACQ_LOS |-> orientation_q == SEED_DIAGONAL,
               clk_i, rst_ni)
   `MKB_ASSERT_KNOWN(orientation_known, orientation_q, clk_i, rst_ni)

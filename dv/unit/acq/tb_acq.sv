@@ -855,71 +855,25 @@ module tb_acq;
     step(5);
     expect_state(ACQ_LOCKED, "late: relocked");
 
-    // confirmed slips in the first window: four pass, five end the attempt
-    early_before = early_losses;
-    repeat (2) begin
-      slip_status.slip_event = 2'b11;
-      step();
-      slip_status = '0;
-    end
-    repeat (4 / PILOTS_PER_BEAT) begin
-      slip_status.pilot_seen  = 2'b11;
-      slip_status.pilot_count = PILOTS_PER_BEAT_W'(PILOTS_PER_BEAT);
-      step();
-      slip_status = '0;
-      step();
-    end
-    step(2);
-    expect_state(ACQ_LOCKED, "slips: four slips in the first window keep the lock");
-    repeat (3) begin
-      slip_status.slip_event = 2'b11;
-      step();
-      slip_status = '0;
-    end
-    repeat (4 / PILOTS_PER_BEAT) begin
-      slip_status.pilot_seen  = 2'b11;
-      slip_status.pilot_count = PILOTS_PER_BEAT_W'(PILOTS_PER_BEAT);
-      step();
-      slip_status = '0;
-      step();
-    end
-    step(2);
-    expect_state(ACQ_LOCKED, "slips: six slips in a later window keep the lock");
-    check(early_losses == early_before, "slips: no early loss after a clean first window");
-    frame_status.locked = 1'b0;
-    step(2);
-    frame_status.locked = 1'b1;
-    step(2);
-    expect_state(ACQ_LOCKED, "slips: a new visit");
+    // slips in the first window of a visit
+    early_before   = early_losses;
     reseeds_before = reseeds;
-    lock_losses_before = lock_losses;
-    timeouts_before = timeouts;
-    repeat (2) begin
+    repeat (8) begin
       slip_status.slip_event = 2'b11;
       step();
       slip_status = '0;
     end
-    slip_status.slip_event = 2'b10;
-    step();
-    slip_status = '0;
     repeat (4 / PILOTS_PER_BEAT) begin
       slip_status.pilot_seen  = 2'b11;
       slip_status.pilot_count = PILOTS_PER_BEAT_W'(PILOTS_PER_BEAT);
       step();
       slip_status = '0;
+      step();
     end
-    step();
-    check(status.early_loss && status.lock_lost && status.state == ACQ_TIMING,
-          "slips: five slips in the first window are an early loss");
-    step();
-    check(
-        status.state == ACQ_CMA && reseeds == reseeds_before + 1 &&
-          lock_losses == lock_losses_before + 1 && timeouts == timeouts_before &&
-          early_losses == early_before + 1,
-        "slips: TIMING with a reseed and one early_loss pulse, no timeout");
-    blocks(3);
-    blocks(2);
-    expect_state(ACQ_LOCKED, "slips: locked again");
+    step(2);
+    expect_state(ACQ_LOCKED, "slips: sixteen slips in the first window keep the lock");
+    check(early_losses == early_before && reseeds == reseeds_before,
+          "slips: no early loss and no reseed");
 
     // guard events in LOS, in the clock that leaves LOS and in TIMING are ignored
     limits_before = guard_limits;
