@@ -48,10 +48,9 @@ States
      - ``locked`` and ``cpr_joint_allowed`` high, adaptation in DD when
        ``dd_blocks`` is not 0, else as in FRAME
      - frame lock lost or pilot errors over the limit: FRAME with a
-       ``lock_lost`` pulse. Pilot errors over the limit or more than four
-       confirmed slips in the first window of the visit: TIMING with a
-       reseed, a ``lock_lost`` and an ``early_loss`` pulse (see `Early
-       loss`_)
+       ``lock_lost`` pulse. Pilot errors over the limit in the first
+       window of the visit: TIMING with a reseed, a ``lock_lost`` and an
+       ``early_loss`` pulse (see `Early loss`_)
 
 The block tick ``block_i`` is the equalizer's ``block_o``, one per 64-symbol
 block at the equalizer output whether the taps load or not. The block counter
@@ -347,36 +346,28 @@ Early loss
 
 A lock that never delivered a clean pilot window ends a failed attempt. In
 LOCKED, when the first pilot window of the visit closes with an error sum over
-``pilot_error_limit`` or with more than four slips confirmed by the slip unit
-(``slip_status.slip_event``, a slip of both polarizations counting twice), and
-the frame unit still holds its lock, the unit goes to TIMING with a reseed, a
-``lock_lost`` pulse and an ``early_loss`` pulse instead of to FRAME. A window
-that closes within both limits marks the visit, and every later loss of the
-visit goes to FRAME as before, whatever its slips. A loss of frame lock always
-goes to FRAME. The register file counts the ``early_loss`` pulses in
-``CNT_EARLY_LOSSES``, which has no status bit or interrupt. The early loss
+``pilot_error_limit`` and the frame unit still holds its lock, the unit goes
+to TIMING with a reseed, a ``lock_lost`` pulse and an ``early_loss`` pulse
+instead of to FRAME. A window that closes within the limit marks the visit,
+and every later loss of the visit goes to FRAME as before. A loss of frame
+lock always goes to FRAME. The register file counts the ``early_loss`` pulses
+in ``CNT_EARLY_LOSSES``, which has no status bit or interrupt. The early loss
 also counts in ``CNT_LOCK_LOSSES``, and the lock that follows gives a
 ``relock`` pulse.
 
-The slips are needed because the slip unit corrects the pilots. Outputs that
-are still mixed slip about 15 times per superframe, each slip costs only the
-pilots that confirm it, and the first window stays within the error limit
-while about a sixth of the data symbols are wrong. Such a window holds about
-30 confirmed slips. A separated channel at 18 dB slips 0.024 to 0.029 times
-per superframe (``make test-top-slip-rate``), so the reset window of 256
-pilots, two superframes, holds 0.06 slips on average and more than four with
-a probability below 10\ :sup:`−8`. The limit of four is fixed in the unit.
-A window of 2\ :sup:`11` pilots (16 superframes) holds 0.5 slips on average
-and more than four with a probability of 2·10\ :sup:`−4`. Longer windows
-would end good locks on their slips, so ``pilot_window_log2`` must stay at 11
-or below.
+Confirmed slips do not end a visit, because their count does not separate a
+lock on mixed outputs, which slips about 15 times per superframe at 18 dB,
+from a separated 16-QAM lock at 15 dB with σ\ :sub:`p`\ ² = 10\ :sup:`−3`,
+which also slips several times per superframe. Mixed locks are avoided
+instead by the seed orientation, which keeps the first attempt off the
+saddle (see `Seed orientation`_).
 
-A channel on which every orientation locks on mixed outputs is not bounded.
-Each attempt ends in an early loss, the next one starts from the next
-orientation, and the unit cycles through the three orientations for as long
-as the channel stays. Each attempt costs about a lock time and a pilot window
-and delivers the superframes of its one window in LOCKED.
-This cycle stands beside the guard and pilot-loss cycles of `Attempt bound`_,
+A channel on which every orientation locks with pilot errors over the limit
+is not bounded. Each attempt ends in an early loss, the next one starts from
+the next orientation, and the unit cycles through the three orientations for
+as long as the channel stays. Each attempt costs about a lock time and a
+pilot window and delivers the superframes of its one window in LOCKED. This
+cycle stands beside the guard and pilot-loss cycles of `Attempt bound`_,
 and software sees it in ``CNT_EARLY_LOSSES``.
 
 Attempt bound
@@ -518,9 +509,8 @@ In DD and LOCKED the unit adds the ``pilot_count`` of every beat and sums
 2\ :sup:`pilot_window_log2` pilots. A window closes with the beat that brings
 its count to the window size or past it. In the clock after a window closes
 the sum is compared with ``pilot_error_limit``, and a larger sum is a loss of
-lock. The window also counts the confirmed slips for the rule of `Early
-loss`_. It restarts at every state change, and the next window starts in the
-clock after the comparison, so the pilots and slips of the comparison clock
+lock. The window restarts at every state change, and the next window starts
+in the clock after the comparison, so the pilots of the comparison clock
 belong to no window.
 
 The window is counted in pilots and not in beats because a beat holds two
@@ -686,17 +676,16 @@ return through TIMING with a reseed, a ``lock_lost`` pulse and a turned seed
 and no timeout, that a loss after a clean window of the visit returns to
 FRAME without a reseed, that LOS turns the seed back to diagonal, and that
 each orientation was written by a shifted seed. Each early loss must give
-one ``early_loss`` pulse with the ``lock_lost`` pulse and the reseed. Four
-confirmed slips in the first window of a visit keep the lock, six in a later
-window as well, and five in the first window of the next visit end it in
-TIMING with a reseed, one ``early_loss`` pulse and no timeout. Guard events
+one ``early_loss`` pulse with the ``lock_lost`` pulse and the reseed. Sixteen
+confirmed slips in the first window of a visit must keep the lock with no
+early loss and no reseed. Guard events
 in LOS, in the clock that leaves LOS and in TIMING, with restarts left and
 with none, must leave the state alone and give no ``guard_limit`` pulse, and
 the next entry to CMA must bring the shifted seed. A guard restart during the
 swap hold must end the hold, so that the next visit to FRAME searches at
 once, and a guard event in the clock of a swap flag must win with no row
 swap. A manual entry to TIMING must keep the orientation and give no reseed.
-Run against the unit before these rules, 15 of these checks fail. A second
+Run against the unit before these rules, 13 of these checks fail. A second
 instance takes its
 block ticks from an equalizer that never loads taps, as with the adaptation
 bypassed, and must pass from CMA through FOE and FRAME to LOCKED on the
@@ -868,8 +857,8 @@ in 37 and 35 of the 40 runs at the test and small builds and in 112 of the
 120 at the large build, and it never left output X with a split within 0.21
 of one half.
 
-The runs of this section were made before the slip limit of `Early loss`_
-and the guard rules of this chapter were added. The top-level runs listed in
+The runs of this section were made before the guard rules of this chapter
+were added. The top-level runs listed in
 the README were made with them.
 
 In every top-level test a C++ model written from this chapter runs beside
@@ -902,8 +891,7 @@ after it. It proves that ``early_loss`` pulses exactly on a move from LOCKED
 to TIMING outside manual mode, that ``cpr_joint_allowed`` is high exactly in
 LOCKED without a ``singular_event`` since the entry, that a row swap keeps
 FRAME, and that the swap hold has ended once FRAME is left. Its cover run
-reaches an early loss on slips alone and a LOCKED state with joint mode
-withdrawn. The sum B itself is a product of settings and
+reaches a LOCKED state with joint mode withdrawn. The sum B itself is a product of settings and
 is checked in simulation only, by the control-properties testbench, which
 compares the clocks of every attempt run with held settings against B and
 against the running sum of the visits. A proof of that sum by k-induction
