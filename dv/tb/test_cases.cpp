@@ -300,9 +300,8 @@ void back_end_slips(const RunOptions& options, std::set<int>& lanes) {
     if (!start_case(bench, channel, settings)) continue;
     if (await_lock(bench, watch, kLockCycles) < 0 || !await_first_beat(bench)) continue;
 
-    // Slips start a superframe after the first pilot window of the LOCKED visit, which has begun by now, because
-    // more than four confirmed slips in that window end the lock as an early loss. A common slip counts on both
-    // polarizations.
+    // Slips start a superframe after the first pilot window of the LOCKED visit, which has begun by now, so that the
+    // pilot errors of the injected slips stay out of the window that judges the lock as an early loss.
     Rng rng(options.seed * 0x94d049bb133111ebULL + 11 + run);
     int64_t symbol = static_cast<int64_t>(bench.adc.channel().symbol_time()) + kFirstPilotWindow + kSuperframe;
     for (int i = 0; i < kSlips; ++i) {
