@@ -4,6 +4,7 @@ module mkb_derotate
   import mkb_pkg::*;
 (
     input  logic         clk_i,
+    input  logic         rst_ni,
     input  sym_beat_t    sym_i,
     input  phasor_beat_t phasor_i,
     output sym_beat_t    sym_o
@@ -110,10 +111,12 @@ module mkb_derotate
 
       assign sym_o[pol][lane] = result_q;
 
-      `MKB_ASSERT(re_copies_equal, symbol_q[AS] === symbol_q[AC], clk_i, 1'b1)
-      `MKB_ASSERT(im_copies_equal, symbol_q[BC] === symbol_q[BS], clk_i, 1'b1)
-      `MKB_ASSERT(cos_copies_equal, phasor_q[BC] === phasor_q[AC], clk_i, 1'b1)
-      `MKB_ASSERT(sin_copies_equal, phasor_q[AS] === phasor_q[BS], clk_i, 1'b1)
+      // The copies hold no reset value, so they are compared once reset has
+      // let go, when the clocks of the reset have loaded them.
+      `MKB_ASSERT(re_copies_equal, symbol_q[AS] === symbol_q[AC], clk_i, rst_ni)
+      `MKB_ASSERT(im_copies_equal, symbol_q[BC] === symbol_q[BS], clk_i, rst_ni)
+      `MKB_ASSERT(cos_copies_equal, phasor_q[BC] === phasor_q[AC], clk_i, rst_ni)
+      `MKB_ASSERT(sin_copies_equal, phasor_q[AS] === phasor_q[BS], clk_i, rst_ni)
     end
   end
 

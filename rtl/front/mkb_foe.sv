@@ -183,6 +183,7 @@ module mkb_foe
 
   mkb_derotate u_derotate (
       .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
       .sym_i   (sym_q[SYM_DELAY]),
       .phasor_i(phasor),
       .sym_o   (sym_o)
