@@ -4,7 +4,9 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 faults they could show. A second reading of the plan later added cases R1 to
-R4. Each row gives the failing case, its severity, the fix now in the design
+R4. The changes to acquisition, the equalizer seed and joint carrier recovery
+that followed the measurements at the large build were reviewed the same way
+and added cases R5 to R11. Each row gives the failing case, its severity, the fix now in the design
 (or the reason for none) and the test or run that covers it. The last column
 says whether that test exists and what it showed at the last run.
 
@@ -188,21 +190,19 @@ says whether that test exists and what it showed at the last run.
        the acquisition chapter.
      - That make target, run before release.
      - ``make test-top-builds`` and the same models for the other cases were
-       run on the current design, with every tap, acquisition control
-       included, bit exact in every run. At the large build the QPSK,
-       16-QAM (6.2·10\ :sup:`−4` to 7.7·10\ :sup:`−4`), relock,
-       backpressure, singularity, QPSK front-end, joint-mode, α and L
-       rewrite, DD-return and monitor cases pass on seeds 1 to 4, the slips
-       case on seeds 1, 3 and 4 and the software reset case on seeds 1 to 3.
-       Targets (a), (c) and (d) pass at the large build, where lock took at
-       most 108,608 symbols against 2\ :sup:`17`. At the small build every
-       case passes on seeds 1 to 4 but joint mode on seed 1, the software
-       reset case on seed 3 and three 16-QAM front-end cases. Of the 16-QAM
-       front-end cases 6 of 28 fail at the large build, four with a carrier
-       slip in their counted superframes and two at offsets of +1/10 and
-       −1/8 without one, and every failing case at the small build holds a
-       slip (README, Known issues). The strong I/Q imbalance case passes at
-       both.
+       run on the final design (but for the enable of four assertions of the
+       derotation), with every tap, acquisition control included, bit exact
+       in every run. At the small and large builds the QPSK, 16-QAM, slips,
+       relock, backpressure, software and hardware reset, singularity, QPSK
+       and 16-QAM front-end, joint-mode, 45-degree lock and joint-entry slip
+       cases pass on seeds 1 to 4, and targets (a), (c) and (d), the α and L
+       rewrite, DD-return, gap, polarization-off and monitor cases pass. The
+       28 16-QAM front-end cases at the large build read 44 to 96 errors
+       against 100, each counted outside the window of its carrier slip
+       (four cases held one). Lock took at most 106,816 symbols against
+       2\ :sup:`17` at the large build. ``test-top-backend`` corrects every
+       slip at both builds but fails its lane check, which is written for
+       four lanes (README, Known issues).
    * - 10
      - A gap in adc_valid_i broke the look-ahead recursion and every
        cross-beat window.
@@ -241,8 +241,18 @@ says whether that test exists and what it showed at the last run.
        programmed from reset and Y at 45 degrees, every V(k) and V_J bit
        exact against the model and a BER of 4.5e-4 against 1.05e-3, and it
        passes on seeds 1 to 4 at the test and large builds. At the small
-       build it fails on seed 1 with repeated slips after the entry to joint
-       mode (README, Known issues).
+       build it failed on 4 of seeds 1 to 160, where a Y slip just before the
+       entry to joint mode left a quarter-turn error of the relative phase
+       that confirmed itself. The quarter turn is now taken from each
+       polarization's own reference and the relative-phase average is updated
+       only within 45 degrees of itself (carrier recovery chapter, Joint
+       mode), and the test counts its limit outside the correction window of
+       each carrier slip. It passes on all 160 seeds at the small build.
+       ``test-top-joint-entry-y-slip`` places a Y slip a few blocks before the
+       entry and checks that the relative phase keeps no quadrant error. It
+       failed on the earlier rule and passes on seeds 1 to 5, 7 and 8 at the
+       test and small builds and 1 to 4 at the large build; seed 6 at the
+       test build fails on the level of its check (README, Known issues).
    * - R3
      - A lasting ADC gap leaves the FEC with an open superframe, because no
        further beat reaches the output stage to close it.
@@ -264,3 +274,93 @@ says whether that test exists and what it showed at the last run.
        tags the preamble carries.
      - Frame test with a Q change inside the preamble.
      - ``test-frame`` passes its case with a Q change inside the preamble.
+   * - R5
+     - A channel whose polarization rotation is near 45 degrees puts the
+       diagonal CMA seed at the saddle of the CMA cost, and at the large
+       build the blind adaptation does not leave it (11 of 150 random
+       channels). When a failed attempt turns the seed, the second attempt
+       cannot end within 2\ :sup:`17` symbols, because the first has
+       already taken about 80,000.
+     - high
+     - The first attempt takes the orientation (diagonal, real or complex
+       45 degree rotation) whose first output row has the smallest fourth
+       moment over TIMING, and a failed attempt turns from it.
+     - ``test-top-lock-45-degrees`` at every build, target (c) at the large
+       build, and the slip-rate harness from lock on 150 channels at every
+       build.
+     - ``test-top-lock-45-degrees`` passes on seeds 1 to 4 at every build,
+       each in its first attempt, the large build from 93,440 to 107,200
+       symbols (156,736 to 173,760 with a second attempt before the choice).
+       Target (c) at the large build locked 80 of 80 runs on seeds 1 and 2
+       within 106,816 symbols. On 150 channels per build every channel locked
+       in its first attempt, at most 107,584 symbols at the large build.
+   * - R6
+     - The early-loss rule passes a lock on mixed outputs when the slip unit
+       corrects the pilots. At 15 slips per superframe each slip costs only
+       its confirming pilots, so the first pilot window stays within its
+       limit while about 17 % of the data symbols are wrong.
+     - high
+     - A first pilot window of a LOCKED visit that holds more than four
+       slips confirmed by the slip unit is an early loss as well.
+     - Acquisition unit testbench with 4, 5 and 6 slips in first and later
+       windows, and the 64-lane slip-rate channels that had locked mixed.
+     - ``test-acq`` passes its slip-limit cases. On the design before the
+       orientation choice, channels 13, 54, 89 and 114 at the large build
+       ended their mixed first lock in an early loss. With the orientation
+       choice none of the 150 channels locks mixed.
+   * - R7
+     - The per-state lock budget left out fixed overheads (the loss-of-signal
+       windows after the first ADC beat, the clock from LOS to TIMING and the
+       clock each block-counted state adds), so the large build's stated
+       margin was negative.
+     - medium
+     - A fixed-overhead row per build in the acquisition chapter. The
+       16-QAM budget of the large build is 1,216 symbols over 2\ :sup:`17`
+       when every state runs to its bound. The state lengths were not
+       changed.
+     - Target (c) at every build.
+     - Measured lock times stay far inside the target (see R5), because
+       TIMING and FRAME end well before their bounds.
+   * - R8
+     - Guard events can reach acquisition control in LOS and TIMING (blocks
+       that ended unfrozen still load after a timeout, and a pending guard
+       request replaces one of those loads), and an event in the clock that
+       leaves LOS sends the unit to CMA without a reseed or shifted seed.
+     - medium
+     - Acquisition control ignores ``singular_event`` in LOS and TIMING,
+       which covers the clock that leaves LOS.
+     - Acquisition unit testbench and proof, control-properties testbench.
+     - ``test-acq`` passes its cases of events in LOS, in the LOS-exit clock
+       and in TIMING. ``make formal-acq`` proves the changed guard rule at
+       the three sizes. A guard request still pending at a reseed is not
+       flushed by the adaptation (README, Known issues).
+   * - R9
+     - A refused guard event in LOCKED left joint mode allowed after the
+       adaptation had re-seeded the Y row, so the relative phase jumped while
+       its quarter turn was held and X's joint decisions failed for at least
+       104 cycles.
+     - medium
+     - Every guard event in LOCKED, accepted or refused, withdraws
+       ``cpr_joint_allowed`` until the next entry to LOCKED.
+     - Acquisition unit testbench, proof and control-properties testbench.
+     - ``test-acq`` passes its refused-event case. ``test-control-props``
+       checks the withdrawal in every clock (98 withdrawals in its run).
+   * - R10
+     - The chapters did not say which reseeds turn the seed orientation, nor
+       how a row swap ranks against a timeout, a guard event or LOS in the
+       same clock. The swap hold kept counting after FRAME was left.
+     - low
+     - Both rules are stated in the acquisition chapter, and the hold clears
+       when FRAME is left.
+     - Acquisition unit testbench and proof.
+     - ``test-acq`` passes a manual entry to TIMING (no turn) and a guard
+       restart during the swap hold. ``make formal-acq`` checks that the hold
+       has ended once FRAME is left.
+   * - R11
+     - A channel on which every orientation locks mixed would cycle through
+       the orientations for ever, unseen by software.
+     - low
+     - The cycle is stated beside the guard and pilot-loss cycles, and
+       ``CNT_EARLY_LOSSES`` counts early losses.
+     - Register file testbench.
+     - ``test-regs`` passes with the new counter and its clear.

@@ -310,8 +310,9 @@ The total counts each run once per instance: 12,842,908 cells and
 1,952,098 µm², with the logic of the top, of the units built in place and of
 the glue of the equalizer and the carrier recovery.
 
-The run above is of the RTL of this release with the budgets of `Ports of
-the units`_, on two threads, and it took 13 minutes. The top with its nine
+The run above is of the RTL with the shifted seed and before the seed
+orientation, with the budgets of `Ports of the units`_, on two threads, and
+it took 13 minutes. The top with its nine
 boxes meets the clock by 8 ps, on the compaction of ``mkb_gearbox``, which
 it builds in place, from ``meta_o`` of the ``mkb_demap`` box. Every boxed
 unit and part meets its output budget by the layout estimate, with 5 to
@@ -338,6 +339,19 @@ runs miss the clock on paths inside them (see `Failing paths`_):
      - −19
      - From level 2 to level 3 of the adder tree of the contrast sum, an add
        of 25 bits.
+
+The target was run again after the seed orientation was added to the
+adaptation and acquisition, on the RTL before the slip limit was taken out
+of acquisition and before the demapper's modulation delay was added to the
+top, and it was not repeated on the final RTL. Every run but three kept its
+figures. ``mkb_eq_adapt`` missed by 45 ps on its own output ``coef_o``,
+whose registers also feed the update logic and leave 285 ps after the clock
+against a required 241 ps, so they need a register copy that drives the port
+alone. The top missed by 49 ps, from ``meta_o`` of the ``mkb_foe`` box
+through the frame unit, built in place, to ``sf_start_i`` of the ``mkb_cpr``
+box, a path whose RTL did not change between the two runs. ``mkb_acq`` and
+``mkb_regs`` met with 19 and 0 ps, and the total was 12,901,124 cells and
+1,962,677 µm².
 
 The same target was run once before with the outputs of ``mkb_foe`` at 33 %
 and ``modulation_i`` at 80 %, on the same RTL. The top then missed by

@@ -408,8 +408,13 @@ estimator's range.
 At the test build the shifted seed removes the block's growth of 0.05 dB at
 ±1/8. The block's BER over the 28 runs was 6.1·10\ :sup:`−4` without an
 offset and 6.7·10\ :sup:`−4` at ±1/8, with four carrier slips in 224
-superframes, one at +0.05, one at +0.1 and two at +1/8. The small and large
-builds were not measured with the shifted seed. On the large build's ADC
+superframes, one at +0.05, one at +0.1 and two at +1/8. At the large build
+the shifted seed gives −17.93 dB without an offset and −17.92 to −17.94 dB
+at every offset up to ±1/8 (means over seeds 1 to 4 and both signs), the
+frequency-offset output is within 0.01 dB of it, and the step is within 614
+NCO units of the offset after the FOE state, on the RTL before the seed
+orientation. The small build was not measured with the shifted seed. On the
+large build's ADC
 samples, seeds 1 to 4, a form of the model's rule that summed every sample
 pair of TIMING gave −17.84 to −17.96 dB at every offset up to ±1/8, and a BER
 of 7.1·10\ :sup:`−4` without an offset and 7.6·10\ :sup:`−4` at ±1/8 against
