@@ -126,6 +126,7 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | Joint mode from reset in 16-QAM with Y at 45° (design review case R2), and a Y slip placed a few blocks before the entry to joint mode | `test-top-joint-r2`: every V(k) and V_J bit exact; passes on seeds 1 to 4 at every build and on seeds 1 to 160 at the small build (two of them, 6 and 84, with one slip of the joint reference left out in its window; 4 of 160 failed under the earlier joint rule). `test-top-joint-entry-y-slip`: the placed slip confirmed 9 to 63 symbols after the jump and the relative phase within 6.4° of its level afterwards; passes on seeds 1 to 4 at the large build, 1 to 8 at the small build and 1 to 5, 7 and 8 at the test build, and failed on the earlier rule (see Known issues for test seed 6) | `make test-top-joint-r2`, `make test-top-joint-entry-y-slip` |
 | Lock on a channel at 45°, where the diagonal seed sits at the saddle of the CMA cost (16-QAM at 18 dB, fixed Jones matrix) | the orientation chosen over TIMING separates it in the first attempt at every build, seeds 1 to 4: lock held from 52,912 to 56,112 (test), 61,824 to 64,640 (small) and 93,440 to 107,200 symbols (large, 156,736 to 173,760 with a second attempt before the choice), BER 6.3e-4 to 7.9e-4 | `make test-top-lock-45-degrees` |
 | Lock on 150 random channels per build, 4 superframes each, 16-QAM at 18 dB (slip-rate harness from lock) | every channel locked in its first attempt: worst 57,904 (test), 66,496 (small) and 107,584 symbols (large, median 93,888), no lock loss, at most 2 slips per channel; the chosen orientation was the channel's best in 137 to 139 of 150, and the 11 channels near 45° that had not separated at the large build before took the real or complex orientation. On the RTL before the guard and early-loss changes of the acquisition chapter | `+test=slip_rate +settle=0 +frames=4`, seeds 1 to 150 |
+| Lock from the start and after it, large build, slip-rate harness on channels 101 to 140 at carrier offsets 0 and ±1/10 (16-QAM at 18 dB, 8 superframes recorded from lock) | 120 of 120 runs locked in their first attempt, 80,512 to 105,920 symbols from the first ADC beat, with no lock loss or relock after it; channel 114, whose step had left its value during RDE and which then lost lock every two superframes with the diagonal seed, locks at every offset. The float chain model was not run on these records; the block lost lock in none | `+test=slip_rate +settle=0 +frames=8 +offset=` (`0`, `0.1`, `-0.1`), seeds 101 to 140 |
 | DD acquisition after each of the four preamble quadrants, and a slip during DD (design review finding 1); runs beyond the four quarter turns of the carrier, with new noise, until the preamble has set all four quadrants, because blind adaptation leaves the output phase free | no bit error in any run, adaptation error power 116 to 125 against a limit of 145; seed 1 took five runs (its third landed on quadrant 3), seeds 2 to 4 four | `make test-top-dd-quadrants` (`SEED=1` to `4`) |
 | Both outputs driven onto one polarization (design review finding 2): the channel turns to a 45° rotation each time a shifted seed is written, so that the chosen seed converges both rows to one polarization | guard off: outputs correlate at 1.000 at the test and small builds and 0.996 to 0.997 at the large build; guard on: 0.024 to 0.033, 0.025 and 0.044 to 0.074 after lock, lock after 50,608 to 53,296, 64,640 to 67,328 and 110,080 to 116,992 symbols at the test, small and large builds, seeds 1 to 4 | `make test-top-singular` |
 | Relock without reset after a polarization jump, an SNR drop, false preambles and all-zero input, with the lock-lost flag and an APB access in the first cycle after each recovery | all four relock, one superframe flagged lock lost in each | `make test-top-relock` |
