@@ -343,8 +343,7 @@ runs miss the clock on paths inside them (see `Failing paths`_):
 The target was run again after the seed orientation was added to the
 adaptation and acquisition, on the RTL before the slip limit was taken out
 of acquisition and before the demapper's modulation delay was added to the
-top, and it was not repeated on the final RTL. Every run but three kept its
-figures. ``mkb_eq_adapt`` missed by 45 ps on its own output ``coef_o``,
+top. Every run but three kept its figures. ``mkb_eq_adapt`` missed by 45 ps on its own output ``coef_o``,
 whose registers also feed the update logic and leave 285 ps after the clock
 against a required 241 ps, so they need a register copy that drives the port
 alone. The top missed by 49 ps, from ``meta_o`` of the ``mkb_foe`` box
@@ -352,6 +351,14 @@ through the frame unit, built in place, to ``sf_start_i`` of the ``mkb_cpr``
 box, a path whose RTL did not change between the two runs. ``mkb_acq`` and
 ``mkb_regs`` met with 19 and 0 ps, and the total was 12,901,124 cells and
 1,962,677 µm².
+
+On the final RTL, with the slip limit taken out of acquisition and the
+demapper's modulation delay in the top, ``make synth SYNTH_BUILD=large``
+repeated ``mkb_acq``, ``mkb_foe`` and the top. The top meets the clock by
+20 ps (from the modulation register of ``mkb_regs`` to ``modulation_i`` of
+``mkb_slip``), ``mkb_acq`` by 16 ps and ``mkb_foe`` by 15 ps, and the three
+misses above stay (``mkb_cpr_phasor`` −42, ``mkb_eq_adapt`` −45 and
+``mkb_ted`` −19 ps). The total is 12,900,391 cells and 1,962,547 µm².
 
 The same target was run once before with the outputs of ``mkb_foe`` at 33 %
 and ``modulation_i`` at 80 %, on the same RTL. The top then missed by

@@ -168,7 +168,7 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | Synthesis elaboration of the test, small and large builds | no errors and no warnings | `make elab` |
 | Synthesis, timing and area per unit and for the whole block | see `doc/implementation.rst` | `make synth` |
 | Whole block at 575 MHz, slow corner, by the synthesis layout estimate | small build +61 ps (3,679,220 cells, 570,646 µm², peak 10.8 GB) on the RTL with the shifted seed before the seed orientation; test build +36 ps on the RTL before this round, not run again | `make synth SYNTH_BUILD=small`, `make synth SYNTH_BUILD=test` |
-| Large build by unit at 575 MHz, slow corner, by the layout estimate, with port budgets written once in `syn/mkb.sdc` and read by the unit runs and the box model (outputs 30 %, inputs from another unit 60 %) | on the RTL with the shifted seed before the seed orientation: the top with nine boxes +8 ps, every box within its output budget, `mkb_foe` +15 ps, the carrier recovery glue +5 ps, misses `mkb_cpr_phasor` −42 ps, `mkb_eq_adapt` −23 ps and `mkb_ted` −19 ps, 12,842,908 cells. After the seed orientation: `mkb_eq_adapt` −45 ps on its output `coef_o` and the top −49 ps, 12,901,124 cells (see Known issues) | `make synth SYNTH_BUILD=large` |
+| Large build by unit at 575 MHz, slow corner, by the layout estimate, with port budgets written once in `syn/mkb.sdc` and read by the unit runs and the box model (outputs 30 %, inputs from another unit 60 %) | on the RTL with the shifted seed before the seed orientation: the top with nine boxes +8 ps, every box within its output budget, `mkb_foe` +15 ps, the carrier recovery glue +5 ps, misses `mkb_cpr_phasor` −42 ps, `mkb_eq_adapt` −23 ps and `mkb_ted` −19 ps, 12,842,908 cells. On the final RTL: the top +20 ps, `mkb_foe` +15 ps, misses `mkb_cpr_phasor` −42 ps, `mkb_eq_adapt` −45 ps on its output `coef_o` and `mkb_ted` −19 ps, 12,900,391 cells and 1,962,547 µm² (an intermediate run had the top at −49 ps; see Known issues) | `make synth SYNTH_BUILD=large` |
 | Real multipliers at the large build | equalizer 15,360, adaptation 4,549, carrier recovery 4,533 (about 35 per lane and polarization), ingress 3,332, frequency offset 1,668 (each half-product of the split derotation counts as one), on the RTL before the shifted seed and seed orientation for the adaptation | `make multipliers SYNTH_BUILD=large` |
 | Gate level: QPSK on the synthesized test-build netlist, stream port against the model's stream recorded by a passing RTL run | 23,668 of 23,668 clocks and 4,825 beats equal, BER 4.73e-4, on the netlist of the current RTL | `make gate-top-qpsk-cross` (outside CI) |
 | Gate level: control outputs of the test-build netlist of the current RTL started from unknown values, in the last clock of reset and 218 clocks after it | tvalid, tlast, pready, pslverr, irq_o and the PLL word known, ID read as in the register map | `make gate-reset-x` (outside CI) |
@@ -178,7 +178,7 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 
 This tree is not release 1.0. Every feature of the requirements is in the RTL and compared bit exact at the top level of every build, and the top-level cases of the small and large builds pass as listed under Measured results, but the release gate does not hold, for these reasons, each detailed under Known issues:
 
-- The large build, the product, is synthesized by unit with port budgets that compose, and on the last run three units or parts miss 575 MHz by the layout estimate on paths inside them (`mkb_cpr_phasor` by 42 ps, `mkb_eq_adapt` by 45 ps on its coefficient output, `mkb_ted` by 19 ps) and the top with its boxes by 49 ps. That run predates the last change to acquisition control and to the top, and was not repeated on the final RTL.
+- The large build, the product, is synthesized by unit with port budgets that compose. On the final RTL the top with its nine boxes meets 575 MHz by 20 ps by the layout estimate, but three units or parts miss on paths inside them: `mkb_cpr_phasor` by 42 ps, `mkb_eq_adapt` by 45 ps on its coefficient output and `mkb_ted` by 19 ps.
 - `make pnr` and the gate-level runs were not repeated on this RTL, which changed in every unit on the carrier recovery and frequency-offset paths, in the adaptation and in acquisition control.
 - At the large build the DD state ends before the first DD update reaches the taps, so the taps keep settling after lock. The 16-QAM front-end cases pass on seeds 1 to 4 with it, but with little margin in some cases, and the fix competes with a lock budget that is already over 2^17 symbols when every state runs to its bound.
 
@@ -186,7 +186,7 @@ This tree is not release 1.0. Every feature of the requirements is in the RTL an
 
 Tests that fail today stay in `make test` and are listed here; the test runner reports them as known failures.
 
-- Timing at 575 MHz by the synthesis layout estimate (implementation chapter, Units at the large build). The large build is synthesized by unit in one `make synth SYNTH_BUILD=large`, because a flat run does not fit in the machine's 24 GiB: every unit and part alone, the equalizer and the carrier recovery glue with their parts as boxes, and the top with nine units as boxes. Every port of a boxed unit or part has one output and one input budget, written once in `syn/mkb.sdc` and read by the unit runs and the box model: outputs 30 % of the period for the unit's clock tree and output register (33 % at the adaptation, 25 % at the equalizer's filters), inputs from another unit 60 %, so every connection leaves 10 % or more for the wire and glue, which the top run checks. This is the third arrangement of budgets tried. On the RTL with the shifted seed and before the seed orientation, the top met by 8 ps and every box met its output budget, and three runs missed on paths inside them: `mkb_cpr_phasor` by 42 ps (a copy of ê to a product of the joint sum; its module estimate meets by 5 ps), `mkb_eq_adapt` by 23 ps (delay line to a gradient product) and `mkb_ted` by 19 ps (a 25-bit add of the contrast sum). Run again after the seed orientation was added, `mkb_eq_adapt` missed by 45 ps on its output `coef_o`, whose registers also feed the update logic, and the top by 49 ps from `meta_o` of the frequency-offset box through the frame unit to `sf_start_i` of the carrier recovery. The target was not repeated on the final RTL, which differs in acquisition control and in the demapper's modulation delay in the top. `mkb_foe` meets by 15 ps in both runs after two structural changes (derotation products split over two stages behind their own operand copies, the estimator's term stage pipelined); its own run at the small build meets by 6 ps. The whole small build meets by 61 ps (`make synth SYNTH_BUILD=small`, 3,679,220 cells, 570,646 µm², peak 10.8 GB) on the RTL before the seed orientation.
+- Timing at 575 MHz by the synthesis layout estimate (implementation chapter, Units at the large build). The large build is synthesized by unit in one `make synth SYNTH_BUILD=large`, because a flat run does not fit in the machine's 24 GiB: every unit and part alone, the equalizer and the carrier recovery glue with their parts as boxes, and the top with nine units as boxes. Every port of a boxed unit or part has one output and one input budget, written once in `syn/mkb.sdc` and read by the unit runs and the box model: outputs 30 % of the period for the unit's clock tree and output register (33 % at the adaptation, 25 % at the equalizer's filters), inputs from another unit 60 %, so every connection leaves 10 % or more for the wire and glue, which the top run checks. This is the third arrangement of budgets tried. On the RTL with the shifted seed and before the seed orientation, the top met by 8 ps and every box met its output budget, and three runs missed on paths inside them: `mkb_cpr_phasor` by 42 ps (a copy of ê to a product of the joint sum; its module estimate meets by 5 ps), `mkb_eq_adapt` by 23 ps (delay line to a gradient product) and `mkb_ted` by 19 ps (a 25-bit add of the contrast sum). Run again after the seed orientation was added, `mkb_eq_adapt` missed by 45 ps on its output `coef_o`, whose registers also feed the update logic (a register copy that drives the port alone would mend it), and the top by 49 ps from `meta_o` of the frequency-offset box through the frame unit to `sf_start_i` of the carrier recovery, a path whose RTL had not changed. On the final RTL the top meets by 20 ps and the same three runs miss (`mkb_cpr_phasor` −42, `mkb_eq_adapt` −45, `mkb_ted` −19 ps), 12,900,391 cells and 1,962,547 µm². `mkb_foe` meets by 15 ps in both runs after two structural changes (derotation products split over two stages behind their own operand copies, the estimator's term stage pipelined); its own run at the small build meets by 6 ps. The whole small build meets by 61 ps (`make synth SYNTH_BUILD=small`, 3,679,220 cells, 570,646 µm², peak 10.8 GB) on the RTL before the seed orientation.
 - `make pnr` was not run on this RTL. The last layout run (46 of 46 units, parts and glues routed, every routed netlist equivalent) is of the RTL before this round's changes and used the old port delays of 30 % of the period, while `syn/mkb.sdc`, which the layout also reads, now holds the budgets above. No layout exists of a whole build.
 - At the large build the DD state lasts 64 blocks, while a DD update takes 130 blocks to reach the taps, so lock is declared before the equalizer has used a DD-updated tap set and the taps keep settling for several superframes after it. On the RTL before the seed orientation this made the strong I/Q imbalance case of `test-top-frontend-qam16` miss on seed 2 (106 errors against 100, no slip, 47, 37 and 22 errors in its three counted superframes; over 15 superframes 375 against 499.9). With the final RTL the case passes on seeds 1 to 4, but the margin depends on the RDE solution the equalizer starts DD from. Counting the DD state from the first DD coefficient load would cost about 8,300 symbols of a lock budget that is already over 2^17 when every state runs to its bound (acquisition chapter, Lock budget), and has not been done. After lock the frequency-offset step also rises by 300 to 1,080 NCO units for 8 to 12 superframes before it returns; the cause has not been found.
 - The seed orientation is chosen from fourth moments summed over TIMING on 4 lanes at the test and small builds and 16 at the large build. Over 150 channels per build it took the channel's best orientation 137 to 139 times and never left an output within 0.148 of an equal split, and every channel locked in its first attempt, but the block's estimate is noisier than an ideal float simulation of the same statistic (at 4 lanes at the large build one channel took an orientation 0.059 from an equal split), which has not been traced. `test-eq-adapt-large` (outside CI) is bit exact but fails its stimulus check, because 50,000 clocks give only two tone checks and no halving of the offset sum.
