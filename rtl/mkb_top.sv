@@ -340,8 +340,8 @@ module mkb_top
   // The carrier recovery slices each beat with the modulation it samples at its
   // input, so the demapper takes that setting delayed to the same beat. A change
   // would otherwise meet beats still in flight with decisions of the old one.
-  localparam int unsigned SLIP_LATENCY = 3;
-  localparam int unsigned SLICE_DELAY = CPR_LATENCY + mkb_frame_pkg::FRAME_LATENCY + SLIP_LATENCY;
+  localparam int unsigned SLICE_DELAY = CPR_LATENCY + mkb_frame_pkg::FRAME_LATENCY +
+      mkb_frame_pkg::SLIP_LATENCY;
 
   modulation_e [SLICE_DELAY-1:0] slice_modulation_q;
 

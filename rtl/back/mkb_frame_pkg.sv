@@ -12,9 +12,10 @@ package mkb_frame_pkg;
   localparam int unsigned HYPOTHESES = 4;
   localparam int unsigned MATCH_W = $clog2(PREAMBLE_LEN + 1);
 
-  // beats of one correlation window, and the unit's latency from input to output
+  // beats of one correlation window, and the frame and slip units' latencies
   localparam int unsigned FRAME_WINDOW_BEATS = (LANES + PREAMBLE_LEN - 2) / LANES + 1;
   localparam int unsigned FRAME_LATENCY = FRAME_WINDOW_BEATS + 7;
+  localparam int unsigned SLIP_LATENCY = 3;
 
   typedef logic [PRBS_BITS-1:0] prbs_bits_t;
   typedef logic [MATCH_W-1:0] match_t;

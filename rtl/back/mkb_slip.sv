@@ -21,7 +21,7 @@ module mkb_slip
     output slip_status_t              status_o
 );
 
-  localparam int unsigned LATENCY = 3;
+  localparam int unsigned LATENCY = SLIP_LATENCY;
   localparam int unsigned SEGMENTS = PILOTS_PER_BEAT;
   localparam int unsigned SEGMENT_LANES = LANES / SEGMENTS;
   localparam int unsigned PERIOD_W = $clog2(PILOT_PERIOD);
