@@ -123,6 +123,19 @@ module tb_acq;
     end
   endtask
 
+  // beats of pilots on both polarizations, with a quiet clock after each when gap is set
+  task automatic pilot_beats(int beats, int errors_x, int errors_y, bit gap);
+    repeat (beats) begin
+      slip_status.pilot_seen = 2'b11;
+      slip_status.pilot_count = PILOTS_PER_BEAT_W'(PILOTS_PER_BEAT);
+      slip_status.pilot_bit_errors[0] = 3'(errors_x);
+      slip_status.pilot_bit_errors[1] = 3'(errors_y);
+      step();
+      slip_status = '0;
+      if (gap) step();
+    end
+  endtask
+
   // pulse counters and the joint rule, checked every cycle
   always @(posedge clk) begin
     if (rst_n) begin
@@ -460,26 +473,10 @@ module tb_acq;
     check(relocks == 1 && reseeds == reseeds_before, "relock counted without reseed");
 
     // pilot errors: window of four pilots, limit 5
-    repeat (4 / PILOTS_PER_BEAT) begin
-      slip_status.pilot_seen = 2'b11;
-      slip_status.pilot_count = PILOTS_PER_BEAT_W'(PILOTS_PER_BEAT);
-      slip_status.pilot_bit_errors[0] = 3'(PILOTS_PER_BEAT);
-      slip_status.pilot_bit_errors[1] = 3'd0;
-      step();
-      slip_status = '0;
-      step();
-    end
+    pilot_beats(4 / PILOTS_PER_BEAT, PILOTS_PER_BEAT, 0, 1'b1);
     step(2);
     expect_state(ACQ_LOCKED, "4 errors are within the limit");
-    repeat (4 / PILOTS_PER_BEAT) begin
-      slip_status.pilot_seen = 2'b11;
-      slip_status.pilot_count = PILOTS_PER_BEAT_W'(PILOTS_PER_BEAT);
-      slip_status.pilot_bit_errors[0] = 3'(PILOTS_PER_BEAT);
-      slip_status.pilot_bit_errors[1] = 3'(PILOTS_PER_BEAT);
-      step();
-      slip_status = '0;
-      step();
-    end
+    pilot_beats(4 / PILOTS_PER_BEAT, PILOTS_PER_BEAT, PILOTS_PER_BEAT, 1'b1);
     step(2);
     expect_state(ACQ_FRAME, "8 pilot errors in the window");
     check(lock_losses == 2, "pilot error rate loses lock");
@@ -553,23 +550,10 @@ module tb_acq;
     relocks_before = relocks;
     step(2);
     expect_state(ACQ_LOCKED, "locked before the polarization jump");
-    repeat (4 / PILOTS_PER_BEAT) begin
-      slip_status.pilot_seen  = 2'b11;
-      slip_status.pilot_count = PILOTS_PER_BEAT_W'(PILOTS_PER_BEAT);
-      step();
-      slip_status = '0;
-      step();
-    end
+    pilot_beats(4 / PILOTS_PER_BEAT, 0, 0, 1'b1);
     step(2);
     expect_state(ACQ_LOCKED, "a clean window before the polarization jump");
-    repeat (4) begin
-      slip_status.pilot_seen = 2'b11;
-      slip_status.pilot_count = PILOTS_PER_BEAT_W'(PILOTS_PER_BEAT);
-      slip_status.pilot_bit_errors[0] = 3'd2;
-      slip_status.pilot_bit_errors[1] = 3'd2;
-      step();
-      slip_status = '0;
-    end
+    pilot_beats(4, 2, 2, 1'b0);
     step();
     check(status.lock_lost && !cmd.locked, "pilot errors: lock_lost, locked withdrawn");
     step();
@@ -809,14 +793,7 @@ module tb_acq;
       reseeds_before = reseeds;
       lock_losses_before = lock_losses;
       timeouts_before = timeouts;
-      repeat (4) begin
-        slip_status.pilot_seen = 2'b11;
-        slip_status.pilot_count = PILOTS_PER_BEAT_W'(PILOTS_PER_BEAT);
-        slip_status.pilot_bit_errors[0] = 3'd2;
-        slip_status.pilot_bit_errors[1] = 3'd2;
-        step();
-        slip_status = '0;
-      end
+      pilot_beats(4, 2, 2, 1'b0);
       step();
       check(status.lock_lost && status.early_loss && !cmd.locked, $sformatf(
             "early %0d: lock_lost and early_loss pulses", visit));
@@ -832,23 +809,10 @@ module tb_acq;
     end
 
     // a clean first window keeps the later loss of the visit on FRAME
-    repeat (4 / PILOTS_PER_BEAT) begin
-      slip_status.pilot_seen  = 2'b11;
-      slip_status.pilot_count = PILOTS_PER_BEAT_W'(PILOTS_PER_BEAT);
-      step();
-      slip_status = '0;
-      step();
-    end
+    pilot_beats(4 / PILOTS_PER_BEAT, 0, 0, 1'b1);
     step(2);
     reseeds_before = reseeds;
-    repeat (4) begin
-      slip_status.pilot_seen = 2'b11;
-      slip_status.pilot_count = PILOTS_PER_BEAT_W'(PILOTS_PER_BEAT);
-      slip_status.pilot_bit_errors[0] = 3'd2;
-      slip_status.pilot_bit_errors[1] = 3'd2;
-      step();
-      slip_status = '0;
-    end
+    pilot_beats(4, 2, 2, 1'b0);
     step(2);
     check(status.state == ACQ_FRAME && reseeds == reseeds_before,
           "late: back to FRAME without a reseed");
@@ -863,13 +827,7 @@ module tb_acq;
       step();
       slip_status = '0;
     end
-    repeat (4 / PILOTS_PER_BEAT) begin
-      slip_status.pilot_seen  = 2'b11;
-      slip_status.pilot_count = PILOTS_PER_BEAT_W'(PILOTS_PER_BEAT);
-      step();
-      slip_status = '0;
-      step();
-    end
+    pilot_beats(4 / PILOTS_PER_BEAT, 0, 0, 1'b1);
     step(2);
     expect_state(ACQ_LOCKED, "slips: sixteen slips in the first window keep the lock");
     check(early_losses == early_before && reseeds == reseeds_before,
