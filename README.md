@@ -98,7 +98,7 @@ and multiply driven nets). `make test` runs the test suite alone, and a
 test named under Known issues below counts as a known failure.
 `.ci/run` installs what it needs, with its Python packages in a virtual
 environment of its own, and calls `make ci`. On a clean clone of this tree it
-took 887 s (15 minutes) on an 8-core machine shared with other jobs;
+took 834 s (14 minutes) on an 8-core machine shared with other jobs;
 the coverage model of the top level builds in about two minutes. `make synth`, `make pnr`,
 `make foe-settling`, `make ted-pull-in`, `make ted-acquire`, the gate-level runs
 (`make gate-top-qpsk-cross`, `make gate-reset-x`) and the top-level cases
