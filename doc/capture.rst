@@ -48,7 +48,7 @@ A trigger accepted in clock *t* stores the valid beats presented at the tap
 from clock *t* + 1 on, 4,096/``LANES`` of them, each written one clock
 after it was presented. Beats marked invalid are skipped, so a gap leaves no
 hole in the buffer. ``filling`` is high from *t* + 1 until the last write,
-and ``done`` rises with the last write and stays until the next arm.
+and ``done`` is high from the clock after the last write until the next arm.
 
 Read-back
 ---------

@@ -503,8 +503,12 @@ two cycles per step. At α = 0x8000 every entry is exactly 0x8000.
 There are two banks, the applied one and the idle one. When the clamped
 ``cfg_i`` α, L or joint differs from the applied bank's, a recompute into the
 idle bank starts. A new difference during the recompute, or after it and
-before the switch, starts it again with the new values. ``status_o.pending``
-is set from the difference until the switch. The recompute waits, after a
+before the switch, starts it again with the new values. A setting that
+returns to the applied bank's during a recompute also starts it again, with
+those values, and the banks switch when it has finished. A setting that
+returns to the applied bank's after the recompute has finished and before
+the switch ends it without a switch. ``status_o.pending`` is set from the
+difference until the switch, or until such an end. The recompute waits, after a
 switch, until no beat that used the old bank is still in the pipeline.
 
 When the recompute has finished, the banks switch at the first valid input

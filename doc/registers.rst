@@ -12,7 +12,9 @@ Transfers
 
 A transfer is decoded in its setup phase and answered in the first cycle of
 its access phase, where ``pready_o`` is high. Read data is the value of the
-register at the end of the setup phase. A write takes effect at the edge
+register at the end of the setup phase. A read-only status word returns the
+unit's status in the setup clock of the read; ``TED_FREQ`` is the word on
+``pll_freq_word_o`` in that clock. A write takes effect at the edge
 that ends the access phase. Wait states occur only around a hardware reset
 (interface chapter, Reset).
 
@@ -405,7 +407,9 @@ own, so the AGC settings can be written in either order.
      - 0
      - no
      -
-     -
+     - The symbols then have the power of the samples at the strobes, so
+       ``INGRESS_AGC_TARGET`` must be set for the pulse in use to give them
+       unit power.
    * - ``ADAPT_CMA_RADIUS``
      - 0x14C
      - [15:0]
