@@ -244,19 +244,33 @@ so the reference angle is θ = ((a + 2\ :sup:`15`) mod 2\ :sup:`16`) >> 2, an
 unsigned 14-bit value in units of 2\ :sup:`−16` turn (a quarter turn is
 2\ :sup:`14`).
 
+A sub-block is *empty* in a channel when both components of the sum that the
+CORDIC receives are 0: the exact S_X(s) or S_Y(s), or S_J(s) after its
+rounding and saturation. In 16-QAM this happens when the window holds no ring
+symbol. The angle of an empty sub-block is not used, and its θ(s) is θ(s − 1)
+of the same channel, the θ that the previous sub-block took (itself held when
+that one was empty). Sub-block 0 of a beat takes θ(s − 1) from the last
+sub-block of the previous beat. At a restart beat θ(s − 1) of sub-block 0 is
+0, so the empty sub-blocks of a channel ahead of its first non-empty one after
+a restart have θ = 0.
+
 Consecutive sub-blocks s − 1 and s of a channel give the step
 
 * +1 when θ(s) − θ(s − 1) < −2\ :sup:`13`,
 * −1 when θ(s) − θ(s − 1) > 2\ :sup:`13`,
-* 0 otherwise, and 0 for the first sub-block of a restart beat.
+* 0 otherwise.
 
-Sub-block 0 of a beat takes θ(s − 1) from the last sub-block of the previous
-beat. The quarter-turn count is c(s) = (C + Σ steps of sub-blocks 0 to s)
+The step is also 0 for the channel's first non-empty sub-block at or after
+sub-block 0 of a restart beat, which can lie in a later beat. An empty
+sub-block has step 0, since its θ equals θ(s − 1).
+
+The quarter-turn count is c(s) = (C + Σ steps of sub-blocks 0 to s)
 mod 4, where C is the count carried in from the previous beat, and C then
 becomes c of the last sub-block. C is 0 at a restart beat (before its steps
-are added). Each channel has its own count. In joint mode the X channel's
-count is the joint count, and it runs on without a jump when the mode
-changes.
+are added). Each channel has its own count and θ. In joint mode the X
+channel's count and θ are the joint ones, from S_J, and both run on without
+a jump when the mode changes, so an empty S_J holds the θ of the previous
+sub-block whether that one was joint or not.
 
 The reference phase of sub-block *s* is φ = c·2\ :sup:`14` + θ (16 bits) and
 its 12-bit phase is φ\ :sub:`12` = ((φ + 8) >> 4) mod 4096. In joint mode
