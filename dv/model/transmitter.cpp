@@ -1,5 +1,7 @@
 #include "transmitter.h"
 
+#include <algorithm>
+
 namespace mkb {
 
 Transmitter::Transmitter(Modulation modulation, uint64_t seed)
@@ -16,7 +18,22 @@ const Transmitter::Words& Transmitter::words(int64_t superframe) {
     pol_words.resize(kPayload);
     for (auto& word : pol_words) word = static_cast<uint8_t>(rng.next() >> 60) & mask;
   }
+
+  // b1 and b3 select magnitude 3 of I and Q, so they must differ on the middle ring
+  if (modulation_ == Modulation::qam16 && middle_ring_.period > 0) {
+    for (int start = middle_ring_.first; start < kPayload; start += middle_ring_.period)
+      for (int j = start; j < std::min(start + middle_ring_.length, kPayload); ++j)
+        for (auto& pol_words : generated) {
+          const uint8_t word = pol_words[j];
+          pol_words[j] = static_cast<uint8_t>((word & 0x7) | ((~word << 2) & 0x8));
+        }
+  }
   return cache_.emplace(superframe, std::move(generated)).first->second;
+}
+
+void Transmitter::set_middle_ring_bursts(const MiddleRingBursts& bursts) {
+  middle_ring_ = bursts;
+  cache_.clear();
 }
 
 unsigned Transmitter::payload_word(int64_t superframe, int pol, int j) {

@@ -10,6 +10,15 @@
 
 namespace mkb {
 
+// 16-QAM payload bursts on the middle ring (one component of magnitude 3, the
+// other 1): from payload symbol first of every superframe on, a burst of
+// length payload symbols of both polarizations starts every period symbols
+struct MiddleRingBursts {
+  int first = 0;
+  int period = 0;
+  int length = 0;
+};
+
 // transmitted superframes, numbered from 0. Superframe i starts at transmitted
 // symbol 4160·i. Payload bits come from a stream seeded by the superframe
 // number, so any superframe can be rebuilt in any order.
@@ -21,6 +30,9 @@ class Transmitter {
 
   // payload bit word (b0 in bit 0) of payload symbol j
   unsigned payload_word(int64_t superframe, int pol, int j);
+
+  // every superframe read after the call is built with the bursts
+  void set_middle_ring_bursts(const MiddleRingBursts& bursts);
 
   // clean symbol n of both polarizations
   std::array<cplx, kPols> symbol(int64_t n);
@@ -36,6 +48,7 @@ class Transmitter {
   Modulation modulation_;
   uint64_t seed_;
   std::array<KnownSymbols, kPols> known_;
+  MiddleRingBursts middle_ring_;
   std::map<int64_t, Words> cache_;
 };
 

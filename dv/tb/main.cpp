@@ -28,6 +28,7 @@ const mkb::TestEntry kTests[] = {
     {"smoke", mkb::test_smoke},
     {"qpsk", mkb::test_qpsk},
     {"qam16", mkb::test_qam16},
+    {"qam16_middle_bursts", mkb::test_qam16_middle_bursts},
     {"ted_edge", mkb::test_ted_edge},
     {"backpressure", mkb::test_backpressure},
     {"overflow", mkb::test_overflow},

@@ -21,6 +21,7 @@ struct TestEntry {
 void test_smoke(const RunOptions& options);
 void test_qpsk(const RunOptions& options);
 void test_qam16(const RunOptions& options);
+void test_qam16_middle_bursts(const RunOptions& options);
 void test_ted_edge(const RunOptions& options);
 void test_backpressure(const RunOptions& options);
 void test_overflow(const RunOptions& options);
