@@ -328,8 +328,9 @@ class CarrierRecovery:
         self.window = window
         self.weights = (alpha ** np.arange(1, window + 1))[::-1]
         self.terms = np.zeros((2, symbols), complex)
-        self.theta = None
+        self.theta = np.zeros(2)
         self.turns = np.zeros(2)
+        self.started = np.zeros(2, bool)
 
     def run(self, u, first, count):
         """z and the phasor V̂ of symbols first .. first + count − 1."""
@@ -347,8 +348,16 @@ class CarrierRecovery:
 
         # reference angle unwrapped by quarter turns across the spans
         angles = np.mod(np.angle(-sums), 2 * math.pi) / 4
-        before = angles[:, :1] if self.theta is None else self.theta[:, None]
-        jumps = np.diff(np.concatenate((before, angles), axis=1), axis=1)
+
+        # an empty window holds the angle of the sub-block before, and the
+        # first non-empty one of the record takes no step
+        filled = sums != 0
+        last = np.maximum.accumulate(np.where(filled, np.arange(sums.shape[1]), -1), axis=1)
+        angles = np.where(last >= 0, np.take_along_axis(angles, np.maximum(last, 0), axis=1), self.theta[:, None])
+        jumps = np.diff(np.concatenate((self.theta[:, None], angles), axis=1), axis=1)
+        for pol in np.flatnonzero(~self.started & filled.any(axis=1)):
+            jumps[pol, np.argmax(filled[pol])] = 0
+        self.started |= filled.any(axis=1)
         counts = self.turns[:, None] + np.cumsum((jumps < -math.pi / 4).astype(int) - (jumps > math.pi / 4), axis=1)
         self.theta, self.turns = angles[:, -1], np.mod(counts[:, -1], 4)
         reference = np.repeat(np.exp(1j * (angles + counts * math.pi / 2)), mf.SUB_BLOCK, axis=1)

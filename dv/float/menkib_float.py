@@ -126,7 +126,15 @@ def tentative_phase(modulation, r, outer_above=RING_OUTER_ABOVE):
     last = np.clip(np.arange(blocks) * SUB_BLOCK + WINDOW_AFTER + 1, 0, r.size)
     sums = cumulative[last] - cumulative[first]
     theta = np.mod(np.angle(-sums), 2 * math.pi) / 4
-    step = np.diff(theta, prepend=theta[0])
+
+    # an empty window holds the angle of the sub-block before, 0 ahead of the
+    # first non-empty one, whose step is 0
+    empty = sums == 0
+    last = np.maximum.accumulate(np.where(empty, -1, np.arange(blocks)))
+    theta = np.where(last >= 0, theta[np.maximum(last, 0)], 0.0)
+    step = np.diff(theta, prepend=theta[:1])
+    if not empty.all():
+        step[np.argmax(~empty)] = 0
     turns = np.cumsum(np.where(step < -math.pi / 4, 1, 0) - np.where(step > math.pi / 4, 1, 0))
     phase = theta + turns * math.pi / 2
     return np.repeat(phase, SUB_BLOCK)[: r.size]

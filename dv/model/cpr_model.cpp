@@ -311,8 +311,11 @@ CprOutput CprModel::process(size_t index) {
   point[0].assign(n, Complex64{});
   point[1].assign(n, Complex64{});
   if (beat.restart) {
-    chain_[0].count = 0;
-    chain_[1].count = 0;
+    for (Chain& chain : chain_) {
+      chain.count = 0;
+      chain.theta_last = 0;
+      chain.unwrap_restart = true;
+    }
     turn_ = 0;
   }
   const int turn_start = turn_;
@@ -326,16 +329,22 @@ CprOutput CprModel::process(size_t index) {
     std::array<int64_t, 2> phase{};
     for (int pol = 0; pol < 2; ++pol) {
       Chain& chain = chain_[pol];
-      const int64_t angle = cordic_angle(sum[pol].re, sum[pol].im, 24, 16);
-      const int64_t theta = ((angle + (1 << 15)) & 0xffff) >> 2;
-      int step = 0;
-      if (!(s == 0 && beat.restart)) {
-        const int64_t difference = theta - chain.theta_last;
-        if (difference < -(kQuarterTurn / 2)) step = 1;
-        if (difference > kQuarterTurn / 2) step = -1;
+
+      // an empty sum holds the angle of the sub-block before, with no step
+      if (sum[pol].re != 0 || sum[pol].im != 0) {
+        const int64_t angle = cordic_angle(sum[pol].re, sum[pol].im, 24, 16);
+        const int64_t theta = ((angle + (1 << 15)) & 0xffff) >> 2;
+        int step = 0;
+        if (!chain.unwrap_restart) {
+          const int64_t difference = theta - chain.theta_last;
+          if (difference < -(kQuarterTurn / 2)) step = 1;
+          if (difference > kQuarterTurn / 2) step = -1;
+        }
+        chain.count = (chain.count + step + 4) & 3;
+        chain.theta_last = theta;
+        chain.unwrap_restart = false;
       }
-      chain.count = (chain.count + step + 4) & 3;
-      chain.theta_last = theta;
+      const int64_t theta = chain.theta_last;
       phase[pol] = ((chain.count * kQuarterTurn + theta + 8) >> 4) & kPhaseMask;
     }
     // quarter turns of the relative phase from the own references, kept in joint mode

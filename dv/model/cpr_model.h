@@ -89,6 +89,7 @@ class CprModel {
 
   struct Chain {
     int64_t theta_last = 0;
+    bool unwrap_restart = true;  // no non-empty sub-block since the last restart beat
     int count = 0;
     std::deque<Complex64> terms;  // newest last, up to 32
     int since_restart = 0;

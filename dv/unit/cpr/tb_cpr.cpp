@@ -231,6 +231,10 @@ struct Config {
   std::vector<long> soft_resets;
   // cycles where a rewrite meets a switch that the rule would otherwise make
   std::vector<long> collisions;
+  // 16-QAM bursts on the middle ring in both polarizations, symbols
+  // [n·period, n·period + length), none when period is 0
+  long middle_period = 0;
+  long middle_length = 0;
   bool measure_phase = false;
   double expected_std = 0.0;
   bool check_decisions = false;
@@ -341,8 +345,10 @@ void Bench::drive_symbols(long first) {
       }
     }
     if (cfg_.common_phase) theta_[1] = theta_[0];
+    const bool middle = cfg_.qam16 && cfg_.middle_period > 0 && (first + lane) % cfg_.middle_period < cfg_.middle_length;
     for (int pol = 0; pol < kPols; ++pol) {
-      const unsigned b = static_cast<unsigned>(bits(rng_)) & (cfg_.qam16 ? 15u : 5u);
+      unsigned b = static_cast<unsigned>(bits(rng_)) & (cfg_.qam16 ? 15u : 5u);
+      if (middle) b = (b & 7u) | (~b << 2 & 8u);
       rec.tx[pol] = decision_point(b, cfg_.qam16);
       const double phase = theta_[pol] + (pol == 1 ? relative : 0.0);
       rec.theta[pol] = phase;
@@ -1160,6 +1166,48 @@ int main(int argc, char** argv) {
     c.check_decisions = true;
     c.max_ser = 2e-3;
     settle_after_switch(c, c.rewrites.back().cycle, 4000, 9000);
+    runs.push_back(c);
+  }
+
+  // middle-ring bursts, whose windows sum to zero and hold the reference angle
+  for (bool joint : {false, true}) {
+    Config c;
+    c.name = std::string("middle-ring bursts, ") + (joint ? "joint" : "per polarization");
+    c.alpha = 0x7333;
+    c.window = 10;
+    c.joint = joint;
+    c.joint_allowed = joint;
+    c.relative_deg = joint ? 45.0 : 0.0;
+    c.snr_db = 25.0;
+    c.sigma_p2 = 1e-5;
+    c.seed = joint ? 702 : 701;
+    c.middle_period = 263;
+    c.middle_length = 40;
+    c.check_decisions = true;
+    settle_after_switch(c, 0, 2000, 20000);
+    runs.push_back(c);
+  }
+
+  // restart beats early in long bursts, so that the first non-empty
+  // sub-block after a restart can lie in a later beat
+  {
+    Config c;
+    c.name = "middle-ring bursts with restarts, joint";
+    c.alpha = 0x7333;
+    c.window = 10;
+    c.joint = true;
+    c.joint_allowed = true;
+    c.relative_deg = 45.0;
+    c.snr_db = 25.0;
+    c.sigma_p2 = 1e-5;
+    c.seed = 703;
+    c.middle_period = 400;
+    c.middle_length = 150;
+    c.random_quadrant = true;
+    settle_after_switch(c, 0, 2000, 20000);
+    // every cycle carries a valid beat, so cycle c starts at symbol c·N
+    for (long burst = c.settle / c.middle_period + 5; (burst + 1) * c.middle_period < c.beats * kLanes; burst += 7)
+      c.restarts.push_back(burst * c.middle_period / kLanes + 1);
     runs.push_back(c);
   }
 
