@@ -307,6 +307,30 @@ module mkb_cpr_tentative
     end
   end
 
+  // Empty sums, flagged in the cycle after the CORDIC input and delayed to
+  // meet its angle. The angle of a zero vector is never used.
+  logic [SUBS-1:0] empty_q[POLS];
+  logic [SUBS-1:0] empty  [POLS];
+
+  for (genvar pol = 0; pol < POLS; pol++) begin : g_empty
+    for (genvar sub = 0; sub < SUBS; sub++) begin : g_sub
+      always_ff @(posedge clk_i) begin
+        empty_q[pol][sub] <= channel_q[pol][sub] == '0;
+      end
+    end
+
+    mkb_cpr_delay #(
+        .WIDTH(SUBS),
+        .DEPTH(CORDIC_LATENCY - 1)
+    ) u_empty_delay (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .clear_i(clear_i),
+        .data_i (empty_q[pol]),
+        .data_o (empty[pol])
+    );
+  end
+
   // quarter-turn unwrap per channel
   phase_t [SUBS-1:0] phase[POLS];
 
@@ -318,6 +342,7 @@ module mkb_cpr_tentative
         .valid_i  (ctrl_stage[STAGE_UNWRAP].valid),
         .restart_i(ctrl_stage[STAGE_UNWRAP].restart),
         .angle_i  (angle[pol]),
+        .empty_i  (empty[pol]),
         .phase_o  (phase[pol])
     );
   end
