@@ -451,12 +451,15 @@ references. ψ is tracked as follows:
 4. A restart beat clears A to 0 in the cycle in which it would update it, so
    a restart beat leaves A at 0.
 5. ψ is angle(A >>> 12) from ``mkb_cordic`` (``IN_W`` = 18, ``ANGLE_W`` =
-   16) rounded to 12 bits, ((angle + 8) >> 4) mod 4096.
+   16) rounded to 12 bits, ((angle + 8) >> 4) mod 4096. When A >>> 12 is 0
+   in both components, its angle is not used and the register keeps the ψ
+   it holds.
 
 A beat takes the ψ held in the register when it enters, and keeps it for all
-its uses. The register is 0 after either reset and takes its first angle 19
-cycles later, when the angle pipeline has filled, so beats entering in the
-first 19 cycles after a reset use ψ = 0 (see `Reset`_).
+its uses. The register is 0 after either reset and can take its first angle
+19 cycles later, when the angle pipeline has filled, so beats entering in the
+first 19 cycles after a reset use ψ = 0 (see `Reset`_). Whether A >>> 12 is 0
+is judged on the same value of A whose angle the register would take.
 
 T is formed in the tentative pass, sub-block by sub-block, from the reference
 phases φ\ :sub:`12,X` and φ\ :sub:`12,Y` of the two channels:
