@@ -304,12 +304,23 @@ module mkb_cpr_relative
     end
   end
 
+  // an average of zero has no angle, so the register keeps its value
+  logic [CORDIC_LATENCY-1:0] zero_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      zero_q <= '1;
+    end else begin
+      zero_q <= {zero_q[CORDIC_LATENCY-2:0], reference_re == '0 && reference_im == '0};
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       relative_q <= '0;
     end else if (clear_i) begin
       relative_q <= '0;
-    end else if (angle_valid && fill_q[CORDIC_LATENCY-1]) begin
+    end else if (angle_valid && fill_q[CORDIC_LATENCY-1] && !zero_q[CORDIC_LATENCY-1]) begin
       relative_q <= rounded;
     end
   end
