@@ -182,7 +182,9 @@ in units of 2\ :sup:`−16` turn. The CORDIC of ψ takes both components of
 *z*·V̂·*m*\ :sup:`*` shifted right by two bits (arithmetic), which moves ψ
 by less than five steps for a symbol near its decided point. The unit keeps
 ψ of lane 0 for the last 256/``LANES`` beats, so it has the value of 256
-symbols earlier.
+symbols earlier. An angle whose CORDIC input is 0 in both components (for φ
+exactly when *z* is 0, as with an input of zeros) has no meaning, and no
+sample is formed from it. Such a ψ of lane 0 enters the history with a mark.
 
 The *sample lane* is lane 0, or lane 1 when ``pilot[0]`` or ``preamble[0]``
 is set. The marks are those of the frame unit annotation, which marks only
@@ -198,7 +200,7 @@ data symbols. The four samples of a beat are:
      - Definition
    * - φ
      - φ of the sample lane. It is left out when ``pilot`` or ``preamble``
-       is set in both lanes.
+       is set in both lanes, or when its CORDIC input is 0.
    * - *a*
      - The radial error of the sample lane scaled by its point class,
        ⌊*u*·*G* / 2\ :sup:`13`⌋ with
@@ -238,8 +240,9 @@ power of the constellation (65,522 in QPSK and 65,610 in 16-QAM):
 
 δ\ :sub:`1` and δ\ :sub:`257` are left out together. They are left out while
 the history is not full, for the first 256/``LANES`` valid beats after a
-reset, a software reset or a restart beat, and around every slip that the
-slip unit reports (see `Slips`_).
+reset, a software reset or a restart beat, around every slip that the
+slip unit reports (see `Slips`_), and when ψ of lane 0 or lane 1, or the ψ
+of 256 symbols earlier, had a CORDIC input of 0.
 
 For each sample the unit sums the sample and its square over the window and
 counts the samples it keeps. With *S*, *Q* and *N* the sum, the sum of
@@ -277,8 +280,9 @@ from a serial multiplier with one bit per clock. The results are:
 A result whose count is 0 keeps its previous value: ``phase_var`` when no φ
 was kept, and ``sigma_p``, ``drift``, ``length`` and ``alpha`` when no
 increment was kept. This happens only in a window that ends within 256
-symbols of a reset, a restart or a slip report, or that holds nothing but
-pilot and preamble symbols in lanes 0 and 1.
+symbols of a reset, a restart or a slip report, that holds nothing but
+pilot and preamble symbols in lanes 0 and 1, or whose angles all had a
+CORDIC input of 0.
 
 A Wiener phase with increments of variance σ\ :sub:`p`\ ² and a drift ω per
 symbol gives δ\ :sub:`257` a variance of 257σ\ :sub:`p`\ ² and δ\ :sub:`1`
