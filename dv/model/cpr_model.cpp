@@ -100,6 +100,7 @@ void CprModel::reset() {
   previous_valid_ = false;
   chain_ = {};
   turn_ = 0;
+  psi_ = 0;
 }
 
 std::shared_ptr<const CprModel::Bank> CprModel::make_bank(uint32_t alpha, int window, bool joint) const {
@@ -287,11 +288,14 @@ CprOutput CprModel::process(size_t index) {
   Relative taken;
   if (beat.cycle >= static_cast<uint64_t>(delay)) taken = relative_history_[(beat.cycle - delay) % kRelativeSlots];
   // the relative phase register holds 0 until the angle pipeline has filled
-  // after a reset, which the parts take one cycle after the glue
-  const int64_t psi =
-      beat.cycle < kRelativeFill
-          ? 0
-          : phase12(cordic_angle(taken.average.re >> kRelativeShift, taken.average.im >> kRelativeShift, 18, 16));
+  // after a reset, which the parts take one cycle after the glue, and keeps
+  // its value while the average is zero
+  const Complex64 average{taken.average.re >> kRelativeShift, taken.average.im >> kRelativeShift};
+  if (beat.cycle < kRelativeFill)
+    psi_ = 0;
+  else if (average.re != 0 || average.im != 0)
+    psi_ = phase12(cordic_angle(average.re, average.im, 18, 16));
+  const int64_t psi = psi_;
   const Complex64 e_hat4 = phasor((4 * psi) & kPhaseMask, 12);
 
   if (!in.valid) {

@@ -115,6 +115,7 @@ class CprModel {
   bool previous_valid_ = false;
   std::array<Chain, 2> chain_;
   int turn_ = 0;  // quarter turns of the relative phase for joint sub-blocks
+  int64_t psi_ = 0;  // relative phase register as the last processed beat took it
 
   // applied bank and recompute
   uint64_t cycle_ = 0;
