@@ -26,6 +26,7 @@ module mkb_monitor_angles
     output logic                                    last_o,
     output logic                                    residual_keep_o,
     output logic        [         1:0][ANGLE_W-1:0] carrier_angle_o,
+    output logic        [         1:0]              carrier_empty_o,
     output logic        [ ANGLE_W-1:0]              residual_angle_o,
     output logic signed [RADIAL_W-1:0]              radial_o
 );
@@ -251,8 +252,17 @@ module mkb_monitor_angles
   logic [ANGLE_W-1:0] residual_angle;
   logic [1:0] carrier_angle_valid;
   logic residual_angle_valid;
+  logic [1:0] carrier_zero;
+  logic residual_zero;
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_carrier_angle
+    logic signed [CARRIER_W-1:0] carrier_re;
+    logic signed [CARRIER_W-1:0] carrier_im;
+
+    assign carrier_re = CARRIER_W'(decided_re_q[lane] >>> CARRIER_SHIFT);
+    assign carrier_im = CARRIER_W'(decided_im_q[lane] >>> CARRIER_SHIFT);
+    assign carrier_zero[lane] = carrier_re == '0 && carrier_im == '0;
+
     mkb_cordic #(
         .IN_W   (CARRIER_W),
         .ANGLE_W(ANGLE_W)
@@ -260,12 +270,14 @@ module mkb_monitor_angles
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .valid_i(front_valid_q[FRONT-1]),
-        .x_i    (CARRIER_W'(decided_re_q[lane] >>> CARRIER_SHIFT)),
-        .y_i    (CARRIER_W'(decided_im_q[lane] >>> CARRIER_SHIFT)),
+        .x_i    (carrier_re),
+        .y_i    (carrier_im),
         .valid_o(carrier_angle_valid[lane]),
         .angle_o(carrier_angle[lane])
     );
   end
+
+  assign residual_zero = RESIDUAL_W'(residual_re_q[2]) == '0 && RESIDUAL_W'(residual_im_q[2]) == '0;
 
   mkb_cordic #(
       .IN_W   (RESIDUAL_W),
@@ -286,6 +298,7 @@ module mkb_monitor_angles
   logic [DELAY-1:0] angle_first_q;
   logic [DELAY-1:0] angle_last_q;
   logic [DELAY-1:0] angle_keep_q;
+  logic [DELAY-1:0] angle_empty_q[2];
   sample_t radial_delay_q[DELAY];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -295,18 +308,23 @@ module mkb_monitor_angles
       angle_first_q   <= '0;
       angle_last_q    <= '0;
       angle_keep_q    <= '0;
+      angle_empty_q   <= '{default: '0};
     end else if (srst_i) begin
       angle_valid_q   <= '0;
       angle_restart_q <= '0;
       angle_first_q   <= '0;
       angle_last_q    <= '0;
       angle_keep_q    <= '0;
+      angle_empty_q   <= '{default: '0};
     end else begin
       angle_valid_q   <= {angle_valid_q[DELAY-2:0], front_valid_q[FRONT-1]};
       angle_restart_q <= {angle_restart_q[DELAY-2:0], front_restart_q[FRONT-1]};
       angle_first_q   <= {angle_first_q[DELAY-2:0], front_first_q[FRONT-1]};
       angle_last_q    <= {angle_last_q[DELAY-2:0], front_last_q[FRONT-1]};
-      angle_keep_q    <= {angle_keep_q[DELAY-2:0], front_keep_q[FRONT-1]};
+      angle_keep_q    <= {angle_keep_q[DELAY-2:0], front_keep_q[FRONT-1] && !residual_zero};
+      for (int lane = 0; lane < 2; lane++) begin
+        angle_empty_q[lane] <= {angle_empty_q[lane][DELAY-2:0], carrier_zero[lane]};
+      end
     end
   end
 
@@ -333,6 +351,7 @@ module mkb_monitor_angles
   assign last_o           = angle_last;
   assign residual_keep_o  = angle_keep_q[DELAY-1];
   assign carrier_angle_o  = {carrier_angle[1], carrier_angle[0]};
+  assign carrier_empty_o  = {angle_empty_q[1][DELAY-1], angle_empty_q[0][DELAY-1]};
   assign residual_angle_o = residual_angle;
   assign radial_o         = radial_delay_q[DELAY-1];
 

@@ -115,6 +115,7 @@ module mkb_monitor_phase
   logic angle_last;
   logic angle_residual_keep;
   logic [1:0][ANGLE_W-1:0] carrier_angle;
+  logic [1:0] carrier_empty;
   logic [ANGLE_W-1:0] residual_angle;
   sample_t radial;
 
@@ -142,12 +143,14 @@ module mkb_monitor_phase
       .last_o             (angle_last),
       .residual_keep_o    (angle_residual_keep),
       .carrier_angle_o    (carrier_angle),
+      .carrier_empty_o    (carrier_empty),
       .residual_angle_o   (residual_angle),
       .radial_o           (radial)
   );
 
   // lane 0 history, 256 symbols back
   logic [ANGLE_W-1:0] history_q[HISTORY];
+  logic history_empty_q[HISTORY];
   logic [FILL_W-1:0] fill_q;
   logic history_full;
 
@@ -156,8 +159,10 @@ module mkb_monitor_phase
   always_ff @(posedge clk_i) begin
     if (angle_valid) begin
       history_q[0] <= carrier_angle[0];
+      history_empty_q[0] <= carrier_empty[0];
       for (int beat = 1; beat < HISTORY; beat++) begin
         history_q[beat] <= history_q[beat-1];
+        history_empty_q[beat] <= history_empty_q[beat-1];
       end
     end
   end
@@ -228,7 +233,8 @@ module mkb_monitor_phase
   logic [AFTER_W-1:0] after_q;
   logic lag_keep;
 
-  assign lag_keep = history_full && !slip_now && after_q == '0;
+  assign lag_keep = history_full && !slip_now && after_q == '0 && carrier_empty == '0
+      && !history_empty_q[HISTORY-1];
 
   always_ff @(posedge clk_i) begin
     line_sample_q[0] <= sample_d;
