@@ -89,6 +89,7 @@ class CprModel {
 
   struct Chain {
     int64_t theta_last = 0;
+    bool unwrap_restart = true;  // no non-empty sub-block since the last restart beat
     int count = 0;
     std::deque<Complex64> terms;  // newest last, up to 32
     int since_restart = 0;
@@ -114,6 +115,7 @@ class CprModel {
   bool previous_valid_ = false;
   std::array<Chain, 2> chain_;
   int turn_ = 0;  // quarter turns of the relative phase for joint sub-blocks
+  int64_t psi_ = 0;  // relative phase register as the last processed beat took it
 
   // applied bank and recompute
   uint64_t cycle_ = 0;
