@@ -73,10 +73,6 @@ Ports
      - ``cpr_cfg_t``
      - in
      - Settings, see below.
-   * - ``modulation_i``
-     - ``modulation_e``
-     - in
-     - QPSK or 16-QAM. It is sampled with the beat at the input.
    * - ``joint_allowed_i``
      - logic
      - in

@@ -107,15 +107,11 @@ Pipeline
 
 ``LATENCY`` is 4: a beat presented at the inputs in cycle *t* appears at
 ``meta_o`` and ``llr_o`` in cycle *t* + 4. The scale inputs, the override
-setting and ``modulation_i`` are sampled in the same cycle as the beat they
-apply to, so a change takes effect from the beat presented with it. At the
-top level ``modulation_i`` is the ``MODULATION`` setting delayed by the
-latencies of the carrier recovery, the frame unit and the slip unit (104
-cycles at the test and large builds, 99 at the small build), which is the
-setting the carrier recovery sliced the beat with. A beat is therefore
-demapped in the format of its own decisions when the setting changes while
-it is in flight, and its LLR signs still agree with them. The
-software reset clears the metadata pipeline, and the LLR registers carry no
+setting are sampled in the same cycle as the beat they apply to, so a change
+takes effect from the beat presented with it. The modulation is
+``meta_i.modulation`` of the beat, the one the carrier recovery sliced it
+with, so a beat is demapped in the format of its own decisions and its LLR
+signs agree with them. The software reset clears the metadata pipeline, and the LLR registers carry no
 reset because the metadata valid bit qualifies them.
 
 Ports
@@ -149,10 +145,6 @@ Ports
      - ``decision_beat_t``
      - in
      - Final decisions of the same symbols
-   * - ``modulation_i``
-     - ``modulation_e``
-     - in
-     - QPSK or 16-QAM, the format the decisions of the beat were sliced in
    * - ``cfg_i``
      - ``demap_cfg_t``
      - in

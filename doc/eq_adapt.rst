@@ -119,7 +119,7 @@ In RDE, R is the radius of the ring nearest in squared modulus:
 with t\ :sub:`1` = ⌊(inner + middle) / 2⌋ and t\ :sub:`2` =
 ⌊(middle + outer) / 2⌋. The 16-QAM rings at unit mean power are 51, 256 and
 461. RDE is used when ``cmd_i.adapt_mode`` is ``ADAPT_RDE`` and
-``modulation_i`` is 16-QAM. In every other case the equalizer stream carries
+``eq_out_meta_i.modulation`` is 16-QAM. In every other case the equalizer stream carries
 the CMA error.
 
 The mode and the radii are those presented in the clock in which the beat is
@@ -148,8 +148,8 @@ the frequency-offset unit derotated it: the phasor table entry of the Shared
 arithmetic chapter with ``PHASE_W`` = ``NCO_PHASOR_W`` (10), addressed by
 the top ten bits of (``nco_phase`` + *l*·``nco_step``) mod 2\ :sup:`20`, *l*
 being the lane.
-Complex products are exact before each rounding. The modulation is the one
-presented with the CPR beat. The CPR forms z = r·V̂* from r = u·j\ :sup:`−Q`,
+Complex products are exact before each rounding. The modulation is
+``cpr_meta_i.modulation`` of the CPR beat. The CPR forms z = r·V̂* from r = u·j\ :sup:`−Q`,
 and the frequency-offset unit forms u = y·p*, so w'·p is the error at the
 equalizer output, up to the rounding and the small departure of \|V̂\| and
 \|p\| from 1. The quadrant must be included: without it the gradient is
@@ -1003,8 +1003,8 @@ Ports
      - logic
      - in
      - Swap mark from the equalizer.
-   * - ``cfg_i``, ``modulation_i``
-     - ``adapt_cfg_t``, ``modulation_e``
+   * - ``cfg_i``
+     - ``adapt_cfg_t``
      - in
      - Settings.
    * - ``cmd_i``

@@ -53,10 +53,6 @@ Ports
      - ``foe_cfg_t``
      - in
      - Settings, see `Settings`_.
-   * - ``modulation_i``
-     - ``modulation_e``
-     - in
-     - QPSK or 16-QAM.
    * - ``freeze_i``
      - logic
      - in
@@ -228,7 +224,7 @@ Settings pass through one register, so a change at ``cfg_i`` is seen one
 clock later, while ``freeze_i`` acts in the clock it is high. A change of a
 setting under traffic reaches a beat at the stage that reads it. Counted from
 the beat's entry clock, the registered copy is read by the ring selection
-(with ``modulation_i``) in clock *e* + 2, by the rounding of T in
+(with the beat's own ``meta.modulation``, carried alongside) in clock *e* + 2, by the rounding of T in
 *e* + 8 + ``K``, by the shift of T in *e* + 9 + ``K`` and by the average in
 *e* + 10 + ``K``.
 

@@ -46,6 +46,15 @@ Ports
      - in
      - Metadata of the beat at the carrier recovery input in this cycle.
        Only ``valid`` and ``tag`` are used.
+   * - ``eq_meta_i``
+     - ``meta_t``
+     - in
+     - Metadata of the beat at the equalizer output in this cycle. Only
+       ``valid`` and ``tag`` are used.
+   * - ``modulation_i``
+     - ``modulation_e``
+     - in
+     - The applied ``MODULATION`` setting.
    * - ``cfg_i``
      - ``frame_cfg_t``
      - in
@@ -70,6 +79,11 @@ Ports
      - logic
      - out
      - ``cpr_sf_start_o`` is in use (the unit is locked).
+   * - ``eq_modulation_o``
+     - ``modulation_e``
+     - out
+     - Modulation of the beat at the equalizer output in this cycle, which
+       the top level writes into its ``meta.modulation``.
    * - ``preamble_quadrant_valid_o``
      - logic
      - out
@@ -360,6 +374,26 @@ predictions are on, because the next start is a superframe away.
 
 Assertions check that consecutive valid tags at the input differ by
 ``LANES`` and that the full 32-bit difference stays within ±2\ :sup:`15`.
+
+Superframe start at the equalizer output
+----------------------------------------
+
+A second predictor of the same design works on ``eq_meta_i``, the beat at the
+equalizer output, with an expected start tag of its own. It follows the rules
+above exactly, N being set to T + 2·4,160 when the lock is taken, and it gives
+the start mask of the beat at the equalizer output. Being ahead of the
+carrier recovery input by the latency of the frequency-offset unit, it can
+find a start already passed where the other predictor does not, and then
+predicts from the next superframe on.
+
+The predicted starts decide the modulation of the beats. The register M
+that ``eq_modulation_o`` shows is reset to QPSK and by the software reset to
+the setting. At the end of a clock it takes ``modulation_i`` when the
+controller is not in LOCKED, the software reset is set, or the predicted
+start mask of the valid beat at the equalizer output is not zero, and holds
+otherwise. The interface chapter (Modulation change) gives the consequences.
+An assertion checks that M changes while the controller is in LOCKED only in
+the clock after a predicted start.
 
 Settings and status
 -------------------

@@ -64,10 +64,15 @@ upstream units provide and assertions check:
   payload lane of a beat that holds a superframe start belongs to the
   superframe before it.
 * An end mark (``stop``) comes only with ``valid`` low.
-* ``modulation_i`` changes only while the software reset is active.
+* ``meta.modulation`` of a valid beat differs from that of the valid beat
+  before it only when that beat held a superframe start or was not framed
+  (interface chapter, Modulation change). The beat that holds a start carries
+  the modulation of the superframe before it, and every payload lane of a
+  superframe carries one modulation.
 
-``locked_i`` and ``modulation_i`` are sampled together with the beat at the
-gearbox input. At the top level ``locked_i`` is high while the frame unit
+``locked_i`` is sampled together with the beat at the gearbox input, and the
+modulation of the beat decides its units per lane and, in the beat that
+completes a superframe, the number of beats in it. At the top level ``locked_i`` is high while the frame unit
 reports lock and acquisition control is in LOCKED, and ``meta.lock_lost`` of
 every beat entering the gearbox is set while acquisition control is not in
 LOCKED.

@@ -216,6 +216,66 @@ A hard decision (``decision_t``) holds the Gray bits of the decided point,
 b0 in bit 0. In QPSK bits 1 and 3 (the outer flags) are 0, and the two sign
 bits are then b0 and b1 of the QPSK mapping.
 
+Modulation change
+-----------------
+
+Every beat carries the modulation it is sliced in (``meta.modulation``). The
+frame unit sets it on the beat at the equalizer output, and the fixed-latency
+pipelines pass it on with the beat. Each unit that depends on the modulation
+reads it from the beat it works on:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Use of the modulation
+   * - Frequency-offset estimator
+     - Ring selection
+   * - Equalizer adaptation
+     - RDE error on the equalizer output, decision-directed error on the
+       carrier recovery output
+   * - Carrier recovery
+     - Fourth-power ring selection, tentative and final slicing
+   * - Soft demapper
+     - LLR levels and the QPSK zeros
+   * - Gearbox
+     - Units per lane and beats per superframe
+   * - Monitor
+     - Reference points of the error and phase statistics
+
+The frame and slip units work on the sign bits alone, which are the same in
+both formats. Acquisition control reads the applied ``MODULATION`` setting to
+choose RDE and the blind adaptation mode.
+
+The frame unit holds the modulation of the equalizer output in a register M,
+reset to QPSK, and the beat at the equalizer output in a clock carries M as
+it stands in that clock. At the end of a clock M takes the applied ``MODULATION``
+setting as the register file presents it in that clock when one of these
+holds:
+
+* the frame unit's controller is not in LOCKED,
+* the software reset is set,
+* the valid beat at the equalizer output holds a superframe start that the
+  frame unit predicts there (frame synchronization chapter, Superframe start
+  at the equalizer output).
+
+Otherwise M holds. While the frame unit is locked the first beat in a new
+modulation is therefore the first valid beat after the one that holds a
+predicted start. The beat that holds the start keeps the modulation of the
+beats before it, which is right for its payload symbols, because a beat holds
+at most 64 symbols and the 64-symbol preamble leaves no payload of the new
+superframe in it. Every payload symbol of a superframe whose start passes the
+equalizer output while the frame unit is locked is then sliced, demapped,
+packed and measured in one modulation. A setting applied by the register file
+is taken at the next predicted start after it, at the earliest in the next
+superframe at the equalizer output.
+
+When the frame unit is not locked the beats take the setting one clock after
+it is applied. A superframe in flight between the equalizer output and the
+frame unit when the lock is taken can then hold two modulations if the
+setting changed while it passed, so software changes ``MODULATION`` while the
+frame unit is locked, or while the software reset is set.
+
 LLRs
 ----
 
@@ -447,11 +507,19 @@ its setup phase.
        release, as in `Reset`_.
      - ``test-regs``
    * - A new ``MODULATION`` applied while valid beats are between the
-       carrier recovery input and the demapper
-     - Each of these beats is demapped in the modulation it was sliced with
-       (soft demapper chapter, Pipeline), so every LLR sign agrees with its
-       decision.
-     - ``test-top-hw-reset``
+       equalizer output and the gearbox
+     - These beats keep the modulation they carry, and the beats after the
+       next predicted superframe start at the equalizer output take the new
+       one (`Modulation change`_). Every beat is sliced, demapped, packed and
+       measured in the modulation it carries, so every LLR sign agrees with
+       its decision and every superframe is packed in one modulation.
+     - ``test-top-hw-reset``, ``test-top-modulation``
+   * - A new ``MODULATION`` applied in the clock in which the beat holding a
+       predicted superframe start is at the equalizer output
+     - The register file's output in that clock is the setting the frame
+       unit takes, so a value applied by the event that ends the clock waits
+       for the next predicted start.
+     - ``test-top-modulation``
    * - A new carrier recovery α, L or joint setting at the carrier recovery
        input in the clock of a table switch
      - The switch is not made. The new setting restarts the table recompute

@@ -42,9 +42,6 @@ Ports
    * - ``cfg_i.snr_low``, ``cfg_i.phase_var_high``
      - in
      - Thresholds of the two monitor events.
-   * - ``modulation_i``
-     - in
-     - QPSK or 16-QAM, selects the constellation of the decided points.
    * - ``cpr_window_i``
      - in
      - The programmed carrier recovery memory length L, which selects the
@@ -461,8 +458,11 @@ valid beat at the input has the tag of the carrier recovery output
 ``FRAME_LATENCY`` cycles earlier, that only framed beats carry marks, and that
 the slip unit output lags the input by ``SLIP_DELAY`` cycles.
 
-``modulation_i`` passes one register, so a change takes effect one clock
-later. The error of a beat is registered one cycle after the beat enters, and
+The modulation of a beat, which selects the constellation of its decided
+points, is taken from ``cpr_meta_i.modulation`` and delayed by
+``FRAME_LATENCY`` stages beside the phasors, so that it meets the beat at the
+frame unit output from a register of its own. An assertion checks it against
+``frame_meta_i.modulation``. The error of a beat is registered one cycle after the beat enters, and
 the sum of its two squares a cycle later. The lane sums of the error powers
 take log2(``LANES``) adder levels, one a cycle, in two trees (the low 12 bits
 and the upper 13 bits of each power), and one more cycle for the add that

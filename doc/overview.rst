@@ -105,12 +105,12 @@ unit's observed inputs, so a difference is reported at the unit that made it.
      - ``freq_word_o``, ``status_o.freq_word``, ``status_o.locked`` and the
        settings input in every clock
    * - MIMO equalizer and adaptation
-     - Equalizer input, carrier recovery output, adaptation settings,
-       modulation and acquisition commands
+     - Equalizer input, carrier recovery output, adaptation settings and
+       acquisition commands
      - Every output beat and ``bank_swap_o``, every coefficient load,
        ``error_power``
    * - Frequency offset
-     - Equalizer output, settings, modulation, ``freeze_i``,
+     - Equalizer output, settings, ``freeze_i``,
        ``average_restart_i``
      - Derotated symbols, ``nco_phase`` and ``nco_step``, the step register
    * - Carrier recovery

@@ -320,7 +320,9 @@ own, so the AGC settings can be written in either order.
      - 0
      - yes
      -
-     - 0 is QPSK, 1 is 16-QAM.
+     - 0 is QPSK, 1 is 16-QAM. While the frame unit is locked, the
+       applied value reaches the data at the next superframe start at the
+       equalizer output (interface chapter, Modulation change).
    * - ``INGRESS_DELAY``
      - 0x110
      - [4:0] XI, [12:8] XQ, [20:16] YI, [28:24] YQ

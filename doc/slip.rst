@@ -54,10 +54,6 @@ Ports
      - ``slip_cfg_t``
      - in
      - ``enable`` allows pilot-based slip correction.
-   * - ``modulation_i``
-     - ``modulation_e``
-     - in
-     - Not used. The quadrant comes from the sign bits in both formats.
    * - ``quadrant_o``
      - ``quadrant_t [2]``
      - out
