@@ -1,16 +1,31 @@
 #include "transmitter.h"
 
+#include <algorithm>
+#include <iterator>
+
 namespace mkb {
 
 Transmitter::Transmitter(Modulation modulation, uint64_t seed)
     : modulation_(modulation), seed_(seed), known_{known_symbols(0), known_symbols(1)} {}
+
+Modulation Transmitter::modulation(int64_t superframe) const {
+  auto after = switches_.upper_bound(superframe);
+  return after == switches_.begin() ? modulation_ : std::prev(after)->second;
+}
+
+bool Transmitter::switch_modulation(int64_t superframe, Modulation modulation) {
+  if (superframe <= drawn_ || (!cache_.empty() && cache_.rbegin()->first >= superframe)) return false;
+  switches_.erase(switches_.lower_bound(superframe), switches_.end());
+  switches_[superframe] = modulation;
+  return true;
+}
 
 const Transmitter::Words& Transmitter::words(int64_t superframe) {
   auto found = cache_.find(superframe);
   if (found != cache_.end()) return found->second;
 
   Rng rng(seed_ ^ (static_cast<uint64_t>(superframe) * 0xd1b54a32d192ed03ULL + 0x51ed27));
-  const unsigned mask = (1u << bits_per_symbol(modulation_)) - 1;
+  const unsigned mask = (1u << bits_per_symbol(modulation(superframe))) - 1;
   Words generated;
   for (auto& pol_words : generated) {
     pol_words.resize(kPayload);
@@ -26,17 +41,19 @@ unsigned Transmitter::payload_word(int64_t superframe, int pol, int j) {
 std::array<cplx, kPols> Transmitter::symbol(int64_t n) {
   const int64_t superframe = n / kSuperframe;
   const int position = static_cast<int>(n % kSuperframe);
+  const Modulation modulation = this->modulation(superframe);
+  drawn_ = std::max(drawn_, superframe);
   std::array<cplx, kPols> out;
   for (int pol = 0; pol < kPols; ++pol) {
     switch (kind_at(position)) {
       case SymbolKind::preamble:
-        out[pol] = map_known(modulation_, known_[pol].preamble[position]);
+        out[pol] = map_known(modulation, known_[pol].preamble[position]);
         break;
       case SymbolKind::pilot:
-        out[pol] = map_known(modulation_, known_[pol].pilot[(position - kPreamble) / kPilotPeriod]);
+        out[pol] = map_known(modulation, known_[pol].pilot[(position - kPreamble) / kPilotPeriod]);
         break;
       case SymbolKind::payload:
-        out[pol] = map_symbol(modulation_, payload_word(superframe, pol, payload_index(position)));
+        out[pol] = map_symbol(modulation, payload_word(superframe, pol, payload_index(position)));
         break;
     }
   }

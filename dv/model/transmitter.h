@@ -17,7 +17,13 @@ class Transmitter {
  public:
   Transmitter(Modulation modulation, uint64_t seed);
 
+  // modulation of superframe 0 on
   Modulation modulation() const { return modulation_; }
+  Modulation modulation(int64_t superframe) const;
+
+  // sends superframe on and every later one in a new modulation; false when
+  // a symbol or payload word of superframe or a later one was already drawn
+  bool switch_modulation(int64_t superframe, Modulation modulation);
 
   // payload bit word (b0 in bit 0) of payload symbol j
   unsigned payload_word(int64_t superframe, int pol, int j);
@@ -34,6 +40,8 @@ class Transmitter {
   const Words& words(int64_t superframe);
 
   Modulation modulation_;
+  std::map<int64_t, Modulation> switches_;
+  int64_t drawn_ = -1;  // highest superframe drawn
   uint64_t seed_;
   std::array<KnownSymbols, kPols> known_;
   std::map<int64_t, Words> cache_;

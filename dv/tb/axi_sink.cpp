@@ -52,12 +52,35 @@ void AxiSink::sample(uint64_t cycle) {
   if (handshake) accept(cycle, now);
 }
 
+// the second beat of a superframe follows its first by one beat of payload
+// symbols, 2·LANES in QPSK and LANES in 16-QAM
+void AxiSink::infer(uint64_t cycle, uint32_t tag) {
+  const int64_t step = static_cast<int64_t>(tag) - frame_tag_;
+  if (step == payload_position(2 * kLanes))
+    modulation_ = Modulation::qpsk;
+  else if (step == payload_position(kLanes))
+    modulation_ = Modulation::qam16;
+  else
+    checks().fail(cycle, "axi",
+                  format("beat 1 of the superframe at tag %lld has tag %u, the second beat of neither format",
+                         static_cast<long long>(frame_tag_), tag));
+}
+
+void AxiSink::deliver(OutputBeat& out) {
+  if (holding_first_) {
+    holding_first_ = false;
+    first_beat_.modulation = modulation_;
+    if (listener_) listener_(first_beat_);
+  }
+  out.modulation = modulation_;
+  if (listener_) listener_(out);
+}
+
 void AxiSink::accept(uint64_t cycle, const Snapshot& beat) {
   const auto tag = static_cast<uint32_t>(get_field(beat.user, 0, kTagBits));
   const bool abort = (beat.user >> kTuserAbort) & 1;
   const bool lock_lost = (beat.user >> kTuserLockLost) & 1;
   const bool closing = beat.last && abort;
-  const int per_beat = symbols_per_beat();
 
   if (beats_ == 0) first_accept_ = cycle;
   ++beats_;
@@ -72,7 +95,7 @@ void AxiSink::accept(uint64_t cycle, const Snapshot& beat) {
     out.frame_tag = frame_tag_;
     in_frame_ = 0;
     frame_lock_lost_ = false;
-    if (listener_) listener_(out);
+    deliver(out);
     return;
   }
 
@@ -91,7 +114,8 @@ void AxiSink::accept(uint64_t cycle, const Snapshot& beat) {
     previous_frame_tag_ = frame_tag_;
     discontinuity_ = false;
   } else {
-    const int64_t expected = frame_tag_ + payload_position(in_frame_ * per_beat);
+    if (infer_ && in_frame_ == 1) infer(cycle, tag);
+    const int64_t expected = frame_tag_ + payload_position(in_frame_ * symbols_per_beat());
     if (static_cast<int64_t>(tag) != expected)
       checks().fail(cycle, "axi",
                     format("beat %d of the superframe at tag %lld has tag %u, expected %lld", in_frame_,
@@ -122,7 +146,13 @@ void AxiSink::accept(uint64_t cycle, const Snapshot& beat) {
     in_frame_ = 0;
     frame_lock_lost_ = false;
   }
-  if (listener_) listener_(out);
+  if (infer_ && out.index == 0 && !beat.last) {
+    out.modulation = modulation_;
+    first_beat_ = std::move(out);
+    holding_first_ = true;
+    return;
+  }
+  deliver(out);
 }
 
 void AxiSink::drive(uint64_t cycle) {

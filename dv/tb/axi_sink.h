@@ -20,6 +20,7 @@ struct OutputBeat {
   int64_t frame_tag;   // tag of position 0 of its superframe
   int index;           // beat number inside the superframe
   std::vector<int> llr;
+  Modulation modulation = Modulation::qam16;  // format the superframe is packed in
 };
 
 // tready pattern
@@ -37,6 +38,12 @@ class AxiSink : public Agent {
   AxiSink(Dut& dut, uint64_t seed);
 
   void set_modulation(Modulation modulation) { modulation_ = modulation; }
+
+  // each superframe's format from the tag of its second beat, for a stream
+  // whose modulation changes; its first beat then reaches the listener with
+  // the second
+  void infer_modulation(bool on) { infer_ = on; }
+  Modulation modulation() const { return modulation_; }
   void set_policy(const ReadyPolicy& policy) { policy_ = policy; }
   void on_beat(std::function<void(const OutputBeat&)> listener) { listener_ = std::move(listener); }
 
@@ -72,10 +79,15 @@ class AxiSink : public Agent {
   Snapshot capture() const;
   bool same(const Snapshot& a, const Snapshot& b) const;
   void accept(uint64_t cycle, const Snapshot& beat);
+  void infer(uint64_t cycle, uint32_t tag);
+  void deliver(OutputBeat& out);
 
   Dut& dut_;
   Rng rng_;
   Modulation modulation_ = Modulation::qam16;
+  bool infer_ = false;
+  bool holding_first_ = false;
+  OutputBeat first_beat_{};
   ReadyPolicy policy_;
   std::function<void(const OutputBeat&)> listener_;
 

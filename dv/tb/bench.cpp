@@ -29,7 +29,7 @@ Bench::Bench(const RunOptions& options, const ChannelConfig& channel, uint64_t c
       adc(dut, channel),
       apb(dut),
       sink(dut, options.seed * 0x9e3779b97f4a7c15ULL + 5),
-      score(adc, channel.modulation),
+      score(adc),
       slips(dut, adc),
       cycle_limit_(cycle_limit) {
   adc.pll().set_lag(options.pll_lag);

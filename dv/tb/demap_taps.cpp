@@ -2,6 +2,7 @@
 
 #include "../model/demap_model.h"
 #include "check.h"
+#include "demap_watch.h"
 #include "dut.h"
 #include "svdpi.h"
 
@@ -87,9 +88,18 @@ DemapTap& tap() {
   return instance;
 }
 
+std::function<void(uint32_t, const DemapDecisions&)>& input_listener() {
+  static std::function<void(uint32_t, const DemapDecisions&)> listener;
+  return listener;
+}
+
 }  // namespace
 
 void report_demap_tap() { tap().summary(); }
+
+void on_demap_input(std::function<void(uint32_t, const DemapDecisions&)> listener) {
+  input_listener() = std::move(listener);
+}
 
 }  // namespace mkb
 
@@ -121,6 +131,8 @@ extern "C" void mkb_demap_tap(svBit in_reset, svBit in_valid, unsigned in_tag, c
             static_cast<int>(field(out_llr, kLlrBits * (index * DemapModel::kBits + bit), kLlrBits, true));
     }
   }
+
+  if (in_valid && !in_reset && input_listener()) input_listener()(in_tag, decision);
 
   Expected input;
   input.valid = in_valid;

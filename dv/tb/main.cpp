@@ -62,6 +62,7 @@ const mkb::TestEntry kTests[] = {
     {"los", mkb::test_los},
     {"pol_off", mkb::test_pol_off},
     {"dd_returns", mkb::test_dd_returns},
+    {"modulation", mkb::test_modulation},
     {"offset_probe", mkb::test_offset_probe},
 };
 

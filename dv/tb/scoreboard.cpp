@@ -29,8 +29,10 @@ void Scoreboard::add(const OutputBeat& beat) {
     last_superframe_ = cached_superframe_;
   }
 
-  const int bps = bits_per_symbol(modulation_);
+  const int bps = bits_per_symbol(beat.modulation);
   const int per_beat = kLlrsPerBeat / (kPols * bps);
+  const bool sent_alike = adc_.transmitter().modulation(cached_superframe_) == beat.modulation;
+  if (!sent_alike) ++foreign_;
   for (int s = 0; s < per_beat; ++s) {
     const int j = beat.index * per_beat + s;
     if (j >= kPayload) {
@@ -46,6 +48,7 @@ void Scoreboard::add(const OutputBeat& beat) {
         const int llr = beat.llr[(s * kPols + pol) * bps + b];
         if (llr == 0 && zero_llrs_++ == 0)
           checks().fail(beat.cycle, "scoreboard", format("zero LLR in the beat at tag %u", beat.tag));
+        if (!sent_alike) continue;
         const unsigned decided = llr < 0 ? 1 : 0;
         ++bits_;
         if (decided != ((word >> b) & 1)) {
@@ -54,9 +57,10 @@ void Scoreboard::add(const OutputBeat& beat) {
         }
       }
       symbol_errors += pol_errors;
+      if (!sent_alike) continue;
       if (polarization_listener_) polarization_listener_(symbol, pol, pol_errors);
     }
-    if (symbol_listener_) symbol_listener_(symbol, symbol_errors);
+    if (sent_alike && symbol_listener_) symbol_listener_(symbol, symbol_errors);
   }
 }
 

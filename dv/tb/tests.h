@@ -55,6 +55,7 @@ void test_ingress_range(const RunOptions& options);
 void test_los(const RunOptions& options);
 void test_pol_off(const RunOptions& options);
 void test_dd_returns(const RunOptions& options);
+void test_modulation(const RunOptions& options);
 void test_offset_probe(const RunOptions& options);
 
 }  // namespace mkb

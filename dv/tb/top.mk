@@ -22,6 +22,7 @@ TOP_TESTS += target-cpr cpr-rewrite joint-r2 joint-entry-y-slip target-ber
 TOP_TESTS += monitor-qpsk monitor-qam16 monitor-offset capture
 TOP_TESTS += bypass
 TOP_TESTS += ingress-range los pol-off dd-returns
+TOP_TESTS += modulation
 
 TOP_CXX := $(wildcard dv/tb/*.cpp) $(filter-out dv/model/test_%,$(wildcard dv/model/*.cpp))
 TOP_TAPS := $(wildcard dv/tb/*_taps.sv)
