@@ -60,6 +60,8 @@ module mkb_top
 
   // equalizer output and coefficient path
   meta_t                         eq_meta;
+  meta_t                         eq_out_meta;
+  modulation_e                   eq_modulation;
   sym_beat_t                     eq_sym;
   logic                          coef_load;
   coef_bank_t                    coef_bank;
@@ -237,6 +239,12 @@ module mkb_top
       .sym_o      (eq_sym)
   );
 
+  // every beat from the equalizer output on carries its modulation
+  always_comb begin
+    eq_out_meta = eq_meta;
+    eq_out_meta.modulation = eq_modulation;
+  end
+
   // equalizer adaptation
   mkb_eq_adapt u_eq_adapt (
       .clk_i         (clk_i),
@@ -244,7 +252,7 @@ module mkb_top
       .srst_i        (srst.eq_adapt),
       .eq_in_meta_i  (ingress_meta),
       .eq_in_sample_i(ingress_sample),
-      .eq_out_meta_i (eq_meta),
+      .eq_out_meta_i (eq_out_meta),
       .eq_out_sym_i  (eq_sym),
       .cpr_meta_i    (cpr_meta),
       .cpr_z_i       (cpr_z),
@@ -252,7 +260,6 @@ module mkb_top
       .cpr_phasor_i  (cpr_phasor),
       .bank_swap_i   (bank_swap),
       .cfg_i         (cfg.adapt),
-      .modulation_i  (cfg.modulation),
       .cmd_i         (acq_cmd),
       .coef_load_o   (coef_load),
       .coef_o        (coef_bank),
@@ -264,10 +271,9 @@ module mkb_top
       .clk_i            (clk_i),
       .rst_ni           (rst_sync_n),
       .srst_i           (srst.foe),
-      .meta_i           (eq_meta),
+      .meta_i           (eq_out_meta),
       .sym_i            (eq_sym),
       .cfg_i            (cfg.foe),
-      .modulation_i     (cfg.modulation),
       .freeze_i         (acq_cmd.foe_freeze),
       .average_restart_i(acq_cmd.foe_restart),
       .meta_o           (foe_meta),
@@ -286,7 +292,6 @@ module mkb_top
       .sf_start_i     (cpr_sf_start),
       .framed_i       (cpr_framed),
       .cfg_i          (cfg.cpr),
-      .modulation_i   (cfg.modulation),
       .joint_allowed_i(acq_cmd.cpr_joint_allowed),
       .meta_o         (cpr_meta),
       .z_o            (cpr_z),
@@ -305,6 +310,8 @@ module mkb_top
       .z_i                      (cpr_z),
       .decision_i               (cpr_decision),
       .cpr_in_meta_i            (foe_meta),
+      .eq_meta_i                (eq_meta),
+      .modulation_i             (cfg.modulation),
       .cfg_i                    (cfg.frame),
       .search_i                 (acq_cmd.frame_search),
       .meta_o                   (frame_meta),
@@ -312,6 +319,7 @@ module mkb_top
       .decision_o               (frame_decision),
       .cpr_sf_start_o           (cpr_sf_start),
       .cpr_framed_o             (cpr_framed),
+      .eq_modulation_o          (eq_modulation),
       .preamble_quadrant_valid_o(preamble_quadrant_valid),
       .preamble_quadrant_o      (preamble_quadrant),
       .status_o                 (frame_status)
@@ -328,7 +336,6 @@ module mkb_top
       .preamble_quadrant_valid_i(preamble_quadrant_valid),
       .preamble_quadrant_i      (preamble_quadrant),
       .cfg_i                    (cfg.slip),
-      .modulation_i             (cfg.modulation),
       .quadrant_o               (slip_quadrant),
       .meta_o                   (slip_meta),
       .z_o                      (slip_z),
@@ -336,37 +343,19 @@ module mkb_top
       .status_o                 (slip_status)
   );
 
-  // modulation of the beat at the demapper
-  // The carrier recovery slices each beat with the modulation it samples at its
-  // input, so the demapper takes that setting delayed to the same beat. A change
-  // would otherwise meet beats still in flight with decisions of the old one.
-  localparam int unsigned SLICE_DELAY = CPR_LATENCY + mkb_frame_pkg::FRAME_LATENCY +
-      mkb_frame_pkg::SLIP_LATENCY;
-
-  modulation_e [SLICE_DELAY-1:0] slice_modulation_q;
-
-  always_ff @(posedge clk_i or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      slice_modulation_q <= {SLICE_DELAY{MOD_QPSK}};
-    end else begin
-      slice_modulation_q <= {slice_modulation_q[SLICE_DELAY-2:0], cfg.modulation};
-    end
-  end
-
   // soft demapper
   mkb_demap u_demap (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_sync_n),
-      .srst_i      (srst.demap),
-      .meta_i      (slip_meta),
-      .z_i         (slip_z),
-      .decision_i  (slip_decision),
-      .modulation_i(slice_modulation_q[SLICE_DELAY-1]),
-      .cfg_i       (cfg.demap),
-      .scale_x_i   (monitor_status.llr_scale_x),
-      .scale_y_i   (monitor_status.llr_scale_y),
-      .meta_o      (demap_meta),
-      .llr_o       (demap_llr)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_sync_n),
+      .srst_i    (srst.demap),
+      .meta_i    (slip_meta),
+      .z_i       (slip_z),
+      .decision_i(slip_decision),
+      .cfg_i     (cfg.demap),
+      .scale_x_i (monitor_status.llr_scale_x),
+      .scale_y_i (monitor_status.llr_scale_y),
+      .meta_o    (demap_meta),
+      .llr_o     (demap_llr)
   );
 
   // a beat that reaches the gearbox after acquisition has left LOCKED carries the lock-lost flag
@@ -384,7 +373,6 @@ module mkb_top
       .srst_i             (srst.gearbox),
       .meta_i             (gearbox_meta),
       .llr_i              (demap_llr),
-      .modulation_i       (cfg.modulation),
       .locked_i           (gearbox_locked),
       .skid_full_i        (skid_full),
       .skid_reserve_free_i(skid_reserve_free),
@@ -420,7 +408,6 @@ module mkb_top
       .rst_ni          (rst_sync_n),
       .srst_i          (srst.monitor),
       .cfg_i           (cfg.monitor),
-      .modulation_i    (cfg.modulation),
       .cpr_window_i    (cfg.cpr.window),
       .cpr_meta_i      (cpr_meta),
       .cpr_phasor_i    (cpr_phasor),

@@ -9,7 +9,6 @@ module mkb_demap
     input  meta_t                 meta_i,
     input  sym_beat_t             z_i,
     input  decision_beat_t        decision_i,
-    input  modulation_e           modulation_i,
     input  demap_cfg_t            cfg_i,
     input  logic           [15:0] scale_x_i,
     input  logic           [15:0] scale_y_i,
@@ -55,7 +54,6 @@ module mkb_demap
 
   // pipeline registers
   meta_t [LATENCY-1:0] meta_q;
-  modulation_e [LATENCY-1:0] modulation_q;
   decision_beat_t [LATENCY-1:0] decision_q;
   metric_beat_t metric_q;
   gain_pols_t gain_q;
@@ -67,13 +65,10 @@ module mkb_demap
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       meta_q <= '0;
-      modulation_q <= {LATENCY{MOD_QPSK}};
     end else if (srst_i) begin
       meta_q <= '0;
-      modulation_q <= {LATENCY{MOD_QPSK}};
     end else begin
       meta_q <= {meta_q[LATENCY-2:0], meta_i};
-      modulation_q <= {modulation_q[LATENCY-2:0], modulation_i};
     end
   end
 
@@ -108,7 +103,7 @@ module mkb_demap
         metric_t im;
         re = metric_t'(z_i[pol][lane].re);
         im = metric_t'(z_i[pol][lane].im);
-        if (modulation_i == MOD_QAM16) begin
+        if (meta_i.modulation == MOD_QAM16) begin
           metric_d[pol][lane][0] = sign_metric(re, MOD_QAM16);
           metric_d[pol][lane][1] = outer_metric(re);
           metric_d[pol][lane][2] = sign_metric(im, MOD_QAM16);
@@ -129,7 +124,7 @@ module mkb_demap
 
   assign scale[0] = cfg_i.scale_override ? cfg_i.scale_x : scale_x_i;
   assign scale[1] = cfg_i.scale_override ? cfg_i.scale_y : scale_y_i;
-  assign level = (modulation_i == MOD_QAM16) ? LEVEL_QAM16 : LEVEL_QPSK;
+  assign level = (meta_i.modulation == MOD_QAM16) ? LEVEL_QAM16 : LEVEL_QPSK;
 
   // the level is under 2^8, so the top 16 bits of the product hold the whole gain
   always_comb begin
@@ -179,7 +174,7 @@ module mkb_demap
           logic decided_one;
           llr_t llr;
           rounded = rounded_q[pol][lane][bit_index];
-          if (modulation_q[LATENCY-2] == MOD_QAM16) begin
+          if (meta_q[LATENCY-2].modulation == MOD_QAM16) begin
             decided_one = decision_q[LATENCY-2][pol][lane][bit_index];
           end else begin
             decided_one = (bit_index == 0) ? decision_q[LATENCY-2][pol][lane].i_neg :
@@ -194,7 +189,7 @@ module mkb_demap
           end else begin
             llr = llr_t'(rounded);
           end
-          if (modulation_q[LATENCY-2] == MOD_QPSK && bit_index >= 2) begin
+          if (meta_q[LATENCY-2].modulation == MOD_QPSK && bit_index >= 2) begin
             llr = '0;
           end
           llr_q[pol][lane][bit_index] <= llr;
@@ -215,8 +210,8 @@ module mkb_demap
         for (int bit_index = 0; bit_index < BITS_PER_SYM; bit_index++) begin
           logic decided_one;
           logic used;
-          used = (modulation_q[LATENCY-1] == MOD_QAM16) || (bit_index < 2);
-          if (modulation_q[LATENCY-1] == MOD_QAM16) begin
+          used = (meta_q[LATENCY-1].modulation == MOD_QAM16) || (bit_index < 2);
+          if (meta_q[LATENCY-1].modulation == MOD_QAM16) begin
             decided_one = decision_q[LATENCY-1][pol][lane][bit_index];
           end else begin
             decided_one = (bit_index == 0) ? decision_q[LATENCY-1][pol][lane].i_neg :

@@ -11,6 +11,8 @@ module mkb_frame
     input  sym_beat_t                  z_i,
     input  decision_beat_t             decision_i,
     input  meta_t                      cpr_in_meta_i,
+    input  meta_t                      eq_meta_i,
+    input  modulation_e                modulation_i,
     input  frame_cfg_t                 cfg_i,
     input  logic                       search_i,
     output meta_t                      meta_o,
@@ -18,6 +20,7 @@ module mkb_frame
     output decision_beat_t             decision_o,
     output logic           [LANES-1:0] cpr_sf_start_o,
     output logic                       cpr_framed_o,
+    output modulation_e                eq_modulation_o,
     output logic                       preamble_quadrant_valid_o,
     output quadrant_t      [ POLS-1:0] preamble_quadrant_o,
     output frame_status_t              status_o
@@ -415,82 +418,134 @@ module mkb_frame
     {z_o, decision_o} <= payload_q[DELAY-1];
   end
 
-  // superframe start at the carrier recovery input
+  // superframe starts at the carrier recovery input and at the equalizer output
   // Tags of consecutive valid beats differ by exactly LANES, so the mask of the
   // next valid beat is computed from the tag of this one and held in a register.
   // The expected start moves on one cycle after it was used, and the beat in
   // that cycle is not evaluated, which keeps the 32-bit add out of the tag path.
-  tag_t next_start_q;
-  logic armed_q;
-  logic advance_q;
-  logic predicting_q;
-  logic [LANES-1:0] pending_q;
-  distance_t start_distance;
-  logic start_next;
-  logic start_passed;
+  localparam int unsigned POINT_CPR = 0;
+  localparam int unsigned POINT_EQ = 1;
+  localparam int unsigned POINTS = 2;
 
-  assign start_distance = next_start_q[DISTANCE_W-1:0] - cpr_in_meta_i.tag[DISTANCE_W-1:0]
-      - distance_t'(LANES);
-  assign start_next = !start_distance[DISTANCE_W-1] && (start_distance < distance_t'(LANES));
-  assign start_passed = start_distance[DISTANCE_W-1];
+  tag_t first_start;
+  logic [POINTS-1:0] point_valid;
+  tag_t [POINTS-1:0] point_tag;
+  logic [POINTS-1:0][LANES-1:0] point_start;
+  logic [POINTS-1:0] point_framed;
+  logic armed_q;
+
+  assign first_start = candidate_tag_q + SECOND_START;
+  assign point_valid = {eq_meta_i.valid, cpr_in_meta_i.valid};
+  assign point_tag   = {eq_meta_i.tag, cpr_in_meta_i.tag};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      next_start_q <= '0;
       armed_q <= 1'b0;
-      advance_q <= 1'b0;
-      predicting_q <= 1'b0;
-      pending_q <= '0;
     end else if (srst_i) begin
-      next_start_q <= '0;
       armed_q <= 1'b0;
-      advance_q <= 1'b0;
-      predicting_q <= 1'b0;
-      pending_q <= '0;
     end else begin
-      armed_q   <= state_d == FRAME_LOCKED;
-      advance_q <= 1'b0;
-      if (lock_taken || !armed_q) begin
+      armed_q <= state_d == FRAME_LOCKED;
+    end
+  end
+
+  for (genvar point = 0; point < POINTS; point++) begin : g_point
+    tag_t next_start_q;
+    logic advance_q;
+    logic predicting_q;
+    logic [LANES-1:0] pending_q;
+    distance_t start_distance;
+    logic start_next;
+    logic start_passed;
+
+    assign start_distance = next_start_q[DISTANCE_W-1:0] - point_tag[point][DISTANCE_W-1:0]
+        - distance_t'(LANES);
+    assign start_next = !start_distance[DISTANCE_W-1] && (start_distance < distance_t'(LANES));
+    assign start_passed = start_distance[DISTANCE_W-1];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        next_start_q <= '0;
+        advance_q <= 1'b0;
         predicting_q <= 1'b0;
         pending_q <= '0;
-      end else if (cpr_in_meta_i.valid) begin
+      end else if (srst_i) begin
+        next_start_q <= '0;
+        advance_q <= 1'b0;
+        predicting_q <= 1'b0;
         pending_q <= '0;
-        if (!advance_q) begin
-          advance_q <= start_next || start_passed;
-          if (start_next) begin
-            predicting_q <= 1'b1;
-            pending_q[start_distance[LANE_W-1:0]] <= 1'b1;
+      end else begin
+        advance_q <= 1'b0;
+        if (lock_taken || !armed_q) begin
+          predicting_q <= 1'b0;
+          pending_q <= '0;
+        end else if (point_valid[point]) begin
+          pending_q <= '0;
+          if (!advance_q) begin
+            advance_q <= start_next || start_passed;
+            if (start_next) begin
+              predicting_q <= 1'b1;
+              pending_q[start_distance[LANE_W-1:0]] <= 1'b1;
+            end
           end
         end
-      end
-      if (lock_taken) begin
-        next_start_q <= candidate_tag_q + SECOND_START;
-      end else if (advance_q) begin
-        next_start_q <= next_start_q + tag_t'(SF_LEN);
+        if (lock_taken) begin
+          next_start_q <= first_start;
+        end else if (advance_q) begin
+          next_start_q <= next_start_q + tag_t'(SF_LEN);
+        end
       end
     end
+
+    assign point_start[point]  = (predicting_q && armed_q && point_valid[point]) ? pending_q : '0;
+    assign point_framed[point] = predicting_q && armed_q;
+
+    // invariants
+    tag_t start_gap;
+    tag_t expected_tag_q;
+
+    assign start_gap = next_start_q - point_tag[point] - tag_t'(LANES);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        expected_tag_q <= '0;
+      end else if (point_valid[point]) begin
+        expected_tag_q <= point_tag[point] + tag_t'(LANES);
+      end
+    end
+
+    `MKB_ASSERT(start_gap_in_range,
+                !(armed_q && point_valid[point]) || (start_gap + GAP_OFFSET < GAP_RANGE), clk_i,
+                rst_ni)
+    `MKB_ASSERT(point_start_onehot, $onehot0(point_start[point]), clk_i, rst_ni)
+    `MKB_ASSERT(tags_consecutive,
+                !(predicting_q && point_valid[point]) || (point_tag[point] == expected_tag_q),
+                clk_i, rst_ni)
   end
 
-  assign cpr_sf_start_o = (predicting_q && armed_q && cpr_in_meta_i.valid) ? pending_q : '0;
-  assign cpr_framed_o   = predicting_q && armed_q;
+  assign cpr_sf_start_o = point_start[POINT_CPR];
+  assign cpr_framed_o   = point_framed[POINT_CPR];
 
-  // only the tag and the valid bit of the carrier recovery input are used
-  logic unused_cpr_in;
-  assign unused_cpr_in = ^cpr_in_meta_i;
+  // modulation of the beat at the equalizer output
+  // While locked, a new setting is taken only after a predicted start, so
+  // that every payload symbol of a superframe has one modulation.
+  modulation_e eq_modulation_q;
+  logic modulation_take;
 
-  // invariants
-  tag_t start_gap;
-  tag_t expected_tag_q;
-
-  assign start_gap = next_start_q - cpr_in_meta_i.tag - tag_t'(LANES);
+  assign modulation_take = srst_i || state_q != FRAME_LOCKED || (|point_start[POINT_EQ]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      expected_tag_q <= '0;
-    end else if (cpr_in_meta_i.valid) begin
-      expected_tag_q <= cpr_in_meta_i.tag + tag_t'(LANES);
+      eq_modulation_q <= MOD_QPSK;
+    end else if (modulation_take) begin
+      eq_modulation_q <= modulation_i;
     end
   end
+
+  assign eq_modulation_o = eq_modulation_q;
+
+  // only the tag and the valid bit of the two inputs ahead of the unit are used
+  logic unused_point_meta;
+  assign unused_point_meta = ^{cpr_in_meta_i, eq_meta_i, point_framed[POINT_EQ]};
 
   `MKB_ASSERT_INIT(delay_covers_controller, DELAY > CONTROL_STAGE + 1)
   `MKB_ASSERT_INIT(superframe_whole_beats, SF_LEN % LANES == 0)
@@ -500,13 +555,8 @@ module mkb_frame
   `MKB_ASSERT(lock_one_superframe_on,
               !lock_taken || (beat_tag + tag_t'(lane_q) == candidate_tag_q + tag_t'(SF_LEN)),
               clk_i, rst_ni)
-  `MKB_ASSERT(start_gap_in_range,
-              !(armed_q && cpr_in_meta_i.valid) || (start_gap + GAP_OFFSET < GAP_RANGE), clk_i,
+  `MKB_ASSERT(modulation_after_start, !$past(modulation_take) |-> $stable(eq_modulation_q), clk_i,
               rst_ni)
-  `MKB_ASSERT(cpr_start_onehot, $onehot0(cpr_sf_start_o), clk_i, rst_ni)
-  `MKB_ASSERT(cpr_tags_consecutive,
-              !(predicting_q && cpr_in_meta_i.valid) || (cpr_in_meta_i.tag == expected_tag_q),
-              clk_i, rst_ni)
   `MKB_ASSERT(start_onehot, $onehot0(meta_o.sf_start), clk_i, rst_ni)
   `MKB_ASSERT_NEVER(pilot_in_preamble, |(meta_o.pilot & meta_o.preamble), clk_i, rst_ni)
   `MKB_ASSERT(quadrant_with_start,

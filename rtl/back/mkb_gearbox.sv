@@ -10,7 +10,6 @@ module mkb_gearbox
     input  logic                         srst_i,
     input  meta_t                        meta_i,
     input  llr_beat_t                    llr_i,
-    input  modulation_e                  modulation_i,
     input  logic                         locked_i,
     input  logic                         skid_full_i,
     input  logic                         skid_reserve_free_i,
@@ -64,7 +63,6 @@ module mkb_gearbox
       .srst_i      (srst_i),
       .meta_i      (meta_i),
       .llr_i       (llr_i),
-      .modulation_i(modulation_i),
       .locked_i    (locked_i),
       .valid_o     (in_valid),
       .stop_o      (in_stop),
@@ -240,6 +238,23 @@ module mkb_gearbox
   assign status_o.abort_event = close;
   assign status_o.sf_dropped = start && in_framed && in_locked && !accept;
 
+  // modulation of the last valid beat, for the invariants
+  modulation_e last_modulation_q;
+  logic last_start_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_modulation_q <= MOD_QPSK;
+      last_start_q <= 1'b0;
+    end else if (in_valid) begin
+      last_modulation_q <= in_modulation;
+      last_start_q <= in_sf_start || !in_framed;
+    end
+  end
+
+  `MKB_ASSERT(one_modulation_per_superframe,
+              open && in_valid && in_framed && !last_start_q |-> in_modulation == last_modulation_q,
+              clk_i, rst_ni)
   `MKB_ASSERT(latency_holds, $past(srst_i, 1) || $past(srst_i, LATENCY - 1) || !$past(rst_ni, 1)
               || !$past(rst_ni, LATENCY - 1) || (in_valid == $past(meta_i.valid, LATENCY - 1)),
               clk_i, rst_ni)

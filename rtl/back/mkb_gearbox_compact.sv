@@ -13,7 +13,6 @@ module mkb_gearbox_compact
     input  logic                                       srst_i,
     input  meta_t                                      meta_i,
     input  llr_beat_t                                  llr_i,
-    input  modulation_e                                modulation_i,
     input  logic                                       locked_i,
     output logic                                       valid_o,
     output logic                                       stop_o,
@@ -58,7 +57,7 @@ module mkb_gearbox_compact
           lock_lost: meta_i.lock_lost,
           sf_start: |meta_i.sf_start,
           locked: locked_i,
-          modulation: modulation_i,
+          modulation: meta_i.modulation,
           tag_high: meta_i.tag[TAG_W-1:LANE_W]
       };
 
@@ -94,7 +93,7 @@ module mkb_gearbox_compact
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      if (modulation_i == MOD_QAM16) begin
+      if (meta_i.modulation == MOD_QAM16) begin
         word_d[lane] = {llr_i[1][lane], llr_i[0][lane]};
       end else begin
         word_d[lane] = WORD_W'({llr_i[1][lane][QPSK_LLRS-1:0], llr_i[0][lane][QPSK_LLRS-1:0]});

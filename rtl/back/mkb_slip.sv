@@ -13,7 +13,6 @@ module mkb_slip
     input  logic                      preamble_quadrant_valid_i,
     input  quadrant_t      [POLS-1:0] preamble_quadrant_i,
     input  slip_cfg_t                 cfg_i,
-    input  modulation_e               modulation_i,
     output quadrant_t      [POLS-1:0] quadrant_o,
     output meta_t                     meta_o,
     output sym_beat_t                 z_o,
@@ -281,10 +280,6 @@ module mkb_slip
       end
     end
   end
-
-  // the quadrant comes from the sign bits in either format
-  logic unused_modulation;
-  assign unused_modulation = ^modulation_i;
 
   // invariants
   `MKB_ASSERT_INIT(two_pilots_at_most, SEGMENTS <= 2)

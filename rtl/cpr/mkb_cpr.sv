@@ -16,7 +16,6 @@ module mkb_cpr
     input  logic           [LANES-1:0] sf_start_i,
     input  logic                       framed_i,
     input  cpr_cfg_t                   cfg_i,
-    input  modulation_e                modulation_i,
     input  logic                       joint_allowed_i,
     output meta_t                      meta_o,
     output sym_beat_t                  z_o,
@@ -114,7 +113,7 @@ module mkb_cpr
     ctrl_d.switch_at.switched = switch_now;
     ctrl_d.switch_at.lane = switch_lane;
     ctrl_d.bank = bank_now;
-    ctrl_d.modulation = modulation_i;
+    ctrl_d.modulation = meta_i.modulation;
     ctrl_d.relative = relative_stale_q ? '0 : relative;
     for (int lane = 0; lane < LANES; lane++) begin
       ctrl_d.joint[lane] = joint_allowed_i &&

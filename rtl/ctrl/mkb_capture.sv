@@ -172,7 +172,7 @@ module mkb_capture
   assign read_data_o = ram_rdata[SLOT_W*lane_sel_q+:SLOT_W];
 
   logic unused_meta;
-  assign unused_meta = ^{source_meta[$bits(meta_t)-2:0]};
+  assign unused_meta = ^source_meta;
 
   `MKB_ASSERT_NEVER(read_meets_write, read_i && write, clk_i, rst_ni)
   `MKB_ASSERT_NEVER(read_while_filling, read_i && filling_o, clk_i, rst_ni)

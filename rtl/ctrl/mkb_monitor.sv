@@ -8,7 +8,6 @@ module mkb_monitor
     input  logic                           rst_ni,
     input  logic                           srst_i,
     input  monitor_cfg_t                   cfg_i,
-    input  modulation_e                    modulation_i,
     input  logic            [WINDOW_W-1:0] cpr_window_i,
     input  meta_t                          cpr_meta_i,
     input  phasor_beat_t                   cpr_phasor_i,
@@ -39,17 +38,21 @@ module mkb_monitor
   // frame unit output by the slip unit latency.
   localparam int unsigned SLIP_DELAY = 3;
 
-  // The modulation fans out to every lane, so it passes one register and
-  // takes effect one clock after it changes.
-  modulation_e modulation_q;
+  // The modulation of a beat fans out to every lane, so it is taken at the
+  // carrier recovery output and meets the beat at the frame unit output from a
+  // register of its own.
+  modulation_e [FRAME_LATENCY-1:0] modulation_q;
+  modulation_e modulation;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      modulation_q <= MOD_QPSK;
+      modulation_q <= {FRAME_LATENCY{MOD_QPSK}};
     end else begin
-      modulation_q <= modulation_i;
+      modulation_q <= {modulation_q[FRAME_LATENCY-2:0], cpr_meta_i.modulation};
     end
   end
+
+  assign modulation = modulation_q[FRAME_LATENCY-1];
 
   // window of 2^K symbols, K not below log2(LANES)
   logic [WINDOW_LOG2_W-1:0] window_log2;
@@ -121,7 +124,7 @@ module mkb_monitor
         .valid_i        (frame_meta_i.valid),
         .first_i        (window_first),
         .last_i         (measured_last),
-        .modulation_i   (modulation_q),
+        .modulation_i   (modulation),
         .z_i            (frame_z_i[pol]),
         .decision_i     (frame_decision_i[pol]),
         .done_o         (window_done[pol]),
@@ -169,7 +172,7 @@ module mkb_monitor
         .last_i      (measured_last),
         .reference_i (frame_meta_i.pilot[1:0] | frame_meta_i.preamble[1:0]),
         .slip_i      (slip_status_i.slip_event[pol]),
-        .modulation_i(modulation_q),
+        .modulation_i(modulation),
         .length_i    (cpr_window_i),
         .z_i         (frame_z_i[pol][1:0]),
         .decision_i  (frame_decision_i[pol][1:0]),
@@ -453,6 +456,8 @@ module mkb_monitor
   `MKB_ASSERT(a_frame_aligned, frame_meta_i.valid |-> $past(cpr_meta_i.valid, FRAME_LATENCY)
                                && frame_meta_i.tag == $past(cpr_meta_i.tag, FRAME_LATENCY), clk_i,
               rst_ni)
+  `MKB_ASSERT(a_modulation_aligned, frame_meta_i.valid |-> modulation == frame_meta_i.modulation,
+              clk_i, rst_ni)
   `MKB_ASSERT(a_marks_framed,
               !frame_meta_i.framed |-> (frame_meta_i.pilot | frame_meta_i.preamble) == '0, clk_i,
               rst_ni)

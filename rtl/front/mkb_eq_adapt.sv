@@ -27,7 +27,6 @@ module mkb_eq_adapt
     input  phasor_beat_t   cpr_phasor_i,
     input  logic           bank_swap_i,
     input  adapt_cfg_t     cfg_i,
-    input  modulation_e    modulation_i,
     // the command word also carries the commands of other units
     /* verilator lint_off UNUSEDSIGNAL */
     input  acq_cmd_t       cmd_i,
@@ -187,7 +186,7 @@ module mkb_eq_adapt
   // constant-modulus and radius-directed errors
   always_comb begin
     radii = '0;
-    radii.radius_directed = cmd_i.adapt_mode == ADAPT_RDE && modulation_i == MOD_QAM16;
+    radii.radius_directed = cmd_i.adapt_mode == ADAPT_RDE && eq_out_meta_i.modulation == MOD_QAM16;
     radii.cma = cfg_i.cma_radius;
     radii.inner = cfg_i.rde_radius_inner;
     radii.middle = cfg_i.rde_radius_middle;
@@ -223,7 +222,7 @@ module mkb_eq_adapt
       .quadrant_i  (cpr_meta_i.quadrant),
       .nco_phase_i (cpr_meta_i.nco_phase),
       .nco_step_i  (cpr_meta_i.nco_step),
-      .modulation_i(modulation_i),
+      .modulation_i(cpr_meta_i.modulation),
       .error_o     (dd_error)
   );
 

@@ -11,7 +11,6 @@ module mkb_foe
     input  meta_t       meta_i,
     input  sym_beat_t   sym_i,
     input  foe_cfg_t    cfg_i,
-    input  modulation_e modulation_i,
     input  logic        freeze_i,
     input  logic        average_restart_i,
     output meta_t       meta_o,
@@ -30,15 +29,12 @@ module mkb_foe
 
   // settings
   foe_cfg_t cfg_q;
-  modulation_e modulation_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cfg_q <= '0;
-      modulation_q <= MOD_QPSK;
     end else begin
       cfg_q <= cfg_i;
-      modulation_q <= modulation_i;
     end
   end
 
@@ -81,6 +77,19 @@ module mkb_foe
   end
 
   assign meta_o = meta_q[LATENCY-1];
+
+  // The ring selection meets the power of a beat two clocks after the
+  // estimator takes it, so the beat's modulation follows it in a register of
+  // its own that feeds every lane.
+  modulation_e modulation_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      modulation_q <= MOD_QPSK;
+    end else begin
+      modulation_q <= meta_q[1].modulation;
+    end
+  end
 
   // input symbols
   sym_beat_t sym_q[SYM_DELAY+1];

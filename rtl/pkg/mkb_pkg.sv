@@ -146,6 +146,7 @@ package mkb_pkg;
   // Every unit forwards the metadata every cycle through its fixed latency,
   // invalid beats included, so the stop mark of a gap reaches the output.
   typedef struct packed {
+    modulation_e modulation;
     logic valid;
     logic restart;
     logic stop;
