@@ -249,9 +249,9 @@ choose RDE and the blind adaptation mode.
 
 The frame unit holds the modulation of the equalizer output in a register M,
 reset to QPSK, and the beat at the equalizer output in a clock carries M as
-it stands in that clock. At the end of a clock M takes the applied ``MODULATION``
-setting as the register file presents it in that clock when one of these
-holds:
+it stands in that clock (ahead of that point the field is QPSK). At the end
+of a clock M takes the applied ``MODULATION`` setting as the register file
+presents it in that clock when one of these holds:
 
 * the frame unit's controller is not in LOCKED,
 * the software reset is set,
@@ -264,7 +264,7 @@ modulation is therefore the first valid beat after the one that holds a
 predicted start. The beat that holds the start keeps the modulation of the
 beats before it, which is right for its payload symbols, because a beat holds
 at most 64 symbols and the 64-symbol preamble leaves no payload of the new
-superframe in it. Every payload symbol of a superframe whose start passes the
+superframe in it. Every payload symbol of a superframe whose beats pass the
 equalizer output while the frame unit is locked is then sliced, demapped,
 packed and measured in one modulation. A setting applied by the register file
 is taken at the next predicted start after it, at the earliest in the next
