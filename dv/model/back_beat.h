@@ -15,6 +15,7 @@ struct BeatMeta {
   bool stop = false;
   uint32_t tag = 0;
   std::array<int, 2> quadrant{};
+  bool qam16 = false;  // the modulation the beat is sliced in
   bool framed = false;
   bool lock_lost = false;
   int sf_pos = 0;

@@ -34,6 +34,7 @@ struct InBeat {
 struct OutBeat {
   bool valid = false;
   bool restart = false;
+  bool qam16 = false;
   uint32_t tag = 0;
   Cplx sym[kPols][kLanes];
 };
@@ -42,6 +43,7 @@ struct OutBeat {
 struct CprBeat {
   bool valid = false;
   bool restart = false;
+  bool qam16 = false;
   uint32_t tag = 0;
   Cplx z[kPols][kLanes];
   int decision[kPols][kLanes] = {};
@@ -68,7 +70,6 @@ inline Cplx table_phasor(uint32_t phase, int phase_w) {
 
 struct Controls {
   int mode = kModeCma;
-  bool qam16 = false;
   int64_t cma_radius = 256;
   int64_t inner = 51;
   int64_t middle = 256;
@@ -467,10 +468,10 @@ class EqAdaptModel {
     return found->second.sample[pol][index % kSamples];
   }
 
-  Cplx error_of(const Cplx& y, const Controls& ctl) const {
+  Cplx error_of(const Cplx& y, const Controls& ctl, bool qam16) const {
     const int64_t modulus = floor_shift(y.re * y.re + y.im * y.im, 8);
     int64_t radius = ctl.cma_radius;
-    if (ctl.mode == kModeRde && ctl.qam16) {
+    if (ctl.mode == kModeRde && qam16) {
       const int64_t t1 = floor_shift(ctl.inner + ctl.middle, 1);
       const int64_t t2 = floor_shift(ctl.middle + ctl.outer, 1);
       radius = modulus < t1 ? ctl.inner : (modulus < t2 ? ctl.middle : ctl.outer);
@@ -482,10 +483,10 @@ class EqAdaptModel {
     return error;
   }
 
-  Cplx dd_error_of(const CprBeat& cpr, int pol, int lane, bool qam16) const {
+  Cplx dd_error_of(const CprBeat& cpr, int pol, int lane) const {
     const int bits = cpr.decision[pol][lane];
     auto level = [&](bool negative, bool outer) -> int64_t {
-      const int64_t magnitude = qam16 ? (outer ? 243 : 81) : 181;
+      const int64_t magnitude = cpr.qam16 ? (outer ? 243 : 81) : 181;
       return negative ? -magnitude : magnitude;
     };
     const Cplx point{level(bits & kDecisionINeg, bits & kDecisionIOuter),
@@ -536,10 +537,10 @@ class EqAdaptModel {
   // positions and errors at each stream's port
   void queue_beats(const OutBeat& out, const CprBeat& cpr, const Controls& ctl) {
     eq_queue_.push_back(pending(cycle_ + kTakeEq, out.valid, out.restart, out.tag, eq_position_, ctl,
-                                [&](int pol, int lane) { return error_of(out.sym[pol][lane], ctl); }));
+                                [&](int pol, int lane) { return error_of(out.sym[pol][lane], ctl, out.qam16); }));
 
     Pending dd = pending(cycle_ + kTakeCpr, cpr.valid, cpr.restart, cpr.tag, cpr_position_, ctl,
-                         [&](int pol, int lane) { return dd_error_of(cpr, pol, lane, ctl.qam16); });
+                         [&](int pol, int lane) { return dd_error_of(cpr, pol, lane); });
     dd.from_cpr = true;
     dd.mu = ctl.mu_dd;
     cpr_queue_.push_back(dd);

@@ -55,6 +55,11 @@ bool FoeModel::on_ring(const Complex64& symbol, const FoeSettings& settings) con
          (power >= settings.ring_outer_low && power <= settings.ring_outer_high);
 }
 
+// every symbol in QPSK, a symbol on a ring in 16-QAM
+bool FoeModel::selected(const Complex64& symbol, bool qam16, const FoeSettings& settings) const {
+  return !qam16 || on_ring(symbol, settings);
+}
+
 // (r(k) r*(k-1))^4 in three rounded steps
 Complex64 FoeModel::fourth_power(const Complex64& now, const Complex64& before) const {
   const Complex64 d = multiply_conj(now, before);
@@ -75,17 +80,16 @@ void FoeModel::sum_pairs(Flight& beat, const FoeSettings& settings) {
         const bool first = lane == 0;
         if (first && (beat.restart || !previous_valid_)) continue;
         const Complex64& before = first ? previous_symbol_[pol] : lanes[lane - 1];
-        if (settings.qam16) {
-          const bool before_on_ring = first ? previous_on_ring_[pol] : on_ring(before, settings);
-          if (!before_on_ring || !on_ring(lanes[lane], settings)) continue;
-        }
+        // each symbol is selected in its own beat's modulation
+        const bool before_selected = first ? previous_selected_[pol] : selected(before, beat.qam16, settings);
+        if (!before_selected || !selected(lanes[lane], beat.qam16, settings)) continue;
         const Complex64 term = fourth_power(lanes[lane], before);
         beat.sum_re += term.re;
         beat.sum_im += term.im;
         ++used_pairs_;
       }
       previous_symbol_[pol] = lanes[lanes_ - 1];
-      previous_on_ring_[pol] = on_ring(lanes[lanes_ - 1], settings);
+      previous_selected_[pol] = selected(lanes[lanes_ - 1], beat.qam16, settings);
     }
   }
   previous_valid_ = beat.valid;
@@ -138,6 +142,7 @@ void FoeModel::clock(const FoeInput& input) {
   entering.entry = cycle_;
   entering.valid = entry_.valid;
   entering.restart = entry_.restart || entry_average_restart_;
+  entering.qam16 = entry_.qam16;
   if (entry_.valid) entering.symbol = entry_.symbol;
   flight_.push_back(std::move(entering));
   const uint32_t next_phase =

@@ -10,7 +10,7 @@
 
 namespace mkb {
 
-// foe_cfg_t with the modulation, as presented at the unit
+// foe_cfg_t as presented at the unit
 struct FoeSettings {
   int leak_shift = 0;
   int64_t ring_inner_low = 0;
@@ -19,7 +19,6 @@ struct FoeSettings {
   int64_t ring_outer_high = 0;
   bool step_override = false;
   int64_t step_value = 0;  // signed, 2^-20 turn per symbol
-  bool qam16 = false;
 };
 
 // one clock at the unit's inputs
@@ -28,6 +27,7 @@ struct FoeInput {
   bool restart = false;
   bool stop = false;
   uint32_t tag = 0;
+  bool qam16 = false;  // the beat's modulation
   std::array<std::vector<Complex64>, 2> symbol;  // 12-bit, 1.0 = 256
   FoeSettings settings;
   bool freeze = false;
@@ -74,6 +74,7 @@ class FoeModel {
     int64_t entry = 0;
     bool valid = false;
     bool restart = false;  // meta restart or an average restart
+    bool qam16 = false;
     std::array<std::vector<Complex64>, 2> symbol;
     int64_t sum_re = 0;
     int64_t sum_im = 0;
@@ -89,6 +90,7 @@ class FoeModel {
   static constexpr int64_t kCordicClocks = 20;
 
   bool on_ring(const Complex64& symbol, const FoeSettings& settings) const;
+  bool selected(const Complex64& symbol, bool qam16, const FoeSettings& settings) const;
   Complex64 fourth_power(const Complex64& now, const Complex64& before) const;
   void sum_pairs(Flight& beat, const FoeSettings& settings);
   void update_average(const Flight& beat, int shift);
@@ -113,7 +115,7 @@ class FoeModel {
   // last symbol of the beat before, per polarization, for the lane-0 pair
   bool previous_valid_ = false;
   std::array<Complex64, 2> previous_symbol_{};
-  std::array<bool, 2> previous_on_ring_{};
+  std::array<bool, 2> previous_selected_{};
 
   int64_t average_re_ = 0;
   int64_t average_im_ = 0;

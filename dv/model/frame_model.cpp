@@ -35,10 +35,40 @@ void FrameModel::reset() {
   misses_ = 0;
   quadrant_ = {0, 0};
   tracking_ = false;
-  cpr_framed_ = false;
-  cpr_pending_ = 0;
-  next_start_ = 0;
-  start_raised_ = false;
+  cpr_ = Predictor{};
+  eq_ = Predictor{};
+  eq_qam16_ = false;
+}
+
+void FrameModel::software_reset(bool qam16) {
+  reset();
+  eq_qam16_ = qam16;
+}
+
+// the chapter's rules: a cycle right after N rose only clears the mask, and
+// the predictions turn on with the first start found
+uint64_t FrameModel::predict(Predictor& predictor, bool valid, uint32_t tag) const {
+  const uint64_t mask = predictor.framed && valid ? predictor.pending : 0;
+  bool raised = false;
+  if (tracking_ && valid) {
+    const auto d = static_cast<int16_t>(static_cast<uint16_t>(predictor.next_start - tag - lanes_));
+    if (predictor.raised) {
+      predictor.pending = 0;
+    } else if (d >= 0 && d < lanes_) {
+      predictor.pending = uint64_t{1} << d;
+      predictor.next_start += kSuperframe;
+      raised = true;
+      predictor.framed = true;
+    } else if (d < 0) {
+      predictor.pending = 0;
+      predictor.next_start += kSuperframe;
+      raised = true;
+    } else {
+      predictor.pending = 0;
+    }
+  }
+  predictor.raised = raised;
+  return mask;
 }
 
 FrameModel::LaneResult FrameModel::evaluate(size_t oldest, int lane, const FrameSettings& settings) const {
@@ -124,31 +154,16 @@ FrameOutput FrameModel::step(const FrameInput& input) {
   history_.pop_front();
   history_.push_back(input.beat);
 
-  // carrier recovery input side, from the registers of the previous cycle
+  // carrier recovery input and equalizer output, from the registers of the
+  // previous cycle
   FrameOutput result_now;
-  const bool cpr_framed_out = cpr_framed_;
-  const uint64_t cpr_start_out = cpr_framed_ && input.cpr_in_valid ? cpr_pending_ : 0;
-  // the chapter's rules: a cycle right after N rose only clears the mask, and
-  // the predictions turn on with the first start found
-  bool raised = false;
-  if (tracking_ && input.cpr_in_valid) {
-    const auto d = static_cast<int16_t>(static_cast<uint16_t>(next_start_ - input.cpr_in_tag - lanes_));
-    if (start_raised_) {
-      cpr_pending_ = 0;
-    } else if (d >= 0 && d < lanes_) {
-      cpr_pending_ = uint64_t{1} << d;
-      next_start_ += kSuperframe;
-      raised = true;
-      cpr_framed_ = true;
-    } else if (d < 0) {
-      cpr_pending_ = 0;
-      next_start_ += kSuperframe;
-      raised = true;
-    } else {
-      cpr_pending_ = 0;
-    }
-  }
-  start_raised_ = raised;
+  const bool cpr_framed_out = cpr_.framed;
+  const uint64_t cpr_start_out = predict(cpr_, input.cpr_in_valid, input.cpr_in_tag);
+  const uint64_t eq_start_out = predict(eq_, input.eq_valid, input.eq_tag);
+
+  // M takes the setting outside LOCKED and after a predicted start
+  const bool eq_qam16_out = eq_qam16_;
+  if (!tracking_ || eq_start_out != 0) eq_qam16_ = input.qam16;
 
   // controller on the beat that entered window_beats + 5 cycles ago
   const SymbolBeat& beat = history_.front();
@@ -247,16 +262,14 @@ FrameOutput FrameModel::step(const FrameInput& input) {
   out.quadrant = quadrant_;
   out.status.quadrant = quadrant_;
 
-  // lock changes at the carrier recovery input take effect next cycle
-  if (took_lock) {
-    next_start_ = candidate_tag_ + 2 * kSuperframe;
-    cpr_pending_ = 0;
-    cpr_framed_ = false;
-    start_raised_ = false;
-  }
-  if (dropped) {
-    cpr_pending_ = 0;
-    cpr_framed_ = false;
+  // lock changes at the carrier recovery input and the equalizer output take
+  // effect next cycle
+  for (Predictor* predictor : {&cpr_, &eq_}) {
+    if (took_lock) *predictor = {false, 0, candidate_tag_ + 2 * kSuperframe, false};
+    if (dropped) {
+      predictor->pending = 0;
+      predictor->framed = false;
+    }
   }
   tracking_ = state_ == State::locked;
 
@@ -265,6 +278,8 @@ FrameOutput FrameModel::step(const FrameInput& input) {
   pipe_.pop_front();
   result_now.cpr_framed = cpr_framed_out;
   result_now.cpr_sf_start = cpr_start_out;
+  result_now.eq_sf_start = eq_start_out;
+  result_now.eq_qam16 = eq_qam16_out;
   return result_now;
 }
 

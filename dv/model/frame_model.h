@@ -20,6 +20,9 @@ struct FrameInput {
   SymbolBeat beat;
   bool cpr_in_valid = false;
   uint32_t cpr_in_tag = 0;
+  bool eq_valid = false;  // the beat at the equalizer output
+  uint32_t eq_tag = 0;
+  bool qam16 = false;     // the applied MODULATION setting
   FrameSettings settings;
   bool search = false;
 };
@@ -37,6 +40,8 @@ struct FrameOutput {
   SymbolBeat beat;
   uint64_t cpr_sf_start = 0;
   bool cpr_framed = false;
+  uint64_t eq_sf_start = 0;  // predicted start mask at the equalizer output
+  bool eq_qam16 = false;     // modulation of the beat at the equalizer output
   bool quadrant_valid = false;
   std::array<int, 2> quadrant{};
   FrameStatus status;
@@ -53,6 +58,11 @@ class FrameModel {
 
   void reset();
   FrameOutput step(const FrameInput& input);
+
+  // a clock with the software reset set, after which the equalizer output's
+  // modulation is the setting
+  void software_reset(bool qam16);
+  bool eq_qam16() const { return eq_qam16_; }
 
   // best count and hypothesis of polarization pol against preamble ref for
   // the candidate at lane of the oldest beat in beats[0..window_beats)
@@ -83,6 +93,17 @@ class FrameModel {
  private:
   enum class State { idle, search, confirm, locked, swapped };
 
+  // superframe start predicted at a point ahead of the controller
+  struct Predictor {
+    bool framed = false;  // the predictions are on
+    uint64_t pending = 0;
+    uint32_t next_start = 0;
+    bool raised = false;  // N rose in the previous cycle
+  };
+
+  // the start mask of the beat there in this clock, then the registers of the next
+  uint64_t predict(Predictor& predictor, bool valid, uint32_t tag) const;
+
   void search_beat(size_t index, const FrameSettings& settings);
   void annotate(FrameOutput& out, int position) const;
 
@@ -101,12 +122,13 @@ class FrameModel {
   std::array<int, 2> quadrant_{};
   Probe probe_;
 
-  // superframe start at the carrier recovery input
+  // superframe starts at the carrier recovery input and the equalizer output
   bool tracking_ = false;
-  bool cpr_framed_ = false;
-  uint64_t cpr_pending_ = 0;
-  uint32_t next_start_ = 0;
-  bool start_raised_ = false;
+  Predictor cpr_;
+  Predictor eq_;
+
+  // modulation register M
+  bool eq_qam16_ = false;
 };
 
 }  // namespace mkb

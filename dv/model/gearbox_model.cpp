@@ -28,14 +28,13 @@ GearboxModel::Stage GearboxModel::compact(const GearboxInput& input) const {
   if (input.software_reset) return stage;
   stage.valid = input.meta.valid;
   stage.meta = input.meta;
-  stage.qam16 = input.qam16;
   stage.locked = input.locked;
   if (!input.meta.valid || !input.meta.framed) return stage;
   for (int lane = 0; lane < lanes_; ++lane) {
     if (((input.meta.preamble | input.meta.pilot) >> lane) & 1) continue;
     const uint32_t tag = input.meta.tag + static_cast<uint32_t>(lane);
     const auto at = [&](int pol, int bit) { return input.llr[pol][lane * kUnitLlrs + bit]; };
-    if (input.qam16) {
+    if (input.meta.qam16) {
       stage.units.push_back({{at(0, 0), at(0, 1), at(0, 2), at(0, 3)}, tag});
       stage.units.push_back({{at(1, 0), at(1, 1), at(1, 2), at(1, 3)}, tag});
     } else {
@@ -58,7 +57,7 @@ StreamBeat GearboxModel::take_beat() {
 GearboxOutput GearboxModel::output_stage(const Stage& beat, bool software_reset) {
   GearboxOutput out;
   const int units_per_beat = 2 * lanes_;
-  const int beats_per_sf = (beat.qam16 ? 2 * kPayload : kPayload) / units_per_beat;
+  const int beats_per_sf = (beat.meta.qam16 ? 2 * kPayload : kPayload) / units_per_beat;
   const bool end_mark = beat.meta.stop && !beat.meta.valid;
   const bool unframed = beat.valid && !beat.meta.framed;
   const bool start = beat.valid && beat.meta.sf_start != 0 && !software_reset;

@@ -9,11 +9,11 @@
 
 namespace mkb {
 
-// one clock at the gearbox input; llr is [pol][lane * 4 + bit]
+// one clock at the gearbox input; llr is [pol][lane * 4 + bit], packed in
+// the modulation of meta
 struct GearboxInput {
   BeatMeta meta;
   std::array<std::vector<int>, 2> llr;
-  bool qam16 = false;
   bool locked = false;
   bool software_reset = false;
 };
@@ -69,7 +69,6 @@ class GearboxModel {
     bool valid = false;
     BeatMeta meta;
     std::vector<Unit> units;
-    bool qam16 = false;
     bool locked = false;
   };
 
@@ -83,7 +82,6 @@ class GearboxModel {
   std::deque<Unit> held_;
   int beats_ = 0;
   bool lock_lost_ = false;
-  bool qam16_ = false;
 
   std::deque<StreamBeat> skid_;
   int ordinary_ = 0;

@@ -124,7 +124,7 @@ Run run_offset(int lanes, const Point& point, double offset, uint64_t seed) {
   input.settings.ring_inner_high = 2145;
   input.settings.ring_outer_low = 5615;
   input.settings.ring_outer_high = 65535;
-  input.settings.qam16 = point.modulation == Modulation::qam16;
+  input.qam16 = point.modulation == Modulation::qam16;
   for (auto& pol : input.symbol) pol.assign(lanes, Complex64{});
 
   // settings in place before the first beat

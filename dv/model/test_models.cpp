@@ -545,7 +545,7 @@ void slip_turns() {
 // marks each LLR's place in its symbol
 GearboxInput gearbox_beat(int lanes, int64_t symbol, bool qam16) {
   GearboxInput input;
-  input.qam16 = qam16;
+  input.meta.qam16 = qam16;
   input.locked = true;
   input.meta.valid = true;
   input.meta.framed = true;

@@ -41,6 +41,7 @@ std::string compare_meta(const BeatMeta& e, const BeatMeta& g) {
   if (e.valid && e.tag != g.tag) return format("tag %u, model %u", g.tag, e.tag);
   if (e.valid && e.quadrant != g.quadrant)
     return format("quadrant %d/%d, model %d/%d", g.quadrant[0], g.quadrant[1], e.quadrant[0], e.quadrant[1]);
+  if (e.valid && e.qam16 != g.qam16) return format("modulation %d, model %d", g.qam16, e.qam16);
   if (e.framed != g.framed) return format("framed %d, model %d", g.framed, e.framed);
   if (e.sf_pos != g.sf_pos) return format("sf_pos %d, model %d", g.sf_pos, e.sf_pos);
   if (e.sf_start != g.sf_start || e.preamble != g.preamble || e.pilot != g.pilot)
@@ -90,7 +91,10 @@ struct FrameTap {
   uint64_t cycles = 0;
   uint64_t framed = 0;
   uint64_t locks = 0;
+  uint64_t eq_starts = 0;  // predicted at the equalizer output
+  uint64_t modulation_changes = 0;
   bool was_framed = false;
+  bool was_qam16 = false;
   FrameWatch watch;
 };
 
@@ -159,8 +163,12 @@ void remove_slip_listener(int id) { slip_listeners().erase(id); }
 
 void report_back_taps() {
   const FrameTap& frame = frame_tap();
-  frame.comparison.summary(format(", %llu framed beats, %llu locks", static_cast<unsigned long long>(frame.framed),
-                                  static_cast<unsigned long long>(frame.locks)));
+  frame.comparison.summary(format(", %llu framed beats, %llu locks, %llu starts predicted at the equalizer output, "
+                                  "%llu modulation changes there",
+                                  static_cast<unsigned long long>(frame.framed),
+                                  static_cast<unsigned long long>(frame.locks),
+                                  static_cast<unsigned long long>(frame.eq_starts),
+                                  static_cast<unsigned long long>(frame.modulation_changes)));
   const SlipTap& slip = slip_tap();
   slip.comparison.summary(format(", %llu pilot beats, %llu slips, %llu quadrants moved by a later preamble",
                                  static_cast<unsigned long long>(slip.pilots),
@@ -170,12 +178,14 @@ void report_back_taps() {
 
 }  // namespace mkb
 
-extern "C" void mkb_frame_tap(svBit in_reset, unsigned meta_bits, const svBitVecVal* in_meta,
+extern "C" void mkb_frame_tap(svBit in_reset, svBit in_srst, unsigned meta_bits, const svBitVecVal* in_meta,
                               const svBitVecVal* in_z, const svBitVecVal* in_decision, svBit cpr_in_valid,
-                              unsigned cpr_in_tag, unsigned detect_threshold, unsigned check_threshold,
+                              unsigned cpr_in_tag, svBit eq_valid, unsigned eq_tag, svBit qam16,
+                              unsigned detect_threshold, unsigned check_threshold,
                               unsigned miss_limit, svBit search, const svBitVecVal* out_meta,
                               const svBitVecVal* out_z, const svBitVecVal* out_decision,
-                              unsigned long long out_cpr_sf_start, svBit out_cpr_framed, svBit out_quadrant_valid,
+                              unsigned long long out_cpr_sf_start, svBit out_cpr_framed, svBit out_eq_qam16,
+                              svBit out_quadrant_valid,
                               const svBitVecVal* out_quadrant, svBit status_locked, svBit status_swap,
                               svBit status_miss, svBit status_boundary, const svBitVecVal* status_quadrant) {
   using namespace mkb;
@@ -186,7 +196,15 @@ extern "C" void mkb_frame_tap(svBit in_reset, unsigned meta_bits, const svBitVec
     return;
   }
   if (in_reset) {
-    tap.model.reset();
+    // M is loaded with the setting in every clock of the software reset
+    if (in_srst && out_eq_qam16 != tap.model.eq_qam16())
+      tap.comparison.result(tap.cycles, false, false, 0,
+                            format("eq_modulation_o %d in the software reset, model %d", out_eq_qam16,
+                                   tap.model.eq_qam16()));
+    if (in_srst)
+      tap.model.software_reset(qam16);
+    else
+      tap.model.reset();
     return;
   }
 
@@ -194,6 +212,9 @@ extern "C" void mkb_frame_tap(svBit in_reset, unsigned meta_bits, const svBitVec
   input.beat = tap_beat(in_meta, in_z, in_decision);
   input.cpr_in_valid = cpr_in_valid;
   input.cpr_in_tag = cpr_in_tag;
+  input.eq_valid = eq_valid;
+  input.eq_tag = eq_tag;
+  input.qam16 = qam16;
   input.settings = {static_cast<int>(detect_threshold), static_cast<int>(check_threshold), static_cast<int>(miss_limit)};
   input.search = search;
   const FrameOutput expected = tap.model.step(input);
@@ -221,10 +242,17 @@ extern "C" void mkb_frame_tap(svBit in_reset, unsigned meta_bits, const svBitVec
   tap.watch.swaps += status_swap && !tap.watch.swap_detected;
   tap.watch.swap_detected = status_swap;
   tap.watch.quadrant = status_q;
+  if (eq_valid) tap.watch.eq_tag = eq_tag;
+  if (got.meta.valid) tap.watch.out_tag = got.meta.tag;
   std::string what = compare_meta(expected.beat.meta, got.meta);
   if (what.empty() && expected.beat.meta.valid) what = compare_symbols(expected.beat, got);
   if (what.empty() && out_cpr_framed != expected.cpr_framed)
     what = format("cpr_framed_o %d, model %d", out_cpr_framed, expected.cpr_framed);
+  if (what.empty() && out_eq_qam16 != expected.eq_qam16)
+    what = format("eq_modulation_o %d at equalizer output tag %u, model %d", out_eq_qam16, eq_tag, expected.eq_qam16);
+  tap.eq_starts += expected.eq_sf_start != 0;
+  tap.modulation_changes += out_eq_qam16 != tap.was_qam16;
+  tap.was_qam16 = out_eq_qam16;
   if (what.empty() && out_cpr_sf_start != expected.cpr_sf_start)
     what = format("cpr_sf_start_o 0x%llx at input tag %u, model 0x%llx", out_cpr_sf_start, cpr_in_tag,
                   static_cast<unsigned long long>(expected.cpr_sf_start));

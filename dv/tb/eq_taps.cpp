@@ -18,8 +18,6 @@ constexpr int kSymbolBits = 12;
 constexpr int kCoefBits = 10;
 constexpr int kPhasorBits = 12;
 constexpr int kDecisionBits = 4;
-constexpr int kNcoStepLsb = 3 * kLanes + kSfPosBits + 2 + 4;
-constexpr int kNcoPhaseLsb = kNcoStepLsb + kNcoBits;
 
 // complex element of a packed [outer][inner] array with im in the low half
 eq::Cplx complex_at(const svBitVecVal* vector, int index, int width) {
@@ -65,6 +63,7 @@ struct AdaptationPorts {
   bool reset = false;
   bool srst = false;
   eq::InBeat in;
+  bool eq_out_qam16 = false;
   eq::CprBeat cpr;
   eq::Controls controls;
   int64_t error_power = 0;
@@ -144,6 +143,7 @@ class EqTap {
     eq::OutBeat out;
     out.valid = expected.valid;
     out.restart = expected.restart;
+    out.qam16 = adaptation_.eq_out_qam16;
     out.tag = expected.tag;
     for (int pol = 0; pol < eq::kPols; ++pol)
       for (int lane = 0; lane < eq::kLanes; ++lane) out.sym[pol][lane] = expected.sym[pol][lane];
@@ -306,7 +306,7 @@ extern "C" void mkb_eq_tap(svBit in_reset, svBit in_srst, const svBitVecVal* in_
 extern "C" void mkb_eq_adapt_tap(svBit in_reset, svBit in_srst, const svBitVecVal* in_meta,
                                  const svBitVecVal* in_sample, const svBitVecVal* cpr_meta, const svBitVecVal* cpr_z,
                                  const svBitVecVal* cpr_decision, const svBitVecVal* cpr_phasor, unsigned mode,
-                                 svBit qam16, unsigned cma_radius, unsigned radius_inner, unsigned radius_middle,
+                                 svBit eq_out_qam16, unsigned cma_radius, unsigned radius_inner, unsigned radius_middle,
                                  unsigned radius_outer, unsigned mu, unsigned mu_dd, unsigned leak_shift, svBit freeze,
                                  svBit reseed, svBit shift_seed, unsigned orientation, svBit seed_estimate, svBit seed_restart,
                                  svBit swap_rows, svBit bypass, svBit singular_enable,
@@ -317,11 +317,13 @@ extern "C" void mkb_eq_adapt_tap(svBit in_reset, svBit in_srst, const svBitVecVa
   ports.reset = in_reset;
   ports.srst = in_srst;
   ports.in = m::input_beat(in_meta, in_sample);
+  ports.eq_out_qam16 = eq_out_qam16;
 
   const m::BeatMeta meta = m::tap_meta(cpr_meta);
   m::eq::CprBeat& cpr = ports.cpr;
   cpr.valid = meta.valid;
   cpr.restart = meta.restart;
+  cpr.qam16 = meta.qam16;
   cpr.tag = meta.tag;
   cpr.quadrant[0] = meta.quadrant[0];
   cpr.quadrant[1] = meta.quadrant[1];
@@ -337,7 +339,6 @@ extern "C" void mkb_eq_adapt_tap(svBit in_reset, svBit in_srst, const svBitVecVa
 
   m::eq::Controls& controls = ports.controls;
   controls.mode = static_cast<int>(mode);
-  controls.qam16 = qam16;
   controls.cma_radius = cma_radius;
   controls.inner = radius_inner;
   controls.middle = radius_middle;

@@ -12,8 +12,6 @@ namespace mkb {
 namespace {
 
 constexpr int kSymbolBits = 12;
-constexpr int kNcoStepLsb = 3 * kLanes + kSfPosBits + 2 + 4;
-constexpr int kNcoPhaseLsb = kNcoStepLsb + kNcoBits;
 
 int64_t nco_signed(uint64_t value) {
   const int64_t sign = int64_t{1} << (kNcoBits - 1);
@@ -115,7 +113,7 @@ void on_foe_beats(std::function<void(const FoeBeat&)> input, std::function<void(
 extern "C" void mkb_foe_tap(svBit in_reset, svBit in_srst, const svBitVecVal* in_meta, const svBitVecVal* in_sym,
                             unsigned leak_shift, unsigned ring_inner_low, unsigned ring_inner_high,
                             unsigned ring_outer_low, unsigned ring_outer_high, svBit step_override,
-                            unsigned step_value, svBit qam16, svBit freeze, svBit average_restart,
+                            unsigned step_value, svBit freeze, svBit average_restart,
                             const svBitVecVal* out_meta, const svBitVecVal* out_sym, unsigned status_step) {
   using namespace mkb;
   const BeatMeta in_fields = tap_meta(in_meta);
@@ -124,6 +122,7 @@ extern "C" void mkb_foe_tap(svBit in_reset, svBit in_srst, const svBitVecVal* in
   input.restart = in_fields.restart;
   input.stop = in_fields.stop;
   input.tag = in_fields.tag;
+  input.qam16 = in_fields.qam16;
   input.symbol = symbols_of(in_sym);
   input.settings.leak_shift = static_cast<int>(leak_shift);
   input.settings.ring_inner_low = ring_inner_low;
@@ -132,7 +131,6 @@ extern "C" void mkb_foe_tap(svBit in_reset, svBit in_srst, const svBitVecVal* in
   input.settings.ring_outer_high = ring_outer_high;
   input.settings.step_override = step_override;
   input.settings.step_value = nco_signed(step_value);
-  input.settings.qam16 = qam16;
   input.freeze = freeze;
   input.average_restart = average_restart;
   input.srst = in_srst;

@@ -10,6 +10,9 @@ struct FrameWatch {
   bool swap_detected = false;
   std::array<int, 2> quadrant{};
   uint64_t swaps = 0;  // rising edges of swap_detected
+  // tags of the last valid beats at the equalizer output and the unit output
+  uint32_t eq_tag = 0;
+  uint32_t out_tag = 0;
 };
 
 const FrameWatch& frame_watch();

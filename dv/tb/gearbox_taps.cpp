@@ -280,7 +280,7 @@ void close_stream_record(bool passed) { stream_check().close_record(passed); }
 }  // namespace mkb
 
 extern "C" void mkb_gearbox_tap(svBit in_reset, svBit in_srst, const svBitVecVal* in_meta, const svBitVecVal* in_llr,
-                                svBit in_qam16, svBit in_locked, svBit skid_full, svBit skid_reserve_free, svBit push,
+                                svBit in_locked, svBit skid_full, svBit skid_reserve_free, svBit push,
                                 const svBitVecVal* push_data, svBit push_last, const svBitVecVal* push_user,
                                 svBit push_close, svBit overflow_event, svBit abort_event, svBit sf_dropped) {
   using namespace mkb;
@@ -291,7 +291,6 @@ extern "C" void mkb_gearbox_tap(svBit in_reset, svBit in_srst, const svBitVecVal
   for (int pol = 0; pol < 2; ++pol)
     for (int i = 0; i < 4 * kLanes; ++i)
       record.input.llr[pol].push_back(static_cast<int>(tap_signed(in_llr, kLlrBits * (pol * 4 * kLanes + i), kLlrBits)));
-  record.input.qam16 = in_qam16;
   record.input.locked = in_locked;
   record.input.software_reset = in_srst;
   record.full = skid_full;

@@ -19,7 +19,7 @@ namespace {
 
 constexpr int kSampleBits = 10;
 constexpr int kAdcBits = 8;
-constexpr int kNcoLsb = 3 * kLanes + kSfPosBits + 2 + 4;
+constexpr int kNcoLsb = kNcoStepLsb;
 
 std::function<void(const IngressCycle&)>& listener() {
   static std::function<void(const IngressCycle&)> instance;

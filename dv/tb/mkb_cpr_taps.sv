@@ -13,7 +13,6 @@ module mkb_cpr_taps
     input logic           [LANES-1:0] sf_start_i,
     input logic                       framed_i,
     input cpr_cfg_t                   cfg_i,
-    input modulation_e                modulation_i,
     input logic                       joint_allowed_i,
     input meta_t                      meta_o,
     input sym_beat_t                  z_o,
@@ -79,7 +78,7 @@ module mkb_cpr_taps
 
   always @(posedge clk_i) begin
     mkb_cpr_tap(!rst_ni || srst_i, meta_i.valid, meta_i.restart, meta_i.tag, quadrant_i, sym_i,
-                modulation_i == MOD_QAM16, joint_allowed_i, 32'(cfg_i.alpha), 32'(cfg_i.window),
+                meta_i.modulation == MOD_QAM16, joint_allowed_i, 32'(cfg_i.alpha), 32'(cfg_i.window),
                 cfg_i.joint, 32'(cfg_i.magnitude_floor), 32'(cfg_i.relative_leak_shift), framed_i,
                 64'(sf_start_i), meta_o.valid, meta_o.tag, meta_o.quadrant, z_o, decision_o,
                 tentative_o, phasor_o);

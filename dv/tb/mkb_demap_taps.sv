@@ -9,7 +9,6 @@ module mkb_demap_taps
     input meta_t                 meta_i,
     input sym_beat_t             z_i,
     input decision_beat_t        decision_i,
-    input modulation_e           modulation_i,
     input demap_cfg_t            cfg_i,
     input logic           [15:0] scale_x_i,
     input logic           [15:0] scale_y_i,
@@ -36,7 +35,7 @@ module mkb_demap_taps
 
   always @(posedge clk_i) begin
     mkb_demap_tap(!rst_ni || srst_i, meta_i.valid, meta_i.tag, z_i, decision_i,
-                  modulation_i == MOD_QAM16, cfg_i.scale_override, 32'(cfg_i.scale_x),
+                  meta_i.modulation == MOD_QAM16, cfg_i.scale_override, 32'(cfg_i.scale_x),
                   32'(cfg_i.scale_y), 32'(scale_x_i), 32'(scale_y_i), meta_o.valid, meta_o.tag,
                   llr_o);
   end

@@ -8,12 +8,12 @@ module mkb_eq_adapt_taps
     input logic              srst_i,
     input meta_t             eq_in_meta_i,
     input sample_beat_t      eq_in_sample_i,
+    input meta_t             eq_out_meta_i,
     input meta_t             cpr_meta_i,
     input sym_beat_t         cpr_z_i,
     input decision_beat_t    cpr_decision_i,
     input phasor_beat_t      cpr_phasor_i,
     input adapt_cfg_t        cfg_i,
-    input modulation_e       modulation_i,
     input acq_cmd_t          cmd_i,
     input adapt_status_t     status_o,
     input seed_orientation_e best_orientation
@@ -29,7 +29,7 @@ module mkb_eq_adapt_taps
     input bit          [$bits(decision_beat_t)-1:0] cpr_decision,
     input bit          [  $bits(phasor_beat_t)-1:0] cpr_phasor,
     input int unsigned                              mode,
-    input bit                                       qam16,
+    input bit                                       eq_out_qam16,
     input int unsigned                              cma_radius,
     input int unsigned                              radius_inner,
     input int unsigned                              radius_middle,
@@ -54,7 +54,7 @@ module mkb_eq_adapt_taps
 
   always @(posedge clk_i) begin
     mkb_eq_adapt_tap(!rst_ni, srst_i, eq_in_meta_i, eq_in_sample_i, cpr_meta_i, cpr_z_i,
-                     cpr_decision_i, cpr_phasor_i, 32'(cmd_i.adapt_mode), modulation_i == MOD_QAM16,
+                     cpr_decision_i, cpr_phasor_i, 32'(cmd_i.adapt_mode), eq_out_meta_i.modulation == MOD_QAM16,
                      32'(cfg_i.cma_radius), 32'(cfg_i.rde_radius_inner),
                      32'(cfg_i.rde_radius_middle), 32'(cfg_i.rde_radius_outer), 32'(cfg_i.mu),
                      32'(cfg_i.mu_dd), 32'(cfg_i.leak_shift), cmd_i.adapt_freeze,

@@ -9,7 +9,6 @@ module mkb_foe_taps
     input meta_t       meta_i,
     input sym_beat_t   sym_i,
     input foe_cfg_t    cfg_i,
-    input modulation_e modulation_i,
     input logic        freeze_i,
     input logic        average_restart_i,
     input meta_t       meta_o,
@@ -29,7 +28,6 @@ module mkb_foe_taps
     input int unsigned                ring_outer_high,
     input bit                         step_override,
     input int unsigned                step_value,
-    input bit                         qam16,
     input bit                         freeze,
     input bit                         average_restart,
     input bit [    $bits(meta_t)-1:0] out_meta,
@@ -40,7 +38,7 @@ module mkb_foe_taps
   always @(posedge clk_i) begin
     mkb_foe_tap(!rst_ni, srst_i, meta_i, sym_i, 32'(cfg_i.leak_shift), 32'(cfg_i.ring_inner_low),
                 32'(cfg_i.ring_inner_high), 32'(cfg_i.ring_outer_low), 32'(cfg_i.ring_outer_high),
-                cfg_i.step_override, 32'(cfg_i.step_value), modulation_i == MOD_QAM16, freeze_i,
+                cfg_i.step_override, 32'(cfg_i.step_value), freeze_i,
                 average_restart_i, meta_o, sym_o, 32'(status_o.step));
   end
 

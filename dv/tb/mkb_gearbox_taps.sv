@@ -8,7 +8,6 @@ module mkb_gearbox_taps
     input logic                         srst_i,
     input meta_t                        meta_i,
     input llr_beat_t                    llr_i,
-    input modulation_e                  modulation_i,
     input logic                         locked_i,
     input logic                         skid_full_i,
     input logic                         skid_reserve_free_i,
@@ -25,7 +24,6 @@ module mkb_gearbox_taps
     input bit                         in_srst,
     input bit [    $bits(meta_t)-1:0] in_meta,
     input bit [$bits(llr_beat_t)-1:0] in_llr,
-    input bit                         in_qam16,
     input bit                         in_locked,
     input bit                         skid_full,
     input bit                         skid_reserve_free,
@@ -40,7 +38,7 @@ module mkb_gearbox_taps
   );
 
   always @(posedge clk_i) begin
-    mkb_gearbox_tap(!rst_ni, srst_i, meta_i, llr_i, modulation_i == MOD_QAM16, locked_i,
+    mkb_gearbox_tap(!rst_ni, srst_i, meta_i, llr_i, locked_i,
                     skid_full_i, skid_reserve_free_i, push_o, push_data_o, push_last_o, push_user_o,
                     push_close_o, status_o.overflow_event, status_o.abort_event,
                     status_o.sf_dropped);

@@ -26,7 +26,12 @@ inline int64_t tap_signed(const svBitVecVal* vector, int lsb, int width) {
 // meta_t, last field in the low bits
 constexpr int kSfPosBits = 13;
 constexpr int kNcoBits = 20;
-constexpr int kMetaBits = 3 * kLanes + kSfPosBits + 2 + 4 + 2 * kNcoBits + 32 + 3;
+constexpr int kQuadrantLsb = 3 * kLanes + kSfPosBits + 2;
+constexpr int kNcoStepLsb = kQuadrantLsb + 4;
+constexpr int kNcoPhaseLsb = kNcoStepLsb + kNcoBits;
+constexpr int kTagLsb = kNcoPhaseLsb + kNcoBits;
+constexpr int kModulationLsb = kTagLsb + 32 + 3;
+constexpr int kMetaBits = kModulationLsb + 1;
 
 inline BeatMeta tap_meta(const svBitVecVal* vector) {
   BeatMeta meta;
@@ -41,9 +46,10 @@ inline BeatMeta tap_meta(const svBitVecVal* vector) {
   at += kSfPosBits;
   meta.lock_lost = tap_bits(vector, at++, 1);
   meta.framed = tap_bits(vector, at++, 1);
-  meta.quadrant[0] = static_cast<int>(tap_bits(vector, at, 2));
-  meta.quadrant[1] = static_cast<int>(tap_bits(vector, at + 2, 2));
-  at += 4 + 2 * kNcoBits;
+  meta.qam16 = tap_bits(vector, kModulationLsb, 1);
+  meta.quadrant[0] = static_cast<int>(tap_bits(vector, kQuadrantLsb, 2));
+  meta.quadrant[1] = static_cast<int>(tap_bits(vector, kQuadrantLsb + 2, 2));
+  at = kTagLsb;
   meta.tag = static_cast<uint32_t>(tap_bits(vector, at, 32));
   at += 32;
   meta.stop = tap_bits(vector, at++, 1);
