@@ -54,6 +54,7 @@ module tb_cpr
     meta_in.restart = restart_i;
     meta_in.stop = stop_i;
     meta_in.tag = tag_i;
+    meta_in.modulation = qam16_i ? MOD_QAM16 : MOD_QPSK;
     cfg = '0;
     cfg.alpha = alpha_i;
     cfg.window = window_i;
@@ -72,7 +73,6 @@ module tb_cpr
       .sf_start_i     (sf_start_i),
       .framed_i       (framed_i),
       .cfg_i          (cfg),
-      .modulation_i   (qam16_i ? MOD_QAM16 : MOD_QPSK),
       .joint_allowed_i(joint_allowed_i),
       .meta_o         (meta_out),
       .z_o            (z),

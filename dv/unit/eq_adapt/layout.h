@@ -22,7 +22,8 @@ constexpr int kTag = kNcoPhase + 20;
 constexpr int kStop = kTag + 32;
 constexpr int kRestart = kStop + 1;
 constexpr int kValid = kRestart + 1;
-constexpr int kWidth = kValid + 1;
+constexpr int kModulation = kValid + 1;
+constexpr int kWidth = kModulation + 1;
 }  // namespace meta
 
 // sample_beat_t [pol][sample], sample_t {re, im}

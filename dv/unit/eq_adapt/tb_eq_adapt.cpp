@@ -108,6 +108,8 @@ int main(int argc, char** argv) {
   std::deque<Delayed> cpr_pipe(cpr_delay);
 
   Controls ctl;
+  bool eq_qam16 = false;
+  bool cpr_qam16 = false;
   uint32_t next_tag = 0;
   bool in_valid_prev = false;
   int run_left = 0, gap_left = 3;
@@ -162,7 +164,9 @@ int main(int argc, char** argv) {
   for (int64_t cycle = 0; cycle < cycles; ++cycle) {
     // settings and commands
     if (stim.chance(0.002)) ctl.mode = static_cast<int>(stim.uniform(0, 2));
-    if (stim.chance(0.001)) ctl.qam16 = !ctl.qam16;
+    // each stream carries the modulation of its own beats
+    if (stim.chance(0.001)) eq_qam16 = !eq_qam16;
+    if (stim.chance(0.001)) cpr_qam16 = !cpr_qam16;
     if (stim.chance(0.003)) {
       static const int64_t kMus[] = {0, 1, 37, 300, 1200, 5000, 65535};
       ctl.mu = kMus[stim.uniform(0, 6)];
@@ -313,17 +317,19 @@ int main(int argc, char** argv) {
     out.valid = head.valid;
     out.restart = head.restart;
     out.tag = head.tag;
+    out.qam16 = eq_qam16;
     for (int pol = 0; pol < kPols; ++pol)
-      for (int lane = 0; lane < kLanes; ++lane) out.sym[pol][lane] = stim.symbol(ctl.qam16);
+      for (int lane = 0; lane < kLanes; ++lane) out.sym[pol][lane] = stim.symbol(eq_qam16);
 
     CprBeat cpr;
     cpr.valid = cpr_head.valid;
     cpr.restart = cpr_head.restart;
     cpr.tag = cpr_head.tag;
+    cpr.qam16 = cpr_qam16;
     for (int pol = 0; pol < kPols; ++pol) {
       cpr.quadrant[pol] = static_cast<int>(stim.uniform(0, 3));
       for (int lane = 0; lane < kLanes; ++lane) {
-        cpr.z[pol][lane] = stim.symbol(ctl.qam16);
+        cpr.z[pol][lane] = stim.symbol(cpr_qam16);
         cpr.decision[pol][lane] = static_cast<int>(stim.uniform(0, 15));
         cpr.phasor[pol][lane] = stim.phasor();
       }
@@ -345,6 +351,7 @@ int main(int argc, char** argv) {
     }
     to_port(dut->eq_in_sample_i, in_sample);
     pack_meta(out_meta, out.valid, out.restart, false, out.tag);
+    out_meta.set(meta::kModulation, 1, out.qam16);
     to_port(dut->eq_out_meta_i, out_meta);
     out_sym.clear();
     for (int pol = 0; pol < kPols; ++pol) {
@@ -355,6 +362,7 @@ int main(int argc, char** argv) {
     }
     to_port(dut->eq_out_sym_i, out_sym);
     pack_meta(cpr_meta, cpr.valid, cpr.restart, false, cpr.tag);
+    cpr_meta.set(meta::kModulation, 1, cpr.qam16);
     cpr_meta.set(meta::kQuadrant, 2, cpr.quadrant[0]);
     cpr_meta.set(meta::kQuadrant + 2, 2, cpr.quadrant[1]);
     cpr_meta.set(meta::kNcoPhase, 20, cpr.nco_phase);
@@ -398,7 +406,6 @@ int main(int argc, char** argv) {
     cmd_bits.set(cmd::kSeedEstimate, 1, ctl.seed_estimate);
     cmd_bits.set(cmd::kSeedOrientation, 2, static_cast<uint64_t>(ctl.seed_orientation));
     to_port(dut->cmd_i, cmd_bits);
-    dut->modulation_i = ctl.qam16;
     dut->bank_swap_i = bank_swap;
     dut->srst_i = srst;
     dut->eval();

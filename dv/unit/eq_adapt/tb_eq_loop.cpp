@@ -266,7 +266,6 @@ int main(int argc, char** argv) {
   cfg_bits.set(cfg::kSingularEnable, 1, 1);
   cfg_bits.set(cfg::kSingularThreshold, 16, kGuardThreshold);
   to_port(dut->cfg_i, cfg_bits);
-  dut->modulation_i = 0;
 
   dut->clk_i = 0;
   dut->rst_ni = 0;

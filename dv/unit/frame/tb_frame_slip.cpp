@@ -233,6 +233,15 @@ struct FrameOutputs {
   bool locked = false, swap = false, miss = false, boundary = false;
   Lanes cpr_sf_start = 0;
   bool cpr_framed = false;
+  Lanes eq_sf_start = 0;
+  bool eq_qam16 = false;
+};
+
+// equalizer output seen by the frame unit: valid, tag and the setting
+struct EqInput {
+  bool valid = false;
+  uint32_t tag = 0;
+  bool qam16 = false;
 };
 
 class FrameModel {
@@ -252,13 +261,18 @@ class FrameModel {
     next_start_ = 0;
     armed_ = predicting_ = advance_ = false;
     pending_ = 0;
+    eq_ = Tracker{};
+    eq_qam16_ = false;
   }
 
   // outputs of this cycle, then the clock edge
-  FrameOutputs step(const Beat& in, bool search, bool srst, bool cpr_valid, uint32_t cpr_tag) {
+  FrameOutputs step(const Beat& in, bool search, bool srst, bool cpr_valid, uint32_t cpr_tag, const EqInput& eq) {
     FrameOutputs visible = out_;
     visible.cpr_sf_start = predicting_ && armed_ && cpr_valid ? pending_ : 0;
     visible.cpr_framed = predicting_ && armed_;
+    visible.eq_sf_start = eq_.predicting && armed_ && eq.valid ? eq_.pending : 0;
+    visible.eq_qam16 = eq_qam16_;
+    const bool eq_qam16 = !armed_ || srst || visible.eq_sf_start != 0 ? eq.qam16 : eq_qam16_;
     const uint32_t distance = (next_start_ - cpr_tag - kLanes) & 0xffff;
     const bool behind = distance & 0x8000;
     const bool next = !behind && distance < static_cast<uint32_t>(kLanes);
@@ -406,6 +420,8 @@ class FrameModel {
       }
     }
 
+    const Tracker eq_next = track(eq_, eq.valid, eq.tag, lock_taken, cand_);
+
     // window entry of the input beat
     Window entry;
     for (int p = 0; p < kPols; ++p)
@@ -438,6 +454,8 @@ class FrameModel {
       next_start_ = 0;
       armed_ = predicting_ = advance_ = false;
       pending_ = 0;
+      eq_ = Tracker{};
+      eq_qam16_ = eq_qam16;
       return visible;
     }
     win_.pop_back();
@@ -459,6 +477,8 @@ class FrameModel {
     predicting_ = predicting;
     advance_ = advance;
     pending_ = pending;
+    eq_ = eq_next;
+    eq_qam16_ = eq_qam16;
     return visible;
   }
 
@@ -536,6 +556,41 @@ class FrameModel {
   uint32_t next_start_;
   bool armed_, predicting_, advance_;
   Lanes pending_;
+
+  // the second tracker, at the equalizer output, and the modulation register
+  // M that it drives
+  struct Tracker {
+    uint32_t next_start = 0;
+    bool predicting = false, advance = false;
+    Lanes pending = 0;
+  };
+
+  Tracker track(const Tracker& now, bool valid, uint32_t tag, bool lock_taken, uint32_t cand) const {
+    const uint32_t distance = (now.next_start - tag - kLanes) & 0xffff;
+    const bool behind = distance & 0x8000;
+    const bool next = !behind && distance < static_cast<uint32_t>(kLanes);
+    Tracker after = now;
+    after.advance = false;
+    if (lock_taken) after.next_start = cand + 2 * kSuperframe;
+    else if (now.advance) after.next_start = now.next_start + kSuperframe;
+    if (lock_taken || !armed_) {
+      after.predicting = false;
+      after.pending = 0;
+    } else if (valid) {
+      after.pending = 0;
+      if (!now.advance) {
+        after.advance = next || behind;
+        if (next) {
+          after.predicting = true;
+          after.pending = 1ull << distance;
+        }
+      }
+    }
+    return after;
+  }
+
+  Tracker eq_;
+  bool eq_qam16_;
 };
 
 // slip model, from the slip chapter
@@ -710,6 +765,7 @@ struct Scenario {
   std::vector<int64_t> corrupt_superframes;
   std::vector<int64_t> gap_cycles;
   std::vector<int64_t> srst_cycles;
+  std::vector<int64_t> modulation_flips;  // the MODULATION setting toggles
   std::vector<std::pair<int64_t, bool>> search;
   Settings settings;
   // expectations
@@ -725,8 +781,13 @@ struct Scenario {
   bool check_target = true;
   int64_t lock_after = 0;
   int expect_slip_events = -1;
+  int min_locked_modulation_changes = 0;
   int64_t first_tag = 0;
 };
+
+// the equalizer output is ahead of the carrier recovery input by the
+// frequency-offset unit's latency
+constexpr int kFoeLatency = 7;
 
 struct TruthSymbol {
   uint8_t tx;
@@ -746,6 +807,7 @@ class Harness {
   }
 
   bool run() {
+    setting_qam16_ = sc_.qam16;
     top_->clk_i = 0;
     top_->rst_ni = 0;
     top_->eval();
@@ -772,6 +834,8 @@ class Harness {
       const bool srst = std::find(sc_.srst_cycles.begin(), sc_.srst_cycles.end(), cycle_) != sc_.srst_cycles.end();
       const bool gap = std::find(sc_.gap_cycles.begin(), sc_.gap_cycles.end(), cycle_) != sc_.gap_cycles.end();
       if (srst || gap) restarts.push_back(cycle_);
+      if (std::find(sc_.modulation_flips.begin(), sc_.modulation_flips.end(), cycle_) != sc_.modulation_flips.end())
+        setting_qam16_ = !setting_qam16_;
 
       // carrier recovery input, and its output one CPR latency later
       Beat entering;
@@ -788,10 +852,18 @@ class Harness {
       }
       note_input(frame_in);
 
-      drive(entering, frame_in, search, srst);
+      // the beat that reaches the carrier recovery input kFoeLatency clocks later
+      EqInput eq;
+      eq.qam16 = setting_qam16_;
+      eq.valid = !gap_at(cycle_ + kFoeLatency);
+      eq.tag = next_tag_;
+      for (int64_t ahead = cycle_ + 1; ahead < cycle_ + kFoeLatency; ++ahead)
+        if (!gap_at(ahead)) eq.tag += kLanes;
+
+      drive(entering, frame_in, eq, search, srst);
       top_->eval();
 
-      const FrameOutputs fe = frame_.step(frame_in, search, srst, entering.m.valid, entering.m.tag);
+      const FrameOutputs fe = frame_.step(frame_in, search, srst, entering.m.valid, entering.m.tag, eq);
       const SlipOutputs se = slip_.step(fe.beat, fe.quadrant_valid, fe.quadrant, srst);
       compare_frame(fe);
       compare_slip(se);
@@ -844,6 +916,9 @@ class Harness {
     if (sc_.expect_slip_events >= 0 && slip_events_ != sc_.expect_slip_events)
       fail("%d slip events, expected %d", slip_events_, sc_.expect_slip_events);
     if (sc_.expect_swap != swap_seen_) fail("swap flag %d, expected %d", swap_seen_, sc_.expect_swap);
+    if (locked_modulation_changes_ < sc_.min_locked_modulation_changes)
+      fail("%d modulation changes at the equalizer output while locked, expected at least %d",
+           locked_modulation_changes_, sc_.min_locked_modulation_changes);
     if (sc_.min_inner_changes > inner_changes_)
       fail("%d preambles saw a quadrant change inside, expected at least %d", inner_changes_, sc_.min_inner_changes);
 
@@ -867,6 +942,8 @@ class Harness {
     }
     if (sc_.min_measured_slips > measured)
       fail("%d slips measured, expected at least %d", measured, sc_.min_measured_slips);
+    std::printf("  %s: %lld starts predicted at the equalizer output, %d modulation changes there while locked\n",
+                sc_.name.c_str(), (long long)eq_starts_, locked_modulation_changes_);
     std::printf("  %s: %lld checks, %lld symbols checked, %d slip events, %d preamble results, %d with a Q change inside\n",
                 sc_.name.c_str(), (long long)checks_, (long long)symbols_checked_, slip_events_, preamble_results_,
                 inner_changes_);
@@ -979,7 +1056,11 @@ class Harness {
     return b;
   }
 
-  void drive(const Beat& cpr_in, const Beat& in, bool search, bool srst) {
+  bool gap_at(int64_t cycle) const {
+    return std::find(sc_.gap_cycles.begin(), sc_.gap_cycles.end(), cycle) != sc_.gap_cycles.end();
+  }
+
+  void drive(const Beat& cpr_in, const Beat& in, const EqInput& eq, bool search, bool srst) {
     Vtb_frame_slip& t = *top_;
     t.srst_i = srst;
     t.search_i = search;
@@ -987,7 +1068,9 @@ class Harness {
     t.check_threshold_i = sc_.settings.check;
     t.miss_limit_i = sc_.settings.miss_limit;
     t.slip_enable_i = sc_.settings.slip_enable;
-    t.modulation_i = sc_.qam16;
+    t.modulation_i = eq.qam16;
+    t.eq_valid_i = eq.valid;
+    t.eq_tag_i = eq.tag;
     t.cpr_in_valid_i = cpr_in.m.valid;
     t.cpr_in_tag_i = cpr_in.m.tag;
     t.in_valid_i = in.m.valid;
@@ -1032,6 +1115,10 @@ class Harness {
     expect(t.swap_detected_o == e.swap, "swap_detected");
     expect(t.preamble_miss_o == e.miss, "preamble_miss");
     expect(t.sf_boundary_o == e.boundary, "sf_boundary");
+    expect(t.eq_modulation_o == e.eq_qam16, "eq_modulation");
+    eq_starts_ += e.eq_sf_start != 0;
+    if (e.locked && e.eq_qam16 != last_eq_qam16_) ++locked_modulation_changes_;
+    last_eq_qam16_ = e.eq_qam16;
     expect(get_bits(t.cpr_sf_start_o, 0, kLanes) == e.cpr_sf_start, "cpr_sf_start");
     expect(t.cpr_framed_o == e.cpr_framed, "cpr_framed");
     if (e.quadrant_valid) {
@@ -1194,6 +1281,10 @@ class Harness {
   std::vector<int64_t> checked_from_;
   int64_t checked_to_ = 0;
   bool swap_seen_ = false;
+  bool setting_qam16_ = false;
+  bool last_eq_qam16_ = false;
+  int locked_modulation_changes_ = 0;
+  int64_t eq_starts_ = 0;
   int failures_ = 0;
   int64_t checks_ = 0;
   int64_t symbols_checked_ = 0;
@@ -1246,6 +1337,9 @@ std::vector<Scenario> build_scenarios() {
     Scenario sc = base("lock-qpsk", 1, 8);
     sc.saturate_rate = 0.01;
     sc.expect_lock_rises = 1;
+    // MODULATION rewritten while locked, each taken at the next predicted start
+    sc.modulation_flips = {4 * kBeatsPerSuperframe + 100, 5 * kBeatsPerSuperframe + 517, 6 * kBeatsPerSuperframe + 3};
+    sc.min_locked_modulation_changes = 3;
     all.push_back(sc);
   }
   {

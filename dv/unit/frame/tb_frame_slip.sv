@@ -22,6 +22,10 @@ module tb_frame_slip
     output logic [      LANES-1:0] cpr_sf_start_o,
     output logic                   cpr_framed_o,
     output logic [QUADRANTS_W-1:0] quadrant_o,
+    // equalizer output
+    input  logic                   eq_valid_i,
+    input  logic [      TAG_W-1:0] eq_tag_i,
+    output logic                   eq_modulation_o,
     // carrier recovery output
     input  logic                   in_valid_i,
     input  logic                   in_restart_i,
@@ -69,7 +73,9 @@ module tb_frame_slip
 );
 
   meta_t cpr_in_meta;
+  meta_t eq_meta;
   meta_t in_meta;
+  modulation_e eq_modulation;
   meta_t frame_meta;
   meta_t slip_meta;
   sym_beat_t frame_z;
@@ -91,6 +97,11 @@ module tb_frame_slip
     // unused fields carry changing values the frame unit must ignore
     cpr_in_meta.nco_phase = in_nco_phase_i;
     cpr_in_meta.sf_start = in_tag_i[LANES-1:0];
+
+    eq_meta = '0;
+    eq_meta.valid = eq_valid_i;
+    eq_meta.tag = eq_tag_i;
+    eq_meta.nco_step = in_nco_phase_i;
 
     in_meta = '0;
     in_meta.valid = in_valid_i;
@@ -122,6 +133,8 @@ module tb_frame_slip
       .z_i                      (sym_beat_t'(in_z_i)),
       .decision_i               (decision_beat_t'(in_decision_i)),
       .cpr_in_meta_i            (cpr_in_meta),
+      .eq_meta_i                (eq_meta),
+      .modulation_i             (modulation_e'(modulation_i)),
       .cfg_i                    (frame_cfg),
       .search_i                 (search_i),
       .meta_o                   (frame_meta),
@@ -129,6 +142,7 @@ module tb_frame_slip
       .decision_o               (frame_decision),
       .cpr_sf_start_o           (cpr_sf_start_o),
       .cpr_framed_o             (cpr_framed_o),
+      .eq_modulation_o          (eq_modulation),
       .preamble_quadrant_valid_o(preamble_quadrant_valid),
       .preamble_quadrant_o      (preamble_quadrant),
       .status_o                 (frame_status)
@@ -144,7 +158,6 @@ module tb_frame_slip
       .preamble_quadrant_valid_i(preamble_quadrant_valid),
       .preamble_quadrant_i      (preamble_quadrant),
       .cfg_i                    (slip_cfg),
-      .modulation_i             (modulation_e'(modulation_i)),
       .quadrant_o               (slip_quadrant),
       .meta_o                   (slip_meta),
       .z_o                      (slip_z),
@@ -153,6 +166,7 @@ module tb_frame_slip
   );
 
   assign quadrant_o = slip_quadrant;
+  assign eq_modulation_o = eq_modulation == MOD_QAM16;
 
   assign frame_valid_o = frame_meta.valid;
   assign frame_tag_o = frame_meta.tag;

@@ -51,7 +51,6 @@ module tb_gearbox;
       .srst_i             (srst),
       .meta_i             (meta),
       .llr_i              (llr),
-      .modulation_i       (modulation),
       .locked_i           (locked),
       .skid_full_i        (skid_full),
       .skid_reserve_free_i(skid_reserve_free),
@@ -112,6 +111,18 @@ module tb_gearbox;
   longint unsigned cycle = 0;
   int unsigned starts_sent = 0;
 
+  // A beat takes the stimulus modulation only after a valid beat that held a
+  // superframe start or was not framed, as the input contract allows, and
+  // each beat's modulation is kept by epoch and tag for the stream checks.
+  modulation_e beat_modulation = MOD_QAM16;
+  bit modulation_may_change = 1;
+  modulation_e sent_modulation[longint unsigned];
+  int unsigned epoch = 0;
+
+  function automatic longint unsigned beat_key(int unsigned beat_epoch, tag_t tag);
+    return {32'(beat_epoch), 32'(tag - tag % LANES)};
+  endfunction
+
   function automatic int unsigned position(tag_t tag);
     return (int'(tag % SF_LEN) + int'(frame_shift)) % SF_LEN;
   endfunction
@@ -137,6 +148,9 @@ module tb_gearbox;
     if (!rst_n || srst) begin
       symbol_count <= '0;
     end
+    if (!rst_n || srst) modulation_may_change = 1;
+    if (modulation_may_change) beat_modulation = modulation;
+    next_meta.modulation = beat_modulation;
     if (rst_n && !srst && valid_on) begin
       next_meta.valid = 1'b1;
       next_meta.tag = symbol_count;
@@ -154,6 +168,8 @@ module tb_gearbox;
         end
         if (next_meta.sf_start != '0) starts_sent++;
       end
+      modulation_may_change = !framed_on || next_meta.sf_start != '0;
+      sent_modulation[beat_key(epoch, symbol_count)] = beat_modulation;
       symbol_count <= symbol_count + tag_t'(LANES);
     end else if (rst_n && !srst && previous_valid) begin
       next_meta.stop = 1'b1;
@@ -182,7 +198,8 @@ module tb_gearbox;
   int unsigned stop_closes = 0;
   int unsigned quiet_cycles = 0;
   bit stream_open = 0;
-  int unsigned epoch = 0;
+  modulation_e stream_modulation = MOD_QAM16;
+  int unsigned modulation_changes_seen = 0;
   int unsigned last_epoch = 0;
   int unsigned epoch_queue[$];
   tag_t last_tag = '0;
@@ -244,6 +261,13 @@ module tb_gearbox;
               tlast_seen != 0) begin
             fail("superframe tag not above the previous one");
           end
+          if (!stream_open) begin
+            modulation_e first;
+            first = sent_modulation.exists(beat_key(beat_epoch, tuser[TAG_W-1:0])) ?
+                sent_modulation[beat_key(beat_epoch, tuser[TAG_W-1:0])] : stream_modulation;
+            if (first != stream_modulation && tlast_seen != 0) modulation_changes_seen++;
+            stream_modulation = first;
+          end
           last_tag   = tuser[TAG_W-1:0];
           last_epoch = beat_epoch;
           beats_in_superframe++;
@@ -252,7 +276,7 @@ module tb_gearbox;
           tlast_seen++;
           if (!tuser[TUSER_ABORT]) begin
             finished_seen++;
-            if (beats_in_superframe != ((modulation == MOD_QAM16) ? BEATS_QAM16 : BEATS_QPSK)) begin
+            if (beats_in_superframe != ((stream_modulation == MOD_QAM16) ? BEATS_QAM16 : BEATS_QPSK)) begin
               fail($sformatf("superframe of %0d beats", beats_in_superframe));
             end
           end
@@ -271,7 +295,7 @@ module tb_gearbox;
       end
 
       // model step and status
-      model.clock(gearbox_model::from_ports(meta, llr, modulation, locked), srst, tready);
+      model.clock(gearbox_model::from_ports(meta, llr, meta.modulation, locked), srst, tready);
       if (status !== model.status) begin
         fail($sformatf("status %b, model %b", status, model.status));
       end
@@ -482,6 +506,23 @@ module tb_gearbox;
     drain_and_check("qpsk");
     modulation = MOD_QAM16;
     software_reset(2);
+
+    // modulation rewritten while framed and locked, taken at superframe starts
+    begin
+      int unsigned changes_before;
+      changes_before = modulation_changes_seen;
+      for (int change = 0; change < 6; change++) begin
+        cycles($urandom_range(SF_LEN / LANES + 40, 20));
+        modulation = modulation == MOD_QAM16 ? MOD_QPSK : MOD_QAM16;
+      end
+      superframes(2);
+      drain_and_check("modulation changes");
+      if (modulation_changes_seen < changes_before + 3) begin
+        fail($sformatf("%0d modulation changes on the stream", modulation_changes_seen - changes_before));
+      end
+      modulation = MOD_QAM16;
+      software_reset(2);
+    end
 
     // random mixture
     for (int round = 0; round < 12; round++) begin

@@ -36,6 +36,7 @@ module tb_monitor;
   always_comb begin
     cpr_meta = meta;
     cpr_meta.tag = meta.valid ? tag_q : '0;
+    cpr_meta.modulation = modulation;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -65,7 +66,6 @@ module tb_monitor;
       .rst_ni          (rst_n),
       .srst_i          (srst),
       .cfg_i           (cfg),
-      .modulation_i    (modulation),
       .cpr_window_i    (cpr_window),
       .cpr_meta_i      (cpr_meta),
       .cpr_phasor_i    (phasor),
