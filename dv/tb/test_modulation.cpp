@@ -6,6 +6,7 @@
 #include "acquisition.h"
 #include "check.h"
 #include "demap_watch.h"
+#include "frame_watch.h"
 #include "tests.h"
 #include "traffic.h"
 
@@ -24,10 +25,21 @@ constexpr double kMaxOffset = 0.02;
 // beyond the pulse span
 constexpr double kDrawAhead = 64.0;
 
+// beats by which the write and the predicted starts must clear each other
+// for the first superframe in the new setting to be certain
+constexpr int64_t kMarginBeats = 4;
+
+// first superframe start tag at or after tag, starts being a whole number of
+// superframes from known
+int64_t start_at_or_after(int64_t tag, int64_t known) {
+  return tag + ((known - tag) % kSuperframe + kSuperframe) % kSuperframe;
+}
+
 struct Rewrite {
   Modulation modulation;
-  uint64_t cycle;        // the write completed
+  uint64_t cycle;          // the write completed
   int64_t far_superframe;  // the first the far end sends in it
+  bool exact;              // the first the block must slice in it, clear of both starts by some beats
 };
 
 // an output superframe as it left the stream
@@ -40,6 +52,7 @@ struct StreamFrame {
   bool counted = false;     // its bits count toward the error check
   bool complete = false;
   uint64_t errors = 0;
+  int first_error = -1;  // superframe position
 };
 
 // decision words at the demapper input by symbol tag and polarization, bit 4
@@ -99,8 +112,11 @@ void test_modulation(const RunOptions& options) {
   bool counting = false;
   uint64_t sign_errors = 0;
   uint64_t undecided = 0;
-  bench.score.on_symbol([&](int64_t, int errors) {
-    if (counting && !frames.empty()) frames.back().errors += errors;
+  bench.score.on_symbol([&](int64_t symbol, int errors) {
+    if (!counting || frames.empty() || errors == 0) return;
+    StreamFrame& frame = frames.back();
+    if (frame.errors == 0) frame.first_error = static_cast<int>(symbol % kSuperframe);
+    frame.errors += errors;
   });
   bench.sink.on_beat([&](const OutputBeat& beat) {
     if (beat.closing) return;
@@ -158,19 +174,38 @@ void test_modulation(const RunOptions& options) {
   bench.score.restart_counts();
   counting = true;
 
-  // each write at a random clock, the far end at its next boundary
+  // Each write comes at a random clock. The far end changes at the
+  // superframe that the interface chapter (Modulation change) has the block
+  // slice first in the new setting: the first start predicted at the
+  // equalizer output after the frame unit's next superframe boundary. When
+  // that superframe is already on its way, the far end changes at the next
+  // one it can.
   std::vector<Rewrite> rewrites;
   Modulation next = Modulation::qam16;
+  int late = 0;
   for (int i = 0; i < kRewrites; ++i) {
     bench.run(rng.range(kFrameCycles / 2, 3 * kFrameCycles / 2));
+    const StreamFrame& known = frames.front();
+    const FrameWatch& frame = frame_watch();
+    const int64_t boundary = start_at_or_after(static_cast<int64_t>(frame.out_tag) + kLanes, known.tag);
+    const int64_t equalizer = static_cast<int64_t>(frame.eq_tag) + boundary - frame.out_tag;
+    const int64_t start = start_at_or_after(equalizer + kLanes, known.tag);
+    int64_t far = known.superframe + (start - known.tag) / kSuperframe;
+    bool exact = boundary - frame.out_tag >= kMarginBeats * kLanes &&
+                 start - equalizer >= kMarginBeats * kLanes && start - equalizer <= kSuperframe - kMarginBeats * kLanes;
     const double now = bench.adc.channel().symbol_time();
-    const auto far = static_cast<int64_t>(std::floor((now + kDrawAhead) / kSuperframe)) + 1;
-    if (!bench.adc.transmitter().switch_modulation(far, next)) {
+    const auto earliest = static_cast<int64_t>(std::floor((now + kDrawAhead) / kSuperframe)) + 1;
+    if (far < earliest) {
+      far = earliest;
+      exact = false;
+      ++late;
+    }
+    if (known.superframe < 0 || !bench.adc.transmitter().switch_modulation(far, next)) {
       checks().fail(bench.dut.cycle(), "rewrite", format("superframe %lld was already sent", static_cast<long long>(far)));
       return;
     }
     if (!write_register(bench, MKB_MODULATION, next == Modulation::qam16 ? MKB_MODULATION_QAM16 : 0)) return;
-    rewrites.push_back({next, bench.dut.cycle(), far});
+    rewrites.push_back({next, bench.dut.cycle(), far, exact});
     next = next == Modulation::qam16 ? Modulation::qpsk : Modulation::qam16;
     bench.run((kSpacing - 1) * kFrameCycles);
   }
@@ -191,7 +226,9 @@ void test_modulation(const RunOptions& options) {
         frame.superframe >= 0 ? bench.adc.transmitter().modulation(frame.superframe) : frame.modulation;
     sequence += format(" %lld:%s", static_cast<long long>(frame.superframe), short_name(frame.modulation));
     if (!frame.sent_alike) sequence += format("(sent %s)", short_name(sent));
-    if (frame.errors) sequence += format("(%llu errors)", static_cast<unsigned long long>(frame.errors));
+    if (frame.errors)
+      sequence += format("(%llu errors from position %d)", static_cast<unsigned long long>(frame.errors),
+                         frame.first_error);
 
     if (frame.modulation != stream) {
       if (changes == rewrites.size()) {
@@ -206,6 +243,12 @@ void test_modulation(const RunOptions& options) {
                                "stream at cycle %llu",
                                name_of(frame.modulation), changes, static_cast<unsigned long long>(cause.cycle),
                                static_cast<unsigned long long>(frame.first_cycle)));
+        if (cause.exact && frame.superframe != cause.far_superframe)
+          checks().fail(frame.first_cycle, "rewrite",
+                        format("the first %s superframe after rewrite %zu is transmitted superframe %lld, the next "
+                               "predicted start after the write gives %lld",
+                               name_of(frame.modulation), changes, static_cast<long long>(frame.superframe),
+                               static_cast<long long>(cause.far_superframe)));
       }
       ++changes;
       stream = frame.modulation;
@@ -225,7 +268,8 @@ void test_modulation(const RunOptions& options) {
   for (const Rewrite& entry : rewrites)
     far += format(" %s:%llu:%lld", short_name(entry.modulation), static_cast<unsigned long long>(entry.cycle),
                   static_cast<long long>(entry.far_superframe));
-  checks().info("rewrites (modulation:cycle:first superframe sent in it)" + far);
+  checks().info(format("rewrites (modulation:cycle:first superframe sent in it, %d of them later than the block's "
+                       "change)", late) + far);
   checks().info(format("%zu superframes, %llu compared with %llu bits and %llu errors, %llu beats packed in another "
                        "modulation than sent, %llu zero LLRs, %llu LLR signs against their decision",
                        frames.size(), static_cast<unsigned long long>(checked),
