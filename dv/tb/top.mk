@@ -23,6 +23,7 @@ TOP_TESTS += monitor-qpsk monitor-qam16 monitor-offset capture
 TOP_TESTS += bypass
 TOP_TESTS += ingress-range los pol-off dd-returns
 TOP_TESTS += qam16-middle-bursts
+TOP_TESTS += modulation
 
 TOP_CXX := $(wildcard dv/tb/*.cpp) $(filter-out dv/model/test_%,$(wildcard dv/model/*.cpp))
 TOP_TAPS := $(wildcard dv/tb/*_taps.sv)
