@@ -4,7 +4,8 @@ Acquisition control
 Acquisition control (``mkb_acq``) sequences the loops from loss of signal to
 lock. It is one state register with a clock timer and a block counter, and
 every command is decoded from the state register, so a command changes in
-the clock after the state does. The pulse commands (``adapt_reseed``,
+the clock after the state does. ``ted_enable`` is also lowered by a
+registered restart flag (rule 4 below). The pulse commands (``adapt_reseed``,
 ``adapt_shift_seed``, ``adapt_swap_rows``, ``seed_restart``) and the status pulses (``lock_lost``, ``relock``,
 ``timeout``, ``guard_limit``, ``return_limit``, ``early_loss``) are registered
 and last one clock.
@@ -23,7 +24,8 @@ States
      - ``ted_enable`` low, DC, I/Q, AGC, adaptation and FOE frozen
      - ``los`` is low: TIMING with a reseed pulse
    * - TIMING
-     - TED enabled, adaptation and FOE frozen, offset estimate running
+     - TED enabled, except in the first clock after a TIMING timeout,
+       adaptation and FOE frozen, offset estimate running
        (``seed_estimate``)
      - ``ted_status.locked``: CMA
    * - CMA
@@ -41,7 +43,8 @@ States
      - frame locked: DD, or LOCKED when ``dd_blocks`` is 0
    * - DD
      - adaptation in DD, ``frame_search`` high
-     - ``dd_blocks`` ticks with the frame locked: LOCKED. Frame lock lost:
+     - ``DD_SETTLE`` + ``dd_blocks`` ticks with the frame locked: LOCKED
+       (see `DD length`_). Frame lock lost:
        FRAME, or TIMING with a reseed when the attempt has no returns left
        (see `Frame returns`_)
    * - LOCKED
@@ -67,9 +70,9 @@ centre spike through CMA and RDE, which end on their block counts, and
 acquisition goes on through FOE and FRAME to LOCKED.
 
 The default sequence is the same for both modulations apart from RDE, which
-runs in 16-QAM only: CMA, FOE, RDE, FRAME, DD for ``dd_blocks`` (64) blocks,
-and LOCKED with the adaptation kept in DD. DD is entered only after the frame
-unit has set the quadrant, because the DD error is rotated back through the
+runs in 16-QAM only: CMA, FOE, RDE, FRAME, DD until ``dd_blocks`` blocks
+filtered with DD-updated taps have passed (see `DD length`_), and LOCKED
+with the adaptation kept in DD. DD is entered only after the frame unit has set the quadrant, because the DD error is rotated back through the
 quadrant of the beat. The CMA and RDE errors of 16-QAM stay large at the best
 taps and keep the taps noisy, while the DD error shrinks with the noise, so DD
 stays on in LOCKED to track the channel.
@@ -90,8 +93,17 @@ Rules that apply in every state, in this order of priority:
    from TIMING with a reseed, and the TED, which is disabled in LOS, starts
    its loop again.
 #. A state with a nonzero timeout (TIMING to DD) that stays for that many
-   clocks goes to TIMING with a reseed pulse and a ``timeout`` pulse. The TED
-   keeps its lock, so TIMING passes in one clock when it still holds.
+   clocks goes to TIMING with a reseed pulse and a ``timeout`` pulse. When the
+   state that times out is TIMING itself and ``ted_status.locked`` is low in
+   that clock, ``ted_enable`` is low for exactly one clock, the clock after
+   the timeout, in which the reseed and ``timeout`` pulses are high. The TED
+   clears its loop there and starts its acquisition again from the next
+   clock (timing error detector chapter, Acquisition), so a loop left outside
+   its pull-in range is restarted by the next TIMING timeout and does not
+   wait for a loss of signal. A timeout of a later state leaves ``ted_enable`` high.
+   The TED then keeps its lock, so TIMING passes in one clock when it still
+   holds, and a TED that has lost its lock is restarted when that visit to
+   TIMING times out in turn.
 #. ``adapt_status.singular_event`` sends the unit to CMA and restarts the
    timer and the block counter, also when it is in CMA already, as long as
    the attempt has restarts left (see `Guard restarts`_). No reseed pulse
@@ -141,6 +153,75 @@ next clock until the next entry to LOCKED. A refused event keeps LOCKED, but
 the adaptation has re-seeded the Y row, so the relative phase jumps while the
 joint sum still holds the old one, and the joint decisions of X would fail
 until the sum has followed it.
+
+DD length
+---------
+
+A DD update is computed from a block of the carrier recovery output, so it
+reaches that output only after the whole loop through the equalizer and the
+carrier recovery. For a DD block *j* the first block on the carrier recovery
+stream filtered with its taps is block *j* + 1 + ⌈(\ *D* + *P*\ :sub:`DD`)
+/ *B*\ ⌉ (equalizer adaptation chapter, Update delay), with *B* the block in
+beats, *D* = 9 + 7 + the carrier recovery latency and *P*\ :sub:`DD` = 18 +
+log\ :sub:`2` ``GRAD_LANES``. The DD state therefore does not count
+``dd_blocks`` from its entry. Its block counter runs from the entry as in
+every state, and DD is left for LOCKED at the end of the first clock in
+which the counter holds ``DD_SETTLE`` + ``dd_blocks`` with the frame locked.
+``DD_SETTLE`` is a parameter that the top level sets to
+
+   ``DD_SETTLE`` = 3 + ⌈(\ *D* + *P*\ :sub:`DD`) / *B*\ ⌉,
+
+the update delay above plus two blocks, within which the first DD block ends
+on the carrier recovery stream after the entry. The ticks after tick
+``DD_SETTLE`` of the visit are then blocks that leave the carrier recovery
+filtered with DD-updated taps, so ``dd_blocks`` counts blocks of DD with its
+loop closed, in every build. Loss of frame lock, the timeout and the other
+rules act from the entry as before.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - *B*
+     - *D* + *P*\ :sub:`DD` (clocks)
+     - ``DD_SETTLE``
+     - ``dd_blocks``
+     - DD state (blocks)
+     - DD timeout (clocks)
+   * - Test
+     - 16
+     - 93 + 20
+     - 11
+     - 64
+     - 75
+     - 2,400
+   * - Small
+     - 4
+     - 100 + 22
+     - 34
+     - 64
+     - 98
+     - 784
+   * - Large
+     - 1
+     - 108 + 22
+     - 133
+     - 192
+     - 325
+     - 650
+
+The DD step is the same in DD and LOCKED, but a tap set that enters LOCKED
+still mixed between the polarizations, as polarization-dependent loss can
+leave it, may stay mixed there, so DD must finish the separation before
+LOCKED. DD moves the taps by *G*·μ\ :sub:`DD`
+per block, 65,536, 32,768 and 8,192 in the test, small and large builds
+(equalizer adaptation chapter, Step size), which is a time constant of
+about 16, 32 and 128 blocks. The reset value of ``dd_blocks`` is 64 in the
+test and small builds, four and two time constants, and 192 in the large
+build, one and a half. A longer DD state at the large build would leave the
+lock target no margin (see `Budgets`_), and twice its μ\ :sub:`DD` would
+pass the stability limit of the update delay. The default DD timeouts are
+twice the state's length in clocks.
 
 Guard restarts
 --------------
@@ -387,8 +468,8 @@ G + 1 times, FOE once per CMA visit at most, RDE and a first FRAME once per
 FOE visit at most, FRAME once more for every return (and once from LOCKED),
 and DD once per FRAME visit at most. A visit that ends by a transition or an
 accepted guard event lasts at most its timeout, and the visit that times out
-one clock more. At the reset values B is 263,392 clocks in the test build,
-67,896 in the small build and 19,688 in the large build. A timeout of 0
+one clock more. At the reset values B is 267,968 clocks in the test build,
+71,432 in the small build and 26,474 in the large build. A timeout of 0
 leaves its state, and so the attempt, without a bound.
 
 A channel that locks and then keeps firing the guard, or keeps losing lock
@@ -529,9 +610,9 @@ budget was set from the settling time of the timing loop at the design point
 (1,600 beats in the test build, 950 in the small and large builds) plus one
 lock window, because the TED declares lock one window after the last beat out
 of its limits. The timing error detector chapter (Acquisition time) gives the
-measured times against these budgets for two pulses. CMA, RDE and DD take 64
-blocks each, the FOE state lasts one and a half time constants of the
-average (24,576 symbols, see `FOE state length`_), and frame lock needs three superframes at most, one of them for a row swap.
+measured times against these budgets for two pulses. CMA and RDE take 64
+blocks each, DD the 75, 98 and 325 blocks of `DD length`_, the FOE state
+lasts one and a half time constants of the average (24,576 symbols, see `FOE state length`_), and frame lock needs three superframes at most, one of them for a row swap.
 In the large build the swap passes over one more preamble (see `Swap and
 relock`_), so frame lock needs four. The default timeouts are
 about twice the budgets, counted in clocks.
@@ -564,17 +645,17 @@ about twice the budgets, counted in clocks.
      - 12,480
      - 16,640
    * - DD
-     - 4,096
-     - 4,096
-     - 4,096
+     - 4,800
+     - 6,272
+     - 20,800
    * - Fixed overhead
      - 564
      - 752
      - 1,600
    * - Sum
-     - 60,404
-     - 73,488
-     - 132,288
+     - 61,108
+     - 75,664
+     - 148,992
 
 The lock time is counted in symbols from the first valid ADC beat after the
 settings are written to the entry to LOCKED, which includes the search for
@@ -586,14 +667,17 @@ one clock beyond their block counts. That is 141, 47 and 25 clocks, or 564,
 752 and 1,600 symbols.
 
 Against the lock target of 2\ :sup:`17` (131,072) symbols the test build
-has 70,668 symbols of margin and the small build 57,584. The large build's
-16-QAM sum exceeds the target by 1,216 symbols, so its budget no longer
-closes. Its QPSK sum leaves out RDE (4,096 symbols and one clock) and closes
-with 2,944 symbols of margin. The state lengths were not changed for this.
-The budgets are expected durations, and the measured lock times of the large
-build (worst 108,608 symbols from the first ADC beat over 40 random channels)
-are well inside the target. The default register values of each build are in
-the register map chapter.
+has 69,964 symbols of margin and the small build 55,408. The large build's
+sums exceed the target, by 17,920 symbols in 16-QAM and by 13,760 in QPSK,
+which leaves out RDE (4,096 symbols and one clock). The budgets are expected
+durations. The lock times below were measured with a DD state of
+64 blocks. The DD state of `DD length`_ is longer by 11, 34 and 261 blocks,
+which adds 704, 2,176 and 16,704 symbols to every lock. The worst measured
+locks, 57,904 symbols in the test build, 66,496 in the small build and
+108,608 in the large build (from the first ADC beat over 40 random
+channels), then become 58,608, 68,672 and 125,312 symbols, and the large
+build keeps 5,760 symbols of margin. The default register values of each
+build are in the register map chapter.
 
 FOE state length
 ----------------

@@ -584,10 +584,11 @@ own, so the AGC settings can be written in either order.
    * - ``ACQ_TIMEOUT_DD``
      - 0x218
      - [19:0] clocks
-     - 2048 / 512 / 128
+     - 2400 / 784 / 650
      - no
      -
-     -
+     - Twice the DD state's length at the reset value of ``ACQ_DD_BLOCKS``,
+       which includes the update delay of DD.
    * - ``ACQ_CMA_BLOCKS``
      - 0x220
      - [15:0]
@@ -612,10 +613,12 @@ own, so the AGC settings can be written in either order.
    * - ``ACQ_DD_BLOCKS``
      - 0x22C
      - [15:0]
-     - 64
+     - 64 / 64 / 192
      - no
      -
-     - 0 leaves DD out, and LOCKED then keeps the acquisition mode.
+     - Blocks of DD counted after its update delay (11, 34 and 133 blocks), so
+       that DD lasts 75, 98 and 325 blocks at the reset value. 0 leaves DD
+       out, and LOCKED then keeps the acquisition mode.
    * - ``ACQ_PILOT_LIMIT``
      - 0x230
      - [15:0]
