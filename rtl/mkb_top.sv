@@ -171,9 +171,18 @@ module mkb_top
   localparam int unsigned SWAP_HOLD = SWAP_LOAD_LATENCY + BLOCK_BEATS + EQ_LATENCY + FOE_LATENCY +
       CPR_LATENCY + FRAME_SEARCH_STAGE;
 
+  // DD update delay to the carrier recovery output
+  // The first DD block ends within two blocks of the entry to DD, and the
+  // first block filtered with its taps leaves the carrier recovery one block
+  // plus the loop's clocks rounded up to blocks after it.
+  localparam int unsigned DD_LOAD_LATENCY = 18 + $clog2(GRAD_LANES);
+  localparam int unsigned DD_LOOP_CLOCKS = EQ_LATENCY + FOE_LATENCY + CPR_LATENCY + DD_LOAD_LATENCY;
+  localparam int unsigned DD_SETTLE = 3 + (DD_LOOP_CLOCKS + BLOCK_BEATS - 1) / BLOCK_BEATS;
+
   // acquisition control
   mkb_acq #(
-      .SWAP_HOLD(SWAP_HOLD)
+      .SWAP_HOLD(SWAP_HOLD),
+      .DD_SETTLE(DD_SETTLE)
   ) u_acq (
       .clk_i           (clk_i),
       .rst_ni          (rst_sync_n),

@@ -3,7 +3,8 @@
 module mkb_acq
   import mkb_pkg::*;
 #(
-    parameter int unsigned SWAP_HOLD = 3
+    parameter int unsigned SWAP_HOLD = 3,
+    parameter int unsigned DD_SETTLE = 0
 ) (
     input  logic            clk_i,
     input  logic            rst_ni,
@@ -23,7 +24,8 @@ module mkb_acq
 );
 
   localparam int unsigned TIMER_W = 20;
-  localparam int unsigned BLOCKS_W = 16;
+  localparam int unsigned DD_BLOCKS_W = $bits(cfg_i.dd_blocks);
+  localparam int unsigned BLOCKS_W = DD_BLOCKS_W + 1;
   localparam int unsigned PILOT_COUNT_W = 16;
   localparam int unsigned ERROR_SUM_W = 20;
   localparam int unsigned BIT_ERRORS_W = 3;
@@ -55,6 +57,8 @@ module mkb_acq
   logic lock_lost_d;
   logic relock_q;
   logic relock_d;
+  logic ted_restart_q;
+  logic ted_restart_d;
   logic foe_entry_q;
   logic seed_restart_q;
   logic shift_seed_q;
@@ -80,6 +84,11 @@ module mkb_acq
   // timeout of the current state, 0 turns it off
   logic [TIMER_W-1:0] timeout_limit;
   logic [BLOCKS_W-1:0] block_limit;
+  logic [BLOCKS_W-1:0] dd_limit;
+
+  // DD counts its blocks once its first updates have reached the carrier
+  // recovery output
+  assign dd_limit = BLOCKS_W'(DD_SETTLE) + BLOCKS_W'(cfg_i.dd_blocks);
 
   always_comb begin
     timeout_limit = '0;
@@ -88,20 +97,20 @@ module mkb_acq
       ACQ_TIMING: timeout_limit = cfg_i.timeout_timing;
       ACQ_CMA: begin
         timeout_limit = cfg_i.timeout_cma;
-        block_limit   = cfg_i.cma_blocks;
+        block_limit   = BLOCKS_W'(cfg_i.cma_blocks);
       end
       ACQ_FOE: begin
         timeout_limit = cfg_i.timeout_foe;
-        block_limit   = cfg_i.foe_settle_blocks;
+        block_limit   = BLOCKS_W'(cfg_i.foe_settle_blocks);
       end
       ACQ_RDE: begin
         timeout_limit = cfg_i.timeout_rde;
-        block_limit   = cfg_i.rde_blocks;
+        block_limit   = BLOCKS_W'(cfg_i.rde_blocks);
       end
       ACQ_FRAME: timeout_limit = cfg_i.timeout_frame;
       ACQ_DD: begin
         timeout_limit = cfg_i.timeout_dd;
-        block_limit   = cfg_i.dd_blocks;
+        block_limit   = dd_limit;
       end
       default: ;
     endcase
@@ -196,6 +205,7 @@ module mkb_acq
     timeout_d = 1'b0;
     lock_lost_d = 1'b0;
     relock_d = 1'b0;
+    ted_restart_d = 1'b0;
     return_limit_d = 1'b0;
     early_loss = 1'b0;
     frame_returned = 1'b0;
@@ -215,6 +225,9 @@ module mkb_acq
       swap_wait_d = 1'b0;
       reseed_d = 1'b1;
       timeout_d = 1'b1;
+      // A loop that never locked in TIMING may hold a word outside its
+      // pull-in range, and only a new acquisition brings it back.
+      ted_restart_d = state_q == ACQ_TIMING && !ted_status_i.locked;
     end else if (guard_restart) begin
       // the re-seeded Y row has no source yet, and only CMA converges it blind
       state_d = ACQ_CMA;
@@ -385,6 +398,7 @@ module mkb_acq
       timeout_q <= 1'b0;
       lock_lost_q <= 1'b0;
       relock_q <= 1'b0;
+      ted_restart_q <= 1'b0;
       foe_entry_q <= 1'b0;
       guard_count_q <= '0;
       guard_refused_q <= 1'b0;
@@ -403,6 +417,7 @@ module mkb_acq
       timeout_q <= 1'b0;
       lock_lost_q <= 1'b0;
       relock_q <= 1'b0;
+      ted_restart_q <= 1'b0;
       foe_entry_q <= 1'b0;
       guard_count_q <= '0;
       guard_refused_q <= 1'b0;
@@ -419,6 +434,7 @@ module mkb_acq
       timeout_q <= timeout_d;
       lock_lost_q <= lock_lost_d;
       relock_q <= relock_d;
+      ted_restart_q <= ted_restart_d;
       foe_entry_q <= state_d == ACQ_FOE && state_q != ACQ_FOE;
       guard_count_q <= guard_count_d;
       guard_refused_q <= guard_refused_d;
@@ -458,7 +474,7 @@ module mkb_acq
     adapt_running = state_q != ACQ_LOS && state_q != ACQ_TIMING;
 
     cmd_o = '0;
-    cmd_o.ted_enable = state_q != ACQ_LOS;
+    cmd_o.ted_enable = state_q != ACQ_LOS && !ted_restart_q;
     cmd_o.dc_freeze = state_q == ACQ_LOS;
     cmd_o.iq_freeze = state_q == ACQ_LOS;
     cmd_o.agc_freeze = state_q == ACQ_LOS;
@@ -570,6 +586,16 @@ module mkb_acq
               clk_i, rst_ni)
   `MKB_ASSERT_KNOWN(orientation_known, orientation_q, clk_i, rst_ni)
   `MKB_ASSERT_NEVER(orientation_unused, orientation_q == seed_orientation_e'(2'd3), clk_i, rst_ni)
+  `MKB_ASSERT(ted_restart_on_timing_timeout,
+              ted_restart_d |-> state_q == ACQ_TIMING && timeout_d && !ted_status_i.locked, clk_i,
+              rst_ni)
+  `MKB_ASSERT(ted_restart_with_reseed, ted_restart_q |-> reseed_q && status_o.timeout, clk_i,
+              rst_ni)
+  `MKB_ASSERT(ted_enabled_outside_los, !cmd_o.ted_enable |-> state_q == ACQ_LOS || ted_restart_q,
+              clk_i, rst_ni)
+  `MKB_ASSERT(dd_waits_for_updates,
+              state_q == ACQ_DD && state_d == ACQ_LOCKED && !cfg_i.manual |-> blocks_q >= dd_limit,
+              clk_i, rst_ni)
   `MKB_ASSERT(return_limit_at_bound,
               return_limit_d |-> state_q == ACQ_DD && return_count_q >= cfg_i.frame_returns, clk_i,
               rst_ni)
