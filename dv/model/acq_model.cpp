@@ -16,10 +16,11 @@ const char* acq_state_name(unsigned state) {
   return state < 8 ? kNames[state] : "?";
 }
 
-AcqModel::AcqModel(unsigned swap_hold) : swap_hold_(swap_hold) { reset(); }
+AcqModel::AcqModel(unsigned swap_hold, unsigned dd_settle) : swap_hold_(swap_hold), dd_settle_(dd_settle) { reset(); }
 
 void AcqModel::reset() {
   state_ = kAcqLos;
+  ted_restart_ = false;
   previous_ = kAcqLos;
   pulses_ = AcqOutput{};
   dwell_ = 0;
@@ -55,7 +56,7 @@ uint32_t AcqModel::timeout_of(const AcqSettings& settings) const {
 AcqOutput AcqModel::output(const AcqInput& now) const {
   AcqOutput out = pulses_;
   out.state = state_;
-  out.ted_enable = state_ != kAcqLos;
+  out.ted_enable = state_ != kAcqLos && !ted_restart_;
   out.dc_freeze = state_ == kAcqLos;
   out.iq_freeze = state_ == kAcqLos;
   out.agc_freeze = state_ == kAcqLos;
@@ -94,6 +95,7 @@ void AcqModel::clock(const AcqInput& in) {
   bool guard_accepted = false;
   bool swap_start = false;
   bool pilot_hold = false;
+  bool ted_restart = false;
 
   const bool pilot_loss = state == kAcqLocked && window_closed_ && closed_errors_ > s.pilot_error_limit;
   const bool holding = swap_waiting_ || swap_hold_left_ > 0 || pilot_hold_left_ > 0;
@@ -110,6 +112,9 @@ void AcqModel::clock(const AcqInput& in) {
     next = kAcqTiming;
     pulses.adapt_reseed = true;
     pulses.timeout = true;
+
+    // a TIMING timeout with the TED out of lock restarts the timing loop
+    ted_restart = state == kAcqTiming && !in.ted_locked;
   } else {
     general = false;
     // events in LOS and TIMING, the clock that leaves LOS included, are ignored
@@ -165,7 +170,7 @@ void AcqModel::clock(const AcqInput& in) {
               pulses.adapt_reseed = true;
               pulses.return_limit = true;
             }
-          } else if (blocks_done(s.dd_blocks)) {
+          } else if (blocks_done(dd_settle_ + s.dd_blocks)) {
             next = kAcqLocked;
           }
           break;
@@ -266,6 +271,7 @@ void AcqModel::clock(const AcqInput& in) {
   previous_ = state;
   state_ = next;
   pulses_ = pulses;
+  ted_restart_ = ted_restart;
 }
 
 }  // namespace mkb

@@ -91,8 +91,9 @@ struct AcqOutput {
 // the next clock.
 class AcqModel {
  public:
-  // swap_hold is the SWAP_HOLD of the build (acquisition chapter, Swap and relock)
-  explicit AcqModel(unsigned swap_hold);
+  // swap_hold and dd_settle are the SWAP_HOLD and DD_SETTLE of the build
+  // (acquisition chapter, Swap and relock and DD length)
+  AcqModel(unsigned swap_hold, unsigned dd_settle);
 
   void reset();
 
@@ -114,7 +115,9 @@ class AcqModel {
   uint32_t blocks_of(const AcqSettings& settings, bool qam16) const;
 
   unsigned swap_hold_;
+  unsigned dd_settle_;
   unsigned state_ = kAcqLos;
+  bool ted_restart_ = false;
   unsigned previous_ = kAcqLos;
   AcqOutput pulses_;
   uint32_t dwell_ = 0;

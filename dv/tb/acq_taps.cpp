@@ -15,6 +15,14 @@
 
 namespace mkb {
 
+unsigned dd_settle_of_build() {
+  switch (MKB_LANES) {
+    case 4: return 11;
+    case 16: return 34;
+    default: return 133;
+  }
+}
+
 namespace {
 
 // SWAP_HOLD of each build (acquisition chapter, Swap and relock)
@@ -42,7 +50,7 @@ std::string text_of(const AcqOutput& out) {
 // it shows. The mode is compared only while the adaptation runs.
 class AcqTap {
  public:
-  AcqTap() : model_(swap_hold_of_build()) {}
+  AcqTap() : model_(swap_hold_of_build(), dd_settle_of_build()) {}
 
   void cycle(bool reset, bool srst, const AcqInput& input, const AcqOutput& got) {
     ++cycles_;

@@ -28,6 +28,9 @@ struct AcqCycle {
   unsigned orientation = 0;
 };
 
+// DD_SETTLE of the build (acquisition chapter, DD length)
+unsigned dd_settle_of_build();
+
 // called in every clock, also with the trace off
 void on_acq_cycle(std::function<void(const AcqCycle&)> listener);
 

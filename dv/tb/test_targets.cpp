@@ -892,7 +892,8 @@ void test_joint_entry_y_slip(const RunOptions& options) {
     if (!now.block) return;
     ++blocks;
     double time = 0.0;
-    if (placed || blocks + kPlaceBlocks != dd_blocks || !bench.adc.tx_time(last_tag, time)) return;
+    if (placed || blocks + kPlaceBlocks != dd_settle_of_build() + dd_blocks || !bench.adc.tx_time(last_tag, time))
+      return;
     placed = true;
     guess = std::llround(time) - static_cast<int64_t>(last_tag);
     slip_end = static_cast<int64_t>(last_tag) + guess + static_cast<int64_t>(kPlaceBlocks) * kBlock +
