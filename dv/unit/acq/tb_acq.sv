@@ -21,9 +21,11 @@ module tb_acq;
 
   // longer than the swap flag's own fall, as at the top level
   localparam int unsigned SWAP_HOLD = 40;
+  localparam int unsigned DD_SETTLE = 3;
 
   mkb_acq #(
-      .SWAP_HOLD(SWAP_HOLD)
+      .SWAP_HOLD(SWAP_HOLD),
+      .DD_SETTLE(DD_SETTLE)
   ) u_acq (
       .clk_i           (clk),
       .rst_ni          (rst_n),
@@ -187,10 +189,15 @@ module tb_acq;
   int shift_seeds = 0;
   int timing_cma_entries = 0;
 
+  // ted_enable low in LOS and in the clock after a TIMING timeout taken with the TED out of lock
+  logic ted_locked_before;
+  int ted_restarts = 0;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       state_before <= ACQ_LOS;
       bypass_state_before <= ACQ_LOS;
+      ted_locked_before <= 1'b0;
     end else begin
       // A software reset sends the state to LOS at the edge, so the clock
       // with srst high is left out and the state before is taken as LOS.
@@ -218,6 +225,14 @@ module tb_acq;
           $display("error at %0t: adapt_shift_seed %0d with state %s after %s", $time,
                    cmd.adapt_shift_seed, status.state.name(), state_before.name());
         end
+        if (cmd.ted_enable != (status.state != ACQ_LOS &&
+                               !(status.timeout && state_before == ACQ_TIMING && !ted_locked_before))) begin
+          errors++;
+          $display("error at %0t: ted_enable %0d in state %s after %s, timeout %0d, TED locked before %0d",
+                   $time, cmd.ted_enable, status.state.name(), state_before.name(), status.timeout,
+                   ted_locked_before);
+        end
+        ted_restarts <= ted_restarts + int'(status.state == ACQ_TIMING && !cmd.ted_enable);
         seed_restarts <= seed_restarts + int'(cmd.seed_restart);
         shift_seeds <= shift_seeds + int'(cmd.adapt_shift_seed);
         timing_cma_entries <= timing_cma_entries +
@@ -225,6 +240,7 @@ module tb_acq;
       end
       foe_restarts <= foe_restarts + int'(cmd.foe_restart);
       state_before <= srst ? ACQ_LOS : status.state;
+      ted_locked_before <= ted_status.locked;
       if (bypass_cmd.foe_restart != (bypass_status.state == ACQ_FOE &&
                                      bypass_state_before != ACQ_FOE)) begin
         errors++;
@@ -370,6 +386,7 @@ module tb_acq;
     int limits_before;
     int shifts_before;
     int swaps_before;
+    int ted_restarts_before;
     seed_orientation_e orientation_before;
 
     cfg = '0;
@@ -518,7 +535,9 @@ module tb_acq;
     step(2);
     expect_state(ACQ_DD, "DD after frame lock");
     check(cmd.adapt_mode == ADAPT_DD && !cmd.cpr_joint_allowed, "DD commands");
-    blocks(2);
+    blocks(DD_SETTLE + 1);
+    expect_state(ACQ_DD, "DD holds for DD_SETTLE + dd_blocks blocks");
+    blocks(1);
     expect_state(ACQ_LOCKED, "DD blocks done");
     check(cmd.adapt_mode == ADAPT_DD, "locked in DD");
 
@@ -633,7 +652,7 @@ module tb_acq;
     expect_state(ACQ_FOE, "CMA blocks done after guard event");
     blocks(2);
     expect_state(ACQ_DD, "frame still locked, DD after guard event");
-    blocks(2);
+    blocks(DD_SETTLE + 2);
     expect_state(ACQ_LOCKED, "locked again after guard event");
     check(relocks == relocks_before + 1, "relock after guard event");
     check(guard_limits == 0, "two guard events are within the bound");
@@ -662,7 +681,7 @@ module tb_acq;
     check(status.state != ACQ_CMA && reseeds == reseeds_before, "bound: no restart, no reseed");
     blocks(2);
     expect_state(ACQ_DD, "bound: FOE settled after the refusal");
-    blocks(2);
+    blocks(DD_SETTLE + 2);
     expect_state(ACQ_LOCKED, "bound: locked");
     check(relocks == relocks_before + 1, "bound: relock");
 
@@ -696,7 +715,8 @@ module tb_acq;
     blocks(1);
     expect_state(ACQ_FOE, "TIMING: CMA ends on its blocks");
     blocks(2);
-    blocks(2);
+    expect_state(ACQ_DD, "TIMING: DD");
+    blocks(DD_SETTLE + 2);
     expect_state(ACQ_LOCKED, "TIMING: locked");
 
     // no restarts at all, a refused event keeps the lock
@@ -751,7 +771,7 @@ module tb_acq;
     expect_state(ACQ_DD, "returns: DD with the frame locked");
     dd_lock_lost(1'b0, "returns: a return before lock");
     frame_relock("returns: before lock");
-    blocks(2);
+    blocks(DD_SETTLE + 2);
     expect_state(ACQ_LOCKED, "returns: locked");
     check(cmd.cpr_joint_allowed, "returns: joint allowed again on entry to LOCKED");
     frame_status.locked = 1'b0;
@@ -926,6 +946,30 @@ module tb_acq;
     ingress_status.los = 1'b0;
     step(2);
     check(cmd.seed_orientation == SEED_DIAGONAL, "LOS left: diagonal seed");
+
+    // every TIMING timeout with the TED out of lock restarts it, later timeouts do not
+    ted_status.locked = 1'b0;
+    ingress_status.los = 1'b1;
+    step(2);
+    ingress_status.los = 1'b0;
+    step(2);
+    expect_state(ACQ_TIMING, "restart: TIMING");
+    timeouts_before = timeouts;
+    ted_restarts_before = ted_restarts;
+    step(int'(cfg.timeout_timing) + 2);
+    expect_state(ACQ_TIMING, "restart: TIMING again after its timeout");
+    check(timeouts == timeouts_before + 1 && ted_restarts == ted_restarts_before + 1 && cmd.ted_enable,
+          "restart: one clock of ted_enable low for the timeout");
+    step(int'(cfg.timeout_timing));
+    check(timeouts == timeouts_before + 2 && ted_restarts == ted_restarts_before + 2,
+          "restart: the next TIMING timeout restarts the TED again");
+    ted_status.locked = 1'b1;
+    step(2);
+    expect_state(ACQ_CMA, "restart: TED locked");
+    step(int'(cfg.timeout_cma) + 4);
+    check(timeouts == timeouts_before + 3 && ted_restarts == ted_restarts_before + 2,
+          "restart: a CMA timeout keeps ted_enable high");
+    expect_state(ACQ_CMA, "restart: TIMING passed with the TED locked");
     check(turns >= 6, $sformatf("%0d seed turns", turns));
     check(shifted_orientations[0] > 0 && shifted_orientations[1] > 0 && shifted_orientations[2] > 0,
           $sformatf(
