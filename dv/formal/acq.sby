@@ -16,10 +16,10 @@ prove: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-prove_test: read_slang -DFORMAL -DMKB_FORMAL -DMKB_LANES=4 -I. mkb_pkg.sv mkb_acq.sv acq_props.sv formal_acq.sv --top formal_acq -G SWAP_HOLD=134
-prove_small: read_slang -DFORMAL -DMKB_FORMAL -DMKB_LANES=16 -I. mkb_pkg.sv mkb_acq.sv acq_props.sv formal_acq.sv --top formal_acq -G SWAP_HOLD=117
-prove_large: read_slang -DFORMAL -DMKB_FORMAL -DMKB_LANES=64 -I. mkb_pkg.sv mkb_acq.sv acq_props.sv formal_acq.sv --top formal_acq -G SWAP_HOLD=119
-cover: read_slang -DFORMAL -DMKB_FORMAL -DMKB_LANES=4 -I. mkb_pkg.sv mkb_acq.sv acq_props.sv formal_acq.sv --top formal_acq -G SWAP_HOLD=134
+prove_test: read_slang -DFORMAL -DMKB_FORMAL -DMKB_LANES=4 -I. mkb_pkg.sv mkb_acq.sv acq_props.sv formal_acq.sv --top formal_acq -G SWAP_HOLD=134 -G DD_SETTLE=11
+prove_small: read_slang -DFORMAL -DMKB_FORMAL -DMKB_LANES=16 -I. mkb_pkg.sv mkb_acq.sv acq_props.sv formal_acq.sv --top formal_acq -G SWAP_HOLD=117 -G DD_SETTLE=34
+prove_large: read_slang -DFORMAL -DMKB_FORMAL -DMKB_LANES=64 -I. mkb_pkg.sv mkb_acq.sv acq_props.sv formal_acq.sv --top formal_acq -G SWAP_HOLD=119 -G DD_SETTLE=133
+cover: read_slang -DFORMAL -DMKB_FORMAL -DMKB_LANES=4 -I. mkb_pkg.sv mkb_acq.sv acq_props.sv formal_acq.sv --top formal_acq -G SWAP_HOLD=134 -G DD_SETTLE=11
 prep -top formal_acq
 
 [files]

@@ -1,7 +1,8 @@
 module formal_acq
   import mkb_pkg::*;
 #(
-    parameter int unsigned SWAP_HOLD = 134
+    parameter int unsigned SWAP_HOLD = 134,
+    parameter int unsigned DD_SETTLE = 11
 ) (
     input logic            clk_i,
     input logic            rst_ni,
@@ -22,7 +23,8 @@ module formal_acq
   acq_status_t status;
 
   mkb_acq #(
-      .SWAP_HOLD(SWAP_HOLD)
+      .SWAP_HOLD(SWAP_HOLD),
+      .DD_SETTLE(DD_SETTLE)
   ) u_acq (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -98,6 +100,24 @@ module formal_acq
       cover_seed_restart : cover (cmd.seed_restart && !cfg_i.manual);
       cover_shift_seed : cover (cmd.adapt_shift_seed && !cfg_i.manual);
       cover_timing_again : cover (cmd.seed_estimate && status.timeout);
+    end
+  end
+
+  // TED enabled outside LOS but for the clock after a TIMING timeout taken out of lock
+  logic ted_locked_before_q;
+
+  always_ff @(posedge clk_i) begin
+    ted_locked_before_q <= ted_status_i.locked;
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      ted_restart_rule :
+      assert (cmd.ted_enable == (status.state != ACQ_LOS &&
+                                 !(status.timeout && state_before_q == ACQ_TIMING && !ted_locked_before_q)));
+      cover_ted_restart : cover (status.state == ACQ_TIMING && !cmd.ted_enable && !cfg_i.manual);
+      cover_timeout_kept_ted :
+      cover (status.timeout && state_before_q == ACQ_CMA && cmd.ted_enable);
     end
   end
 
