@@ -24,8 +24,8 @@ States
      - ``ted_enable`` low, DC, I/Q, AGC, adaptation and FOE frozen
      - ``los`` is low: TIMING with a reseed pulse
    * - TIMING
-     - TED enabled, except in the first clock after a TIMING timeout,
-       adaptation and FOE frozen, offset estimate running
+     - TED enabled, except in the first clock after a timeout taken with
+       the TED out of lock, adaptation and FOE frozen, offset estimate running
        (``seed_estimate``)
      - ``ted_status.locked``: CMA
    * - CMA
@@ -93,17 +93,17 @@ Rules that apply in every state, in this order of priority:
    from TIMING with a reseed, and the TED, which is disabled in LOS, starts
    its loop again.
 #. A state with a nonzero timeout (TIMING to DD) that stays for that many
-   clocks goes to TIMING with a reseed pulse and a ``timeout`` pulse. When the
-   state that times out is TIMING itself and ``ted_status.locked`` is low in
-   that clock, ``ted_enable`` is low for exactly one clock, the clock after
-   the timeout, in which the reseed and ``timeout`` pulses are high. The TED
+   clocks goes to TIMING with a reseed pulse and a ``timeout`` pulse. When
+   ``ted_status.locked`` is low in the clock of the timeout, in whichever
+   state, ``ted_enable`` is low for exactly one clock, the clock after the
+   timeout, in which the reseed and ``timeout`` pulses are high. The TED
    clears its loop there and starts its acquisition again from the next
    clock (timing error detector chapter, Acquisition), so a loop left outside
-   its pull-in range is restarted by the next TIMING timeout and does not
-   wait for a loss of signal. A timeout of a later state leaves ``ted_enable`` high.
-   The TED then keeps its lock, so TIMING passes in one clock when it still
-   holds, and a TED that has lost its lock is restarted when that visit to
-   TIMING times out in turn.
+   its pull-in range is restarted by the next timeout and does not wait for
+   a loss of signal. Such a loop can still report lock now and then, long
+   enough to leave TIMING, so a timeout of TIMING alone would not reach it. A
+   timeout with ``ted_status.locked`` high leaves ``ted_enable`` high, and
+   the TED keeps its lock, so TIMING passes in one clock when it still holds.
 #. ``adapt_status.singular_event`` sends the unit to CMA and restarts the
    timer and the block counter, also when it is in CMA already, as long as
    the attempt has restarts left (see `Guard restarts`_). No reseed pulse

@@ -133,14 +133,14 @@ restarted when lock is lost, so a loop that loses lock in tracking keeps the
 tracking gains.
 
 Acquisition control lowers ``enable_i`` in its LOS state and for exactly one
-clock after a timeout of its TIMING state in which ``locked`` was low
-(acquisition chapter, rules in every state, rule 4). Either clears the loop,
-and the first valid beat with ``enable_i`` high again starts the 1,024 beats
-of acquisition afresh. A loop that acquired while the ingress loops were
-still settling can hold a word outside the tracking loop's pull-in range,
-and it is then restarted at every TIMING timeout until it locks. The
-timeouts of the later states keep ``enable_i`` high, so a loop in lock keeps
-its lock through them.
+clock after any of its timeouts taken while ``locked`` was low (acquisition
+chapter, rules in every state, rule 4). Either clears the loop, and the first
+valid beat with ``enable_i`` high again starts the 1,024 beats of acquisition
+afresh. A loop that acquired while the ingress loops were still settling can
+hold a word outside the tracking loop's pull-in range, and it is then
+restarted at every timeout that finds it out of lock. A timeout taken while
+``locked`` is high keeps ``enable_i`` high, so a loop in lock keeps its lock
+through it.
 
 A slip past the eye edge changes the sign of the filtered error F of the
 next section while the filtered contrast C is negative. The slip step s is
