@@ -225,9 +225,10 @@ module mkb_acq
       swap_wait_d = 1'b0;
       reseed_d = 1'b1;
       timeout_d = 1'b1;
-      // A loop that never locked in TIMING may hold a word outside its
-      // pull-in range, and only a new acquisition brings it back.
-      ted_restart_d = state_q == ACQ_TIMING && !ted_status_i.locked;
+      // A loop out of lock may hold a word outside its pull-in range, and
+      // only a new acquisition brings it back. It can still show short
+      // spells of lock that pass TIMING, so every timeout restarts it.
+      ted_restart_d = !ted_status_i.locked;
     end else if (guard_restart) begin
       // the re-seeded Y row has no source yet, and only CMA converges it blind
       state_d = ACQ_CMA;
@@ -586,8 +587,7 @@ module mkb_acq
               clk_i, rst_ni)
   `MKB_ASSERT_KNOWN(orientation_known, orientation_q, clk_i, rst_ni)
   `MKB_ASSERT_NEVER(orientation_unused, orientation_q == seed_orientation_e'(2'd3), clk_i, rst_ni)
-  `MKB_ASSERT(ted_restart_on_timing_timeout,
-              ted_restart_d |-> state_q == ACQ_TIMING && timeout_d && !ted_status_i.locked, clk_i,
+  `MKB_ASSERT(ted_restart_on_timeout, ted_restart_d |-> timeout_d && !ted_status_i.locked, clk_i,
               rst_ni)
   `MKB_ASSERT(ted_restart_with_reseed, ted_restart_q |-> reseed_q && status_o.timeout, clk_i,
               rst_ni)
