@@ -526,13 +526,15 @@ void test_pol_off(const RunOptions& options) {
 
 namespace mkb {
 
+namespace {
+
 // Transmitted Y is off from the start for 6,000 clocks of 64 lanes, the same
 // symbols at every build, so acquisition times out several times on a channel
 // whose rows both carry X. After Y returns the attempt in progress may run to
 // its end, within the acquisition chapter's attempt bound, and the block must
 // then lock without a reset within one superframe and the 2^17 symbols of
 // target (c), the wait for a preamble and one lock time.
-void test_pol_return(const RunOptions& options) {
+void pol_return(const RunOptions& options) {
   constexpr int kOffPol = 1;
   constexpr uint64_t kOffCycles = 6000 * 64 / kLanes;
   constexpr unsigned kTimingState = 1;
@@ -547,7 +549,8 @@ void test_pol_return(const RunOptions& options) {
   const uint64_t attempt = attempt_clocks(reset_value("ACQ_GUARD").value, reset_value("ACQ_TIMEOUT_FRAME").value);
   const uint64_t lock_limit = kFrameCycles + kLockCycles;
   Bench bench(options, channel, kStartCycles + kOffCycles + attempt + lock_limit + 8 * kFrameCycles);
-  checks().info(format("offset %+.4f, ADC clock %+.1f ppm, %s", channel.freq_offset, channel.tx_clock_ppm,
+  checks().info(format("channel %llu: offset %+.4f, ADC clock %+.1f ppm, %s",
+                       static_cast<unsigned long long>(options.seed), channel.freq_offset, channel.tx_clock_ppm,
                        seed_orientation_text(bench.adc.channel()).c_str()));
   if (!start_case(bench, channel, CaseSettings{})) return;
   bench.run(kOffCycles);
@@ -617,6 +620,18 @@ void test_pol_return(const RunOptions& options) {
     return;
   check_ber(bench, modulation, channel.snr_db, 2 * frame_bits(modulation) - kLlrsPerBeat);
   counters("after the lock");
+}
+
+}  // namespace
+
+// four channels per run, numbered 4 (seed - 1) + 1 to 4 seed
+void test_pol_return(const RunOptions& options) {
+  constexpr uint64_t kChannels = 4;
+  for (uint64_t index = 1; index <= kChannels; ++index) {
+    RunOptions run = options;
+    run.seed = kChannels * (options.seed - 1) + index;
+    pol_return(run);
+  }
 }
 
 }  // namespace mkb
