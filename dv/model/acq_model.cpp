@@ -113,8 +113,8 @@ void AcqModel::clock(const AcqInput& in) {
     pulses.adapt_reseed = true;
     pulses.timeout = true;
 
-    // a TIMING timeout with the TED out of lock restarts the timing loop
-    ted_restart = state == kAcqTiming && !in.ted_locked;
+    // a timeout with the TED out of lock restarts the timing loop
+    ted_restart = !in.ted_locked;
   } else {
     general = false;
     // events in LOS and TIMING, the clock that leaves LOS included, are ignored
