@@ -189,7 +189,7 @@ module tb_acq;
   int shift_seeds = 0;
   int timing_cma_entries = 0;
 
-  // ted_enable low in LOS and in the clock after a TIMING timeout taken with the TED out of lock
+  // ted_enable low in LOS and in the clock after a timeout taken with the TED out of lock
   logic ted_locked_before;
   int ted_restarts = 0;
 
@@ -225,8 +225,7 @@ module tb_acq;
           $display("error at %0t: adapt_shift_seed %0d with state %s after %s", $time,
                    cmd.adapt_shift_seed, status.state.name(), state_before.name());
         end
-        if (cmd.ted_enable != (status.state != ACQ_LOS &&
-                               !(status.timeout && state_before == ACQ_TIMING && !ted_locked_before))) begin
+        if (cmd.ted_enable != (status.state != ACQ_LOS && !(status.timeout && !ted_locked_before))) begin
           errors++;
           $display("error at %0t: ted_enable %0d in state %s after %s, timeout %0d, TED locked before %0d",
                    $time, cmd.ted_enable, status.state.name(), state_before.name(), status.timeout,
@@ -947,7 +946,7 @@ module tb_acq;
     step(2);
     check(cmd.seed_orientation == SEED_DIAGONAL, "LOS left: diagonal seed");
 
-    // every TIMING timeout with the TED out of lock restarts it, later timeouts do not
+    // every timeout taken with the TED out of lock restarts it, one with the TED locked does not
     ted_status.locked = 1'b0;
     ingress_status.los = 1'b1;
     step(2);
@@ -968,8 +967,17 @@ module tb_acq;
     expect_state(ACQ_CMA, "restart: TED locked");
     step(int'(cfg.timeout_cma) + 4);
     check(timeouts == timeouts_before + 3 && ted_restarts == ted_restarts_before + 2,
-          "restart: a CMA timeout keeps ted_enable high");
+          "restart: a CMA timeout with the TED locked keeps ted_enable high");
     expect_state(ACQ_CMA, "restart: TIMING passed with the TED locked");
+    step(2);
+    ted_status.locked = 1'b0;
+    step(int'(cfg.timeout_cma));
+    check(timeouts == timeouts_before + 4 && ted_restarts == ted_restarts_before + 3,
+          "restart: a CMA timeout with the TED out of lock restarts it");
+    expect_state(ACQ_TIMING, "restart: TIMING after the CMA timeout");
+    ted_status.locked = 1'b1;
+    step(2);
+    expect_state(ACQ_CMA, "restart: TED locked again");
     check(turns >= 6, $sformatf("%0d seed turns", turns));
     check(shifted_orientations[0] > 0 && shifted_orientations[1] > 0 && shifted_orientations[2] > 0,
           $sformatf(
