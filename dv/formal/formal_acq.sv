@@ -103,7 +103,7 @@ module formal_acq
     end
   end
 
-  // TED enabled outside LOS but for the clock after a TIMING timeout taken out of lock
+  // TED enabled outside LOS but for the clock after a timeout taken out of lock
   logic ted_locked_before_q;
 
   always_ff @(posedge clk_i) begin
@@ -113,9 +113,9 @@ module formal_acq
   always @(posedge clk_i) begin
     if (rst_ni) begin
       ted_restart_rule :
-      assert (cmd.ted_enable == (status.state != ACQ_LOS &&
-                                 !(status.timeout && state_before_q == ACQ_TIMING && !ted_locked_before_q)));
+      assert (cmd.ted_enable == (status.state != ACQ_LOS && !(status.timeout && !ted_locked_before_q)));
       cover_ted_restart : cover (status.state == ACQ_TIMING && !cmd.ted_enable && !cfg_i.manual);
+      cover_later_restart : cover (!cmd.ted_enable && status.timeout && state_before_q == ACQ_FRAME);
       cover_timeout_kept_ted :
       cover (status.timeout && state_before_q == ACQ_CMA && cmd.ted_enable);
     end
