@@ -24,7 +24,9 @@ struct MiddleRingBursts {
 // number, so any superframe can be rebuilt in any order.
 class Transmitter {
  public:
-  Transmitter(Modulation modulation, uint64_t seed);
+  // a positive middle_run_limit caps runs of 16-QAM payload symbols on the
+  // middle ring (one component 1, the other 3) between two pilots
+  Transmitter(Modulation modulation, uint64_t seed, int middle_run_limit = 0);
 
   // modulation of superframe 0 on
   Modulation modulation() const { return modulation_; }
@@ -55,6 +57,7 @@ class Transmitter {
   std::map<int64_t, Modulation> switches_;
   int64_t drawn_ = -1;  // highest superframe drawn
   uint64_t seed_;
+  int middle_run_limit_;
   std::array<KnownSymbols, kPols> known_;
   MiddleRingBursts middle_ring_;
   std::map<int64_t, Words> cache_;

@@ -64,6 +64,9 @@ const mkb::TestEntry kTests[] = {
     {"pol_off", mkb::test_pol_off},
     {"dd_returns", mkb::test_dd_returns},
     {"modulation", mkb::test_modulation},
+    {"timing_restart", mkb::test_timing_restart},
+    {"pol_return", mkb::test_pol_return},
+    {"dd_settle", mkb::test_dd_settle},
     {"offset_probe", mkb::test_offset_probe},
 };
 
