@@ -277,6 +277,9 @@ the accumulators at the end of clock *t* + 1.
      - That block does not update.
    * - Guard request pending at a block update
      - Y row re-seeded from the X row in place of that block's update.
+   * - Any write but a block update
+     - Blocks in flight and blocks of the earlier bank dropped (see
+       `Blocks after a rewrite`_).
 
 When several writes fall in one clock the first row of this list wins, and a
 block update that meets a reseed, a shifted seed, a row swap or bypass is
@@ -335,6 +338,40 @@ only the in-band response, which adapts quickly, is left to learn.
 Every write of the accumulators, whatever its source, is followed two clocks
 later by one clock of ``coef_load_o`` with ``coef_o`` holding the rounded
 accumulators. ``coef_o`` holds its value between loads.
+
+Blocks after a rewrite
+----------------------
+
+A block's gradient belongs to the bank that filtered it. Every write of the
+accumulators other than a block update (a seed, the centre spike, a row swap
+or a guard re-seed) is a rewrite, and the blocks still in flight at a rewrite
+and those the equalizer still filters with an earlier bank are dropped, as if
+their freeze bit were set:
+
+#. A rewrite at the end of clock *w* drops every block whose last beat was
+   on ``eq_out_meta_i`` or ``cpr_meta_i`` in clock *w* or earlier and whose
+   update has not been written by then.
+#. From clock *w* + 1 the unit settles. A block whose last beat is on either
+   port in a clock in which the unit settles is dropped. Settling ends in the
+   first clock from *w* + 3 + L\ :sub:`EQ` on in which ``bank_swap_i`` is
+   high, and a block whose last beat comes in that clock or later is kept.
+   L\ :sub:`EQ` is the equalizer's latency, 9 clocks in every
+   build. A rewrite while the unit settles starts the count again.
+
+The load of a rewrite at the end of clock *w* is in clock *w* + 2, so the
+first swap from clock *w* + 3 + L\ :sub:`EQ` on at the equalizer output is
+the first that can carry the rewritten bank or a later one, and a swap always
+starts a block. Dropping is needed because the large build has about 30
+blocks between a block's output and the use of its update. Applied to a fresh
+seed, the updates of a bank whose rows had both converged onto one
+polarization are nearly equal in both rows, so they pull both rows of the
+seed towards that polarization. The CPR stream lags the
+equalizer output by the CPR's latency, so a DD block can still come from an
+earlier bank after settling ends. Acquisition control follows every rewrite
+it commands with CMA, which leaves hundreds of blocks before DD.
+
+A dropped block still enters ``error_power``, and a guard request waits
+through it as through a frozen block.
 
 Shifted seed
 ------------
@@ -598,13 +635,13 @@ ones. The common shift keeps the ratio, and the 7-bit parts resolve it to about
 known in clock *t* + 9 + ⌈log\ :sub:`2` NTAPS⌉ (13 for 9 and 15 taps), and a
 singular judgement raises a request in that clock.
 
-A rewrite of the accumulators other than a block update (centre spike, row
-swap or guard re-seed) at the end of clock *w* drops every request and every
-judgement not yet known, and the banks loaded in clocks *w* and *w* + 1 are
-not judged, because they still hold taps written before the rewrite. Bypass
-held high also drops a request. A request is kept through frozen blocks and
-acts at the next block update whose freeze bit is clear, including one in the
-clock in which the request is raised. The re-seed therefore always takes the
+A rewrite of the accumulators at the end of clock *w* (see `Blocks after a
+rewrite`_) drops every request and every judgement not yet known, and the
+banks loaded in clocks *w* and *w* + 1 are not judged, because they still hold
+taps written before the rewrite. Bypass held high also drops a request. A
+request is kept through frozen blocks and acts at the next block update whose
+freeze bit is clear, including one in the clock in which the request is
+raised. The re-seed therefore always takes the
 place of a whole block's update and never falls inside a block. It writes
 
    h\ :sub:`yx`\ [*n*] = −conj(h\ :sub:`xy`\ [NTAPS − 1 − *n*]),
@@ -618,6 +655,16 @@ is −512 or 511. The DC determinant of the loaded bank is then
 the X row, which is not zero while X carries a signal, so the guard does not
 fire again on that bank. ``status_o.singular_event`` is high for one clock with
 the ``coef_load_o`` that carries the re-seeded bank.
+
+A guard re-seed written at the end of clock *g* is loaded in clock *g* + 2
+without ``singular_event`` when a seed follows it: when in clock *g* + 1
+``cmd_i.adapt_reseed`` or ``cmd_i.adapt_shift_seed`` is high while its
+registered copy is low, or a seed is written at the end of clock *g* + 1 (a
+reseed, a shifted seed or the centre spike of bypass). The seed, written at
+most two clocks after the re-seed, replaces the re-seeded bank before it is
+judged, and acquisition control, which has left its state with the command,
+sees no event from the attempt it ended. No re-seeded bank is loaded after the
+load of a seed, because the seed's rewrite drops every request.
 
 Acquisition control answers the event by returning to its CMA state, since
 only blind CMA can pull the new Y row onto the other polarization. RDE, DD,
@@ -964,7 +1011,8 @@ Reset
 ``rst_ni`` and ``srst_i`` have the same effect. The accumulators return to the
 centre spike, ``coef_o`` to the reset bank without a load, the block
 positions to 0, the stream choice to the equalizer stream and
-``error_power`` to 0, guard requests and judgements to none, the offset sum
+``error_power`` to 0, guard requests and judgements to none, settling to
+ended, the offset sum
 to zero and the shifted seed to the half-band seed, and the
 registered commands clear, so a command held high through a reset rises again
 after it. Blocks, updates and
