@@ -35,6 +35,8 @@ struct OutBeat {
   bool valid = false;
   bool restart = false;
   uint32_t tag = 0;
+  // bank_swap_i of the same clock
+  bool bank_swap = false;
   Cplx sym[kPols][kLanes];
 };
 
@@ -107,6 +109,10 @@ class EqAdaptModel {
   static constexpr int kUpdateWrite = 8 + kLogGradLanes;
   static constexpr int kPowerDelay = 5 + kLog4GradLanes;
   static constexpr int kLoadDelay = 2;
+  // clocks from a rewrite to the first swap at the equalizer output that can
+  // carry its bank: the load, one clock to the swap, the equalizer's latency
+  static constexpr int kEqLatency = 9;
+  static constexpr int kSettleClocks = kLoadDelay + kEqLatency;
   static constexpr int kPrimeBeats = (kNtaps - 1 - kCentreOffset + kSamples - 1) / kSamples;
   static constexpr int kGuardLatency = 9 + log2_exact(2 * kNtaps - 1);
   static constexpr int kGuardNormW = 7;
@@ -139,6 +145,10 @@ class EqAdaptModel {
   int64_t dd_blocks_done() const { return dd_blocks_; }
   int64_t writes_done() const { return writes_; }
   int64_t shifted_seeds() const { return shifted_seeds_; }
+  // blocks dropped after a rewrite whose freeze bit was clear, and guard
+  // events withheld for a seed that follows
+  int64_t dropped_blocks() const { return dropped_blocks_; }
+  int64_t withheld_events() const { return withheld_events_; }
   int64_t seed_halvings() const { return seed_halvings_; }
   Cplx seed_sum() const { return seed_sum_; }
   const std::array<int64_t, kSeedRows>& fourth_sums() const { return fourth_sums_; }
@@ -184,6 +194,7 @@ class EqAdaptModel {
     int64_t mu = 0;
     int leak_shift = 0;
     bool freeze = false;
+    bool dropped = false;
   };
 
   struct Update {
@@ -191,6 +202,7 @@ class EqAdaptModel {
     int64_t mu = 0;
     int leak_shift = 0;
     bool freeze = false;
+    bool dropped = false;
   };
 
   static Bank spike_taps() {
@@ -303,6 +315,8 @@ class EqAdaptModel {
     reseed_events_.clear();
     guard_pending_ = false;
     rewrite_now_ = rewrite_prev_ = false;
+    settling_q_ = settling_now_ = false;
+    settle_count_ = 0;
     reseed_q_ = swap_q_ = bypass_q_ = false;
     reseed_prev_q_ = swap_prev_q_ = bypass_prev_q_ = false;
     shift_q_ = shift_prev_q_ = false;
@@ -530,11 +544,13 @@ class EqAdaptModel {
     beat.mu = ctl.mu;
     beat.leak_shift = ctl.leak_shift;
     beat.freeze = ctl.freeze;
+    beat.dropped = settling_now_;
     return beat;
   }
 
   // positions and errors at each stream's port
   void queue_beats(const OutBeat& out, const CprBeat& cpr, const Controls& ctl) {
+    settling_now_ = settling_q_ && !(out.bank_swap && settle_count_ == 0);
     eq_queue_.push_back(pending(cycle_ + kTakeEq, out.valid, out.restart, out.tag, eq_position_, ctl,
                                 [&](int pol, int lane) { return error_of(out.sym[pol][lane], ctl); }));
 
@@ -613,6 +629,7 @@ class EqAdaptModel {
       update.mu = beat.mu;
       update.leak_shift = beat.leak_shift;
       update.freeze = beat.freeze;
+      update.dropped = beat.dropped;
       updates_[cycle_ + kUpdateWrite] = update;
       const int64_t mean = block_power_ / (2 * kGradPerBlock);
       powers_[cycle_ + kPowerDelay] = mean > 65535 ? 65535 : mean;
@@ -640,6 +657,10 @@ class EqAdaptModel {
     const bool reseed_rise = reseed_q_ && !reseed_prev_q_;
     const bool swap_rise = swap_q_ && !swap_prev_q_;
     const bool shift_rise = shift_q_ && !shift_prev_q_;
+    // a seed command that rises in the next clock, or a seed written now,
+    // withholds the event of a guard re-seed written in the clock before
+    const bool seed_next = (ctl.reseed && !reseed_q_) || (ctl.shift_seed && !shift_q_);
+    if (seed_next || bypass_rise || reseed_rise || shift_rise) withheld_events_ += reseed_events_.erase(cycle_ + 1);
     auto due = updates_.find(cycle_);
     auto finding = guard_results_.find(cycle_);
     const bool request = guard_pending_ || (finding != guard_results_.end() && finding->second);
@@ -668,6 +689,8 @@ class EqAdaptModel {
       taps_[1] = old[3];
       taps_[3] = old[1];
       written = rewrite = true;
+    } else if (due != updates_.end() && !due->second.freeze && due->second.dropped) {
+      ++dropped_blocks_;
     } else if (due != updates_.end() && !due->second.freeze) {
       if (request) {
         reseed_from_x_row();
@@ -682,6 +705,7 @@ class EqAdaptModel {
     rewrite_now_ = rewrite;
     if (rewrite) guard_results_.clear();
     if (due != updates_.end()) updates_.erase(due);
+    settle(rewrite);
     if (written) {
       loads_[cycle_ + kLoadDelay] = round_bank(taps_);
       ++writes_;
@@ -696,6 +720,21 @@ class EqAdaptModel {
     reseed_q_ = ctl.reseed;
     swap_q_ = ctl.swap_rows;
     bypass_q_ = ctl.bypass;
+  }
+
+  // A rewrite drops every block in flight, and the unit settles until a swap
+  // at the equalizer output can carry the rewritten bank.
+  void settle(bool rewrite) {
+    if (!rewrite) {
+      settling_q_ = settling_now_;
+      if (settle_count_ > 0) --settle_count_;
+      return;
+    }
+    for (auto& beat : eq_queue_) beat.dropped = true;
+    for (auto& beat : cpr_queue_) beat.dropped = true;
+    for (auto& entry : updates_) entry.second.dropped = true;
+    settling_q_ = true;
+    settle_count_ = kSettleClocks;
   }
 
   // Y row from the X row: h_yx[n] = -conj(h_xy[N-1-n]), h_yy[n] = conj(h_xx[N-1-n]),
@@ -779,6 +818,8 @@ class EqAdaptModel {
   int64_t blocks_ = 0;
   int64_t dd_blocks_ = 0;
   int64_t writes_ = 0;
+  int64_t dropped_blocks_ = 0;
+  int64_t withheld_events_ = 0;
   Bank taps_{};
   Bank coef_now_{};
   bool load_now_ = false;
@@ -791,6 +832,9 @@ class EqAdaptModel {
   bool guard_pending_ = false;
   bool rewrite_now_ = false;
   bool rewrite_prev_ = false;
+  bool settling_q_ = false;
+  bool settling_now_ = false;
+  int settle_count_ = 0;
   bool coef_next_override_ = false;
 
   std::map<uint32_t, StoredBeat> inputs_;

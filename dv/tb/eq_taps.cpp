@@ -145,6 +145,7 @@ class EqTap {
     out.valid = expected.valid;
     out.restart = expected.restart;
     out.tag = expected.tag;
+    out.bank_swap = expected.bank_swap;
     for (int pol = 0; pol < eq::kPols; ++pol)
       for (int lane = 0; lane < eq::kLanes; ++lane) out.sym[pol][lane] = expected.sym[pol][lane];
     const bool load = adapt_->load();

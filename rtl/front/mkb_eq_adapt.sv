@@ -50,6 +50,8 @@ module mkb_eq_adapt
   localparam int unsigned DEPTH = 128;
   localparam int unsigned PRIME_BEATS = (HISTORY + SAMPLES - 1) / SAMPLES;
   localparam int unsigned PRIME_W = $clog2(PRIME_BEATS + 1);
+  localparam int unsigned SETTLE_CLOCKS = 2 + EQ_LATENCY;
+  localparam int unsigned SETTLE_W = $clog2(SETTLE_CLOCKS + 1);
 
   typedef logic [POSITION_W-1:0] position_t;
 
@@ -78,6 +80,13 @@ module mkb_eq_adapt
     ctl.mu = mu;
     ctl.leak_shift = leak_shift;
     return ctl;
+  endfunction
+
+  function automatic beat_ctl_t dropped(beat_ctl_t ctl, logic drop);
+    beat_ctl_t kept;
+    kept = ctl;
+    kept.freeze = ctl.freeze || drop;
+    return kept;
   endfunction
 
   position_t cma_position_q;
@@ -122,6 +131,11 @@ module mkb_eq_adapt
   logic rewrite;
   logic rewrite_q;
   logic reseeded;
+  logic settling_q;
+  logic [SETTLE_W-1:0] settle_count_q;
+  logic settling;
+  logic port_drop;
+  logic seed_next;
 
   // block positions of the two error streams
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -157,30 +171,55 @@ module mkb_eq_adapt
       cma_ctl_q <= '0;
       dd_ctl_q  <= '0;
     end else begin
-      cma_ctl_q <= {
-        cma_ctl_q[CMA_MERGE_STAGE-1:1],
-        beat_ctl(
-            eq_out_meta_i.valid,
-            eq_out_meta_i.restart,
-            eq_out_meta_i.tag,
-            cma_position_q,
-            cmd_i.adapt_freeze,
-            cfg_i.mu,
-            cfg_i.leak_shift
-        )
-      };
-      dd_ctl_q <= {
-        dd_ctl_q[DD_MERGE_STAGE-1:1],
-        beat_ctl(
-            cpr_meta_i.valid,
-            cpr_meta_i.restart,
-            cpr_meta_i.tag,
-            dd_position_q,
-            cmd_i.adapt_freeze,
-            cfg_i.mu_dd,
-            cfg_i.leak_shift
-        )
-      };
+      cma_ctl_q[1] <= beat_ctl(
+          eq_out_meta_i.valid,
+          eq_out_meta_i.restart,
+          eq_out_meta_i.tag,
+          cma_position_q,
+          cmd_i.adapt_freeze || port_drop,
+          cfg_i.mu,
+          cfg_i.leak_shift
+      );
+      for (int stage = 2; stage <= CMA_MERGE_STAGE; stage++) begin
+        cma_ctl_q[stage] <= dropped(cma_ctl_q[stage-1], rewrite);
+      end
+      dd_ctl_q[1] <= beat_ctl(
+          cpr_meta_i.valid,
+          cpr_meta_i.restart,
+          cpr_meta_i.tag,
+          dd_position_q,
+          cmd_i.adapt_freeze || port_drop,
+          cfg_i.mu_dd,
+          cfg_i.leak_shift
+      );
+      for (int stage = 2; stage <= DD_MERGE_STAGE; stage++) begin
+        dd_ctl_q[stage] <= dropped(dd_ctl_q[stage-1], rewrite);
+      end
+    end
+  end
+
+  // A rewrite drops the blocks in flight, and the unit then settles until the
+  // equalizer output shows a swap that can carry the rewritten bank, because
+  // the updates of blocks filtered by an earlier bank do not belong to the
+  // new taps.
+  assign settling  = settling_q && !(bank_swap_i && settle_count_q == '0);
+  assign port_drop = settling || rewrite;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settling_q <= 1'b0;
+      settle_count_q <= '0;
+    end else if (srst_i) begin
+      settling_q <= 1'b0;
+      settle_count_q <= '0;
+    end else if (rewrite) begin
+      settling_q <= 1'b1;
+      settle_count_q <= SETTLE_W'(SETTLE_CLOCKS);
+    end else begin
+      settling_q <= settling;
+      if (settle_count_q != '0) begin
+        settle_count_q <= settle_count_q - 1'b1;
+      end
     end
   end
 
@@ -250,7 +289,10 @@ module mkb_eq_adapt
         prime_q <= prime_q - 1'b1;
       end
       dd_selected_q <= dd_select_q;
-      merged_q <= {merged_q[UPDATE_STAGE-1:1], merged};
+      merged_q[1]   <= dropped(merged, rewrite);
+      for (int stage = 2; stage <= UPDATE_STAGE; stage++) begin
+        merged_q[stage] <= dropped(merged_q[stage-1], rewrite);
+      end
     end
   end
 
@@ -336,6 +378,9 @@ module mkb_eq_adapt
   assign seed = (bypass_q && !bypass_prev_q) || (reseed_q && !reseed_prev_q) || shift_seed;
   assign swap_rows = swap_rows_q && !swap_rows_prev_q;
 
+  // a seed command that rises in the next clock
+  assign seed_next = (cmd_i.adapt_reseed && !reseed_q) || (cmd_i.adapt_shift_seed && !shift_seed_q);
+
   // half-band seed moved to the carrier offset
   mkb_eq_seed u_seed (
       .clk_i        (clk_i),
@@ -385,6 +430,7 @@ module mkb_eq_adapt
       .swap_rows_i (swap_rows),
       .hold_i      (bypass_q),
       .guard_i     (guard_singular),
+      .seed_next_i (seed_next),
       .rewrite_o   (rewrite),
       .coef_load_o (coef_load_o),
       .coef_o      (coef_o),
@@ -454,6 +500,13 @@ module mkb_eq_adapt
               cpr_meta_i.valid && !cpr_meta_i.restart |-> cpr_meta_i.tag == $past(cpr_meta_i.tag)
               + LANES, clk_i, rst_ni)
   `MKB_ASSERT_NEVER(gradient_while_priming, priming && merged.valid, clk_i, rst_ni)
+  `MKB_ASSERT(rewrite_starts_settling,
+              rewrite && !srst_i |=> settling_q && settle_count_q == SETTLE_W'(SETTLE_CLOCKS),
+              clk_i, rst_ni)
+  `MKB_ASSERT(settling_drops_port_beats,
+              settling && !srst_i |=> cma_ctl_q[1].freeze && dd_ctl_q[1].freeze, clk_i, rst_ni)
+  `MKB_ASSERT(rewrite_drops_merged, rewrite && !srst_i |=> merged_q[UPDATE_STAGE].freeze, clk_i,
+              rst_ni)
   `MKB_ASSERT_KNOWN(out_valid_known, eq_out_meta_i.valid, clk_i, rst_ni)
   `MKB_ASSERT_KNOWN(cpr_valid_known, cpr_meta_i.valid, clk_i, rst_ni)
   `MKB_ASSERT_KNOWN(command_known, cmd_i, clk_i, rst_ni)

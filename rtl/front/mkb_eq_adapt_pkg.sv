@@ -12,6 +12,7 @@ package mkb_eq_adapt_pkg;
   localparam int unsigned CENTRE_OFFSET = ((NTAPS - 1) / 2) % 2;
   localparam int unsigned CENTRE_TAP = (NTAPS - 1) / 2;
   localparam int unsigned HISTORY = NTAPS - 1 - CENTRE_OFFSET;
+  localparam int unsigned EQ_LATENCY = $clog2(POLS * NTAPS + 1) + 4;
 
   // error
   localparam int unsigned ERROR_W = 16;

@@ -20,6 +20,7 @@ module mkb_eq_adapt_update
     input  logic                        swap_rows_i,
     input  logic                        hold_i,
     input  logic                        guard_i,
+    input  logic                        seed_next_i,
     output logic                        rewrite_o,
     output logic                        coef_load_o,
     output coef_bank_t                  coef_o,
@@ -181,7 +182,8 @@ module mkb_eq_adapt_update
       leak_shift_q <= '0;
     end else begin
       done_q <= {done_q[1:0], done_i};
-      freeze_q <= {freeze_q[1:0], freeze_i};
+      // a rewrite drops every block in flight
+      freeze_q <= {freeze_q[1:0], freeze_i} | {3{rewrite_o}};
       leak_shift_q <= {leak_shift_q[0], leak_shift_i};
     end
   end
@@ -350,7 +352,8 @@ module mkb_eq_adapt_update
       reseeded_o <= 1'b0;
     end else begin
       coef_load_o <= written_q;
-      reseeded_o  <= guard_written_q;
+      // a seed written next replaces the re-seeded bank, so it gives no event
+      reseeded_o  <= guard_written_q && !seed_next_i && !seed_i;
       if (written_q) begin
         for (int filter = 0; filter < 4; filter++) begin
           for (int tap = 0; tap < NTAPS; tap++) begin
@@ -368,8 +371,12 @@ module mkb_eq_adapt_update
   `MKB_ASSERT(reseed_is_loaded, reseeded_o |-> coef_load_o, clk_i, rst_ni)
   `MKB_ASSERT(guard_replaces_block, write_select == WRITE_GUARD |-> done_q[2] && !freeze_q[2],
               clk_i, rst_ni)
+  `MKB_ASSERT(rewrite_drops_next_update, $past(rewrite_o) && !$past(srst_i)
+                                         |-> write_select != WRITE_UPDATE, clk_i, rst_ni)
+  `MKB_ASSERT(seed_withholds_event, seed_next_i || seed_i |=> !reseeded_o, clk_i, rst_ni)
   `MKB_ASSERT(hold_drops_guard, $past(hold_i) |-> !guard_pending_q, clk_i, rst_ni)
   `MKB_ASSERT_KNOWN(done_known, done_i, clk_i, rst_ni)
-  `MKB_ASSERT_KNOWN(command_known, {seed_i, swap_rows_i, hold_i, guard_i}, clk_i, rst_ni)
+  `MKB_ASSERT_KNOWN(command_known, {seed_i, swap_rows_i, hold_i, guard_i, seed_next_i}, clk_i,
+                    rst_ni)
 
 endmodule

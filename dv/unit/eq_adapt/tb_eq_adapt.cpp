@@ -332,6 +332,7 @@ int main(int argc, char** argv) {
     cpr.nco_step = static_cast<uint32_t>(stim.uniform(0, (1 << 20) - 1));
 
     const bool bank_swap = stim.chance(0.05);
+    out.bank_swap = bank_swap;
 
     // drive the ports
     pack_meta(in_meta, in.valid, in.restart, in_stop, in.tag);
@@ -582,6 +583,8 @@ int main(int argc, char** argv) {
               static_cast<long long>(model.dd_blocks_done()),
               static_cast<long long>(model.writes_done()), static_cast<long long>(loads_seen),
               static_cast<long long>(nontrivial_loads), static_cast<long long>(saturated));
+  std::printf("blocks after a rewrite: %lld dropped, %lld guard events withheld for a seed\n",
+              static_cast<long long>(model.dropped_blocks()), static_cast<long long>(model.withheld_events()));
   std::printf("shifted seeds %lld written, %lld checked against a tone (%lld/%lld/%lld diagonal, real, complex), "
               "%lld halvings of the offset sum\n",
               static_cast<long long>(model.shifted_seeds()), static_cast<long long>(tone_checks),
