@@ -20,6 +20,21 @@ double raised_cosine(double t, double beta) {
   return sinc * std::cos(M_PI * beta * t) / (1.0 - edge * edge);
 }
 
+// Haar-random unitary with a random common phase
+std::array<std::array<cplx, kPols>, kPols> random_jones(Rng& rng) {
+  double v[4];
+  double norm = 0.0;
+  for (double& x : v) {
+    x = rng.normal();
+    norm += x * x;
+  }
+  norm = std::sqrt(norm);
+  const cplx a(v[0] / norm, v[1] / norm);
+  const cplx b(v[2] / norm, v[3] / norm);
+  const cplx common = std::polar(1.0, rng.uniform(-M_PI, M_PI));
+  return {{{common * a, -common * std::conj(b)}, {common * b, common * std::conj(a)}}};
+}
+
 }  // namespace
 
 double root_raised_cosine(double t, double beta) {
@@ -56,17 +71,7 @@ Channel::Channel(const ChannelConfig& config, Transmitter& transmitter)
     jones_ = {{{cplx(0, 0), cplx(1, 0)}, {cplx(1, 0), cplx(0, 0)}}};
   } else if (config_.rotation == Rotation::random) {
     Rng rng(config_.seed * 0x9e3779b97f4a7c15ULL + 37);
-    double v[4];
-    double norm = 0.0;
-    for (double& x : v) {
-      x = rng.normal();
-      norm += x * x;
-    }
-    norm = std::sqrt(norm);
-    const cplx a(v[0] / norm, v[1] / norm);
-    const cplx b(v[2] / norm, v[3] / norm);
-    const cplx common = std::polar(1.0, rng.uniform(-M_PI, M_PI));
-    jones_ = {{{common * a, -common * std::conj(b)}, {common * b, common * std::conj(a)}}};
+    jones_ = random_jones(rng);
   } else if (config_.rotation == Rotation::fixed) {
     jones_ = rotation_matrix(config_.rotation_angle, config_.rotation_phase);
   }
@@ -75,6 +80,18 @@ Channel::Channel(const ChannelConfig& config, Transmitter& transmitter)
   if (config_.pdl_db != 0.0) {
     jones_[0][1] *= pdl_loss();
     jones_[1][1] *= pdl_loss();
+  }
+
+  // loss of received Y, then a second rotation
+  if (config_.received_pdl_db != 0.0)
+    for (cplx& entry : jones_[1]) entry *= std::pow(10.0, -config_.received_pdl_db / 20.0);
+  if (config_.second_rotation) {
+    Rng rng(config_.seed * 0x9e3779b97f4a7c15ULL + 43);
+    const Jones second = random_jones(rng);
+    const Jones first = jones_;
+    for (int row = 0; row < kPols; ++row)
+      for (int column = 0; column < kPols; ++column)
+        jones_[row][column] = second[row][0] * first[0][column] + second[row][1] * first[1][column];
   }
   const std::vector<PolarizationJump> jumps = config_.jumps;
   config_.jumps.clear();
@@ -141,16 +158,30 @@ const std::array<cplx, kPols>& Channel::impaired_symbol(int64_t n) {
   return symbols_[static_cast<size_t>(n - first_symbol_)];
 }
 
-cplx Channel::field(int pol, double t) {
-  const double u = t / tx_period_;
+// one transmitted polarization at transmitted-symbol time u
+cplx Channel::transmitted(int pol, double u) {
   const auto low = static_cast<int64_t>(std::ceil(u - config_.pulse_span));
   const auto high = static_cast<int64_t>(std::floor(u + config_.pulse_span));
+  cplx sum = 0.0;
+  for (int64_t n = std::max<int64_t>(low, 0); n <= high; ++n) sum += pulse(u - static_cast<double>(n)) * impaired_symbol(n)[pol];
+  return sum;
+}
+
+cplx Channel::field(int pol, double t) {
+  const double u = t / tx_period_;
   cplx sum[kPols] = {};
-  for (int64_t n = std::max<int64_t>(low, 0); n <= high; ++n) {
-    const double weight = pulse(u - static_cast<double>(n));
-    const auto& symbol = impaired_symbol(n);
-    sum[0] += weight * symbol[0];
-    sum[1] += weight * symbol[1];
+  if (config_.dgd != 0.0) {
+    sum[0] = transmitted(0, u + 0.5 * config_.dgd);
+    sum[1] = transmitted(1, u - 0.5 * config_.dgd);
+  } else {
+    const auto low = static_cast<int64_t>(std::ceil(u - config_.pulse_span));
+    const auto high = static_cast<int64_t>(std::floor(u + config_.pulse_span));
+    for (int64_t n = std::max<int64_t>(low, 0); n <= high; ++n) {
+      const double weight = pulse(u - static_cast<double>(n));
+      const auto& symbol = impaired_symbol(n);
+      sum[0] += weight * symbol[0];
+      sum[1] += weight * symbol[1];
+    }
   }
   const cplx carrier = std::polar(1.0, 2.0 * M_PI * config_.freq_offset * t);
   const Jones* jones = &jones_;

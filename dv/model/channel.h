@@ -83,6 +83,10 @@ struct ChannelConfig {
   double rotation_angle = 0.0;  // Rotation::fixed, as PolarizationJump
   double rotation_phase = 0.0;
   double pdl_db = 0.0;          // loss of the second transmitted polarization
+  double dgd = 0.0;             // delay of transmitted Y against X ahead of the rotation, symbols
+  double received_pdl_db = 0.0;  // loss of received Y after the rotation
+  bool second_rotation = false;  // a further random rotation after that loss
+  int middle_run_limit = 0;      // longest run of 16-QAM middle-ring payload symbols, 0 for none
   std::vector<Slip> slips;
   std::vector<PhaseRamp> ramps;
   std::vector<PolarizationJump> jumps;
@@ -151,6 +155,7 @@ class Channel {
 
  private:
   cplx field(int pol, double t);
+  cplx transmitted(int pol, double u);
   double noise_sigma_at(double symbol) const;
   double pdl_loss() const;
   bool zero_at(double symbol) const;

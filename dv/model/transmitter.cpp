@@ -2,8 +2,11 @@
 
 namespace mkb {
 
-Transmitter::Transmitter(Modulation modulation, uint64_t seed)
-    : modulation_(modulation), seed_(seed), known_{known_symbols(0), known_symbols(1)} {}
+Transmitter::Transmitter(Modulation modulation, uint64_t seed, int middle_run_limit)
+    : modulation_(modulation),
+      seed_(seed),
+      middle_run_limit_(middle_run_limit),
+      known_{known_symbols(0), known_symbols(1)} {}
 
 const Transmitter::Words& Transmitter::words(int64_t superframe) {
   auto found = cache_.find(superframe);
@@ -16,6 +19,23 @@ const Transmitter::Words& Transmitter::words(int64_t superframe) {
     pol_words.resize(kPayload);
     for (auto& word : pol_words) word = static_cast<uint8_t>(rng.next() >> 60) & mask;
   }
+
+  // a symbol that would make the run too long moves to the ring of its
+  // in-phase level, so only the quadrature magnitude bit changes
+  if (modulation_ == Modulation::qam16 && middle_run_limit_ > 0)
+    for (auto& pol_words : generated) {
+      int run = 0;
+      for (int j = 0; j < kPayload; ++j) {
+        if (j % (kPilotPeriod - 1) == 0) run = 0;
+        uint8_t& word = pol_words[j];
+        const bool middle = ((word >> 1) & 1) != ((word >> 3) & 1);
+        run = middle ? run + 1 : 0;
+        if (run > middle_run_limit_) {
+          word = static_cast<uint8_t>((word & 0x7) | ((word << 2) & 0x8));
+          run = 0;
+        }
+      }
+    }
   return cache_.emplace(superframe, std::move(generated)).first->second;
 }
 

@@ -15,7 +15,9 @@ namespace mkb {
 // number, so any superframe can be rebuilt in any order.
 class Transmitter {
  public:
-  Transmitter(Modulation modulation, uint64_t seed);
+  // a positive middle_run_limit caps runs of 16-QAM payload symbols on the
+  // middle ring (one component 1, the other 3) between two pilots
+  Transmitter(Modulation modulation, uint64_t seed, int middle_run_limit = 0);
 
   Modulation modulation() const { return modulation_; }
 
@@ -35,6 +37,7 @@ class Transmitter {
 
   Modulation modulation_;
   uint64_t seed_;
+  int middle_run_limit_;
   std::array<KnownSymbols, kPols> known_;
   std::map<int64_t, Words> cache_;
 };

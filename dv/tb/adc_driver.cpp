@@ -6,7 +6,7 @@ namespace mkb {
 
 AdcDriver::AdcDriver(Dut& dut, const ChannelConfig& config)
     : dut_(dut),
-      transmitter_(std::make_unique<Transmitter>(config.modulation, config.seed)),
+      transmitter_(std::make_unique<Transmitter>(config.modulation, config.seed, config.middle_run_limit)),
       channel_(std::make_unique<Channel>(config, *transmitter_)) {
   dut_.attach(this);
 }
@@ -45,7 +45,14 @@ void AdcDriver::drive(uint64_t cycle) {
   }
 
   // the ADC runs through gaps, only the beat is withheld
-  const AdcBeat beat = channel_->next_beat(held_period_ > 0.0 ? held_period_ : pll_.sample_period(), inside(zeros_, edge));
+  AdcBeat beat;
+  if (source_) {
+    beat.first_symbol = -1e9;
+    for (auto& rail : beat.rail) rail.assign(kSamples, 0);
+    source_(beat);
+  } else {
+    beat = channel_->next_beat(held_period_ > 0.0 ? held_period_ : pll_.sample_period(), inside(zeros_, edge));
+  }
   presented_time_ = beat.first_symbol;
   if (beat_listener_) presented_beat_ = beat;
   top.adc_valid_i = presenting_;

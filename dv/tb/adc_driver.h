@@ -48,6 +48,11 @@ class AdcDriver : public Agent {
   // of the PLL's; 0 returns the instants to the PLL
   void hold_period(double period) { held_period_ = period; }
 
+  // while set, the source fills every beat in place of the channel, whose
+  // time stands still, and the beat belongs to no transmitted symbol
+  using BeatSource = std::function<void(AdcBeat&)>;
+  void set_source(BeatSource source) { source_ = std::move(source); }
+
   void sample(uint64_t cycle) override;
   void drive(uint64_t cycle) override;
 
@@ -67,6 +72,7 @@ class AdcDriver : public Agent {
   uint64_t presented_ = 0;
   double held_period_ = 0.0;
   BeatListener beat_listener_;
+  BeatSource source_;
   AdcBeat presented_beat_;
 };
 

@@ -51,6 +51,15 @@ ChannelConfig traffic_channel(Modulation modulation, uint64_t seed) {
   return channel;
 }
 
+ChannelConfig plain_channel(Modulation modulation, uint64_t seed) {
+  ChannelConfig channel = traffic_channel(modulation, seed);
+  channel.phase_noise_var = 0.0;
+  channel.iq_gain = {1.0, 1.0};
+  channel.iq_phase = {};
+  channel.dc = {};
+  return channel;
+}
+
 bool start_traffic(Bench& bench, Modulation modulation) {
   bench.run_until([&] { return !bench.reset.active(); }, 4 * Bench::kResetCycles, "rst_ni never released");
   const auto transfer = program_modulation(bench, modulation);

@@ -33,6 +33,8 @@ double ber_theory(Modulation modulation, double snr_db);
 const char* name_of(Modulation modulation);
 
 ChannelConfig traffic_channel(Modulation modulation, uint64_t seed);
+// the traffic channel without phase noise, I/Q imbalance and DC
+ChannelConfig plain_channel(Modulation modulation, uint64_t seed);
 bool start_traffic(Bench& bench, Modulation modulation);
 bool await_first_beat(Bench& bench);
 bool await_frames(Bench& bench, uint64_t count);
