@@ -62,6 +62,9 @@ const mkb::TestEntry kTests[] = {
     {"los", mkb::test_los},
     {"pol_off", mkb::test_pol_off},
     {"dd_returns", mkb::test_dd_returns},
+    {"timing_restart", mkb::test_timing_restart},
+    {"pol_return", mkb::test_pol_return},
+    {"dd_settle", mkb::test_dd_settle},
     {"offset_probe", mkb::test_offset_probe},
 };
 

@@ -523,3 +523,100 @@ void test_pol_off(const RunOptions& options) {
 }
 
 }  // namespace mkb
+
+namespace mkb {
+
+// Transmitted Y is off from the start for 6,000 clocks of 64 lanes, the same
+// symbols at every build, so acquisition times out several times on a channel
+// whose rows both carry X. After Y returns the attempt in progress may run to
+// its end, within the acquisition chapter's attempt bound, and the block must
+// then lock without a reset within one superframe and the 2^17 symbols of
+// target (c), the wait for a preamble and one lock time.
+void test_pol_return(const RunOptions& options) {
+  constexpr int kOffPol = 1;
+  constexpr uint64_t kOffCycles = 6000 * 64 / kLanes;
+  constexpr unsigned kTimingState = 1;
+  constexpr unsigned kLockedState = 7;
+  const Modulation modulation = Modulation::qpsk;
+  ChannelConfig channel = plain_channel(modulation, options.seed);
+  Rng rng(options.seed * 0x9fb21c651e98df25ULL + 13);
+  channel.freq_offset = rng.uniform(-0.01, 0.01);
+  channel.tx_clock_ppm = rng.uniform(-20.0, 20.0);
+  channel.polarization_off.push_back({kOffPol, 0.0, 1e18});
+
+  const uint64_t attempt = attempt_clocks(reset_value("ACQ_GUARD").value, reset_value("ACQ_TIMEOUT_FRAME").value);
+  const uint64_t lock_limit = kFrameCycles + kLockCycles;
+  Bench bench(options, channel, kStartCycles + kOffCycles + attempt + lock_limit + 8 * kFrameCycles);
+  checks().info(format("offset %+.4f, ADC clock %+.1f ppm, %s", channel.freq_offset, channel.tx_clock_ppm,
+                       seed_orientation_text(bench.adc.channel()).c_str()));
+  if (!start_case(bench, channel, CaseSettings{})) return;
+  bench.run(kOffCycles);
+
+  const auto counters = [&](const char* when) {
+    uint32_t timeouts = 0;
+    uint32_t singular = 0;
+    uint32_t guard = 0;
+    uint32_t state = 0;
+    if (!read_register(bench, MKB_CNT_TIMEOUTS, timeouts) || !read_register(bench, MKB_CNT_SINGULAR, singular) ||
+        !read_register(bench, MKB_CNT_GUARD_LIMIT, guard) || !read_register(bench, MKB_STATE, state))
+      return false;
+    checks().info(format("%s: CNT_TIMEOUTS %u, CNT_SINGULAR %u, CNT_GUARD_LIMIT %u, STATE 0x%04x", when, timeouts,
+                         singular, guard, state));
+    return true;
+  };
+  if (!counters("Y off")) return;
+
+  // Y back a superframe ahead, then the end of the attempt in progress and the lock
+  Channel& line = bench.adc.channel();
+  const double on = line.symbol_time() + kSuperframe;
+  line.end_polarization_off(kOffPol, on);
+  const uint64_t restored = bench.dut.cycle() + static_cast<uint64_t>(kSuperframe / kLanes);
+  const uint64_t silent_beats = bench.sink.beats();
+  uint64_t attempt_end = 0;
+  uint64_t locked = 0;
+  unsigned state = kTimingState;
+  on_acq_cycle([&](const AcqCycle& now) {
+    const uint64_t clock = bench.dut.cycle();
+    const bool entry = !now.reset && (now.state != state || now.timeout);
+    if (clock >= restored && entry && attempt_end == 0 && (now.state == kTimingState || now.state == kLockedState))
+      attempt_end = clock;
+    if (clock >= restored && locked == 0 && now.state == kLockedState) locked = clock;
+    state = now.state;
+  });
+  bench.run_until(
+      [&] {
+        const uint64_t clock = bench.dut.cycle();
+        return locked != 0 || (attempt_end != 0 && clock > attempt_end + lock_limit) || clock > restored + attempt;
+      },
+      kFrameCycles + attempt + lock_limit, "the lock wait ran out");
+  on_acq_cycle(nullptr);
+  if (!bench.running()) return;
+  checks().info(format("Y on again from transmitted symbol %.0f, the attempt in progress ended %llu symbols later",
+                       on, static_cast<unsigned long long>(attempt_end > restored ? (attempt_end - restored) * kLanes : 0)));
+  if (attempt_end == 0) {
+    checks().fail(bench.dut.cycle(), "acq",
+                  format("the attempt in progress at the return lasted over its bound of %llu clocks",
+                         static_cast<unsigned long long>(attempt)));
+    return;
+  }
+  if (locked == 0 || locked > attempt_end + lock_limit) {
+    counters("no lock");
+    checks().fail(bench.dut.cycle(), "acq",
+                  format("no lock within %llu symbols of the end of the attempt in progress at the return",
+                         static_cast<unsigned long long>(lock_limit * kLanes)));
+    return;
+  }
+  checks().info(format("locked %llu symbols after Y returned, %llu after the attempt in progress ended",
+                       static_cast<unsigned long long>((locked - restored) * kLanes),
+                       static_cast<unsigned long long>((locked - attempt_end) * kLanes)));
+  if (bench.sink.beats() != silent_beats)
+    checks().fail(locked, "axi",
+                  format("%llu output beats before the lock",
+                         static_cast<unsigned long long>(bench.sink.beats() - silent_beats)));
+  if (!await_frame_after(bench, bench.adc.next_tag(), "no superframe after the lock") || !await_frames(bench, 2))
+    return;
+  check_ber(bench, modulation, channel.snr_db, 2 * frame_bits(modulation) - kLlrsPerBeat);
+  counters("after the lock");
+}
+
+}  // namespace mkb

@@ -55,6 +55,9 @@ void test_ingress_range(const RunOptions& options);
 void test_los(const RunOptions& options);
 void test_pol_off(const RunOptions& options);
 void test_dd_returns(const RunOptions& options);
+void test_timing_restart(const RunOptions& options);
+void test_pol_return(const RunOptions& options);
+void test_dd_settle(const RunOptions& options);
 void test_offset_probe(const RunOptions& options);
 
 }  // namespace mkb

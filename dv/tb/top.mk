@@ -22,6 +22,7 @@ TOP_TESTS += target-cpr cpr-rewrite joint-r2 joint-entry-y-slip target-ber
 TOP_TESTS += monitor-qpsk monitor-qam16 monitor-offset capture
 TOP_TESTS += bypass
 TOP_TESTS += ingress-range los pol-off dd-returns
+TOP_TESTS += timing-restart pol-return dd-settle
 
 TOP_CXX := $(wildcard dv/tb/*.cpp) $(filter-out dv/model/test_%,$(wildcard dv/model/*.cpp))
 TOP_TAPS := $(wildcard dv/tb/*_taps.sv)
@@ -131,6 +132,7 @@ BUILDS_DIR ?= $(BUILD_DIR)/builds
 BUILDS_JOBS ?= 4
 BUILDS_SEEDS ?= 1 2 3 4
 BUILDS_CASES ?= qpsk qam16 slips relock backpressure sw-reset singular frontend-qpsk frontend-qam16
+BUILDS_CASES += timing-restart pol-return dd-settle
 BUILDS_TARGETS ?= lock-time slip-target-qpsk slip-target-qam16
 BUILDS_RUNS := $(foreach build,small large,$(foreach case,$(BUILDS_CASES),$(foreach seed,$(BUILDS_SEEDS),$(build)/$(case)/$(seed))))
 BUILDS_LARGE_TARGETS ?= target-cpr
