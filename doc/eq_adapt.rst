@@ -1088,7 +1088,8 @@ quadrants and NCO phases, changes of mode, modulation, radii, both step sizes an
 leakage, freeze, reseed pulses and held reseeds, offset estimates of 200 to
 12,000 clocks with restarts and a shifted seed after each, stray and held
 shifted-seed commands, row swaps, bypass windows,
-guard thresholds from 0 to 65,535 with the guard turned on and off, and
+guard thresholds from 0 to 65,535 with the guard turned on and off, reseeds
+and shifted seeds presented in the clock after a guard re-seed, and
 software resets in mid-traffic. The random banks are often singular, so the
 guard re-seeds hundreds of times a run. At every ``singular_event`` the
 testbench also checks, apart from the model, that a block's last beat was on
@@ -1147,17 +1148,19 @@ reach 15 dB on different polarizations.
      - Last result
    * - ``test-eq-adapt``, 200,000 clocks, seed 1
      - test
-     - pass, 11,472 blocks (3,861 DD), 5,943 loads, 4,985 banks judged,
-       900 guard re-seeds, 639 determinants checked and 261 skipped at a
-       clamp, 42 shifted seeds, 10 of them checked against a tone (written
-       diagonal, real and complex 2, 2 and 6 times, chosen 6, 1 and 3 times,
-       2 near a tie), 9 halvings of the offset sum and 31 of the
+     - pass, 11,472 blocks (3,861 DD), 4,808 loads, 3,879 banks judged,
+       329 guard re-seeds, 214 determinants checked and 115 skipped at a
+       clamp, 1,181 blocks dropped after a rewrite, 47 guard events withheld
+       for a seed, 70 shifted seeds, 10 of them checked against a tone
+       (written diagonal, real and complex 2, 2 and 6 times, chosen 6, 1 and
+       3 times, 2 near a tie), 9 halvings of the offset sum and 31 of the
        fourth-moment sums, no mismatch
    * - ``test-eq-adapt-small``, 100,000 clocks, CPR stream 99 clocks behind
      - small
-     - pass, 23,872 blocks (8,502 DD), 11,268 loads, 8,528 banks judged,
-       460 guard re-seeds, 240 determinants checked and 220 skipped at a
-       clamp, 15 shifted seeds, 6 of them checked against a tone (written
+     - pass, 23,872 blocks (8,502 DD), 8,635 loads, 6,053 banks judged,
+       149 guard re-seeds, 89 determinants checked and 60 skipped at a
+       clamp, 2,657 blocks dropped after a rewrite, 25 guard events withheld
+       for a seed, 25 shifted seeds, 6 of them checked against a tone (written
        diagonal, real and complex 4, 1 and 1 times, chosen 1, 3 and 2
        times), 4 halvings of the offset sum and 9 of the fourth-moment sums,
        no mismatch
@@ -1178,11 +1181,10 @@ reach 15 dB on different polarizations.
        over blocks 130 to 139 after the software reset, 21.4 and 21.8 dB
        after the row swap, z at 21.3 and 21.6 dB with ``error_power`` 29 at
        the end of DD. No guard event up to block 647, events at blocks 698,
-       737 and 776 with X on both inputs and at block 905 while Y converged
-       again, each on a block end with the DC determinant equal to the X
-       row's DC energy (25,166, 23,164, 28,832 and 91,226). 23.0 and 22.9 dB
-       on different polarizations over blocks 1,008 to 1,047. 16,728 beats and
-       1,037 swaps without a mismatch
+       737 and 785 with X on both inputs and none after, each on a block end
+       with the DC determinant equal to the X row's DC energy (25,166, 21,810
+       and 23,130). 23.1 and 23.0 dB on different polarizations over blocks
+       1,008 to 1,047. 16,728 beats and 1,029 swaps without a mismatch
 
 The loop test runs on the test build only. The DD check relies on the
 harness stand-in, not on the real frequency-offset unit and carrier recovery.
@@ -1195,6 +1197,10 @@ line finds its beat written and not yet overwritten, that the first valid beat
 of each stream after an invalid one restarts, that the CPR stream's tags step
 by ``LANES``, that no beat enters the gradient while the history is rebuilt
 after a switch, that a finished gradient comes with a block's last beat, that
+a rewrite starts the settling count and drops the blocks in flight, that a
+beat reaching a port while the unit settles is frozen, that no block update
+follows a rewrite in the next clock, that a seed that follows a guard
+re-seed withholds its event, that
 every load follows an accumulator write, that a guard re-seed replaces a block
 update and is loaded, that bypass drops a guard request, that a flush clears
 the guard's judgements, that \|D\|\ :sup:`2` never exceeds

@@ -149,6 +149,8 @@ class EqAdaptModel {
   // events withheld for a seed that follows
   int64_t dropped_blocks() const { return dropped_blocks_; }
   int64_t withheld_events() const { return withheld_events_; }
+  // a guard re-seed was written at the end of the last clock
+  bool guard_reseed_written() const { return reseed_events_.count(cycle_ + 1) != 0; }
   int64_t seed_halvings() const { return seed_halvings_; }
   Cplx seed_sum() const { return seed_sum_; }
   const std::array<int64_t, kSeedRows>& fourth_sums() const { return fourth_sums_; }

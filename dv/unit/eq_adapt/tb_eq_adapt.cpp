@@ -92,6 +92,8 @@ int main(int argc, char** argv) {
   auto dut = std::make_unique<Vmkb_eq_adapt>();
   EqAdaptModel model;
   Stimulus stim(seed);
+  // a generator of its own keeps the rest of the stimulus as it was
+  Stimulus follow(seed ^ 0x5eedULL);
 
   Packed in_meta(meta::kWidth), out_meta(meta::kWidth), cpr_meta(meta::kWidth);
   Packed in_sample(kSampleBeatW), out_sym(kSymBeatW);
@@ -238,6 +240,14 @@ int main(int argc, char** argv) {
       ctl.reseed = false;
       bypass_left = 0;
       ctl.bypass = false;
+    }
+    // a seed right after a guard re-seed, as acquisition control gives at a timeout
+    if (!episode_clean && model.guard_reseed_written() && follow.chance(0.3)) {
+      if (follow.chance(0.5)) {
+        ctl.reseed = true;
+      } else {
+        ctl.shift_seed = true;
+      }
     }
     if (stim.chance(0.002)) ctl.singular_enable = stim.chance(0.85);
     if (stim.chance(0.002)) {
@@ -598,6 +608,7 @@ int main(int argc, char** argv) {
   const bool exercised = model.blocks_done() > 100 && model.dd_blocks_done() > 30 &&
                          nontrivial_loads > 100 && determinants_checked > 10 &&
                          model.shifted_seeds() >= cycles / 10000 && tone_checks >= cycles / 40000 &&
+                         model.dropped_blocks() > 0 && model.withheld_events() > 0 &&
                          model.seed_halvings() > 0 && orientation_checks[0] > 0 && orientation_checks[1] > 0 &&
                          orientation_checks[2] > 0 && best_checks[0] > 0 && best_checks[1] > 0 && best_checks[2] > 0;
   if (!exercised) std::printf("stimulus did not exercise the update\n");

@@ -190,7 +190,6 @@ Tests that fail today stay in `make test` and are listed here; the test runner r
 - `make pnr` was not run on this RTL. The last layout run (46 of 46 units, parts and glues routed, every routed netlist equivalent) is of the RTL before this round's changes and used the old port delays of 30 % of the period, while `syn/mkb.sdc`, which the layout also reads, now holds the budgets above. No layout exists of a whole build.
 - At the large build the DD state lasts 64 blocks, while a DD update takes 130 blocks to reach the taps, so lock is declared before the equalizer has used a DD-updated tap set and the taps keep settling for several superframes after it. On the RTL before the seed orientation this made the strong I/Q imbalance case of `test-top-frontend-qam16` miss on seed 2 (106 errors against 100, no slip, 47, 37 and 22 errors in its three counted superframes; over 15 superframes 375 against 499.9). With the final RTL the case passes on seeds 1 to 4, but the margin depends on the RDE solution the equalizer starts DD from. Counting the DD state from the first DD coefficient load would cost about 8,300 symbols of a lock budget that is already over 2^17 when every state runs to its bound (acquisition chapter, Lock budget), and has not been done. After lock the frequency-offset step also rises by 300 to 1,080 NCO units for 8 to 12 superframes before it returns; the cause has not been found.
 - The seed orientation is chosen from fourth moments summed over TIMING on 4 lanes at the test and small builds and 16 at the large build. Over 150 channels per build it took the channel's best orientation 137 to 139 times and never left an output within 0.148 of an equal split, and every channel locked in its first attempt, but the block's estimate is noisier than an ideal float simulation of the same statistic (at 4 lanes at the large build one channel took an orientation 0.059 from an equal split), which has not been traced. `test-eq-adapt-large` (outside CI) is bit exact but fails its stimulus check, because 50,000 clocks give only two tone checks and no halving of the offset sum.
-- A guard request still pending in the adaptation when a reseed is written is not flushed, so its re-seeded Y row can load after the reseed. Acquisition control ignores the guard events that this can raise in LOS and TIMING, but the Y row is still overwritten once.
 - Early losses (a LOCKED visit whose first pilot window fails) are counted in `CNT_EARLY_LOSSES`, and the cycle through the seed orientations that a channel would make if every orientation failed its first window has no bound across attempts (acquisition chapter). A slip count in the first window was tried as a second early-loss test and removed, because at 15 dB with σp² 1e-3 a separated 16-QAM channel slips as often as a mixed one at 18 dB.
 - `test-top-joint-entry-y-slip` fails on seed 6 at the test build: a natural Y slip of the carrier recovery 460 symbols before the placed one leaves the level of the case's relative-phase check a quadrant off, while the relative phase itself returns to its level and the BER outside the windows is 3.9e-4. It passes on seeds 1 to 5, 7 and 8 at the test and small builds and 1 to 4 at the large build.
 - The carrier recovery unit testbench at 64 lanes (`make cpr-unit CPR_LANES=64`, outside CI) passes 29 of 30 cases, every one bit exact. The grid case at α 0.9, L 1 fails its own sensitivity check: a weight one power too high is caught in 48.9 % of V(k) against 90 %, because at 64 lanes the table part of the tolerance is about 0.35 times the mean term. The design's largest error is 0.014 of the tolerance. A tighter tolerance would have to be derived from the carrier recovery chapter's Accuracy section.
