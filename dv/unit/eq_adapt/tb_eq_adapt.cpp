@@ -92,6 +92,8 @@ int main(int argc, char** argv) {
   auto dut = std::make_unique<Vmkb_eq_adapt>();
   EqAdaptModel model;
   Stimulus stim(seed);
+  // a generator of its own keeps the rest of the stimulus as it was
+  Stimulus follow(seed ^ 0x5eedULL);
 
   Packed in_meta(meta::kWidth), out_meta(meta::kWidth), cpr_meta(meta::kWidth);
   Packed in_sample(kSampleBeatW), out_sym(kSymBeatW);
@@ -243,6 +245,14 @@ int main(int argc, char** argv) {
       bypass_left = 0;
       ctl.bypass = false;
     }
+    // a seed right after a guard re-seed, as acquisition control gives at a timeout
+    if (!episode_clean && model.guard_reseed_written() && follow.chance(0.3)) {
+      if (follow.chance(0.5)) {
+        ctl.reseed = true;
+      } else {
+        ctl.shift_seed = true;
+      }
+    }
     if (stim.chance(0.002)) ctl.singular_enable = stim.chance(0.85);
     if (stim.chance(0.002)) {
       static const int64_t kThresholds[] = {0, 1024, 16384, 40000, 65535};
@@ -338,6 +348,7 @@ int main(int argc, char** argv) {
     cpr.nco_step = static_cast<uint32_t>(stim.uniform(0, (1 << 20) - 1));
 
     const bool bank_swap = stim.chance(0.05);
+    out.bank_swap = bank_swap;
 
     // drive the ports
     pack_meta(in_meta, in.valid, in.restart, in_stop, in.tag);
@@ -589,6 +600,8 @@ int main(int argc, char** argv) {
               static_cast<long long>(model.dd_blocks_done()),
               static_cast<long long>(model.writes_done()), static_cast<long long>(loads_seen),
               static_cast<long long>(nontrivial_loads), static_cast<long long>(saturated));
+  std::printf("blocks after a rewrite: %lld dropped, %lld guard events withheld for a seed\n",
+              static_cast<long long>(model.dropped_blocks()), static_cast<long long>(model.withheld_events()));
   std::printf("shifted seeds %lld written, %lld checked against a tone (%lld/%lld/%lld diagonal, real, complex), "
               "%lld halvings of the offset sum\n",
               static_cast<long long>(model.shifted_seeds()), static_cast<long long>(tone_checks),
@@ -602,6 +615,7 @@ int main(int argc, char** argv) {
   const bool exercised = model.blocks_done() > 100 && model.dd_blocks_done() > 30 &&
                          nontrivial_loads > 100 && determinants_checked > 10 &&
                          model.shifted_seeds() >= cycles / 10000 && tone_checks >= cycles / 40000 &&
+                         model.dropped_blocks() > 0 && model.withheld_events() > 0 &&
                          model.seed_halvings() > 0 && orientation_checks[0] > 0 && orientation_checks[1] > 0 &&
                          orientation_checks[2] > 0 && best_checks[0] > 0 && best_checks[1] > 0 && best_checks[2] > 0;
   if (!exercised) std::printf("stimulus did not exercise the update\n");
