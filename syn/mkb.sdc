@@ -80,8 +80,41 @@ set input_budgets [dict create \
 set in_place_units [list mkb_rst_sync mkb_regs mkb_acq mkb_frame mkb_gearbox mkb_skid mkb_capture]
 set in_place_budget [expr {0.70 * $clock_period}]
 
-set input_min [expr {0.05 * $clock_period}]
-set output_min [expr {0.05 * $clock_period}]
+# A glue laid out with its parts cut out has a port for every pin of a part,
+# named after the part. A path from an input of the unit through the glue to
+# a part is timed whole in the synthesis run of the unit, so the glue takes
+# 70 % on every port, as a unit timed in place does.
+set cut_pins [get_ports -quiet box_*]
+
+# hold budgets
+# Every input is credited with data that holds 5 % of the period after the
+# clock edge at its module's clock port. An output must hold its value that
+# long and 30 ps more, because the clock pins of two units whose trees are
+# built separately may differ by that much at the top. Its minimum delay is
+# therefore minus the sum, and each run checks its own side of a connection
+# between units, or between a glue and its parts. The block's pins take the
+# same credit and hold from the chip.
+set hold_credit [expr {0.05 * $clock_period}]
+set tree_skew 30
+set input_min $hold_credit
+set output_min [expr {-($hold_credit + $tree_skew)}]
+
+# clock uncertainty
+# Setup takes 35 ps, 2 % of the period, for the cycle jitter of the clock.
+# Hold takes 15 ps of margin for variation along the trees, because no derate
+# is set. The skew between separately built trees is in the port minimum
+# delays above, since inside one run the propagated tree gives it exactly.
+set_clock_uncertainty -setup 35 [get_clocks clk_i]
+set_clock_uncertainty -hold 15 [get_clocks clk_i]
+
+# port drive and load
+# Every input but the clock is driven as if by the output port buffer of
+# another unit, and every output drives the input of such a buffer (0.51 fF)
+# and about 20 um of wire at 0.17 fF/um before the first repeater of the top.
+# The chip is taken to drive and load the block's pins alike. The cell is
+# named without its library, so each corner takes its own.
+set port_buffer BUFx2_ASAP7_75t_R
+set port_load 4
 
 # some tools return the design as an object, others by its name
 set design [current_design]
@@ -91,11 +124,11 @@ set output_default $output_budget
 if {$design eq "mkb_top"} {
   set input_default $block_budget
   set output_default $block_budget
-} elseif {$design in $in_place_units} {
+} elseif {$design in $in_place_units || [llength $cut_pins] > 0} {
   set input_default $in_place_budget
   set output_default $in_place_budget
 }
-if {[dict exists $module_output_budgets $design]} {
+if {[dict exists $module_output_budgets $design] && [llength $cut_pins] == 0} {
   set output_default [dict get $module_output_budgets $design]
 }
 
@@ -104,6 +137,8 @@ set_input_delay -clock clk_i -max [expr {$clock_period - $input_default}] $input
 set_input_delay -clock clk_i -min $input_min $inputs
 set_output_delay -clock clk_i -max [expr {$clock_period - $output_default}] [all_outputs]
 set_output_delay -clock clk_i -min $output_min [all_outputs]
+set_driving_cell -lib_cell $port_buffer -pin Y $inputs
+set_load $port_load [all_outputs]
 
 set port_budgets {}
 if {$design ne "mkb_top"} {
