@@ -189,8 +189,8 @@ multipliers:
 	  | tee $(MULTIPLIER_DIR)/counts.txt
 
 # Each unit is synthesized, laid out to the routed design and checked
-# against its RTL at the test build, one unit at a time, outside CI. A unit
-# that fails is reported and the others still run.
+# against its RTL at the test build, outside CI. A unit that fails is
+# reported and the others still run.
 PNR_BUILD ?= test
 PNR_UNITS ?= mkb_acq mkb_slip mkb_gearbox mkb_regs mkb_capture mkb_skid mkb_ted mkb_demap mkb_frame
 
@@ -236,15 +236,24 @@ PNR_DIR := $(BUILD_DIR)/pnr
 PNR_CORES ?= 4
 PNR_ALL = $(PNR_UNITS) $(PNR_PARTS) $(PNR_GLUE)
 
+# Layouts run PNR_JOBS at a time, each with PNR_CORES cores. The longest runs
+# are started first, so that no long run is left alone at the end, and a run
+# starts only once PNR_FREE_GB of memory is free, because a layout of tens of
+# thousands of cells takes several GB.
+PNR_JOBS ?= 1
+PNR_FREE_GB ?= 0
+PNR_LONG := mkb_eq_adapt_dd mkb_monitor_phase mkb_cpr_phasor mkb_foe_estimator mkb_eq_adapt_grad \
+  mkb_eq_adapt_update mkb_ingress_gain mkb_cpr_tentative mkb_demap
+PNR_ORDER = $(filter $(PNR_ALL),$(PNR_LONG)) $(filter-out $(PNR_LONG),$(PNR_ALL))
+
 pnr:
-	@mkdir -p $(PNR_DIR); failed=; \
-	for unit in $(PNR_ALL); do \
-	  $(MAKE) --no-print-directory pnr-$$unit || failed="$$failed $$unit"; \
-	done; \
-	$(PYTHON) tools/pnr_check.py $(addprefix $(PNR_DIR)/,$(PNR_ALL)) | tee $(PNR_DIR)/results.txt; \
-	if [ -n "$$failed" ]; then echo "error: failed:$$failed" >&2; exit 1; fi
+	@mkdir -p $(PNR_DIR); status=0; \
+	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) --output-sync=target $(addprefix pnr-,$(PNR_ORDER)) || status=1; \
+	$(PYTHON) tools/pnr_check.py $(addprefix $(PNR_DIR)/,$(PNR_ALL)) | tee $(PNR_DIR)/results.txt || status=1; \
+	exit $$status
 
 pnr-%:
+	@while [ $$(free -g | awk '/^Mem:/ {print $$7}') -lt $(PNR_FREE_GB) ]; do sleep 20; done
 	$(call pnr_run,$*)
 
 clean:
