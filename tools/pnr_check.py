@@ -50,6 +50,53 @@ def number(text, where):
         raise Missing(f"{where}: {text!r} is no number") from None
 
 
+def expand(name, width):
+    return [name] if width is None else [f"{name}[{bit}]" for bit in range(width)]
+
+
+def read_ports(path):
+    """Inputs and outputs of the routed netlist, bit by bit, the clock left out."""
+    if not path.is_file():
+        raise Missing(f"{path} is missing")
+    header = re.search(r"^module\s+\S+\s*\((.*?)\);(.*?)^\s*(?:wire|assign|\w+\s+\w+\s*\()",
+                       path.read_text(), re.M | re.S)
+    if header is None:
+        raise Missing(f"{path}: no module header")
+    ports = {"input": set(), "output": set()}
+    for direction, msb, lsb, names in re.findall(
+            r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s*)?([^;]+);", header.group(2), re.M):
+        width = abs(int(msb) - int(lsb)) + 1 if msb else None
+        for name in names.split(","):
+            ports[direction].update(expand(name.strip(), width))
+    ports["input"].discard("clk_i")
+    if not ports["input"] or not ports["output"]:
+        raise Missing(f"{path}: no ports found")
+    return ports
+
+
+def read_constraints(path, ports):
+    """Clock uncertainty and port minimum delays of the final constraints."""
+    if not path.is_file():
+        raise Missing(f"{path} is missing")
+    text = path.read_text()
+    uncertainty = dict(re.findall(r"^set_clock_uncertainty -(setup|hold) (\S+) ", text, re.M))
+    delays = {}
+    for kind, value, limit, port in re.findall(
+            r"^set_(input|output)_delay (\S+) -clock \S+ \S+ -(min|max) .*\{([^}]+)\}\]$", text, re.M):
+        delays[(kind, limit, port)] = float(value)
+    for kind in ("input", "output"):
+        for port in ports[kind]:
+            for limit in ("min", "max"):
+                if (kind, limit, port) not in delays:
+                    raise Missing(f"{path}: no {limit} delay on {kind} {port}")
+    return {
+        "uncertainty_setup": float(uncertainty.get("setup", 0)),
+        "uncertainty_hold": float(uncertainty.get("hold", 0)),
+        "input_min": max(delays[("input", "min", port)] for port in ports["input"]),
+        "output_min": max(delays[("output", "min", port)] for port in ports["output"]),
+    }
+
+
 def unit_results(folder):
     unit = folder.name
     logs = folder / "logs/asap7" / unit / "base"
@@ -80,6 +127,9 @@ def unit_results(folder):
     if golden_x is None:
         raise Missing(f"{job}: no golden_x")
 
+    results = folder / "results/asap7" / unit / "base"
+    constraints = read_constraints(results / "6_final.sdc", read_ports(results / "6_final.v"))
+
     report = logs / "6_report.json"
     cells = (read_metric(report, "finish__design__instance__count__stdcell")
              - read_metric(report, "finish__design__instance__count__class:tap_cell")
@@ -91,6 +141,7 @@ def unit_results(folder):
         "area": read_metric(report, "finish__design__instance__area"),
         "utilization": read_metric(report, "finish__design__instance__utilization"),
         "slack": slacks,
+        "constraints": constraints,
         "wiring_faults": int(number(signoff["wiring_faults"], reports / "signoff.txt")),
         "drc": read_metric(logs / "5_2_route.json", "detailedroute__route__drc_errors"),
         "layout_status": status["layout"][0],
@@ -109,6 +160,13 @@ def faults(result):
     for key, slack in result["slack"].items():
         if slack < 0:
             found.append(f"{key} slack {slack:+.1f} ps")
+    constraints = result["constraints"]
+    for check in ("setup", "hold"):
+        if constraints[f"uncertainty_{check}"] <= 0:
+            found.append(f"no {check} uncertainty")
+    if constraints["output_min"] > -constraints["input_min"]:
+        found.append(f"outputs held {-constraints['output_min']:.1f} ps, less than the input credit "
+                     f"of {constraints['input_min']:.1f} ps")
     if result["wiring_faults"] != 0:
         found.append(f"{result['wiring_faults']} wiring faults")
     if result["drc"] != 0:
@@ -120,20 +178,23 @@ def faults(result):
 
 def row(result):
     slack = result["slack"]
+    constraints = result["constraints"]
     return (f"{result['unit']:<20} {result['cells']:>7} {result['area']:>9.1f} "
             f"{100 * result['utilization']:>5.1f} % "
             + " ".join(f"{slack[f'{check} {corner}']:>+7.1f}"
                        for corner in CORNERS for check in ("setup", "hold"))
             + f" {result['drc']:>4} {result['eqcheck_status']:>3} "
+            f"{constraints['uncertainty_setup']:>4.0f} {constraints['uncertainty_hold']:>4.0f} "
+            f"{constraints['input_min']:>+6.1f} {constraints['output_min']:>+7.1f} "
             f"{result['layout_s']:>6} {result['eqcheck_s']:>6}")
 
 
 def main():
     folders = [Path(arg) for arg in sys.argv[1:]]
     print("unit                   cells      area  util   setup    hold   setup    hold  drc  eq"
-          "  layout     eq         build")
+          "  unc. unc.  input  output  layout     eq         build")
     print("                                  um2           WC      WC      BC      BC"
-          "       exit    s      s")
+          "       exit setup hold    min     min    s      s")
     failed = False
     for folder in folders:
         try:

@@ -167,7 +167,7 @@ $(SYNTH_EXE) ref --top $(1) $(addprefix --lib ,$(PNR_EQ_LIBS)) -D MKB_ASAP7_MACR
 $(if $(PNR_BOXES_$(1)),$(PYTHON) syn/pnr_glue.py $(call pnr_synth_dir,$(1))/$(1).v $(PNR_DIR)/$(1)/eq/ref.v.boxes $(1) \
   $(PNR_EQ_LIBS) -o $(PNR_DIR)/$(1)/glue.v $(PNR_DIR)/$(1)/wrapper.v)
 start=$$(date +%s); status=0; \
-$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+$(MAKE) --no-print-directory -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
   DESIGN_NAME=$(1) WORK_HOME=$(abspath $(PNR_DIR)/$(1)) OPENROAD_EXE=$$(command -v $(PNR_EXE)) \
   SYNTH_NETLIST_FILES=$(abspath $(call pnr_netlist,$(1))) NUM_CORES=$(PNR_CORES) \
   POST_FINAL_REPORT_TCL=$(abspath tools/pnr_report.tcl) finish > $(PNR_DIR)/$(1)/flow.log 2>&1 || status=$$?; \
