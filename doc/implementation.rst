@@ -414,8 +414,8 @@ its ports a budget: the time of the cycle that the module spends on its side
 of the port, counted from the clock edge at its clock port. An output must
 reach its port its budget after the clock edge, and an input has its budget
 from the port to the registers behind it. The maximum delay of a port is the
-period less its budget, and its minimum delay is 5 % of the period. The
-reset input is untimed in synthesis.
+period less its budget, and its minimum delay follows the hold budgets of
+`Hold and clock uncertainty`_. The reset input is untimed in synthesis.
 
 The budgets follow one rule. Along every connection, the output budget of
 the driver, the wire and glue between the two modules and the input budget
@@ -713,6 +713,71 @@ inputs that a unit leaves unused are left out.
      - ``srst_i`` (80 %), ``cfg_i`` (80 %), ``arm_i``, ``trigger_software_i``, ``trigger_slip_i``, ``trigger_lock_loss_i``, ``eq_meta_i``, ``eq_sym_i``, ``cpr_meta_i``, ``cpr_z_i``, ``read_i``, ``read_addr_i``
      - ``armed_o``, ``done_o``
      - ``read_data_o``, ``filling_o``
+
+Hold and clock uncertainty
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The minimum delays of the ports compose along every connection, as the
+budgets do. Every input is credited with data that holds for 87 ps, 5 % of
+the period, after the clock edge at the clock port of its module, so its
+minimum delay is +87 ps. Every output must hold its value for 117 ps after
+the edge at its own clock port, so its minimum delay is −117 ps. The
+difference of 30 ps is the skew allowed between the clock pins of two
+units, whose clock trees are built in separate runs. The clock of the top
+must reach the clock pins of two connected units within that skew at each
+corner, and in setup the same skew is taken from the time left for the wire
+and glue. Each run therefore checks its own side of a connection: the
+driver that its output holds long enough, and the receiver that its
+registers are safe behind the credit.
+This holds for every connection between units in ``mkb_top`` and between
+the glue of a split unit and its parts. The pins of ``mkb_top`` take the
+same credit and hold against the chip.
+
+Inside one run the propagated clock tree gives the skew between two
+registers exactly, so the hold uncertainty is only a margin for variation
+along the trees, because no derate is set. The setup uncertainty is the
+cycle jitter of the clock. Both runs of a connection count the uncertainty
+at their ports, so a connection between two units holds 35 ps more for
+jitter than it needs, out of the 174 ps that the budgets leave for the wire
+and glue, and 15 ps more for hold.
+
+.. list-table:: Hold budgets, uncertainty, drive and load in ``syn/mkb.sdc``
+   :header-rows: 1
+
+   * - Constraint
+     - Value
+     - Reason
+   * - Minimum delay of every input
+     - +87 ps
+     - The credit of 5 % of the period.
+   * - Minimum delay of every output
+     - −117 ps
+     - The credit of the receiver and 30 ps of skew between the clock pins
+       of two units.
+   * - Setup uncertainty
+     - 35 ps
+     - Cycle jitter of the 575 MHz clock, 2 % of the period.
+   * - Hold uncertainty
+     - 15 ps
+     - Variation along the clock trees, with no derate set.
+   * - Driving cell of every input but the clock
+     - ``BUFx2_ASAP7_75t_R``
+     - The output port buffer of another unit.
+   * - Load of every output
+     - 4 fF
+     - The input of such a buffer (0.51 fF) and about 20 µm of wire at
+       0.17 fF/µm before the first repeater of the top.
+
+The driving cell is named without its library, so each corner takes its
+own. The layout writes the constraints of each of its stages with the slow
+library named on these lines, and its timer still takes the fast cell at
+BC: in a check of one port the input slew was 5.2 ps at BC and 10.5 ps at
+WC with and without the library named. Timing views of a unit for a
+hierarchical assembly, which the flow does not make, must be made from
+``syn/mkb.sdc`` itself, not from those stage files.
+
+Synthesis is judged on setup alone, and the box model has no minimum delay,
+so hold is checked and repaired in the layout of each unit at both corners.
 
 Outputs late against their budgets
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1470,10 +1535,11 @@ Layout
 ``make pnr`` lays out the design unit by unit at the test build. Each unit
 is synthesized alone, placed and routed by the router under the stock
 OpenROAD flow scripts from the synthesized netlist, and its routed netlist
-is then checked for equivalence with its RTL. The units run one at a time,
-all with the configuration ``syn/config.mk`` and the constraints
-``syn/mkb.sdc``. ``make pnr-UNIT`` runs one unit, and ``PNR_UNITS`` and
-``PNR_PARTS`` set the lists. The tools and their options are given in
+is then checked for equivalence with its RTL. All units run with the
+configuration ``syn/config.mk`` and the constraints ``syn/mkb.sdc``,
+``PNR_JOBS`` of them side by side with ``PNR_CORES`` cores each.
+``make pnr-UNIT`` runs one unit, and ``PNR_UNITS`` and ``PNR_PARTS`` set
+the lists. The tools and their options are given in
 ``tools/README.rst``.
 
 Setup
@@ -1487,10 +1553,16 @@ halo of 2 µm. At the test build ``mkb_capture`` and the adaptation's
 delay line hold macros.
 
 The layout reads the same constraints as synthesis, ``syn/mkb.sdc``, so
-every port but the clock takes the maximum delay of its budget and a
-minimum delay of 5 % of the period (see `Ports of the units`_). The layouts
-below were run under earlier constraints, with a maximum delay of 30 % of
-the period on every port, and have not been repeated under the budgets.
+every port but the clock takes the maximum delay of its budget and the
+minimum delay of the hold budgets, every input the driving cell and every
+output the load, and the clock its setup and hold uncertainty (see `Ports of
+the units`_ and `Hold and clock uncertainty`_). The glue of a split unit,
+laid out with its parts cut out, takes 70 % on every port, as a unit timed
+in place does, because a path from a pin of the unit through the glue into
+a part is timed in the synthesis run of the unit. The layouts below
+were run under earlier constraints, with a maximum delay of 30 % and a
+minimum delay of 5 % of the period on every port and no uncertainty, and
+have not been repeated under the current ones.
 At the top, ``rst_ni`` reaches only the reset synchronizer and is a false
 path. In a unit it is the synchronized reset, so the layout of a unit times
 it against the recovery and removal checks of the registers
