@@ -82,8 +82,8 @@ set in_place_budget [expr {0.70 * $clock_period}]
 
 # A glue laid out with its parts cut out has a port for every pin of a part,
 # named after the part. A path from an input of the unit through the glue to
-# a part is timed whole in the synthesis run of the unit, so the glue takes
-# 70 % on every port, as a unit timed in place does.
+# a part is timed in the synthesis run of the unit, so the glue takes 70 % on
+# every port, as a unit timed in place does.
 set cut_pins [get_ports -quiet box_*]
 
 # hold budgets
