@@ -18,6 +18,10 @@ export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(ma
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
+# Hold is repaired to 10 ps, because the routing after the last repair moves
+# a slack by a few ps (an output of the register file ended at -0.2 ps at BC).
+export HOLD_SLACK_MARGIN = 10
+
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 
