@@ -1550,7 +1550,9 @@ The layout is timed at two corners, WC (slow cells, 0.63 V, 100 °C) and BC
 core is sized for 40 % utilization of the synthesized cells and placed at a
 density of 0.60. The RAM macros are read in every run and are placed with a
 halo of 2 µm. At the test build ``mkb_capture`` and the adaptation's
-delay line hold macros.
+delay line hold macros. Hold is repaired to a slack of 10 ps
+(``HOLD_SLACK_MARGIN``), because the routing after the last repair moves a
+slack by a few ps.
 
 The layout reads the same constraints as synthesis, ``syn/mkb.sdc``, so
 every port but the clock takes the maximum delay of its budget and the
