@@ -195,7 +195,7 @@ Tests that fail today stay in `make test` and are listed here; the test runner r
 - `test-top-joint-entry-y-slip` fails on seed 6 at the test build: a natural Y slip of the carrier recovery 460 symbols before the placed one leaves the level of the case's relative-phase check a quadrant off, while the relative phase itself returns to its level and the BER outside the windows is 3.9e-4. It passes on seeds 1 to 5, 7 and 8 at the test and small builds and 1 to 4 at the large build.
 - The carrier recovery unit testbench at 64 lanes (`make cpr-unit CPR_LANES=64`, outside CI) passes 29 of 30 cases, every one bit exact. The grid case at α 0.9, L 1 fails its own sensitivity check: a weight one power too high is caught in 48.9 % of V(k) against 90 %, because at 64 lanes the table part of the tolerance is about 0.35 times the mean term. The design's largest error is 0.014 of the tolerance. A tighter tolerance would have to be derived from the carrier recovery chapter's Accuracy section.
 - The slip unit's enable, written under traffic, was seen to take effect one clock later in the design than in the model in a planted run of the slip test; the slip chapter does not say which clock's enable applies to a beat, and no test writes it under traffic.
-- `test-top-modulation` passes at the test build on seeds 1, 3, 4 and 5 and fails on seed 2 with one bit error in the second 16-QAM superframe after a rewrite; at the small build seed 1 fails with one bit error in the fourth. Every unit stays bit exact with the model, every beat is packed in the modulation it was sent in, and no LLR is zero, so the change of modulation itself is not at fault. The cause is not traced; a run of 16 or more middle-ring 16-QAM symbols, whose fourth-power window sum is zero, is the suspected one.
+- `test-top-modulation` passes at the test build on seeds 1, 3, 4 and 5 and fails on seed 2 with one bit error in the second 16-QAM superframe after a rewrite; at the small build seed 1 fails with one bit error in the fourth, and seeds 2 and 3 pass. Every unit stays bit exact with the model, every beat is packed in the modulation it was sent in, and no LLR is zero, so the change of modulation itself is not at fault. The cause is not traced; a run of 16 or more middle-ring 16-QAM symbols, whose fourth-power window sum is zero, is the suspected one.
 - `test-top-backend` is written for the test build: its four cases start the ADC one symbol apart so that superframes start in the first and the last lane at 4 lanes. At the small and large builds every case corrects its slips, but the lane check fails (lanes 7 to 10 of 16 at the small build).
 - Deviations from the wording of the requirements, each with its reason in the design overview. Tentative decisions are made from a feed-forward fourth-power reference and not from the carried-in DA reference, because the carried-in reference is at least one recursion latency old (0.32 rad of drift at 64 lanes at target (b), beyond the 16-QAM decision margin). A slip does not restart the carrier recovery's window: the slip unit corrects the quadrant of every symbol in flight, and a consistent rotation of r and m̃ leaves r·m̃* and so the window unchanged.
 - Target (b) passes against the causal float chain model, but the model is worse than the block (penalty −0.30 dB on seed 1 on the current RTL, with the model's CMA started from the shifted seed as the block's). Above 18 dB a single carrier-recovery slip of the model that the block did not make doubles the model's count, and over seeds 1 and 2 the two slip about equally often. The model takes its ADC instants from the block's own timing loop, which its interpolator only follows. It runs the ingress loops ahead of its interpolator at a fixed step without the acquisition schedule, follows a fixed acquisition schedule in place of lock detection and frame search, keeps its frequency-offset average across the entry to FOE, and has no deskew, singularity guard or weak-beat rule (design overview, Float chain model). At 64 lanes it has been run against the large build's ADC samples by the offset probe and the slip-rate run.
