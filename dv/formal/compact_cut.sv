@@ -11,7 +11,6 @@ module mkb_gearbox_compact
     input  logic                                       srst_i,
     input  meta_t                                      meta_i,
     input  llr_beat_t                                  llr_i,
-    input  modulation_e                                modulation_i,
     input  logic                                       locked_i,
     output logic                                       valid_o,
     output logic                                       stop_o,
@@ -44,6 +43,6 @@ module mkb_gearbox_compact
 
   logic unused_inputs;
 
-  assign unused_inputs = ^{clk_i, rst_ni, srst_i, meta_i, llr_i, modulation_i, locked_i};
+  assign unused_inputs = ^{clk_i, rst_ni, srst_i, meta_i, llr_i, locked_i};
 
 endmodule

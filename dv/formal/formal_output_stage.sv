@@ -81,7 +81,6 @@ module formal_output_stage
       .srst_i             (srst_i),
       .meta_i             (meta),
       .llr_i              (llr),
-      .modulation_i       (modulation_i),
       .locked_i           (locked_i),
       .skid_full_i        (skid_full_i),
       .skid_reserve_free_i(skid_reserve_free_i),
@@ -106,7 +105,7 @@ module formal_output_stage
       .lock_lost_i    (lock_lost_i),
       .sf_start_i     (sf_start_i != '0),
       .locked_i       (locked_i),
-      .modulation_i   (modulation_i),
+      .modulation_i   (meta.modulation),
       .tag_i          (meta.tag),
       .number_i       (number),
       .units_i        (unit_count),
@@ -136,7 +135,7 @@ module formal_output_stage
       .framed_i           (framed_i),
       .sf_start_i         (sf_start_i != '0),
       .locked_i           (locked_i),
-      .modulation_i       (modulation_i),
+      .modulation_i       (meta.modulation),
       .push_i             (push),
       .push_data_i        (push_data),
       .push_last_i        (push_last),
@@ -155,11 +154,38 @@ module formal_output_stage
   logic previous_free_q;
   logic previous_data_push_q;
   logic previous_close_push_q;
-  modulation_e modulation_q;
 
   always_ff @(posedge clk_i) begin
     started_q <= 1'b1;
-    modulation_q <= modulation_i;
+  end
+
+  // The modulation may change only on the valid beat after one that holds a
+  // superframe start or is not framed (gearbox chapter, Input contract).
+  modulation_e source_modulation_q;
+  logic source_boundary_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      source_modulation_q <= MOD_QPSK;
+      source_boundary_q   <= 1'b1;
+    end else if (valid_i) begin
+      source_modulation_q <= modulation_i;
+      source_boundary_q   <= (sf_start_i != '0) || !framed_i;
+    end
+  end
+
+  // the same for the beats at the output stage
+  modulation_e output_modulation_q;
+  logic output_boundary_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      output_modulation_q <= MOD_QPSK;
+      output_boundary_q   <= 1'b1;
+    end else if (u_contract.beat_q[1].valid) begin
+      output_modulation_q <= u_contract.beat_q[1].modulation;
+      output_boundary_q   <= u_contract.beat_q[1].sf_start || !u_contract.beat_q[1].framed;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -178,7 +204,7 @@ module formal_output_stage
 
   always_comb begin
     assume (rst_ni == started_q);
-    if (started_q) assume (modulation_i == modulation_q);
+    if (rst_ni && valid_i && !source_boundary_q) assume (modulation_i == source_modulation_q);
     assume ((sf_start_i & (sf_start_i - LANES'(1))) == '0);
     assume ((sf_start_i == '0) || ((payload & ~(sf_start_i - LANES'(1))) == '0));
     assume (!(stop_i && valid_i));
@@ -208,7 +234,7 @@ module formal_output_stage
 
   assign open = (u_gearbox.state_q == 2'd1);
   assign active = open || (u_gearbox.state_q == 2'd2);
-  assign beats_total = (modulation_i == MOD_QAM16) ? NUMBER_W'(PAYLOAD_SYMBOLS / LANES) :
+  assign beats_total = (output_modulation_q == MOD_QAM16) ? NUMBER_W'(PAYLOAD_SYMBOLS / LANES) :
                                                      NUMBER_W'(PAYLOAD_SYMBOLS / (2 * LANES));
   assign next_number = (NUMBER_W'(u_gearbox.beat_count_q) << $clog2(
       UNITS
@@ -283,9 +309,15 @@ module formal_output_stage
       ) && units_fit(
           u_contract.beat_q[1].modulation, u_contract.beat_q[1].unit_count
       ));
-      modulation_held :
-      assert ((!c_valid || (u_contract.beat_q[1].modulation == modulation_i)) &&
-                               (!b_valid || (u_contract.beat_q[0].modulation == modulation_i)));
+      source_after_b_modulation :
+      assert (!b_valid || ((source_modulation_q == u_contract.beat_q[0].modulation) &&
+          (source_boundary_q == (u_contract.beat_q[0].sf_start || !u_contract.beat_q[0].framed))));
+      source_after_c_modulation :
+      assert (b_valid || !c_valid || ((source_modulation_q == u_contract.beat_q[1].modulation) &&
+          (source_boundary_q == (u_contract.beat_q[1].sf_start || !u_contract.beat_q[1].framed))));
+      b_after_c_modulation :
+      assert (!(b_valid && c_valid) || u_contract.beat_q[1].sf_start || !u_contract.beat_q[1].framed ||
+              (u_contract.beat_q[0].modulation == u_contract.beat_q[1].modulation));
 
       // output stage
       state_legal : assert (u_gearbox.state_q != 2'd3);
@@ -303,6 +335,21 @@ module formal_output_stage
                                 (u_gearbox.packing_q[0][UNIT_W-1-:TAG_FIELD_W] ==
                                  u_gearbox.first_tag_q[TAG_FIELD_W-1:0]));
       reserve_held : assert (!open || (previous_free_q && !previous_close_push_q));
+
+      // modulation of the active superframe
+      if (active) begin
+        opened_empty :
+        assert (!output_boundary_q || ((u_gearbox.fill_q == '0) && (u_gearbox.beat_count_q == '0)));
+        output_source_agree :
+        assert (b_valid || c_valid || ((source_modulation_q == output_modulation_q) &&
+                                       (source_boundary_q == output_boundary_q)));
+        if (!output_boundary_q) begin
+          c_in_superframe :
+          assert (!c_valid || (u_contract.beat_q[1].modulation == output_modulation_q));
+          b_in_superframe :
+          assert (c_valid || !b_valid || (u_contract.beat_q[0].modulation == output_modulation_q));
+        end
+      end
 
       // tag order
       if (open && u_props.stream_open_q) begin

@@ -51,31 +51,42 @@ module gearbox_props
   assign abort = push_user_i[TUSER_ABORT];
   assign data_push = push_i && !push_close_i;
   assign close_push = push_i && push_close_i;
-  assign beats_per_superframe = (modulation_i == MOD_QAM16) ?
-      number_t'(PAYLOAD_SYMBOLS / LANES) : number_t'(PAYLOAD_SYMBOLS / (2 * LANES));
 
   // input events as they reach the output stage
   logic [PIPE-1:0] start_pipe_q;
   logic [PIPE-1:0] locked_start_pipe_q;
   logic [PIPE-1:0] end_pipe_q;
+  modulation_e [PIPE-1:0] modulation_pipe_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       start_pipe_q <= '0;
       locked_start_pipe_q <= '0;
       end_pipe_q <= '0;
+      modulation_pipe_q <= {PIPE{MOD_QPSK}};
     end else if (srst_i) begin
       start_pipe_q <= '0;
       locked_start_pipe_q <= '0;
       end_pipe_q <= '0;
+      modulation_pipe_q <= {PIPE{MOD_QPSK}};
     end else begin
       start_pipe_q <= {start_pipe_q[PIPE-2:0], valid_i && sf_start_i};
       locked_start_pipe_q <= {
         locked_start_pipe_q[PIPE-2:0], valid_i && sf_start_i && framed_i && locked_i
       };
       end_pipe_q <= {end_pipe_q[PIPE-2:0], stop_i || (valid_i && !framed_i)};
+      modulation_pipe_q <= {modulation_pipe_q[PIPE-2:0], modulation_i};
     end
   end
+
+  // A beat is completed only by a beat with payload, and every payload beat
+  // of a superframe carries its modulation, so the beat at the output stage
+  // gives the length of the superframe that a data push belongs to.
+  modulation_e superframe_modulation;
+
+  assign superframe_modulation = modulation_pipe_q[PIPE-1];
+  assign beats_per_superframe = (superframe_modulation == MOD_QAM16) ?
+      number_t'(PAYLOAD_SYMBOLS / LANES) : number_t'(PAYLOAD_SYMBOLS / (2 * LANES));
 
   // superframes the output stage must carry: a locked start that finds the
   // reserved entry free while no closing beat is being queued
@@ -110,6 +121,20 @@ module gearbox_props
       stream_open_q <= !push_last_i;
       beat_index_q <= push_last_i ? '0 : beat_index_q + number_t'(1);
       last_tag_q <= tag;
+    end
+  end
+
+  // modulation of the last superframe finished
+  logic finished_q;
+  modulation_e finished_modulation_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      finished_q <= 1'b0;
+      finished_modulation_q <= MOD_QPSK;
+    end else if (data_push && push_last_i) begin
+      finished_q <= 1'b1;
+      finished_modulation_q <= superframe_modulation;
     end
   end
 
@@ -167,6 +192,9 @@ module gearbox_props
   always @(posedge clk_i) begin
     if (rst_ni) begin
       cover_finished : cover (data_push && push_last_i);
+      cover_modulation_changed :
+      cover (data_push && push_last_i && finished_q &&
+             (superframe_modulation != finished_modulation_q));
       cover_marked_first : cover (data_push && marker[0] && stream_open_q);
       cover_overflow : cover (close_push && !srst_i && !ends_now && !start_now);
       cover_dropped : cover (locked_start_pipe_q[PIPE-1] && !srst_i && !accept);

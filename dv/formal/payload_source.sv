@@ -78,6 +78,7 @@ module payload_source
 
   always_comb begin
     meta_o = META_IDLE;
+    meta_o.modulation = modulation_i;
     meta_o.valid = valid_i;
     meta_o.stop = stop_i;
     meta_o.tag = tag_q;

@@ -24,7 +24,8 @@ module tb_output_props;
   logic framed;
   logic lock_lost;
   logic locked;
-  modulation_e modulation;
+  modulation_e modulation = MOD_QAM16;
+  modulation_e next_modulation;
   logic [LANES-1:0] sf_start;
   logic [LANES-1:0] preamble;
   logic [LANES-1:0] pilot;
@@ -81,7 +82,6 @@ module tb_output_props;
       .srst_i             (srst),
       .meta_i             (meta),
       .llr_i              (llr),
-      .modulation_i       (modulation),
       .locked_i           (locked),
       .skid_full_i        (skid_full),
       .skid_reserve_free_i(skid_reserve_free),
@@ -124,7 +124,7 @@ module tb_output_props;
       .lock_lost_i    (lock_lost),
       .sf_start_i     (sf_start != '0),
       .locked_i       (locked),
-      .modulation_i   (modulation),
+      .modulation_i   (meta.modulation),
       .tag_i          (meta.tag),
       .number_i       (number),
       .units_i        (unit_count),
@@ -154,7 +154,7 @@ module tb_output_props;
       .framed_i           (framed),
       .sf_start_i         (sf_start != '0),
       .locked_i           (locked),
-      .modulation_i       (modulation),
+      .modulation_i       (meta.modulation),
       .push_i             (push),
       .push_data_i        (push_data),
       .push_last_i        (push_last),
@@ -189,6 +189,16 @@ module tb_output_props;
   int unsigned ready_percent;
   bit glitch;
   bit previous_valid;
+  bit boundary_q;
+
+  // the modulation changes only on the valid beat after a start or a beat that is not framed
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      boundary_q <= 1'b1;
+    end else if (valid) begin
+      boundary_q <= (sf_start != '0) || !framed;
+    end
+  end
 
   function automatic int unsigned position(tag_t symbol);
     return (int'(symbol % SHORT_LEN) + int'(shift)) % SHORT_LEN;
@@ -231,6 +241,7 @@ module tb_output_props;
     end else if (next_valid) begin
       symbol_q <= symbol_q + tag_t'(LANES);
     end
+    if (boundary_q) modulation <= next_modulation;
     tready <= ($urandom_range(99) < ready_percent);
     track  <= ($urandom_range(3) == 0);
   end
@@ -242,6 +253,7 @@ module tb_output_props;
   int unsigned dropped = 0;
   int unsigned reset_closes = 0;
   int unsigned tracked = 0;
+  int unsigned changes = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -251,6 +263,10 @@ module tb_output_props;
       if (status.sf_dropped) dropped++;
       if (srst && push_close) reset_closes++;
       if (u_skid_props.tracked_leaves) tracked++;
+      if (u_gearbox_props.data_push && push_last && u_gearbox_props.finished_q &&
+          (u_gearbox_props.superframe_modulation != u_gearbox_props.finished_modulation_q)) begin
+        changes++;
+      end
     end
   end
 
@@ -262,7 +278,7 @@ module tb_output_props;
     framed = 0;
     locked = 1;
     lock_lost = 0;
-    modulation = MOD_QAM16;
+    next_modulation = MOD_QAM16;
     marked = NUMBER_W'($urandom_range(2 * PAYLOAD_SYMBOLS - 1));
     shift = 0;
     ready_percent = 90;
@@ -275,7 +291,7 @@ module tb_output_props;
       ))
         0: begin
           srst = 1;
-          if ($urandom_range(1) == 0) modulation = modulation_e'($urandom_range(1));
+          if ($urandom_range(1) == 0) next_modulation = modulation_e'($urandom_range(1));
           repeat ($urandom_range(3, 1)) @(negedge clk);
           srst = 0;
         end
@@ -288,23 +304,24 @@ module tb_output_props;
         7: begin
           rst_n = 0;
           @(negedge clk);
-          marked = NUMBER_W'($urandom_range(modulation == MOD_QAM16 ? 2 * PAYLOAD_SYMBOLS - 1 :
+          marked = NUMBER_W'($urandom_range($urandom_range(1) == 0 ? 2 * PAYLOAD_SYMBOLS - 1 :
                                             PAYLOAD_SYMBOLS - 1));
           rst_n = 1;
         end
+        8: next_modulation = modulation_e'($urandom_range(1));
         default: framed = 1;
       endcase
       repeat (100) @(negedge clk);
     end
     if (finished == 0 || closing == 0 || overflows == 0 || dropped == 0 || reset_closes == 0 ||
-        tracked == 0) begin
-      $display("FAIL tb_output_props: a case was not reached (%0d %0d %0d %0d %0d %0d)", finished,
-               closing, overflows, dropped, reset_closes, tracked);
+        tracked == 0 || changes == 0) begin
+      $display("FAIL tb_output_props: a case was not reached (%0d %0d %0d %0d %0d %0d %0d)",
+               finished, closing, overflows, dropped, reset_closes, tracked, changes);
       $fatal(1);
     end
     $display(
-        "PASS tb_output_props seed %0d: %0d superframes finished, %0d closing beats, %0d overflow beats, %0d dropped, %0d closed by reset, %0d tracked beats",
-        seed, finished, closing, overflows, dropped, reset_closes, tracked);
+        "PASS tb_output_props seed %0d: %0d superframes finished, %0d closing beats, %0d overflow beats, %0d dropped, %0d closed by reset, %0d tracked beats, %0d modulation changes",
+        seed, finished, closing, overflows, dropped, reset_closes, tracked, changes);
     $display("1 passed, 0 failed");
     $finish;
   end
