@@ -53,7 +53,7 @@ module tb_regs;
       '{"ACQ_TIMEOUT_FOE", 'h20C, 12288, 'hFFFFF, 0},
       '{"ACQ_TIMEOUT_RDE", 'h210, 2048, 'hFFFFF, 0},
       '{"ACQ_TIMEOUT_FRAME", 'h214, 6240, 'hFFFFF, 0},
-      '{"ACQ_TIMEOUT_DD", 'h218, 2048, 'hFFFFF, 0},
+      '{"ACQ_TIMEOUT_DD", 'h218, 2400, 'hFFFFF, 0},
       '{"ACQ_CMA_BLOCKS", 'h220, 64, 'hFFFF, 0},
       '{"ACQ_FOE_BLOCKS", 'h224, 384, 'hFFFF, 0},
       '{"ACQ_RDE_BLOCKS", 'h228, 64, 'hFFFF, 0},
