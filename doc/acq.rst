@@ -112,9 +112,12 @@ Rules that apply in every state, in this order of priority:
    polarization. Leaving LOCKED this way gives a ``lock_lost`` pulse. The
    event is ignored while the state register holds LOS or TIMING, which
    includes the clock in which LOS is left. Blocks that ended before the
-   adaptation froze can still load about 20 clocks after a timeout, and a
-   pending guard request replaces one of those loads, so an event can reach
-   TIMING or a short LOS. Taken there, it would send the unit to CMA without
+   adaptation froze can still load about 20 clocks after the entry to LOS,
+   and a pending guard request replaces one of those loads, so an event can
+   reach a short LOS. After a timeout the seed write drops every block in
+   flight and withholds the event of a guard re-seed written just before it
+   (equalizer adaptation chapter, Blocks after a rewrite). Taken in LOS or
+   TIMING, it would send the unit to CMA without
    the reseed of TIMING and without the shifted seed. An ignored event is not
    counted and gives no ``guard_limit`` pulse.
 

@@ -292,11 +292,11 @@ one and a half superframes, the mean time to a frame lock.
      - 162 blocks (98 in QPSK)
      - block 585
    * - DD
-     - 64 blocks
+     - 75 blocks
      - block 747 (683 in QPSK)
    * - LOCKED, DD
      - to the end
-     - block 811 (747 in QPSK)
+     - block 822 (758 in QPSK)
 
 Bits are counted from the row sampled when the block delivered its first
 superframe, or from one superframe after the model enters LOCKED where that is
