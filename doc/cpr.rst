@@ -930,7 +930,14 @@ quarter turn and reaches the beats E cycles later, after joint mode has come
 on with T held. The slip is placed when 40 DD blocks are left, because the
 ADC runs about 32 beats ahead of the unit's input (2,048 symbols at 64
 lanes). The first joint beat was measured to enter the unit three clocks
-after the last DD block tick, and the placement allows for it. The case fails
+after the last DD block tick, and the placement allows for it. Output starts
+only with a superframe whose start reaches the gearbox after DD (interface
+chapter, Output and lock), and DD starts at a superframe boundary, so the
+case raises ``ACQ_DD_BLOCKS`` from its reset value until the DD state lasts
+one block less than a whole number of superframes (129 blocks at the test and
+small builds). LOCKED then comes after a superframe start has entered the
+unit and before it reaches the gearbox, and the slip lies in that
+superframe, which is sent. The case fails
 when the first joint lane comes more than a block from its place, when the
 unit shows no quarter-turn step of Y at the placed slip, when the slip unit
 does not confirm that slip within two pilot periods of the jump, or when the
@@ -942,7 +949,10 @@ pilot period after that change, the relative phase of V_X and V_Y, each
 turned by its quadrant at the input, is averaged over each pilot period and
 must stay within an eighth of a turn of its level before the ramp, apart from
 runs of at most two pilot periods. A quadrant error of ψ and T shows there as
-a quarter-turn offset. ``test-top-joint-r2`` applies the same slip windows.
+a quarter-turn offset. A natural slip stepped before the ramp leaves the
+relative phase a quarter turn off until its own correction reaches the unit's
+input, which can come after the ramp, so the level takes that correction
+from the symbol of the step. ``test-top-joint-r2`` applies the same slip windows.
 
 .. list-table::
    :header-rows: 1

@@ -827,6 +827,13 @@ void test_joint_r2(const RunOptions& options) {
 // test fails when the first joint lane does not come lead symbols (+lead=,
 // default 192) after the slip, to within a block.
 //
+// Output starts with the first superframe whose start reaches the gearbox
+// after DD, and DD starts at a superframe boundary, so the DD length decides
+// whether the slip is sent. ACQ_DD_BLOCKS is raised until DD lasts one block
+// less than a whole number of superframes. LOCKED then comes after a
+// superframe start has entered the carrier recovery and before it reaches the
+// gearbox, so that superframe is sent and holds the slip after its preamble.
+//
 // The placed slip belongs to the stimulus, so its window is left out and the
 // slip unit must correct it within two pilot periods of the jump. From a
 // pilot period after that correction the relative phase of V_X and V_Y, with
@@ -916,7 +923,7 @@ void test_joint_entry_y_slip(const RunOptions& options) {
   int64_t first_joint = -1;
   struct Relative {
     double phase = 0.0;
-    int quadrant = 0;  // Y's quadrant at the carrier recovery input
+    std::array<int, kPols> quadrant{};  // at the carrier recovery input
   };
   std::map<int64_t, Relative> relative;
   windows.on_beat([&](const VTap& beat, const CarrierTruth::Beat* entry) {
@@ -933,25 +940,35 @@ void test_joint_entry_y_slip(const RunOptions& options) {
     const std::array<int, kPols>& quadrant = quadrants.front().second;
     for (int lane = 0; lane < kLanes; ++lane) {
       const int64_t symbol = static_cast<int64_t>(beat.tag) + lane + entry->offset;
-      if (symbol < slip_end - kRamp - kLevelSymbols) continue;
       std::array<double, kPols> turned{};
       for (int pol = 0; pol < kPols; ++pol) {
         const Complex64 v = beat.v[pol][lane];
         turned[pol] = std::atan2(static_cast<double>(v.im), static_cast<double>(v.re)) + quadrant[pol] * M_PI / 2.0;
       }
-      relative[symbol] = {turned[0] - turned[1], quadrant[1]};
+      relative[symbol] = {turned[0] - turned[1], quadrant};
     }
   });
 
   bench.run_until([&] { return !bench.reset.active(); }, 4 * Bench::kResetCycles, "rst_ni never released");
   const auto read = bench.apb.read(MKB_ACQ_DD_BLOCKS);
-  if (!bench.complete(read)) return;
+  const auto timeout = bench.apb.read(MKB_ACQ_TIMEOUT_DD);
+  if (!bench.complete(read) || !bench.complete(timeout)) return;
+
+  // DD one block short of whole superframes, never shorter than the reset value
+  constexpr uint64_t kFrameBlocks = static_cast<uint64_t>(kSuperframe / kBlock);
   dd_blocks = read->read_data & 0xffff;
-  if (dd_blocks <= kPlaceBlocks) {
-    checks().fail(bench.dut.cycle(), "slip", format("ACQ_DD_BLOCKS %llu leaves no time to place the slip",
-                                                     static_cast<unsigned long long>(dd_blocks)));
+  while ((dd_settle_of_build() + dd_blocks) % kFrameBlocks != kFrameBlocks - 1) ++dd_blocks;
+  const uint64_t dd_clocks = (dd_settle_of_build() + dd_blocks) * static_cast<uint64_t>(kBlock / kLanes);
+  if (dd_clocks >= (timeout->read_data & 0xfffff)) {
+    checks().fail(bench.dut.cycle(), "slip", format("a DD state of %llu clocks does not fit in ACQ_TIMEOUT_DD %u",
+                                                     static_cast<unsigned long long>(dd_clocks),
+                                                     timeout->read_data & 0xfffff));
     return;
   }
+  if (!write_and_wait(bench, MKB_ACQ_DD_BLOCKS, static_cast<uint32_t>(dd_blocks))) return;
+  checks().info(format("ACQ_DD_BLOCKS %llu, DD state %llu blocks",
+                       static_cast<unsigned long long>(dd_blocks),
+                       static_cast<unsigned long long>(dd_settle_of_build() + dd_blocks)));
   run_joint_from_reset(bench, channel, joint_beats, windows);
   windows.on_beat(nullptr);
   on_acq_cycle(nullptr);
@@ -984,6 +1001,27 @@ void test_joint_entry_y_slip(const RunOptions& options) {
     return count;
   };
   auto wrap = [](double angle) { return angle - 2.0 * M_PI * std::floor((angle + M_PI) / (2.0 * M_PI)); };
+  // A natural slip stepped before the ramp leaves the relative phase a
+  // quarter turn off until its correction reaches the carrier recovery input,
+  // which can come after the ramp, so the level takes that correction early.
+  int64_t settled = -1;  // where Y's input quadrant last followed such a slip
+  for (const CorrectionWindows::Window& window : windows.last().windows) {
+    if (window.placed >= 0 || window.step >= slip_end - kRamp) continue;
+    const int pol = window.slip.event.pol;
+    const auto before = relative.lower_bound(window.step);
+    if (before == relative.end() || before->first > window.step + kPilotPeriod) continue;
+    auto after = relative.lower_bound(window.confirm);
+    while (after != relative.end() && after->second.quadrant[pol] == before->second.quadrant[pol]) ++after;
+    if (after == relative.end()) continue;
+    const int turns = (after->second.quadrant[pol] - before->second.quadrant[pol]) & 3;
+    const double shift = (turns == 3 ? -1 : turns) * (pol == 0 ? 1.0 : -1.0) * M_PI / 2.0;
+    checks().info(format("natural slip of %s stepped at symbol %lld before the ramp, its quadrant reaching the carrier "
+                         "recovery input at symbol %lld, taken into the level",
+                         pol == 0 ? "X" : "Y", static_cast<long long>(window.step),
+                         static_cast<long long>(after->first)));
+    for (auto found = before; found != after; ++found) found->second.phase += shift;
+    if (pol == 1) settled = std::max(settled, after->first);
+  }
   double level = 0.0;
   if (block_mean(slip_end - kRamp - kLevelSymbols, slip_end - kRamp, level) < kLevelSymbols / 2) {
     checks().fail(bench.dut.cycle(), "relative phase", "too few tied symbols before the placed slip for a level");
@@ -1001,15 +1039,15 @@ void test_joint_entry_y_slip(const RunOptions& options) {
 
   // The slip unit corrects the symbols in flight, and the quadrant at the
   // carrier recovery input follows later, so the check starts a pilot period
-  // after Y's input quadrant has changed.
+  // after Y's input quadrant has changed, and after it has followed a natural
+  // slip taken into the level.
   int64_t corrected = slip_end + 2 * kPilotPeriod;
   for (const CorrectionWindows::Window& window : windows.last().windows) {
     if (window.placed != slip_end) continue;
-    const auto before = relative.lower_bound(window.step);
+    const auto before = relative.lower_bound(std::max(window.confirm, settled));
     corrected = -1;
-    for (auto found = relative.lower_bound(window.confirm); before != relative.end() && found != relative.end();
-         ++found)
-      if (found->second.quadrant != before->second.quadrant) {
+    for (auto found = before; found != relative.end(); ++found)
+      if (found->second.quadrant[1] != before->second.quadrant[1]) {
         corrected = found->first;
         break;
       }

@@ -123,7 +123,7 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | Timing loop leaving the eye edge with a hang-up pulse, QPSK at 11 dB, no clock offset, strobes on the edge at the enable | one pulse and clean traffic on seeds 1 to 4, word and lock flag bit exact; with a PLL lag of 4 clocks one pulse, BER 4.5e-4 on seed 1 | `make test-top-ted-edge` (`PLL_LAG=4`) |
 | Timing loop model alone, closed through the PLL model, ±50 ppm from 0.3 symbol and 0 ppm from the eye edge, every build | lock held, strobes within 0.05 symbol, word within 2 ppm, one hang-up pulse in every edge run | `make test-model` |
 | Every V(k) against the finite-window Eq. 2 sum, and bit exact against the model (α 0.25 to 1, L 1 to 32, joint mode at 0, 45, 90, 180°, rewrites under traffic) | 30 of 30 cases pass, among them one that switches tables in lane 43 modulo the lane count; the statistical runs are set in symbols and start from the table switch that applies the setting under test. At 64 lanes (`make cpr-unit CPR_LANES=64`) every case is bit exact and 29 of 30 pass: the joint cases reach symbol error rates of 0 to 8.8e-4 against 2e-3 and Eq. 3 reads +0.5 % to +5.2 %; the grid case at α 0.9, L 1 fails its own sensitivity check (see Known issues) | `make test-cpr`; at the top level `make test-top-cpr-rewrite` |
-| Joint mode from reset in 16-QAM with Y at 45° (design review case R2), and a Y slip placed a few blocks before the entry to joint mode | `test-top-joint-r2`: every V(k) and V_J bit exact; passes on seeds 1 to 4 at every build and on seeds 1 to 160 at the small build (two of them, 6 and 84, with one slip of the joint reference left out in its window; 4 of 160 failed under the earlier joint rule). `test-top-joint-entry-y-slip`: the placed slip confirmed 9 to 63 symbols after the jump and the relative phase within 6.4° of its level afterwards; passes on seeds 1 to 4 at the large build, 1 to 8 at the small build and 1 to 5, 7 and 8 at the test build, and failed on the earlier rule (see Known issues for test seed 6) | `make test-top-joint-r2`, `make test-top-joint-entry-y-slip` |
+| Joint mode from reset in 16-QAM with Y at 45° (design review case R2), and a Y slip placed a few blocks before the entry to joint mode | `test-top-joint-r2`: every V(k) and V_J bit exact; passes on seeds 1 to 4 at every build and on seeds 1 to 160 at the small build (two of them, 6 and 84, with one slip of the joint reference left out in its window; 4 of 160 failed under the earlier joint rule). `test-top-joint-entry-y-slip`, with DD lengthened by the case to one block less than two superframes: the placed slip confirmed 35 to 63 symbols after the jump and the relative phase within 5.1° of its level afterwards; passes on seeds 1 to 8 at the test build (BER 3.6e-4 to 5.0e-4) and 1 to 8 at the small build (4.5e-4 to 6.3e-4), small seed 4 with a natural Y slip before the ramp taken into the level; not run at the large build with that DD length; failed on the earlier rule | `make test-top-joint-r2`, `make test-top-joint-entry-y-slip` |
 | Lock on a channel at 45°, where the diagonal seed sits at the saddle of the CMA cost (16-QAM at 18 dB, fixed Jones matrix) | the orientation chosen over TIMING separates it in the first attempt at every build, seeds 1 to 4: lock held from 52,912 to 56,112 (test), 61,824 to 64,640 (small) and 93,440 to 107,200 symbols (large, 156,736 to 173,760 with a second attempt before the choice), BER 6.3e-4 to 7.9e-4 | `make test-top-lock-45-degrees` |
 | Lock on 150 random channels per build, 4 superframes each, 16-QAM at 18 dB (slip-rate harness from lock) | every channel locked in its first attempt: worst 57,904 (test), 66,496 (small) and 107,584 symbols (large, median 93,888), no lock loss, at most 2 slips per channel; the chosen orientation was the channel's best in 137 to 139 of 150, and the 11 channels near 45° that had not separated at the large build before took the real or complex orientation. On the RTL before the guard and early-loss changes of the acquisition chapter | `+test=slip_rate +settle=0 +frames=4`, seeds 1 to 150 |
 | Lock from the start and after it, large build, slip-rate harness on channels 101 to 140 at carrier offsets 0 and ±1/10 (16-QAM at 18 dB, 8 superframes recorded from lock) | 120 of 120 runs locked in their first attempt, 80,512 to 105,920 symbols from the first ADC beat, with no lock loss or relock after it; channel 114, whose step had left its value during RDE and which then lost lock every two superframes with the diagonal seed, locks at every offset. The float chain model was not run on these records; the block lost lock in none | `+test=slip_rate +settle=0 +frames=8 +offset=` (`0`, `0.1`, `-0.1`), seeds 101 to 140 |
@@ -191,7 +191,6 @@ Tests that fail today stay in `make test` and are listed here; the test runner r
 - At the large build the DD state lasts 64 blocks, while a DD update takes 130 blocks to reach the taps, so lock is declared before the equalizer has used a DD-updated tap set and the taps keep settling for several superframes after it. On the RTL before the seed orientation this made the strong I/Q imbalance case of `test-top-frontend-qam16` miss on seed 2 (106 errors against 100, no slip, 47, 37 and 22 errors in its three counted superframes; over 15 superframes 375 against 499.9). With the final RTL the case passes on seeds 1 to 4, but the margin depends on the RDE solution the equalizer starts DD from. Counting the DD state from the first DD coefficient load would cost about 8,300 symbols of a lock budget that is already over 2^17 when every state runs to its bound (acquisition chapter, Lock budget), and has not been done. After lock the frequency-offset step also rises by 300 to 1,080 NCO units for 8 to 12 superframes before it returns; the cause has not been found.
 - The seed orientation is chosen from fourth moments summed over TIMING on 4 lanes at the test and small builds and 16 at the large build. Over 150 channels per build it took the channel's best orientation 137 to 139 times and never left an output within 0.148 of an equal split, and every channel locked in its first attempt, but the block's estimate is noisier than an ideal float simulation of the same statistic (at 4 lanes at the large build one channel took an orientation 0.059 from an equal split), which has not been traced. `test-eq-adapt-large` (outside CI) is bit exact but fails its stimulus check, because 50,000 clocks give only two tone checks and no halving of the offset sum.
 - Early losses (a LOCKED visit whose first pilot window fails) are counted in `CNT_EARLY_LOSSES`, and the cycle through the seed orientations that a channel would make if every orientation failed its first window has no bound across attempts (acquisition chapter). A slip count in the first window was tried as a second early-loss test and removed, because at 15 dB with σp² 1e-3 a separated 16-QAM channel slips as often as a mixed one at 18 dB.
-- `test-top-joint-entry-y-slip` fails on seed 6 at the test build: a natural Y slip of the carrier recovery 460 symbols before the placed one leaves the level of the case's relative-phase check a quadrant off, while the relative phase itself returns to its level and the BER outside the windows is 3.9e-4. It passes on seeds 1 to 5, 7 and 8 at the test and small builds and 1 to 4 at the large build.
 - The carrier recovery unit testbench at 64 lanes (`make cpr-unit CPR_LANES=64`, outside CI) passes 29 of 30 cases, every one bit exact. The grid case at α 0.9, L 1 fails its own sensitivity check: a weight one power too high is caught in 48.9 % of V(k) against 90 %, because at 64 lanes the table part of the tolerance is about 0.35 times the mean term. The design's largest error is 0.014 of the tolerance. A tighter tolerance would have to be derived from the carrier recovery chapter's Accuracy section.
 - The slip unit's enable, written under traffic, was seen to take effect one clock later in the design than in the model in a planted run of the slip test; the slip chapter does not say which clock's enable applies to a beat, and no test writes it under traffic.
 - `test-top-modulation` passes at the test build on seeds 1, 3, 4 and 5 and fails on seed 2 with one bit error in the second 16-QAM superframe after a rewrite; at the small build seed 1 fails with one bit error in the fourth, and seeds 2 and 3 pass. Every unit stays bit exact with the model, every beat is packed in the modulation it was sent in, and no LLR is zero, so the change of modulation itself is not at fault. The cause is not traced; a run of 16 or more middle-ring 16-QAM symbols, whose fourth-power window sum is zero, is the suspected one.
