@@ -258,7 +258,84 @@ module tb_monitor;
     return turns;
   endfunction
 
+  function automatic bit zero_symbol(sym_t value);
+    return value.re == 0 && value.im == 0;
+  endfunction
+
+  // Carrier phase psi of lanes 0 and 1 in floating point, in turns, and the
+  // increments delta_1 and delta_257 with the rules of the chapter for a
+  // history that is not full and for angles of a zero vector. The symbols of
+  // the zero case are either 0 or near their decided points, so the carrier
+  // CORDIC input is 0 exactly when z is. Slips are not modelled.
+  localparam int HISTORY = 256 / LANES;
+  real psi_history[POLS][$];
+  bit psi_zero_history[POLS][$];
+  real increment_acc[POLS][2];
+  real increment_square_acc[POLS][2];
+  int increment_count[POLS];
+  typedef real pol_pair_t[POLS][2];
+  pol_pair_t increment_mean[$];
+  pol_pair_t increment_variance[$];
+  pol_result_t increment_counts[$];
+
+  function automatic real carrier_phase(sym_t value, phasor_t phasor_value, decision_t d);
+    real rotated_re;
+    real rotated_im;
+    real mr;
+    real mi;
+    rotated_re = real'(value.re) * real'(phasor_value.re) - real'(value.im) * real'(phasor_value.im);
+    rotated_im = real'(value.re) * real'(phasor_value.im) + real'(value.im) * real'(phasor_value.re);
+    mr = real'(point_re(d));
+    mi = real'(point_im(d));
+    return $atan2(rotated_im * mr - rotated_re * mi, rotated_re * mr + rotated_im * mi) /
+        (2.0 * 3.14159265358979323846);
+  endfunction
+
+  function automatic real wrap_turns(real turns);
+    real wrapped;
+    wrapped = turns - $floor(turns + 0.5);
+    if (wrapped > PHASE_LIMIT) return PHASE_LIMIT;
+    if (wrapped < -PHASE_LIMIT) return -PHASE_LIMIT;
+    return wrapped;
+  endfunction
+
+  task automatic model_increments(int pol);
+    real psi0;
+    real psi1;
+    bit zero0;
+    bit zero1;
+    psi0  = carrier_phase(z[pol][0], phasor[pol][0], decision[pol][0]);
+    psi1  = carrier_phase(z[pol][1], phasor[pol][1], decision[pol][1]);
+    zero0 = zero_symbol(z[pol][0]);
+    zero1 = zero_symbol(z[pol][1]);
+    if (psi_history[pol].size() == HISTORY) begin
+      real earlier;
+      bit  earlier_zero;
+      earlier = psi_history[pol].pop_front();
+      earlier_zero = psi_zero_history[pol].pop_front();
+      if (!zero0 && !zero1 && !earlier_zero) begin
+        real lag_one;
+        real lag_long;
+        lag_one = wrap_turns(psi1 - psi0);
+        lag_long = wrap_turns(psi1 - earlier);
+        increment_acc[pol][0] += lag_one;
+        increment_square_acc[pol][0] += lag_one * lag_one;
+        increment_acc[pol][1] += lag_long;
+        increment_square_acc[pol][1] += lag_long * lag_long;
+        increment_count[pol]++;
+      end
+    end
+    psi_history[pol].push_back(psi0);
+    psi_zero_history[pol].push_back(zero0);
+  endtask
+
   task automatic model_beat(bit restart);
+    if (restart) begin
+      for (int pol = 0; pol < POLS; pol++) begin
+        psi_history[pol].delete();
+        psi_zero_history[pol].delete();
+      end
+    end
     if (restart || beat_count == 0) begin
       for (int pol = 0; pol < POLS; pol++) begin
         error_acc[pol] = 0;
@@ -268,6 +345,11 @@ module tb_monitor;
         residual_acc[pol] = 0.0;
         residual_square_acc[pol] = 0.0;
         residual_count[pol] = 0;
+        for (int lag = 0; lag < 2; lag++) begin
+          increment_acc[pol][lag] = 0.0;
+          increment_square_acc[pol][lag] = 0.0;
+        end
+        increment_count[pol] = 0;
       end
       beat_count = 0;
     end
@@ -279,15 +361,19 @@ module tb_monitor;
       radial = radial_sample(z[pol][radial_lane], decision[pol][radial_lane]);
       radial_acc[pol] += radial;
       radial_square_acc[pol] += $unsigned(radial * radial);
-      // lane 1 stands in for a pilot or preamble symbol in lane 0
+      // lane 1 stands in for a pilot or preamble symbol in lane 0, and a zero
+      // symbol gives no phi
       if (!(meta.pilot[0] || meta.preamble[0]) || !(meta.pilot[1] || meta.preamble[1])) begin
         int lane;
         lane = (meta.pilot[0] || meta.preamble[0]) ? 1 : 0;
-        residual = residual_phase(z[pol][lane], decision[pol][lane]);
-        residual_acc[pol] += residual;
-        residual_square_acc[pol] += residual * residual;
-        residual_count[pol]++;
+        if (!zero_symbol(z[pol][lane])) begin
+          residual = residual_phase(z[pol][lane], decision[pol][lane]);
+          residual_acc[pol] += residual;
+          residual_square_acc[pol] += residual * residual;
+          residual_count[pol]++;
+        end
       end
+      model_increments(pol);
     end
     for (int pol = 0; pol < POLS; pol++) begin
       for (int lane = 0; lane < LANES; lane++) begin
@@ -325,6 +411,20 @@ module tb_monitor;
         residual_mean.push_back(mean);
         residual_variance.push_back(variance);
         residual_counts.push_back(residual_count);
+      end
+      begin
+        pol_pair_t mean;
+        pol_pair_t variance;
+        for (int pol = 0; pol < POLS; pol++) begin
+          for (int lag = 0; lag < 2; lag++) begin
+            mean[pol][lag] = increment_acc[pol][lag] / real'(increment_count[pol]);
+            variance[pol][lag] = increment_square_acc[pol][lag] / real'(increment_count[pol]) -
+                mean[pol][lag] * mean[pol][lag];
+          end
+        end
+        increment_mean.push_back(mean);
+        increment_variance.push_back(variance);
+        increment_counts.push_back(increment_count);
       end
       windows_closed++;
       beat_count = 0;
@@ -551,6 +651,7 @@ module tb_monitor;
     int alpha[POLS];
     int offset;
     int residual_count[POLS];
+    int increment_count[POLS];
   } phase_result_t;
 
   phase_result_t phase_results[$];
@@ -574,6 +675,8 @@ module tb_monitor;
       result.offset = int'(status.residual_offset);
       result.residual_count[0] = int'(u_monitor.g_phase[0].u_phase.u_results.count_hold_q[0]);
       result.residual_count[1] = int'(u_monitor.g_phase[1].u_phase.u_results.count_hold_q[0]);
+      result.increment_count[0] = int'(u_monitor.g_phase[0].u_phase.u_results.count_hold_q[2]);
+      result.increment_count[1] = int'(u_monitor.g_phase[1].u_phase.u_results.count_hold_q[2]);
       phase_results.push_back(result);
     end
     if (rst_n && status.snr_low) snr_low_events++;
@@ -812,6 +915,21 @@ module tb_monitor;
     end
   end
 
+  // Symbols set to exactly 0 by the zero case: whole beats, and single
+  // symbols of lanes 0 and 1 whose neighbours 256 symbols on are not zero.
+  bit zero_symbols = 1'b0;
+  int zero_run_start[2];
+  int zero_run_length[2];
+
+  function automatic bit zero_position(int beat, int pol, int lane);
+    for (int run = 0; run < 2; run++) begin
+      if (beat >= zero_run_start[run] && beat < zero_run_start[run] + zero_run_length[run]) return 1'b1;
+    end
+    if (lane == 0) return beat % 37 == 5 + 3 * pol;
+    if (lane == 1) return beat % 41 == 11 + 7 * pol || beat % 74 == 5 + 3 * pol;
+    return beat % 3 == lane % 3;
+  endfunction
+
   localparam int SUPERFRAME = 4160;
   localparam int PREAMBLE = 64;
   localparam int PILOT_PERIOD = 32;
@@ -872,6 +990,7 @@ module tb_monitor;
         z[pol][lane].im = clip(z_im * real'(SYM_ONE));
         phasor[pol][lane].re = PHASOR_W'($rtoi($floor(real'(PHASOR_ONE) * $cos(previous) + 0.5)));
         phasor[pol][lane].im = PHASOR_W'($rtoi($floor(real'(PHASOR_ONE) * $sin(previous) + 0.5)));
+        if (zero_symbols && zero_position(channel_beat - 1, pol, lane)) z[pol][lane] = '0;
         decision[pol][lane] = slice(z[pol][lane]);
       end
     end
@@ -1066,6 +1185,134 @@ module tb_monitor;
              offset * 2.0 ** 20, estimate, tolerance);
     check(magnitude(estimate - offset * 2.0 ** 20) <= tolerance, $sformatf(
           "offset %f against %f +- %f", estimate, offset * 2.0 ** 20, tolerance));
+  endtask
+
+  // Each carrier phase psi is within PSI_STEPS steps of the exact angle (the
+  // input shift and the CORDIC), so an increment is within twice that. The
+  // variance bound is that of check_phase_var with this step, and the means
+  // are floored to q/4.
+  localparam real PSI_STEPS = 6.0;
+
+  function automatic real variance_bound(real mean, real variance, real step);
+    real q;
+    q = 2.0 ** -16;
+    if (variance < 0.0) variance = 0.0;
+    return 2.0 * step * $sqrt(variance) + step * step + (magnitude(mean) + step) * q / 2.0 +
+        q * q / 8.0;
+  endfunction
+
+  // Symbols that are exactly 0: whole beats, one run longer than the history
+  // and one at the end of a window, and single zeros in lanes 0 and 1. No
+  // phase sample may come from their angles.
+  task automatic zero_case();
+    localparam int Windows = 2;
+    real sigma_p2;
+    real sigma_n2;
+    real drift;
+    int  beats;
+    int  first_result;
+    modulation = MOD_QPSK;
+    sigma_p2 = 1.0e-4;
+    sigma_n2 = 10.0 ** (-2.5);
+    drift = 2.0 * PI * 1.0e-4;
+    window_log2 = (LANE_W + 9 > 15) ? 15 : LANE_W + 9;
+    cfg.window_log2 = 4'(window_log2);
+    beats = (1 << window_log2) / LANES;
+    for (int pol = 0; pol < POLS; pol++) begin
+      channel_phase[pol] = 0.3 + pol;
+      slip_turns[pol] = 0;
+      slip_report_at[pol] = -1;
+    end
+    slip_beats = 0;
+    channel_beat = 0;
+    zero_run_start[0] = beats + beats / 3;
+    zero_run_length[0] = HISTORY + 8;
+    zero_run_start[1] = 2 * beats - 12;
+    zero_run_length[1] = 12;
+    zero_symbols = 1'b1;
+
+    first_result = phase_results.size() + 2;
+    sigma_n_expected.delete();
+    residual_mean.delete();
+    residual_variance.delete();
+    residual_counts.delete();
+    increment_mean.delete();
+    increment_variance.delete();
+    increment_counts.delete();
+    send_channel_beat(sigma_p2, sigma_n2, drift, 1'b1, 1'b1);
+    for (int beat = 1; beat < (Windows + 1) * beats; beat++) begin
+      send_channel_beat(sigma_p2, sigma_n2, drift, 1'b0, beat % (32 / LANES > 0 ? 32 / LANES : 1) == 0);
+    end
+    send_idle(IDLE_GAP);
+    zero_symbols = 1'b0;
+    expect_drained("zero symbols");
+    check(phase_results.size() == first_result + Windows - 1, $sformatf(
+          "%0d updates in the zero case", phase_results.size() - first_result + 2));
+    check(increment_counts.size() == Windows + 1, $sformatf(
+          "%0d windows modelled in the zero case", increment_counts.size()));
+    if (phase_results.size() < first_result + Windows - 1 || increment_counts.size() < Windows + 1)
+      return;
+
+    for (int window = 1; window <= Windows; window++) begin
+      phase_result_t result;
+      real offset_sum;
+      real offset_tolerance;
+      result = phase_results[first_result+window-2];
+      offset_sum = 0.0;
+      offset_tolerance = 0.0;
+      for (int pol = 0; pol < POLS; pol++) begin
+        real step;
+        real exact;
+        real tolerance;
+        real mean[2];
+        real variance[2];
+        string what;
+        what = $sformatf("zero case window %0d pol %0d", window, pol);
+
+        // phi: zero symbols of the sample lane left out
+        check_phase_var(result.phase_var[pol], residual_mean[window][pol],
+                        residual_variance[window][pol], what);
+        check(result.residual_count[pol] == residual_counts[window][pol], $sformatf(
+              "%s keeps %0d phi samples, expected %0d", what, result.residual_count[pol],
+              residual_counts[window][pol]));
+        check(residual_counts[window][pol] < beats - 8, $sformatf(
+              "%s: only %0d phi samples left out", what, beats - residual_counts[window][pol]));
+
+        // increments: zero psi now or 256 symbols earlier left out
+        check(result.increment_count[pol] == increment_counts[window][pol], $sformatf(
+              "%s keeps %0d increments, expected %0d", what, result.increment_count[pol],
+              increment_counts[window][pol]));
+        check(increment_counts[window][pol] < beats - 16, $sformatf(
+              "%s: only %0d increments left out", what, beats - increment_counts[window][pol]));
+
+        step = 2.0 * PSI_STEPS * 2.0 ** -16;
+        for (int lag = 0; lag < 2; lag++) begin
+          mean[lag] = increment_mean[window][pol][lag];
+          variance[lag] = increment_variance[window][pol][lag];
+        end
+        exact = variance[1] - variance[0];
+        if (exact < 0.0) exact = 0.0;
+        exact = exact / 256.0 * 4.0 * PI * PI * 2.0 ** 24;
+        tolerance = (variance_bound(mean[0], variance[0], step) +
+                     variance_bound(mean[1], variance[1], step)) / 256.0 * 4.0 * PI * PI * 2.0 ** 24 +
+            magnitude(40426.0 / 1024.0 / (4.0 * PI * PI) - 1.0) * exact + 2.0;
+        $display("  %s sigma_p %0d, expected %f +- %f", what, result.sigma_p[pol], exact, tolerance);
+        check(magnitude(real'(result.sigma_p[pol]) - exact) <= tolerance, $sformatf(
+              "%s sigma_p %0d, expected %f +- %f", what, result.sigma_p[pol], exact, tolerance));
+
+        offset_sum += (mean[1] - mean[0]) / 256.0 * 2.0 ** 20;
+        offset_tolerance += (2.0 * step + 2.0 ** -17) / 256.0 * 2.0 ** 20 + 1.0;
+      end
+
+      // drift of both polarizations, as their mean in residual_offset
+      offset_sum /= real'(POLS);
+      offset_tolerance = offset_tolerance / real'(POLS) + 1.0;
+      $display("  zero case window %0d offset %0d, expected %f +- %f", window, result.offset,
+               offset_sum, offset_tolerance);
+      check(magnitude(real'(result.offset) - offset_sum) <= offset_tolerance, $sformatf(
+            "zero case window %0d offset %0d, expected %f +- %f", window, result.offset, offset_sum,
+            offset_tolerance));
+    end
   endtask
 
   // The reference sum of a window longer than the monitor allows carries into
@@ -1323,6 +1570,9 @@ module tb_monitor;
     // symbols, or the last preamble symbol and the first pilot, in one or
     // more beats of every superframe
     phase_case(MOD_QAM16, 20.0, 1.0e-4, 1.0e-4, 1'b0, 0, SUPERFRAME - 1);
+
+    // symbols of exactly 0, whose angles give no phase sample
+    zero_case();
 
     // threshold events, one of each per update
     snr_low_events = 0;
