@@ -1169,13 +1169,16 @@ int main(int argc, char** argv) {
     runs.push_back(c);
   }
 
-  // middle-ring bursts, whose windows sum to zero and hold the reference angle
+  // Middle-ring bursts, whose windows sum to zero and hold the reference
+  // angle. Joint mode is switched on after a per-polarization start, as in the
+  // joint cases above, because acquisition control allows it only once the
+  // relative phase of a settled lock exists.
   for (bool joint : {false, true}) {
     Config c;
     c.name = std::string("middle-ring bursts, ") + (joint ? "joint" : "per polarization");
     c.alpha = 0x7333;
     c.window = 10;
-    c.joint = joint;
+    c.joint = false;
     c.joint_allowed = joint;
     c.relative_deg = joint ? 45.0 : 0.0;
     c.snr_db = 25.0;
@@ -1184,7 +1187,8 @@ int main(int argc, char** argv) {
     c.middle_period = 263;
     c.middle_length = 40;
     c.check_decisions = true;
-    settle_after_switch(c, 0, 2000, 20000);
+    if (joint) c.rewrites = {{6664 / kLanes, 0x7333, 10, true}};
+    settle_after_switch(c, joint ? c.rewrites.back().cycle : 0, 2000, 20000);
     runs.push_back(c);
   }
 
