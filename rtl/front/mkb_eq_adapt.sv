@@ -128,6 +128,9 @@ module mkb_eq_adapt
   logic bank_swap_q;
   logic guard_singular;
   logic rewrite;
+  logic update_due;
+  logic update_frozen;
+  logic guard_pending;
   logic rewrite_q;
   logic reseeded;
   logic settling_q;
@@ -414,6 +417,10 @@ module mkb_eq_adapt
   assign shift_seed = shift_seed_q && !shift_seed_prev_q;
   assign seed_bank  = reseed_q && !reseed_prev_q ? lowpass_seed() : shifted_bank;
 
+  // rewrite of the accumulators, decoded as the update part selects its write
+  assign rewrite = seed || (!bypass_q && (swap_rows ||
+      (update_due && !update_frozen && (guard_pending || guard_singular))));
+
   // the update registers the step size one clock ahead of the gradient
   mkb_eq_adapt_update u_update (
       .clk_i       (clk_i),
@@ -430,7 +437,9 @@ module mkb_eq_adapt
       .hold_i      (bypass_q),
       .guard_i     (guard_singular),
       .seed_next_i (seed_next),
-      .rewrite_o   (rewrite),
+      .update_due_o   (update_due),
+      .update_frozen_o(update_frozen),
+      .guard_pending_o(guard_pending),
       .coef_load_o (coef_load_o),
       .coef_o      (coef_o),
       .reseeded_o  (reseeded)
