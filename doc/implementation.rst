@@ -2176,17 +2176,23 @@ unit to a part touches no gate, and it is connected outside the layout. The
 new ports take the delays of the constraints, as the ports of a part do.
 
 For the equivalence check, a wrapper puts the boxes back around the routed
-glue, and the boxes are compared at their pins. The check runs in two
-steps. The netlist of synthesis, with the parts as black boxes, is proved
-equal to the RTL of the unit with the same boxes, with the stages of
-synthesis as hints. The routed glue in its wrapper is then proved equal to
+glue, and the boxes are compared at their pins. ``syn/pnr_flat.py`` then
+flattens the wrapper and the glue into one module in which every cell keeps
+the name that synthesis gave it, so the check pairs registers and macros by
+name. A pairing guessed from behaviour is ambiguous here, because the glue
+keeps copies of its control registers that hold equal values. The check
+runs in two steps. The netlist of synthesis, with the parts as black boxes,
+is proved equal to the RTL of the unit with the same boxes, with the stages
+of synthesis as hints. The routed glue in its wrapper is then proved equal to
 that netlist. Each step shows that every power-up of its candidate acts as
 one of its golden design, so the two together prove the routed glue
 against the RTL. Before the layout, the check of the wrapped glue failed as
 it should on a glue netlist of ``mkb_foe`` with one gate changed and on a
 wrapper with two pins of a part swapped. The routed glue of ``mkb_cpr``
 with one AND gate turned into an OR gate was found unequal to its
-unrouted glue.
+unrouted glue, and the flattened routed glue of ``mkb_cpr`` with the data
+input of one metadata register moved to its neighbour's was found unequal
+to the netlist of synthesis.
 
 This form was chosen because it needs neither a timing model of each part
 nor a smaller build. The carrier recovery has no smaller build, and the
