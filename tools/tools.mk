@@ -151,8 +151,11 @@ pnr_unparameter := /\#(/s/ \#(.*) / /
 # to the routed design, then the check of the routed netlist against the RTL
 # The glue of a unit with boxes is checked in two jobs, the RTL against the
 # netlist of synthesis with the stages as hints, and that netlist against the
-# routed glue in its wrapper. In one job the registers of the glue, one level
-# down in the wrapper, found no partner by name and the check gave no answer.
+# routed glue in its wrapper. The wrapper and the routed glue are flattened
+# into one module whose cells keep the names of synthesis, so the second job
+# pairs registers and macros by name. With the glue one level down it had to
+# guess a pairing from behaviour, which the kept copies of control registers
+# make ambiguous, and it gave no answer.
 define pnr_run
 $(if $(PNR_DEFINES_$(1)),mkdir -p $(call pnr_synth_dir,$(1)) && \
   printf '%s\n' $(addprefix +define+,$(PNR_DEFINES_$(1))) "-f rtl/mkb_common.f" > $(call pnr_files,$(1)))
@@ -173,8 +176,8 @@ $(MAKE) --no-print-directory -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspat
   POST_FINAL_REPORT_TCL=$(abspath tools/pnr_report.tcl) finish > $(PNR_DIR)/$(1)/flow.log 2>&1 || status=$$?; \
 echo "layout $$status $$(( $$(date +%s) - start ))" > $(PNR_DIR)/$(1)/steps.txt; \
 tail -25 $(PNR_DIR)/$(1)/flow.log
-$(if $(PNR_BOXES_$(1)),{ sed 's/^module $(1)\b/module $(1)_glue/' $(PNR_DIR)/$(1)/results/asap7/$(1)/base/6_final.v \
-  && cat $(PNR_DIR)/$(1)/wrapper.v; } > $(PNR_DIR)/$(1)/eq/net.v,cp $(PNR_DIR)/$(1)/results/asap7/$(1)/base/6_final.v $(PNR_DIR)/$(1)/eq/net.v)
+$(if $(PNR_BOXES_$(1)),$(PYTHON) syn/pnr_flat.py $(PNR_DIR)/$(1)/results/asap7/$(1)/base/6_final.v $(PNR_DIR)/$(1)/wrapper.v \
+  $(PNR_DIR)/$(1)/eq/ref.v.boxes $(1) $(PNR_EQ_LIBS) -o $(PNR_DIR)/$(1)/eq/net.v,cp $(PNR_DIR)/$(1)/results/asap7/$(1)/base/6_final.v $(PNR_DIR)/$(1)/eq/net.v)
 cp -r $(call pnr_synth_dir,$(1))/stages $(PNR_DIR)/$(1)/eq/stages
 golden_x=free; grep -q '^\(x\|undriven\|full_case\|parallel_case\) ' $(PNR_DIR)/$(1)/eq/ref.found && golden_x=dont_care; \
 printf '%s\n' "$$pnr_eq_job" | sed "s/@TOP@/$(1)/; s/@GOLDEN_X@/$$golden_x/" \
