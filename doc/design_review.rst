@@ -6,7 +6,9 @@ requirements and the plan. They worked concrete cases through it and reported
 faults they could show. A second reading of the plan later added cases R1 to
 R4. The changes to acquisition, the equalizer seed and joint carrier recovery
 that followed the measurements at the large build were reviewed the same way
-and added cases R5 to R11. Each row gives the failing case, its severity, the fix now in the design
+and added cases R5 to R11. Cases R12 to R17 came from runs of the whole
+block against its stated behaviour, and their fixes were reviewed the same
+way. Each row gives the failing case, its severity, the fix now in the design
 (or the reason for none) and the test or run that covers it. The last column
 says whether that test exists and what it showed at the last run.
 
@@ -364,3 +366,78 @@ says whether that test exists and what it showed at the last run.
        ``CNT_EARLY_LOSSES`` counts early losses.
      - Register file testbench.
      - ``test-regs`` passes with the new counter and its clear.
+   * - R12
+     - In 16-QAM a sub-block whose fourth-power window holds only
+       middle-ring symbols has a zero sum, and the tentative reference took
+       the CORDIC angle of the zero vector. Bursts of 20 middle-ring symbols
+       on a clean channel gave hundreds of bit errors and confirmed slips per
+       eight superframes. The relative phase of joint mode and the monitor's
+       phase samples acted on zero vectors the same way.
+     - high
+     - An empty sum (and an empty joint sum) holds θ of the previous
+       sub-block, the relative phase keeps its value while its average is
+       zero, and the monitor forms no phase sample from a zero vector.
+     - ``test-top-qam16-middle-bursts``, carrier recovery unit testbench
+       burst cases, monitor unit testbench zero case.
+     - All fail on the design before the fix at the test build. The
+       top-level test passes on seeds 1 to 4 at the test, small and large
+       builds after it.
+   * - R13
+     - A timing loop that acquired while the ingress loops were still
+       settling after a loss of signal was left near −300 ppm, outside its
+       pull-in, and no TIMING timeout restarted it, because the TED kept
+       its lock state through every timeout.
+     - high
+     - Every timeout taken with the TED out of lock lowers ``ted_enable``
+       for one clock, so the loop acquires again.
+     - ``test-top-timing-restart``, acquisition unit testbench and proof.
+     - The loop is restarted and the block locks at every build, but at the
+       small and large builds not always within 2\ :sup:`17` symbols of the
+       clean channel's first preamble (README, Known issues).
+   * - R14
+     - After a timeout's reseed the adaptation applied the updates of blocks
+       filtered with the old, collapsed bank to the new seed. At the large
+       build about 30 such updates pulled both rows back onto one
+       polarization, so a channel whose Y polarization had been off never
+       relocked without a reset.
+     - high
+     - Every rewrite of the taps drops the blocks in flight and those of an
+       earlier bank, and a guard re-seed followed by a seed gives no event.
+     - ``test-top-pol-return``, adaptation unit testbench.
+     - Fails on the design before the fix at the large build (seed 3),
+       passes on seeds 1 to 4 after it.
+   * - R15
+     - ``MODULATION`` written in LOCKED reached the units at different
+       times. A superframe was sliced in two modulations, the gearbox packed
+       it in a third view of the setting, and LLRs of value 0 and misplaced
+       tags followed.
+     - high
+     - The frame unit applies a new modulation at a superframe start it
+       predicts at the equalizer output, and the modulation travels in the
+       metadata of every beat to each unit that uses it.
+     - ``test-top-modulation``, frame and gearbox unit testbenches, gearbox
+       proofs.
+     - Fails on seeds 1 to 4 at the test build before the fix, passes on
+       seeds 1 to 4 at the test, small and large builds after it.
+   * - R16
+     - At the large build the DD state (64 blocks) ended before its first
+       update reached the taps (about 130 blocks), so lock was declared on
+       CMA or RDE taps.
+     - medium
+     - DD lasts ``DD_SETTLE`` blocks more, the update delay of each build.
+     - ``test-top-dd-settle``, acquisition unit testbench and proof, target
+       (c) at the large build.
+     - Target (c) is met at the large build. A channel with 2.5 dB of
+       polarization-dependent loss still stays mixed on one polarization at
+       the large build (README, Known issues).
+   * - R17
+     - The port minimum delays of the unit runs credited both sides of a
+       connection with 5 % of the period, so 174 ps of every connection
+       between units was checked for hold by no run, and no clock
+       uncertainty, drive or load was set.
+     - medium
+     - Output minimum delays cover the receiver's credit and the skew
+       between separately built clock trees. Setup and hold uncertainty, a
+       driving cell and a load are set.
+     - ``make pnr`` at both corners.
+     - See the implementation chapter.
