@@ -22,13 +22,13 @@ and one clock for everything. The large build handles 64 symbols per clock
 - Ingress with per-rail integer and 4-tap Farrow deskew up to 16 samples, DC removal, Gram-Schmidt I/Q orthogonalization and power balance with an acquisition schedule of both loops (a wide step that narrows as the update count doubles), per-polarization AGC, and loss of signal decided on windows of 256 symbols with set and clear counts.
 - Gardner timing error detector summed over all lanes with a PI loop, wider gains and an integrator step per slip while acquiring, and a 24-bit frequency word to the sampling PLL, which must follow a word within 8 clocks and a first-order lag of at most 4 clocks (interface chapter).
 - 2x2 T/2-spaced MIMO equalizer (15 or 9 taps, 10-bit coefficients) with double-buffered banks that swap on 64-symbol blocks.
-- Equalizer adaptation by CMA, radius-directed and decision-directed LMS, with the DD error rotated back through the CPR phasor, the recorded quadrant and the NCO phase; power-of-two leakage; a CMA seed made of the half-band filter shifted to the carrier offset, estimated over the TIMING state from the lag-one autocorrelation of the equalizer input, in the one of three polarization orientations (diagonal, real or complex 45° rotation) whose output has the smallest fourth moment over TIMING, turned to the next orientation on each failed attempt; a singularity guard that re-seeds the Y row from the X row when both outputs converge to one polarization; a delay line in 1R1W RAM that keeps only the gradient's samples.
+- Equalizer adaptation by CMA, radius-directed and decision-directed LMS, with the DD error rotated back through the CPR phasor, the recorded quadrant and the NCO phase; power-of-two leakage; a CMA seed made of the half-band filter shifted to the carrier offset, estimated over the TIMING state from the lag-one autocorrelation of the equalizer input, in the one of three polarization orientations (diagonal, real or complex 45° rotation) whose output has the smallest fourth moment over TIMING, turned to the next orientation on each failed attempt; a singularity guard that re-seeds the Y row from the X row when both outputs converge to one polarization; every rewrite of the taps drops the blocks filtered with an earlier bank; a delay line in 1R1W RAM that keeps only the gradient's samples.
 - Feed-forward fourth-power frequency-offset estimator over the QPSK-like rings, its average restarted on entry to the FOE state of acquisition, 20-bit parallel NCO, derotation of every lane.
-- Forgetting-factor DA ML carrier recovery: feed-forward tentative reference, alpha-weighted parallel prefix scan, look-ahead block recursion, reciprocal square root normalization, per polarization or joint (the quarter turn of the relative phase taken from each polarization's own reference and its average updated only within 45° of itself, so a quadrant error cannot confirm itself), every output registered, double-buffered alpha-power table switched at a superframe start.
-- Preamble correlator for frame lock, quadrant and polarization swap; pilot-based slip correction of in-flight symbols.
+- Forgetting-factor DA ML carrier recovery: feed-forward tentative reference that holds its angle over a window with no ring symbol, alpha-weighted parallel prefix scan, look-ahead block recursion, reciprocal square root normalization, per polarization or joint (the quarter turn of the relative phase taken from each polarization's own reference and its average updated only within 45° of itself, so a quadrant error cannot confirm itself), every output registered, double-buffered alpha-power table switched at a superframe start.
+- Preamble correlator for frame lock, quadrant and polarization swap; pilot-based slip correction of in-flight symbols. A new `MODULATION` takes effect at a superframe start at the equalizer output and travels in the metadata of every beat.
 - Max-log LLRs for Gray QPSK and 16-QAM, 6-bit saturated, sign always equal to the decision.
 - Gearbox with pilot removal and compaction, 8-beat skid buffer with a reserved closing entry; every superframe ends with tlast, an aborted one with tlast and the abort flag.
-- Acquisition control from loss of signal through CMA, frequency offset, RDE (16-QAM), frame and DD to lock, with per-state timeouts, bounds on the singularity-guard restarts and on the returns from DD to FRAME of each attempt, a failed attempt when the first pilot window of a lock fails or holds more than four slips, manual mode and relock without reset; a lock-lost flag on the output beats; monitor with EVM, SNR, noise variance, LLR scale, phase-error variance, residual offset, phase-noise and additive-noise estimates with the L and α they imply, and SNR and phase-variance interrupts; 4,096-symbol capture buffer in SRAM.
+- Acquisition control from loss of signal through CMA, frequency offset, RDE (16-QAM), frame and DD to lock, with per-state timeouts, bounds on the singularity-guard restarts and on the returns from DD to FRAME of each attempt, a failed attempt when the first pilot window of a lock fails, a restart of the timing loop at every timeout taken with it out of lock, a DD state that lasts until its updates have reached the taps, manual mode and relock without reset; a lock-lost flag on the output beats; monitor with EVM, SNR, noise variance, LLR scale, phase-error variance, residual offset, phase-noise and additive-noise estimates with the L and α they imply, and SNR and phase-variance interrupts; 4,096-symbol capture buffer in SRAM.
 - APB4 register file with shadowed settings that can be held and committed together, range checks that answer PSLVERR, W1C status, interrupt and counters; C header in `sw/mkb_regs.h`.
 
 ## Layout
@@ -115,11 +115,17 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | Target (a) at the top level, equalizer bypassed: std of the phase error of every V(k) against the channel's phase (16-QAM, σp² = 1e-3, L = 10, 20 dB, 10^6 symbols per point and polarization) | α 0.5: 0.0575 rad (+5.0 %), α 0.7: 0.0553 (+4.0 %), α 0.9: 0.0617 (+2.8 %), α 1: 0.0673 (+2.0 %) on the worse polarization, against Eq. 3 (Eq. 1 at α = 1) of 0.0548, 0.0531, 0.0600, 0.0660 and a limit of 10 %. Large build, seed 1: +1.7 % to +3.9 % on both polarizations | `make test-top-target-cpr`; large build in `make test-top-builds` |
 | Target (a) on the carrier recovery alone (995k symbols per point) | +1.4 % to +4.5 % against Eq. 3 | `make cpr-unit-full` |
 | Target (b), DP-16QAM, linewidth-symbol product 6.35e-5, offset-symbol product 5e-3, 16 to 21 dB, 1.08e6 block bits and 1.07e6 float-model bits per point, against the causal float chain model on the block's ADC samples | BER 1e-3 at 17.79 dB for the block and 18.10 dB for the float chain model, which now starts CMA from the shifted seed as the block does, penalty −0.30 dB against a limit of 0.3 dB, on seed 1. Seeds 2 to 4 and the small build were measured on earlier RTL and not again | `make test-top-target-ber` (`SEED=2` to `4`; small build with `TOP_FILELIST=rtl/mkb_small.f TOP_BUILD=build/top-small`) |
-| Target (c), lock within 2^17 symbols from a random polarization rotation, rail skew up to 16 samples with a fraction and offset up to ±1/10 of the symbol rate, 20 seeds per modulation | 40 of 40 in time. From the first ADC beat: QPSK median 48,176 and worst 53,616 symbols, 16-QAM median 51,824 and worst 57,776 (from the first preamble 46,233 and 50,395, and 50,378 and 54,555). Small build 40 of 40 (QPSK median 57,376 and worst 62,336, 16-QAM 61,600 and 65,920); large build, seeds 1 and 2, 80 of 80 (medians 89,472 to 96,576, worst 106,816) | `make test-top-lock-time`, `make test-top-builds` |
+| Target (c), lock within 2^17 symbols from a random polarization rotation, rail skew up to 16 samples with a fraction and offset up to ±1/10 of the symbol rate, 20 seeds per modulation | 40 of 40 in time, with DD lasting until its updates have reached the taps. From the first ADC beat: QPSK median 48,880 and worst 54,320 symbols, 16-QAM median 52,528 and worst 58,480 (from the first preamble 46,937 and 51,099, and 51,082 and 55,259). Small build 40 of 40 (QPSK median 59,552 and worst 64,512, 16-QAM 63,776 and 68,096); large build, seed 1, 40 of 40 (QPSK median 113,280 and worst 120,064, 16-QAM 113,216 and 122,496; from the first preamble worst 116,869 and 120,988) | `make test-top-lock-time`, `make test-top-builds` |
 | Target (d), slips corrected within two pilot periods, 1,000 slips of both polarizations per run at the SNR of BER 1e-3 with the impairments of target (b) | seed 1: QPSK at 9.80 dB 1,989 of 2,000 slip events (99.5 %), 16-QAM at 16.54 dB 1,994 of 2,000 (99.7 %), limit 99 %. Small build: 1,988 and 1,996 of 2,000; large build: 1,990 and 1,995 of 2,000 | `make test-top-slip-target-qpsk`, `make test-top-slip-target-qam16` |
 | End-to-end BER with every channel impairment | QPSK at 11 dB 4.9e-4 against a limit of 1.42e-3, 16-QAM at 18 dB 6.2e-4 against 1.05e-3, each 16-QAM case counted on the bits outside the correction window of each carrier slip (design overview, Bit errors and carrier slips). The test build's seed 4 slip in superframe 30 is now left out in its window, and the hardware reset, gap and software reset tests pass on it | `make test-top-qpsk`, `make test-top-qam16` (`SEED=2` to `4`) |
 | Ingress (deskew, DC removal, Gram-Schmidt, AGC, loss of signal), timing error detector and loop (frequency word and lock flag in every clock), equalizer with its adaptation and singularity guard, frequency-offset unit, CPR (every V(k), V_J, decisions), frame, slip, demapper, gearbox: bit exact against their models at the top level | no differing beat, word, lock flag, status word, coefficient load or step in any top-level test. A tap fails on a beat without its partner on the other side and when it compared no beat in a run with traffic, and the 35 top-level tests pass with these checks on seed 1; the timing loop over 5.0 million clocks with 336 slip steps, 26 hang-up pulses and 4,612 lock windows | every `make test-top-*` |
-| Small and large builds at the top level, every tap bit exact in every run, acquisition control included (design review finding 9) | final RTL but the assertion enable of the derotation copies, seeds 1 to 4: QPSK, 16-QAM, slips, relock, backpressure, software and hardware reset, singularity, QPSK and 16-QAM front-end, joint mode, the 45° lock and the joint-entry slip pass on every seed at both builds, and the monitor 16-QAM test, α and L rewrite, DD returns, gap, `test-top-pol-off`, the monitor tests and targets (a), (c) and (d) pass. Large build: QPSK BER 3.4e-4 to 4.8e-4, 16-QAM 6.0e-4 to 6.7e-4 and joint mode 5.3e-4 to 6.0e-4 against 1.42e-3 and 1.05e-3; the 28 16-QAM front-end cases read 44 to 96 errors against 100, four of them with one corrected carrier slip whose window the count leaves out. Small build: QPSK 3.6e-4 to 5.0e-4, 16-QAM 6.1e-4 to 7.6e-4, joint mode 4.6e-4 to 6.1e-4, front-end 49 to 77 errors, three with a slip. `test-top-backend` corrects every slip at both builds but fails its lane check (see Known issues) | `make test-top-builds`, and the same models for the other cases |
+| Small and large builds at the top level, every tap bit exact in every run, acquisition control included (design review finding 9) | current RTL but the adaptation's rewrite decode, which moved from the update part to its glue unchanged in function. Large build, seeds 1 to 4: QPSK, 16-QAM, slips, relock, backpressure, software and hardware reset, QPSK and 16-QAM front-end and the 45° lock pass on every seed; the singularity test passes on seeds 1 and 3 and `test-top-joint-r2` on seeds 2 to 4 (see Known issues for the others and for `test-top-joint-entry-y-slip`); target (a), target (c), target (d) in both modulations, α and L rewrite, DD quadrants, DD returns, gap, `test-top-pol-off`, the three monitor tests, LOS, all-zero input, overflow, bypass, the 45° rotation and the edge case pass on seed 1. Small build, seeds 1 to 4: QPSK, 16-QAM, singularity and joint mode pass, and slips, relock, software and hardware reset, the 16-QAM front-end, `test-top-pol-off` and target (c) pass on seed 1. The figures of the earlier RTL, for example the large build's 16-QAM front-end cases at 44 to 96 errors against 100, were not measured again. `test-top-backend` corrects every slip at both builds but fails its lane check (see Known issues) | `make test-top-builds`, and the same models for the other cases |
+| 16-QAM on a clean channel (35 dB, no phase noise or offset, step forced to 20 NCO units) whose payload holds bursts of 20 middle-ring symbols every 263 symbols from symbol 1,000, so that fourth-power windows are empty | no bit error and no slip in 8 superframes (12 at the large build) on seeds 1 to 4 at the test, small and large builds; the RTL that took θ from the angle of an empty sum gave 362 to 575 errors and up to two slips per run at the test build | `make test-top-qam16-middle-bursts` |
+| `MODULATION` rewritten in LOCKED twelve times, three superframes apart (four at the small build, six at the large), QPSK at 30 dB with random rotation and offset within ±0.02, the far end switching at the superframe the interface chapter gives | every superframe whole in one modulation, each rewrite changing it once, no zero LLR, every LLR sign equal to its decision and no bit error in superframes sent and packed alike, on seeds 1 to 4 at the test and large builds and 1 to 3 at the small build (seed 4 there in Known issues). The RTL that fed the setting to each unit undelayed failed every seed at the test build with 492 to 504 zero LLRs and a misplaced tag | `make test-top-modulation` |
+| Ingress loops driven to their ends in manual TIMING, then loss of signal and a clean QPSK channel at 22 dB (the timing loop acquires while they settle) | lock within 2^17 symbols of the clean channel's first preamble on seeds 1 to 4 at the test build (55,238 to 105,210 symbols); at the small build seeds 2 and 4, at the large build seed 3 (see Known issues). The RTL that restarted the timing loop only in LOS failed seeds 1 and 3 at the test build and 1, 2 and 4 at the large build, with the word left between −140 and +168 ppm | `make test-top-timing-restart` |
+| Transmitted Y off for 6,000 clocks at the large build (the same symbols at every build), several attempts ending by timeouts, then on again, QPSK at 11 dB, four channels per seed | every channel locks within one superframe plus 2^17 symbols of the end of the attempt that the return meets, without a reset, on seeds 1 to 4 at the test, small and large builds (test build: seed 1 only before this round's last merge). On the RTL whose reseed left the blocks in flight to update the new seed, channel 12 (seed 3) at the large build did not lock, with `CNT_SINGULAR` rising from 3 to 36 | `make test-top-pol-return` |
+| DD until its updates have reached the taps: six 16-QAM acquisitions at 35 dB with offsets within ±0.05 (no bit error in the first three superframes after LOCKED), then four channels with 2.5 dB of polarization-dependent loss between two random rotations and 0.3 symbol of DGD on two of them (no bit error from the fourth superframe after LOCKED for 16) | passes at the test build (seed 1) and the small build (seeds 1 to 4), and at the large build on seed 1 (see Known issues) | `make test-top-dd-settle` |
+| Monitor phase statistics with symbols of exactly zero at its input (whole zero beats, and single zeros in lanes 0 and 1 and 256 symbols before a nonzero one) | kept φ and increment counts equal to the reference, `phase_var`, `sigma_p` and `residual_offset` within their tolerances; the RTL that formed samples from zero vectors failed 18 of 594 checks | `make test-monitor` |
 | Timing loop leaving the eye edge with a hang-up pulse, QPSK at 11 dB, no clock offset, strobes on the edge at the enable | one pulse and clean traffic on seeds 1 to 4, word and lock flag bit exact; with a PLL lag of 4 clocks one pulse, BER 4.5e-4 on seed 1 | `make test-top-ted-edge` (`PLL_LAG=4`) |
 | Timing loop model alone, closed through the PLL model, ±50 ppm from 0.3 symbol and 0 ppm from the eye edge, every build | lock held, strobes within 0.05 symbol, word within 2 ppm, one hang-up pulse in every edge run | `make test-model` |
 | Every V(k) against the finite-window Eq. 2 sum, and bit exact against the model (α 0.25 to 1, L 1 to 32, joint mode at 0, 45, 90, 180°, rewrites under traffic) | 30 of 30 cases pass, among them one that switches tables in lane 43 modulo the lane count; the statistical runs are set in symbols and start from the table switch that applies the setting under test. At 64 lanes (`make cpr-unit CPR_LANES=64`) every case is bit exact and 29 of 30 pass: the joint cases reach symbol error rates of 0 to 8.8e-4 against 2e-3 and Eq. 3 reads +0.5 % to +5.2 %; the grid case at α 0.9, L 1 fails its own sensitivity check (see Known issues) | `make test-cpr`; at the top level `make test-top-cpr-rewrite` |
@@ -188,12 +194,14 @@ Tests that fail today stay in `make test` and are listed here; the test runner r
 
 - Timing at 575 MHz by the synthesis layout estimate (implementation chapter, Units at the large build). The large build is synthesized by unit in one `make synth SYNTH_BUILD=large`, because a flat run does not fit in the machine's 24 GiB: every unit and part alone, the equalizer and the carrier recovery glue with their parts as boxes, and the top with nine units as boxes. Every port of a boxed unit or part has one output and one input budget, written once in `syn/mkb.sdc` and read by the unit runs and the box model: outputs 30 % of the period for the unit's clock tree and output register (33 % at the adaptation, 25 % at the equalizer's filters), inputs from another unit 60 %, so every connection leaves 10 % or more for the wire and glue, which the top run checks. This is the third arrangement of budgets tried. On the RTL with the shifted seed and before the seed orientation, the top met by 8 ps and every box met its output budget, and three runs missed on paths inside them: `mkb_cpr_phasor` by 42 ps (a copy of ê to a product of the joint sum; its module estimate meets by 5 ps), `mkb_eq_adapt` by 23 ps (delay line to a gradient product) and `mkb_ted` by 19 ps (a 25-bit add of the contrast sum). Run again after the seed orientation was added, `mkb_eq_adapt` missed by 45 ps on its output `coef_o`, whose registers also feed the update logic (a register copy that drives the port alone would mend it), and the top by 49 ps from `meta_o` of the frequency-offset box through the frame unit to `sf_start_i` of the carrier recovery, a path whose RTL had not changed. On the final RTL the top meets by 20 ps and the same three runs miss (`mkb_cpr_phasor` −42, `mkb_eq_adapt` −45, `mkb_ted` −19 ps), 12,900,391 cells and 1,962,547 µm². `mkb_foe` meets by 15 ps in both runs after two structural changes (derotation products split over two stages behind their own operand copies, the estimator's term stage pipelined); its own run at the small build meets by 6 ps. The whole small build meets by 61 ps (`make synth SYNTH_BUILD=small`, 3,679,220 cells, 570,646 µm², peak 10.8 GB) on the RTL before the seed orientation.
 - `make pnr` was not run on this RTL. The last layout run (46 of 46 units, parts and glues routed, every routed netlist equivalent) is of the RTL before this round's changes and used the old port delays of 30 % of the period, while `syn/mkb.sdc`, which the layout also reads, now holds the budgets above. No layout exists of a whole build.
-- At the large build the DD state lasts 64 blocks, while a DD update takes 130 blocks to reach the taps, so lock is declared before the equalizer has used a DD-updated tap set and the taps keep settling for several superframes after it. On the RTL before the seed orientation this made the strong I/Q imbalance case of `test-top-frontend-qam16` miss on seed 2 (106 errors against 100, no slip, 47, 37 and 22 errors in its three counted superframes; over 15 superframes 375 against 499.9). With the final RTL the case passes on seeds 1 to 4, but the margin depends on the RDE solution the equalizer starts DD from. Counting the DD state from the first DD coefficient load would cost about 8,300 symbols of a lock budget that is already over 2^17 when every state runs to its bound (acquisition chapter, Lock budget), and has not been done. After lock the frequency-offset step also rises by 300 to 1,080 NCO units for 8 to 12 superframes before it returns; the cause has not been found.
+- At the large build DD now lasts `DD_SETTLE` + `ACQ_DD_BLOCKS` = 133 + 192 blocks (acquisition chapter, DD length), so LOCKED starts on DD-updated taps, but `test-top-dd-settle` fails there on seeds 2, 3 and 4. On seed 3 a channel with 2.5 dB of polarization-dependent loss locks mixed and stays so: its X polarization carries 4,394 to 5,328 bit errors per superframe of 15,872 in all 16 counted superframes, with `MON_SNR` about 10 dB on X, and lock is never lost. On seeds 2 and 4 one such channel does not lock within 2^17 symbols and a superframe of its software reset, as on the RTL before this change (seeds 3 and 4 there). The case passes at the test and small builds, and the six 16-QAM acquisitions of its first part had no bit error at the large build before or after the change. A DD state of 1,024 blocks cleaned every channel in an earlier measurement, but would break target (c). The 261 blocks added at the large build also move lock past the cycle budgets of tests that count from reset: `test-top-singular` fails on seeds 2 and 4 (after one guard restart DD is still running when its 2^17-symbol check, counted from reset, ends), and `test-top-joint-r2` on seed 1 and `test-top-joint-entry-y-slip` on seeds 1 to 3 reach their cycle watchdogs; each passed at the large build on the RTL before. After lock the frequency-offset step also rises by 300 to 1,080 NCO units for 8 to 12 superframes before it returns; the cause has not been found.
 - The seed orientation is chosen from fourth moments summed over TIMING on 4 lanes at the test and small builds and 16 at the large build. Over 150 channels per build it took the channel's best orientation 137 to 139 times and never left an output within 0.148 of an equal split, and every channel locked in its first attempt, but the block's estimate is noisier than an ideal float simulation of the same statistic (at 4 lanes at the large build one channel took an orientation 0.059 from an equal split), which has not been traced. `test-eq-adapt-large` (outside CI) is bit exact but fails its stimulus check, because 50,000 clocks give only two tone checks and no halving of the offset sum.
 - Early losses (a LOCKED visit whose first pilot window fails) are counted in `CNT_EARLY_LOSSES`, and the cycle through the seed orientations that a channel would make if every orientation failed its first window has no bound across attempts (acquisition chapter). A slip count in the first window was tried as a second early-loss test and removed, because at 15 dB with σp² 1e-3 a separated 16-QAM channel slips as often as a mixed one at 18 dB.
 - The carrier recovery unit testbench at 64 lanes (`make cpr-unit CPR_LANES=64`, outside CI) passes 29 of 30 cases, every one bit exact. The grid case at α 0.9, L 1 fails its own sensitivity check: a weight one power too high is caught in 48.9 % of V(k) against 90 %, because at 64 lanes the table part of the tolerance is about 0.35 times the mean term. The design's largest error is 0.014 of the tolerance. A tighter tolerance would have to be derived from the carrier recovery chapter's Accuracy section.
 - The slip unit's enable, written under traffic, was seen to take effect one clock later in the design than in the model in a planted run of the slip test; the slip chapter does not say which clock's enable applies to a beat, and no test writes it under traffic.
-- `test-top-modulation` passes at the test build on seeds 1, 3, 4 and 5 and fails on seed 2 with one bit error in the second 16-QAM superframe after a rewrite; at the small build seed 1 fails with one bit error in the fourth, and seeds 2 and 3 pass. Every unit stays bit exact with the model, every beat is packed in the modulation it was sent in, and no LLR is zero, so the change of modulation itself is not at fault. The cause is not traced; a run of 16 or more middle-ring 16-QAM symbols, whose fourth-power window sum is zero, is the suspected one.
+- `test-top-modulation` fails at the small build on seed 4 with one bit error: the test's far end changed modulation one superframe before the block for one of its twelve rewrites (124 beats packed in QPSK were sent in 16-QAM), the slips that this caused were corrected, and one error followed in the next superframe. The block changed at the superframe that the test's own rule allows, within its window, so the test's prediction of the first superframe in the new modulation is off by one for a rewrite close to a boundary at 16 lanes. It passes on seeds 1 to 4 at the test and large builds.
+- `test-top-timing-restart` passes at the test build but fails at the small build on seeds 1 and 3 and at the large build on seeds 1, 2 and 4. Every timeout taken with the timing loop out of lock now restarts its acquisition, so the loop is no longer left outside its pull-in, and the block locks after the restart. But the first acquisition after the loss of signal still runs while the ingress loops come back from the ends the test drove them to, and fails. At the large build the restart then comes with the TIMING timeout, 2,049 clocks after LOS ends, when the 2^17 symbols of target (c) have passed; at the small build a short false lock lets the attempt leave TIMING, and the restart comes with the FRAME timeout. Meeting target (c) in this case needs the first acquisition after LOS to succeed, which has not been done.
+- `test-top-capture` and `test-top-ingress-range` are written for the test build and reach their cycle watchdogs at the large build, on the RTL before this round's changes as well as on the current RTL.
 - `test-top-backend` is written for the test build: its four cases start the ADC one symbol apart so that superframes start in the first and the last lane at 4 lanes. At the small and large builds every case corrects its slips, but the lane check fails (lanes 7 to 10 of 16 at the small build).
 - Deviations from the wording of the requirements, each with its reason in the design overview. Tentative decisions are made from a feed-forward fourth-power reference and not from the carried-in DA reference, because the carried-in reference is at least one recursion latency old (0.32 rad of drift at 64 lanes at target (b), beyond the 16-QAM decision margin). A slip does not restart the carrier recovery's window: the slip unit corrects the quadrant of every symbol in flight, and a consistent rotation of r and m̃ leaves r·m̃* and so the window unchanged.
 - Target (b) passes against the causal float chain model, but the model is worse than the block (penalty −0.30 dB on seed 1 on the current RTL, with the model's CMA started from the shifted seed as the block's). Above 18 dB a single carrier-recovery slip of the model that the block did not make doubles the model's count, and over seeds 1 and 2 the two slip about equally often. The model takes its ADC instants from the block's own timing loop, which its interpolator only follows. It runs the ingress loops ahead of its interpolator at a fixed step without the acquisition schedule, follows a fixed acquisition schedule in place of lock detection and frame search, keeps its frequency-offset average across the entry to FOE, and has no deskew, singularity guard or weak-beat rule (design overview, Float chain model). At 64 lanes it has been run against the large build's ADC samples by the offset probe and the slip-rate run.
