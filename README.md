@@ -123,8 +123,8 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | 16-QAM on a clean channel (35 dB, no phase noise or offset, step forced to 20 NCO units) whose payload holds bursts of 20 middle-ring symbols every 263 symbols from symbol 1,000, so that fourth-power windows are empty | no bit error and no slip in 8 superframes (12 at the large build) on seeds 1 to 4 at the test, small and large builds; the RTL that took θ from the angle of an empty sum gave 362 to 575 errors and up to two slips per run at the test build | `make test-top-qam16-middle-bursts` |
 | `MODULATION` rewritten in LOCKED twelve times, three superframes apart (four at the small build, six at the large), QPSK at 30 dB with random rotation and offset within ±0.02, the far end switching at the superframe the interface chapter gives | every superframe whole in one modulation, each rewrite changing it once, no zero LLR, every LLR sign equal to its decision and no bit error in superframes sent and packed alike, on seeds 1 to 4 at the test and large builds and 1 to 3 at the small build (seed 4 there in Known issues). The RTL that fed the setting to each unit undelayed failed every seed at the test build with 492 to 504 zero LLRs and a misplaced tag | `make test-top-modulation` |
 | Ingress loops driven to their ends in manual TIMING, then loss of signal and a clean QPSK channel at 22 dB (the timing loop acquires while they settle) | lock within 2^17 symbols of the clean channel's first preamble on seeds 1 to 4 at the test build (55,238 to 105,210 symbols); at the small build seeds 2 and 4, at the large build seed 3 (see Known issues). The RTL that restarted the timing loop only in LOS failed seeds 1 and 3 at the test build and 1, 2 and 4 at the large build, with the word left between −140 and +168 ppm | `make test-top-timing-restart` |
-| Transmitted Y off for 6,000 clocks at the large build (the same symbols at every build), several attempts ending by timeouts, then on again, QPSK at 11 dB, four channels per seed | every channel locks within one superframe plus 2^17 symbols of the end of the attempt that the return meets, without a reset, on seeds 1 to 4 at the test, small and large builds (test build: seed 1 only before this round's last merge). On the RTL whose reseed left the blocks in flight to update the new seed, channel 12 (seed 3) at the large build did not lock, with `CNT_SINGULAR` rising from 3 to 36 | `make test-top-pol-return` |
-| DD until its updates have reached the taps: six 16-QAM acquisitions at 35 dB with offsets within ±0.05 (no bit error in the first three superframes after LOCKED), then four channels with 2.5 dB of polarization-dependent loss between two random rotations and 0.3 symbol of DGD on two of them (no bit error from the fourth superframe after LOCKED for 16) | passes at the test build (seed 1) and the small build (seeds 1 to 4), and at the large build on seed 1 (see Known issues) | `make test-top-dd-settle` |
+| Transmitted Y off for 6,000 clocks at the large build (the same symbols at every build), several attempts ending by timeouts, then on again, QPSK at 11 dB, four channels per seed | every channel locks within one superframe plus 2^17 symbols of the end of the attempt that the return meets, without a reset, on seeds 1 to 4 at the test, small and large builds. On the RTL whose reseed left the blocks in flight to update the new seed, channel 12 (seed 3) at the large build did not lock, with `CNT_SINGULAR` rising from 3 to 36 | `make test-top-pol-return` |
+| DD until its updates have reached the taps: six 16-QAM acquisitions at 35 dB with offsets within ±0.05 (no bit error in the first three superframes after LOCKED), then four channels with 2.5 dB of polarization-dependent loss between two random rotations and 0.3 symbol of DGD on two of them (no bit error from the fourth superframe after LOCKED for 16) | passes at the test and small builds on seeds 1 to 4, and at the large build on seed 1 (see Known issues) | `make test-top-dd-settle` |
 | Monitor phase statistics with symbols of exactly zero at its input (whole zero beats, and single zeros in lanes 0 and 1 and 256 symbols before a nonzero one) | kept φ and increment counts equal to the reference, `phase_var`, `sigma_p` and `residual_offset` within their tolerances; the RTL that formed samples from zero vectors failed 18 of 594 checks | `make test-monitor` |
 | Timing loop leaving the eye edge with a hang-up pulse, QPSK at 11 dB, no clock offset, strobes on the edge at the enable | one pulse and clean traffic on seeds 1 to 4, word and lock flag bit exact; with a PLL lag of 4 clocks one pulse, BER 4.5e-4 on seed 1 | `make test-top-ted-edge` (`PLL_LAG=4`) |
 | Timing loop model alone, closed through the PLL model, ±50 ppm from 0.3 symbol and 0 ppm from the eye edge, every build | lock held, strobes within 0.05 symbol, word within 2 ppm, one hang-up pulse in every edge run | `make test-model` |
