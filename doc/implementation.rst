@@ -77,7 +77,7 @@ output port after the clock edge at the registers, and output slack is that
 of the latest output against its budget, both from the layout estimate of
 the run itself.
 
-.. list-table:: ``make synth SYNTH_BUILD=large SYNTH_THREADS=2 SYNTH_FREE_GB=7``
+.. list-table:: ``make synth SYNTH_BUILD=large``
    :header-rows: 1
 
    * - Run
@@ -91,290 +91,241 @@ the run itself.
      - Output slack, ps
    * - ``mkb_eq_fir``
      - 128
-     - 32,747
+     - 32,779
      - 5,040
-     - 4,849
-     - −274
-     - +6
-     - 130
-     - +80
+     - 4,854
+     - −301
+     - +8
+     - 131
+     - +35
    * - ``mkb_cpr_tentative``
      - 1
-     - 752,458
-     - 105,059
-     - 107,641
-     - −316
-     - +13
-     - 149
-     - +66
+     - 753,269
+     - 105,605
+     - 107,881
+     - −432
+     - +15
+     - 154
+     - +15
    * - ``mkb_cpr_terms``
      - 2
-     - 242,959
+     - 243,646
      - 20,955
-     - 34,284
-     - −255
-     - +19
-     - 143
-     - +109
+     - 34,377
+     - −263
+     - +8
+     - 137
+     - +73
    * - ``mkb_cpr_scan``
      - 2
-     - 316,850
+     - 316,244
      - 76,350
-     - 48,858
-     - −442
-     - +21
-     - 143
-     - +74
+     - 48,877
+     - −471
+     - +8
+     - 139
+     - +40
    * - ``mkb_cpr_recursion``
      - 2
-     - 129,295
+     - 129,176
      - 16,675
-     - 19,149
-     - −282
-     - +26
-     - 143
-     - +115
+     - 19,106
+     - −355
+     - +9
+     - 136
+     - +81
    * - ``mkb_cpr_relative``
      - 1
-     - 18,555
-     - 3,100
-     - 2,699
-     - −105
-     - +5
-     - 134
-     - +179
+     - 18,661
+     - 3,117
+     - 2,712
+     - −95
+     - +7
+     - 133
+     - +137
    * - ``mkb_cpr_phasor``
      - 1
-     - 1,252,278
+     - 1,256,210
      - 211,171
-     - 180,912
-     - −437
-     - −42
-     - 166
-     - +25
-   * - ``mkb_rst_sync`` (in place)
+     - 180,989
+     - −457
+     - −102
+     - 167
+     - −18
+   * - ``mkb_rst_sync``
      - 0
      - 5
      - 2
      - 1
-     - +1125
-     - +1028
+     - +1061
+     - +985
      - 113
-     - +1028
-   * - ``mkb_regs`` (in place)
+     - +985
+   * - ``mkb_regs``
      - 0
-     - 6,554
-     - 1,491
-     - 1,029
-     - +9
-     - +12
-     - 590
-     - +186
-   * - ``mkb_acq`` (in place)
+     - 6,830
+     - 1,525
+     - 1,060
+     - +29
+     - +5
+     - 618
+     - +175
+   * - ``mkb_acq``
      - 0
-     - 751
-     - 108
-     - 105
-     - −25
-     - +1
-     - 363
-     - +531
+     - 780
+     - 115
+     - 110
+     - −60
+     - +16
+     - 394
+     - +478
    * - ``mkb_ingress``
      - 1
-     - 1,390,651
+     - 1,392,082
      - 241,309
-     - 211,246
-     - −2819
-     - +1
-     - 166
-     - +23
+     - 211,832
+     - −3404
+     - −16
+     - 161
+     - −16
    * - ``mkb_ted``
      - 1
-     - 181,773
+     - 182,586
      - 23,488
-     - 26,629
-     - −192
-     - −19
-     - 186
-     - +53
+     - 26,718
+     - −183
+     - −21
+     - 181
+     - +17
    * - ``mkb_eq_adapt``
      - 1
-     - 2,086,559
-     - 283,048
-     - 325,229
-     - −914
-     - −23
-     - 223
-     - +13
+     - 2,163,467
+     - 296,227
+     - 337,616
+     - −949
+     - −80
+     - 317
+     - −80
    * - ``mkb_foe``
      - 1
-     - 530,846
-     - 78,937
-     - 74,678
-     - −179
-     - +15
-     - 167
-     - +53
-   * - ``mkb_frame`` (in place)
+     - 530,687
+     - 78,944
+     - 74,820
+     - −163
+     - −148
+     - 162
+     - +14
+   * - ``mkb_frame``
      - 0
-     - 234,898
-     - 58,957
-     - 35,671
-     - +30
-     - +184
-     - 319
-     - +385
+     - 235,743
+     - 59,042
+     - 35,685
+     - −115
+     - +121
+     - 282
+     - +121
    * - ``mkb_slip``
      - 1
-     - 41,637
-     - 12,040
-     - 6,075
-     - −92
-     - +30
-     - 233
-     - +30
+     - 41,517
+     - 12,043
+     - 6,071
+     - −107
+     - +9
+     - 193
+     - +28
    * - ``mkb_demap``
      - 1
-     - 291,494
-     - 35,227
-     - 42,510
-     - −306
-     - +2
-     - 158
-     - +82
-   * - ``mkb_gearbox`` (in place)
+     - 291,150
+     - 35,228
+     - 42,545
+     - −228
+     - +1
+     - 154
+     - +46
+   * - ``mkb_gearbox``
      - 0
-     - 73,777
+     - 75,463
      - 10,026
-     - 9,989
-     - −188
-     - +34
-     - 944
-     - +34
-   * - ``mkb_skid`` (in place)
+     - 10,170
+     - −232
+     - +41
+     - 888
+     - +41
+   * - ``mkb_skid``
      - 0
-     - 99,924
+     - 99,925
      - 27,985
      - 14,684
-     - +481
-     - +8
-     - 922
-     - +8
+     - +454
+     - +52
+     - 835
+     - +52
    * - ``mkb_monitor``
      - 1
-     - 136,418
-     - 27,044
-     - 20,704
-     - −174
-     - +15
-     - 195
-     - +45
-   * - ``mkb_capture`` (in place)
+     - 136,542
+     - 27,128
+     - 20,771
+     - −444
+     - −53
+     - 261
+     - −53
+   * - ``mkb_capture``
      - 0
-     - 16,628
+     - 16,585
      - 2,071
-     - 14,131
-     - +235
-     - +17
-     - 734
-     - +288
-   * - ``mkb_mimo_eq`` with boxes
+     - 14,129
+     - +216
+     - +0
+     - 729
+     - +251
+   * - ``mkb_mimo_eq``
      - 1
-     - 29,702
-     - 10,624
-     - 5,077
-     - −348
-     - +2
+     - 29,708
+     - 10,633
+     - 5,080
+     - −399
+     - −10
      - 435
      - +5
-   * - ``mkb_cpr`` with boxes
+   * - ``mkb_cpr``
      - 1
-     - 136,603
-     - 54,961
-     - 47,787
-     - −2737
+     - 136,767
+     - 55,032
+     - 47,809
+     - −2874
+     - +2
+     - 123
+     - +68
+   * - ``mkb_top``
+     - 1
+     - 425,861
+     - 100,778
+     - 75,932
+     - −308
      - +5
-     - 125
-     - +110
-   * - ``mkb_top`` with boxes
-     - 1
-     - 424,110
-     - 100,645
-     - 75,672
-     - −321
-     - +8
-     - 842
-     - +71
+     - 753
+     - +112
 
-The total counts each run once per instance: 12,842,908 cells and
-1,952,098 µm², with the logic of the top, of the units built in place and of
-the glue of the equalizer and the carrier recovery.
-
-The run above is of the RTL with the shifted seed and before the seed
-orientation, with the budgets of `Ports of the units`_, on two threads, and
-it took 13 minutes. The top with its nine
-boxes meets the clock by 8 ps, on the compaction of ``mkb_gearbox``, which
-it builds in place, from ``meta_o`` of the ``mkb_demap`` box. Every boxed
-unit and part meets its output budget by the layout estimate, with 5 to
-179 ps to spare, every output of every box leaves a register, and no box
-has a path from an input to an output. The summary fails, because three
-runs miss the clock on paths inside them (see `Failing paths`_):
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Slack, ps
-     - Latest path
-   * - ``mkb_cpr_phasor``
-     - −42
-     - From a copy of the relative phasor ê (``relative_q``) to a product of
-       the joint sum (``im_re_high_q`` of lane 8), by the timing of the whole
-       part. Its module estimate meets the clock by 5 ps.
-   * - ``mkb_eq_adapt``
-     - −23
-     - From the delay line (``current_q``) to a product of the gradient
-       (``product_ii_q``).
-   * - ``mkb_ted``
-     - −19
-     - From level 2 to level 3 of the adder tree of the contrast sum, an add
-       of 25 bits.
-
-The target was run again after the seed orientation was added to the
-adaptation and acquisition, on the RTL before the slip limit was taken out
-of acquisition and before the demapper's modulation delay was added to the
-top. Every run but three kept its figures. ``mkb_eq_adapt`` missed by 45 ps on its own output ``coef_o``,
-whose registers also feed the update logic and leave 285 ps after the clock
-against a required 241 ps, so they need a register copy that drives the port
-alone. The top missed by 49 ps, from ``meta_o`` of the ``mkb_foe`` box
-through the frame unit, built in place, to ``sf_start_i`` of the ``mkb_cpr``
-box, a path whose RTL did not change between the two runs. ``mkb_acq`` and
-``mkb_regs`` met with 19 and 0 ps, and the total was 12,901,124 cells and
-1,962,677 µm².
-
-On the final RTL, with the slip limit taken out of acquisition and the
-demapper's modulation delay in the top, ``make synth SYNTH_BUILD=large``
-repeated ``mkb_acq``, ``mkb_foe`` and the top. The top meets the clock by
-20 ps (from the modulation register of ``mkb_regs`` to ``modulation_i`` of
-``mkb_slip``), ``mkb_acq`` by 16 ps and ``mkb_foe`` by 15 ps, and the three
-misses above stay (``mkb_cpr_phasor`` −42, ``mkb_eq_adapt`` −45 and
-``mkb_ted`` −19 ps). The total is 12,900,391 cells and 1,962,547 µm².
-
-The same target was run once before with the outputs of ``mkb_foe`` at 33 %
-and ``modulation_i`` at 80 %, on the same RTL. The top then missed by
-72 ps, from the modulation register of ``mkb_regs`` to ``modulation_i`` of
-``mkb_demap`` through a net of 179 pins, and by 27 ps from ``meta_o`` of
-``mkb_foe`` through the superframe start of ``mkb_frame`` to ``sf_start_i``
-of ``mkb_cpr``. The outputs of ``mkb_foe`` left 167 ps after the edge at its
-registers, 55 ps inside 30 %, so they take the 30 % of every unit, and
-``modulation_i`` takes 75 %. Every unit and part gave the same figures in
-both invocations, but ``mkb_foe`` (−144 ps by the timing of the whole unit on a
-stage of the estimator's CORDIC, against +15 ps now) and ``mkb_demap``
-(+7 ps, against +2 ps now).
+The total counts each run once per instance: 12,932,351 cells and
+1,966,773 µm², with the logic of the top, of the units built in place and of
+the glue of the equalizer and the carrier recovery. The runs are of the
+current RTL under the constraints of `Ports of the units`_ and `Hold and
+clock uncertainty`_, whose 35 ps of setup uncertainty every path now pays,
+on four threads, and the whole hierarchy took 17 minutes. The top with its
+nine boxes meets the clock by 5 ps. The summary fails, because seven runs
+miss the clock: ``mkb_foe`` by 148 ps, ``mkb_cpr_phasor`` by 102 ps,
+``mkb_eq_adapt`` by 80 ps, ``mkb_monitor`` by 53 ps, ``mkb_ted`` by 21 ps,
+``mkb_ingress`` by 16 ps and ``mkb_mimo_eq`` by 10 ps. The latest outputs of
+``mkb_cpr_phasor``, ``mkb_eq_adapt``, ``mkb_ingress`` and ``mkb_monitor``
+also miss their budgets. Without the uncertainty, on the RTL before this
+round's changes, the top met by 20 ps and only ``mkb_cpr_phasor`` (−42),
+``mkb_eq_adapt`` (−45) and ``mkb_ted`` (−19) missed; the paths of those
+runs are listed in `Failing paths`_, and the new misses have not been
+traced.
 
 The seven units timed in place meet the clock in their own runs.
 
-``mkb_foe`` meets the clock by 15 ps, on the adder tree of the estimator's
+Without clock uncertainty, ``mkb_foe`` met the clock by 15 ps, on the adder tree of the estimator's
 beat sum from level 4 to level 5, and the step register through the lane
 offset j · step of NCO lane 23 follows with 27 ps to spare. Every output of
 the unit leaves a register that drives nothing but the port (``meta_q`` of
@@ -892,8 +843,8 @@ Area by build
      - Area
      - Source
    * - large
-     - 12,842,908
-     - 1,952,098
+     - 12,932,351
+     - 1,966,773
      - total of `Units at the large build`_, ``make synth SYNTH_BUILD=large``
    * - small
      - 3,679,220
