@@ -182,11 +182,11 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 
 ## Release status
 
-This tree is not release 1.0. Every feature of the requirements is in the RTL and compared bit exact at the top level of every build, and the top-level cases of the small and large builds pass as listed under Measured results, but the release gate does not hold, for these reasons, each detailed under Known issues:
+This tree is not release 1.0. Every feature of the requirements is in the RTL and compared bit exact at the top level of every build, but the release gate does not hold, for these reasons, each detailed under Known issues:
 
-- The large build, the product, is synthesized by unit with port budgets that compose. On the final RTL the top with its nine boxes meets 575 MHz by 20 ps by the layout estimate, but three units or parts miss on paths inside them: `mkb_cpr_phasor` by 42 ps, `mkb_eq_adapt` by 45 ps on its coefficient output and `mkb_ted` by 19 ps.
-- `make pnr` and the gate-level runs were not repeated on this RTL, which changed in every unit on the carrier recovery and frequency-offset paths, in the adaptation and in acquisition control.
-- At the large build the DD state ends before the first DD update reaches the taps, so the taps keep settling after lock. The 16-QAM front-end cases pass on seeds 1 to 4 with it, but with little margin in some cases, and the fix competes with a lock budget that is already over 2^17 symbols when every state runs to its bound.
+- The large build, the product, is synthesized by unit with port budgets that compose. Under the constraints' clock uncertainty the top with its nine boxes meets 575 MHz by 5 ps by the layout estimate, but seven units or parts miss, by 10 to 148 ps.
+- The layout of the units at the test build (`make pnr`) under the composed hold budgets, uncertainty, drive and load does not pass every unit, and the gate-level runs were not repeated on this RTL.
+- At the large build a channel with polarization-dependent loss can lock with one polarization mixed (`test-top-dd-settle`), the timing-restart case misses target (c) at the small and large builds, and the longer DD state moves lock past the cycle budgets of the singularity and joint-mode cases there.
 
 ## Known issues
 
@@ -197,7 +197,7 @@ Tests that fail today stay in `make test` and are listed here; the test runner r
 - At the large build DD now lasts `DD_SETTLE` + `ACQ_DD_BLOCKS` = 133 + 192 blocks (acquisition chapter, DD length), so LOCKED starts on DD-updated taps, but `test-top-dd-settle` fails there on seeds 2, 3 and 4. On seed 3 a channel with 2.5 dB of polarization-dependent loss locks mixed and stays so: its X polarization carries 4,394 to 5,328 bit errors per superframe of 15,872 in all 16 counted superframes, with `MON_SNR` about 10 dB on X, and lock is never lost. On seeds 2 and 4 one such channel does not lock within 2^17 symbols and a superframe of its software reset, as on the RTL before this change (seeds 3 and 4 there). The case passes at the test and small builds, and the six 16-QAM acquisitions of its first part had no bit error at the large build before or after the change. A DD state of 1,024 blocks cleaned every channel in an earlier measurement, but would break target (c). The 261 blocks added at the large build also move lock past the cycle budgets of tests that count from reset: `test-top-singular` fails on seeds 2 and 4 (after one guard restart DD is still running when its 2^17-symbol check, counted from reset, ends), and `test-top-joint-r2` on seed 1 and `test-top-joint-entry-y-slip` on seeds 1 to 3 reach their cycle watchdogs; each passed at the large build on the RTL before. After lock the frequency-offset step also rises by 300 to 1,080 NCO units for 8 to 12 superframes before it returns; the cause has not been found.
 - The seed orientation is chosen from fourth moments summed over TIMING on 4 lanes at the test and small builds and 16 at the large build. Over 150 channels per build it took the channel's best orientation 137 to 139 times and never left an output within 0.148 of an equal split, and every channel locked in its first attempt, but the block's estimate is noisier than an ideal float simulation of the same statistic (at 4 lanes at the large build one channel took an orientation 0.059 from an equal split), which has not been traced. `test-eq-adapt-large` (outside CI) is bit exact but fails its stimulus check, because 50,000 clocks give only two tone checks and no halving of the offset sum.
 - Early losses (a LOCKED visit whose first pilot window fails) are counted in `CNT_EARLY_LOSSES`, and the cycle through the seed orientations that a channel would make if every orientation failed its first window has no bound across attempts (acquisition chapter). A slip count in the first window was tried as a second early-loss test and removed, because at 15 dB with σp² 1e-3 a separated 16-QAM channel slips as often as a mixed one at 18 dB.
-- The carrier recovery unit testbench at 64 lanes (`make cpr-unit CPR_LANES=64`, outside CI) passes 29 of 30 cases, every one bit exact. The grid case at α 0.9, L 1 fails its own sensitivity check: a weight one power too high is caught in 48.9 % of V(k) against 90 %, because at 64 lanes the table part of the tolerance is about 0.35 times the mean term. The design's largest error is 0.014 of the tolerance. A tighter tolerance would have to be derived from the carrier recovery chapter's Accuracy section.
+- The carrier recovery unit testbench at 64 lanes (`make cpr-unit CPR_LANES=64`, outside CI) passes 32 of 33 cases, every one bit exact. The grid case at α 0.9, L 1 fails its own sensitivity check: a weight one power too high is caught in 48.9 % of V(k) against 90 %, because at 64 lanes the table part of the tolerance is about 0.35 times the mean term. The design's largest error is 0.014 of the tolerance. A tighter tolerance would have to be derived from the carrier recovery chapter's Accuracy section.
 - The slip unit's enable, written under traffic, was seen to take effect one clock later in the design than in the model in a planted run of the slip test; the slip chapter does not say which clock's enable applies to a beat, and no test writes it under traffic.
 - `test-top-modulation` fails at the small build on seed 4 with one bit error: the test's far end changed modulation one superframe before the block for one of its twelve rewrites (124 beats packed in QPSK were sent in 16-QAM), the slips that this caused were corrected, and one error followed in the next superframe. The block changed at the superframe that the test's own rule allows, within its window, so the test's prediction of the first superframe in the new modulation is off by one for a rewrite close to a boundary at 16 lanes. It passes on seeds 1 to 4 at the test and large builds.
 - `test-top-timing-restart` passes at the test build but fails at the small build on seeds 1 and 3 and at the large build on seeds 1, 2 and 4. Every timeout taken with the timing loop out of lock now restarts its acquisition, so the loop is no longer left outside its pull-in, and the block locks after the restart. But the first acquisition after the loss of signal still runs while the ingress loops come back from the ends the test drove them to, and fails. At the large build the restart then comes with the TIMING timeout, 2,049 clocks after LOS ends, when the 2^17 symbols of target (c) have passed; at the small build a short false lock lets the attempt leave TIMING, and the restart comes with the FRAME timeout. Meeting target (c) in this case needs the first acquisition after LOS to succeed, which has not been done.
