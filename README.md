@@ -98,7 +98,7 @@ and multiply driven nets). `make test` runs the test suite alone, and a
 test named under Known issues below counts as a known failure.
 `.ci/run` installs what it needs, with its Python packages in a virtual
 environment of its own, and calls `make ci`. On a clean clone of this tree it
-took 834 s (14 minutes) on an 8-core machine shared with other jobs;
+took 2,594 s (43 minutes) on an 8-core machine shared with layout, synthesis and simulation jobs, and failed only on the mutant whose line is gone, which has since been replaced and killed (`make elab` was then run alone and passes);
 the coverage model of the top level builds in about two minutes. `make synth`, `make pnr`,
 `make foe-settling`, `make ted-pull-in`, `make ted-acquire`, the gate-level runs
 (`make gate-top-qpsk-cross`, `make gate-reset-x`) and the top-level cases
@@ -169,8 +169,8 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | Capture read-back: a `CAPTURE_DATA` read during a fill answers PSLVERR and 0; a read without error returns the word last written before its setup phase | proved by k-induction (k = 3) with the register file at the three build sizes | `make formal-capture` |
 | Acquisition progress: a state with a nonzero timeout L is left within L + 1 clocks outside manual mode, LOS when `los` falls, with guard events and returns from DD taken in: at most `ACQ_GUARD` accepted restarts and `ACQ_RETURNS` returns from DD to FRAME per attempt, CMA left within (`ACQ_GUARD` + 1)·(L + 1) clocks, one `guard_limit` pulse on the first refused event and one `return_limit` pulse when the returns run out | proved by k-induction (k = 3) for any inputs and settings at the lane counts of the three builds. The bound on a whole attempt outside LOCKED (acquisition chapter, Attempt bound) is checked in simulation only, by the row below | `make formal-acq` |
 | The four proofs' properties as concurrent assertions on random traffic, 200,000 clocks, with commits under HOLD, bursts of guard events and losses of frame lock in DD, and every attempt against the attempt bound | pass on seed 1 in Verilator and in the second simulator (Verilator: 7 returns from DD, one `return_limit` pulse and 184 attempts checked against the bound; second simulator: 8 returns, one pulse, 269 attempts) | `make test-control-props`, `make test-control-props-4state` |
-| Coverage of the RTL lines, branches and cover points by the test suite, two exclusions with their reasons in `dv/coverage.exclude` | lines 98.0 %, branches 94.9 %, cover points 20 of 20, against 90 %; the whole suite of 56 tests passes with no known failure | `make coverage` |
-| Planted faults (deliberate test bugs, `dv/mutants/mutants.csv`) | 30 of 30: 26 killed, m05, m11, m12 and m13 proved equivalent, none waived | `make mutants` |
+| Coverage of the RTL lines, branches and cover points by the test suite, two exclusions with their reasons in `dv/coverage.exclude` | lines 98.3 %, branches 95.2 %, cover points 21 of 21, against 90 %; the whole suite of 61 tests passes with no known failure | `make coverage` |
+| Planted faults (deliberate test bugs, `dv/mutants/mutants.csv`) | 30 of 30: 27 killed, m05, m12 and m13 proved equivalent, none waived (m11's line is gone and m32 was drawn in its place) | `make mutants` |
 | Synthesis elaboration of the test, small and large builds | no errors and no warnings | `make elab` |
 | Synthesis, timing and area per unit and for the whole block | see `doc/implementation.rst` | `make synth` |
 | Whole block at 575 MHz, slow corner, by the synthesis layout estimate | small build +61 ps (3,679,220 cells, 570,646 µm², peak 10.8 GB) on the RTL with the shifted seed before the seed orientation; test build +36 ps on the RTL before this round, not run again | `make synth SYNTH_BUILD=small`, `make synth SYNTH_BUILD=test` |
