@@ -18,11 +18,12 @@ export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(ma
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
-# Hold is repaired at the slow corner only, and a path from a register to an
-# output holds 30 to 72 ps less at the fast corner, so the repair keeps 80 ps
-# at the slow one. With 10 ps, four units ended between -0.9 and -39.1 ps of
-# hold at the fast corner.
-export HOLD_SLACK_MARGIN = 80
+# Hold is repaired to 10 ps, because the routing after the last repair moves
+# a slack by a few ps (an output of the register file ended at -0.2 ps at BC).
+# A margin of 80 ps, meant to cover the fast corner's shorter paths from
+# registers to outputs, took setup slack from 14 units and left hold
+# failures at the slow corner.
+export HOLD_SLACK_MARGIN = 10
 
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
