@@ -1512,10 +1512,7 @@ output the load, and the clock its setup and hold uncertainty (see `Ports of
 the units`_ and `Hold and clock uncertainty`_). The glue of a split unit,
 laid out with its parts cut out, takes 70 % on every port, as a unit timed
 in place does, because a path from a pin of the unit through the glue into
-a part is timed in the synthesis run of the unit. The layouts below
-were run under earlier constraints, with a maximum delay of 30 % and a
-minimum delay of 5 % of the period on every port and no uncertainty, and
-have not been repeated under the current ones.
+a part is timed in the synthesis run of the unit.
 At the top, ``rst_ni`` reaches only the reset synchronizer and is a false
 path. In a unit it is the synchronized reset, so the layout of a unit times
 it against the recovery and removal checks of the registers
@@ -1543,24 +1540,23 @@ also proved with unknown values held as in the reference.
 Results
 ~~~~~~~
 
-Every unit and part below passes, as does the glue of each split unit.
 Cells are the instances of the routed netlist, macros included and tap and
-fill cells left out. Area is their area in µm², and utilization is that
-area over the core. Slack is the worst of all paths in ps, from ports and
-the reset included. DRC counts the violations left by the detailed router.
-Time is the wall time of the layout and of the equivalence check. Every row
-comes from one ``make pnr`` on the RTL of this release, with 3 cores
-(``PNR_CORES=3``) of a machine shared with other jobs. It laid out all 46
-units, parts and glues in 93 minutes, and its check passes every one: the
-worst setup slack is +47.9 ps at WC (``mkb_foe_estimator``) and +433.2 ps
-at BC, the worst hold slack +12.9 ps at WC (the glue of ``mkb_eq_adapt``)
-and +8.1 ps at BC (the glue of ``mkb_cpr``), no DRC violation or wiring
-fault is left, and every routed netlist is proved equal to its RTL. The
-acquisition control changed after that run began, so its row comes from
-``make pnr-mkb_acq`` on the changed RTL, which passes as well (the run of
-``make pnr`` had it at +232.2 ps setup and +49.4 ps hold at WC).
+fill cells left out. Area is their area in µm², and utilization is that area
+over the core. Slack is the worst of all paths in ps, from ports and the
+reset included. DRC counts the violations left by the detailed router.
+Time is the wall time of the layout and of the equivalence check.
 
-.. list-table::
+The rows come from one ``make pnr PNR_JOBS=3 PNR_CORES=2`` under the
+constraints above, which laid out all 46 units, parts and glues in 40
+minutes on a machine shared with other jobs, with three exceptions. The
+update part of the adaptation and the glue of ``mkb_eq_adapt`` come from
+``make pnr-UNIT`` after the rewrite decode moved from the part into the
+glue, and the glue of ``mkb_cpr`` from ``make pnr-mkb_cpr`` after its
+equivalence check was given the flattened routed glue. Every unit is routed
+with no DRC violation or wiring fault, and every routed netlist is proved
+equal to its RTL. The units that fail are listed below the table.
+
+.. list-table:: ``make pnr``
    :header-rows: 1
 
    * - Unit
@@ -1575,687 +1571,534 @@ acquisition control changed after that run began, so its row comes from
      - Equivalence
      - Time, s
    * - ``mkb_acq``
-     - 1,026
-     - 129
-     - 50.4 %
-     - +195.5
-     - +50.8
-     - +545.6
-     - +44.5
-     - 0
-     - pass
-     - 42, 1
-   * - ``mkb_slip``
-     - 4,504
-     - 628
-     - 47.2 %
-     - +575.6
-     - +22.9
-     - +920.6
-     - +20.8
-     - 0
-     - pass
-     - 124, 5
-   * - ``mkb_gearbox``
-     - 3,358
-     - 492
-     - 46.5 %
-     - +385.7
-     - +24.9
-     - +548.7
-     - +32.8
-     - 0
-     - pass
-     - 117, 3
-   * - ``mkb_regs``
-     - 8,486
-     - 1,195
-     - 46.7 %
-     - +344.7
-     - +44.1
-     - +538.9
-     - +32.3
-     - 0
-     - pass
-     - 100, 3
-   * - ``mkb_capture``
-     - 2,757
-     - 5,984
-     - 41.4 %
-     - +348.4
-     - +33.6
-     - +752.4
-     - +22.2
-     - 0
-     - pass
-     - 119, 5
-   * - ``mkb_skid``
-     - 8,342
-     - 1,184
-     - 43.9 %
-     - +579.6
-     - +18.2
-     - +886.4
-     - +34.9
-     - 0
-     - pass
-     - 126, 15
-   * - ``mkb_ted``
-     - 15,159
-     - 2,149
-     - 42.6 %
-     - +131.2
-     - +26.4
-     - +749.7
-     - +22.8
-     - 0
-     - pass
-     - 116, 30
-   * - ``mkb_demap``
-     - 20,918
-     - 3,002
-     - 43.6 %
-     - +93.9
-     - +42.5
-     - +698.7
-     - +25.4
-     - 0
-     - pass
-     - 115, 42
-   * - ``mkb_frame``
-     - 29,929
-     - 4,791
-     - 43.2 %
-     - +213.3
-     - +41.7
-     - +639.3
-     - +15.3
-     - 0
-     - pass
-     - 127, 19
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Part
-     - Cells
-     - Area
-     - Utilization
-     - Setup WC
-     - Hold WC
-     - Setup BC
-     - Hold BC
-     - DRC
-     - Equivalence
-     - Time, s
-   * - ``mkb_monitor``
-     - ``mkb_monitor_accum``
-     - 3,111
-     - 452
-     - 43.7 %
-     - +204.4
-     - +39.4
-     - +731.1
-     - +25.1
-     - 0
-     - pass
-     - 78, 4
-   * -
-     - ``mkb_monitor_phase``
-     - 36,245
-     - 5,584
-     - 42.0 %
-     - +157.4
-     - +41.7
-     - +903.4
-     - +15.6
-     - 0
-     - pass
-     - 210, 70
-   * -
-     - ``mkb_serial_divide``
-     - 1,058
+     - 1,193
      - 145
-     - 46.5 %
-     - +313.0
-     - +38.9
-     - +1014.8
-     - +42.2
+     - 53.1 %
+     - +257.7
+     - +46.3
+     - +657.1
+     - +12.2
      - 0
      - pass
-     - 76, 3
-   * - ``mkb_foe``
-     - ``mkb_foe_estimator``
-     - 41,069
-     - 5,777
-     - 43.0 %
-     - +47.9
-     - +48.1
-     - +666.4
-     - +18.7
+     - 77, 2
+   * - ``mkb_slip``
+     - 5,653
+     - 726
+     - 54.5 %
+     - +159.0
+     - +14.4
+     - +322.3
+     - +7.1
      - 0
      - pass
-     - 184, 32
-   * -
-     - ``mkb_nco``
-     - 2,876
-     - 360
-     - 44.6 %
-     - +276.3
-     - +28.0
-     - +759.2
-     - +26.5
+     - 82, 2
+   * - ``mkb_gearbox``
+     - 3,730
+     - 521
+     - 49.3 %
+     - +280.2
+     - +15.6
+     - +472.0
+     - +10.7
      - 0
      - pass
-     - 78, 7
-   * -
-     - ``mkb_derotate``
-     - 12,270
-     - 1,626
-     - 43.9 %
-     - +93.0
-     - +62.6
-     - +681.7
-     - +38.5
-     - 0
-     - pass
-     - 101, 12
-   * - ``mkb_ingress``
-     - ``mkb_ingress_deskew``
-     - 1,565
-     - 205
-     - 45.6 %
-     - +749.4
-     - +45.2
-     - +997.1
-     - +43.6
-     - 0
-     - pass
-     - 83, 3
-   * -
-     - ``mkb_farrow``
-     - 11,924
-     - 1,780
-     - 42.3 %
-     - +124.2
-     - +49.2
-     - +729.8
-     - +20.0
-     - 0
-     - pass
-     - 126, 29
-   * -
-     - ``mkb_ingress_dc``
-     - 1,504
-     - 209
-     - 46.7 %
-     - +159.8
-     - +55.7
-     - +710.7
-     - +33.2
-     - 0
-     - pass
-     - 86, 3
-   * -
-     - ``mkb_ingress_gain``
-     - 13,405
-     - 1,834
-     - 43.9 %
-     - +69.8
-     - +36.3
-     - +673.5
+     - 69, 2
+   * - ``mkb_regs``
+     - 9,489
+     - 1,289
+     - 48.9 %
+     - +301.6
      - +23.5
+     - +489.2
+     - +8.5
      - 0
      - pass
-     - 169, 28
-   * -
-     - ``mkb_ingress_loops``
-     - 7,917
-     - 1,185
-     - 43.0 %
-     - +143.4
-     - +42.3
-     - +721.4
-     - +20.5
+     - 76, 5
+   * - ``mkb_capture``
+     - 2,605
+     - 5,970
+     - 41.3 %
+     - +375.8
+     - +66.8
+     - +749.4
+     - +18.6
      - 0
      - pass
-     - 133, 18
-   * -
-     - ``mkb_ingress_los``
-     - 5,304
-     - 796
-     - 43.1 %
-     - +438.4
-     - +36.2
-     - +930.4
-     - +19.2
-     - 0
-     - pass
-     - 66, 5
-   * - ``mkb_mimo_eq``
-     - ``mkb_eq_fir``
-     - 37,770
-     - 5,273
-     - 43.6 %
-     - +111.4
-     - +50.5
-     - +699.2
-     - +28.9
-     - 0
-     - pass
-     - 131, 18
-   * - ``mkb_eq_adapt``
-     - ``mkb_eq_adapt_error``
-     - 15,167
-     - 2,146
-     - 44.1 %
-     - +129.5
-     - +42.6
-     - +722.7
-     - +20.1
-     - 0
-     - pass
-     - 79, 11
-   * -
-     - ``mkb_eq_adapt_power``
-     - 4,500
-     - 653
-     - 43.0 %
-     - +89.8
-     - +49.2
-     - +689.1
-     - +20.2
-     - 0
-     - pass
-     - 71, 32
-   * -
-     - ``mkb_eq_adapt_dd``
-     - 39,001
-     - 5,364
-     - 43.7 %
-     - +123.4
-     - +50.6
-     - +949.1
-     - +20.2
-     - 0
-     - pass
-     - 226, 111
-   * -
-     - ``mkb_eq_guard``
-     - 11,341
-     - 1,684
-     - 45.8 %
-     - +139.6
-     - +29.8
-     - +959.2
-     - +19.2
-     - 0
-     - pass
-     - 94, 13
-   * -
-     - ``mkb_eq_delay_line``
-     - 9,842
-     - 3,436
-     - 45.9 %
-     - +733.6
-     - +48.5
-     - +981.7
-     - +29.6
-     - 0
-     - pass
-     - 106, 4
-   * -
-     - ``mkb_eq_adapt_grad``
-     - 46,660
-     - 6,576
-     - 42.7 %
-     - +63.0
-     - +55.5
-     - +671.9
-     - +31.4
-     - 0
-     - pass
-     - 169, 29
-   * -
-     - ``mkb_eq_adapt_update``
-     - 49,710
-     - 6,961
-     - 42.8 %
-     - +52.6
-     - +40.7
-     - +546.3
-     - +20.6
-     - 0
-     - pass
-     - 164, 31
-   * - ``mkb_cpr``
-     - ``mkb_cpr_alpha_table``
-     - 2,063
-     - 296
-     - 46.5 %
-     - +177.7
-     - +50.2
-     - +442.7
-     - +39.8
-     - 0
-     - pass
-     - 45, 18
-   * -
-     - ``mkb_cpr_terms``
-     - 18,339
-     - 2,584
-     - 42.9 %
-     - +151.6
-     - +43.3
-     - +708.0
-     - +28.1
-     - 0
-     - pass
-     - 76, 19
-   * -
-     - ``mkb_cpr_scan``
-     - 9,763
-     - 1,387
-     - 44.6 %
-     - +87.8
-     - +39.4
-     - +681.4
-     - +20.1
-     - 0
-     - pass
-     - 55, 7
-   * -
-     - ``mkb_cpr_recursion``
-     - 11,177
-     - 1,553
+     - 64, 1
+   * - ``mkb_skid``
+     - 8,573
+     - 1,205
      - 44.7 %
-     - +92.3
-     - +33.8
-     - +685.1
-     - +23.8
+     - +557.3
+     - +26.5
+     - +860.7
+     - +12.4
      - 0
      - pass
-     - 58, 5
-   * -
-     - ``mkb_cpr_relative``
-     - 17,322
-     - 2,502
-     - 42.5 %
-     - +128.0
-     - +47.6
-     - +771.0
-     - +21.1
+     - 64, 9
+   * - ``mkb_ted``
+     - 15,814
+     - 2,203
+     - 43.6 %
+     - +84.8
+     - +28.8
+     - +288.6
+     - +10.2
      - 0
      - pass
-     - 61, 12
-   * -
-     - ``mkb_cpr_normalize``
-     - 5,616
-     - 789
-     - 42.6 %
-     - +121.8
-     - +49.2
-     - +767.3
-     - +21.3
+     - 68, 24
+   * - ``mkb_demap``
+     - 21,550
+     - 3,047
+     - 43.9 %
+     - +51.7
+     - +31.3
+     - +286.7
+     - +2.9
      - 0
      - pass
-     - 41, 4
-   * -
-     - ``mkb_cpr_hold``
-     - 671
-     - 85
-     - 53.8 %
-     - +984.6
-     - +46.7
-     - +1106.3
-     - +44.0
+     - 196, 34
+   * - ``mkb_frame``
+     - 30,576
+     - 4,857
+     - 43.5 %
+     - +126.7
+     - +30.3
+     - +561.8
+     - +8.9
      - 0
      - pass
-     - 38, 0
-   * -
-     - ``mkb_cpr_unwrap``
-     - 186
-     - 29
+     - 77, 18
+   * - ``mkb_monitor_accum``
+     - 3,343
+     - 471
+     - 44.5 %
+     - +25.8
+     - +14.2
+     - +259.4
+     - +10.1
+     - 0
+     - pass
+     - 49, 2
+   * - ``mkb_monitor_phase``
+     - 37,358
+     - 5,674
+     - 42.2 %
+     - +87.1
+     - +37.1
+     - +275.1
+     - +9.8
+     - 0
+     - pass
+     - 281, 115
+   * - ``mkb_serial_divide``
+     - 1,157
+     - 153
      - 49.2 %
-     - +347.6
-     - +56.6
-     - +806.6
-     - +45.7
+     - +87.5
+     - +16.7
+     - +295.9
+     - +11.5
      - 0
      - pass
-     - 35, 1
-   * -
-     - ``mkb_cpr_fourth``
-     - 10,781
-     - 1,399
-     - 43.0 %
-     - +71.6
-     - +60.8
-     - +667.6
-     - +31.2
+     - 48, 2
+   * - ``mkb_foe_estimator``
+     - 42,261
+     - 5,953
+     - 43.1 %
+     - +36.3
+     - +38.7
+     - +274.1
+     - +9.9
      - 0
      - pass
-     - 49, 6
-   * -
-     - ``mkb_cpr_tentative``
-     - 56,285
-     - 7,986
+     - 170, 53
+   * - ``mkb_nco``
+     - 2,831
+     - 324
+     - 48.8 %
+     - +96.8
+     - +14.1
+     - +305.6
+     - +11.8
+     - 0
+     - pass
+     - 53, 4
+   * - ``mkb_derotate``
+     - 14,689
+     - 1,937
+     - 44.5 %
+     - +179.1
+     - +35.6
+     - +327.7
+     - −0.9
+     - 0
+     - pass
+     - 86, 16
+   * - ``mkb_ingress_deskew``
+     - 1,843
+     - 232
+     - 51.8 %
+     - +156.8
+     - +33.0
+     - +330.6
+     - +10.4
+     - 0
+     - pass
+     - 56, 2
+   * - ``mkb_farrow``
+     - 12,402
+     - 1,827
+     - 43.1 %
+     - +95.5
+     - +18.5
+     - +283.3
+     - +7.8
+     - 0
+     - pass
+     - 90, 14
+   * - ``mkb_ingress_dc``
+     - 1,968
+     - 246
+     - 53.9 %
+     - +126.0
+     - +26.9
+     - +322.0
+     - +9.1
+     - 0
+     - pass
+     - 56, 2
+   * - ``mkb_ingress_gain``
+     - 14,807
+     - 1,984
+     - 45.6 %
+     - +66.2
+     - +18.5
+     - +286.2
+     - +4.6
+     - 0
+     - pass
+     - 145, 28
+   * - ``mkb_ingress_loops``
+     - 8,057
+     - 1,201
      - 42.8 %
-     - +85.5
-     - +37.9
-     - +871.5
-     - +13.4
+     - +51.9
+     - +20.7
+     - +261.6
+     - +6.1
      - 0
      - pass
-     - 114, 42
-   * -
-     - ``mkb_cpr_phasor``
-     - 87,203
-     - 12,124
-     - 43.3 %
-     - +53.8
-     - +41.8
-     - +915.9
-     - +16.4
+     - 72, 8
+   * - ``mkb_ingress_los``
+     - 5,403
+     - 801
+     - 43.7 %
+     - +184.3
+     - +34.0
+     - +330.0
+     - +7.6
      - 0
      - pass
-     - 174, 70
-
-The units above 40,000 cells at the test build run by part. They are
-``mkb_monitor`` (71,450 cells), ``mkb_foe`` (51,813) and ``mkb_ingress``
-(93,957), and ``mkb_mimo_eq``, ``mkb_eq_adapt`` and ``mkb_cpr``, which
-hold 43,871, 82,962 and 35,904 registers in the whole block. A part runs
-alone, with its ports on the delays of the constraints, so a path from a
-part's input is timed more strictly than in place. ``mkb_cpr_rotate``, which
-has neither clock nor registers, and the delay lines of the carrier recovery
-are laid out only in its glue.
-
-Parts at another size
-~~~~~~~~~~~~~~~~~~~~~
-
-The delay line runs at the depth of 128 words that the adaptation gives it,
-against its default of 64, so it holds two banks of five
-``fakeregfile_64x64`` macros. The flow's macro placer places them with the
-halo of the configuration.
-
-The gradient and the update have no build small enough for one layout, so
-each runs at a reduced size, set by defines for its layout alone
-(``PNR_DEFINES_UNIT`` in the Makefile). The product is unchanged. Three taps
-are the smallest odd filter with taps on both sides of the centre. The
-update keeps four gradient lanes, so its gradient input keeps the width of
-the test build (33 bits) and its step-size products keep theirs. The
-gradient sums two lanes, through one level of its adder tree against two.
-Lint of the whole block by Verilator reports nothing at either size. The
-figures of the test build are given in parentheses below.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Part
-     - Taps
-     - Gradient lanes
-     - Cells at the test build
-     - Cells synthesized at the reduced size
-   * - ``mkb_eq_adapt_grad``
-     - 3 (15)
-     - 2 (4)
-     - 421,407
-     - 42,418
-   * - ``mkb_eq_adapt_update``
-     - 3 (15)
-     - 4 (4)
-     - 220,123
-     - 45,158
-
-The tentative pass and the phasor of the carrier recovery run whole at the
-test build, although they are above 40,000 cells. The carrier recovery has
-no build below four lanes, because it works on sub-blocks of four lanes,
-and most of their logic lies outside the parts that run alone.
-
-Glue of the split units
-~~~~~~~~~~~~~~~~~~~~~~~
-
-The logic of each split unit around its parts runs as a layout of its own,
-under the name of the unit. The unit is synthesized with its parts as black
-boxes (``PNR_BOXES_UNIT`` in the Makefile), and ``syn/pnr_glue.py`` cuts the
-boxes out of the netlist. Each bit that the glue drives into a part or reads
-from a part becomes a port of the glue, so every register and gate of the
-unit outside its parts is placed and routed. A bit that passes from one part
-to another, from a part to an output of the unit or from an input of the
-unit to a part touches no gate, and it is connected outside the layout. The
-new ports take the delays of the constraints, as the ports of a part do.
-
-For the equivalence check, a wrapper puts the boxes back around the routed
-glue, and the boxes are compared at their pins. ``syn/pnr_flat.py`` then
-flattens the wrapper and the glue into one module in which every cell keeps
-the name that synthesis gave it, so the check pairs registers and macros by
-name. A pairing guessed from behaviour is ambiguous here, because the glue
-keeps copies of its control registers that hold equal values. The check
-runs in two steps. The netlist of synthesis, with the parts as black boxes,
-is proved equal to the RTL of the unit with the same boxes, with the stages
-of synthesis as hints. The routed glue in its wrapper is then proved equal to
-that netlist. Each step shows that every power-up of its candidate acts as
-one of its golden design, so the two together prove the routed glue
-against the RTL. Before the layout, the check of the wrapped glue failed as
-it should on a glue netlist of ``mkb_foe`` with one gate changed and on a
-wrapper with two pins of a part swapped. The routed glue of ``mkb_cpr``
-with one AND gate turned into an OR gate was found unequal to its
-unrouted glue, and the flattened routed glue of ``mkb_cpr`` with the data
-input of one metadata register moved to its neighbour's was found unequal
-to the netlist of synthesis.
-
-This form was chosen because it needs neither a timing model of each part
-nor a smaller build. The carrier recovery has no smaller build, and the
-adaptation at three taps and one gradient lane would still hold more than
-100,000 cells by the sum of its parts.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Ports
-     - Cells
-     - Area
-     - Utilization
-     - Setup WC
-     - Hold WC
-     - Setup BC
-     - Hold BC
-     - DRC
-     - Equivalence
-     - Time, s
-   * - ``mkb_monitor``
-     - 991
-     - 8,626
-     - 1,288
-     - 46.8 %
-     - +158.3
-     - +34.3
-     - +433.2
-     - +17.1
+     - 55, 5
+   * - ``mkb_eq_fir``
+     - 36,834
+     - 5,223
+     - 43.2 %
+     - +77.4
+     - +44.1
+     - +237.1
+     - +10.4
      - 0
      - pass
-     - 42, 8
-   * - ``mkb_foe``
-     - 1,168
-     - 6,183
-     - 947
-     - 49.4 %
-     - +653.4
-     - +27.8
-     - +675.2
-     - +20.4
+     - 142, 21
+   * - ``mkb_eq_adapt_error``
+     - 15,820
+     - 2,179
+     - 44.8 %
+     - +91.9
+     - +23.7
+     - +292.8
+     - +5.4
      - 0
      - pass
-     - 39, 2
-   * - ``mkb_ingress``
-     - 847
-     - 3,378
-     - 518
-     - 51.0 %
-     - +237.0
-     - +20.0
-     - +656.9
-     - +25.4
+     - 91, 13
+   * - ``mkb_eq_adapt_power``
+     - 4,729
+     - 669
+     - 43.9 %
+     - +55.7
+     - +19.5
+     - +284.7
+     - +10.5
      - 0
      - pass
-     - 35, 1
-   * - ``mkb_mimo_eq``
-     - 3,778
-     - 19,853
-     - 2,855
-     - 53.6 %
-     - +857.2
-     - +36.5
-     - +1042.0
-     - +26.6
+     - 66, 30
+   * - ``mkb_eq_adapt_dd``
+     - 39,006
+     - 5,392
+     - 43.9 %
+     - +85.8
+     - +33.9
+     - +293.1
+     - +8.4
      - 0
      - pass
-     - 49, 5
-   * - ``mkb_eq_adapt``
-     - 3,287
-     - 11,520
-     - 1,652
-     - 52.2 %
-     - +431.4
-     - +12.9
-     - +631.7
-     - +23.4
+     - 367, 112
+   * - ``mkb_eq_guard``
+     - 11,746
+     - 1,712
+     - 46.6 %
+     - +107.5
+     - +31.2
+     - +297.4
+     - +8.9
      - 0
      - pass
-     - 42, 6
-   * - ``mkb_cpr``
-     - 2,630
-     - 20,579
-     - 4,854
+     - 63, 5
+   * - ``mkb_eq_delay_line``
+     - 9,795
+     - 3,428
      - 45.8 %
-     - +585.9
-     - +41.6
-     - +653.0
-     - +8.1
+     - +55.5
+     - +23.5
+     - +263.7
+     - +18.5
      - 0
      - pass
-     - 64, 13
+     - 59, 2
+   * - ``mkb_eq_adapt_grad``
+     - 48,569
+     - 6,805
+     - 42.6 %
+     - +17.9
+     - +33.3
+     - +274.1
+     - +16.8
+     - 0
+     - pass
+     - 225, 46
+   * - ``mkb_eq_adapt_update``
+     - 56,071
+     - 7,616
+     - 44.3 %
+     - +10.3
+     - +34.6
+     - +270.2
+     - +12.3
+     - 0
+     - pass
+     - 271, 42
+   * - ``mkb_cpr_alpha_table``
+     - 2,916
+     - 373
+     - 56.6 %
+     - −479.7
+     - +37.5
+     - −344.4
+     - +1.4
+     - 0
+     - pass
+     - 45, 19
+   * - ``mkb_cpr_terms``
+     - 18,764
+     - 2,623
+     - 43.0 %
+     - +125.9
+     - +22.6
+     - +301.3
+     - +11.1
+     - 0
+     - pass
+     - 87, 18
+   * - ``mkb_cpr_scan``
+     - 10,193
+     - 1,412
+     - 45.6 %
+     - +77.5
+     - +20.8
+     - +289.1
+     - +6.1
+     - 0
+     - pass
+     - 71, 8
+   * - ``mkb_cpr_recursion``
+     - 11,495
+     - 1,577
+     - 45.9 %
+     - +97.3
+     - +19.5
+     - +297.9
+     - +6.2
+     - 0
+     - pass
+     - 74, 5
+   * - ``mkb_cpr_relative``
+     - 20,101
+     - 2,877
+     - 42.6 %
+     - +126.8
+     - +36.5
+     - +317.9
+     - +8.7
+     - 0
+     - pass
+     - 71, 24
+   * - ``mkb_cpr_normalize``
+     - 5,721
+     - 800
+     - 43.1 %
+     - +105.7
+     - +26.0
+     - +303.8
+     - +9.0
+     - 0
+     - pass
+     - 46, 5
+   * - ``mkb_cpr_hold``
+     - 993
+     - 112
+     - 71.0 %
+     - +152.7
+     - +32.8
+     - +328.1
+     - −39.1
+     - 0
+     - pass
+     - 37, 0
+   * - ``mkb_cpr_unwrap``
+     - 305
+     - 39
+     - 55.5 %
+     - +122.4
+     - +52.8
+     - +314.9
+     - +12.5
+     - 0
+     - pass
+     - 37, 1
+   * - ``mkb_cpr_fourth``
+     - 11,367
+     - 1,444
+     - 44.0 %
+     - +69.1
+     - +21.1
+     - +287.8
+     - +6.5
+     - 0
+     - pass
+     - 58, 6
+   * - ``mkb_cpr_tentative``
+     - 57,230
+     - 8,111
+     - 42.9 %
+     - +61.7
+     - +36.0
+     - +271.6
+     - +9.8
+     - 0
+     - pass
+     - 284, 104
+   * - ``mkb_cpr_phasor``
+     - 89,452
+     - 12,404
+     - 43.4 %
+     - +66.3
+     - +36.3
+     - +276.4
+     - +9.1
+     - 0
+     - pass
+     - 516, 170
+   * - ``mkb_monitor``
+     - 9,671
+     - 1,362
+     - 49.0 %
+     - +130.5
+     - +23.9
+     - +496.5
+     - +4.6
+     - 0
+     - pass
+     - 46, 11
+   * - ``mkb_foe``
+     - 7,678
+     - 1,040
+     - 57.8 %
+     - +770.7
+     - +11.6
+     - +803.8
+     - −16.4
+     - 0
+     - pass
+     - 43, 2
+   * - ``mkb_ingress``
+     - 4,451
+     - 599
+     - 58.9 %
+     - +273.7
+     - +35.4
+     - +710.0
+     - −25.5
+     - 0
+     - pass
+     - 40, 1
+   * - ``mkb_mimo_eq``
+     - 20,153
+     - 2,836
+     - 53.2 %
+     - +852.7
+     - +18.2
+     - +1009.7
+     - +4.6
+     - 0
+     - pass
+     - 62, 9
+   * - ``mkb_eq_adapt``
+     - 59,625
+     - 8,347
+     - 46.1 %
+     - +136.8
+     - +37.6
+     - +530.8
+     - +9.7
+     - 0
+     - pass
+     - 261, 52
+   * - ``mkb_cpr``
+     - 26,007
+     - 5,523
+     - 48.7 %
+     - +332.1
+     - +29.4
+     - +509.9
+     - +7.9
+     - 0
+     - pass
+     - 78, 5
 
-Ports counts the bits of every port of the glue, those of the unit
-included.
+Five units fail. Four miss hold at BC, on paths from registers or the
+reset to outputs, which the repair at WC leaves short at the fast corner:
+``mkb_cpr_hold`` by 39.1 ps, the glue of ``mkb_ingress`` by 25.5 ps, the
+glue of ``mkb_foe`` by 16.4 ps (``srst_i`` passed on to a box) and
+``mkb_derotate`` by 0.9 ps. ``mkb_cpr_alpha_table`` misses setup by
+479.7 ps at WC and 344.4 ps at BC on its path from ``alpha_i`` to
+``switch_o``, which a part's budgets (inputs 60 %, outputs 30 %) leave no
+time for. In the synthesis of the large build it is built in the glue of
+the carrier recovery for that reason, but its layout at the test build takes
+it as a part.
 
-A single check of the wrapped glue against the RTL ended without an answer
-for ``mkb_cpr`` (exit 2). Its registers lie one level down in the wrapper,
-none of the 11,982 found a partner by name, and the check reported a
-difference at an input of ``mkb_cpr_tentative`` under a guessed pairing.
-With the check in two steps the glue of every split unit passes, and the
-rows of the table come from the run of ``make pnr`` above. The netlist of
-``mkb_foe`` sets a parameter on one box, which
-the check refuses, so the parameter is taken off that instance, as in the
-reference and the wrapper. The glue of ``mkb_eq_adapt`` (3,287 ports) and
-of ``mkb_mimo_eq`` (3,778 ports) stopped at pin placement
-on every second track, and they are given every track
-(``PLACE_PINS_ARGS`` in the configuration).
+A second ``make pnr`` with hold repaired to 80 ps at WC, meant to cover the
+shorter paths from registers to outputs at BC, ended with 17 units failing
+(setup at WC by up to 24.5 ps in 11 of them, hold in 7), so the margin was
+set back to 10 ps.
 
-In these layouts the glue of ``mkb_cpr`` took its reset and settings at an
-input delay of 20 % of the period.
+The glue of ``mkb_eq_adapt`` (its ports with those of its parts) and of
+``mkb_mimo_eq`` stopped at pin placement on every second track, and they
+are given every track (``PLACE_PINS_ARGS`` in the configuration). The
+netlist of ``mkb_foe`` sets a parameter on one box, which the equivalence
+check refuses, so the parameter is taken off that instance, as in the
+reference and the wrapper.
 
 Gate-level simulation
 ---------------------
