@@ -146,7 +146,7 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | Carrier recovery slips, 16-QAM front-end case without skew or offset at 18 dB, block against the float model on the same input symbols | large build, seeds 1 and 2, 1,400 locked superframes, on the RTL with the shifted seed before the seed orientation: block 36 (0.026 per superframe, 95 % interval 0.018 to 0.036), float model 38 (0.027, 0.019 to 0.037), tail probability 0.64 against a limit of 0.01, and the slip unit confirmed all 36 by pilots. Test build, seeds 1 and 2, on the RTL before this round: block 41, float model 48, tail probability 0.80 | `make test-top-slip-rate`; large build with `TOP_FILELIST=rtl/mkb_large.f TOP_BUILD=build/top-large` |
 | Monitor σn² against the additive noise of the symbols that each monitor window took, 15 and 20 dB, σp² 1e-3 and 1e-4, each window and its mean over both windows and polarizations, and the delay of each result against the monitor chapter's bound | every point passes on seeds 1 to 4 at the test, small and large builds. The mean reads −0.2 % to +0.5 % from its reference in QPSK and −0.3 % to +2.8 % in 16-QAM over the three builds, within the test's tolerance, which is about 3 % at the test build and wider at the small and large builds, whose windows give fewer samples (12.5 % at the large build); the largest result delay at the test build was 485 cycles against 492 | `make test-top-monitor-qpsk`, `make test-top-monitor-qam16`; small and large builds from the `make test-top-builds` models |
 | Monitor `noise_var`, `evm`, `snr`, `llr_scale` and `sigma_n` of every window and polarization, bit exact against a reference built from the symbols, decisions and sample lanes at the monitor input | every code equal on seeds 1 to 4 at the test, small and large builds (80 per run, 40 in the offset test). A copy of the RTL whose phase unit samples lane 0, a deliberate test bug, fails both monitor tests on seeds 1 to 4 with 14 to 16 of 16 `sigma_n` codes differing, where the statistical checks alone had passed it | `make test-top-monitor-qpsk`, `make test-top-monitor-qam16`, `make test-top-monitor-offset` |
-| Error power at the equalizer and frequency-offset outputs against the sent symbols, channel phase removed, 16-QAM front-end channel at 18 dB, offsets 0, ±1/20, ±1/10, ±1/8, seeds 1 to 4 | with the shifted seed, large build: equalizer output −17.93 dB without an offset and −17.92 to −17.94 dB at every offset (the half-band seed gave −17.93 to −17.72 dB), the frequency-offset output within 0.01 dB of it, and the frequency-offset step within 614 NCO units of the offset after the FOE state. Test build −17.93 to −17.94 dB. Both on the RTL before the seed orientation (design overview, Carrier offset and the equalizer seed) | `make offset-probe` (outside CI) |
+| Error power at the equalizer and frequency-offset outputs against the sent symbols, channel phase removed, 16-QAM front-end channel at 18 dB, offsets 0, ±1/20, ±1/10, ±1/8, seeds 1 to 4 | with the shifted seed and the seed orientation, large build: equalizer output −17.94 dB without an offset and −17.94 to −17.96 dB at every offset (means of four seeds; single runs −17.92 to −17.99 dB), the frequency-offset output within 0.01 dB of it, and the frequency-offset step within 649 NCO units of the offset after the FOE state. Test build −17.92 to −17.94 dB (single runs −17.88 to −17.97 dB). The half-band seed had given −17.93 to −17.72 dB at the large build (design overview, Carrier offset and the equalizer seed) | `make offset-probe` (outside CI; large build with `TOP_FILELIST=rtl/mkb_large.f TOP_BUILD=build/top-large`) |
 | Timing jitter of 16-QAM against the carrier offset (0, ±1/20, ±1/10, ±1/8), two seeds per point, every build | at 18 dB, 0.0061 to 0.0076 symbol at 4 lanes, 0.0049 to 0.0056 at 16, 0.0023 to 0.0030 at 64; noiseless, 0.0004, 0.0002 and 0.0001 at every offset; lock held in every run and 21 of 21 checks pass | `make ted-offset-jitter` (outside CI) |
 | Frequency-offset model on the channel's symbols, settling to 1e-3 of the symbol rate and deviation of the step, 16-QAM at 20 dB and QPSK at 12 dB, offsets 0, 0.1 and ±0.124, seeds 1 to 3 (12 runs per point), entering FOE with the average restarted after a stale average of the opposite offset | settling median (worst) in beats, test 324.5 (698) and 134.5 (679), small 267.5 (533) and 171.5 (368), large 70 (144) and 59.5 (84), against one time constant of the average (4,096, 1,024 and 256 beats), one beat longer than before the estimator's term took one more clock. Deviation unchanged. 16 of 16 checks pass | `make foe-settling` (outside CI) |
 | Timing acquisition, enable to lock, 24 runs per pulse with a random strobe phase and a clock offset within ±50 ppm, no noise, I and Q drawn independently | beats longest (median): raised cosine with roll-off 0.5, test 2,050 (1,596), small 1,026 (801), large 607 (534); roll-off 0.2, test 2,050 (1,866), small 1,052 (912), large 1,039 (702), against TIMING budgets of 2,624, 1,462 and 1,206 beats. With the sampling PLL lagging by 4 clocks, the interface chapter's limit: roll-off 0.5, test 2,161 (1,651), small 1,026 (816), large 728 (661); roll-off 0.2, test 2,050 (1,864), small 1,104 (925), large 1,071 (822). Lock held from the first lock to the end in every run and the loop did not slip after it; every check passes | `make ted-acquire`, `make ted-acquire PLL_LAG=4` (outside CI) |
