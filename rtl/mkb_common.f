@@ -34,6 +34,7 @@ rtl/front/mkb_foe_term.sv
 rtl/front/mkb_foe_estimator.sv
 rtl/front/mkb_nco.sv
 rtl/front/mkb_derotate.sv
+rtl/front/mkb_derotate_join.sv
 rtl/front/mkb_foe.sv
 rtl/common/mkb_rsqrt.sv
 rtl/cpr/mkb_cpr_pkg.sv

@@ -3,16 +3,13 @@
 module mkb_derotate
   import mkb_pkg::*;
 (
-    input  logic         clk_i,
-    input  logic         rst_ni,
-    input  sym_beat_t    sym_i,
-    input  phasor_beat_t phasor_i,
-    output sym_beat_t    sym_o
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  sym_beat_t             sym_i,
+    input  phasor_beat_t          phasor_i,
+    output derotate_halves_beat_t halves_o
 );
 
-  localparam int unsigned PRODUCT_W = SYM_W + PHASOR_W;
-  localparam int unsigned SUM_W = PRODUCT_W + 1;
-  localparam int unsigned SHIFT = $clog2(PHASOR_ONE);
   localparam int unsigned HALF_W = PHASOR_W / 2;
   localparam int unsigned PARTIAL_W = SYM_W + HALF_W;
   localparam int unsigned HALF_SUM_W = PARTIAL_W + 1;
@@ -29,13 +26,8 @@ module mkb_derotate
   typedef logic signed [HALF_W:0] half_t;
   typedef logic signed [PARTIAL_W-1:0] partial_t;
   typedef logic signed [HALF_SUM_W-1:0] half_sum_t;
-  typedef logic signed [SUM_W-1:0] sum_t;
 
-  localparam sum_t ROUND = sum_t'(1) <<< (SHIFT - 1);
-  localparam component_t COMPONENT_MAX = component_t'((1 << (SYM_W - 1)) - 1);
-  localparam component_t COMPONENT_MIN = component_t'(-(1 << (SYM_W - 1)));
-
-  `MKB_ASSERT_INIT(phasor_one_power_of_two, PHASOR_ONE == (1 << SHIFT))
+  `MKB_ASSERT_INIT(half_sum_width, HALF_SUM_W == DEROTATE_HALF_W)
 
   // halves of a phasor component, the upper one signed and the lower one
   // taken as a positive number
@@ -45,16 +37,6 @@ module mkb_derotate
 
   function automatic half_t low_half(logic [HALF_W-1:0] value);
     return half_t'({1'b0, value});
-  endfunction
-
-  function automatic component_t saturate(sum_t value);
-    sum_t shifted = value >>> SHIFT;
-    if (shifted > sum_t'(COMPONENT_MAX)) begin
-      return COMPONENT_MAX;
-    end else if (shifted < sum_t'(COMPONENT_MIN)) begin
-      return COMPONENT_MIN;
-    end
-    return component_t'(shifted);
   endfunction
 
   // r * conj(p)
@@ -67,13 +49,7 @@ module mkb_derotate
       (* keep *) coefficient_t phasor_q[PRODUCTS];
       partial_t high[PRODUCTS];
       partial_t low[PRODUCTS];
-      half_sum_t re_high_q;
-      half_sum_t re_low_q;
-      half_sum_t im_high_q;
-      half_sum_t im_low_q;
-      sum_t sum_re;
-      sum_t sum_im;
-      sym_t result_q;
+      derotate_halves_t halves_q;
 
       // operands
       always_ff @(posedge clk_i) begin
@@ -94,22 +70,13 @@ module mkb_derotate
       end
 
       always_ff @(posedge clk_i) begin
-        re_high_q <= half_sum_t'(high[AC]) + half_sum_t'(high[BS]);
-        re_low_q  <= half_sum_t'(low[AC]) + half_sum_t'(low[BS]);
-        im_high_q <= half_sum_t'(high[BC]) - half_sum_t'(high[AS]);
-        im_low_q  <= half_sum_t'(low[BC]) - half_sum_t'(low[AS]);
+        halves_q.re_high <= half_sum_t'(high[AC]) + half_sum_t'(high[BS]);
+        halves_q.re_low  <= half_sum_t'(low[AC]) + half_sum_t'(low[BS]);
+        halves_q.im_high <= half_sum_t'(high[BC]) - half_sum_t'(high[AS]);
+        halves_q.im_low  <= half_sum_t'(low[BC]) - half_sum_t'(low[AS]);
       end
 
-      // sums with the rounding constant, then the clamp
-      assign sum_re = (sum_t'(re_high_q) <<< HALF_W) + sum_t'(re_low_q) + ROUND;
-      assign sum_im = (sum_t'(im_high_q) <<< HALF_W) + sum_t'(im_low_q) + ROUND;
-
-      always_ff @(posedge clk_i) begin
-        result_q.re <= saturate(sum_re);
-        result_q.im <= saturate(sum_im);
-      end
-
-      assign sym_o[pol][lane] = result_q;
+      assign halves_o[pol][lane] = halves_q;
 
       // The copies hold no reset value, so they are compared once reset has
       // let go, when the clocks of the reset have loaded them.

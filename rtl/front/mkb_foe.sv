@@ -190,11 +190,21 @@ module mkb_foe
       .phasor_o(phasor)
   );
 
+  // The join of the halves runs outside the products, so that the output
+  // port follows a register of the unit's own.
+  derotate_halves_beat_t halves;
+
   mkb_derotate u_derotate (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .sym_i   (sym_q[SYM_DELAY]),
       .phasor_i(phasor),
+      .halves_o(halves)
+  );
+
+  mkb_derotate_join u_join (
+      .clk_i   (clk_i),
+      .halves_i(halves),
       .sym_o   (sym_o)
   );
 

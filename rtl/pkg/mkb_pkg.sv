@@ -105,6 +105,17 @@ package mkb_pkg;
     logic signed [PHASOR_W-1:0] im;
   } phasor_t;
 
+  // A derotated symbol before the join. Each component is held as the sums of
+  // its products with the high and the low half of the phasor, split at bit 6.
+  localparam int unsigned DEROTATE_HALF_W = SYM_W + PHASOR_W / 2 + 1;
+
+  typedef struct packed {
+    logic signed [DEROTATE_HALF_W-1:0] re_high;
+    logic signed [DEROTATE_HALF_W-1:0] re_low;
+    logic signed [DEROTATE_HALF_W-1:0] im_high;
+    logic signed [DEROTATE_HALF_W-1:0] im_low;
+  } derotate_halves_t;
+
   // hard decision, also the Gray bits b0..b3 of the symbol
   typedef struct packed {
     logic q_outer;
@@ -121,6 +132,8 @@ package mkb_pkg;
   typedef sym_lanes_t [POLS-1:0] sym_beat_t;
   typedef phasor_t [LANES-1:0] phasor_lanes_t;
   typedef phasor_lanes_t [POLS-1:0] phasor_beat_t;
+  typedef derotate_halves_t [LANES-1:0] derotate_halves_lanes_t;
+  typedef derotate_halves_lanes_t [POLS-1:0] derotate_halves_beat_t;
   typedef decision_t [LANES-1:0] decision_lanes_t;
   typedef decision_lanes_t [POLS-1:0] decision_beat_t;
   typedef llr_t [BITS_PER_SYM-1:0] llr_sym_t;
