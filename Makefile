@@ -85,18 +85,20 @@ synth:
 endif
 
 # The large build does not fit whole in the memory of a shared machine, so it
-# is synthesized by unit. Each unit runs alone, the equalizer and the carrier
-# recovery by their parts and then their glue with the parts as black boxes,
-# and the top runs last with the units of LARGE_BOXES_mkb_top as black boxes.
+# is synthesized by unit. Each unit runs alone, the equalizer, the
+# frequency-offset unit and the carrier recovery by their parts and then their
+# glue with the parts as black boxes, and the top runs last with the units of
+# LARGE_BOXES_mkb_top as black boxes.
 # The other units are built in the top as well. A run is repeated only when a
 # source file of its hierarchy, the constraints, the script or the figures of
 # one of its boxes are newer than its result.
-LARGE_PARTS := mkb_eq_fir mkb_cpr_tentative mkb_cpr_terms mkb_cpr_scan mkb_cpr_recursion \
-  mkb_cpr_relative mkb_cpr_phasor
-LARGE_UNITS := mkb_rst_sync mkb_regs mkb_acq mkb_ingress mkb_ted mkb_eq_adapt mkb_foe mkb_frame \
+LARGE_PARTS := mkb_eq_fir mkb_foe_term mkb_phasor_rom mkb_derotate mkb_cpr_tentative mkb_cpr_terms \
+  mkb_cpr_scan mkb_cpr_recursion mkb_cpr_relative mkb_cpr_phasor
+LARGE_UNITS := mkb_rst_sync mkb_regs mkb_acq mkb_ingress mkb_ted mkb_eq_adapt mkb_frame \
   mkb_slip mkb_demap mkb_gearbox mkb_skid mkb_monitor mkb_capture
-LARGE_GLUE := mkb_mimo_eq mkb_cpr
+LARGE_GLUE := mkb_mimo_eq mkb_foe mkb_cpr
 LARGE_BOXES_mkb_mimo_eq := mkb_eq_fir
+LARGE_BOXES_mkb_foe := mkb_foe_term mkb_phasor_rom mkb_derotate
 LARGE_BOXES_mkb_cpr := $(filter mkb_cpr_%,$(LARGE_PARTS))
 
 # Units with a path from an input to an output, or with logic behind their
