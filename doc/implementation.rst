@@ -38,10 +38,13 @@ growing.
 
 ``make synth SYNTH_BUILD=large`` runs the whole hierarchy in one make:
 
-#. every unit of ``mkb_top`` alone, but for the equalizer and the carrier
-   recovery,
+#. every unit of ``mkb_top`` alone, but for the equalizer, the
+   frequency-offset unit and the carrier recovery,
 #. ``mkb_eq_fir`` alone, then ``mkb_mimo_eq`` with its 128 filters as black
    boxes,
+#. ``mkb_foe_term``, ``mkb_phasor_rom`` and ``mkb_derotate`` alone, then
+   ``mkb_foe`` with its 64 pair terms, 64 phasor tables and the derotation
+   products as black boxes,
 #. the six clocked parts of the carrier recovery alone, then ``mkb_cpr``
    with them as black boxes. ``mkb_cpr_alpha_table`` has outputs that follow
    its inputs in the same clock, so it is built in the glue,
@@ -98,6 +101,33 @@ the run itself.
      - +8
      - 131
      - +35
+   * - ``mkb_foe_term``
+     - 64
+     - 3,273
+     - 420
+     - 457
+     - −54
+     - +8
+     - 109
+     - +221
+   * - ``mkb_phasor_rom``
+     - 64
+     - 504
+     - 48
+     - 54
+     - −17
+     - +9
+     - 103
+     - +289
+   * - ``mkb_derotate``
+     - 1
+     - 192,900
+     - 22,016
+     - 26,212
+     - −217
+     - +1
+     - 164
+     - +37
    * - ``mkb_cpr_tentative``
      - 1
      - 753,269
@@ -206,15 +236,6 @@ the run itself.
      - −80
      - 317
      - −80
-   * - ``mkb_foe``
-     - 1
-     - 530,687
-     - 78,944
-     - 74,820
-     - −163
-     - −148
-     - 162
-     - +14
    * - ``mkb_frame``
      - 0
      - 235,743
@@ -287,6 +308,15 @@ the run itself.
      - −10
      - 435
      - +5
+   * - ``mkb_foe``
+     - 1
+     - 113,946
+     - 28,512
+     - 17,127
+     - −169
+     - +48
+     - 130
+     - +78
    * - ``mkb_cpr``
      - 1
      - 136,767
@@ -306,16 +336,22 @@ the run itself.
      - 753
      - +112
 
-The total counts each run once per instance: 12,932,351 cells and
-1,966,773 µm², with the logic of the top, of the units built in place and of
-the glue of the equalizer and the carrier recovery. The runs are of the
-current RTL under the constraints of `Ports of the units`_ and `Hold and
-clock uncertainty`_, whose 35 ps of setup uncertainty every path now pays,
-on four threads, and the whole hierarchy took 17 minutes. The top with its
-nine boxes meets the clock by 5 ps. The summary fails, because seven runs
-miss the clock: ``mkb_foe`` by 148 ps, ``mkb_cpr_phasor`` by 102 ps,
-``mkb_eq_adapt`` by 80 ps, ``mkb_monitor`` by 53 ps, ``mkb_ted`` by 21 ps,
-``mkb_ingress`` by 16 ps and ``mkb_mimo_eq`` by 10 ps. The latest outputs of
+The total counts each run once per instance: 12,950,238 cells and
+1,968,007 µm², with the logic of the top, of the units built in place and of
+the glue of the equalizer, the frequency-offset unit and the carrier
+recovery. The runs are of the current RTL under the constraints of `Ports
+of the units`_ and `Hold and clock uncertainty`_, whose 35 ps of setup
+uncertainty every path now pays, on four threads, and the whole hierarchy
+took 17 minutes. The rows of ``mkb_foe`` and its three parts come from
+their own rules of this make (``make synth-part-mkb_foe_term
+SYNTH_BUILD=large`` and likewise for each part, then ``make synth-boxed
+SYNTH_BUILD=large BOXED_TOP=mkb_foe BOXES="mkb_foe_term mkb_phasor_rom
+mkb_derotate"``), run after the unit was split, and the total counts them in
+place of the whole unit. The top with its nine boxes meets the clock by
+5 ps. The summary fails, because six runs miss the clock:
+``mkb_cpr_phasor`` by 102 ps, ``mkb_eq_adapt`` by 80 ps, ``mkb_monitor`` by
+53 ps, ``mkb_ted`` by 21 ps, ``mkb_ingress`` by 16 ps and ``mkb_mimo_eq`` by
+10 ps. The latest outputs of
 ``mkb_cpr_phasor``, ``mkb_eq_adapt``, ``mkb_ingress`` and ``mkb_monitor``
 also miss their budgets. Without the uncertainty, on the RTL before this
 round's changes, the top met by 20 ps and only ``mkb_cpr_phasor`` (−42),
@@ -325,26 +361,30 @@ traced.
 
 The seven units timed in place meet the clock in their own runs.
 
-Without clock uncertainty, ``mkb_foe`` met the clock by 15 ps, on the adder tree of the estimator's
-beat sum from level 4 to level 5, and the step register through the lane
-offset j · step of NCO lane 23 follows with 27 ps to spare. Every output of
-the unit leaves a register that drives nothing but the port (``meta_q`` of
-the last stage, the derotation result and the kept copy of the step for
-``status_o``), the latest 167 ps after the edge. Under the earlier
-constraints, which gave these ports 70 % of the period, synthesis built
-those drivers small and the latest output left at 229 ps. Synthesis builds
-``mkb_foe_term`` once for every pair. The timing of the whole unit, which
-estimates its wires from the area of the unit, moved by up to 150 ps
-between runs whose RTL differed only in paths far from the latest one, and
-each such run showed a different path as its latest. With a term of seven
-clocks the unit missed by 20 ps in ``mkb_foe_term``, from d² to the rounded
-u and v. With that stage pipelined alone it missed by 136 ps from the
-settings register to the leaky average, whose leak selects three variable
-shifts of 32 bits. Variants with kept copies of the sign of y in the
-estimator's CORDIC, a copy of the leak per half of each shift, or copies of
-the step register per eight lanes of the NCO missed by 20 to 138 ps at the
-large build, on the CORDIC, on a product of d in ``mkb_foe_term`` or on a
-product of the derotation, and were not kept.
+``mkb_foe`` is synthesized by its parts. Whole, it missed the clock by
+148 ps under the uncertainty, on a product of d in ``mkb_foe_term``, with
+wires estimated from the area of the whole unit, and that estimate had moved
+by up to 150 ps between runs whose RTL differed only in paths far from the
+latest one. The estimator and the NCO alone missed as well, by 177 and
+175 ps, on the symbol squares and the lane offsets behind their input ports.
+Each of them holds 64 copies of one module (the pair term, the phasor
+table), which synthesis builds apart and times with the wires of the whole,
+and a port read all over the part counts as a long wire there. The parts
+are therefore the repeated modules and the derotation products. Each has
+registered outputs, and its inputs take the defaults of `Ports of the
+units`_.
+
+The glue, which holds the estimator but for its terms, the NCO but for its
+tables, the metadata and the join of the derotation, meets the clock by
+48 ps, on the lane add of the NCO into the table of lane 21, and the
+CORDIC of the estimator follows at the same slack. Its latest output leaves
+130 ps after the edge. ``mkb_foe_term`` meets by 8 ps from the current
+symbol to a product of d, ``mkb_phasor_rom`` by 9 ps from its phase input
+to the cosine magnitude, and ``mkb_derotate`` by 1 ps from a phasor copy to
+the low half of the real sum. The join of the halves, with the rounding
+constant and the clamp, is built in the glue (``mkb_derotate_join``),
+because an output of a box at 30 % leaves no time to reach an output of the
+unit, which takes 30 % as well.
 
 Each part of the carrier recovery reads its beat control and its clear from
 registers of its own in the glue, and every output of ``mkb_cpr`` leaves a
@@ -474,8 +514,8 @@ of every output bit by ideal clocks.
 
 The top run times the middle part of every connection between two boxes
 against the box models, and times the units that are built in place whole.
-The run of the glue of ``mkb_mimo_eq`` or ``mkb_cpr`` does the same for the
-connections inside that unit.
+The run of the glue of ``mkb_mimo_eq``, ``mkb_foe`` or ``mkb_cpr`` does the
+same for the connections inside that unit.
 
 .. list-table:: Budgets of the connections
    :header-rows: 1
@@ -590,9 +630,24 @@ inputs that a unit leaves unused are left out.
      - ``coef_load_o`` (33 %), ``coef_o`` (33 %), ``status_o`` (33 %)
      -
    * - ``mkb_foe``
-     - ``sym_i``, ``cfg_i`` (80 %), ``modulation_i`` (75 %)
+     - ``sym_i``, ``cfg_i`` (80 %)
      - ``srst_i`` (80 %), ``meta_i``, ``freeze_i``, ``average_restart_i``
      - ``meta_o``, ``sym_o``, ``status_o``
+     -
+   * - ``mkb_foe_term``
+     -
+     - ``current_i``, ``previous_i``
+     - ``term_re_o``, ``term_im_o``
+     -
+   * - ``mkb_phasor_rom``
+     -
+     - ``phase_i``
+     - ``phasor_o``
+     -
+   * - ``mkb_derotate``
+     - ``sym_i``, ``phasor_i``
+     -
+     - ``halves_o``
      -
    * - ``mkb_cpr``
      -
@@ -795,11 +850,11 @@ Other builds of single units
      - −20
      - ``make synth SYNTH_BUILD=small SYNTH_TOP=mkb_cpr``
    * - ``mkb_foe``, small
-     - 140,218
-     - 21,546
-     - 19,835
-     - −151
-     - +6
+     - 139,317
+     - 21,553
+     - 19,770
+     - −166
+     - −82
      - ``make synth-part-mkb_foe SYNTH_BUILD=small``
    * - ``mkb_eq_adapt``, small
      - 1,333,864
@@ -818,11 +873,13 @@ Other builds of single units
 
 These rows come from runs on earlier RTL, the carrier recovery before the
 last change to the joint sum of ``mkb_cpr_phasor``, but for ``mkb_foe``,
-which is run on the current RTL. Its latest path is a stage of the
-estimator's CORDIC, and its latest output leaves at 200 ps. On the split
-derotation with the term of seven clocks it missed by 87 ps, in
-``mkb_foe_term`` from d² to the rounded u and v, and on the RTL before the
-split it met the clock with 0 ps to spare. A run of the carrier
+which is run whole on the current RTL under the 35 ps of setup uncertainty.
+It misses the clock by 82 ps on a product of d in ``mkb_foe_term``, by the
+timing of the whole unit, and its latest output leaves at 189 ps. The same
+logic with the join of the derotation inside ``mkb_derotate`` missed by
+14 ps on the same product of another pair, so at this build too the
+estimate of the whole unit moves by tens of picoseconds between runs of
+equal logic. A run of the carrier
 recovery before the change to ``mkb_cpr_scan`` and the copies of ê missed by
 58 ps, on a path through the table select of a scan combine, and that path
 now meets the clock. The latest path runs from a copy of ê to a product of
@@ -1322,6 +1379,15 @@ changes in the monitor chapter.
        joins the halves, adds the rounding constant and clamps. The NCO no
        longer keeps a copy of the phasor per polarization, so the latency
        and every result are unchanged.
+   * - ``mkb_derotate``, ``mkb_derotate_join``
+     - With ``mkb_foe`` synthesized by its parts at the large build, the
+       result registers of the derotation drove ``sym_o`` of the unit
+       through the glue, and the 30 % of the part and the 30 % of the unit
+       left no time for the wire between them.
+     - The derotation puts out its registered half sums
+       (``derotate_halves_t``), and the join stage is a module of its own in
+       the glue, whose result registers drive ``sym_o``. The latency and
+       every result are unchanged.
    * - ``mkb_regs``
      - The SRST bit of ``CTRL`` drove the synchronous reset of every unit,
        and the top with its largest units as black boxes missed by 47 ps at
