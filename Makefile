@@ -98,6 +98,8 @@ LARGE_UNITS := mkb_rst_sync mkb_regs mkb_acq mkb_ingress mkb_ted mkb_eq_adapt mk
   mkb_slip mkb_demap mkb_gearbox mkb_skid mkb_monitor mkb_capture
 LARGE_GLUE := mkb_mimo_eq mkb_foe mkb_cpr
 LARGE_BOXES_mkb_mimo_eq := mkb_eq_fir
+# The phasor table runs alone at its default parameters, which are those of
+# the NCO's tables.
 LARGE_BOXES_mkb_foe := mkb_foe_term mkb_phasor_rom mkb_derotate
 LARGE_BOXES_mkb_cpr := $(filter mkb_cpr_%,$(LARGE_PARTS))
 
