@@ -273,8 +273,12 @@ const BackEndCase kBackEndCases[] = {
     {"common slips, half one symbol before a pilot", -1, false, false},
 };
 
-// Runs with the ADC start moved by one symbol each, so the superframe (and
-// with it every pilot, 32 being a multiple of the lanes) starts in every lane.
+// Runs with the ADC start moved so that the superframe (and with it every
+// pilot, 32 being a multiple of the lanes) starts in the first and in the
+// last lane. A start one symbol later moves the superframe one lane down, so
+// each run aims at its lane from the lane the run before it gave: lane 0,
+// the last lane, then whichever of the two is still missing or else the
+// first lane not yet seen.
 void back_end_slips(const RunOptions& options, std::set<int>& lanes) {
   constexpr int kSlips = 4;
   constexpr int64_t kSpacing = 20 * kPilotPeriod;
@@ -282,16 +286,30 @@ void back_end_slips(const RunOptions& options, std::set<int>& lanes) {
   constexpr int64_t kFirstPilotWindow = 2 * kSuperframe;
   const Modulation modulation = Modulation::qpsk;
 
+  constexpr int kFirstStart = 1000;
+  int delay = 0;
+  int base = -1;  // lane of a superframe for a start at kFirstStart
   for (int run = 0; run < 4; ++run) {
     const BackEndCase& entry = kBackEndCases[run];
     ChannelConfig channel = traffic_channel(modulation, options.seed);
-    channel.start_symbol = 1000.0 + run;
+    if (run > 0) {
+      int aim = run == 1 ? 0 : kLanes - 1;
+      if (run == 3) {
+        aim = !lanes.count(0) ? 0 : kLanes - 1;
+        if (lanes.count(aim)) {
+          aim = 0;
+          while (aim < kLanes - 1 && lanes.count(aim)) ++aim;
+        }
+      }
+      delay = base < 0 ? run : (base - aim + kLanes) % kLanes;
+    }
+    channel.start_symbol = kFirstStart + delay;
     checks().info(format("case %s, ADC start at symbol %.0f", entry.name, channel.start_symbol));
     CaseSettings settings;
     settings.modulation = modulation;
     settings.joint = entry.joint;
 
-    Bench bench(options, channel, kFirstBeatCycles + 10 * kFrameCycles);
+    Bench bench(options, channel, kStartCycles + kFirstBeatCycles + 10 * kFrameCycles);
     FrameLog log(bench);
     SlipWindows slips;
     slips.attach(bench, modulation);
@@ -337,6 +355,7 @@ void back_end_slips(const RunOptions& options, std::set<int>& lanes) {
       const int lane = static_cast<int>(((log.frames().front().tag % kLanes) + kLanes) % kLanes);
       checks().info(format("superframe and pilots in lane %d", lane));
       lanes.insert(lane);
+      base = (lane + delay) % kLanes;
     }
   }
 }
@@ -373,9 +392,11 @@ void test_frontend_qam16(const RunOptions& options) { front_end(options, Modulat
 void test_backend(const RunOptions& options) {
   std::set<int> lanes;
   back_end_slips(options, lanes);
+  std::string seen;
+  for (int lane : lanes) seen += format(" %d", lane);
   if (!lanes.count(0) || !lanes.count(kLanes - 1))
-    checks().fail(0, "lanes", format("superframes did not start in both the first and the last lane (%zu lanes seen)",
-                                     lanes.size()));
+    checks().fail(0, "lanes", format("superframes did not start in both the first and the last lane (lanes%s)",
+                                     seen.c_str()));
   back_end_swap(options);
 }
 

@@ -342,7 +342,14 @@ void test_ingress_range(const RunOptions& options) {
   const double adc_gain = channel.adc_gain;
   const uint32_t loop_default = reset_value("INGRESS_LOOP").value;
   const uint64_t kSettleBeats = settle_beats(loop_default);
-  Bench bench(options, channel, 2 * kLockCycles + 22 * kSettleBeats + 4 * kFrameCycles);
+  // The spans below take one clock per beat at every build: ten settling
+  // spans at most (the fastest loop settles no slower than the default),
+  // seven windows, the shift changes, two spans of 1,024 beats and the gain
+  // delay twice. The start, two lock budgets, the superframes after the
+  // relock and the register accesses come on top.
+  constexpr uint64_t kAccessCycles = 1024;
+  const uint64_t spans = 10 * kSettleBeats + 7 * kWindowBeats + 3 * kBlockBeats + 2 * 1024 + 2 * kGainDelay;
+  Bench bench(options, channel, kStartCycles + 2 * kLockCycles + spans + 4 * kFrameCycles + kAccessCycles);
   RangeMonitor monitor(bench);
   StatusWatch watch(bench);
 
@@ -494,8 +501,6 @@ void test_ingress_range(const RunOptions& options) {
   // never reaches 10 times the mean power, so every beat is weak, every
   // window is low and acquisition goes to LOS within 1,024 beats.
   checks().info("case input 10 dB below the threshold");
-  // loss of signal restarts the timing loop, so the superframe grid may move
-  bench.sink.expect_discontinuity();
   const auto below = static_cast<uint32_t>(std::min(65535.0, std::ceil(10.0 * nominal_power)));
   if (!set_threshold(bench, monitor, below)) return;
   const Span held = run_span(bench, monitor, 1024);
@@ -503,6 +508,11 @@ void test_ingress_range(const RunOptions& options) {
   checks().info(format("threshold %u: STATE 0x%x", below, state));
   if (!(state & MKB_STATE_LOS) || MKB_STATE_ACQ(state) != MKB_ACQ_LOS)
     checks().fail(bench.dut.cycle(), "los", format("STATE 0x%x with every beat below the threshold", state));
+
+  // Loss of signal restarts the timing loop, so the superframe grid may move.
+  // It is expected only now, because at 16 and 64 lanes superframes still
+  // start in the 1,024 beats before LOS.
+  bench.sink.expect_discontinuity();
 
   // A beat below the threshold updates no loop, so a change of the input
   // level inside the span passes to the output unchanged. The 1,024-beat

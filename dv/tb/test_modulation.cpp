@@ -186,6 +186,14 @@ void test_modulation(const RunOptions& options) {
   for (int i = 0; i < kRewrites; ++i) {
     bench.run(rng.range(kFrameCycles / 2, 3 * kFrameCycles / 2));
     const StreamFrame& known = frames.front();
+
+    // A write that completes in the clock of the frame unit's boundary waits
+    // for the next one (interface chapter, Simultaneous requests), and the
+    // write itself takes a few clocks, so it is moved past a boundary that it
+    // could meet.
+    const int64_t ahead = start_at_or_after(static_cast<int64_t>(frame_watch().out_tag) + kLanes, known.tag) -
+                          static_cast<int64_t>(frame_watch().out_tag);
+    if (ahead < 2 * kMarginBeats * kLanes) bench.run(static_cast<uint64_t>(ahead / kLanes + kMarginBeats));
     const FrameWatch& frame = frame_watch();
     const int64_t boundary = start_at_or_after(static_cast<int64_t>(frame.out_tag) + kLanes, known.tag);
     const int64_t equalizer = static_cast<int64_t>(frame.eq_tag) + boundary - frame.out_tag;
@@ -266,10 +274,10 @@ void test_modulation(const RunOptions& options) {
   checks().info("superframes on the stream, by transmitted number" + sequence);
   std::string far;
   for (const Rewrite& entry : rewrites)
-    far += format(" %s:%llu:%lld", short_name(entry.modulation), static_cast<unsigned long long>(entry.cycle),
-                  static_cast<long long>(entry.far_superframe));
-  checks().info(format("rewrites (modulation:cycle:first superframe sent in it, %d of them later than the block's "
-                       "change)", late) + far);
+    far += format(" %s:%llu:%lld%s", short_name(entry.modulation), static_cast<unsigned long long>(entry.cycle),
+                  static_cast<long long>(entry.far_superframe), entry.exact ? "" : "?");
+  checks().info(format("rewrites (modulation:cycle:first superframe sent in it, ? where the block's may differ, %d of "
+                       "them later than the block's change)", late) + far);
   checks().info(format("%zu superframes, %llu compared with %llu bits and %llu errors, %llu beats packed in another "
                        "modulation than sent, %llu zero LLRs, %llu LLR signs against their decision",
                        frames.size(), static_cast<unsigned long long>(checked),

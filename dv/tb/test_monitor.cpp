@@ -24,6 +24,8 @@ constexpr int kLag = 257;
 constexpr int kMeasuredWindows = 2;
 constexpr uint64_t kLockCycles = (1u << 17) / kLanes;
 constexpr uint64_t kSettleCycles = 512;
+// reset, register writes and settle time ahead of the first ADC beat
+constexpr uint64_t kStartCycles = kSettleCycles + 256;
 constexpr uint64_t kPollCycles = 256;
 constexpr double kSigmaPLsb = 1.0 / (1 << 24);
 constexpr double kSigmaNLsb = 1.0 / (1 << 16);
@@ -797,9 +799,11 @@ bool await_lock(Bench& bench, uint64_t budget) {
 // capture chapter: 4,096 symbols, one RAM word per beat
 constexpr int kCaptureSymbols = 4096;
 constexpr int kCaptureBeats = kCaptureSymbols / kLanes;
+constexpr uint64_t kFillLimit = 4 * kCaptureBeats + 4096;
 
-// carrier recovery latency, ports to ports, of the test build
-constexpr uint64_t kCprLatency = 77;
+// carrier recovery latency, ports to ports (carrier recovery chapter)
+constexpr uint64_t kCprLatency = kLanes == 4 ? 77 : kLanes == 16 ? 84 : 92;
+static_assert(kLanes == 4 || kLanes == 16 || kLanes == 64, "no latency figures for this lane count");
 
 // Edges at which valid beats enter the carrier recovery. A beat there is at
 // the capture tap kCprLatency edges later, so the end of a fill is known
@@ -883,7 +887,7 @@ struct EndRead {
 EndRead end_capture(Bench& bench, const CprInputClock& clock, uint64_t trigger_edge, bool after) {
   EndRead end;
   end.after = after;
-  const uint64_t limit = bench.dut.cycle() + 4 * kCaptureBeats + 4096;
+  const uint64_t limit = bench.dut.cycle() + kFillLimit;
   uint64_t last = 0;
   if (!bench.complete(bench.apb.write(MKB_CAPTURE_ADDR, kCaptureSymbols - 1))) return end;
   if (!bench.run_until([&] { return (last = clock.last_write(trigger_edge)) != 0; }, limit - bench.dut.cycle(),
@@ -915,7 +919,7 @@ EndRead end_capture(Bench& bench, const CprInputClock& clock, uint64_t trigger_e
 // the expected words.
 std::vector<uint32_t> check_capture(Bench& bench, uint64_t trigger_edge, const char* which,
                                     const EndRead* end = nullptr) {
-  const uint64_t limit = bench.dut.cycle() + 4 * kCaptureBeats + 4096;
+  const uint64_t limit = bench.dut.cycle() + kFillLimit;
   while ((read_word(bench, MKB_CAPTURE_STATUS) & MKB_CAPTURE_DONE) == 0) {
     if (!bench.running()) return {};
     if (bench.dut.cycle() >= limit) {
@@ -983,7 +987,12 @@ void test_capture(const RunOptions& options) {
   constexpr uint32_t kOldSymbol = 1234;
   const MonitorCase traffic{Modulation::qpsk, 20.0, 1e-4, 0.0};
   const ChannelConfig channel = monitor_channel(traffic, options.seed);
-  Bench bench(options, channel, 3 * kLockCycles);
+  // Each capture waits at most its fill limit twice and reads every symbol
+  // over APB, which takes the same clocks at every build, so the watchdog
+  // counts them apart from the two lock budgets.
+  constexpr uint64_t kCaptureCycles = 2 * kFillLimit + 2 * kCaptureSymbols + kPollCycles;
+  Bench bench(options, channel,
+              kStartCycles + 2 * (kLockCycles + kPollCycles) + 2 * kCprLatency + 3 * kCaptureCycles);
   ReadyPolicy ready;
   ready.burst_min = 1;
   ready.burst_max = 6;

@@ -190,6 +190,9 @@ bool error_power(Bench& bench, double& mean) {
   return true;
 }
 
+// Also keeps the clocks that accepted guard restarts repeated in the
+// attempt under way: from its entry to CMA out of TIMING to the entry to CMA
+// of its last accepted restart.
 class CollapseChannel {
  public:
   explicit CollapseChannel(Bench& bench) : bench_(bench) {
@@ -197,8 +200,12 @@ class CollapseChannel {
   }
   ~CollapseChannel() { on_acq_cycle(nullptr); }
 
+  uint64_t repeated_cycles() const { return repeated_; }
+  unsigned restarts() const { return restarts_; }
+
  private:
   void cycle(const AcqCycle& now) {
+    track_restarts(now);
     const std::vector<int> seeds = eq_seed_orientations();
     if (now.reset || seeds.size() <= seen_) {
       seen_ = std::min(seen_, seeds.size());
@@ -214,8 +221,32 @@ class CollapseChannel {
                          orientation, static_cast<unsigned long long>(bench_.dut.cycle()), phase));
   }
 
+  // An accepted event shows as CMA in the next clock. A refused one in CMA
+  // would too, so events past the attempt's restarts are not taken.
+  void track_restarts(const AcqCycle& now) {
+    const uint64_t clock = bench_.dut.cycle();
+    if (now.reset || now.state == MKB_ACQ_LOS || now.state == MKB_ACQ_TIMING) {
+      pass_start_ = 0;
+      repeated_ = 0;
+      restarts_ = 0;
+    } else if (now.state == MKB_ACQ_CMA && previous_state_ == MKB_ACQ_TIMING) {
+      pass_start_ = clock;
+    } else if (event_ && now.state == MKB_ACQ_CMA && pass_start_ != 0) {
+      repeated_ = clock - pass_start_;
+      ++restarts_;
+    }
+    event_ = !now.reset && now.singular_event && now.state != MKB_ACQ_LOS && now.state != MKB_ACQ_TIMING &&
+             restarts_ < now.guard_restarts;
+    previous_state_ = now.state;
+  }
+
   Bench& bench_;
   size_t seen_ = 0;
+  unsigned previous_state_ = MKB_ACQ_LOS;
+  bool event_ = false;
+  uint64_t pass_start_ = 0;
+  uint64_t repeated_ = 0;
+  unsigned restarts_ = 0;
 };
 
 }  // namespace
@@ -306,7 +337,10 @@ void test_dd_quadrants(const RunOptions& options) {
 // the block has locked. Independent sources correlate at about 1/64 over
 // 4,096 symbols and one source with itself at nearly 1, so 0.5 tells the two
 // apart. Without the guard the outputs must show the collapse, and with it Y
-// is re-seeded orthogonal to X and the block locks within the target.
+// is re-seeded orthogonal to X and the block locks within the target. The
+// target's 2^17 symbols from the first ADC beat hold one pass through the
+// states from CMA on, and an accepted guard restart sends acquisition back to
+// CMA, so the clocks of the passes it cut short are added to the budget.
 void test_singular(const RunOptions& options) {
   // capture fill and one APB read per symbol, two clocks each with margin
   constexpr uint64_t kCaptureCycles = 2 * MKB_CAPTURE_SYMBOLS / kLanes + 4 * MKB_CAPTURE_SYMBOLS;
@@ -328,7 +362,8 @@ void test_singular(const RunOptions& options) {
     settings.modulation = modulation;
     settings.adapt_singular = guard ? (MKB_ADAPT_SINGULAR_ENABLE | MKB_ADAPT_SINGULAR_THRESHOLD(kThreshold)) : 0;
 
-    Bench bench(options, channel, kFirstBeatCycles + 8 * kFrameCycles + kCaptureCycles);
+    // one more lock budget for the passes cut short by the guard
+    Bench bench(options, channel, kStartCycles + kLockCycles + kFirstBeatCycles + 8 * kFrameCycles + kCaptureCycles);
     StatusWatch watch(bench);
     CollapseChannel collapse(bench);
     if (!start_case(bench, channel, settings)) continue;
@@ -340,8 +375,10 @@ void test_singular(const RunOptions& options) {
     double correlation = -1.0;
     std::vector<std::array<cplx, kPols>> symbols;
     bool locked = false;
+    const auto lock_end = [&] { return start + kLockCycles + collapse.repeated_cycles(); };
     if (guard) {
-      locked = watch.poll(MKB_ST_LOCKED, kLockCycles);
+      while (!locked && bench.running() && bench.dut.cycle() < lock_end())
+        locked = watch.poll(MKB_ST_LOCKED, std::min<uint64_t>(kFrameCycles, lock_end() - bench.dut.cycle()));
       if (locked && capture_equalizer(bench, symbols)) {
         correlation = output_correlation(symbols);
         checks().info(format("equalizer outputs correlate at %.3f after lock", correlation));
@@ -358,6 +395,10 @@ void test_singular(const RunOptions& options) {
     const double limit = 0.5 * (ber_theory(modulation, channel.snr_db - kMarginDb) +
                                 ber_theory(modulation, channel.snr_db - kPdlDb - kMarginDb));
     bool clean = false;
+    if (guard)
+      checks().info(format("%u guard restart%s accepted, repeating %llu symbols of the attempt", collapse.restarts(),
+                           collapse.restarts() == 1 ? "" : "s",
+                           static_cast<unsigned long long>(collapse.repeated_cycles() * kLanes)));
     if (locked) {
       checks().info(format("locked after %llu symbols", static_cast<unsigned long long>((watch.cycle() - start) * kLanes)));
       if (await_first_beat(bench) && await_frames(bench, 1)) {
@@ -384,7 +425,9 @@ void test_singular(const RunOptions& options) {
       checks().fail(bench.dut.cycle(), "singular", format("with the guard the outputs correlate at %.3f after lock", correlation));
     if (!locked)
       checks().fail(bench.dut.cycle(), "singular",
-                    format("with the guard no lock within %llu symbols", static_cast<unsigned long long>(kLockCycles * kLanes)));
+                    format("with the guard no lock within %llu symbols and the %llu that guard restarts repeated",
+                           static_cast<unsigned long long>(kLockCycles * kLanes),
+                           static_cast<unsigned long long>(collapse.repeated_cycles() * kLanes)));
     else if (!clean)
       checks().fail(bench.dut.cycle(), "singular", format("with the guard the output BER is %.3g", bench.score.ber()));
     if (singular == 0 || !(status & MKB_ST_SINGULAR))

@@ -44,6 +44,8 @@ namespace {
 constexpr uint64_t kLockCycles = (1u << 17) / kLanes;
 constexpr uint64_t kFrameCycles = kSuperframe / kLanes;
 constexpr uint64_t kSettleCycles = 512;
+// reset, register writes and settle time ahead of the first ADC beat
+constexpr uint64_t kStartCycles = kSettleCycles + 256;
 
 // longer than the carrier recovery's latency on every build, so the V(k) taps
 // hold only beats that entered after a table switch
@@ -749,10 +751,14 @@ namespace {
 // must then come on, and the output must meet the end-to-end 16-QAM limit of
 // the traffic tests on the bits outside the slip windows.
 constexpr uint64_t kJointFrames = 8;
+constexpr uint64_t kJointPoll = 256;
+
+// the start, lock, first beat two superframes later, the superframes and two
+// more, and the STATE poll that sees the last of them
+constexpr uint64_t kJointCycles = kStartCycles + kLockCycles + (kJointFrames + 4) * kFrameCycles + kJointPoll;
 
 void run_joint_from_reset(Bench& bench, const ChannelConfig& channel, const uint64_t& joint_beats,
                           CorrectionWindows& windows) {
-  constexpr uint64_t kPoll = 256;
   constexpr double kMarginDb = 1.5;
 
   bench.run_until([&] { return !bench.reset.active(); }, 4 * Bench::kResetCycles, "rst_ni never released");
@@ -773,7 +779,7 @@ void run_joint_from_reset(Bench& bench, const ChannelConfig& channel, const uint
     if (joint && !locked && early++ == 0)
       checks().fail(bench.dut.cycle(), "joint", format("joint mode active in acquisition state %u", MKB_STATE_ACQ(state->read_data)));
     active += joint && locked;
-    bench.run(kPoll);
+    bench.run(kJointPoll);
   }
   if (!bench.running()) return;
 
@@ -807,7 +813,7 @@ void run_joint_from_reset(Bench& bench, const ChannelConfig& channel, const uint
 void test_joint_r2(const RunOptions& options) {
   ChannelConfig channel = ber_channel(options.seed, 18.0);
   channel.y_phase = M_PI / 4.0;
-  Bench bench(options, channel, kLockCycles + (kJointFrames + 4) * kFrameCycles);
+  Bench bench(options, channel, kJointCycles);
   CorrectionWindows windows(bench, Modulation::qam16);
   uint64_t joint_beats = 0;
   windows.on_beat([&](const VTap& beat, const CarrierTruth::Beat*) { joint_beats += beat.joint_lanes != 0; });
@@ -859,7 +865,8 @@ void test_joint_entry_y_slip(const RunOptions& options) {
 
   ChannelConfig channel = ber_channel(options.seed, 18.0);
   channel.y_phase = M_PI / 4.0;
-  Bench bench(options, channel, kLockCycles + (kJointFrames + 4) * kFrameCycles);
+  // DD is lengthened below by less than a superframe
+  Bench bench(options, channel, kJointCycles + kFrameCycles);
   CorrectionWindows windows(bench, Modulation::qam16);
   Rng rng(options.seed * 0x2545f4914f6cdd1dULL + 11);
   const int turn = rng.bit() ? 1 : -1;
