@@ -68,15 +68,17 @@ says whether that test exists and what it showed at the last run.
        a rotated channel with 6 dB of loss on Y and then, at every shifted
        seed, turns the channel so that both rows of that seed start on
        transmitted X (equalizer adaptation chapter, Seed orientation). It
-       passes on seeds 1 to 4 at the test build and on seeds 1 and 2 at the
-       small and large builds. With the guard off the outputs correlate at
-       1.000 in FRAME at the test and small builds and at 0.996 and 0.997 at
-       the large build. With the guard on they correlate at 0.024 to 0.033
-       after lock at the test build, 0.025 and 0.027 at the small build and
-       0.057 and 0.051 at the large build, and the block locks after 50,608
-       to 53,296, 65,984 and 66,944, and 110,080 and 115,136 symbols. The
-       guard fires once before lock in every run except seed 1 at the large
-       build, where it fires twice. In a run with the guard turned on in the
+       passes on seeds 1 to 4 at the test, small and large builds. With the
+       guard off the outputs correlate at 1.000 in FRAME at the test and
+       small builds and at 0.995 and 0.996 at the large build. With the
+       guard on they correlate at 0.024 to 0.031 after lock at the test
+       build, 0.023 to 0.045 at the small build and 0.033 to 0.054 at the
+       large build. The guard fires once before lock in every run, and the
+       block locks 51,312 to 54,000, 68,160 to 70,976 and 122,624 to
+       133,696 symbols after the first ADC beat. Of these, 5,288 to 5,908,
+       11,472 to 11,744 and 22,912 to 24,576 symbols belong to the pass that
+       the guard restart cut short, which the test adds to its lock budget
+       of 2\ :sup:`17` symbols. In a run with the guard turned on in the
        first phase as well, the outputs correlated at 0.027 to 0.046 in
        FRAME on seeds 1 to 4 at the test build, so that phase fails. With
        the first channel changed so that acquisition chooses the diagonal
@@ -203,8 +205,7 @@ says whether that test exists and what it showed at the last run.
        against 100, each counted outside the window of its carrier slip
        (four cases held one). Lock took at most 106,816 symbols against
        2\ :sup:`17` at the large build. ``test-top-backend`` corrects every
-       slip at both builds but fails its lane check, which is written for
-       four lanes (README, Known issues).
+       slip at both builds, with superframes in the first and the last lane.
    * - 10
      - A gap in adc_valid_i broke the look-ahead recursion and every
        cross-beat window.
