@@ -60,6 +60,7 @@ AcqOutput AcqModel::output(const AcqInput& now) const {
   out.dc_freeze = state_ == kAcqLos;
   out.iq_freeze = state_ == kAcqLos;
   out.agc_freeze = state_ == kAcqLos;
+  out.ingress_restart = state_ == kAcqLos;
   out.adapt_freeze = state_ == kAcqLos || state_ == kAcqTiming;
   out.foe_freeze = state_ == kAcqLos || state_ == kAcqTiming || state_ == kAcqCma;
 

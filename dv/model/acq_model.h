@@ -64,6 +64,7 @@ struct AcqOutput {
   bool dc_freeze = true;
   bool iq_freeze = true;
   bool agc_freeze = true;
+  bool ingress_restart = true;
   bool adapt_freeze = true;
   unsigned adapt_mode = kAdaptCma;
   bool adapt_reseed = false;

@@ -54,14 +54,18 @@ void IngressModel::soft_reset() {
   accepted_before_ = false;
   tag_ = 0;
   for (auto& rail : history_) rail.assign(kHistory, 0);
+  restart_loops();
+  status_ = IngressStatus{};
+  restart_windows();
+}
+
+void IngressModel::restart_loops() {
   mean_.fill(0);
   c_acc_.fill(kCReset);
   g_acc_.fill(kGReset);
   a_acc_.fill(kAReset);
   agc_updates_ = 0;
   iq_updates_ = 0;
-  status_ = IngressStatus{};
-  restart_windows();
 }
 
 void IngressModel::restart_windows() {
@@ -270,6 +274,7 @@ void IngressModel::clock(const IngressInput& input) {
       update_loops(looped->second, input, loop_settings, iq_shift_cap, agc_acquiring);
       flights_.erase(looped);
     }
+    if (input.restart) restart_loops();
 
     // deskew settings that change under a beat in the deskew stages
     if (!settings_q_.same_deskew(input.settings)) {

@@ -35,6 +35,7 @@ struct IngressInput {
   bool dc_freeze = false;
   bool iq_freeze = false;
   bool agc_freeze = false;
+  bool restart = false;
 };
 
 // one clock at the unit's outputs; re and im are [pol][sample]
@@ -133,6 +134,7 @@ class IngressModel {
   static int iq_acquire_shift(int updates);
   void decide_los(const Flight* beat, const IngressSettings& settings);
   void restart_windows();
+  void restart_loops();
   void soft_reset();
 
   int lanes_;

@@ -35,14 +35,15 @@ unsigned swap_hold_of_build() {
 }
 
 std::string text_of(const AcqOutput& out) {
-  return format("state %s, ted_enable %d, freeze dc/iq/agc/adapt/foe %d%d%d%d%d, mode %u, reseed %d, swap %d, "
-                "search %d, joint %d, locked %d, foe_restart %d, seed estimate/restart/shift %d%d%d, orientation %u, "
-                "lock_lost %d, relock %d, timeout %d, guard_limit %d, return_limit %d, early_loss %d",
+  return format("state %s, ted_enable %d, freeze dc/iq/agc/adapt/foe %d%d%d%d%d, ingress restart %d, mode %u, "
+                "reseed %d, swap %d, search %d, joint %d, locked %d, foe_restart %d, seed estimate/restart/shift "
+                "%d%d%d, orientation %u, lock_lost %d, relock %d, timeout %d, guard_limit %d, return_limit %d, "
+                "early_loss %d",
                 acq_state_name(out.state), out.ted_enable, out.dc_freeze, out.iq_freeze, out.agc_freeze,
-                out.adapt_freeze, out.foe_freeze, out.adapt_mode, out.adapt_reseed, out.adapt_swap_rows,
-                out.frame_search, out.cpr_joint_allowed, out.locked, out.foe_restart, out.seed_estimate,
-                out.seed_restart, out.adapt_shift_seed, out.seed_orientation, out.lock_lost, out.relock,
-                out.timeout, out.guard_limit, out.return_limit, out.early_loss);
+                out.adapt_freeze, out.foe_freeze, out.ingress_restart, out.adapt_mode, out.adapt_reseed,
+                out.adapt_swap_rows, out.frame_search, out.cpr_joint_allowed, out.locked, out.foe_restart,
+                out.seed_estimate, out.seed_restart, out.adapt_shift_seed, out.seed_orientation, out.lock_lost,
+                out.relock, out.timeout, out.guard_limit, out.return_limit, out.early_loss);
 }
 
 // The model runs clock for clock beside the unit on the unit's own inputs,
@@ -110,6 +111,7 @@ class AcqTap {
     const bool commands_differ =
         got.ted_enable != expected.ted_enable || got.dc_freeze != expected.dc_freeze ||
         got.iq_freeze != expected.iq_freeze || got.agc_freeze != expected.agc_freeze ||
+        got.ingress_restart != expected.ingress_restart ||
         got.adapt_freeze != expected.adapt_freeze || (running && got.adapt_mode != expected.adapt_mode) ||
         got.adapt_reseed != expected.adapt_reseed || got.adapt_swap_rows != expected.adapt_swap_rows ||
         got.foe_freeze != expected.foe_freeze || got.cpr_joint_allowed != expected.cpr_joint_allowed ||
@@ -270,7 +272,8 @@ extern "C" void mkb_acq_tap(svBit in_reset, svBit in_srst, unsigned state, svBit
                             unsigned cma_blocks, unsigned foe_settle_blocks, unsigned rde_blocks, unsigned dd_blocks,
                             unsigned pilot_error_limit, unsigned pilot_window_log2, unsigned guard_restarts,
                             unsigned frame_returns, svBit ted_enable, svBit dc_freeze, svBit iq_freeze,
-                            svBit agc_freeze, svBit adapt_freeze, unsigned adapt_mode, svBit reseed, svBit swap_rows,
+                            svBit agc_freeze, svBit ingress_restart, svBit adapt_freeze, unsigned adapt_mode,
+                            svBit reseed, svBit swap_rows,
                             svBit foe_freeze, svBit frame_search, svBit joint_allowed, svBit locked, svBit foe_restart,
                             svBit seed_estimate, svBit seed_restart, svBit shift_seed, unsigned orientation, svBit lock_lost, svBit relock, svBit timeout, svBit guard_limit, svBit return_limit,
                             svBit early_loss) {
@@ -310,6 +313,7 @@ extern "C" void mkb_acq_tap(svBit in_reset, svBit in_srst, unsigned state, svBit
   got.dc_freeze = dc_freeze;
   got.iq_freeze = iq_freeze;
   got.agc_freeze = agc_freeze;
+  got.ingress_restart = ingress_restart;
   got.adapt_freeze = adapt_freeze;
   got.adapt_mode = adapt_mode;
   got.adapt_reseed = reseed;

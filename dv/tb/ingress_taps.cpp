@@ -355,7 +355,7 @@ extern "C" void mkb_ingress_tap(svBit hw_reset, svBit srst, svBit adc_valid, con
                                 unsigned agc_step_shift, unsigned agc_target, unsigned los_threshold,
                                 unsigned los_window_shift, unsigned los_set_windows, unsigned los_clear_windows,
                                 svBit dc_freeze,
-                                svBit iq_freeze, svBit agc_freeze, const svBitVecVal* out_meta,
+                                svBit iq_freeze, svBit agc_freeze, svBit ingress_restart, const svBitVecVal* out_meta,
                                 const svBitVecVal* out_sample, svBit los, unsigned power_x, unsigned power_y) {
   namespace m = mkb;
   m::IngressCycle cycle;
@@ -393,6 +393,7 @@ extern "C" void mkb_ingress_tap(svBit hw_reset, svBit srst, svBit adc_valid, con
   input.dc_freeze = dc_freeze;
   input.iq_freeze = iq_freeze;
   input.agc_freeze = agc_freeze;
+  input.restart = ingress_restart;
 
   m::tap().cycle(hw_reset, input, cycle, out_meta);
   if (m::listener()) m::listener()(cycle);

@@ -45,6 +45,7 @@ module mkb_ingress_taps
     input bit                            dc_freeze,
     input bit                            iq_freeze,
     input bit                            agc_freeze,
+    input bit                            ingress_restart,
     input bit [       $bits(meta_t)-1:0] out_meta,
     input bit [$bits(sample_beat_t)-1:0] out_sample,
     input bit                            los,
@@ -60,6 +61,7 @@ module mkb_ingress_taps
                     32'(cfg_i.iq_step_shift), 32'(cfg_i.agc_step_shift), 32'(cfg_i.agc_target),
                     32'(cfg_i.los_threshold), 32'(cfg_i.los_window_shift),
                     32'(cfg_i.los_set_windows), 32'(cfg_i.los_clear_windows), cmd_i.dc_freeze, cmd_i.iq_freeze, cmd_i.agc_freeze,
+                    cmd_i.ingress_restart,
                     meta_o, sample_o, status_o.los, 32'(status_o.power_x), 32'(status_o.power_y));
   end
 

@@ -479,6 +479,7 @@ module mkb_acq
     cmd_o.dc_freeze = state_q == ACQ_LOS;
     cmd_o.iq_freeze = state_q == ACQ_LOS;
     cmd_o.agc_freeze = state_q == ACQ_LOS;
+    cmd_o.ingress_restart = state_q == ACQ_LOS;
     cmd_o.adapt_freeze = !adapt_running;
     cmd_o.foe_freeze = !adapt_running || state_q == ACQ_CMA;
     cmd_o.frame_search = (state_q == ACQ_FRAME || state_q == ACQ_DD || state_q == ACQ_LOCKED) &&

@@ -215,6 +215,7 @@ module mkb_ingress
         .y_i         (y[r]),
         .leak_shift_i(dc_leak_shift_q[SETTING_DELAY-1]),
         .freeze_i    (cmd_i.dc_freeze),
+        .restart_i   (cmd_i.ingress_restart),
         .weak_i      (weak_q[WEAK_DC]),
         .d_o         (d[r])
     );
@@ -250,6 +251,7 @@ module mkb_ingress
         .agc_target_i    (cfg_q.agc_target),
         .iq_freeze_i     (cmd_i.iq_freeze),
         .agc_freeze_i    (cmd_i.agc_freeze),
+        .restart_i       (cmd_i.ingress_restart),
         .weak_i          (weak_q[WEAK_LOOPS]),
         .cross_o         (cross_coef[p]),
         .gain_o          (gain[p]),

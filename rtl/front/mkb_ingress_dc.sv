@@ -17,6 +17,7 @@ module mkb_ingress_dc
     input  logic [SAMPLES-1:0][Y_W-1:0] y_i,
     input  logic [        3:0]          leak_shift_i,
     input  logic                        freeze_i,
+    input  logic                        restart_i,
     input  logic                        weak_i,
     output logic [SAMPLES-1:0][D_W-1:0] d_o
 );
@@ -57,7 +58,7 @@ module mkb_ingress_dc
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mean_q <= '0;
-    end else if (srst_i) begin
+    end else if (srst_i || restart_i) begin
       mean_q <= '0;
     end else if (sum_valid_q[LEVELS-1] && !freeze_i && !weak_i) begin
       mean_q <= mean_d;

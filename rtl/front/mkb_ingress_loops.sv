@@ -32,6 +32,7 @@ module mkb_ingress_loops
     input  logic          [       15:0] agc_target_i,
     input  logic                        iq_freeze_i,
     input  logic                        agc_freeze_i,
+    input  logic                        restart_i,
     input  logic                        weak_i,
     output logic signed   [CROSS_W-1:0] cross_o,
     output logic          [ GAIN_W-1:0] gain_o,
@@ -185,7 +186,7 @@ module mkb_ingress_loops
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       iq_updates_q <= '0;
-    end else if (srst_i) begin
+    end else if (srst_i || restart_i) begin
       iq_updates_q <= '0;
     end else if (valid_q[STAGES-1] && !weak_i) begin
       if (iq_freeze_i) begin
@@ -247,7 +248,7 @@ module mkb_ingress_loops
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       agc_updates_q <= '0;
-    end else if (srst_i) begin
+    end else if (srst_i || restart_i) begin
       agc_updates_q <= '0;
     end else if (valid_q[STAGES-1] && !weak_i) begin
       if (agc_freeze_i) begin
@@ -283,7 +284,7 @@ module mkb_ingress_loops
       cross_acc_q   <= '0;
       balance_acc_q <= BALANCE_RESET;
       gain_acc_q    <= GAIN_RESET;
-    end else if (srst_i) begin
+    end else if (srst_i || restart_i) begin
       cross_acc_q   <= '0;
       balance_acc_q <= BALANCE_RESET;
       gain_acc_q    <= GAIN_RESET;
@@ -362,7 +363,7 @@ module mkb_ingress_loops
   logic gain_update;
   logic gain_below_floor;
 
-  assign gain_update = !srst_i && valid_q[STAGES-1] && !weak_i && !agc_freeze_i;
+  assign gain_update = !srst_i && !restart_i && valid_q[STAGES-1] && !weak_i && !agc_freeze_i;
   assign gain_below_floor = gain_next < $signed({3'b000, GAIN_FLOOR});
 
   `MKB_ASSERT_NEVER(

@@ -199,6 +199,7 @@ package mkb_pkg;
     logic dc_freeze;
     logic iq_freeze;
     logic agc_freeze;
+    logic ingress_restart;
     logic adapt_freeze;
     adapt_mode_e adapt_mode;
     logic adapt_reseed;
