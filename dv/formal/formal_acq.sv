@@ -118,6 +118,7 @@ module formal_acq
       cover_later_restart : cover (!cmd.ted_enable && status.timeout && state_before_q == ACQ_FRAME);
       cover_timeout_kept_ted :
       cover (status.timeout && state_before_q == ACQ_CMA && cmd.ted_enable);
+      ingress_restart_in_los : assert (cmd.ingress_restart == (status.state == ACQ_LOS));
     end
   end
 

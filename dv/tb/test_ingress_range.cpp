@@ -498,17 +498,29 @@ void test_ingress_range(const RunOptions& options) {
   bench.sink.expect_discontinuity();
   const auto below = static_cast<uint32_t>(std::min(65535.0, std::ceil(10.0 * nominal_power)));
   if (!set_threshold(bench, monitor, below)) return;
-  const Span held = run_span(bench, monitor, 1024);
+  run_span(bench, monitor, 1024);
   const uint32_t state = acquisition_state(bench);
   checks().info(format("threshold %u: STATE 0x%x", below, state));
   if (!(state & MKB_STATE_LOS) || MKB_STATE_ACQ(state) != MKB_ACQ_LOS)
     checks().fail(bench.dut.cycle(), "los", format("STATE 0x%x with every beat below the threshold", state));
 
-  // A beat below the threshold updates no loop, so a change of the input
-  // level inside the span passes to the output unchanged. The 1,024-beat
-  // reference has a spread near 2 % and the 2,048-beat span near 1 %, so 10 %
-  // holds it. An AGC that kept adapting would restore the power, 4.4 dB away.
+  // LOS holds the ingress loops at their reset values, a gain of 1.0 with no
+  // DC or I/Q correction, so the output carries the ADC samples and its power
+  // is the input power. A trained gain would keep it near the target, which
+  // must lie well outside the tolerance for the check to tell.
   constexpr double kHeldTolerance = 0.10;
+  const Span restarted = run_span(bench, monitor, kSettleBeats);
+  for (int pol = 0; pol < 2; ++pol)
+    if (std::abs(kTargetDefault / restarted.input_power[pol] - 1.0) < 3 * kHeldTolerance)
+      checks().fail(bench.dut.cycle(), "los",
+                    format("input power %.0f of %s too close to the target to tell a reset gain",
+                           restarted.input_power[pol], pol_name(pol)));
+  check_power(bench, restarted, restarted.input_power, kHeldTolerance, "reset gains in LOS");
+
+  // A beat below the threshold updates no loop, so a change of the input
+  // level inside the span passes to the output unchanged. Both spans of
+  // 2,048 beats have a spread near 1 %, so 10 % holds it. An AGC that kept
+  // adapting would restore the power, 4.4 dB away.
   checks().info("case input level lowered by 4.4 dB while below the threshold");
   bench.adc.channel().set_adc_gain(0.6 * adc_gain);
   run_span(bench, monitor, 2 * kGainDelay);
@@ -523,11 +535,11 @@ void test_ingress_range(const RunOptions& options) {
   } else {
     std::array<double, 2> expected{};
     for (int pol = 0; pol < 2; ++pol)
-      expected[pol] = held.output_power[pol] * span.input_power[pol] / held.input_power[pol];
+      expected[pol] = restarted.output_power[pol] * span.input_power[pol] / restarted.input_power[pol];
     check_power(bench, span, expected, kHeldTolerance, "gain held");
   }
 
-  // back above the threshold, the AGC resumes from the held gain
+  // back above the threshold, the AGC acquires from its reset value
   checks().info("case threshold restored");
   if (!set_threshold(bench, monitor, kLosDefault)) return;
   run_span(bench, monitor, kSettleBeats);

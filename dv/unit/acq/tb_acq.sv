@@ -171,6 +171,10 @@ module tb_acq;
         errors++;
         $display("error at %0t: relock pulse without the locked command", $time);
       end
+      if (cmd.ingress_restart != (status.state == ACQ_LOS)) begin
+        errors++;
+        $display("error at %0t: ingress restart outside LOS or missing in LOS", $time);
+      end
       if (cmd.cpr_joint_allowed && (status.state != ACQ_LOCKED || cmd.adapt_reseed ||
                                     cmd.adapt_swap_rows)) begin
         errors++;
@@ -428,16 +432,16 @@ module tb_acq;
     expect_state(ACQ_LOS, "after reset");
     check(
         !cmd.ted_enable && cmd.dc_freeze && cmd.iq_freeze && cmd.agc_freeze &&
-          cmd.adapt_freeze && cmd.foe_freeze && !cmd.frame_search,
-        "LOS freezes every loop");
+          cmd.ingress_restart && cmd.adapt_freeze && cmd.foe_freeze && !cmd.frame_search,
+        "LOS freezes every loop and restarts the ingress loops");
 
     // signal returns
     ingress_status.los = 1'b0;
     step(2);
     expect_state(ACQ_TIMING, "signal present");
     check(reseeds == 1, "taps reseeded on leaving LOS");
-    check(cmd.ted_enable && !cmd.dc_freeze && cmd.adapt_freeze && cmd.foe_freeze,
-          "TIMING commands");
+    check(cmd.ted_enable && !cmd.dc_freeze && !cmd.ingress_restart && cmd.adapt_freeze &&
+          cmd.foe_freeze, "TIMING commands");
 
     ted_status.locked = 1'b1;
     step(2);

@@ -94,7 +94,7 @@ class Ingress:
         return y
 
     def step(self, t, srst, valid, cmd, rails):
-        """cmd = (dc_freeze, iq_freeze, agc_freeze); rails = 4 lists of S ints"""
+        """cmd = (dc_freeze, iq_freeze, agc_freeze, restart); rails = 4 lists of S ints"""
         n, S = self.n, self.S
         # reads in cycle t: dc subtraction of the beat accepted at t-9
         b = self.beats.get(t - 9)
@@ -180,6 +180,12 @@ class Ingress:
             if updated:
                 self.agc_updates = 0 if cmd[2] else min(self.agc_updates + 1, AGC_ACQUIRE_UPDATES)
                 self.iq_updates = 0 if cmd[1] else min(self.iq_updates + 1, IQ_ACQUIRE_UPDATES)
+            # a restart puts the means and loop registers back to their reset values
+            if cmd[3]:
+                self.M = [0] * 4
+                self.Cacc = [0, 0]; self.Gacc = [1 << 30] * 2; self.Aacc = [1 << 27] * 2
+                self.agc_updates = 0
+                self.iq_updates = 0
         accept = valid and not srst
         if srst:
             out_keep = {k: v for k, v in self.out.items() if k <= t}

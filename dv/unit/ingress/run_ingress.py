@@ -157,7 +157,7 @@ class Signal:
 
 
 def run_case(binary, name, lanes, cfgvals, stim, work):
-    """stim rows: (srst, valid, enable, dc_freeze, iq_freeze, agc_freeze, rails)"""
+    """stim rows: (srst, valid, enable, dc_freeze, iq_freeze, agc_freeze, restart, rails)"""
     samples = 2 * lanes
     d = os.path.join(work, f'{name}_{lanes}')
     os.makedirs(d, exist_ok=True)
@@ -165,7 +165,7 @@ def run_case(binary, name, lanes, cfgvals, stim, work):
         f.write(' '.join(str(x) for x in cfgvals) + ' 0 0\n')
     with open(os.path.join(d, 'stim.txt'), 'w') as f:
         for s in stim:
-            f.write('%d %d %d %d %d %d %s %s %s %s\n' % (*s[:6], *[fmt_rail(r) for r in s[6]]))
+            f.write('%d %d %d %d %d %d %d %s %s %s %s\n' % (*s[:7], *[fmt_rail(r) for r in s[7]]))
     subprocess.run([binary, f'+in={d}/stim.txt', f'+out={d}/dut.txt', f'+cfg={d}/cfg.txt'],
                    check=True, stdout=subprocess.DEVNULL)
     dut = [line.split() for line in open(os.path.join(d, 'dut.txt'))]
@@ -174,7 +174,7 @@ def run_case(binary, name, lanes, cfgvals, stim, work):
     zero = [[0] * samples for _ in range(4)]
     mismatches, first, outs = 0, None, []
     for t, got in enumerate(dut):
-        s = stim[t] if t < len(stim) else (0, 0, 0, 0, 0, 0, zero)
+        s = stim[t] if t < len(stim) else (0, 0, 0, 0, 0, 0, 0, zero)
         exp = ingress.out.get(t)
         ev = exp if exp is not None else (0, 0, 0, 0, None)
         gv, gr, gs, gtag = (int(x) for x in got[:4])
@@ -195,7 +195,7 @@ def run_case(binary, name, lanes, cfgvals, stim, work):
             first = first or (t, errors)
         outs.append((gv, beat, int(got[6]), int(got[9]), int(got[10])))
         ted.step(t, s[0], s[2], exp)
-        ingress.step(t, s[0], s[1], (s[3], s[4], s[5]), s[6])
+        ingress.step(t, s[0], s[1], s[3:7], s[7])
     check(f'{name} matches the model over {len(dut)} cycles', mismatches == 0,
           '' if first is None else f'{mismatches} cycles differ, first {first}')
     return outs
@@ -218,9 +218,9 @@ def rails_from(sig, t0, nbeats, lanes, skew=(0, 0, 0, 0), dc=(0, 0, 0, 0), iq=((
     return [[rails[r][b * samples:(b + 1) * samples] for r in range(4)] for b in range(nbeats)]
 
 
-def stim_of(beats, valid=None, enable=0, freeze=(0, 0, 0), srst_at=()):
-    return [(1 if i in srst_at else 0, 1 if valid is None else valid[i], enable, *freeze, b)
-            for i, b in enumerate(beats)]
+def stim_of(beats, valid=None, enable=0, freeze=(0, 0, 0), srst_at=(), restart=None):
+    return [(1 if i in srst_at else 0, 1 if valid is None else valid[i], enable, *freeze,
+             0 if restart is None else restart[i], b) for i, b in enumerate(beats)]
 
 
 def test_random(binary, lanes, work, seed):
@@ -246,11 +246,12 @@ def test_random(binary, lanes, work, seed):
             if rnd.random() < 0.005:
                 enable ^= 1
             freeze = [1 if rnd.random() < 0.02 else 0 for _ in range(3)]
+            restart = 1 if rnd.random() < 0.005 else 0
             rails = [[max(-128, min(127, int(rnd.gauss(0, amp / 2)) + (8 if k == 1 else 0)))
                       for _ in range(samples)] for k in range(4)]
             if rnd.random() < 0.05:
                 rails = [[rnd.choice([-128, 127]) for _ in range(samples)] for _ in range(4)]
-            stim.append((srst, valid, enable, *freeze, rails))
+            stim.append((srst, valid, enable, *freeze, restart, rails))
         run_case(binary, f'random{case}', lanes, cfgvals, stim, work)
 
 
@@ -446,6 +447,36 @@ def test_directed(binary, lanes, work):
     check('a one-beat gap sets loss of signal at once and restarts both counts',
           all(outs[t][2] == 0 for t in range(first_clear, 206 + n)) and
           all(outs[t][2] == 1 for t in range(206 + n, 201 + first_clear)) and outs[201 + first_clear][2] == 0)
+
+    # A restart held through a gap puts the means and loops back to their reset values, so the beats
+    # after the gap leave exactly as from a unit that saw nothing before them. The same run with the
+    # freezes alone must differ, or the comparison could not fail.
+    before, gap, after = 400, 60, 300
+    skewed = rails_from(sig, 50.0, before, lanes, dc=(20, -25, 15, 10),
+                        iq=((1.6, math.radians(25)), (0.5, math.radians(-20))), noise=1.0,
+                        rng=np.random.default_rng(4))
+    clean = rails_from(sig, 50.0 + before * lanes, after, lanes)
+    idle = [[[0] * samples for _ in range(4)] for _ in range(gap)]
+    valid = [1] * before + [0] * gap + [1] * after
+    held = [0] * before + [1] * gap + [0] * after
+    fast = cfg_list(lanes, iq=3, agc=6)
+
+    def after_gap(name, restart):
+        stim = stim_of(skewed + idle + clean, valid, freeze=(0, 0, 0), restart=restart)
+        for t in range(before, before + gap):
+            stim[t] = stim[t][:3] + (1, 1, 1) + stim[t][6:]
+        outs = run_case(binary, name, lanes, fast, stim, work)
+        return [(o[0], o[1], o[2]) for o in outs[before + gap + LATENCY:]]
+
+    restarted = after_gap('restart', held)
+    frozen = after_gap('restart_frozen', None)
+    fresh_stim = stim_of(idle * (before // gap + 1) + clean, [0] * (gap * (before // gap + 1)) + [1] * after)
+    fresh = run_case(binary, 'restart_fresh', lanes, fast, fresh_stim, work)[gap * (before // gap + 1) + LATENCY:]
+    fresh = [(o[0], o[1], o[2]) for o in fresh]
+    count = min(len(restarted), len(fresh))
+    check(f'after a restart the {count} beats after the gap leave as from reset', count >= after - LATENCY and
+          restarted[:count] == fresh[:count])
+    check('the freezes alone leave them different', frozen[:count] != fresh[:count])
 
     # timing error detector on a signal, open loop
     beats = rails_from(sig, 50.3, 1500, lanes)

@@ -92,9 +92,9 @@ module tb_ingress;
       $fwrite(fout, "%0d %0d %0d %0d %h %h %0d %0d %0d %0d %0d\n", meta.valid, meta.restart,
               meta.stop, meta.tag, sample[0], sample[1], istatus.los, istatus.power_x,
               istatus.power_y, word, tstatus.locked);
-      r = $fscanf(fin, "%d %d %d %d %d %d %h %h %h %h", v[0], v[1], v[2], v[3], v[4], v[5], xi, xq,
-                  yi, yq);
-      if (r != 10) begin
+      r = $fscanf(fin, "%d %d %d %d %d %d %d %h %h %h %h", v[0], v[1], v[2], v[3], v[4], v[5], v[6],
+                  xi, xq, yi, yq);
+      if (r != 11) begin
         $fclose(fout);
         $finish;
       end
@@ -104,6 +104,7 @@ module tb_ingress;
       cmd.dc_freeze = v[3][0];
       cmd.iq_freeze = v[4][0];
       cmd.agc_freeze = v[5][0];
+      cmd.ingress_restart = v[6][0];
       cycle++;
     end
   end
