@@ -21,7 +21,8 @@ States
      - Commands
      - Leaves when
    * - LOS
-     - ``ted_enable`` low, DC, I/Q, AGC, adaptation and FOE frozen
+     - ``ted_enable`` low, ``ingress_restart`` high, DC, I/Q, AGC,
+       adaptation and FOE frozen
      - ``los`` is low: TIMING with a reseed pulse
    * - TIMING
      - TED enabled, except in the first clock after a timeout taken with
@@ -91,7 +92,9 @@ Rules that apply in every state, in this order of priority:
    Loss of signal), and every clock with ``los`` high counts here. The unit
    stays in LOS for at least one clock and then restarts
    from TIMING with a reseed, and the TED, which is disabled in LOS, starts
-   its loop again.
+   its loop again. In LOS the ingress loops are held at their reset values
+   (ingress chapter, Restart), so the acquisition after a loss of signal
+   starts from the state of a reset, whatever input came before.
 #. A state with a nonzero timeout (TIMING to DD) that stays for that many
    clocks goes to TIMING with a reseed pulse and a ``timeout`` pulse. When
    ``ted_status.locked`` is low in the clock of the timeout, in whichever
@@ -729,8 +732,9 @@ Test
 the reseed on leaving LOS, the swap handling, relock from FRAME, loss of lock
 on pilot errors, a FRAME timeout, loss of signal, the DD path, manual mode,
 the return to CMA on a guard event from LOCKED and from CMA, and the joint
-rule in every clock. With ``guard_restarts`` at 3 it checks that three
-events restart the CMA block count and the fourth is refused with one
+rule and ``ingress_restart`` high exactly in LOS in every clock. With
+``guard_restarts`` at 3 it checks that three events restart the CMA block
+count and the fourth is refused with one
 ``guard_limit`` pulse and lets CMA end on its blocks, that a second refusal
 in FOE gives no pulse and keeps FOE, that the count is cleared on entry to
 LOCKED and to TIMING, and that a refused event 100 clocks after the last
@@ -967,8 +971,9 @@ proof shows that returns to FRAME are taken exactly while the attempt has
 returns left, that ``return_limit`` pulses after exactly the refused losses,
 and, with the settings held, the visit counts of `Attempt bound`_ and that
 no visit outlasts its timeout. Its guard rule ignores events in LOS and
-TIMING. It also shows that ``seed_estimate``, ``seed_restart`` and ``adapt_shift_seed`` follow the state register as
-described above, and its cover run reaches both pulses outside manual mode
+TIMING. It also shows that ``ingress_restart`` is high exactly in LOS and
+that ``seed_estimate``, ``seed_restart`` and ``adapt_shift_seed`` follow the
+state register as described above, and its cover run reaches both pulses outside manual mode
 and a timeout of TIMING with the estimate running. It proves that the
 orientation turns with every reseed pulse outside LOS and is diagonal in
 LOS, and that LOCKED is left for TIMING outside manual mode only with a

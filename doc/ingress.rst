@@ -62,7 +62,8 @@ Ports
    * - ``cmd_i``
      - ``acq_cmd_t``
      - in
-     - ``dc_freeze``, ``iq_freeze`` and ``agc_freeze`` are used.
+     - ``dc_freeze``, ``iq_freeze``, ``agc_freeze`` and ``ingress_restart``
+       are used.
    * - ``meta_o``
      - ``meta_t``
      - out
@@ -248,8 +249,9 @@ cleared by either reset and by every beat whose A update ``cmd_i.agc_freeze``
 blocks, and it counts the other A updates up to 1,024. While the count is
 below 1,024, s\ :sub:`agc` in the A update is min(``agc_step_shift``, 6). A
 beat below the loss-of-signal threshold neither counts nor clears the count.
-Acquisition control freezes the AGC in its LOS state, so the AGC acquires
-again whenever the block leaves LOS, together with the timing loop.
+Acquisition control freezes and restarts the AGC in its LOS state (see
+`Restart`_), so the AGC acquires again from its reset value whenever the
+block leaves LOS, together with the timing loop.
 
 The correlation and balance loops acquire with a step that narrows as they
 average. A second count, of I/Q updates, is cleared by either reset and by
@@ -259,8 +261,9 @@ in both the C and the G update is min(``iq_step_shift``, s\ :sub:`acq`(*m*)),
 with s\ :sub:`acq` from the table below. The shift grows by one each time the
 count doubles from 256 on. A beat below the loss-of-signal threshold neither
 counts nor clears the count, and an update that is clamped counts like any
-other. Acquisition control freezes the I/Q loops in its LOS state as well, so
-both loops acquire again on every exit from LOS.
+other. Acquisition control freezes and restarts the I/Q loops in its LOS
+state as well, so both loops acquire again from their reset values on every
+exit from LOS.
 
 .. list-table::
    :header-rows: 1
@@ -278,6 +281,22 @@ both loops acquire again on every exit from LOS.
      - 7
    * - 2,048
      - ``iq_step_shift``
+
+Restart
+-------
+
+In every clock with ``cmd_i.ingress_restart`` high, the four DC means,
+C\ :sub:`acc`, G\ :sub:`acc` and A\ :sub:`acc` take their reset values at
+the edge that ends the clock, in place of any update at that edge, and both
+update counts are cleared. The beats that follow are corrected as after a
+reset (no DC, c = 0, g = 1.0 and a = 1.0) until the first update after the
+restart. Acquisition control raises the command in every clock of its LOS
+state. Values held from a signal that has gone can be far from those that
+the next signal needs. An AGC gain several times too high, for example,
+clips the samples of the next signal for the first few hundred beats, which
+fall in the timing loop's acquisition. After the restart every acquisition
+that follows a loss of signal starts from the state of a reset, for which
+the lock budgets are set.
 
 Loop timing
 -----------
@@ -375,7 +394,9 @@ restart acquisition on a healthy signal.
 Each beat is judged on its own for the loops. A beat is weak when
 P < 2·``los_threshold``, and a weak beat makes no update of the DC means, the
 Gram-Schmidt coefficients or the gain, so they hold through an all-zero span
-and the output level is right as soon as the signal returns. The weak flag of
+too short to set ``los``, and the output level is right as soon as the signal
+returns. A longer span sets ``los``, and acquisition control then restarts
+them (see `Restart`_). The weak flag of
 a beat accepted in cycle *c* is formed at the edge that ends cycle
 *c* + 3 + n, where ``power_x`` and ``power_y`` are registered into
 ``status_o``.
@@ -834,7 +855,9 @@ freezes and enables, and directed cases: rail skews of 0 to 16.25 samples
 removed by the settings, DC offsets with I/Q imbalance of 12° and 2 dB,
 all-zero input between two spans of signal, a span with Y silent and X
 carrying the signal (no loss of signal), a one-beat and a 100-beat gap and a
-software reset under traffic. A second bench closes the timing loop
+software reset under traffic, and a restart held through a gap, after
+which the output must equal that of a unit that saw no beat before the gap,
+and must differ with the freezes alone. A second bench closes the timing loop
 through a model of the sampling PLL.
 
 At the top level a C++ model written from this chapter runs beside the unit
@@ -932,8 +955,9 @@ and I/Q step shifts under traffic, checks that an AGC step shift and an AGC
 target below their ranges get PSLVERR, runs the lowest accepted AGC step shift
 at the highest target, and places the loss-of-signal threshold at the median beat
 power and 10 dB above the input. It expects the output power at the target,
-a held gain below the threshold, and lock and the BER limit after the
-defaults are restored. No accepted setting takes A\ :sub:`acc` to its floor
+the input power at the output once acquisition control is in LOS, where the
+loops are at their reset values, a held gain below the threshold, and lock
+and the BER limit after the defaults are restored. No accepted setting takes A\ :sub:`acc` to its floor
 (see `Settings`_), and an assertion in the unit checks that no update under
 accepted AGC settings would go below it, so the clamp is left out of the
 coverage totals.

@@ -95,8 +95,9 @@ unit's observed inputs, so a difference is reported at the unit that made it.
      - Model inputs taken from the unit
      - Compared
    * - Ingress
-     - ADC rails and ``adc_valid_i``, ``dc_freeze``, ``iq_freeze`` and
-       ``agc_freeze``. The settings are those the testbench wrote over APB.
+     - ADC rails and ``adc_valid_i``, ``dc_freeze``, ``iq_freeze``,
+       ``agc_freeze`` and ``ingress_restart``. The settings are those the
+       testbench wrote over APB.
      - Every output beat with its metadata, and ``los``, ``power_x``,
        ``power_y`` and the settings input in every clock
    * - Timing error detector

@@ -136,9 +136,12 @@ Acquisition control lowers ``enable_i`` in its LOS state and for exactly one
 clock after any of its timeouts taken while ``locked`` was low (acquisition
 chapter, rules in every state, rule 4). Either clears the loop, and the first
 valid beat with ``enable_i`` high again starts the 1,024 beats of acquisition
-afresh. A loop that acquired while the ingress loops were still settling can
-hold a word outside the tracking loop's pull-in range, and it is then
-restarted at every timeout that finds it out of lock. A timeout taken while
+afresh. The ingress loops restart in LOS too (ingress chapter, Restart), so
+the acquisition after a loss of signal sees samples corrected from the reset
+values, as after a reset, and not from values left by the input before it. A
+loop that fails its acquisition all the same can hold a word outside the
+tracking loop's pull-in range, and it is then restarted at every timeout that
+finds it out of lock. A timeout taken while
 ``locked`` is high keeps ``enable_i`` high, so a loop in lock keeps its lock
 through it.
 
