@@ -122,7 +122,7 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | Small and large builds at the top level, every tap bit exact in every run, acquisition control included (design review finding 9) | current RTL but the adaptation's rewrite decode, which moved from the update part to its glue unchanged in function. Large build, seeds 1 to 4: QPSK, 16-QAM, slips, relock, backpressure, software and hardware reset, QPSK and 16-QAM front-end and the 45° lock pass on every seed; the singularity test passes on seeds 1 and 3 and `test-top-joint-r2` on seeds 2 to 4 (see Known issues for the others and for `test-top-joint-entry-y-slip`); target (a), target (c), target (d) in both modulations, α and L rewrite, DD quadrants, DD returns, gap, `test-top-pol-off`, the three monitor tests, LOS, all-zero input, overflow, bypass, the 45° rotation and the edge case pass on seed 1. Small build, seeds 1 to 4: QPSK, 16-QAM, singularity and joint mode pass, and slips, relock, software and hardware reset, the 16-QAM front-end, `test-top-pol-off` and target (c) pass on seed 1. The figures of the earlier RTL, for example the large build's 16-QAM front-end cases at 44 to 96 errors against 100, were not measured again. `test-top-backend` corrects every slip at both builds but fails its lane check (see Known issues) | `make test-top-builds`, and the same models for the other cases |
 | 16-QAM on a clean channel (35 dB, no phase noise or offset, step forced to 20 NCO units) whose payload holds bursts of 20 middle-ring symbols every 263 symbols from symbol 1,000, so that fourth-power windows are empty | no bit error and no slip in 8 superframes (12 at the large build) on seeds 1 to 4 at the test, small and large builds; the RTL that took θ from the angle of an empty sum gave 362 to 575 errors and up to two slips per run at the test build | `make test-top-qam16-middle-bursts` |
 | `MODULATION` rewritten in LOCKED twelve times, three superframes apart (four at the small build, six at the large), QPSK at 30 dB with random rotation and offset within ±0.02, the far end switching at the superframe the interface chapter gives | every superframe whole in one modulation, each rewrite changing it once, no zero LLR, every LLR sign equal to its decision and no bit error in superframes sent and packed alike, on seeds 1 to 4 at the test and large builds and 1 to 3 at the small build (seed 4 there in Known issues). The RTL that fed the setting to each unit undelayed failed every seed at the test build with 492 to 504 zero LLRs and a misplaced tag | `make test-top-modulation` |
-| Ingress loops driven to their ends in manual TIMING, then loss of signal and a clean QPSK channel at 22 dB (the timing loop acquires while they settle) | lock within 2^17 symbols of the clean channel's first preamble on seeds 1 to 4 at the test build (55,238 to 105,210 symbols); at the small build seeds 2 and 4, at the large build seed 3 (see Known issues). The RTL that restarted the timing loop only in LOS failed seeds 1 and 3 at the test build and 1, 2 and 4 at the large build, with the word left between −140 and +168 ppm | `make test-top-timing-restart` |
+| Ingress loops driven to their ends in manual TIMING, then loss of signal and a clean QPSK channel at 22 dB (the ingress loops restart in LOS) | lock within 2^17 symbols of the clean channel's first preamble on seeds 1 to 4 at every build: 42,774 to 51,066 symbols at the test build, 54,066 to 62,366 at the small build and 112,542 to 116,718 at the large build. The RTL that only froze the ingress loops in LOS failed seeds 1 and 3 at the small build and 1, 2 and 4 at the large build, where the AGC gain stood at 27.8 against the channel's 4.56 when LOS ended and the timing loop's first acquisition failed | `make test-top-timing-restart` |
 | Transmitted Y off for 6,000 clocks at the large build (the same symbols at every build), several attempts ending by timeouts, then on again, QPSK at 11 dB, four channels per seed | every channel locks within one superframe plus 2^17 symbols of the end of the attempt that the return meets, without a reset, on seeds 1 to 4 at the test, small and large builds. On the RTL whose reseed left the blocks in flight to update the new seed, channel 12 (seed 3) at the large build did not lock, with `CNT_SINGULAR` rising from 3 to 36 | `make test-top-pol-return` |
 | DD until its updates have reached the taps: six 16-QAM acquisitions at 35 dB with offsets within ±0.05 (no bit error in the first three superframes after LOCKED), then four channels with 2.5 dB of polarization-dependent loss between two random rotations and 0.3 symbol of DGD on two of them (no bit error from the fourth superframe after LOCKED for 16) | passes at the test and small builds on seeds 1 to 4, and at the large build on seed 1 (see Known issues) | `make test-top-dd-settle` |
 | Monitor phase statistics with symbols of exactly zero at its input (whole zero beats, and single zeros in lanes 0 and 1 and 256 symbols before a nonzero one) | kept φ and increment counts equal to the reference, `phase_var`, `sigma_p` and `residual_offset` within their tolerances; the RTL that formed samples from zero vectors failed 18 of 594 checks | `make test-monitor` |
@@ -154,9 +154,9 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | Residual offset at the top level, frequency-offset unit held at zero, ±3e-4 of the symbol rate | 3.02e-4 and −2.95e-4 (±2.6e-5) | `make test-top-monitor-offset` |
 | Monitor σp² and residual offset at the top level, 15 and 20 dB, σp² 1e-3 and 1e-4, increments around reported slips left out, pilots left out of phase_var | QPSK 1.11e-4 to 1.13e-3, 16-QAM 1.12e-4 to 1.14e-3 (1.25e-4 ± 3.4e-5 at 15 dB and 1e-4), offset within 1.5e-5 of 0 | `make test-top-monitor-qpsk`, `make test-top-monitor-qam16` |
 | Monitor estimators in the float model, with its carrier recovery's slips, 2^17 symbols | 28 of 28; 16-QAM at 15 dB σp² 9.8e-4 and 1.16e-4 against 1e-3 and 1e-4 | `make test-float-monitor` |
-| Loss of signal on windows of 256 symbols (4 low windows to set, 2 good to clear): noise alone at the threshold, 3 dB above it for 131,072 symbols, 3 dB below it, then the signal again | no low window and no LOS 3 dB above. LOS set 290 and 286 clocks after the drop (seeds 1 and 2, stated limit 327) and cleared 116 clocks after the return (limit 136), on the RTL before this round. Relock 52,252 symbols after the signal returns on seed 1, after one early loss | `make test-top-los` |
+| Loss of signal on windows of 256 symbols (4 low windows to set, 2 good to clear): noise alone at the threshold, 3 dB above it for 131,072 symbols, 3 dB below it, then the signal again | no low window and no LOS 3 dB above. LOS set 304 and 300 clocks after the drop (seeds 1 and 2, stated limit 327) and cleared 116 clocks after the return (limit 136). Relock 52,764 and 48,668 symbols after the signal returns (seeds 1 and 2); at the large build (seed 1) LOS set 28 clocks after the drop, cleared 20 after the return and relock 111,040 symbols after it | `make test-top-los` |
 | Setting ranges of the register map: every range written at both edges and just beyond, a refused write answers PSLVERR and keeps the old value. The AGC step shift (6 to 15) and target (36 to 65,535) are limited so that no accepted setting takes the AGC gain to its floor (ingress chapter, Settings) | every range passes, within the 1,093 checks of the row below | `make test-regs` |
-| Ingress testbench at the reset values, 4, 16 and 64 lanes, both I/Q loops on their acquisition schedule, expected jitter from one noise value per sample and expected deskew error from each rail's own ADC samples | jitter 0.0066, 0.0058 and 0.0041 symbol against limits of 0.0194, 0.0112 and 0.0055 (expected 0.0109, 0.0068 and 0.0032); deskew SNR 30.68, 30.61 and 30.46 dB against 30.42, 30.46 and 30.39; 42 of 42 checks at each build. Strong I/Q imbalance (gain 1.25 and 12°, 0.8 and −8°): correlation 0.0120 and 0.0164 against 0.03, Q/I power ratio 1.024 and 1.008 against 5 % | `make test-ingress`, `make test-ingress-16`, `make ingress-large` (outside CI), `make test-ingress-iq-acquire` |
+| Ingress testbench at the reset values, 4, 16 and 64 lanes, both I/Q loops on their acquisition schedule, expected jitter from one noise value per sample and expected deskew error from each rail's own ADC samples | jitter 0.0066, 0.0058 and 0.0041 symbol against limits of 0.0194, 0.0112 and 0.0055 (expected 0.0109, 0.0068 and 0.0032); deskew SNR 30.68, 30.61 and 30.46 dB against 30.42, 30.46 and 30.39; 47 of 47 checks at each build, among them the restart in random stimulus and a restart through a gap that must leave the output as from reset, where the freezes alone must not. Strong I/Q imbalance (gain 1.25 and 12°, 0.8 and −8°): correlation 0.0120 and 0.0164 against 0.03, Q/I power ratio 1.024 and 1.008 against 5 % | `make test-ingress`, `make test-ingress-16`, `make ingress-large` (outside CI), `make test-ingress-iq-acquire` |
 | Capture under traffic and output stalls, re-armed, and after a software reset in mid-fill (design review finding 8) | 3 of 3 captures equal to the carrier recovery tap in all 4,096 symbols, PSLVERR on each read during a fill | `make test-top-capture` |
 | Simultaneous requests at the register file and capture buffer: shadowed write in the clock of a boundary or block tick, W1C and counter clear against an event (irq_o), capture reads set up in the trigger clock and at both ends of a fill, two triggers in one clock, a trigger in the first SRST clock, ARM with TRIGGER, an access held by reset, and the settings commit (held writes, a write joining a pending commit, writes and commits in the clock of the event, HOLD cleared and a software reset with a commit pending), `ACQ_GUARD` and `ACQ_RETURNS` at both ends of their fields, `GUARD_LIMIT` against a clear in its clock with irq_o, `CNT_GUARD_LIMIT` and `CNT_RETURN_LIMIT`, ARM and triggers while SRST is held, ARM during a fill and in the clock of its last write, the capture enable cleared in the clock of a trigger, and reads of `STATUS`, `STATE`, a counter and a monitor word set up in the clock that changes them | 1,093 checks pass, together with the setting ranges of the row above | `make test-regs` |
 | Capture reads at the fill edges under traffic and output stalls: the trigger clock returns the old word, the first fill clock and the clock of the last write get PSLVERR, the clock after returns the new word | seeds 1 and 2 pass, 3 × 4,096 symbols equal to the carrier recovery tap | `make test-top-capture` |
@@ -186,7 +186,7 @@ This tree is not release 1.0. Every feature of the requirements is in the RTL an
 
 - The large build, the product, is synthesized by unit with port budgets that compose. Under the constraints' clock uncertainty the top with its nine boxes meets 575 MHz by 5 ps by the layout estimate, but seven units or parts miss, by 10 to 148 ps.
 - The layout of the units at the test build (`make pnr`) under the composed hold budgets, uncertainty, drive and load fails timing in five of 46 units, and the gate-level runs were not repeated on this RTL.
-- At the large build a channel with polarization-dependent loss can lock with one polarization mixed (`test-top-dd-settle`), the timing-restart case misses target (c) at the small and large builds, and the longer DD state moves lock past the cycle budgets of the singularity and joint-mode cases there.
+- At the large build a channel with polarization-dependent loss can lock with one polarization mixed (`test-top-dd-settle`), and the longer DD state moves lock past the cycle budgets of the singularity and joint-mode cases there.
 
 ## Known issues
 
@@ -200,7 +200,6 @@ Tests that fail today stay in `make test` and are listed here; the test runner r
 - The carrier recovery unit testbench at 64 lanes (`make cpr-unit CPR_LANES=64`, outside CI) passed 32 of 33 cases, every one bit exact, on the RTL before the relative phase held its value over a zero average; it was not run again. The grid case at α 0.9, L 1 fails its own sensitivity check: a weight one power too high is caught in 48.9 % of V(k) against 90 %, because at 64 lanes the table part of the tolerance is about 0.35 times the mean term. The design's largest error is 0.014 of the tolerance. A tighter tolerance would have to be derived from the carrier recovery chapter's Accuracy section.
 - The slip unit's enable, written under traffic, was seen to take effect one clock later in the design than in the model in a planted run of the slip test; the slip chapter does not say which clock's enable applies to a beat, and no test writes it under traffic.
 - `test-top-modulation` fails at the small build on seed 4 with one bit error: the test's far end changed modulation one superframe before the block for one of its twelve rewrites (124 beats packed in QPSK were sent in 16-QAM), the slips that this caused were corrected, and one error followed in the next superframe. The block changed at the superframe that the test's own rule allows, within its window, so the test's prediction of the first superframe in the new modulation is off by one for a rewrite close to a boundary at 16 lanes. It passes on seeds 1 to 4 at the test and large builds.
-- `test-top-timing-restart` passes at the test build but fails at the small build on seeds 1 and 3 and at the large build on seeds 1, 2 and 4. Every timeout taken with the timing loop out of lock now restarts its acquisition, so the loop is no longer left outside its pull-in, and the block locks after the restart. But the first acquisition after the loss of signal still runs while the ingress loops come back from the ends the test drove them to, and fails. At the large build the restart then comes with the TIMING timeout, 2,049 clocks after LOS ends, when the 2^17 symbols of target (c) have passed; at the small build a short false lock lets the attempt leave TIMING, and the restart comes with the FRAME timeout. Meeting target (c) in this case needs the first acquisition after LOS to succeed, which has not been done.
 - `test-top-capture` and `test-top-ingress-range` are written for the test build and reach their cycle watchdogs at the large build, on the RTL before this round's changes as well as on the current RTL.
 - `test-top-backend` is written for the test build: its four cases start the ADC one symbol apart so that superframes start in the first and the last lane at 4 lanes. At the small and large builds every case corrects its slips, but the lane check fails (lanes 7 to 10 of 16 at the small build).
 - Deviations from the wording of the requirements, each with its reason in the design overview. Tentative decisions are made from a feed-forward fourth-power reference and not from the carried-in DA reference, because the carried-in reference is at least one recursion latency old (0.32 rad of drift at 64 lanes at target (b), beyond the 16-QAM decision margin). A slip does not restart the carrier recovery's window: the slip unit corrects the quadrant of every symbol in flight, and a consistent rotation of r and m̃ leaves r·m̃* and so the window unchanged.
