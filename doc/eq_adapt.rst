@@ -990,6 +990,13 @@ The tap accumulator loop holds the leak shift, a carry-save stage and a
 carry-select adder of 33 bits, and the block sum of the gradient a carry-select
 adder, because a single ripple chain of that width misses the clock.
 
+The rewrite is decoded once, outside the update part, from the commands,
+the guard's judgement and three registers of the update part: the block
+due, its freeze bit and the pending guard request. The update part takes
+the decoded rewrite back into registers alone (the freeze bits of its blocks
+in flight and the pending guard request), so the part has no path from an
+input to an output.
+
 The step size, the leak shift and the error are registered in copies: one
 per tap of each filter for the first two, and one per input polarization and
 group of four taps for the error. The copies carry the ``keep`` attribute,
@@ -1199,7 +1206,8 @@ by ``LANES``, that no beat enters the gradient while the history is rebuilt
 after a switch, that a finished gradient comes with a block's last beat, that
 a rewrite starts the settling count and drops the blocks in flight, that a
 beat reaching a port while the unit settles is frozen, that no block update
-follows a rewrite in the next clock, that a seed that follows a guard
+follows a rewrite in the next clock, that the decoded rewrite agrees with
+the write that the update part selects, that a seed that follows a guard
 re-seed withholds its event, that
 every load follows an accumulator write, that a guard re-seed replaces a block
 update and is loaded, that bypass drops a guard request, that a flush clears

@@ -437,6 +437,7 @@ module mkb_eq_adapt
       .hold_i      (bypass_q),
       .guard_i     (guard_singular),
       .seed_next_i (seed_next),
+      .rewrite_i   (rewrite),
       .update_due_o   (update_due),
       .update_frozen_o(update_frozen),
       .guard_pending_o(guard_pending),

@@ -21,6 +21,7 @@ module mkb_eq_adapt_update
     input  logic                        hold_i,
     input  logic                        guard_i,
     input  logic                        seed_next_i,
+    input  logic                        rewrite_i,
     output logic                        update_due_o,
     output logic                        update_frozen_o,
     output logic                        guard_pending_o,
@@ -169,7 +170,6 @@ module mkb_eq_adapt_update
   tap_bank_t tap_d;
   logic written_q;
   logic guard_pending_q;
-  logic rewrite;
   logic guard_request;
   logic guard_written_q;
 
@@ -186,7 +186,7 @@ module mkb_eq_adapt_update
     end else begin
       done_q <= {done_q[1:0], done_i};
       // a rewrite drops every block in flight
-      freeze_q <= {freeze_q[1:0], freeze_i} | {3{rewrite}};
+      freeze_q <= {freeze_q[1:0], freeze_i} | {3{rewrite_i}};
       leak_shift_q <= {leak_shift_q[0], leak_shift_i};
     end
   end
@@ -275,8 +275,9 @@ module mkb_eq_adapt_update
     end
   end
 
-  // The glue decodes its own copy of the rewrite from these registers, so that
-  // no path runs from an input of this part to an output.
+  // The glue decodes the rewrite from these registers and returns it on
+  // rewrite_i, which feeds registers alone, so that no path runs from an
+  // input of this part to an output.
   assign update_due_o = done_q[2];
   assign update_frozen_o = freeze_q[2];
   assign guard_pending_o = guard_pending_q;
@@ -297,9 +298,6 @@ module mkb_eq_adapt_update
       write_select = WRITE_HOLD;
     end
   end
-
-  assign rewrite = write_select == WRITE_SEED || write_select == WRITE_SWAP_ROWS ||
-      write_select == WRITE_GUARD;
 
   always_comb begin
     tap_d = tap_q;
@@ -344,7 +342,7 @@ module mkb_eq_adapt_update
     end else begin
       tap_q <= tap_d;
       written_q <= write_select != WRITE_HOLD;
-      guard_pending_q <= guard_request && !rewrite && !hold_i;
+      guard_pending_q <= guard_request && !rewrite_i && !hold_i;
       guard_written_q <= write_select == WRITE_GUARD;
     end
   end
@@ -380,12 +378,15 @@ module mkb_eq_adapt_update
   `MKB_ASSERT(reseed_is_loaded, reseeded_o |-> coef_load_o, clk_i, rst_ni)
   `MKB_ASSERT(guard_replaces_block, write_select == WRITE_GUARD |-> done_q[2] && !freeze_q[2],
               clk_i, rst_ni)
-  `MKB_ASSERT(rewrite_drops_next_update, $past(rewrite) && !$past(srst_i)
+  `MKB_ASSERT(rewrite_is_write,
+              rewrite_i == (write_select inside {WRITE_SEED, WRITE_SWAP_ROWS, WRITE_GUARD}), clk_i,
+              rst_ni)
+  `MKB_ASSERT(rewrite_drops_next_update, $past(rewrite_i) && !$past(srst_i)
                                          |-> write_select != WRITE_UPDATE, clk_i, rst_ni)
   `MKB_ASSERT(seed_withholds_event, seed_next_i || seed_i |=> !reseeded_o, clk_i, rst_ni)
   `MKB_ASSERT(hold_drops_guard, $past(hold_i) |-> !guard_pending_q, clk_i, rst_ni)
   `MKB_ASSERT_KNOWN(done_known, done_i, clk_i, rst_ni)
-  `MKB_ASSERT_KNOWN(command_known, {seed_i, swap_rows_i, hold_i, guard_i, seed_next_i}, clk_i,
-                    rst_ni)
+  `MKB_ASSERT_KNOWN(command_known, {seed_i, swap_rows_i, hold_i, guard_i, seed_next_i, rewrite_i},
+                    clk_i, rst_ni)
 
 endmodule
