@@ -20,9 +20,9 @@ set output_budget [expr {0.30 * $clock_period}]
 set input_budget [expr {0.60 * $clock_period}]
 set block_budget [expr {0.70 * $clock_period}]
 
-# The adaptation's coefficient registers sit behind clock gates and launch
-# about 45 ps after the end of a tree of 304 ps, so its outputs take 33 %,
-# which leaves 7 % for the wire to an input of 60 %.
+# The adaptation has the deepest clock tree of the boxed units, about 305 ps,
+# and its coefficient registers leave up to 191 ps after its end, so its
+# outputs take 33 %, which leaves 7 % for the wire to an input of 60 %.
 set late_output_budget [expr {0.33 * $clock_period}]
 
 # The filters of the equalizer sit behind a tree of about 190 ps and their

@@ -348,6 +348,11 @@ module mkb_eq_adapt_update
   end
 
   // rounding into the shadow bank
+  // The coefficient registers take the rounded accumulators in every clock,
+  // with no enable. The accumulators change only in a write, so the value is
+  // that of a load one clock after the write, and without the enable the
+  // registers launch from the common clock tree rather than from behind a
+  // clock gate, whose delay the output budget does not hold.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       coef_o <= centre_spike_coef();
@@ -361,12 +366,10 @@ module mkb_eq_adapt_update
       coef_load_o <= written_q;
       // a seed written next replaces the re-seeded bank, so it gives no event
       reseeded_o  <= guard_written_q && !seed_next_i && !seed_i;
-      if (written_q) begin
-        for (int filter = 0; filter < 4; filter++) begin
-          for (int tap = 0; tap < NTAPS; tap++) begin
-            coef_o[filter][tap].re <= round_coef(tap_q[filter][tap].re);
-            coef_o[filter][tap].im <= round_coef(tap_q[filter][tap].im);
-          end
+      for (int filter = 0; filter < 4; filter++) begin
+        for (int tap = 0; tap < NTAPS; tap++) begin
+          coef_o[filter][tap].re <= round_coef(tap_q[filter][tap].re);
+          coef_o[filter][tap].im <= round_coef(tap_q[filter][tap].im);
         end
       end
     end
