@@ -28,6 +28,7 @@ module mkb_mimo_eq
   localparam int unsigned BLOCK_BEATS = BLOCK_LEN / LANES;
   localparam int unsigned POSITION_W = (BLOCK_BEATS > 1) ? $clog2(BLOCK_BEATS) : 1;
   localparam int unsigned CENTRE_TAP = (NTAPS - 1) / 2;
+  localparam int unsigned WINDOW_GROUPS = 8;
 
   typedef sample_t [EXTENDED-1:0] extended_t;
   typedef logic [POSITION_W-1:0] position_t;
@@ -41,6 +42,7 @@ module mkb_mimo_eq
   endfunction
 
   extended_t [POLS-1:0] window_q;
+  (* keep *) logic [POLS-1:0][WINDOW_GROUPS-1:0] window_write;
   coef_bank_t active_q;
   coef_bank_t shadow_q;
   logic pending_q;
@@ -51,14 +53,22 @@ module mkb_mimo_eq
   logic [LATENCY-1:0] swap_q;
   logic [LATENCY-1:0] block_q;
 
+  // Each eighth of the window of a polarization is written under a kept copy
+  // of the beat valid. Synthesis puts the registers of one enable behind one
+  // clock gate, and behind a single gate for the whole window they launched
+  // too late for the filters.
+  assign window_write = {(POLS * WINDOW_GROUPS) {meta_i.valid}};
+
   // window of the current beat behind its history
   always_ff @(posedge clk_i) begin
-    if (meta_i.valid) begin
-      for (int pol = 0; pol < POLS; pol++) begin
-        for (int index = 0; index < HISTORY; index++) begin
+    for (int pol = 0; pol < POLS; pol++) begin
+      for (int index = 0; index < HISTORY; index++) begin
+        if (window_write[pol][index*WINDOW_GROUPS/EXTENDED]) begin
           window_q[pol][index] <= meta_i.restart ? '0 : window_q[pol][index+SAMPLES];
         end
-        for (int index = 0; index < SAMPLES; index++) begin
+      end
+      for (int index = 0; index < SAMPLES; index++) begin
+        if (window_write[pol][(HISTORY+index)*WINDOW_GROUPS/EXTENDED]) begin
           window_q[pol][HISTORY+index] <= sample_i[pol][index];
         end
       end
