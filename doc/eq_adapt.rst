@@ -1155,12 +1155,12 @@ reach 15 dB on different polarizations.
      - Last result
    * - ``test-eq-adapt``, 200,000 clocks, seed 1
      - test
-     - pass, 11,472 blocks (3,861 DD), 4,808 loads, 3,879 banks judged,
-       329 guard re-seeds, 214 determinants checked and 115 skipped at a
-       clamp, 1,181 blocks dropped after a rewrite, 47 guard events withheld
-       for a seed, 70 shifted seeds, 10 of them checked against a tone
-       (written diagonal, real and complex 2, 2 and 6 times, chosen 6, 1 and
-       3 times, 2 near a tie), 9 halvings of the offset sum and 31 of the
+     - pass, 11,453 blocks (3,648 DD), 4,956 loads, 4,230 banks judged,
+       340 guard re-seeds, 219 determinants checked and 121 skipped at a
+       clamp, 1,297 blocks dropped after a rewrite, 83 guard events withheld
+       for a seed, 87 shifted seeds, 9 of them checked against a tone
+       (written diagonal, real and complex 3, 1 and 5 times, chosen 4, 3 and
+       2 times, 1 near a tie), 2 halvings of the offset sum and 13 of the
        fourth-moment sums, no mismatch
    * - ``test-eq-adapt-small``, 100,000 clocks, CPR stream 99 clocks behind
      - small

@@ -199,13 +199,13 @@ the run itself.
      - +17
    * - ``mkb_eq_adapt``
      - 1
-     - 2,163,467
+     - 2,177,475
      - 296,227
-     - 337,616
+     - 339,884
      - −949
-     - −80
-     - 317
-     - −80
+     - +2
+     - 191
+     - +2
    * - ``mkb_foe``
      - 1
      - 530,687
@@ -280,11 +280,11 @@ the run itself.
      - +251
    * - ``mkb_mimo_eq``
      - 1
-     - 29,708
+     - 29,719
      - 10,633
      - 5,080
-     - −399
-     - −10
+     - −383
+     - +5
      - 435
      - +5
    * - ``mkb_cpr``
@@ -306,22 +306,37 @@ the run itself.
      - 753
      - +112
 
-The total counts each run once per instance: 12,932,351 cells and
-1,966,773 µm², with the logic of the top, of the units built in place and of
+The total counts each run once per instance: 12,946,370 cells and
+1,969,041 µm², with the logic of the top, of the units built in place and of
 the glue of the equalizer and the carrier recovery. The runs are of the
 current RTL under the constraints of `Ports of the units`_ and `Hold and
 clock uncertainty`_, whose 35 ps of setup uncertainty every path now pays,
-on four threads, and the whole hierarchy took 17 minutes. The top with its
-nine boxes meets the clock by 5 ps. The summary fails, because seven runs
-miss the clock: ``mkb_foe`` by 148 ps, ``mkb_cpr_phasor`` by 102 ps,
-``mkb_eq_adapt`` by 80 ps, ``mkb_monitor`` by 53 ps, ``mkb_ted`` by 21 ps,
-``mkb_ingress`` by 16 ps and ``mkb_mimo_eq`` by 10 ps. The latest outputs of
-``mkb_cpr_phasor``, ``mkb_eq_adapt``, ``mkb_ingress`` and ``mkb_monitor``
-also miss their budgets. Without the uncertainty, on the RTL before this
-round's changes, the top met by 20 ps and only ``mkb_cpr_phasor`` (−42),
+on four threads, and the whole hierarchy took 17 minutes. The rows of
+``mkb_eq_adapt`` and ``mkb_mimo_eq`` come from their own targets after the
+changes to their coefficient and window registers (see `Changes for
+timing`_): ``make synth-part-mkb_eq_adapt SYNTH_BUILD=large``, which took 8
+minutes with a peak of 7.9 GB, and ``make LARGE_RULES=1
+build/synth/mkb_mimo_eq-large-boxed/figures.json SYNTH_BUILD=large``. The
+top, which takes both units as boxes with the same budgets, was not run
+again. The top with its nine boxes meets the clock by 5 ps. The summary
+fails, because five runs miss the clock: ``mkb_foe`` by 148 ps,
+``mkb_cpr_phasor`` by 102 ps, ``mkb_monitor`` by 53 ps, ``mkb_ted`` by
+21 ps and ``mkb_ingress`` by 16 ps. The latest outputs of
+``mkb_cpr_phasor``, ``mkb_ingress`` and ``mkb_monitor`` also miss their
+budgets. Without the uncertainty, on the RTL before this round's changes,
+the top met by 20 ps and only ``mkb_cpr_phasor`` (−42),
 ``mkb_eq_adapt`` (−45) and ``mkb_ted`` (−19) missed; the paths of those
-runs are listed in `Failing paths`_, and the new misses have not been
-traced.
+runs are listed in `Failing paths`_, and the new misses of ``mkb_foe``,
+``mkb_monitor`` and ``mkb_ingress`` have not been traced.
+
+``mkb_eq_adapt`` meets the clock by 2 ps on its latest output, a
+coefficient register of ``u_update`` to ``coef_o``, 191 ps after the end
+of its clock tree of 305 ps. With the same slack, a word of the delay line
+(``u_delay_line.current_q``), whose registers the estimate puts behind a
+clock gate 139 ps after the tree, reaches a product of the gradient. The
+glue of ``mkb_mimo_eq`` meets the clock by 5 ps, on the filter outputs
+that it passes to ``sym_o``, and its window reaches the filters with 23 ps
+to spare.
 
 The seven units timed in place meet the clock in their own runs.
 
@@ -393,8 +408,8 @@ clock trees and arrivals of the runs at the large build.
      - 574
      - 33 %
      - 1,165
-     - The coefficient registers sit behind clock gates and launch about
-       45 ps after the end of a tree of 304 ps.
+     - The unit has the deepest tree of the boxed units, 305 ps for 296,227
+       registers, and its coefficients leave up to 191 ps after its end.
    * - ``sym_o`` of ``mkb_eq_fir``
      - 435
      - 25 %
@@ -1346,6 +1361,26 @@ changes in the monitor chapter.
      - Each of the three products keeps its own copies, one per two
        samples, marked ``keep``. They load in the same clock as the single
        copy did, so the latency and every result are unchanged.
+   * - ``mkb_eq_adapt_update``
+     - The 1,200 coefficient registers loaded the rounded accumulators one
+       clock after each write, under one enable. In the whole unit at the
+       large build the estimate put them behind a clock gate that launched
+       them 91 to 134 ps after the clock tree of 305 ps, and ``coef_o``
+       missed its budget by 80 ps.
+     - The coefficient registers take the rounded accumulators in every
+       clock, with no enable. The accumulators change only in a write, so
+       ``coef_o`` holds the same value as before in every clock. The unit
+       meets the clock by 2 ps.
+   * - ``mkb_mimo_eq``
+     - With its filters as boxes, the glue missed by 10 ps at the large
+       build from a register of the window to ``window_i`` of a filter. The
+       window of both polarizations was written under the beat valid alone,
+       and the estimate put its 5,640 registers behind one clock gate that
+       launched them 139 ps after the tree.
+     - Each eighth of the window of a polarization is written under a kept
+       copy of the beat valid, so no gate holds more than 360 registers and
+       they launch about 100 ps after the tree. The logic is unchanged, and
+       the glue meets the clock by 5 ps.
 
 The early selection of α\ :sup:`j` and of the weights of the terms is
 safe because a table bank is never written while a beat that uses it is in
@@ -1456,22 +1491,23 @@ Carrier recovery at the small build.
    which other units share, was not changed.
 
 Large build by unit.
-   Three runs of ``make synth SYNTH_BUILD=large`` miss the clock on paths
-   inside them (see `Units at the large build`_). ``mkb_cpr_phasor``
-   misses by 42 ps by the timing of the whole part, from a copy of the
-   relative phasor ê to the high half of a product of the joint sum
-   (``relative_q[8]`` to ``g_joint[8].im_re_high_q``), and its module
-   estimate meets the clock by 5 ps. ``mkb_eq_adapt`` misses by 23 ps, from
-   a word of the delay line (``u_delay_line.current_q``) to a product of
-   the gradient (``u_grad`` tap 4, ``product_ii_q``). ``mkb_ted`` misses by
-   19 ps in the adder tree of its contrast sum (``u_contrast_sum``), an add
-   of 25 bits between the registers of level 2 and level 3. Each of these
-   paths runs from a register to a register inside the unit. The path of
+   Before the setup uncertainty, three runs of ``make synth
+   SYNTH_BUILD=large`` missed the clock on paths inside them (see `Units at
+   the large build`_), and the top and every other unit and part met it.
+   ``mkb_cpr_phasor`` missed by 42 ps by the timing of the whole part, from
+   a copy of the relative phasor ê to the high half of a product of the
+   joint sum (``relative_q[8]`` to ``g_joint[8].im_re_high_q``), and its
+   module estimate met the clock by 5 ps. ``mkb_ted`` missed by 19 ps in
+   the adder tree of its contrast sum (``u_contrast_sum``), an add of 25
+   bits between the registers of level 2 and level 3. Each of these paths
+   runs from a register to a register inside the unit. The path of
    ``mkb_ted`` is a carry chain, which a copy of a register does not
    shorten. By the notes of their runs, synthesis at a higher effort meets
-   two such misses in three for ``mkb_eq_adapt`` and ``mkb_ted``, and more
-   effort seldom meets that of ``mkb_cpr_phasor``. None of these was tried.
-   The top and every other unit and part meet the clock.
+   two such misses in three for ``mkb_ted``, and more effort seldom meets
+   that of ``mkb_cpr_phasor``. Neither was tried. ``mkb_eq_adapt`` missed by
+   23 ps from a word of the delay line to a product of the gradient. Under
+   the uncertainty it now meets the clock by 2 ps, and that path has the
+   same slack.
 
 Copies of the sign of y in ``mkb_cordic``, marked ``keep``, were tried for
 the CORDIC stages of ``mkb_monitor_angles``. With them synthesis built the
@@ -1550,9 +1586,13 @@ The rows come from one ``make pnr PNR_JOBS=3 PNR_CORES=2`` under the
 constraints above, which laid out all 46 units, parts and glues in 40
 minutes on a machine shared with other jobs, with three exceptions. The
 update part of the adaptation and the glue of ``mkb_eq_adapt`` come from
-``make pnr-UNIT`` after the rewrite decode moved from the part into the
-glue, and the glue of ``mkb_cpr`` from ``make pnr-mkb_cpr`` after its
-equivalence check was given the flattened routed glue. Every unit is routed
+``make pnr-UNIT`` after the glue took over the rewrite decode, and the glue
+of ``mkb_cpr`` from ``make pnr-mkb_cpr`` after its equivalence check was
+given the flattened routed glue. The update part and the glues of
+``mkb_eq_adapt`` and ``mkb_mimo_eq`` have not been laid out since the
+update part took the decoded rewrite as an input and loaded its
+coefficient registers in every clock, and since the equalizer wrote its
+window in eighths. Every unit is routed
 with no DRC violation or wiring fault, and every routed netlist is proved
 equal to its RTL. The units that fail are listed below the table.
 
