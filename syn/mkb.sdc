@@ -21,7 +21,7 @@ set input_budget [expr {0.60 * $clock_period}]
 set block_budget [expr {0.70 * $clock_period}]
 
 # The adaptation has the deepest clock tree of the boxed units, about 305 ps,
-# and its coefficient registers leave up to 191 ps after its end, so its
+# and its coefficient registers leave up to 164 ps after its end, so its
 # outputs take 33 %, which leaves 7 % for the wire to an input of 60 %.
 set late_output_budget [expr {0.33 * $clock_period}]
 

@@ -127,6 +127,7 @@ module mkb_eq_adapt
   logic [POWER_OUT_W-1:0] error_power;
   logic bank_swap_q;
   logic guard_singular;
+  coef_bank_t guard_coef;
   logic rewrite;
   logic update_due;
   logic update_frozen;
@@ -443,6 +444,7 @@ module mkb_eq_adapt
       .guard_pending_o(guard_pending),
       .coef_load_o (coef_load_o),
       .coef_o      (coef_o),
+      .guard_coef_o(guard_coef),
       .reseeded_o  (reseeded)
   );
 
@@ -465,7 +467,7 @@ module mkb_eq_adapt
       .srst_i     (srst_i),
       .flush_i    (rewrite || rewrite_q),
       .load_i     (coef_load_o),
-      .coef_i     (coef_o),
+      .coef_i     (guard_coef),
       .enable_i   (cfg_i.singular_enable),
       .threshold_i(cfg_i.singular_threshold),
       .singular_o (guard_singular)

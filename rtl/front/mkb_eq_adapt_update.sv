@@ -27,6 +27,7 @@ module mkb_eq_adapt_update
     output logic                        guard_pending_o,
     output logic                        coef_load_o,
     output coef_bank_t                  coef_o,
+    output coef_bank_t                  guard_coef_o,
     output logic                        reseeded_o
 );
 
@@ -172,6 +173,7 @@ module mkb_eq_adapt_update
   logic guard_pending_q;
   logic guard_request;
   logic guard_written_q;
+  (* keep *) coef_bank_t guard_coef_q;
 
   // step size times gradient in four products
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -348,18 +350,19 @@ module mkb_eq_adapt_update
   end
 
   // rounding into the shadow bank
-  // The coefficient registers take the rounded accumulators in every clock,
-  // with no enable. The accumulators change only in a write, so the value is
-  // that of a load one clock after the write, and without the enable the
-  // registers launch from the common clock tree rather than from behind a
-  // clock gate, whose delay the output budget does not hold.
+  // The coefficient registers load in every clock, with no enable, because a
+  // clock gate in front of them delays the output past its budget. The
+  // accumulators change only in a write, so the value changes only after one.
+  // The guard reads a kept copy, so that these registers drive the port alone.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       coef_o <= centre_spike_coef();
+      guard_coef_q <= centre_spike_coef();
       coef_load_o <= 1'b0;
       reseeded_o <= 1'b0;
     end else if (srst_i) begin
       coef_o <= centre_spike_coef();
+      guard_coef_q <= centre_spike_coef();
       coef_load_o <= 1'b0;
       reseeded_o <= 1'b0;
     end else begin
@@ -370,15 +373,20 @@ module mkb_eq_adapt_update
         for (int tap = 0; tap < NTAPS; tap++) begin
           coef_o[filter][tap].re <= round_coef(tap_q[filter][tap].re);
           coef_o[filter][tap].im <= round_coef(tap_q[filter][tap].im);
+          guard_coef_q[filter][tap].re <= round_coef(tap_q[filter][tap].re);
+          guard_coef_q[filter][tap].im <= round_coef(tap_q[filter][tap].im);
         end
       end
     end
   end
 
+  assign guard_coef_o = guard_coef_q;
+
   `MKB_ASSERT_INIT(gradient_splits, GRAD_W > LOW_W)
   `MKB_ASSERT_INIT(step_size_halves, MU_W == 2 * MU_HALF_W)
   `MKB_ASSERT(load_follows_write, coef_load_o |-> $past(written_q), clk_i, rst_ni)
   `MKB_ASSERT(reseed_is_loaded, reseeded_o |-> coef_load_o, clk_i, rst_ni)
+  `MKB_ASSERT(guard_copy_equal, guard_coef_q == coef_o, clk_i, rst_ni)
   `MKB_ASSERT(guard_replaces_block, write_select == WRITE_GUARD |-> done_q[2] && !freeze_q[2],
               clk_i, rst_ni)
   `MKB_ASSERT(rewrite_is_write,
