@@ -999,9 +999,14 @@ input to an output.
 
 The step size, the leak shift and the error are registered in copies: one
 per tap of each filter for the first two, and one per input polarization and
-group of four taps for the error. The copies carry the ``keep`` attribute,
-because synthesis otherwise merges equal registers back into one of high
-fan-out.
+group of four taps for the error. The guard reads its own copy of the
+coefficient registers, so the registers of ``coef_o`` drive the port alone.
+The copies carry the ``keep`` attribute, because synthesis otherwise merges
+equal registers back into one of high fan-out.
+
+The coefficient registers take the rounded accumulators in every clock, with
+no enable. The accumulators change only in a write or a reset, so
+``coef_o`` changes only with ``coef_load_o`` or at a reset.
 
 The gradient takes 16·NTAPS·GRAD_LANES real multipliers (960 in the test
 build, 2,304 in the small build and 3,840 in the large build), the step size
@@ -1209,7 +1214,8 @@ beat reaching a port while the unit settles is frozen, that no block update
 follows a rewrite in the next clock, that the decoded rewrite agrees with
 the write that the update part selects, that a seed that follows a guard
 re-seed withholds its event, that
-every load follows an accumulator write, that a guard re-seed replaces a block
+every load follows an accumulator write, that the guard's copy of the
+coefficients equals ``coef_o``, that a guard re-seed replaces a block
 update and is loaded, that bypass drops a guard request, that a flush clears
 the guard's judgements, that \|D\|\ :sup:`2` never exceeds
 E\ :sub:`x`·E\ :sub:`y`, that a restart without a beat leaves the offset sum at

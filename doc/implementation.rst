@@ -199,13 +199,13 @@ the run itself.
      - +17
    * - ``mkb_eq_adapt``
      - 1
-     - 2,177,475
-     - 296,227
-     - 339,884
+     - 2,167,062
+     - 297,427
+     - 338,887
      - −949
-     - +2
-     - 191
-     - +2
+     - +15
+     - 164
+     - +29
    * - ``mkb_foe``
      - 1
      - 530,687
@@ -306,16 +306,16 @@ the run itself.
      - 753
      - +112
 
-The total counts each run once per instance: 12,946,370 cells and
-1,969,041 µm², with the logic of the top, of the units built in place and of
+The total counts each run once per instance: 12,935,957 cells and
+1,968,044 µm², with the logic of the top, of the units built in place and of
 the glue of the equalizer and the carrier recovery. The runs are of the
 current RTL under the constraints of `Ports of the units`_ and `Hold and
 clock uncertainty`_, whose 35 ps of setup uncertainty every path now pays,
 on four threads, and the whole hierarchy took 17 minutes. The rows of
 ``mkb_eq_adapt`` and ``mkb_mimo_eq`` come from their own targets after the
 changes to their coefficient and window registers (see `Changes for
-timing`_): ``make synth-part-mkb_eq_adapt SYNTH_BUILD=large``, which took 8
-minutes with a peak of 7.9 GB, and ``make LARGE_RULES=1
+timing`_): ``make synth-part-mkb_eq_adapt SYNTH_BUILD=large``, which took 9
+minutes with a peak of 8.0 GB, and ``make LARGE_RULES=1
 build/synth/mkb_mimo_eq-large-boxed/figures.json SYNTH_BUILD=large``. The
 top, which takes both units as boxes with the same budgets, was not run
 again. The top with its nine boxes meets the clock by 5 ps. The summary
@@ -329,11 +329,11 @@ the top met by 20 ps and only ``mkb_cpr_phasor`` (−42),
 runs are listed in `Failing paths`_, and the new misses of ``mkb_foe``,
 ``mkb_monitor`` and ``mkb_ingress`` have not been traced.
 
-``mkb_eq_adapt`` meets the clock by 2 ps on its latest output, a
-coefficient register of ``u_update`` to ``coef_o``, 191 ps after the end
-of its clock tree of 305 ps. With the same slack, a word of the delay line
+``mkb_eq_adapt`` meets the clock by 15 ps, from a word of the delay line
 (``u_delay_line.current_q``), whose registers the estimate puts behind a
-clock gate 139 ps after the tree, reaches a product of the gradient. The
+clock gate 139 ps after the tree, to a product of the gradient. Its latest
+output leaves a coefficient register of ``u_update`` 164 ps after the end
+of its clock tree of 305 ps, 29 ps inside its budget. The
 glue of ``mkb_mimo_eq`` meets the clock by 5 ps, on the filter outputs
 that it passes to ``sym_o``, and its window reaches the filters with 23 ps
 to spare.
@@ -408,8 +408,8 @@ clock trees and arrivals of the runs at the large build.
      - 574
      - 33 %
      - 1,165
-     - The unit has the deepest tree of the boxed units, 305 ps for 296,227
-       registers, and its coefficients leave up to 191 ps after its end.
+     - The unit has the deepest tree of the boxed units, 305 ps for 297,427
+       registers, and its coefficients leave up to 164 ps after its end.
    * - ``sym_o`` of ``mkb_eq_fir``
      - 435
      - 25 %
@@ -1369,8 +1369,10 @@ changes in the monitor chapter.
        missed its budget by 80 ps.
      - The coefficient registers take the rounded accumulators in every
        clock, with no enable. The accumulators change only in a write, so
-       ``coef_o`` holds the same value as before in every clock. The unit
-       meets the clock by 2 ps.
+       ``coef_o`` holds the same value as before in every clock. The guard
+       reads a kept copy of these registers, so the registers of the port
+       drive the port alone. The unit meets the clock by 15 ps, and
+       ``coef_o`` leaves 29 ps inside its budget.
    * - ``mkb_mimo_eq``
      - With its filters as boxes, the glue missed by 10 ps at the large
        build from a register of the window to ``window_i`` of a filter. The
@@ -1506,8 +1508,7 @@ Large build by unit.
    two such misses in three for ``mkb_ted``, and more effort seldom meets
    that of ``mkb_cpr_phasor``. Neither was tried. ``mkb_eq_adapt`` missed by
    23 ps from a word of the delay line to a product of the gradient. Under
-   the uncertainty it now meets the clock by 2 ps, and that path has the
-   same slack.
+   the uncertainty it now meets the clock by 15 ps, on that path.
 
 Copies of the sign of y in ``mkb_cordic``, marked ``keep``, were tried for
 the CORDIC stages of ``mkb_monitor_angles``. With them synthesis built the
@@ -1590,9 +1591,9 @@ update part of the adaptation and the glue of ``mkb_eq_adapt`` come from
 of ``mkb_cpr`` from ``make pnr-mkb_cpr`` after its equivalence check was
 given the flattened routed glue. The update part and the glues of
 ``mkb_eq_adapt`` and ``mkb_mimo_eq`` have not been laid out since the
-update part took the decoded rewrite as an input and loaded its
-coefficient registers in every clock, and since the equalizer wrote its
-window in eighths. Every unit is routed
+update part took the decoded rewrite as an input, loaded its coefficient
+registers in every clock and gave the guard a copy of them, and since the
+equalizer wrote its window in eighths. Every unit is routed
 with no DRC violation or wiring fault, and every routed netlist is proved
 equal to its RTL. The units that fail are listed below the table.
 
