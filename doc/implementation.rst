@@ -331,10 +331,10 @@ runs are listed in `Failing paths`_, and the new misses of ``mkb_foe``,
 
 ``mkb_eq_adapt`` meets the clock by 15 ps, from a word of the delay line
 (``u_delay_line.current_q``), whose registers the estimate puts behind a
-clock gate 139 ps after the tree, to a product of the gradient. Its latest
-output leaves a coefficient register of ``u_update`` 164 ps after the end
-of its clock tree of 305 ps, 29 ps inside its budget. The
-glue of ``mkb_mimo_eq`` meets the clock by 5 ps, on the filter outputs
+clock gate that launches them 139 ps after the tree, to a product of the
+gradient. Its latest output leaves a coefficient register of ``u_update``
+164 ps after the end of its clock tree of 305 ps, 29 ps inside its budget.
+The glue of ``mkb_mimo_eq`` meets the clock by 5 ps, on the filter outputs
 that it passes to ``sym_o``, and its window reaches the filters with 23 ps
 to spare.
 
