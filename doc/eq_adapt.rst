@@ -990,11 +990,23 @@ The tap accumulator loop holds the leak shift, a carry-save stage and a
 carry-select adder of 33 bits, and the block sum of the gradient a carry-select
 adder, because a single ripple chain of that width misses the clock.
 
+The rewrite is decoded once, outside the update part, from the commands,
+the guard's judgement and three registers of the update part: the block
+due, its freeze bit and the pending guard request. The update part takes
+the decoded rewrite back into registers alone (the freeze bits of its blocks
+in flight and the pending guard request), so the part has no path from an
+input to an output.
+
 The step size, the leak shift and the error are registered in copies: one
 per tap of each filter for the first two, and one per input polarization and
-group of four taps for the error. The copies carry the ``keep`` attribute,
-because synthesis otherwise merges equal registers back into one of high
-fan-out.
+group of four taps for the error. The guard reads its own copy of the
+coefficient registers, so the registers of ``coef_o`` drive the port alone.
+The copies carry the ``keep`` attribute, because synthesis otherwise merges
+equal registers back into one of high fan-out.
+
+The coefficient registers take the rounded accumulators in every clock, with
+no enable. The accumulators change only in a write or a reset, so
+``coef_o`` changes only with ``coef_load_o`` or at a reset.
 
 The gradient takes 16·NTAPS·GRAD_LANES real multipliers (960 in the test
 build, 2,304 in the small build and 3,840 in the large build), the step size
@@ -1148,12 +1160,12 @@ reach 15 dB on different polarizations.
      - Last result
    * - ``test-eq-adapt``, 200,000 clocks, seed 1
      - test
-     - pass, 11,472 blocks (3,861 DD), 4,808 loads, 3,879 banks judged,
-       329 guard re-seeds, 214 determinants checked and 115 skipped at a
-       clamp, 1,181 blocks dropped after a rewrite, 47 guard events withheld
-       for a seed, 70 shifted seeds, 10 of them checked against a tone
-       (written diagonal, real and complex 2, 2 and 6 times, chosen 6, 1 and
-       3 times, 2 near a tie), 9 halvings of the offset sum and 31 of the
+     - pass, 11,453 blocks (3,648 DD), 4,956 loads, 4,230 banks judged,
+       340 guard re-seeds, 219 determinants checked and 121 skipped at a
+       clamp, 1,297 blocks dropped after a rewrite, 83 guard events withheld
+       for a seed, 87 shifted seeds, 9 of them checked against a tone
+       (written diagonal, real and complex 3, 1 and 5 times, chosen 4, 3 and
+       2 times, 1 near a tie), 2 halvings of the offset sum and 13 of the
        fourth-moment sums, no mismatch
    * - ``test-eq-adapt-small``, 100,000 clocks, CPR stream 99 clocks behind
      - small
@@ -1199,9 +1211,11 @@ by ``LANES``, that no beat enters the gradient while the history is rebuilt
 after a switch, that a finished gradient comes with a block's last beat, that
 a rewrite starts the settling count and drops the blocks in flight, that a
 beat reaching a port while the unit settles is frozen, that no block update
-follows a rewrite in the next clock, that a seed that follows a guard
+follows a rewrite in the next clock, that the decoded rewrite agrees with
+the write that the update part selects, that a seed that follows a guard
 re-seed withholds its event, that
-every load follows an accumulator write, that a guard re-seed replaces a block
+every load follows an accumulator write, that the guard's copy of the
+coefficients equals ``coef_o``, that a guard re-seed replaces a block
 update and is loaded, that bypass drops a guard request, that a flush clears
 the guard's judgements, that \|D\|\ :sup:`2` never exceeds
 E\ :sub:`x`·E\ :sub:`y`, that a restart without a beat leaves the offset sum at

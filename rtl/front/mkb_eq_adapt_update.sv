@@ -21,11 +21,13 @@ module mkb_eq_adapt_update
     input  logic                        hold_i,
     input  logic                        guard_i,
     input  logic                        seed_next_i,
+    input  logic                        rewrite_i,
     output logic                        update_due_o,
     output logic                        update_frozen_o,
     output logic                        guard_pending_o,
     output logic                        coef_load_o,
     output coef_bank_t                  coef_o,
+    output coef_bank_t                  guard_coef_o,
     output logic                        reseeded_o
 );
 
@@ -169,9 +171,9 @@ module mkb_eq_adapt_update
   tap_bank_t tap_d;
   logic written_q;
   logic guard_pending_q;
-  logic rewrite;
   logic guard_request;
   logic guard_written_q;
+  (* keep *) coef_bank_t guard_coef_q;
 
   // step size times gradient in four products
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -186,7 +188,7 @@ module mkb_eq_adapt_update
     end else begin
       done_q <= {done_q[1:0], done_i};
       // a rewrite drops every block in flight
-      freeze_q <= {freeze_q[1:0], freeze_i} | {3{rewrite}};
+      freeze_q <= {freeze_q[1:0], freeze_i} | {3{rewrite_i}};
       leak_shift_q <= {leak_shift_q[0], leak_shift_i};
     end
   end
@@ -275,8 +277,9 @@ module mkb_eq_adapt_update
     end
   end
 
-  // The glue decodes its own copy of the rewrite from these registers, so that
-  // no path runs from an input of this part to an output.
+  // The glue decodes the rewrite from these registers and returns it on
+  // rewrite_i, which feeds registers alone, so that no path runs from an
+  // input of this part to an output.
   assign update_due_o = done_q[2];
   assign update_frozen_o = freeze_q[2];
   assign guard_pending_o = guard_pending_q;
@@ -297,9 +300,6 @@ module mkb_eq_adapt_update
       write_select = WRITE_HOLD;
     end
   end
-
-  assign rewrite = write_select == WRITE_SEED || write_select == WRITE_SWAP_ROWS ||
-      write_select == WRITE_GUARD;
 
   always_comb begin
     tap_d = tap_q;
@@ -344,48 +344,60 @@ module mkb_eq_adapt_update
     end else begin
       tap_q <= tap_d;
       written_q <= write_select != WRITE_HOLD;
-      guard_pending_q <= guard_request && !rewrite && !hold_i;
+      guard_pending_q <= guard_request && !rewrite_i && !hold_i;
       guard_written_q <= write_select == WRITE_GUARD;
     end
   end
 
   // rounding into the shadow bank
+  // The coefficient registers load in every clock, with no enable, because a
+  // clock gate in front of them delays the output past its budget. The
+  // accumulators change only in a write, so the value changes only after one.
+  // The guard reads a kept copy, so that these registers drive the port alone.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       coef_o <= centre_spike_coef();
+      guard_coef_q <= centre_spike_coef();
       coef_load_o <= 1'b0;
       reseeded_o <= 1'b0;
     end else if (srst_i) begin
       coef_o <= centre_spike_coef();
+      guard_coef_q <= centre_spike_coef();
       coef_load_o <= 1'b0;
       reseeded_o <= 1'b0;
     end else begin
       coef_load_o <= written_q;
       // a seed written next replaces the re-seeded bank, so it gives no event
       reseeded_o  <= guard_written_q && !seed_next_i && !seed_i;
-      if (written_q) begin
-        for (int filter = 0; filter < 4; filter++) begin
-          for (int tap = 0; tap < NTAPS; tap++) begin
-            coef_o[filter][tap].re <= round_coef(tap_q[filter][tap].re);
-            coef_o[filter][tap].im <= round_coef(tap_q[filter][tap].im);
-          end
+      for (int filter = 0; filter < 4; filter++) begin
+        for (int tap = 0; tap < NTAPS; tap++) begin
+          coef_o[filter][tap].re <= round_coef(tap_q[filter][tap].re);
+          coef_o[filter][tap].im <= round_coef(tap_q[filter][tap].im);
+          guard_coef_q[filter][tap].re <= round_coef(tap_q[filter][tap].re);
+          guard_coef_q[filter][tap].im <= round_coef(tap_q[filter][tap].im);
         end
       end
     end
   end
 
+  assign guard_coef_o = guard_coef_q;
+
   `MKB_ASSERT_INIT(gradient_splits, GRAD_W > LOW_W)
   `MKB_ASSERT_INIT(step_size_halves, MU_W == 2 * MU_HALF_W)
   `MKB_ASSERT(load_follows_write, coef_load_o |-> $past(written_q), clk_i, rst_ni)
   `MKB_ASSERT(reseed_is_loaded, reseeded_o |-> coef_load_o, clk_i, rst_ni)
+  `MKB_ASSERT(guard_copy_equal, guard_coef_q == coef_o, clk_i, rst_ni)
   `MKB_ASSERT(guard_replaces_block, write_select == WRITE_GUARD |-> done_q[2] && !freeze_q[2],
               clk_i, rst_ni)
-  `MKB_ASSERT(rewrite_drops_next_update, $past(rewrite) && !$past(srst_i)
+  `MKB_ASSERT(rewrite_is_write,
+              rewrite_i == (write_select inside {WRITE_SEED, WRITE_SWAP_ROWS, WRITE_GUARD}), clk_i,
+              rst_ni)
+  `MKB_ASSERT(rewrite_drops_next_update, $past(rewrite_i) && !$past(srst_i)
                                          |-> write_select != WRITE_UPDATE, clk_i, rst_ni)
   `MKB_ASSERT(seed_withholds_event, seed_next_i || seed_i |=> !reseeded_o, clk_i, rst_ni)
   `MKB_ASSERT(hold_drops_guard, $past(hold_i) |-> !guard_pending_q, clk_i, rst_ni)
   `MKB_ASSERT_KNOWN(done_known, done_i, clk_i, rst_ni)
-  `MKB_ASSERT_KNOWN(command_known, {seed_i, swap_rows_i, hold_i, guard_i, seed_next_i}, clk_i,
-                    rst_ni)
+  `MKB_ASSERT_KNOWN(command_known, {seed_i, swap_rows_i, hold_i, guard_i, seed_next_i, rewrite_i},
+                    clk_i, rst_ni)
 
 endmodule
