@@ -204,6 +204,9 @@ module mkb_monitor
   logic issued_q;
   logic issued_d;
   logic update_q;
+  logic [POLS-1:0] phase_ready_d;
+  (* keep *) logic write_ready_q;
+  (* keep *) logic write_ready_copy_q;
   logic [POLS-1:0][ACC_W-1:0] error_hold_q;
   logic [POLS-1:0][ACC_W-1:0] reference_hold_q;
   logic [POLS-1:0][RATIO_W-1:0] ratio_q;
@@ -270,7 +273,7 @@ module mkb_monitor
 
       // the phase results of the same window are published with these
       SEQ_WRITE: begin
-        if (phase_ready_q == '1) begin
+        if (write_ready_q) begin
           update_d = 1'b1;
           step_d   = SEQ_IDLE;
         end
@@ -308,27 +311,35 @@ module mkb_monitor
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      step_q   <= SEQ_IDLE;
-      pol_q    <= 1'b0;
-      issued_q <= 1'b0;
-      update_q <= 1'b0;
-    end else begin
-      step_q   <= step_d;
-      pol_q    <= pol_d;
-      issued_q <= issued_d;
-      update_q <= update_d;
-    end
-  end
+  assign phase_ready_d = srst_i || update_d ? '0 : phase_ready_q | phase_update;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      phase_ready_q <= '0;
-    end else if (srst_i || update_d) begin
+      step_q        <= SEQ_IDLE;
+      pol_q         <= 1'b0;
+      issued_q      <= 1'b0;
       phase_ready_q <= '0;
     end else begin
-      phase_ready_q <= phase_ready_q | phase_update;
+      step_q        <= step_d;
+      pol_q         <= pol_d;
+      issued_q      <= issued_d;
+      phase_ready_q <= phase_ready_d;
+    end
+  end
+
+  // The write step is decided a clock ahead, and the update flag of the port
+  // takes a copy of its own. Its input is then not the enable of the
+  // published results, whose late net would otherwise delay the clock of the
+  // flag in layout. keep stops synthesis from joining the copies.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_ready_q      <= 1'b0;
+      write_ready_copy_q <= 1'b0;
+      update_q           <= 1'b0;
+    end else begin
+      write_ready_q      <= step_d == SEQ_WRITE && phase_ready_d == '1;
+      write_ready_copy_q <= step_d == SEQ_WRITE && phase_ready_d == '1;
+      update_q           <= write_ready_copy_q && !srst_i;
     end
   end
 
@@ -471,6 +482,8 @@ module mkb_monitor
   `MKB_ASSERT(a_start_in_step, divide_start |-> step_q inside {SEQ_NOISE, SEQ_EVM, SEQ_SCALE},
               clk_i, rst_ni)
   `MKB_ASSERT(a_update_after_write, update_q |-> $past(step_q) == SEQ_WRITE, clk_i, rst_ni)
+  `MKB_ASSERT(a_write_ready, write_ready_q == (step_q == SEQ_WRITE && phase_ready_q == '1), clk_i,
+              rst_ni)
   `MKB_ASSERT(a_step_order,
               step_q != $past(step_q) && !$past(srst_i) |-> (step_q == SEQ_NOISE && $past(step_q)
               inside {SEQ_IDLE, SEQ_SCALE}) || (step_q == SEQ_EVM && $past(step_q)
