@@ -263,7 +263,7 @@ misses fast slips, because its S-curve peak of about κ·P/(2π) per term
 limit. The contrast floor sits below zero because C can dip slightly below
 zero in lock with noise on a fast I/Q loop (``iq_step_shift`` 4 at 13 dB SNR
 per rail). The contrast costs two 11 × 11 multipliers per lane and
-polarization and a second sum tree, as many as the Gardner terms.
+polarization and two more sum trees, each over both products of every lane.
 
 Pipeline and loop timing
 ------------------------
@@ -275,9 +275,12 @@ upper bits of the terms in two separate trees, and the final add joins
 them, which keeps every adder narrow at 64 lanes. Prop and
 inc take one stage, R and F one, and the word register is written at the edge
 that ends cycle *c* + 5 + n, so ``freq_word_o`` changes in cycle *c* + 6 + n.
-The contrast follows the same stages as the error. The lock decision of a
-window whose last beat was on the input in cycle *c* shows on
-``status_o.locked`` in cycle *c* + 9 + n.
+The contrast takes as long. Its two products of a lane are registered
+apart, and the 4·``LANES`` products are summed in n + 1 adder levels, split
+into low and high trees at bit 11 in the same way. The two sums are joined
+on the way into the first stage of the loop, which only scales the contrast.
+The lock decision of a window whose last beat was on the input in cycle *c*
+shows on ``status_o.locked`` in cycle *c* + 9 + n.
 
 The ingress adds 14 clocks, and the PLL model applies the word sampled at a
 rising edge to the ADC beats presented from eight clocks later. The error of

@@ -25,11 +25,13 @@ module mkb_ted
   localparam int unsigned ERROR_W = TERM_W + LEVELS;
   localparam int unsigned PAIR_W = SAMPLE_W + 1;
   localparam int unsigned CONTRAST_PROD_W = 2 * PAIR_W;
-  localparam int unsigned CONTRAST_TERM_W = CONTRAST_PROD_W + 1;
-  localparam int unsigned CONTRAST_W = CONTRAST_TERM_W + LEVELS;
+  localparam int unsigned PRODUCTS = 2 * TERMS;
+  localparam int unsigned CONTRAST_W = CONTRAST_PROD_W + 1 + LEVELS;
   localparam int unsigned HISTORY = 2;
   localparam int unsigned LOW_W = TERM_W / 2;
   localparam int unsigned HIGH_W = TERM_W - LOW_W;
+  localparam int unsigned PRODUCT_LOW_W = CONTRAST_PROD_W / 2;
+  localparam int unsigned PRODUCT_HIGH_W = CONTRAST_PROD_W - PRODUCT_LOW_W;
 
   logic signed [SAMPLE_W-1:0] mid_i_q[POLS][LANES];
   logic signed [SAMPLE_W-1:0] mid_q_q[POLS][LANES];
@@ -41,9 +43,8 @@ module mkb_ted
   logic signed [PAIR_W-1:0] pair_sum_q_q[POLS][LANES];
   logic signed [PAIR_W-1:0] pair_diff_i_q[POLS][LANES];
   logic signed [PAIR_W-1:0] pair_diff_q_q[POLS][LANES];
-  logic [TERMS-1:0][CONTRAST_TERM_W-1:0] contrast_term_q;
+  logic [PRODUCTS-1:0][CONTRAST_PROD_W-1:0] product_q;
   logic signed [CONTRAST_W-1:0] beat_contrast;
-  logic signed [CONTRAST_W-1:0] beat_contrast_q;
 
   sample_t [POLS-1:0][HISTORY-1:0] history_q;
   sample_t [POLS-1:0][SAMPLES+HISTORY-1:0] extended;
@@ -121,11 +122,20 @@ module mkb_ted
       for (int j = 0; j < LANES; j++) begin
         term_q[p*LANES+j] <= TERM_W'(PROD_W'(mid_i_q[p][j]) * PROD_W'(diff_i_q[p][j]))
             + TERM_W'(PROD_W'(mid_q_q[p][j]) * PROD_W'(diff_q_q[p][j]));
-        contrast_term_q[p*LANES+j] <=
-            CONTRAST_TERM_W'(CONTRAST_PROD_W'(pair_sum_i_q[p][j]) *
-                             CONTRAST_PROD_W'(pair_diff_i_q[p][j]))
-            + CONTRAST_TERM_W'(CONTRAST_PROD_W'(pair_sum_q_q[p][j]) *
-                               CONTRAST_PROD_W'(pair_diff_q_q[p][j]));
+      end
+    end
+  end
+
+  // The two contrast products of a lane are registered apart, because their
+  // sum behind the 11 x 11 bit products misses the clock at 64 lanes. The
+  // sum tree takes them as twice as many terms with one level more.
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < POLS; p++) begin
+      for (int j = 0; j < LANES; j++) begin
+        product_q[2*(p*LANES+j)] <= CONTRAST_PROD_W'(pair_sum_i_q[p][j])
+            * CONTRAST_PROD_W'(pair_diff_i_q[p][j]);
+        product_q[2*(p*LANES+j)+1] <= CONTRAST_PROD_W'(pair_sum_q_q[p][j])
+            * CONTRAST_PROD_W'(pair_diff_q_q[p][j]);
       end
     end
   end
@@ -163,18 +173,43 @@ module mkb_ted
       .sum_o (high_sum)
   );
 
+  // The contrast products are split the same way. Their two sums are joined
+  // on the way into the loop, whose first stage only scales the contrast.
+  logic [PRODUCTS-1:0][PRODUCT_LOW_W:0] low_products;
+  logic [PRODUCTS-1:0][PRODUCT_HIGH_W-1:0] high_products;
+  logic signed [PRODUCT_LOW_W+LEVELS+1:0] contrast_low_sum;
+  logic signed [PRODUCT_HIGH_W+LEVELS:0] contrast_high_sum;
+
+  always_comb begin
+    for (int product = 0; product < PRODUCTS; product++) begin
+      low_products[product]  = {1'b0, product_q[product][PRODUCT_LOW_W-1:0]};
+      high_products[product] = product_q[product][CONTRAST_PROD_W-1:PRODUCT_LOW_W];
+    end
+  end
+
   mkb_sum_tree #(
-      .N   (TERMS),
-      .IN_W(CONTRAST_TERM_W)
-  ) u_contrast_sum (
+      .N   (PRODUCTS),
+      .IN_W(PRODUCT_LOW_W + 1)
+  ) u_contrast_low_sum (
       .clk_i (clk_i),
-      .data_i(contrast_term_q),
-      .sum_o (beat_contrast)
+      .data_i(low_products),
+      .sum_o (contrast_low_sum)
   );
 
+  mkb_sum_tree #(
+      .N   (PRODUCTS),
+      .IN_W(PRODUCT_HIGH_W)
+  ) u_contrast_high_sum (
+      .clk_i (clk_i),
+      .data_i(high_products),
+      .sum_o (contrast_high_sum)
+  );
+
+  assign beat_contrast = (CONTRAST_W'(contrast_high_sum) <<< PRODUCT_LOW_W)
+      + CONTRAST_W'(contrast_low_sum);
+
   always_ff @(posedge clk_i) begin
-    beat_error_q    <= (ERROR_W'(high_sum) <<< LOW_W) + ERROR_W'(low_sum);
-    beat_contrast_q <= beat_contrast;
+    beat_error_q <= (ERROR_W'(high_sum) <<< LOW_W) + ERROR_W'(low_sum);
   end
 
   // loop filter and lock
@@ -186,7 +221,7 @@ module mkb_ted
       .valid_i    (valid_q[LEVELS+2]),
       .restart_i  (restart_q[LEVELS+2]),
       .error_i    (beat_error_q),
-      .contrast_i (beat_contrast_q),
+      .contrast_i (beat_contrast),
       .cfg_i      (cfg_i),
       .freq_word_o(freq_word_o),
       .locked_o   (status_o.locked)
