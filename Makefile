@@ -85,19 +85,26 @@ synth:
 endif
 
 # The large build does not fit whole in the memory of a shared machine, so it
-# is synthesized by unit. Each unit runs alone, the equalizer and the carrier
-# recovery by their parts and then their glue with the parts as black boxes,
-# and the top runs last with the units of LARGE_BOXES_mkb_top as black boxes.
+# is synthesized by unit. Each unit runs alone, the ingress, the equalizer and
+# the carrier recovery by their parts and then their glue with the parts as
+# black boxes, and the top runs last with the units of LARGE_BOXES_mkb_top as
+# black boxes.
 # The other units are built in the top as well. A run is repeated only when a
 # source file of its hierarchy, the constraints, the script or the figures of
 # one of its boxes are newer than its result.
-LARGE_PARTS := mkb_eq_fir mkb_cpr_tentative mkb_cpr_terms mkb_cpr_scan mkb_cpr_recursion \
-  mkb_cpr_relative mkb_cpr_phasor
-LARGE_UNITS := mkb_rst_sync mkb_regs mkb_acq mkb_ingress mkb_ted mkb_eq_adapt mkb_foe mkb_frame \
+LARGE_PARTS := mkb_ingress_deskew mkb_farrow mkb_eq_fir mkb_cpr_tentative mkb_cpr_terms \
+  mkb_cpr_scan mkb_cpr_recursion mkb_cpr_relative mkb_cpr_phasor
+LARGE_UNITS := mkb_rst_sync mkb_regs mkb_acq mkb_ted mkb_eq_adapt mkb_foe mkb_frame \
   mkb_slip mkb_demap mkb_gearbox mkb_skid mkb_monitor mkb_capture
-LARGE_GLUE := mkb_mimo_eq mkb_cpr
+LARGE_GLUE := mkb_ingress mkb_mimo_eq mkb_cpr
 LARGE_BOXES_mkb_mimo_eq := mkb_eq_fir
 LARGE_BOXES_mkb_cpr := $(filter mkb_cpr_%,$(LARGE_PARTS))
+
+# The deskew and interpolation of each rail read only registers of the glue
+# and each other. The other parts of the ingress stay in the glue, because
+# the dc and the loops take the software reset and the commands of the unit
+# straight from its ports, and the loops form q · a after a register.
+LARGE_BOXES_mkb_ingress := mkb_ingress_deskew mkb_farrow
 
 # Units with a path from an input to an output, or with logic behind their
 # output registers, stay in the top.
