@@ -38,8 +38,13 @@ growing.
 
 ``make synth SYNTH_BUILD=large`` runs the whole hierarchy in one make:
 
-#. every unit of ``mkb_top`` alone, but for the equalizer and the carrier
-   recovery,
+#. every unit of ``mkb_top`` alone, but for the ingress, the equalizer and
+   the carrier recovery,
+#. ``mkb_ingress_deskew`` and ``mkb_farrow`` alone, then ``mkb_ingress``
+   with its four instances of each as black boxes. The other parts of the
+   ingress are built in the glue, because the dc and the loops take the
+   software reset and the commands straight from the ports of the unit, and
+   the loops form q·a after a register,
 #. ``mkb_eq_fir`` alone, then ``mkb_mimo_eq`` with its 128 filters as black
    boxes,
 #. the six clocked parts of the carrier recovery alone, then ``mkb_cpr``
@@ -89,6 +94,24 @@ the run itself.
      - Slack, layout estimate
      - Latest output, ps
      - Output slack, ps
+   * - ``mkb_ingress_deskew``
+     - 4
+     - 7,510
+     - 1,200
+     - 1,023
+     - +128
+     - +1
+     - 116
+     - +182
+   * - ``mkb_farrow``
+     - 4
+     - 176,342
+     - 30,274
+     - 26,844
+     - −2051
+     - +2
+     - 163
+     - +28
    * - ``mkb_eq_fir``
      - 128
      - 32,779
@@ -179,24 +202,15 @@ the run itself.
      - +16
      - 394
      - +478
-   * - ``mkb_ingress``
-     - 1
-     - 1,392,082
-     - 241,309
-     - 211,832
-     - −3404
-     - −16
-     - 161
-     - −16
    * - ``mkb_ted``
      - 1
-     - 182,586
-     - 23,488
-     - 26,718
-     - −183
-     - −21
-     - 181
-     - +17
+     - 196,114
+     - 29,599
+     - 28,963
+     - −263
+     - +0
+     - 177
+     - +16
    * - ``mkb_eq_adapt``
      - 1
      - 2,163,467
@@ -262,13 +276,13 @@ the run itself.
      - +52
    * - ``mkb_monitor``
      - 1
-     - 136,542
-     - 27,128
-     - 20,771
-     - −444
-     - −53
-     - 261
-     - −53
+     - 136,627
+     - 27,130
+     - 20,772
+     - −337
+     - +3
+     - 189
+     - +14
    * - ``mkb_capture``
      - 0
      - 16,585
@@ -278,6 +292,15 @@ the run itself.
      - +0
      - 729
      - +251
+   * - ``mkb_ingress``
+     - 1
+     - 664,247
+     - 115,541
+     - 99,915
+     - −434
+     - +2
+     - 156
+     - +11
    * - ``mkb_mimo_eq``
      - 1
      - 29,708
@@ -306,22 +329,38 @@ the run itself.
      - 753
      - +112
 
-The total counts each run once per instance: 12,932,351 cells and
-1,966,773 µm², with the logic of the top, of the units built in place and of
-the glue of the equalizer and the carrier recovery. The runs are of the
-current RTL under the constraints of `Ports of the units`_ and `Hold and
-clock uncertainty`_, whose 35 ps of setup uncertainty every path now pays,
-on four threads, and the whole hierarchy took 17 minutes. The top with its
-nine boxes meets the clock by 5 ps. The summary fails, because seven runs
-miss the clock: ``mkb_foe`` by 148 ps, ``mkb_cpr_phasor`` by 102 ps,
-``mkb_eq_adapt`` by 80 ps, ``mkb_monitor`` by 53 ps, ``mkb_ted`` by 21 ps,
-``mkb_ingress`` by 16 ps and ``mkb_mimo_eq`` by 10 ps. The latest outputs of
-``mkb_cpr_phasor``, ``mkb_eq_adapt``, ``mkb_ingress`` and ``mkb_monitor``
-also miss their budgets. Without the uncertainty, on the RTL before this
-round's changes, the top met by 20 ps and only ``mkb_cpr_phasor`` (−42),
-``mkb_eq_adapt`` (−45) and ``mkb_ted`` (−19) missed; the paths of those
-runs are listed in `Failing paths`_, and the new misses have not been
-traced.
+The total counts each run once per instance: 12,953,537 cells and
+1,968,569 µm², with the logic of the top, of the units built in place and of
+the glue of the ingress, the equalizer and the carrier recovery. The runs
+are of the current RTL under the constraints of `Ports of the units`_ and
+`Hold and clock uncertainty`_, whose 35 ps of setup uncertainty every path
+now pays, on four threads, and the whole hierarchy took 17 minutes. The runs
+of ``mkb_monitor`` and ``mkb_ted`` (``make synth-part-MODULE
+SYNTH_BUILD=large``) and of the parts and glue of ``mkb_ingress`` (their
+rules in ``make synth SYNTH_BUILD=large``) were made alone after the last
+changes to those units, and the total holds their figures. The top with its
+nine boxes meets the clock by 5 ps, in a run with ``mkb_ingress`` built
+whole, whose box has the same ports and budgets as that of the glue. The
+summary fails, because four runs miss the clock: ``mkb_foe`` by 148 ps,
+``mkb_cpr_phasor`` by 102 ps, ``mkb_eq_adapt`` by 80 ps and ``mkb_mimo_eq``
+by 10 ps. The latest outputs of ``mkb_cpr_phasor`` and ``mkb_eq_adapt``
+also miss their budgets. Without the uncertainty, on earlier RTL, the top
+met by 20 ps and only ``mkb_cpr_phasor`` (−42), ``mkb_eq_adapt`` (−45) and
+``mkb_ted`` (−19) missed. The paths of the first two are listed in
+`Failing paths`_, and the misses of ``mkb_foe`` and ``mkb_mimo_eq`` have not
+been traced.
+
+Built whole, ``mkb_ingress`` held 241,309 registers and its layout estimate
+took a clock tree of 299 ps, so that every output left 16 ps after its
+budget, although each leaves a register that drives nothing but its port.
+Its glue has a tree of 279 ps, and its latest output, ``meta_o``, leaves
+156 ps after the edge at the registers. The latest paths of the glue are the
+products of ``mkb_ingress_gain``, from the copies of the coefficients and
+from Q′ to the product registers, with 2 to 8 ps to spare. Those of
+``mkb_monitor`` run from the input registers of ``mkb_monitor_phase`` to the
+rotations and decisions of ``mkb_monitor_angles``, with 3 to 13 ps to spare,
+and those of ``mkb_ted`` from the middle samples to the Gardner terms and
+into the error filter of the loop, with 0 to 5 ps to spare.
 
 The seven units timed in place meet the clock in their own runs.
 
@@ -474,8 +513,8 @@ of every output bit by ideal clocks.
 
 The top run times the middle part of every connection between two boxes
 against the box models, and times the units that are built in place whole.
-The run of the glue of ``mkb_mimo_eq`` or ``mkb_cpr`` does the same for the
-connections inside that unit.
+The run of the glue of ``mkb_ingress``, ``mkb_mimo_eq`` or ``mkb_cpr`` does
+the same for the connections inside that unit.
 
 .. list-table:: Budgets of the connections
    :header-rows: 1
@@ -568,6 +607,16 @@ inputs that a unit leaves unused are left out.
      - ``adc_xi_i``, ``adc_xq_i``, ``adc_yi_i``, ``adc_yq_i``, ``cfg_i`` (80 %)
      - ``srst_i`` (80 %), ``adc_valid_i``, ``cmd_i``
      - ``meta_o``, ``sample_o``, ``status_o``
+     -
+   * - ``mkb_ingress_deskew``
+     -
+     - ``valid_i``, ``restart_i``, ``rail_i``, ``int_delay_i``
+     - ``window_o``
+     -
+   * - ``mkb_farrow``
+     -
+     - ``window_i``, ``frac_i``
+     - ``y_o``
      -
    * - ``mkb_ted``
      -
@@ -843,8 +892,8 @@ Area by build
      - Area
      - Source
    * - large
-     - 12,932,351
-     - 1,966,773
+     - 12,953,537
+     - 1,968,569
      - total of `Units at the large build`_, ``make synth SYNTH_BUILD=large``
    * - small
      - 3,679,220
@@ -852,8 +901,9 @@ Area by build
      - ``make synth SYNTH_BUILD=small``
 
 The large figures count every run once per instance, with the logic of the
-top, of the units built in place and of the glue of the equalizer and the
-carrier recovery, and they equal the area of the top run with its boxes.
+top, of the units built in place and of the glue of the ingress, the
+equalizer and the carrier recovery, and they equal the area of the top run
+with its boxes.
 
 Multipliers
 ~~~~~~~~~~~
@@ -973,7 +1023,9 @@ largest runs were ``mkb_eq_adapt`` (3.5 minutes, peak 5.8 GB),
 ``mkb_ingress`` (1.8 minutes, 3.9 GB), ``mkb_cpr_phasor`` (1.1 minutes,
 3.0 GB), ``mkb_cpr_tentative`` (1 minute, 2.1 GB) and the top with its
 boxes (1 minute, 1.9 GB). Every other run took under 31 seconds and
-1.3 GB, and the glue of the equalizer 2 seconds. A run whose result was
+1.3 GB, and the glue of the equalizer 2 seconds. With the ingress split
+and four threads, its glue took 3 minutes with a peak of 2.6 GB, and
+``mkb_farrow`` 40 seconds with 1 GB. A run whose result was
 newer than its inputs was taken as it stood, so a second invocation on
 unchanged RTL took 18 seconds. The carrier recovery at the small build took
 9 to 13 minutes with 2.3 GB, and the whole block 3 to 9 minutes at the test
@@ -1054,6 +1106,22 @@ changes in the monitor chapter.
      - Each of these registers is held twice, one copy for the port and one
        for the logic inside. The copies are kept apart in synthesis, and
        latency and values are unchanged.
+   * - ``mkb_monitor``
+     - The update flag of ``status_o`` was loaded from the same net as the
+       enable of every published result. The layout estimate delayed the
+       clock of the flag by 100 ps to meet that net, and the output missed
+       its budget by 53 ps at the large build.
+     - The write step is decided a clock ahead in a register of its own, and
+       the flag loads from a kept copy of it and the software reset alone.
+       Latency and values are unchanged.
+   * - ``mkb_ted``
+     - The sum of the two 11 × 11 bit contrast products of a lane, formed in
+       the stage of the products, missed by 21 ps at the large build, and a
+       26-bit add of the contrast tree by 16 ps.
+     - The two products are registered apart, and the 4·``LANES`` products
+       are summed in low and high trees of one level more, as the Gardner
+       terms are. The two sums are joined on the way into the loop in place
+       of the register that held the whole sum, so the latency is unchanged.
    * - ``mkb_cpr``
      - With its six parts as boxes, the glue missed by 26 ps from its beat
        control register ``ctrl_q``, which drove the pins of several parts, to
@@ -1456,22 +1524,22 @@ Carrier recovery at the small build.
    which other units share, was not changed.
 
 Large build by unit.
-   Three runs of ``make synth SYNTH_BUILD=large`` miss the clock on paths
-   inside them (see `Units at the large build`_). ``mkb_cpr_phasor``
-   misses by 42 ps by the timing of the whole part, from a copy of the
+   Without the setup uncertainty, three runs of ``make synth
+   SYNTH_BUILD=large`` missed the clock on paths inside them (see `Units at
+   the large build`_). ``mkb_cpr_phasor``
+   missed by 42 ps by the timing of the whole part, from a copy of the
    relative phasor ê to the high half of a product of the joint sum
    (``relative_q[8]`` to ``g_joint[8].im_re_high_q``), and its module
-   estimate meets the clock by 5 ps. ``mkb_eq_adapt`` misses by 23 ps, from
+   estimate meets the clock by 5 ps. ``mkb_eq_adapt`` missed by 23 ps, from
    a word of the delay line (``u_delay_line.current_q``) to a product of
-   the gradient (``u_grad`` tap 4, ``product_ii_q``). ``mkb_ted`` misses by
-   19 ps in the adder tree of its contrast sum (``u_contrast_sum``), an add
-   of 25 bits between the registers of level 2 and level 3. Each of these
-   paths runs from a register to a register inside the unit. The path of
-   ``mkb_ted`` is a carry chain, which a copy of a register does not
-   shorten. By the notes of their runs, synthesis at a higher effort meets
-   two such misses in three for ``mkb_eq_adapt`` and ``mkb_ted``, and more
-   effort seldom meets that of ``mkb_cpr_phasor``. None of these was tried.
-   The top and every other unit and part meet the clock.
+   the gradient (``u_grad`` tap 4, ``product_ii_q``). Each of these paths
+   runs from a register to a register inside the unit. By the notes of their
+   runs, synthesis at a higher effort meets two such misses in three for
+   ``mkb_eq_adapt``, and more effort seldom meets that of
+   ``mkb_cpr_phasor``. Neither was tried. ``mkb_ted`` missed by 19 ps in the
+   adder tree of its contrast sum and now meets the clock with the contrast
+   products registered apart and summed in split trees (see `Changes for
+   timing`_).
 
 Copies of the sign of y in ``mkb_cordic``, marked ``keep``, were tried for
 the CORDIC stages of ``mkb_monitor_angles``. With them synthesis built the
