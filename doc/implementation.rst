@@ -321,26 +321,25 @@ the run itself.
      - +68
    * - ``mkb_top``
      - 1
-     - 425,861
+     - 425,423
      - 100,778
-     - 75,932
-     - −308
+     - 75,889
+     - −175
      - +5
-     - 753
-     - +112
+     - 800
+     - +63
 
-The total counts each run once per instance: 12,953,537 cells and
-1,968,569 µm², with the logic of the top, of the units built in place and of
+The total counts each run once per instance: 12,953,099 cells and
+1,968,526 µm², with the logic of the top, of the units built in place and of
 the glue of the ingress, the equalizer and the carrier recovery. The runs
 are of the current RTL under the constraints of `Ports of the units`_ and
 `Hold and clock uncertainty`_, whose 35 ps of setup uncertainty every path
-now pays, on four threads, and the whole hierarchy took 17 minutes. The runs
-of ``mkb_monitor`` and ``mkb_ted`` (``make synth-part-MODULE
-SYNTH_BUILD=large``) and of the parts and glue of ``mkb_ingress`` (their
-rules in ``make synth SYNTH_BUILD=large``) were made alone after the last
-changes to those units, and the total holds their figures. The top with its
-nine boxes meets the clock by 5 ps, in a run with ``mkb_ingress`` built
-whole, whose box has the same ports and budgets as that of the glue. The
+now pays, on four threads. The whole hierarchy took 42 minutes on a shared
+machine, much of it spent waiting for 8 GB of free memory before each run.
+The runs of ``mkb_monitor``, ``mkb_ted`` (``make synth-part-MODULE
+SYNTH_BUILD=large``) and of the parts and glue of ``mkb_ingress`` were made
+first, after the last changes to those units, and the make took them as
+they stood. The top with its nine boxes meets the clock by 5 ps. The
 summary fails, because four runs miss the clock: ``mkb_foe`` by 148 ps,
 ``mkb_cpr_phasor`` by 102 ps, ``mkb_eq_adapt`` by 80 ps and ``mkb_mimo_eq``
 by 10 ps. The latest outputs of ``mkb_cpr_phasor`` and ``mkb_eq_adapt``
@@ -892,8 +891,8 @@ Area by build
      - Area
      - Source
    * - large
-     - 12,953,537
-     - 1,968,569
+     - 12,953,099
+     - 1,968,526
      - total of `Units at the large build`_, ``make synth SYNTH_BUILD=large``
    * - small
      - 3,679,220
