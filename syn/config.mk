@@ -18,12 +18,15 @@ export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(ma
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
-# Hold is repaired to 10 ps, because the routing after the last repair moves
-# a slack by a few ps (an output of the register file ended at -0.2 ps at BC).
-# A margin of 80 ps, meant to cover the fast corner's shorter paths from
-# registers to outputs, took setup slack from 14 units and left hold
-# failures at the slow corner.
+# Hold is repaired at both corners to 10 ps after the clock tree and the
+# global route, and to 5 ps on the extracted wires after the detailed route,
+# which then routes the repaired nets again. The hook lifts the flow's cap on
+# hold buffers.
 export HOLD_SLACK_MARGIN = 10
+export ROUTED_HOLD_SLACK_MARGIN = 5
+export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))pnr_hold.tcl
+export POST_GLOBAL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))pnr_hold.tcl
+export POST_DETAIL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))pnr_hold.tcl
 
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
