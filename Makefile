@@ -205,7 +205,7 @@ PNR_PARTS ?= mkb_monitor_accum mkb_monitor_phase mkb_serial_divide \
   mkb_eq_fir \
   mkb_eq_adapt_error mkb_eq_adapt_power mkb_eq_adapt_dd mkb_eq_guard mkb_eq_delay_line \
   mkb_eq_adapt_grad mkb_eq_adapt_update \
-  mkb_cpr_alpha_table mkb_cpr_terms mkb_cpr_scan mkb_cpr_recursion mkb_cpr_relative \
+  mkb_cpr_terms mkb_cpr_scan mkb_cpr_recursion mkb_cpr_relative \
   mkb_cpr_normalize mkb_cpr_hold mkb_cpr_unwrap mkb_cpr_fourth mkb_cpr_tentative mkb_cpr_phasor
 
 # The delay line runs at the depth that the adaptation gives it.
@@ -229,8 +229,11 @@ PNR_BOXES_mkb_ingress := mkb_ingress_deskew mkb_farrow mkb_ingress_dc mkb_ingres
 PNR_BOXES_mkb_mimo_eq := mkb_eq_fir
 PNR_BOXES_mkb_eq_adapt := mkb_eq_adapt_error mkb_eq_adapt_dd mkb_eq_delay_line mkb_eq_adapt_grad \
   mkb_eq_adapt_update mkb_eq_guard mkb_eq_adapt_power
-PNR_BOXES_mkb_cpr := mkb_cpr_alpha_table mkb_cpr_tentative mkb_cpr_terms mkb_cpr_scan \
-  mkb_cpr_recursion mkb_cpr_relative mkb_cpr_phasor
+
+# The alpha table passes its inputs to its outputs in the same clock, so it is
+# laid out in the glue of the carrier recovery, where synthesis builds it too.
+PNR_BOXES_mkb_cpr := mkb_cpr_tentative mkb_cpr_terms mkb_cpr_scan mkb_cpr_recursion \
+  mkb_cpr_relative mkb_cpr_phasor
 
 PNR_DIR := $(BUILD_DIR)/pnr
 PNR_CORES ?= 4
