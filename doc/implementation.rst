@@ -1501,9 +1501,19 @@ The layout is timed at two corners, WC (slow cells, 0.63 V, 100 °C) and BC
 core is sized for 40 % utilization of the synthesized cells and placed at a
 density of 0.60. The RAM macros are read in every run and are placed with a
 halo of 2 µm. At the test build ``mkb_capture`` and the adaptation's
-delay line hold macros. Hold is repaired to a slack of 10 ps
-(``HOLD_SLACK_MARGIN``), because the routing after the last repair moves a
-slack by a few ps.
+delay line hold macros.
+
+Hold is repaired at both corners together, and a hold buffer is kept only
+where setup stays met at both. The repair runs after the clock tree and
+after the global route to a slack of 10 ps (``HOLD_SLACK_MARGIN``), and
+again after the detailed route on the extracted wires to 5 ps
+(``ROUTED_HOLD_SLACK_MARGIN``), after which the nets that it touched are
+routed again. The routing moves a slack by a few ps, which this last repair
+takes up. The hook ``syn/pnr_hold.tcl`` lifts the flow's cap of 20 % more
+cells for hold buffers, because every output of a unit must hold 132 ps
+after its clock edge (see `Hold and clock uncertainty`_), and at BC a path
+from a register or from the reset to an output needs a chain of buffers for
+that.
 
 The layout reads the same constraints as synthesis, ``syn/mkb.sdc``, so
 every port but the clock takes the maximum delay of its budget and the
@@ -1513,6 +1523,10 @@ the units`_ and `Hold and clock uncertainty`_). The glue of a split unit,
 laid out with its parts cut out, takes 70 % on every port, as a unit timed
 in place does, because a path from a pin of the unit through the glue into
 a part is timed in the synthesis run of the unit.
+``mkb_cpr_alpha_table`` passes its inputs to its outputs in the same clock,
+so it is laid out in the glue of ``mkb_cpr``, as synthesis builds it, and
+its paths from ``cfg_i``, ``meta_i`` and ``sf_start_i`` end at the glue's
+control register.
 At the top, ``rst_ni`` reaches only the reset synchronizer and is a false
 path. In a unit it is the synchronized reset, so the layout of a unit times
 it against the recovery and removal checks of the registers
@@ -1533,9 +1547,10 @@ A figure that is missing from the reports fails the unit. Where the
 reference of the RTL holds an unknown value, the equivalence check lets the
 netlist take any value there. In ``mkb_skid`` these come from reads of its
 nine entries by 4-bit pointers, which never pass 8. In ``mkb_regs``,
-``mkb_capture`` and ``mkb_cpr_alpha_table`` they are selects with no arm
-active, which the logic around them never passes on, and these three were
-also proved with unknown values held as in the reference.
+``mkb_capture`` and the glue of ``mkb_cpr`` (from ``mkb_cpr_alpha_table``)
+they are selects with no arm active, which the logic around them never
+passes on, and these three were also proved with unknown values held as in
+the reference.
 
 Results
 ~~~~~~~
@@ -1546,15 +1561,14 @@ over the core. Slack is the worst of all paths in ps, from ports and the
 reset included. DRC counts the violations left by the detailed router.
 Time is the wall time of the layout and of the equivalence check.
 
-The rows come from one ``make pnr PNR_JOBS=3 PNR_CORES=2`` under the
-constraints above, which laid out all 46 units, parts and glues in 40
-minutes on a machine shared with other jobs, with three exceptions. The
-update part of the adaptation and the glue of ``mkb_eq_adapt`` come from
-``make pnr-UNIT`` after the rewrite decode moved from the part into the
-glue, and the glue of ``mkb_cpr`` from ``make pnr-mkb_cpr`` after its
-equivalence check was given the flattened routed glue. Every unit is routed
-with no DRC violation or wiring fault, and every routed netlist is proved
-equal to its RTL. The units that fail are listed below the table.
+The rows come from one ``make pnr PNR_JOBS=3 PNR_CORES=2 PNR_FREE_GB=8``
+under the constraints above, which laid out all 45 units, parts and glues
+in 95 minutes on a machine shared with other jobs. Every unit is routed
+with no DRC violation or wiring fault, meets setup and hold at both
+corners, and its routed netlist is proved equal to its RTL. The worst
+setup slack is +7.4 ps at WC (``mkb_eq_adapt_update``) and +220.8 ps at BC
+(``mkb_eq_fir``), and the worst hold slack is +14.2 ps at WC (``mkb_nco``)
+and +5.4 ps at BC (the glue of ``mkb_mimo_eq``).
 
 .. list-table:: ``make pnr``
    :header-rows: 1
@@ -1571,527 +1585,500 @@ equal to its RTL. The units that fail are listed below the table.
      - Equivalence
      - Time, s
    * - ``mkb_acq``
-     - 1,193
-     - 145
-     - 53.1 %
+     - 1,215
+     - 147
+     - 53.9 %
      - +257.7
-     - +46.3
-     - +657.1
-     - +12.2
+     - +46.5
+     - +604.3
+     - +18.1
      - 0
      - pass
-     - 77, 2
+     - 120, 3
    * - ``mkb_slip``
-     - 5,653
-     - 726
-     - 54.5 %
-     - +159.0
-     - +14.4
-     - +322.3
-     - +7.1
+     - 5,558
+     - 729
+     - 54.7 %
+     - +150.8
+     - +22.6
+     - +318.3
+     - +9.4
      - 0
      - pass
-     - 82, 2
+     - 187, 6
    * - ``mkb_gearbox``
-     - 3,730
-     - 521
-     - 49.3 %
-     - +280.2
-     - +15.6
-     - +472.0
-     - +10.7
-     - 0
-     - pass
-     - 69, 2
-   * - ``mkb_regs``
-     - 9,489
-     - 1,289
-     - 48.9 %
-     - +301.6
-     - +23.5
-     - +489.2
-     - +8.5
-     - 0
-     - pass
-     - 76, 5
-   * - ``mkb_capture``
-     - 2,605
-     - 5,970
-     - 41.3 %
-     - +375.8
-     - +66.8
-     - +749.4
-     - +18.6
-     - 0
-     - pass
-     - 64, 1
-   * - ``mkb_skid``
-     - 8,573
-     - 1,205
-     - 44.7 %
-     - +557.3
-     - +26.5
-     - +860.7
+     - 3,808
+     - 528
+     - 49.9 %
+     - +280.4
+     - +15.5
+     - +472.1
      - +12.4
      - 0
      - pass
-     - 64, 9
-   * - ``mkb_ted``
-     - 15,814
-     - 2,203
-     - 43.6 %
-     - +84.8
-     - +28.8
-     - +288.6
-     - +10.2
-     - 0
-     - pass
-     - 68, 24
-   * - ``mkb_demap``
-     - 21,550
-     - 3,047
-     - 43.9 %
-     - +51.7
-     - +31.3
-     - +286.7
-     - +2.9
-     - 0
-     - pass
-     - 196, 34
-   * - ``mkb_frame``
-     - 30,576
-     - 4,857
-     - 43.5 %
-     - +126.7
-     - +30.3
-     - +561.8
-     - +8.9
-     - 0
-     - pass
-     - 77, 18
-   * - ``mkb_monitor_accum``
-     - 3,343
-     - 471
-     - 44.5 %
-     - +25.8
-     - +14.2
-     - +259.4
-     - +10.1
-     - 0
-     - pass
-     - 49, 2
-   * - ``mkb_monitor_phase``
-     - 37,358
-     - 5,674
-     - 42.2 %
-     - +87.1
-     - +37.1
-     - +275.1
-     - +9.8
-     - 0
-     - pass
-     - 281, 115
-   * - ``mkb_serial_divide``
-     - 1,157
-     - 153
-     - 49.2 %
-     - +87.5
-     - +16.7
-     - +295.9
+     - 202, 7
+   * - ``mkb_regs``
+     - 9,665
+     - 1,304
+     - 49.5 %
+     - +301.5
+     - +23.3
+     - +489.0
      - +11.5
      - 0
      - pass
-     - 48, 2
-   * - ``mkb_foe_estimator``
-     - 42,261
-     - 5,953
-     - 43.1 %
-     - +36.3
-     - +38.7
-     - +274.1
-     - +9.9
+     - 228, 17
+   * - ``mkb_capture``
+     - 2,615
+     - 5,971
+     - 41.3 %
+     - +376.3
+     - +64.5
+     - +750.4
+     - +18.9
      - 0
      - pass
-     - 170, 53
-   * - ``mkb_nco``
-     - 2,831
-     - 324
-     - 48.8 %
-     - +96.8
-     - +14.1
-     - +305.6
-     - +11.8
+     - 188, 4
+   * - ``mkb_skid``
+     - 8,746
+     - 1,219
+     - 45.2 %
+     - +557.6
+     - +26.7
+     - +861.3
+     - +14.5
      - 0
      - pass
-     - 53, 4
-   * - ``mkb_derotate``
-     - 14,689
-     - 1,937
+     - 235, 39
+   * - ``mkb_ted``
+     - 15,983
+     - 2,217
+     - 43.9 %
+     - +85.4
+     - +39.6
+     - +279.8
+     - +11.4
+     - 0
+     - pass
+     - 317, 106
+   * - ``mkb_demap``
+     - 21,986
+     - 3,082
      - 44.5 %
-     - +179.1
-     - +35.6
-     - +327.7
-     - −0.9
+     - +51.4
+     - +33.4
+     - +268.2
+     - +12.8
      - 0
      - pass
-     - 86, 16
+     - 224, 64
+   * - ``mkb_frame``
+     - 31,263
+     - 4,905
+     - 43.9 %
+     - +127.1
+     - +40.8
+     - +517.2
+     - +11.5
+     - 0
+     - pass
+     - 352, 69
+   * - ``mkb_monitor_accum``
+     - 3,406
+     - 476
+     - 45.0 %
+     - +26.0
+     - +15.9
+     - +259.0
+     - +10.3
+     - 0
+     - pass
+     - 203, 11
+   * - ``mkb_monitor_phase``
+     - 37,570
+     - 5,692
+     - 42.4 %
+     - +87.1
+     - +40.7
+     - +275.0
+     - +11.7
+     - 0
+     - pass
+     - 343, 124
+   * - ``mkb_serial_divide``
+     - 1,183
+     - 155
+     - 49.8 %
+     - +87.3
+     - +16.6
+     - +295.8
+     - +13.0
+     - 0
+     - pass
+     - 163, 5
+   * - ``mkb_foe_estimator``
+     - 42,708
+     - 5,991
+     - 43.3 %
+     - +37.6
+     - +44.6
+     - +248.2
+     - +11.0
+     - 0
+     - pass
+     - 338, 105
+   * - ``mkb_nco``
+     - 2,887
+     - 328
+     - 49.4 %
+     - +96.0
+     - +14.2
+     - +300.8
+     - +13.2
+     - 0
+     - pass
+     - 169, 15
+   * - ``mkb_derotate``
+     - 14,879
+     - 1,954
+     - 44.9 %
+     - +179.2
+     - +46.2
+     - +320.3
+     - +5.7
+     - 0
+     - pass
+     - 297, 56
    * - ``mkb_ingress_deskew``
-     - 1,843
-     - 232
-     - 51.8 %
-     - +156.8
-     - +33.0
-     - +330.6
+     - 1,851
+     - 233
+     - 52.1 %
+     - +156.6
+     - +36.6
+     - +329.0
      - +10.4
      - 0
      - pass
-     - 56, 2
+     - 187, 5
    * - ``mkb_farrow``
-     - 12,402
-     - 1,827
-     - 43.1 %
-     - +95.5
-     - +18.5
+     - 12,601
+     - 1,841
+     - 43.4 %
+     - +95.3
+     - +37.7
      - +283.3
-     - +7.8
+     - +11.7
      - 0
      - pass
-     - 90, 14
+     - 295, 34
    * - ``mkb_ingress_dc``
-     - 1,968
-     - 246
-     - 53.9 %
-     - +126.0
-     - +26.9
-     - +322.0
+     - 2,081
+     - 254
+     - 55.6 %
+     - +123.7
+     - +19.7
+     - +312.8
+     - +20.2
+     - 0
+     - pass
+     - 174, 5
+   * - ``mkb_ingress_gain``
+     - 15,055
+     - 2,001
+     - 46.0 %
+     - +65.8
+     - +25.8
+     - +273.1
+     - +9.5
+     - 0
+     - pass
+     - 274, 44
+   * - ``mkb_ingress_loops``
+     - 8,231
+     - 1,213
+     - 43.3 %
+     - +49.0
+     - +38.0
+     - +261.3
+     - +11.5
+     - 0
+     - pass
+     - 173, 12
+   * - ``mkb_ingress_los``
+     - 5,442
+     - 806
+     - 44.0 %
+     - +182.1
+     - +45.9
+     - +327.3
      - +9.1
      - 0
      - pass
-     - 56, 2
-   * - ``mkb_ingress_gain``
-     - 14,807
-     - 1,984
-     - 45.6 %
-     - +66.2
-     - +18.5
-     - +286.2
-     - +4.6
-     - 0
-     - pass
-     - 145, 28
-   * - ``mkb_ingress_loops``
-     - 8,057
-     - 1,201
-     - 42.8 %
-     - +51.9
-     - +20.7
-     - +261.6
-     - +6.1
-     - 0
-     - pass
-     - 72, 8
-   * - ``mkb_ingress_los``
-     - 5,403
-     - 801
-     - 43.7 %
-     - +184.3
-     - +34.0
-     - +330.0
-     - +7.6
-     - 0
-     - pass
-     - 55, 5
+     - 149, 10
    * - ``mkb_eq_fir``
-     - 36,834
-     - 5,223
-     - 43.2 %
-     - +77.4
-     - +44.1
-     - +237.1
-     - +10.4
+     - 37,204
+     - 5,256
+     - 43.4 %
+     - +66.9
+     - +49.1
+     - +220.8
+     - +13.9
      - 0
      - pass
-     - 142, 21
+     - 370, 71
    * - ``mkb_eq_adapt_error``
-     - 15,820
-     - 2,179
-     - 44.8 %
-     - +91.9
-     - +23.7
-     - +292.8
-     - +5.4
-     - 0
-     - pass
-     - 91, 13
-   * - ``mkb_eq_adapt_power``
-     - 4,729
-     - 669
-     - 43.9 %
-     - +55.7
-     - +19.5
-     - +284.7
-     - +10.5
-     - 0
-     - pass
-     - 66, 30
-   * - ``mkb_eq_adapt_dd``
-     - 39,006
-     - 5,392
-     - 43.9 %
-     - +85.8
-     - +33.9
-     - +293.1
-     - +8.4
-     - 0
-     - pass
-     - 367, 112
-   * - ``mkb_eq_guard``
-     - 11,746
-     - 1,712
-     - 46.6 %
-     - +107.5
-     - +31.2
-     - +297.4
+     - 16,141
+     - 2,205
+     - 45.3 %
+     - +91.4
+     - +23.0
+     - +287.2
      - +8.9
      - 0
      - pass
-     - 63, 5
+     - 218, 36
+   * - ``mkb_eq_adapt_power``
+     - 4,752
+     - 670
+     - 44.0 %
+     - +53.4
+     - +44.7
+     - +278.5
+     - +10.6
+     - 0
+     - pass
+     - 170, 81
+   * - ``mkb_eq_adapt_dd``
+     - 39,461
+     - 5,415
+     - 44.1 %
+     - +86.8
+     - +40.7
+     - +274.6
+     - +10.9
+     - 0
+     - pass
+     - 449, 235
+   * - ``mkb_eq_guard``
+     - 11,911
+     - 1,720
+     - 46.8 %
+     - +107.6
+     - +37.2
+     - +297.5
+     - +11.5
+     - 0
+     - pass
+     - 201, 18
    * - ``mkb_eq_delay_line``
-     - 9,795
-     - 3,428
-     - 45.8 %
-     - +55.5
-     - +23.5
+     - 10,075
+     - 3,440
+     - 46.0 %
+     - +55.8
+     - +58.8
      - +263.7
-     - +18.5
+     - +27.5
      - 0
      - pass
-     - 59, 2
+     - 220, 3
    * - ``mkb_eq_adapt_grad``
-     - 48,569
-     - 6,805
-     - 42.6 %
-     - +17.9
-     - +33.3
-     - +274.1
-     - +16.8
-     - 0
-     - pass
-     - 225, 46
-   * - ``mkb_eq_adapt_update``
-     - 56,071
-     - 7,616
-     - 44.3 %
-     - +10.3
-     - +34.6
-     - +270.2
-     - +12.3
-     - 0
-     - pass
-     - 271, 42
-   * - ``mkb_cpr_alpha_table``
-     - 2,916
-     - 373
-     - 56.6 %
-     - −479.7
-     - +37.5
-     - −344.4
-     - +1.4
-     - 0
-     - pass
-     - 45, 19
-   * - ``mkb_cpr_terms``
-     - 18,764
-     - 2,623
+     - 49,626
+     - 6,879
      - 43.0 %
-     - +125.9
-     - +22.6
-     - +301.3
-     - +11.1
+     - +18.2
+     - +35.2
+     - +242.7
+     - +16.7
      - 0
      - pass
-     - 87, 18
+     - 479, 92
+   * - ``mkb_eq_adapt_update``
+     - 56,956
+     - 7,677
+     - 44.7 %
+     - +7.4
+     - +48.1
+     - +247.5
+     - +14.0
+     - 0
+     - pass
+     - 522, 114
+   * - ``mkb_cpr_terms``
+     - 18,973
+     - 2,640
+     - 43.3 %
+     - +125.8
+     - +37.3
+     - +298.7
+     - +11.6
+     - 0
+     - pass
+     - 266, 70
    * - ``mkb_cpr_scan``
-     - 10,193
-     - 1,412
-     - 45.6 %
-     - +77.5
-     - +20.8
-     - +289.1
-     - +6.1
+     - 10,375
+     - 1,426
+     - 46.1 %
+     - +77.6
+     - +22.0
+     - +284.6
+     - +7.6
      - 0
      - pass
-     - 71, 8
+     - 199, 34
    * - ``mkb_cpr_recursion``
-     - 11,495
-     - 1,577
-     - 45.9 %
-     - +97.3
-     - +19.5
-     - +297.9
-     - +6.2
+     - 11,725
+     - 1,595
+     - 46.4 %
+     - +96.6
+     - +19.6
+     - +287.1
+     - +8.0
      - 0
      - pass
-     - 74, 5
+     - 272, 26
    * - ``mkb_cpr_relative``
-     - 20,101
-     - 2,877
-     - 42.6 %
-     - +126.8
-     - +36.5
-     - +317.9
-     - +8.7
+     - 20,209
+     - 2,884
+     - 42.7 %
+     - +126.3
+     - +40.4
+     - +299.8
+     - +10.9
      - 0
      - pass
-     - 71, 24
+     - 316, 44
    * - ``mkb_cpr_normalize``
-     - 5,721
-     - 800
-     - 43.1 %
-     - +105.7
-     - +26.0
-     - +303.8
+     - 5,798
+     - 805
+     - 43.4 %
+     - +104.4
+     - +37.6
+     - +295.0
+     - +10.8
+     - 0
+     - pass
+     - 217, 18
+   * - ``mkb_cpr_hold``
+     - 1,068
+     - 118
+     - 74.6 %
+     - +137.1
+     - +32.8
+     - +319.9
+     - +11.3
+     - 0
+     - pass
+     - 104, 2
+   * - ``mkb_cpr_unwrap``
+     - 313
+     - 40
+     - 56.3 %
+     - +122.1
+     - +52.6
+     - +313.8
+     - +15.1
+     - 0
+     - pass
+     - 89, 2
+   * - ``mkb_cpr_fourth``
+     - 11,591
+     - 1,461
+     - 44.5 %
+     - +69.5
+     - +21.1
+     - +279.0
      - +9.0
      - 0
      - pass
-     - 46, 5
-   * - ``mkb_cpr_hold``
-     - 993
-     - 112
-     - 71.0 %
-     - +152.7
-     - +32.8
-     - +328.1
-     - −39.1
-     - 0
-     - pass
-     - 37, 0
-   * - ``mkb_cpr_unwrap``
-     - 305
-     - 39
-     - 55.5 %
-     - +122.4
-     - +52.8
-     - +314.9
-     - +12.5
-     - 0
-     - pass
-     - 37, 1
-   * - ``mkb_cpr_fourth``
-     - 11,367
-     - 1,444
-     - 44.0 %
-     - +69.1
-     - +21.1
-     - +287.8
-     - +6.5
-     - 0
-     - pass
-     - 58, 6
+     - 121, 11
    * - ``mkb_cpr_tentative``
-     - 57,230
-     - 8,111
-     - 42.9 %
-     - +61.7
-     - +36.0
-     - +271.6
-     - +9.8
+     - 58,020
+     - 8,169
+     - 43.2 %
+     - +54.4
+     - +42.4
+     - +258.8
+     - +11.0
      - 0
      - pass
-     - 284, 104
+     - 398, 236
    * - ``mkb_cpr_phasor``
-     - 89,452
-     - 12,404
-     - 43.4 %
-     - +66.3
-     - +36.3
-     - +276.4
-     - +9.1
+     - 91,007
+     - 12,523
+     - 43.8 %
+     - +65.8
+     - +37.8
+     - +260.8
+     - +10.4
      - 0
      - pass
-     - 516, 170
+     - 762, 163
    * - ``mkb_monitor``
-     - 9,671
-     - 1,362
-     - 49.0 %
+     - 9,857
+     - 1,378
+     - 49.6 %
      - +130.5
-     - +23.9
-     - +496.5
-     - +4.6
+     - +28.1
+     - +496.4
+     - +8.6
      - 0
      - pass
-     - 46, 11
+     - 105, 8
    * - ``mkb_foe``
-     - 7,678
-     - 1,040
-     - 57.8 %
-     - +770.7
-     - +11.6
-     - +803.8
-     - −16.4
+     - 7,496
+     - 1,037
+     - 57.6 %
+     - +710.5
+     - +22.1
+     - +776.3
+     - +6.4
      - 0
      - pass
-     - 43, 2
+     - 87, 5
    * - ``mkb_ingress``
-     - 4,451
-     - 599
-     - 58.9 %
-     - +273.7
-     - +35.4
-     - +710.0
-     - −25.5
+     - 4,579
+     - 629
+     - 61.9 %
+     - +273.9
+     - +17.3
+     - +709.6
+     - +8.6
      - 0
      - pass
-     - 40, 1
+     - 87, 6
    * - ``mkb_mimo_eq``
-     - 20,153
-     - 2,836
-     - 53.2 %
-     - +852.7
-     - +18.2
-     - +1009.7
-     - +4.6
+     - 20,654
+     - 2,870
+     - 53.8 %
+     - +852.4
+     - +17.3
+     - +1009.6
+     - +5.4
      - 0
      - pass
-     - 62, 9
+     - 164, 11
    * - ``mkb_eq_adapt``
-     - 59,625
-     - 8,347
-     - 46.1 %
-     - +136.8
-     - +37.6
-     - +530.8
+     - 60,925
+     - 8,427
+     - 46.5 %
+     - +136.7
+     - +37.9
+     - +511.2
      - +9.7
      - 0
      - pass
-     - 261, 52
+     - 309, 66
    * - ``mkb_cpr``
-     - 26,007
-     - 5,523
-     - 48.7 %
-     - +332.1
-     - +29.4
-     - +509.9
-     - +7.9
+     - 28,441
+     - 5,799
+     - 48.4 %
+     - +193.0
+     - +32.2
+     - +841.2
+     - +9.3
      - 0
      - pass
-     - 78, 5
-
-Five units fail. Four miss hold at BC, on paths from registers or the
-reset to outputs, which the repair at WC leaves short at the fast corner:
-``mkb_cpr_hold`` by 39.1 ps, the glue of ``mkb_ingress`` by 25.5 ps, the
-glue of ``mkb_foe`` by 16.4 ps (``srst_i`` passed on to a box) and
-``mkb_derotate`` by 0.9 ps. ``mkb_cpr_alpha_table`` misses setup by
-479.7 ps at WC and 344.4 ps at BC on its path from ``alpha_i`` to
-``switch_o``, which a part's budgets (inputs 60 %, outputs 30 %) leave no
-time for. In the synthesis of the large build it is built in the glue of
-the carrier recovery for that reason, but its layout at the test build takes
-it as a part.
-
-A second ``make pnr`` with hold repaired to 80 ps at WC, meant to cover the
-shorter paths from registers to outputs at BC, ended with 17 units failing
-(setup at WC by up to 24.5 ps in 11 of them, hold in 7), so the margin was
-set back to 10 ps.
+     - 168, 40
 
 The glue of ``mkb_eq_adapt`` (its ports with those of its parts) and of
 ``mkb_mimo_eq`` stopped at pin placement on every second track, and they

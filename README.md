@@ -178,14 +178,14 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | Real multipliers at the large build | equalizer 15,360, adaptation 4,549, carrier recovery 4,533 (about 35 per lane and polarization), ingress 3,332, frequency offset 1,668 (each half-product of the split derotation counts as one), on the RTL before the shifted seed and seed orientation for the adaptation | `make multipliers SYNTH_BUILD=large` |
 | Gate level: QPSK on the synthesized test-build netlist, stream port against the model's stream recorded by a passing RTL run | 23,668 of 23,668 clocks and 4,825 beats equal, BER 4.73e-4, on the netlist of the current RTL | `make gate-top-qpsk-cross` (outside CI) |
 | Gate level: control outputs of the test-build netlist of the current RTL started from unknown values, in the last clock of reset and 218 clocks after it | tvalid, tlast, pready, pslverr, irq_o and the PLL word known, ID read as in the register map | `make gate-reset-x` (outside CI) |
-| Layout of each unit at the test build to the routed design, timed at the slow and fast corners under the constraints of `syn/mkb.sdc` (composed hold budgets, uncertainty, drive and load), and the routed netlist proved equal to the RTL | one `make pnr PNR_JOBS=3 PNR_CORES=2` in 40 minutes on the current RTL but the adaptation's rewrite decode, whose update part and glue were laid out again alone, and the `mkb_cpr` glue, laid out again with the flattened equivalence form: 46 of 46 routed with no DRC violation and every routed netlist equivalent; 41 pass, with the worst setup slack +10.3 ps at WC (`mkb_eq_adapt_update`) and +237.1 ps at BC, the worst hold slack +14.1 ps at WC and +2.9 ps at BC; 5 fail (see Known issues); per unit in `doc/implementation.rst` | `make pnr`, `make pnr-mkb_eq_adapt_update`, `make pnr-mkb_eq_adapt`, `make pnr-mkb_cpr` |
+| Layout of each unit at the test build to the routed design, timed at the slow and fast corners under the constraints of `syn/mkb.sdc` (composed hold budgets, uncertainty, drive and load), and the routed netlist proved equal to the RTL | one `make pnr PNR_JOBS=3 PNR_CORES=2 PNR_FREE_GB=8` in 95 minutes on the current RTL, with hold repaired at both corners and again after the detailed route, and `mkb_cpr_alpha_table` laid out in the `mkb_cpr` glue: 45 of 45 pass, routed with no DRC violation and every routed netlist equivalent; worst setup slack +7.4 ps at WC (`mkb_eq_adapt_update`) and +220.8 ps at BC, worst hold slack +14.2 ps at WC and +5.4 ps at BC (`mkb_mimo_eq` glue); per unit in `doc/implementation.rst` | `make pnr` |
 
 ## Release status
 
 This tree is not release 1.0. Every feature of the requirements is in the RTL and compared bit exact at the top level of every build, but the release gate does not hold, for these reasons, each detailed under Known issues:
 
 - The large build, the product, is synthesized by unit with port budgets that compose. Under the constraints' clock uncertainty the top with its nine boxes meets 575 MHz by 5 ps by the layout estimate, but seven units or parts miss, by 10 to 148 ps.
-- The layout of the units at the test build (`make pnr`) under the composed hold budgets, uncertainty, drive and load fails timing in five of 46 units, and the gate-level runs were not repeated on this RTL.
+- The gate-level runs were not repeated on this RTL.
 - At the large build a channel with polarization-dependent loss can lock with one polarization mixed (`test-top-dd-settle`), the timing-restart case misses target (c) at the small and large builds, and the longer DD state moves lock past the cycle budgets of the singularity and joint-mode cases there.
 
 ## Known issues
@@ -193,7 +193,7 @@ This tree is not release 1.0. Every feature of the requirements is in the RTL an
 Tests that fail today stay in `make test` and are listed here; the test runner reports them as known failures.
 
 - Timing at 575 MHz by the synthesis layout estimate (implementation chapter, Units at the large build). The large build is synthesized by unit in one `make synth SYNTH_BUILD=large`, because a flat run does not fit in the machine's 24 GiB: every unit and part alone, the equalizer and the carrier recovery glue with their parts as boxes, and the top with nine units as boxes, each port with one budget written in `syn/mkb.sdc`. The constraints now hold 35 ps of setup uncertainty for the clock's jitter, a driving cell and a load on every port. On the current RTL the top meets by 5 ps, and seven runs miss: `mkb_foe` by 148 ps, `mkb_cpr_phasor` by 102 ps, `mkb_eq_adapt` by 80 ps, `mkb_monitor` by 53 ps, `mkb_ted` by 21 ps, `mkb_ingress` by 16 ps and `mkb_mimo_eq` by 10 ps (12,932,351 cells, 1,966,773 µm²). Without the uncertainty, on the RTL before this round, the top met by 20 ps and only `mkb_cpr_phasor` (−42), `mkb_eq_adapt` (−45) and `mkb_ted` (−19) missed. The new misses have not been traced. The whole small build met by 61 ps (`make synth SYNTH_BUILD=small`, 3,679,220 cells, 570,646 µm², peak 10.8 GB) on an earlier RTL without the uncertainty, and was not run again.
-- Layout at the test build (`make pnr`) under the composed hold budgets (output minimum delay −117 ps against an input credit of +87 ps), 35 ps of setup and 15 ps of hold uncertainty, a driving cell and a load: all 46 units, parts and glues are routed with no DRC violation and every routed netlist is equivalent, but five fail timing. Four miss hold at the fast corner on paths from registers or the reset to outputs, because the flow repairs hold at the slow corner: `mkb_cpr_hold` −39.1 ps, the `mkb_ingress` glue −25.5 ps, the `mkb_foe` glue −16.4 ps and `mkb_derotate` −0.9 ps. `mkb_cpr_alpha_table` misses setup by 479.7 ps on its path from `alpha_i` to `switch_o`, which the budgets of a part leave no time for (the synthesis of the large build builds it in the carrier recovery glue for that reason). A second run with hold repaired to 80 ps at the slow corner left 17 units failing and was not kept. The 30 ps of skew between separately built clock trees that the hold budgets allow is a requirement on the top's clock distribution, which no layout of a whole build checks.
+- Layout at the test build (`make pnr`) under the composed hold budgets (output minimum delay −117 ps against an input credit of +87 ps), 35 ps of setup and 15 ps of hold uncertainty, a driving cell and a load: all 45 units, parts and glues pass at both corners (worst hold slack +5.4 ps at BC). The layout is made unit by unit at the test build only, and the 30 ps of skew between separately built clock trees that the hold budgets allow is a requirement on the top's clock distribution, which no layout of a whole build checks.
 - At the large build DD now lasts `DD_SETTLE` + `ACQ_DD_BLOCKS` = 133 + 192 blocks (acquisition chapter, DD length), so LOCKED starts on DD-updated taps, but `test-top-dd-settle` fails there on seeds 2, 3 and 4. On seed 3 a channel with 2.5 dB of polarization-dependent loss locks mixed and stays so: its X polarization carries 4,394 to 5,328 bit errors per superframe of 15,872 in all 16 counted superframes, with `MON_SNR` about 10 dB on X, and lock is never lost. On seeds 2 and 4 one such channel does not lock within 2^17 symbols and a superframe of its software reset, as on the RTL before this change (seeds 3 and 4 there). The case passes at the test and small builds, and the six 16-QAM acquisitions of its first part had no bit error at the large build before or after the change. A DD state of 1,024 blocks cleaned every channel in an earlier measurement, but would break target (c). The 261 blocks added at the large build also move lock past the cycle budgets of tests that count from reset: `test-top-singular` fails on seeds 2 and 4 (after one guard restart DD is still running when its 2^17-symbol check, counted from reset, ends), and `test-top-joint-r2` on seed 1 and `test-top-joint-entry-y-slip` on seeds 1 to 3 reach their cycle watchdogs; each passed at the large build on the RTL before. After lock the frequency-offset step also rises by 300 to 1,080 NCO units for 8 to 12 superframes before it returns; the cause has not been found.
 - The seed orientation is chosen from fourth moments summed over TIMING on 4 lanes at the test and small builds and 16 at the large build. Over 150 channels per build it took the channel's best orientation 137 to 139 times and never left an output within 0.148 of an equal split, and every channel locked in its first attempt, but the block's estimate is noisier than an ideal float simulation of the same statistic (at 4 lanes at the large build one channel took an orientation 0.059 from an equal split), which has not been traced. `test-eq-adapt-large` (outside CI) is bit exact but fails its stimulus check, because 50,000 clocks give only two tone checks and no halving of the offset sum.
 - Early losses (a LOCKED visit whose first pilot window fails) are counted in `CNT_EARLY_LOSSES`, and the cycle through the seed orientations that a channel would make if every orientation failed its first window has no bound across attempts (acquisition chapter). A slip count in the first window was tried as a second early-loss test and removed, because at 15 dB with σp² 1e-3 a separated 16-QAM channel slips as often as a mixed one at 18 dB.
