@@ -90,9 +90,9 @@ class Build:
         # Turn of the seed orientation (0 diagonal, 1 real, 2 complex
         # rotation by 45 degrees), which acquisition advances after a failed
         # attempt. seed_choice starts the turn from the orientation whose
-        # first row has the smallest fourth moment over TIMING, summed over the
-        # last fourth_lanes lanes as the block does, and without it the turn is
-        # the orientation.
+        # first row has the smallest fourth moment over its squared power in
+        # TIMING, summed over the last fourth_lanes lanes as the block does,
+        # and without it the turn is the orientation.
         self.seed_orientation = 0
         self.seed_choice = True
         self.fourth_lanes = pick(4, 4, 16)
@@ -407,7 +407,7 @@ def back_end(build, modulation, x, alpha, window, keep=None):
     if build.seed_choice:
         beats = timing[:, :, -2 * build.fourth_lanes :]
         rows = (beats[0], (beats[0] - beats[1]) / math.sqrt(2), (beats[0] - 1j * beats[1]) / math.sqrt(2))
-        fourth = [np.sum(np.abs(row) ** 4) for row in rows]
+        fourth = [np.sum(np.abs(row) ** 4) / max(np.sum(np.abs(row) ** 2), 1e-30) ** 2 for row in rows]
         orientation = (int(np.argmin(fourth)) + build.seed_orientation) % 3
     bank = oriented_seed(bank, orientation)
     changes = {}

@@ -129,6 +129,10 @@ class EqAdaptModel {
   static constexpr int kSeedRows = 3;
   static constexpr int kPowerShift = 8;
   static constexpr int kFourthSumW = 40;
+  static constexpr int kPowerSumW = 32;
+  static constexpr int kFourthNormW = 16;
+  static constexpr int kPowerNormW = 12;
+  static constexpr int kSquareNormW = 16;
   static constexpr int kFourthLanes = kLanes > 16 ? 16 : kSeedLanes;
   static constexpr int kFourthTake = 5 + log2_exact(2 * kFourthLanes);
 
@@ -338,15 +342,25 @@ class EqAdaptModel {
     seed_ready_ = 0;
     seed_source_ = Cplx{};
     fourth_sums_ = {};
+    power_sums_ = {};
     fourth_terms_.clear();
+    fourth_held_ = {};
+    power_held_ = {};
+    fourth_shift_ = power_shift_ = 0;
+    fourth_norm_ = {};
+    power_norm_ = {};
+    fourth_wait_ = {};
+    square_norm_ = {};
+    cross_ = {};
     real_below_diagonal_ = complex_below_diagonal_ = complex_below_real_ = false;
     best_ = kSeedDiagonal;
   }
 
-  // |u|^4 of the first rows x, x - y and x - jy over the last lanes, each
-  // |u|^2 taken in the scale of |x - y|^2 and shifted down before squaring
-  static std::array<int64_t, kSeedRows> fourth_terms(const InBeat& in) {
+  // |u|^4 and |u|^2 of the first rows x, x - y and x - jy over the last
+  // lanes, each |u|^2 taken in the scale of |x - y|^2 and shifted down
+  static std::array<int64_t, kSeedRows> fourth_terms(const InBeat& in, std::array<int64_t, kSeedRows>& levels) {
     std::array<int64_t, kSeedRows> sum{};
+    levels = {};
     for (int s = kSamples - 2 * kFourthLanes; s < kSamples; ++s) {
       const Cplx& x = in.sample[0][s];
       const Cplx& y = in.sample[1][s];
@@ -357,40 +371,74 @@ class EqAdaptModel {
       for (int row = 0; row < kSeedRows; ++row) {
         const int64_t level = row == kSeedDiagonal ? power[row] >> (kPowerShift - 1) : power[row] >> kPowerShift;
         sum[row] += level * level;
+        levels[row] += level;
       }
     }
     return sum;
   }
 
+  // shift that leaves the largest of the ORed values in width bits
+  static int norm_shift(int64_t ored, int width) {
+    int length = 0;
+    while (length < 63 && (ored >> length) != 0) ++length;
+    return length > width ? length - width : 0;
+  }
+
   // Sums of the orientations, halved together once one reaches a quarter of
-  // the range. The compare and the choice each take one clock.
+  // its range, compared by F / P^2: one clock each for the common shifts, the
+  // normalized sums, the squared powers, the cross products, the compare and
+  // the choice.
   void estimate_orientation(const InBeat& in, const Controls& ctl) {
     if (complex_below_diagonal_ && complex_below_real_) {
       best_ = kSeedComplex;
     } else {
       best_ = real_below_diagonal_ ? kSeedReal : kSeedDiagonal;
     }
-    real_below_diagonal_ = fourth_sums_[kSeedReal] < fourth_sums_[kSeedDiagonal];
-    complex_below_diagonal_ = fourth_sums_[kSeedComplex] < fourth_sums_[kSeedDiagonal];
-    complex_below_real_ = fourth_sums_[kSeedComplex] < fourth_sums_[kSeedReal];
+    real_below_diagonal_ = cross_[kSeedReal][kSeedDiagonal] < cross_[kSeedDiagonal][kSeedReal];
+    complex_below_diagonal_ = cross_[kSeedComplex][kSeedDiagonal] < cross_[kSeedDiagonal][kSeedComplex];
+    complex_below_real_ = cross_[kSeedComplex][kSeedReal] < cross_[kSeedReal][kSeedComplex];
+    for (int a = 0; a < kSeedRows; ++a)
+      for (int b = 0; b < kSeedRows; ++b) cross_[a][b] = fourth_wait_[a] * square_norm_[b];
+    for (int row = 0; row < kSeedRows; ++row) {
+      fourth_wait_[row] = fourth_norm_[row];
+      square_norm_[row] = (power_norm_[row] * power_norm_[row]) >> (2 * kPowerNormW - kSquareNormW);
+    }
+    for (int row = 0; row < kSeedRows; ++row) {
+      fourth_norm_[row] = (fourth_held_[row] >> fourth_shift_) & ((int64_t{1} << kFourthNormW) - 1);
+      power_norm_[row] = (power_held_[row] >> power_shift_) & ((int64_t{1} << kPowerNormW) - 1);
+    }
+    int64_t fourth_ored = 0, power_ored = 0;
+    for (int row = 0; row < kSeedRows; ++row) {
+      fourth_ored |= fourth_sums_[row];
+      power_ored |= power_sums_[row];
+    }
+    fourth_held_ = fourth_sums_;
+    power_held_ = power_sums_;
+    fourth_shift_ = norm_shift(fourth_ored, kFourthNormW);
+    power_shift_ = norm_shift(power_ored, kPowerNormW);
 
     if (!fourth_terms_.empty() && fourth_terms_.front().due == cycle_) {
       const FourthTerm term = fourth_terms_.front();
       fourth_terms_.pop_front();
       const int64_t top = int64_t{1} << (kFourthSumW - 2);
+      const int64_t power_top = int64_t{1} << (kPowerSumW - 2);
       bool halve = false;
       for (int64_t sum : fourth_sums_) halve = halve || sum >= top;
+      for (int64_t sum : power_sums_) halve = halve || sum >= power_top;
       for (int row = 0; row < kSeedRows; ++row) {
         int64_t kept = fourth_sums_[row];
+        int64_t power_kept = power_sums_[row];
         if (term.restart) {
-          kept = 0;
+          kept = power_kept = 0;
         } else if (halve) {
           kept >>= 1;
+          power_kept >>= 1;
         }
         if (term.take) {
           fourth_sums_[row] = kept + term.sum[row];
+          power_sums_[row] = power_kept + term.power[row];
         } else if (term.restart) {
-          fourth_sums_[row] = 0;
+          fourth_sums_[row] = power_sums_[row] = 0;
         }
       }
       if (term.take && halve && !term.restart) ++fourth_halvings_;
@@ -400,7 +448,7 @@ class EqAdaptModel {
     term.due = cycle_ + kFourthTake;
     term.take = in.valid && ctl.seed_estimate;
     term.restart = ctl.seed_restart;
-    if (term.take) term.sum = fourth_terms(in);
+    if (term.take) term.sum = fourth_terms(in, term.power);
     if (term.take || term.restart) fourth_terms_.push_back(term);
   }
 
@@ -878,9 +926,20 @@ class EqAdaptModel {
     bool take = false;
     bool restart = false;
     std::array<int64_t, kSeedRows> sum{};
+    std::array<int64_t, kSeedRows> power{};
   };
   std::deque<FourthTerm> fourth_terms_;
   std::array<int64_t, kSeedRows> fourth_sums_{};
+  std::array<int64_t, kSeedRows> power_sums_{};
+  std::array<int64_t, kSeedRows> fourth_held_{};
+  std::array<int64_t, kSeedRows> power_held_{};
+  int fourth_shift_ = 0;
+  int power_shift_ = 0;
+  std::array<int64_t, kSeedRows> fourth_norm_{};
+  std::array<int64_t, kSeedRows> power_norm_{};
+  std::array<int64_t, kSeedRows> fourth_wait_{};
+  std::array<int64_t, kSeedRows> square_norm_{};
+  std::array<std::array<int64_t, kSeedRows>, kSeedRows> cross_{};
   bool real_below_diagonal_ = false;
   bool complex_below_diagonal_ = false;
   bool complex_below_real_ = false;

@@ -56,6 +56,14 @@ module mkb_eq_seed
   localparam int unsigned ROW_TERMS = 2 * FOURTH_LANES;
   localparam int unsigned FOURTH_BEAT_W = FOURTH_W + $clog2(ROW_TERMS) + 1;
   localparam int unsigned FOURTH_SUM_W = 40;
+  localparam int unsigned POWER_BEAT_W = LEVEL_W + $clog2(ROW_TERMS) + 1;
+  localparam int unsigned POWER_SUM_W = 32;
+  localparam int unsigned FOURTH_NORM_W = 16;
+  localparam int unsigned POWER_NORM_W = 12;
+  localparam int unsigned SQUARE_NORM_W = 16;
+  localparam int unsigned CROSS_W = FOURTH_NORM_W + SQUARE_NORM_W;
+  localparam int unsigned FOURTH_SHIFT_W = $clog2(FOURTH_SUM_W - FOURTH_NORM_W + 1);
+  localparam int unsigned POWER_SHIFT_W = $clog2(POWER_SUM_W - POWER_NORM_W + 1);
   localparam int unsigned FOURTH_STAGES = 5 + $clog2(ROW_TERMS);
 
   typedef logic signed [SEED_SUM_W-1:0] sum_t;
@@ -64,6 +72,7 @@ module mkb_eq_seed
   typedef logic signed [SCALED_W-1:0] scaled_t;
 
   typedef logic [FOURTH_SUM_W-1:0] fourth_sum_t;
+  typedef logic [POWER_SUM_W-1:0] power_sum_t;
 
   typedef struct packed {
     logic signed [ROW_W-1:0] re;
@@ -93,6 +102,16 @@ module mkb_eq_seed
     logic [2:0] index;
     index = 3'(from) + 3'(steps);
     return seed_orientation_e'(index >= 3'd3 ? 2'(index - 3'd3) : 2'(index));
+  endfunction
+
+  // shift that leaves the largest of the ORed values in width bits
+  function automatic int unsigned norm_shift(logic [FOURTH_SUM_W-1:0] ored, int unsigned width);
+    int unsigned shift;
+    shift = 0;
+    for (int unsigned bit_index = 0; bit_index < FOURTH_SUM_W; bit_index++) begin
+      if (ored[bit_index] && bit_index >= width) shift = bit_index + 1 - width;
+    end
+    return shift;
   endfunction
 
   function automatic coef_value_t round_scaled(scaled_t value);
@@ -373,6 +392,7 @@ module mkb_eq_seed
   logic [ROWS-1:0][ROW_TERMS-1:0][ROW_POWER_W-1:0] square_im_q;
   logic [ROWS-1:0][ROW_TERMS-1:0][LEVEL_W-1:0] level_q;
   logic [ROWS-1:0][ROW_TERMS-1:0][FOURTH_BEAT_W-1:0] fourth_term_q;
+  logic [ROWS-1:0][ROW_TERMS-1:0][POWER_BEAT_W-1:0] power_term_q;
 
   always_ff @(posedge clk_i) begin
     for (int index = 0; index < ROW_TERMS; index++) begin
@@ -417,11 +437,13 @@ module mkb_eq_seed
     for (int row = 0; row < ROWS; row++) begin
       for (int index = 0; index < ROW_TERMS; index++) begin
         fourth_term_q[row][index] <= level_q[row][index] * level_q[row][index];
+        power_term_q[row][index]  <= POWER_BEAT_W'(level_q[row][index]);
       end
     end
   end
 
   logic [ROWS-1:0][FOURTH_BEAT_W-1:0] fourth_beat;
+  logic [ROWS-1:0][ POWER_BEAT_W-1:0] power_beat;
 
   for (genvar row = 0; row < ROWS; row++) begin : g_row
     mkb_adder_tree #(
@@ -432,11 +454,23 @@ module mkb_eq_seed
         .term_i(fourth_term_q[row]),
         .sum_o (fourth_beat[row])
     );
+
+    mkb_adder_tree #(
+        .INPUTS(ROW_TERMS),
+        .WIDTH (POWER_BEAT_W)
+    ) u_tree_power (
+        .clk_i (clk_i),
+        .term_i(power_term_q[row]),
+        .sum_o (power_beat[row])
+    );
   end
 
-  // fourth-moment sums, halved together so that their order is kept
+  // fourth-moment and power sums, halved together so that the ratios keep
+  // their order
   fourth_sum_t [ROWS-1:0] fourth_q;
   fourth_sum_t [ROWS-1:0] fourth_kept;
+  power_sum_t [ROWS-1:0] power_q;
+  power_sum_t [ROWS-1:0] power_kept;
   logic fourth_take;
   logic fourth_restart;
   logic fourth_halve;
@@ -448,29 +482,132 @@ module mkb_eq_seed
     fourth_halve = 1'b0;
     for (int row = 0; row < ROWS; row++) begin
       fourth_halve |= fourth_q[row][FOURTH_SUM_W-1:FOURTH_SUM_W-2] != '0;
+      fourth_halve |= power_q[row][POWER_SUM_W-1:POWER_SUM_W-2] != '0;
     end
     for (int row = 0; row < ROWS; row++) begin
-      if (fourth_restart) fourth_kept[row] = '0;
-      else if (fourth_halve) fourth_kept[row] = fourth_q[row] >> 1;
-      else fourth_kept[row] = fourth_q[row];
+      if (fourth_restart) begin
+        fourth_kept[row] = '0;
+        power_kept[row]  = '0;
+      end else if (fourth_halve) begin
+        fourth_kept[row] = fourth_q[row] >> 1;
+        power_kept[row]  = power_q[row] >> 1;
+      end else begin
+        fourth_kept[row] = fourth_q[row];
+        power_kept[row]  = power_q[row];
+      end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fourth_q <= '0;
+      power_q  <= '0;
     end else if (srst_i) begin
       fourth_q <= '0;
+      power_q  <= '0;
     end else if (fourth_take) begin
       for (int row = 0; row < ROWS; row++) begin
         fourth_q[row] <= fourth_kept[row] + FOURTH_SUM_W'(fourth_beat[row]);
+        power_q[row]  <= power_kept[row] + POWER_SUM_W'(power_beat[row]);
       end
     end else if (fourth_restart) begin
       fourth_q <= '0;
+      power_q  <= '0;
     end
   end
 
-  // orientation of the smallest sum, the earlier one on a tie
+  // Rows of unequal power, as polarization-dependent loss makes them, are
+  // compared by F / P^2, so that a weak row does not win on its power alone.
+  // Each set of three sums takes one common shift, which keeps the ratios.
+  fourth_sum_t [ROWS-1:0] fourth_held_q;
+  power_sum_t [ROWS-1:0] power_held_q;
+  logic [FOURTH_SHIFT_W-1:0] fourth_shift_q;
+  logic [POWER_SHIFT_W-1:0] power_shift_q;
+  logic [ROWS-1:0][FOURTH_NORM_W-1:0] fourth_norm_q;
+  logic [ROWS-1:0][POWER_NORM_W-1:0] power_norm_q;
+  logic [ROWS-1:0][FOURTH_NORM_W-1:0] fourth_wait_q;
+  logic [ROWS-1:0][SQUARE_NORM_W-1:0] square_norm_q;
+  logic [CROSS_W-1:0] real_diagonal_q;
+  logic [CROSS_W-1:0] diagonal_real_q;
+  logic [CROSS_W-1:0] complex_diagonal_q;
+  logic [CROSS_W-1:0] diagonal_complex_q;
+  logic [CROSS_W-1:0] complex_real_q;
+  logic [CROSS_W-1:0] real_complex_q;
+  logic [2*POWER_NORM_W-1:0] power_square[ROWS];
+  fourth_sum_t fourth_ored;
+  fourth_sum_t power_ored;
+
+  always_comb begin
+    fourth_ored = '0;
+    power_ored  = '0;
+    for (int row = 0; row < ROWS; row++) begin
+      fourth_ored |= fourth_q[row];
+      power_ored |= FOURTH_SUM_W'(power_q[row]);
+      power_square[row] = power_norm_q[row] * power_norm_q[row];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fourth_held_q <= '0;
+      power_held_q <= '0;
+      fourth_shift_q <= '0;
+      power_shift_q <= '0;
+      fourth_norm_q <= '0;
+      power_norm_q <= '0;
+      fourth_wait_q <= '0;
+      square_norm_q <= '0;
+      real_diagonal_q <= '0;
+      diagonal_real_q <= '0;
+      complex_diagonal_q <= '0;
+      diagonal_complex_q <= '0;
+      complex_real_q <= '0;
+      real_complex_q <= '0;
+    end else if (srst_i) begin
+      fourth_held_q <= '0;
+      power_held_q <= '0;
+      fourth_shift_q <= '0;
+      power_shift_q <= '0;
+      fourth_norm_q <= '0;
+      power_norm_q <= '0;
+      fourth_wait_q <= '0;
+      square_norm_q <= '0;
+      real_diagonal_q <= '0;
+      diagonal_real_q <= '0;
+      complex_diagonal_q <= '0;
+      diagonal_complex_q <= '0;
+      complex_real_q <= '0;
+      real_complex_q <= '0;
+    end else begin
+      // common shifts
+      fourth_held_q  <= fourth_q;
+      power_held_q   <= power_q;
+      fourth_shift_q <= FOURTH_SHIFT_W'(norm_shift(fourth_ored, FOURTH_NORM_W));
+      power_shift_q  <= POWER_SHIFT_W'(norm_shift(power_ored, POWER_NORM_W));
+
+      // normalized sums
+      for (int row = 0; row < ROWS; row++) begin
+        fourth_norm_q[row] <= FOURTH_NORM_W'(fourth_held_q[row] >> fourth_shift_q);
+        power_norm_q[row]  <= POWER_NORM_W'(power_held_q[row] >> power_shift_q);
+      end
+
+      // squared powers
+      for (int row = 0; row < ROWS; row++) begin
+        fourth_wait_q[row] <= fourth_norm_q[row];
+        square_norm_q[row] <= SQUARE_NORM_W'(power_square[row] >> (2 * POWER_NORM_W - SQUARE_NORM_W));
+      end
+
+      // cross products
+      real_diagonal_q <= fourth_wait_q[SEED_REAL] * square_norm_q[SEED_DIAGONAL];
+      diagonal_real_q <= fourth_wait_q[SEED_DIAGONAL] * square_norm_q[SEED_REAL];
+      complex_diagonal_q <= fourth_wait_q[SEED_COMPLEX] * square_norm_q[SEED_DIAGONAL];
+      diagonal_complex_q <= fourth_wait_q[SEED_DIAGONAL] * square_norm_q[SEED_COMPLEX];
+      complex_real_q <= fourth_wait_q[SEED_COMPLEX] * square_norm_q[SEED_REAL];
+      real_complex_q <= fourth_wait_q[SEED_REAL] * square_norm_q[SEED_COMPLEX];
+    end
+  end
+
+  // orientation of the smallest ratio, the earlier one on a tie
   logic real_below_diagonal_q;
   logic complex_below_diagonal_q;
   logic complex_below_real_q;
@@ -489,9 +626,9 @@ module mkb_eq_seed
       complex_below_real_q <= 1'b0;
       best_q <= SEED_DIAGONAL;
     end else begin
-      real_below_diagonal_q <= fourth_q[SEED_REAL] < fourth_q[SEED_DIAGONAL];
-      complex_below_diagonal_q <= fourth_q[SEED_COMPLEX] < fourth_q[SEED_DIAGONAL];
-      complex_below_real_q <= fourth_q[SEED_COMPLEX] < fourth_q[SEED_REAL];
+      real_below_diagonal_q <= real_diagonal_q < diagonal_real_q;
+      complex_below_diagonal_q <= complex_diagonal_q < diagonal_complex_q;
+      complex_below_real_q <= complex_real_q < real_complex_q;
       if (complex_below_diagonal_q && complex_below_real_q) best_q <= SEED_COMPLEX;
       else if (real_below_diagonal_q) best_q <= SEED_REAL;
       else best_q <= SEED_DIAGONAL;
@@ -542,8 +679,10 @@ module mkb_eq_seed
   `MKB_ASSERT(restart_clears, $past(restart && !take && !srst_i)
                               |-> sum_re_q == '0 && sum_im_q == '0, clk_i, rst_ni)
   `MKB_ASSERT_INIT(fourth_beat_fits_sum, FOURTH_BEAT_W <= FOURTH_SUM_W - 2)
+  `MKB_ASSERT_INIT(power_beat_fits_sum, POWER_BEAT_W <= POWER_SUM_W - 2)
+  `MKB_ASSERT_INIT(power_fits_ored, POWER_SUM_W <= FOURTH_SUM_W)
   `MKB_ASSERT(fourth_restart_clears, $past(fourth_restart && !fourth_take && !srst_i)
-                                     |-> fourth_q == '0, clk_i, rst_ni)
+                                     |-> fourth_q == '0 && power_q == '0, clk_i, rst_ni)
   `MKB_ASSERT(best_is_orientation, best_q != 2'd3, clk_i, rst_ni)
   `MKB_ASSERT_KNOWN(control_known, {valid_i, estimate_i, restart_i, orientation_i}, clk_i, rst_ni)
 
