@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <cmath>
+#include <complex>
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
@@ -130,6 +131,12 @@ int main(int argc, char** argv) {
   double tone_turns = 0.0;
   double tone_amplitude[kPols] = {};
   double tone_offset[kPols] = {};
+  // A quiet tone carries two sources of the same frequency, the second with
+  // a phase drawn anew for every beat, mixed by a unitary matrix of angle
+  // mix_angle and phase mix_phase. A loud one is the same tone on both inputs.
+  bool tone_mixed = false;
+  double mix_angle = 0.0;
+  double mix_phase = 0.0;
   int64_t check_cycle = -1, tone_checks = 0, shifts_seen = 0;
   int tone_orientation = 0;
   int64_t orientation_checks[3] = {};
@@ -199,9 +206,12 @@ int main(int argc, char** argv) {
       tone_left = tone_checked ? estimate_left + 40 : 0;
       tone_turns = std::uniform_real_distribution<double>(-0.45, 0.45)(stim.rng);
       for (int pol = 0; pol < kPols; ++pol) {
-        tone_amplitude[pol] = static_cast<double>(loud ? stim.uniform(490, 505) : stim.uniform(60, 500));
+        tone_amplitude[pol] = static_cast<double>(loud ? stim.uniform(490, 505) : stim.uniform(60, 350));
         tone_offset[pol] = std::uniform_real_distribution<double>(0, 6.283185307179586)(stim.rng);
       }
+      tone_mixed = !loud;
+      mix_angle = std::uniform_real_distribution<double>(0, 1.5707963267948966)(stim.rng);
+      mix_phase = std::uniform_real_distribution<double>(0, 6.283185307179586)(stim.rng);
       ctl.seed_restart = tone_checked || stim.chance(0.5);
       episode_clean = tone_checked;
       tone_orientation = static_cast<int>(stim.uniform(0, 2));
@@ -294,9 +304,21 @@ int main(int argc, char** argv) {
       need_restart = false;
       in.tag = next_tag;
       next_tag += kLanes;
+      const double beat_phase = std::uniform_real_distribution<double>(0, 6.283185307179586)(stim.rng);
       for (int pol = 0; pol < kPols; ++pol) {
         for (int s = 0; s < kSamples; ++s) {
-          if (tone_left > 0) {
+          if (tone_left > 0 && tone_mixed) {
+            const double base = M_PI * tone_turns * (2.0 * in.tag + s);
+            const std::complex<double> first = std::polar(1.0, base + tone_offset[0]);
+            const std::complex<double> second = std::polar(1.0, base + tone_offset[1] + beat_phase);
+            const double c = std::cos(mix_angle);
+            const double t = std::sin(mix_angle);
+            const std::complex<double> value =
+                tone_amplitude[0] * (pol == 0 ? c * first - t * std::polar(1.0, -mix_phase) * second
+                                              : t * std::polar(1.0, mix_phase) * first + c * second);
+            in.sample[pol][s].re = std::lround(value.real()) + stim.uniform(-3, 3);
+            in.sample[pol][s].im = std::lround(value.imag()) + stim.uniform(-3, 3);
+          } else if (tone_left > 0) {
             const double angle = M_PI * tone_turns * (2.0 * in.tag + s) + tone_offset[pol];
             in.sample[pol][s].re = std::lround(tone_amplitude[pol] * std::cos(angle)) + stim.uniform(-3, 3);
             in.sample[pol][s].im = std::lround(tone_amplitude[pol] * std::sin(angle)) + stim.uniform(-3, 3);
@@ -452,23 +474,33 @@ int main(int argc, char** argv) {
       nontrivial_loads += differs;
     }
     // The shifted seed of a clean tone, against h[d] exp(j pi f d) rounded.
-    // The tone fixes |u|^2 of each first row x, x - y and x - jy, so the
-    // orientation of the smallest fourth moment comes from the amplitudes and
-    // the phase between the polarizations. Near a tie either orientation of
-    // the two smallest is accepted.
+    // A first row u = a·s1 + b·s2 of the quiet tone has the normalized fourth
+    // moment E|u|^4 / (E|u|^2)^2 = 1 + 2·p·(1 - p), p = |a|^2 / (|a|^2 + |b|^2),
+    // so the orientation comes from the mixing. Every orientation within 0.1
+    // of the smallest is accepted, as the beat phases are a finite sample. The
+    // rows of the loud tone have constant modulus and tie, so any is accepted.
     if (cycle == check_cycle && episode_clean) {
       episode_clean = false;
       ++tone_checks;
       if (!dut->coef_load_o) report("load of the shifted seed", cycle, 0, 1);
-      const double ax = tone_amplitude[0];
-      const double ay = tone_amplitude[1];
-      const double between = tone_offset[0] - tone_offset[1];
-      const double row_power[3] = {2.0 * ax * ax, ax * ax + ay * ay - 2.0 * ax * ay * std::cos(between),
-                                   ax * ax + ay * ay - 2.0 * ax * ay * std::sin(between)};
+      const double c = std::cos(mix_angle);
+      const double t = std::sin(mix_angle);
+      const std::complex<double> mix[2][2] = {{c, -t * std::polar(1.0, -mix_phase)},
+                                              {t * std::polar(1.0, mix_phase), c}};
+      const std::complex<double> rows[3][2] = {{1.0, 0.0}, {M_SQRT1_2, -M_SQRT1_2},
+                                               {M_SQRT1_2, std::complex<double>(0.0, -M_SQRT1_2)}};
+      double moment[3];
+      for (int row = 0; row < 3; ++row) {
+        const std::complex<double> a = rows[row][0] * mix[0][0] + rows[row][1] * mix[1][0];
+        const std::complex<double> b = rows[row][0] * mix[0][1] + rows[row][1] * mix[1][1];
+        const double p = std::norm(a) / (std::norm(a) + std::norm(b));
+        moment[row] = tone_mixed ? 1.0 + 2.0 * p * (1.0 - p) : 1.0;
+      }
       int order[3] = {0, 1, 2};
-      std::sort(order, order + 3, [&](int a, int b) { return row_power[a] < row_power[b]; });
+      std::sort(order, order + 3, [&](int a, int b) { return moment[a] < moment[b]; });
       std::vector<int> candidates = {order[0]};
-      if (row_power[order[1]] < 1.1 * row_power[order[0]] + 200.0) candidates.push_back(order[1]);
+      for (int rank = 1; rank < 3; ++rank)
+        if (moment[order[rank]] < moment[order[0]] + 0.1) candidates.push_back(order[rank]);
       auto differences = [&](int orientation) {
         int count = 0;
         for (int filter = 0; filter < 4; ++filter) {
@@ -509,7 +541,7 @@ int main(int argc, char** argv) {
         const int orientation = EqAdaptModel::turned(best, tone_orientation);
         if (matched < 0 && differences(orientation) == 0) {
           matched = orientation;
-          ++best_checks[best];
+          if (tone_mixed) ++best_checks[best];
         }
       }
       if (matched < 0) {
@@ -607,7 +639,8 @@ int main(int argc, char** argv) {
               static_cast<long long>(model.shifted_seeds()), static_cast<long long>(tone_checks),
               static_cast<long long>(orientation_checks[0]), static_cast<long long>(orientation_checks[1]),
               static_cast<long long>(orientation_checks[2]), static_cast<long long>(model.seed_halvings()));
-  std::printf("smallest fourth moment of a tone on the diagonal, real and complex row %lld/%lld/%lld times, "
+  std::printf("smallest normalized fourth moment of a quiet tone on the diagonal, real and complex row "
+              "%lld/%lld/%lld times, "
               "%lld near a tie, %lld halvings of the fourth-moment sums\n",
               static_cast<long long>(best_checks[0]), static_cast<long long>(best_checks[1]),
               static_cast<long long>(best_checks[2]), static_cast<long long>(ambiguous_checks),
