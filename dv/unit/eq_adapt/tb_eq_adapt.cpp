@@ -132,11 +132,12 @@ int main(int argc, char** argv) {
   double tone_amplitude[kPols] = {};
   double tone_offset[kPols] = {};
   // A quiet tone carries two sources of the same frequency, the second with
-  // a phase drawn anew for every beat, mixed by a unitary matrix of angle
-  // mix_angle and phase mix_phase. A loud one is the same tone on both inputs.
+  // a phase drawn anew for every beat, mixed by a unitary matrix that puts
+  // them close to the rows of one orientation, each orientation in turn. A
+  // loud one is the same tone on both inputs.
   bool tone_mixed = false;
-  double mix_angle = 0.0;
-  double mix_phase = 0.0;
+  int mix_target = 0;
+  std::complex<double> mix[2][2] = {};
   int64_t check_cycle = -1, tone_checks = 0, shifts_seen = 0;
   int tone_orientation = 0;
   int64_t orientation_checks[3] = {};
@@ -210,8 +211,23 @@ int main(int argc, char** argv) {
         tone_offset[pol] = std::uniform_real_distribution<double>(0, 6.283185307179586)(stim.rng);
       }
       tone_mixed = !loud;
-      mix_angle = std::uniform_real_distribution<double>(0, 1.5707963267948966)(stim.rng);
-      mix_phase = std::uniform_real_distribution<double>(0, 6.283185307179586)(stim.rng);
+      if (tone_mixed) {
+        // the inverse of the target orientation's rows, then a rotation of
+        // up to 0.5 rad, leaves that orientation's first row the best split
+        const std::complex<double> j(0.0, 1.0);
+        const std::complex<double> orientation[3][2][2] = {
+            {{1.0, 0.0}, {0.0, 1.0}},
+            {{M_SQRT1_2, -M_SQRT1_2}, {M_SQRT1_2, M_SQRT1_2}},
+            {{M_SQRT1_2, -j * M_SQRT1_2}, {-j * M_SQRT1_2, M_SQRT1_2}}};
+        const double angle = std::uniform_real_distribution<double>(0, 0.5)(stim.rng);
+        const double phase = std::uniform_real_distribution<double>(0, 6.283185307179586)(stim.rng);
+        const std::complex<double> turn[2][2] = {{std::cos(angle), -std::sin(angle) * std::polar(1.0, -phase)},
+                                                 {std::sin(angle) * std::polar(1.0, phase), std::cos(angle)}};
+        const auto& rows = orientation[mix_target];
+        for (int a = 0; a < 2; ++a)
+          for (int b = 0; b < 2; ++b) mix[a][b] = std::conj(rows[0][a]) * turn[0][b] + std::conj(rows[1][a]) * turn[1][b];
+        mix_target = (mix_target + 1) % 3;
+      }
       ctl.seed_restart = tone_checked || stim.chance(0.5);
       episode_clean = tone_checked;
       tone_orientation = static_cast<int>(stim.uniform(0, 2));
@@ -311,11 +327,7 @@ int main(int argc, char** argv) {
             const double base = M_PI * tone_turns * (2.0 * in.tag + s);
             const std::complex<double> first = std::polar(1.0, base + tone_offset[0]);
             const std::complex<double> second = std::polar(1.0, base + tone_offset[1] + beat_phase);
-            const double c = std::cos(mix_angle);
-            const double t = std::sin(mix_angle);
-            const std::complex<double> value =
-                tone_amplitude[0] * (pol == 0 ? c * first - t * std::polar(1.0, -mix_phase) * second
-                                              : t * std::polar(1.0, mix_phase) * first + c * second);
+            const std::complex<double> value = tone_amplitude[0] * (mix[pol][0] * first + mix[pol][1] * second);
             in.sample[pol][s].re = std::lround(value.real()) + stim.uniform(-3, 3);
             in.sample[pol][s].im = std::lround(value.imag()) + stim.uniform(-3, 3);
           } else if (tone_left > 0) {
@@ -483,10 +495,6 @@ int main(int argc, char** argv) {
       episode_clean = false;
       ++tone_checks;
       if (!dut->coef_load_o) report("load of the shifted seed", cycle, 0, 1);
-      const double c = std::cos(mix_angle);
-      const double t = std::sin(mix_angle);
-      const std::complex<double> mix[2][2] = {{c, -t * std::polar(1.0, -mix_phase)},
-                                              {t * std::polar(1.0, mix_phase), c}};
       const std::complex<double> rows[3][2] = {{1.0, 0.0}, {M_SQRT1_2, -M_SQRT1_2},
                                                {M_SQRT1_2, std::complex<double>(0.0, -M_SQRT1_2)}};
       double moment[3];
