@@ -214,9 +214,8 @@ rules act from the entry as before.
      - 650
 
 The DD step is the same in DD and LOCKED, but a tap set that enters LOCKED
-still mixed between the polarizations, as polarization-dependent loss can
-leave it, may stay mixed there, so DD must finish the separation before
-LOCKED. DD moves the taps by *G*·μ\ :sub:`DD`
+still mixed between the polarizations may stay mixed there, so DD must finish
+the separation before LOCKED. DD moves the taps by *G*·μ\ :sub:`DD`
 per block, 65,536, 32,768 and 8,192 in the test, small and large builds
 (equalizer adaptation chapter, Step size), which is a time constant of
 about 16, 32 and 128 blocks. The reset value of ``dd_blocks`` is 64 in the
@@ -225,6 +224,15 @@ build, one and a half. A longer DD state at the large build would leave the
 lock target no margin (see `Budgets`_), and twice its μ\ :sub:`DD` would
 pass the stability limit of the update delay. The default DD timeouts are
 twice the state's length in clocks.
+
+DD cannot finish a separation that the blind modes left far from done. At the
+large build, a channel with 2.5 dB of polarization-dependent loss whose CMA
+started near an equal split entered DD with one row at a
+signal-to-interference ratio of about 4 dB, and DD in LOCKED raised it by
+less than 1 dB over 1,200 blocks, because many of its decisions were wrong
+(30 % bit errors on that polarization). The seed orientation is chosen so
+that CMA does not start there, also under polarization-dependent loss
+(equalizer adaptation chapter, Seed orientation).
 
 Guard restarts
 --------------
@@ -392,8 +400,9 @@ seeds leave output X with the power (1 + *s*\ :sub:`1`)/2, (1 −
 component of the unit vector is at least 1/√3 in magnitude, so at least one
 seed starts CMA with a split of 0.21 to 0.79 or better, far from the saddle.
 The chosen orientation is the one whose first row has the smallest fourth
-moment, which for a unitary channel is the one with the split furthest from
-one half.
+moment over its squared power, which is the one with the split furthest from
+one half also when polarization-dependent loss makes the rows unequal in
+power (equalizer adaptation chapter, Seed orientation).
 
 The register ``seed_orientation`` holds the turn from the chosen orientation,
 in the order of the table: ``SEED_DIAGONAL`` keeps it, ``SEED_REAL`` takes the

@@ -286,7 +286,8 @@ says whether that test exists and what it showed at the last run.
      - high
      - The first attempt takes the orientation (diagonal, real or complex
        45 degree rotation) whose first output row has the smallest fourth
-       moment over TIMING, and a failed attempt turns from it.
+       moment over its squared power in TIMING, and a failed attempt turns
+       from it.
      - ``test-top-lock-45-degrees`` at every build, target (c) at the large
        build, and the slip-rate harness from lock on 150 channels at every
        build.
@@ -425,11 +426,14 @@ says whether that test exists and what it showed at the last run.
        CMA or RDE taps.
      - medium
      - DD lasts ``DD_SETTLE`` blocks more, the update delay of each build.
+       The seed orientation compares its rows by the fourth moment over the
+       squared power, because under polarization-dependent loss the raw
+       fourth moment chose a weak row near an equal split, from which one
+       row stayed mixed through DD and LOCKED.
      - ``test-top-dd-settle``, acquisition unit testbench and proof, target
-       (c) at the large build.
-     - Target (c) is met at the large build. A channel with 2.5 dB of
-       polarization-dependent loss still stays mixed on one polarization at
-       the large build (README, Known issues).
+       (c) at the large build, adaptation unit testbench.
+     - Target (c) is met at the large build, and ``test-top-dd-settle``
+       passes on seeds 1 to 4 at every build.
    * - R17
      - The port minimum delays of the unit runs credited both sides of a
        connection with 5 % of the period, so 174 ps of every connection

@@ -465,8 +465,16 @@ power. QPSK and 16-QAM have *m*\ :sub:`4` < 2. At two samples per symbol the
 pulse mixes neighbouring symbols, which scales *m*\ :sub:`4` − 2 by the same
 factor in every row, and additive noise adds the same term to every row.
 The row that separates the polarizations best therefore has the smallest
-fourth moment, while the power of *u* is the same in every row. The carrier
-phase and offset leave \|\ *u*\|\  unchanged.
+fourth moment. The carrier phase and offset leave \|\ *u*\|\  unchanged.
+
+Polarization-dependent loss makes the channel non-unitary, and the rows of
+the three orientations then differ in power, by up to about a quarter at
+2.5 dB. The fourth moment grows with the square of that power, so a weak row
+can have the smallest sum although it mixes the polarizations most. The rows
+are therefore compared by the fourth moment over the squared power,
+E\|\ *u*\|\ :sup:`4` / (E\|\ *u*\|\ :sup:`2`)\ :sup:`2`, which depends
+only on the split \|\ *a*\|\ :sup:`2` / (\|\ *a*\|\ :sup:`2` +
+\|\ *b*\|\ :sup:`2`).
 
 In every clock with ``cmd_i.seed_estimate`` high, a valid beat adds to three
 sums *F*\ :sub:`k`, one for the first row of each orientation, over the
@@ -494,29 +502,46 @@ Each *P*\ :sub:`k` is twice the row's power, at most 2\ :sup:`21` − 1, and
 
    *F*\ :sub:`k` ← *F*\ :sub:`k` + Σ\ :sub:`s` ⌊\ *P*\ :sub:`k`\ (*s*) / 2\ :sup:`8`\ ⌋\ :sup:`2`
 
+   *W*\ :sub:`k` ← *W*\ :sub:`k` + Σ\ :sub:`s` ⌊\ *P*\ :sub:`k`\ (*s*) / 2\ :sup:`8`\ ⌋
+
 The shifted power has 13 bits and its square 26, so a beat adds less than
-2\ :sup:`29` at four lanes and 2\ :sup:`31` at sixteen. The sums are 40 bits
-wide and unsigned. Before a beat is added,
-all three are halved (⌊\ *F* / 2⌋) when any of them is 2\ :sup:`38` or more,
-which keeps their order and rules out an overflow. At the default AGC target
-a sum grows by about 2\ :sup:`20` per beat at four lanes and 2\ :sup:`22` at
+2\ :sup:`29` to *F* at four lanes and 2\ :sup:`31` at sixteen, and less than
+2\ :sup:`16` and 2\ :sup:`18` to *W*. The sums are unsigned, *F* 40 bits and
+*W* 32 bits wide. Before a beat is added, all six are halved (⌊\ *F* / 2⌋,
+⌊\ *W* / 2⌋) when an *F* is 2\ :sup:`38` or more or a *W* is 2\ :sup:`30`
+or more. Halving all six doubles every ratio *F* / *W*\ :sup:`2` alike, so it
+keeps their order, and it rules out an overflow. At the default AGC target
+*F* grows by about 2\ :sup:`20` per beat at four lanes and 2\ :sup:`22` at
 sixteen, so TIMING seldom halves it.
 ``cmd_i.seed_restart`` and a software reset clear the sums as they clear *S*.
-No divide is needed, because the rows of the three orientations have the same
-power.
 
-The chosen orientation is that of the smallest sum, and of the earlier in the
-order diagonal, real, complex on a tie, so all-zero sums choose the diagonal
-seed. The three comparisons are registered in one clock and the choice in the
-next. A beat at ``eq_in_meta_i`` in clock *t* is part of the sums from clock
-*t* + 9 and of the choice from clock *t* + 11 (*t* + 11 and *t* + 13 at the
+The ratios are compared without a divide, after one common shift of the
+three *F* and one of the three *W*:
+
+   *f*\ :sub:`k` = ⌊\ *F*\ :sub:`k` / 2\ :sup:`a`\ ⌋, with *a* = max(0, *b*\ :sub:`F` − 16)
+
+   *w*\ :sub:`k` = ⌊\ *W*\ :sub:`k` / 2\ :sup:`c`\ ⌋, with *c* = max(0, *b*\ :sub:`W` − 12)
+
+   *q*\ :sub:`k` = ⌊\ *w*\ :sub:`k`\ :sup:`2` / 2\ :sup:`8`\ ⌋
+
+where *b*\ :sub:`F` and *b*\ :sub:`W` are the bit lengths of the bitwise OR
+of the three *F* and of the three *W*. Row *i* is below row *j* when
+*f*\ :sub:`i`·\ *q*\ :sub:`j` < *f*\ :sub:`j`·\ *q*\ :sub:`i`, both products
+exact in 32 bits. The chosen orientation is the one below both others, and
+of the earlier in the order diagonal, real, complex on a tie, so all-zero
+sums choose the diagonal seed.
+
+A beat at ``eq_in_meta_i`` in clock *t* is part of the sums from clock
+*t* + 9 and of the choice from clock *t* + 15 (*t* + 11 and *t* + 17 at the
 large build), so a rising ``adapt_shift_seed`` presented in clock *t* writes
-the orientation chosen from the beats presented up to clock *t* − 10 (*t* −
-12). The path is one register per step: the samples, the rows, their squared
+the orientation chosen from the beats presented up to clock *t* − 14 (*t* −
+16). The path is one register per step: the samples, the rows, their squared
 parts, the shifted power, its square, log\ :sub:`2`\ (2·\ *L*\ :sub:`F`) adder
-levels and the sum. It holds 6·2·\ *L*\ :sub:`F` products of 11 by 11 bits and
-3·2·\ *L*\ :sub:`F` of 13 by 13 bits, 48 and 24 at the test and small builds
-and 192 and 96 at the large build.
+levels, the sums, the common shifts, *f* and *w*, *q*, the six products, the
+three comparisons and the choice. It holds 6·2·\ *L*\ :sub:`F` products of
+11 by 11 bits and 3·2·\ *L*\ :sub:`F` of 13 by 13 bits, 48 and 24 at the test
+and small builds and 192 and 96 at the large build, three of 12 by 12 bits
+and six of 16 by 16 bits.
 
 The large build takes sixteen lanes because its TIMING holds only about 600
 to 800 beats. With four lanes there, channel 38 of the slip-rate run (16-QAM
@@ -586,12 +611,13 @@ seed at the entry to CMA starts an adaptation.
 
 The chosen orientation would undo the collapse that ``make test-top-singular``
 needs for its case without the guard. Its channel (a rotation of 0.6 rad with
-6 dB of loss on Y) chooses the real orientation, whose rows separate the
-polarizations, and the outputs correlated at only 0.035, 0.031 and 0.027 in
-FRAME at the test, small and large builds (seed 1). The case therefore keeps
-that channel over TIMING and turns it to a rotation of 45° at every shifted
-seed, with a phase of 90° after the real orientation and of 0° after the other
-two. The splits of the acquisition chapter (Seed orientation) then give one
+6 dB of loss on Y) chooses the diagonal orientation at the test and large
+builds (seed 1). Compared without the power it chose the real orientation,
+whose rows separate the polarizations, and the outputs correlated at only
+0.035, 0.031 and 0.027 in FRAME at the test, small and large builds. The case
+therefore keeps that channel over TIMING and turns it to a rotation of 45° at
+every shifted seed, with a phase of 90° after the real orientation and of 0°
+after the other two. The splits of the acquisition chapter (Seed orientation) then give one
 half for the first row of the seed written, and the second row, being
 orthogonal to it, also takes half of transmitted X. Transmitted Y reaches each
 row at a quarter of that power, so CMA takes both outputs to X from any of the
@@ -1103,11 +1129,16 @@ estimate, restarted at its start and not disturbed by a reseed, bypass or
 software reset, the testbench also checks the loaded bank against the half-band
 coefficients times exp(j·π·\ *f*·(*n* − *c*)) computed in floating point,
 within 1.5 in each part, in the orientation that the tone's fourth moments
-give turned by the command. The tone fixes the power of each first row from
-the two amplitudes and the phase between the polarizations, so the smallest
-is found in floating point. When the second smallest lies within 10 % (and
-200 LSB²) of it, either of the two is accepted. A run must see each of the
-three orientations chosen by a tone and each written. The equalizer stream follows the input by
+give turned by the command. A quiet tone (amplitude up to 350) carries two
+sources at *f*, the second with a phase drawn anew for every beat, mixed by a
+unitary matrix that leaves the first row of one orientation, each in turn,
+within 0.5 rad of one source. A first row with the split *p* of the two
+sources has the normalized fourth moment 1 + 2·\ *p*·(1 − *p*), found in
+floating point from the matrix. Every orientation within 0.1 of the smallest
+is accepted. A loud tone (one source, amplitudes 490 to 505) has rows of
+constant modulus that tie, and any orientation is accepted there. A run must
+see each of the three orientations chosen by a quiet tone and each written.
+The equalizer stream follows the input by
 9 clocks and the CPR stream by 92 (99 and 107 in the small and large
 builds), one clock less than the 93, 100 and 108 of the top level (see
 `Gradient`_). Runs with the equalizer stream 1 to 123 clocks behind and the
@@ -1148,22 +1179,22 @@ reach 15 dB on different polarizations.
      - Last result
    * - ``test-eq-adapt``, 200,000 clocks, seed 1
      - test
-     - pass, 11,472 blocks (3,861 DD), 4,808 loads, 3,879 banks judged,
-       329 guard re-seeds, 214 determinants checked and 115 skipped at a
-       clamp, 1,181 blocks dropped after a rewrite, 47 guard events withheld
-       for a seed, 70 shifted seeds, 10 of them checked against a tone
-       (written diagonal, real and complex 2, 2 and 6 times, chosen 6, 1 and
-       3 times, 2 near a tie), 9 halvings of the offset sum and 31 of the
-       fourth-moment sums, no mismatch
+     - pass, 11,508 blocks (3,542 DD), 4,888 loads, 3,950 banks judged,
+       329 guard re-seeds, 204 determinants checked and 125 skipped at a
+       clamp, 1,289 blocks dropped after a rewrite, 77 guard events withheld
+       for a seed, 88 shifted seeds, 14 of them checked against a tone
+       (written diagonal, real and complex 7, 4 and 3 times, chosen by a
+       quiet tone 2, 3 and 5 times, 7 near a tie), 1 halving of the offset
+       sum and 10 of the fourth-moment sums, no mismatch
    * - ``test-eq-adapt-small``, 100,000 clocks, CPR stream 99 clocks behind
      - small
-     - pass, 23,872 blocks (8,502 DD), 8,635 loads, 6,053 banks judged,
-       149 guard re-seeds, 89 determinants checked and 60 skipped at a
-       clamp, 2,657 blocks dropped after a rewrite, 25 guard events withheld
-       for a seed, 25 shifted seeds, 6 of them checked against a tone (written
-       diagonal, real and complex 4, 1 and 1 times, chosen 1, 3 and 2
-       times), 4 halvings of the offset sum and 9 of the fourth-moment sums,
-       no mismatch
+     - pass, 23,712 blocks (9,419 DD), 8,379 loads, 6,944 banks judged,
+       164 guard re-seeds, 83 determinants checked and 81 skipped at a
+       clamp, 2,725 blocks dropped after a rewrite, 29 guard events withheld
+       for a seed, 36 shifted seeds, 9 of them checked against a tone (written
+       diagonal, real and complex 1, 4 and 4 times, chosen by a quiet tone 3,
+       2 and 2 times, 3 near a tie), 4 halvings of the offset sum and 7 of
+       the fourth-moment sums, no mismatch
    * - ``test-eq-adapt``, 50,000 clocks, CPR stream 106 clocks behind
      - large
      - pass before the separate DD step size, 47,782 blocks (16,381 DD),
@@ -1173,7 +1204,8 @@ reach 15 dB on different polarizations.
        loads, 25 halvings of the fourth-moment sums, no mismatch) but fails
        its check of the stimulus, because 50,000 clocks hold only two tone
        checks (the real orientation chosen twice, written once real and once
-       complex) and no halving of the offset sum.
+       complex) and no halving of the offset sum. It was not run with the
+       rows compared at equal power.
    * - ``test-eq-loop``
      - test
      - pass, 21.3 and 21.5 dB over blocks 300 to 339 (5.6 and 4.6 dB with

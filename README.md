@@ -22,7 +22,7 @@ and one clock for everything. The large build handles 64 symbols per clock
 - Ingress with per-rail integer and 4-tap Farrow deskew up to 16 samples, DC removal, Gram-Schmidt I/Q orthogonalization and power balance with an acquisition schedule of both loops (a wide step that narrows as the update count doubles), per-polarization AGC, and loss of signal decided on windows of 256 symbols with set and clear counts.
 - Gardner timing error detector summed over all lanes with a PI loop, wider gains and an integrator step per slip while acquiring, and a 24-bit frequency word to the sampling PLL, which must follow a word within 8 clocks and a first-order lag of at most 4 clocks (interface chapter).
 - 2x2 T/2-spaced MIMO equalizer (15 or 9 taps, 10-bit coefficients) with double-buffered banks that swap on 64-symbol blocks.
-- Equalizer adaptation by CMA, radius-directed and decision-directed LMS, with the DD error rotated back through the CPR phasor, the recorded quadrant and the NCO phase; power-of-two leakage; a CMA seed made of the half-band filter shifted to the carrier offset, estimated over the TIMING state from the lag-one autocorrelation of the equalizer input, in the one of three polarization orientations (diagonal, real or complex 45° rotation) whose output has the smallest fourth moment over TIMING, turned to the next orientation on each failed attempt; a singularity guard that re-seeds the Y row from the X row when both outputs converge to one polarization; every rewrite of the taps drops the blocks filtered with an earlier bank; a delay line in 1R1W RAM that keeps only the gradient's samples.
+- Equalizer adaptation by CMA, radius-directed and decision-directed LMS, with the DD error rotated back through the CPR phasor, the recorded quadrant and the NCO phase; power-of-two leakage; a CMA seed made of the half-band filter shifted to the carrier offset, estimated over the TIMING state from the lag-one autocorrelation of the equalizer input, in the one of three polarization orientations (diagonal, real or complex 45° rotation) whose output has the smallest fourth moment over its squared power in TIMING, turned to the next orientation on each failed attempt; a singularity guard that re-seeds the Y row from the X row when both outputs converge to one polarization; every rewrite of the taps drops the blocks filtered with an earlier bank; a delay line in 1R1W RAM that keeps only the gradient's samples.
 - Feed-forward fourth-power frequency-offset estimator over the QPSK-like rings, its average restarted on entry to the FOE state of acquisition, 20-bit parallel NCO, derotation of every lane.
 - Forgetting-factor DA ML carrier recovery: feed-forward tentative reference that holds its angle over a window with no ring symbol, alpha-weighted parallel prefix scan, look-ahead block recursion, reciprocal square root normalization, per polarization or joint (the quarter turn of the relative phase taken from each polarization's own reference and its average updated only within 45° of itself, so a quadrant error cannot confirm itself), every output registered, double-buffered alpha-power table switched at a superframe start.
 - Preamble correlator for frame lock, quadrant and polarization swap; pilot-based slip correction of in-flight symbols. A new `MODULATION` takes effect at a superframe start at the equalizer output and travels in the metadata of every beat.
@@ -115,7 +115,7 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | Target (a) at the top level, equalizer bypassed: std of the phase error of every V(k) against the channel's phase (16-QAM, σp² = 1e-3, L = 10, 20 dB, 10^6 symbols per point and polarization) | α 0.5: 0.0575 rad (+5.0 %), α 0.7: 0.0553 (+4.0 %), α 0.9: 0.0617 (+2.8 %), α 1: 0.0673 (+2.0 %) on the worse polarization, against Eq. 3 (Eq. 1 at α = 1) of 0.0548, 0.0531, 0.0600, 0.0660 and a limit of 10 %. Large build, seed 1: +1.7 % to +3.9 % on both polarizations | `make test-top-target-cpr`; large build in `make test-top-builds` |
 | Target (a) on the carrier recovery alone (995k symbols per point) | +1.4 % to +4.5 % against Eq. 3 | `make cpr-unit-full` |
 | Target (b), DP-16QAM, linewidth-symbol product 6.35e-5, offset-symbol product 5e-3, 16 to 21 dB, 1.08e6 block bits and 1.07e6 float-model bits per point, against the causal float chain model on the block's ADC samples | BER 1e-3 at 17.79 dB for the block and 18.10 dB for the float chain model, which now starts CMA from the shifted seed as the block does, penalty −0.30 dB against a limit of 0.3 dB, on seed 1. Seeds 2 to 4 and the small build were measured on earlier RTL and not again | `make test-top-target-ber` (`SEED=2` to `4`; small build with `TOP_FILELIST=rtl/mkb_small.f TOP_BUILD=build/top-small`) |
-| Target (c), lock within 2^17 symbols from a random polarization rotation, rail skew up to 16 samples with a fraction and offset up to ±1/10 of the symbol rate, 20 seeds per modulation | 40 of 40 in time, with DD lasting until its updates have reached the taps. From the first ADC beat: QPSK median 48,880 and worst 54,320 symbols, 16-QAM median 52,528 and worst 58,480 (from the first preamble 46,937 and 51,099, and 51,082 and 55,259). Small build 40 of 40 (QPSK median 59,552 and worst 64,512, 16-QAM 63,776 and 68,096); large build, seed 1, 40 of 40 (QPSK median 113,280 and worst 120,064, 16-QAM 113,216 and 122,496; from the first preamble worst 116,869 and 120,988) | `make test-top-lock-time`, `make test-top-builds` |
+| Target (c), lock within 2^17 symbols from a random polarization rotation, rail skew up to 16 samples with a fraction and offset up to ±1/10 of the symbol rate, 20 seeds per modulation | 40 of 40 in time, with DD lasting until its updates have reached the taps. From the first ADC beat: QPSK median 48,880 and worst 54,320 symbols, 16-QAM median 53,040 and worst 58,480 (from the first preamble 46,937 and 51,099, and 51,098 and 55,259). Small build 40 of 40 (QPSK median 59,552 and worst 64,512, 16-QAM 63,776 and 68,096, measured again on the current RTL); large build, seed 1, 40 of 40 (QPSK median 113,280 and worst 120,064, 16-QAM 114,528 and 122,496; from the first preamble worst 116,869 and 120,988) | `make test-top-lock-time`, `make test-top-builds` |
 | Target (d), slips corrected within two pilot periods, 1,000 slips of both polarizations per run at the SNR of BER 1e-3 with the impairments of target (b) | seed 1: QPSK at 9.80 dB 1,989 of 2,000 slip events (99.5 %), 16-QAM at 16.54 dB 1,994 of 2,000 (99.7 %), limit 99 %. Small build: 1,988 and 1,996 of 2,000; large build: 1,990 and 1,995 of 2,000 | `make test-top-slip-target-qpsk`, `make test-top-slip-target-qam16` |
 | End-to-end BER with every channel impairment | QPSK at 11 dB 4.9e-4 against a limit of 1.42e-3, 16-QAM at 18 dB 6.2e-4 against 1.05e-3, each 16-QAM case counted on the bits outside the correction window of each carrier slip (design overview, Bit errors and carrier slips). The test build's seed 4 slip in superframe 30 is now left out in its window, and the hardware reset, gap and software reset tests pass on it | `make test-top-qpsk`, `make test-top-qam16` (`SEED=2` to `4`) |
 | Ingress (deskew, DC removal, Gram-Schmidt, AGC, loss of signal), timing error detector and loop (frequency word and lock flag in every clock), equalizer with its adaptation and singularity guard, frequency-offset unit, CPR (every V(k), V_J, decisions), frame, slip, demapper, gearbox: bit exact against their models at the top level | no differing beat, word, lock flag, status word, coefficient load or step in any top-level test. A tap fails on a beat without its partner on the other side and when it compared no beat in a run with traffic, and the 35 top-level tests pass with these checks on seed 1; the timing loop over 5.0 million clocks with 336 slip steps, 26 hang-up pulses and 4,612 lock windows | every `make test-top-*` |
@@ -124,17 +124,17 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | `MODULATION` rewritten in LOCKED twelve times, three superframes apart (four at the small build, six at the large), QPSK at 30 dB with random rotation and offset within ±0.02, the far end switching at the superframe the interface chapter gives | every superframe whole in one modulation, each rewrite changing it once, no zero LLR, every LLR sign equal to its decision and no bit error in superframes sent and packed alike, on seeds 1 to 4 at the test and large builds and 1 to 3 at the small build (seed 4 there in Known issues). The RTL that fed the setting to each unit undelayed failed every seed at the test build with 492 to 504 zero LLRs and a misplaced tag | `make test-top-modulation` |
 | Ingress loops driven to their ends in manual TIMING, then loss of signal and a clean QPSK channel at 22 dB (the timing loop acquires while they settle) | lock within 2^17 symbols of the clean channel's first preamble on seeds 1 to 4 at the test build (55,238 to 105,210 symbols); at the small build seeds 2 and 4, at the large build seed 3 (see Known issues). The RTL that restarted the timing loop only in LOS failed seeds 1 and 3 at the test build and 1, 2 and 4 at the large build, with the word left between −140 and +168 ppm | `make test-top-timing-restart` |
 | Transmitted Y off for 6,000 clocks at the large build (the same symbols at every build), several attempts ending by timeouts, then on again, QPSK at 11 dB, four channels per seed | every channel locks within one superframe plus 2^17 symbols of the end of the attempt that the return meets, without a reset, on seeds 1 to 4 at the test, small and large builds. On the RTL whose reseed left the blocks in flight to update the new seed, channel 12 (seed 3) at the large build did not lock, with `CNT_SINGULAR` rising from 3 to 36 | `make test-top-pol-return` |
-| DD until its updates have reached the taps: six 16-QAM acquisitions at 35 dB with offsets within ±0.05 (no bit error in the first three superframes after LOCKED), then four channels with 2.5 dB of polarization-dependent loss between two random rotations and 0.3 symbol of DGD on two of them (no bit error from the fourth superframe after LOCKED for 16) | passes at the test and small builds on seeds 1 to 4, and at the large build on seed 1 (see Known issues) | `make test-top-dd-settle` |
+| DD until its updates have reached the taps: six 16-QAM acquisitions at 35 dB with offsets within ±0.05 (no bit error in the first three superframes after LOCKED), then four channels with 2.5 dB of polarization-dependent loss between two random rotations and 0.3 symbol of DGD on two of them (no bit error from the fourth superframe after LOCKED for 16) | passes at the test, small and large builds on seeds 1 to 4, every channel with both polarizations at the full-scale `MON_SNR`; the channels with loss lock after 59,632 to 68,208 symbols from their software reset at the small build and 89,088 to 134,464 at the large build (seed 2 channel 1 the latest, as before the seed comparison at equal power) | `make test-top-dd-settle` |
 | Monitor phase statistics with symbols of exactly zero at its input (whole zero beats, and single zeros in lanes 0 and 1 and 256 symbols before a nonzero one) | kept φ and increment counts equal to the reference, `phase_var`, `sigma_p` and `residual_offset` within their tolerances; the RTL that formed samples from zero vectors failed 18 of 594 checks | `make test-monitor` |
 | Timing loop leaving the eye edge with a hang-up pulse, QPSK at 11 dB, no clock offset, strobes on the edge at the enable | one pulse and clean traffic on seeds 1 to 4, word and lock flag bit exact; with a PLL lag of 4 clocks one pulse, BER 4.5e-4 on seed 1 | `make test-top-ted-edge` (`PLL_LAG=4`) |
 | Timing loop model alone, closed through the PLL model, ±50 ppm from 0.3 symbol and 0 ppm from the eye edge, every build | lock held, strobes within 0.05 symbol, word within 2 ppm, one hang-up pulse in every edge run | `make test-model` |
 | Every V(k) against the finite-window Eq. 2 sum, and bit exact against the model (α 0.25 to 1, L 1 to 32, joint mode at 0, 45, 90, 180°, rewrites under traffic) | 30 of 30 cases pass, among them one that switches tables in lane 43 modulo the lane count; the statistical runs are set in symbols and start from the table switch that applies the setting under test. At 64 lanes (`make cpr-unit CPR_LANES=64`) every case is bit exact and 29 of 30 pass: the joint cases reach symbol error rates of 0 to 8.8e-4 against 2e-3 and Eq. 3 reads +0.5 % to +5.2 %; the grid case at α 0.9, L 1 fails its own sensitivity check (see Known issues) | `make test-cpr`; at the top level `make test-top-cpr-rewrite` |
 | Joint mode from reset in 16-QAM with Y at 45° (design review case R2), and a Y slip placed a few blocks before the entry to joint mode | `test-top-joint-r2`: every V(k) and V_J bit exact; passes on seeds 1 to 4 at every build and on seeds 1 to 160 at the small build (two of them, 6 and 84, with one slip of the joint reference left out in its window; 4 of 160 failed under the earlier joint rule). `test-top-joint-entry-y-slip`, with DD lengthened by the case to one block less than two superframes: the placed slip confirmed 35 to 63 symbols after the jump and the relative phase within 5.1° of its level afterwards; passes on seeds 1 to 8 at the test build (BER 3.6e-4 to 5.0e-4) and 1 to 8 at the small build (4.5e-4 to 6.3e-4), small seed 4 with a natural Y slip before the ramp taken into the level; not run at the large build with that DD length; failed on the earlier rule | `make test-top-joint-r2`, `make test-top-joint-entry-y-slip` |
-| Lock on a channel at 45°, where the diagonal seed sits at the saddle of the CMA cost (16-QAM at 18 dB, fixed Jones matrix) | the orientation chosen over TIMING separates it in the first attempt at every build, seeds 1 to 4: lock held from 52,912 to 56,112 (test), 61,824 to 64,640 (small) and 93,440 to 107,200 symbols (large, 156,736 to 173,760 with a second attempt before the choice), BER 6.3e-4 to 7.9e-4 | `make test-top-lock-45-degrees` |
+| Lock on a channel at 45°, where the diagonal seed sits at the saddle of the CMA cost (16-QAM at 18 dB, fixed Jones matrix) | the orientation chosen over TIMING separates it in the first attempt at every build, seeds 1 to 4: lock held from 52,912 to 56,112 (test), 61,824 to 64,640 (small) and 93,440 to 107,200 symbols (large, 156,736 to 173,760 with a second attempt before the choice), BER 6.3e-4 to 7.9e-4, before the seed comparison at equal power. With it, seed 1: lock held from 56,816 symbols at the test build and 110,144 at the large build, BER 6.0e-4 and 5.4e-4 | `make test-top-lock-45-degrees` |
 | Lock on 150 random channels per build, 4 superframes each, 16-QAM at 18 dB (slip-rate harness from lock) | every channel locked in its first attempt: worst 57,904 (test), 66,496 (small) and 107,584 symbols (large, median 93,888), no lock loss, at most 2 slips per channel; the chosen orientation was the channel's best in 137 to 139 of 150, and the 11 channels near 45° that had not separated at the large build before took the real or complex orientation. On the RTL before the guard and early-loss changes of the acquisition chapter | `+test=slip_rate +settle=0 +frames=4`, seeds 1 to 150 |
 | Lock from the start and after it, large build, slip-rate harness on channels 101 to 140 at carrier offsets 0 and ±1/10 (16-QAM at 18 dB, 8 superframes recorded from lock) | 120 of 120 runs locked in their first attempt, 80,512 to 105,920 symbols from the first ADC beat, with no lock loss or relock after it; channel 114, whose step had left its value during RDE and which then lost lock every two superframes with the diagonal seed, locks at every offset. The float chain model was not run on these records; the block lost lock in none | `+test=slip_rate +settle=0 +frames=8 +offset=` (`0`, `0.1`, `-0.1`), seeds 101 to 140 |
 | DD acquisition after each of the four preamble quadrants, and a slip during DD (design review finding 1); runs beyond the four quarter turns of the carrier, with new noise, until the preamble has set all four quadrants, because blind adaptation leaves the output phase free | no bit error in any run, adaptation error power 116 to 125 against a limit of 145; seed 1 took five runs (its third landed on quadrant 3), seeds 2 to 4 four | `make test-top-dd-quadrants` (`SEED=1` to `4`) |
-| Both outputs driven onto one polarization (design review finding 2): the channel turns to a 45° rotation each time a shifted seed is written, so that the chosen seed converges both rows to one polarization | guard off: outputs correlate at 1.000 at the test and small builds and 0.996 to 0.997 at the large build; guard on: 0.024 to 0.033, 0.025 and 0.044 to 0.074 after lock, lock after 50,608 to 53,296, 64,640 to 67,328 and 110,080 to 116,992 symbols at the test, small and large builds, seeds 1 to 4 | `make test-top-singular` |
+| Both outputs driven onto one polarization (design review finding 2): the channel turns to a 45° rotation each time a shifted seed is written, so that the chosen seed converges both rows to one polarization | guard off: outputs correlate at 1.000 at the test and small builds and 0.996 to 0.997 at the large build; guard on: 0.024 to 0.033, 0.025 and 0.044 to 0.074 after lock, lock after 50,608 to 53,296, 64,640 to 67,328 and 110,080 to 116,992 symbols at the test, small and large builds, seeds 1 to 4, before the seed comparison at equal power. With it, seed 1: 0.035, 0.031 and 0.040 after lock, lock after 52,656, 68,160 and 122,624 symbols at the test, small and large builds (0.995 in FRAME at the large build with the guard off); seeds 2 and 4 fail at the large build (see Known issues) | `make test-top-singular` |
 | Relock without reset after a polarization jump, an SNR drop, false preambles and all-zero input, with the lock-lost flag and an APB access in the first cycle after each recovery | all four relock, one superframe flagged lock lost in each | `make test-top-relock` |
 | Acquisition control against a model written from the acquisition chapter, in every top-level test: state, every command (reseed, row swap, frequency-offset restart, freezes, adaptation mode, search, lock) and every status pulse in every clock, on the unit's inputs, each of which another tap compares bit exact | no differing clock in the 35 top-level tests on seed 1 at the test build, nor in the runs of the small and large builds below | every `make test-top-*` |
 | DD and FRAME in turn: preambles with random signs in every DD visit drop the frame lock, with `ACQ_RETURNS` at 2 | two returns to FRAME with the lock regained, the third loss to TIMING with a reseed and one `return_limit` pulse, `STATUS` bit 17, irq_o two clocks later and `CNT_RETURN_LIMIT` 1 equal to the model, then one return and lock in the next attempt; seeds 1 to 4 pass at the test, small and large builds (BER 2.5e-4 to 7.2e-4 against 1.42e-3) | `make test-top-dd-returns` |
@@ -186,16 +186,17 @@ This tree is not release 1.0. Every feature of the requirements is in the RTL an
 
 - The large build, the product, is synthesized by unit with port budgets that compose. Under the constraints' clock uncertainty the top with its nine boxes meets 575 MHz by 5 ps by the layout estimate, but seven units or parts miss, by 10 to 148 ps.
 - The layout of the units at the test build (`make pnr`) under the composed hold budgets, uncertainty, drive and load fails timing in five of 46 units, and the gate-level runs were not repeated on this RTL.
-- At the large build a channel with polarization-dependent loss can lock with one polarization mixed (`test-top-dd-settle`), the timing-restart case misses target (c) at the small and large builds, and the longer DD state moves lock past the cycle budgets of the singularity and joint-mode cases there.
+- The timing-restart case misses target (c) at the small and large builds, and the longer DD state moves lock past the cycle budgets of the singularity and joint-mode cases at the large build.
 
 ## Known issues
 
 Tests that fail today stay in `make test` and are listed here; the test runner reports them as known failures.
 
+- The comparison of the seed orientations at equal power adds three products of 12 × 12 bits and six of 16 × 16 bits, one per register stage, to the adaptation's seed unit. The synthesis and layout results below are of the RTL before it.
 - Timing at 575 MHz by the synthesis layout estimate (implementation chapter, Units at the large build). The large build is synthesized by unit in one `make synth SYNTH_BUILD=large`, because a flat run does not fit in the machine's 24 GiB: every unit and part alone, the equalizer and the carrier recovery glue with their parts as boxes, and the top with nine units as boxes, each port with one budget written in `syn/mkb.sdc`. The constraints now hold 35 ps of setup uncertainty for the clock's jitter, a driving cell and a load on every port. On the current RTL the top meets by 5 ps, and seven runs miss: `mkb_foe` by 148 ps, `mkb_cpr_phasor` by 102 ps, `mkb_eq_adapt` by 80 ps, `mkb_monitor` by 53 ps, `mkb_ted` by 21 ps, `mkb_ingress` by 16 ps and `mkb_mimo_eq` by 10 ps (12,932,351 cells, 1,966,773 µm²). Without the uncertainty, on the RTL before this round, the top met by 20 ps and only `mkb_cpr_phasor` (−42), `mkb_eq_adapt` (−45) and `mkb_ted` (−19) missed. The new misses have not been traced. The whole small build met by 61 ps (`make synth SYNTH_BUILD=small`, 3,679,220 cells, 570,646 µm², peak 10.8 GB) on an earlier RTL without the uncertainty, and was not run again.
 - Layout at the test build (`make pnr`) under the composed hold budgets (output minimum delay −117 ps against an input credit of +87 ps), 35 ps of setup and 15 ps of hold uncertainty, a driving cell and a load: all 46 units, parts and glues are routed with no DRC violation and every routed netlist is equivalent, but five fail timing. Four miss hold at the fast corner on paths from registers or the reset to outputs, because the flow repairs hold at the slow corner: `mkb_cpr_hold` −39.1 ps, the `mkb_ingress` glue −25.5 ps, the `mkb_foe` glue −16.4 ps and `mkb_derotate` −0.9 ps. `mkb_cpr_alpha_table` misses setup by 479.7 ps on its path from `alpha_i` to `switch_o`, which the budgets of a part leave no time for (the synthesis of the large build builds it in the carrier recovery glue for that reason). A second run with hold repaired to 80 ps at the slow corner left 17 units failing and was not kept. The 30 ps of skew between separately built clock trees that the hold budgets allow is a requirement on the top's clock distribution, which no layout of a whole build checks.
-- At the large build DD now lasts `DD_SETTLE` + `ACQ_DD_BLOCKS` = 133 + 192 blocks (acquisition chapter, DD length), so LOCKED starts on DD-updated taps, but `test-top-dd-settle` fails there on seeds 2, 3 and 4. On seed 3 a channel with 2.5 dB of polarization-dependent loss locks mixed and stays so: its X polarization carries 4,394 to 5,328 bit errors per superframe of 15,872 in all 16 counted superframes, with `MON_SNR` about 10 dB on X, and lock is never lost. On seeds 2 and 4 one such channel does not lock within 2^17 symbols and a superframe of its software reset, as on the RTL before this change (seeds 3 and 4 there). The case passes at the test and small builds, and the six 16-QAM acquisitions of its first part had no bit error at the large build before or after the change. A DD state of 1,024 blocks cleaned every channel in an earlier measurement, but would break target (c). The 261 blocks added at the large build also move lock past the cycle budgets of tests that count from reset: `test-top-singular` fails on seeds 2 and 4 (after one guard restart DD is still running when its 2^17-symbol check, counted from reset, ends), and `test-top-joint-r2` on seed 1 and `test-top-joint-entry-y-slip` on seeds 1 to 3 reach their cycle watchdogs; each passed at the large build on the RTL before. After lock the frequency-offset step also rises by 300 to 1,080 NCO units for 8 to 12 superframes before it returns; the cause has not been found.
-- The seed orientation is chosen from fourth moments summed over TIMING on 4 lanes at the test and small builds and 16 at the large build. Over 150 channels per build it took the channel's best orientation 137 to 139 times and never left an output within 0.148 of an equal split, and every channel locked in its first attempt, but the block's estimate is noisier than an ideal float simulation of the same statistic (at 4 lanes at the large build one channel took an orientation 0.059 from an equal split), which has not been traced. `test-eq-adapt-large` (outside CI) is bit exact but fails its stimulus check, because 50,000 clocks give only two tone checks and no halving of the offset sum.
+- At the large build DD lasts `DD_SETTLE` + `ACQ_DD_BLOCKS` = 133 + 192 blocks (acquisition chapter, DD length), so LOCKED starts on DD-updated taps. The 261 blocks added at the large build move lock past the cycle budgets of tests that count from reset: `test-top-singular` failed on seeds 2 and 4 (after one guard restart DD is still running when its 2^17-symbol check, counted from reset, ends), and `test-top-joint-r2` on seed 1 and `test-top-joint-entry-y-slip` on seeds 1 to 3 reached their cycle watchdogs; each passed at the large build on the RTL before. With the seed orientation compared at equal power these still fail: `test-top-singular` on seeds 2 and 4 (one guard event, no lock within 2^17 symbols) and `test-top-joint-r2` on seed 1 (cycle watchdog), while `test-top-singular` seed 1 passes. After lock the frequency-offset step also rises by 300 to 1,080 NCO units for 8 to 12 superframes before it returns; the cause has not been found.
+- The seed orientation is chosen from fourth moments over squared power, summed over TIMING on 4 lanes at the test and small builds and 16 at the large build. With the fourth moments alone, over 150 unitary channels per build, it took the channel's best orientation 137 to 139 times and never left an output within 0.148 of an equal split, and every channel locked in its first attempt, but the block's estimate was noisier than an ideal float simulation of the same statistic (at 4 lanes at the large build one channel took an orientation 0.059 from an equal split), which has not been traced. The 150-channel runs were not repeated with the comparison at equal power. `test-eq-adapt-large` (outside CI) is bit exact but fails its stimulus check, because 50,000 clocks give only two tone checks and no halving of the offset sum.
 - Early losses (a LOCKED visit whose first pilot window fails) are counted in `CNT_EARLY_LOSSES`, and the cycle through the seed orientations that a channel would make if every orientation failed its first window has no bound across attempts (acquisition chapter). A slip count in the first window was tried as a second early-loss test and removed, because at 15 dB with σp² 1e-3 a separated 16-QAM channel slips as often as a mixed one at 18 dB.
 - The carrier recovery unit testbench at 64 lanes (`make cpr-unit CPR_LANES=64`, outside CI) passed 32 of 33 cases, every one bit exact, on the RTL before the relative phase held its value over a zero average; it was not run again. The grid case at α 0.9, L 1 fails its own sensitivity check: a weight one power too high is caught in 48.9 % of V(k) against 90 %, because at 64 lanes the table part of the tolerance is about 0.35 times the mean term. The design's largest error is 0.014 of the tolerance. A tighter tolerance would have to be derived from the carrier recovery chapter's Accuracy section.
 - The slip unit's enable, written under traffic, was seen to take effect one clock later in the design than in the model in a planted run of the slip test; the slip chapter does not say which clock's enable applies to a beat, and no test writes it under traffic.
