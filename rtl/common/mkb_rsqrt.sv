@@ -3,19 +3,20 @@
 module mkb_rsqrt #(
     parameter int unsigned IN_W = 32,
     parameter int unsigned LATENCY = 8,
+    parameter int unsigned COPIES = 1,
     localparam int unsigned OUT_W = 16,
     localparam int unsigned SHIFT_W = $clog2(IN_W / 2 + 1)
 ) (
-    input  logic               clk_i,
+    input  logic                          clk_i,
     // the assertions sample the reset synchronously
     /* verilator lint_off SYNCASYNCNET */
-    input  logic               rst_ni,
+    input  logic                          rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic               valid_i,
-    input  logic [   IN_W-1:0] x_i,
-    output logic               valid_o,
-    output logic [  OUT_W-1:0] mantissa_o,
-    output logic [SHIFT_W-1:0] shift_o
+    input  logic                          valid_i,
+    input  logic [   IN_W-1:0]            x_i,
+    output logic                          valid_o,
+    output logic [ COPIES-1:0][OUT_W-1:0] mantissa_o,
+    output logic [SHIFT_W-1:0]            shift_o
 );
 
   localparam int unsigned SEED_INDEX_W = 6;
@@ -29,6 +30,9 @@ module mkb_rsqrt #(
   localparam int unsigned STEP_W = OUT_W + 2;
   localparam int unsigned RESULT_W = OUT_W + STEP_W + 1;
   localparam int unsigned RESULT_SHIFT = OUT_W;
+  localparam int unsigned BYTE_W = OUT_W / 2;
+  localparam int unsigned HALF_PRODUCT_W = OUT_W + BYTE_W;
+  localparam int unsigned HALF_RESULT_W = BYTE_W + STEP_W + 1;
   localparam logic [CORRECTION_W-1:0] THREE = CORRECTION_W'(3) << (PRODUCT_W - 3);
 
   typedef logic [OUT_W-1:0] seed_t;
@@ -148,37 +152,63 @@ module mkb_rsqrt #(
 
   // one Newton step: g = y0 * (3 - u * y0^2) / 2
   logic [OUT_W-1:0] square_rounded_q;
-  logic [PRODUCT_W-1:0] product_q;
+  logic [HALF_PRODUCT_W-1:0] product_high_q;
+  logic [HALF_PRODUCT_W-1:0] product_low_q;
   logic signed [CORRECTION_W-1:0] correction;
   logic signed [STEP_W-1:0] step_q;
-  logic signed [RESULT_W-1:0] result_q;
+  logic signed [HALF_RESULT_W-1:0] result_high_q;
+  logic signed [HALF_RESULT_W-1:0] result_low_q;
   logic signed [RESULT_W-1:0] result;
 
+  // u * q is split at the byte of q, so that a stage holds two products of
+  // 16 x 8 bits, and the halves are subtracted in one sum.
   assign correction = $signed(
       THREE + CORRECTION_W'(1 << (CORRECTION_SHIFT - 1))
   ) - $signed(
-      {1'b0, product_q}
+      CORRECTION_W'(product_high_q) << BYTE_W
+  ) - $signed(
+      CORRECTION_W'(product_low_q)
   );
 
   always_ff @(posedge clk_i) begin
     square_rounded_q <= SEED_SQUARE[unit_q[1][OUT_W-1-:SEED_INDEX_W]];
-    product_q <= unit_q[2] * square_rounded_q;
+    product_high_q <= unit_q[2] * square_rounded_q[OUT_W-1:BYTE_W];
+    product_low_q <= unit_q[2] * square_rounded_q[BYTE_W-1:0];
     step_q <= STEP_W'(correction >>> CORRECTION_SHIFT);
-    result_q <= $signed({1'b0, seed_q[4]}) * step_q;
+    result_high_q <= $signed({1'b0, seed_q[4][OUT_W-1:BYTE_W]}) * step_q;
+    result_low_q <= $signed({1'b0, seed_q[4][BYTE_W-1:0]}) * step_q;
   end
 
-  assign result = (result_q + RESULT_W'(1 << (RESULT_SHIFT - 1))) >>> RESULT_SHIFT;
+  // The product y0 * h is split at the byte of the seed, so that a stage
+  // holds two products of 9 x 18 bits, and the halves are added with the
+  // rounding constant in one sum.
+  assign result = ((RESULT_W'(result_high_q) <<< BYTE_W) + RESULT_W'(result_low_q)
+      + RESULT_W'(1 << (RESULT_SHIFT - 1))) >>> RESULT_SHIFT;
 
-  logic [OUT_W-1:0] mantissa_q;
+  logic [OUT_W-1:0] mantissa;
+
+  always_comb begin
+    if (zero_q[LATENCY-2] || result < 0) begin
+      mantissa = '0;
+    end else if (result > RESULT_W'({OUT_W{1'b1}})) begin
+      mantissa = '1;
+    end else begin
+      mantissa = OUT_W'(result);
+    end
+  end
+
+  // Each reader takes a copy of its own, so that a bit drives one multiplier.
+  // keep stops synthesis from joining the copies.
+  (* keep *) logic [COPIES-1:0][OUT_W-1:0] mantissa_q;
 
   always_ff @(posedge clk_i) begin
-    if (zero_q[LATENCY-2] || result < 0) begin
-      mantissa_q <= '0;
-    end else if (result > RESULT_W'({OUT_W{1'b1}})) begin
-      mantissa_q <= '1;
-    end else begin
-      mantissa_q <= OUT_W'(result);
+    for (int copy = 0; copy < COPIES; copy++) begin
+      mantissa_q[copy] <= mantissa;
     end
+  end
+
+  for (genvar copy = 1; copy < COPIES; copy++) begin : g_copy_check
+    `MKB_ASSERT(mantissa_copies_equal, mantissa_q[copy] === mantissa_q[0], clk_i, rst_ni)
   end
 
   assign mantissa_o = mantissa_q;

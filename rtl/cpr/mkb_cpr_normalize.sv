@@ -19,11 +19,20 @@ module mkb_cpr_normalize
   localparam int unsigned SHIFT_W = $clog2(NORM_SQ_W / 2 + 1);
   localparam int unsigned FLOOR_SHIFT_W = $clog2(FLOOR_SHIFT + 2 * NORM_MSB + 1);
   localparam int unsigned SCALED_W = NORM_W + RSQRT_OUT_W + 1;
+  localparam int unsigned MANTISSA_BYTE_W = RSQRT_OUT_W / 2;
+  localparam int unsigned SCALED_HALF_W = NORM_W + MANTISSA_BYTE_W + 1;
   localparam int unsigned DELAY = RSQRT_LATENCY;
 
   typedef logic signed [NORM_W-1:0] norm_t;
   typedef logic signed [SCALED_W-1:0] scaled_t;
   typedef logic [MSB_W-1:0] msb_t;
+  typedef logic signed [SCALED_HALF_W-1:0] scaled_half_t;
+  typedef logic signed [MANTISSA_BYTE_W:0] byte_t;
+
+  // one byte of the mantissa as a positive signed operand
+  function automatic byte_t byte_of(logic [RSQRT_OUT_W-1:0] value, int unsigned index);
+    return byte_t'({1'b0, value[index*MANTISSA_BYTE_W+:MANTISSA_BYTE_W]});
+  endfunction
 
   `MKB_ASSERT_INIT(latency_matches, NORMALIZE_LATENCY == 4 + RSQRT_LATENCY + 2)
 
@@ -100,8 +109,8 @@ module mkb_cpr_normalize
     hold_q   <= zero_q[2] || below_floor;
   end
 
-  // reciprocal square root
-  logic [RSQRT_OUT_W-1:0] mantissa;
+  // reciprocal square root, one copy of the mantissa for each component
+  logic [1:0][RSQRT_OUT_W-1:0] mantissa;
   logic [SHIFT_W-1:0] shift;
   logic rsqrt_valid;
   logic valid_q[DELAY+5];
@@ -121,7 +130,8 @@ module mkb_cpr_normalize
 
   mkb_rsqrt #(
       .IN_W   (NORM_SQ_W),
-      .LATENCY(RSQRT_LATENCY)
+      .LATENCY(RSQRT_LATENCY),
+      .COPIES (2)
   ) u_rsqrt (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
@@ -149,8 +159,13 @@ module mkb_cpr_normalize
   end
 
   // scale to a unit phasor
-  scaled_t scaled_re_q;
-  scaled_t scaled_im_q;
+  // Each product is split at the byte of the mantissa, so that a stage holds
+  // two 16 x 9 bit products. The next stage adds the halves and the rounding
+  // constant in one sum.
+  scaled_half_t scaled_re_high_q;
+  scaled_half_t scaled_re_low_q;
+  scaled_half_t scaled_im_high_q;
+  scaled_half_t scaled_im_low_q;
   logic [SHIFT_W-1:0] shift_q;
   scaled_t rounded_re;
   scaled_t rounded_im;
@@ -158,14 +173,18 @@ module mkb_cpr_normalize
   logic [SHIFT_W:0] phasor_shift;
 
   always_ff @(posedge clk_i) begin
-    scaled_re_q <= norm_re_d[DELAY+1] * $signed({1'b0, mantissa});
-    scaled_im_q <= norm_im_d[DELAY+1] * $signed({1'b0, mantissa});
+    scaled_re_high_q <= norm_re_d[DELAY+1] * byte_of(mantissa[0], 1);
+    scaled_re_low_q <= norm_re_d[DELAY+1] * byte_of(mantissa[0], 0);
+    scaled_im_high_q <= norm_im_d[DELAY+1] * byte_of(mantissa[1], 1);
+    scaled_im_low_q <= norm_im_d[DELAY+1] * byte_of(mantissa[1], 0);
     shift_q <= shift;
   end
 
   assign phasor_shift = (SHIFT_W + 1)'(PHASOR_SHIFT) - (SHIFT_W + 1)'(shift_q);
-  assign rounded_re   = (scaled_re_q + (scaled_t'(1) <<< (phasor_shift - 1'b1))) >>> phasor_shift;
-  assign rounded_im   = (scaled_im_q + (scaled_t'(1) <<< (phasor_shift - 1'b1))) >>> phasor_shift;
+  assign rounded_re = ((scaled_t'(scaled_re_high_q) <<< MANTISSA_BYTE_W) + scaled_t'(scaled_re_low_q)
+      + (scaled_t'(1) <<< (phasor_shift - 1'b1))) >>> phasor_shift;
+  assign rounded_im = ((scaled_t'(scaled_im_high_q) <<< MANTISSA_BYTE_W) + scaled_t'(scaled_im_low_q)
+      + (scaled_t'(1) <<< (phasor_shift - 1'b1))) >>> phasor_shift;
 
   always_ff @(posedge clk_i) begin
     phasor_q.re <= PHASOR_W'(rounded_re);
