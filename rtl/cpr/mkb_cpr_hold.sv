@@ -3,19 +3,21 @@
 module mkb_cpr_hold
   import mkb_pkg::*;
   import mkb_cpr_pkg::*;
-(
-    input  logic                      clk_i,
+#(
+    parameter int unsigned COPIES = 1
+) (
+    input  logic                       clk_i,
     // the assertions sample the reset synchronously
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                      rst_ni,
+    input  logic                       rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                      clear_i,
-    input  logic                      valid_i,
-    input  logic                      restart_i,
-    input  phasor_lanes_t             phasor_i,
-    input  logic          [LANES-1:0] hold_i,
-    output phasor_lanes_t             phasor_o,
-    output logic                      held_o
+    input  logic                       clear_i,
+    input  logic                       valid_i,
+    input  logic                       restart_i,
+    input  phasor_lanes_t              phasor_i,
+    input  logic          [ LANES-1:0] hold_i,
+    output phasor_lanes_t [COPIES-1:0] phasor_o,
+    output logic                       held_o
 );
 
   localparam int unsigned DEPTH = $clog2(LANES);
@@ -47,8 +49,10 @@ module mkb_cpr_hold
   phasor_t carried_q;
   phasor_t base;
   phasor_lanes_t phasor;
-  phasor_lanes_t phasor_q;
   logic held_q;
+
+  // one output register per group of readers, kept apart from the others
+  (* keep *) phasor_lanes_t [COPIES-1:0] phasor_q;
 
   assign base = restart_i ? PHASOR_START : carried_q;
 
@@ -72,7 +76,13 @@ module mkb_cpr_hold
   end
 
   always_ff @(posedge clk_i) begin
-    phasor_q <= phasor;
+    for (int copy = 0; copy < COPIES; copy++) begin
+      phasor_q[copy] <= phasor;
+    end
+  end
+
+  for (genvar copy = 1; copy < COPIES; copy++) begin : g_copy_check
+    `MKB_ASSERT(copies_equal, phasor_q[copy] === phasor_q[0], clk_i, rst_ni)
   end
 
   assign phasor_o = phasor_q;
