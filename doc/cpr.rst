@@ -652,12 +652,13 @@ Every output port is driven by a register with no logic behind it. The
 outputs of an invalid beat are zeroed ahead of these registers, and
 ``status_o`` is registered as well, so ``floor_hold`` belongs to the beat on
 the outputs. At the large build, with its six parts as black boxes, the unit
-meets 575 MHz by 3 ps by the synthesis layout estimate, and its latest
-output leaves 133 ps after the clock edge, within the 174 ps that the top
-run gives a box output (``make synth-boxed SYNTH_BUILD=large
-BOXED_TOP=mkb_cpr BOXES="..."`` with the parts of the implementation chapter,
-after ``make synth-part-MODULE SYNTH_BUILD=large`` of each part, which meet
-it by 3 to 32 ps).
+meets 575 MHz by 7 ps by the synthesis layout estimate, and its latest
+output leaves 132 ps after the clock edge, within the 174 ps that the top
+run gives a box output (``make LARGE_RULES=1
+build/synth/mkb_cpr-large-boxed/figures.json SYNTH_BUILD=large``, which runs
+each part first). The parts meet it by 5 to 15 ps, but for
+``mkb_cpr_phasor``, whose outputs miss their budget by 7 ps (see the
+implementation chapter).
 
 Reset
 -----
@@ -669,7 +670,10 @@ output registers and the status. Each of the six clocked parts
 ``mkb_cpr_recursion``, ``mkb_cpr_relative`` and ``mkb_cpr_phasor``) takes the
 clear one clock later, from a register of its own. These registers are set
 while ``rst_ni`` is low, so the parts also leave the hardware reset one clock
-after the glue. Beats in flight are dropped by the glue, and the outputs are
+after the glue. The output register of the held flag of ``mkb_cpr_phasor``
+has no asynchronous reset, because such a register leaves too late for the
+output budget of that part, and the clear zeroes it at the first clock edge
+of a reset. Beats in flight are dropped by the glue, and the outputs are
 zero and invalid from the clock after ``srst_i``. The first beat at the input
 after ``srst_i`` reaches each part after its clear. Because the relative phase
 register of ``mkb_cpr_relative`` is not yet cleared in that clock, the input
@@ -773,11 +777,12 @@ about 0.95). The testbench states its tolerance from them.
 Multipliers
 -----------
 
-Per lane and polarization the unit uses about 35 real multipliers, 4,533 in
-all at 64 lanes (``make multipliers``): 5 for the fourth power, 4 for the tentative derotation, 4
-for the scan input, about 4 in the scan, 2 in the join, 6 in the
-normalization (2 squares, 2 in the reciprocal square root, 2 to scale), 4 for
-the final correction, and in joint mode 4 for V_J and 2 for the Y phasor.
+Per lane and polarization the unit uses about 40 real multipliers, 5,057 in
+all at 64 lanes (``make multipliers``), where each half of a split product
+counts as one: 5 for the fourth power, 4 for the tentative derotation, 4
+for the scan input, about 4 in the scan, 2 in the join, 10 in the
+normalization (2 squares, 4 in the reciprocal square root, 4 to scale), 4 for
+the final correction, and in joint mode 8 for V_J and 2 for the Y phasor.
 Per beat there are N/2 CORDICs, two normalizations and eight multipliers for
 the relative phase, and the one multiplier of the table recompute. Every
 multiplier has a register stage of its own, and the product is rounded or
@@ -797,22 +802,38 @@ the formulas above:
 * q = rnd\ :sub:`15`\ (y₀²) of the reciprocal square root is read from a
   second table at the same index as the seed.
 
-The joint sum splits each component *e* of ê at bit 6, into the signed
-upper part e\ :sub:`h` = *e* >>> 6 and the lower part
-e\ :sub:`l` = *e* mod 64, taken as a positive number, so each product of
-V_Y and ê is formed as two products of 24 by 6 bits,
+The joint sum splits each component *e* of ê at bit 6 into two signed
+parts, e = 64·e\ :sub:`h` + e\ :sub:`l`. The lower part e\ :sub:`l` is
+bits 5 to 0 of *e* read as a signed number, in [−32, 31], and the upper
+part is e\ :sub:`h` = (*e* >>> 6) + bit 5 of *e*, which lies in [−16, 16]
+because every table entry lies in [−1024, 1024]. Both parts are formed in
+the register stage after the table, so each product of V_Y and ê is formed
+as two products of 24 by 6 bits,
 V_Y·e = 64·V_Y·e\ :sub:`h` + V_Y·e\ :sub:`l`. The stage after them adds
 1024·V_X, the upper products shifted by 6, the lower products and the
 rounding constant 512 in one sum of 34 bits, of which V_J takes bits 10 to
-33. This equals V_J of `Joint mode`_ exactly, and V_Y is registered once
-before the products, so that no port of the phasor step drives them.
+33. This equals V_J of `Joint mode`_ exactly. V_Y is registered before the
+products, so that no port of the phasor step drives them.
+
+The scaling of the normalization splits g at its byte in the same way,
+V\ :sub:`n`·g = 256·V\ :sub:`n`·g\ :sub:`h` + V\ :sub:`n`·g\ :sub:`l`
+with both bytes unsigned, so a stage holds four products of 16 by 8 bits.
+The stage after them adds the halves and the rounding constant in one sum
+before the shift, which gives V̂ exactly. The Newton step of the reciprocal
+square root splits p = U·q at the byte of q and y₀·h at the byte of y₀ in
+the same way.
 
 An operand that many multipliers share is held in several equal registers,
 each of which feeds a group of them. The fourth powers read two copies of
 the input register, one for the squares and one for the cross product. The
-relative phasor ê is registered in one copy per lane for the joint sum,
-its second reading for Y in one copy per four lanes, and ê⁴ in one copy per
-four sub-blocks. The terms select
+parts of ê are registered in one copy per lane and component of V_Y for the
+joint sum, and V_Y in one copy for the upper and one for the lower products.
+The second reading of ê, for Y, is registered in one copy per four lanes,
+ê⁴ in one copy per four sub-blocks, and the mantissa g of each
+normalization in one copy per component. The output of each hold of the
+phasors and the last stage of the wait of X are held in two copies, one for
+the products by the same component of the other operand and one for the
+others. The terms select
 their weights one stage ahead of the multiply, into registers kept in each
 polarization. Every part reads its beat control from a register of its own,
 one copy per instance, and the delay line towards the next part reads another

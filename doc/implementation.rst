@@ -136,22 +136,22 @@ the run itself.
      - +81
    * - ``mkb_cpr_relative``
      - 1
-     - 18,661
-     - 3,117
-     - 2,712
-     - −95
-     - +7
+     - 18,990
+     - 3,295
+     - 2,776
+     - −82
+     - +5
      - 133
-     - +137
+     - +135
    * - ``mkb_cpr_phasor``
      - 1
-     - 1,256,210
-     - 211,171
-     - 180,989
-     - −457
-     - −102
-     - 167
-     - −18
+     - 1,337,214
+     - 238,183
+     - 190,938
+     - −285
+     - −7
+     - 156
+     - −7
    * - ``mkb_rst_sync``
      - 0
      - 5
@@ -289,13 +289,13 @@ the run itself.
      - +5
    * - ``mkb_cpr``
      - 1
-     - 136,767
+     - 136,706
      - 55,032
-     - 47,809
-     - −2874
-     - +2
-     - 123
-     - +68
+     - 47,806
+     - −2791
+     - +7
+     - 132
+     - +60
    * - ``mkb_top``
      - 1
      - 425,861
@@ -306,14 +306,22 @@ the run itself.
      - 753
      - +112
 
-The total counts each run once per instance: 12,932,351 cells and
-1,966,773 µm², with the logic of the top, of the units built in place and of
+The total counts each run once per instance: 13,013,623 cells and
+1,976,783 µm², with the logic of the top, of the units built in place and of
 the glue of the equalizer and the carrier recovery. The runs are of the
 current RTL under the constraints of `Ports of the units`_ and `Hold and
 clock uncertainty`_, whose 35 ps of setup uncertainty every path now pays,
-on four threads, and the whole hierarchy took 17 minutes. The top with its
+on four threads, and the whole hierarchy took 17 minutes. The rows of the
+carrier recovery come from later runs, after the changes to the joint sum,
+the normalization and the outputs of ``mkb_cpr_phasor`` in `Changes for
+timing`_: the part alone (``make synth-part-mkb_cpr_phasor
+SYNTH_BUILD=large``, 8.3 minutes, 4.2 GB), then the glue by its own rule
+(``make LARGE_RULES=1 build/synth/mkb_cpr-large-boxed/figures.json
+SYNTH_BUILD=large``), which repeated the other parts. ``mkb_cpr_relative``
+shares the normalization, and the other parts came out as before. The total
+includes these rows. The top with its
 nine boxes meets the clock by 5 ps. The summary fails, because seven runs
-miss the clock: ``mkb_foe`` by 148 ps, ``mkb_cpr_phasor`` by 102 ps,
+miss the clock: ``mkb_foe`` by 148 ps, ``mkb_cpr_phasor`` by 7 ps,
 ``mkb_eq_adapt`` by 80 ps, ``mkb_monitor`` by 53 ps, ``mkb_ted`` by 21 ps,
 ``mkb_ingress`` by 16 ps and ``mkb_mimo_eq`` by 10 ps. The latest outputs of
 ``mkb_cpr_phasor``, ``mkb_eq_adapt``, ``mkb_ingress`` and ``mkb_monitor``
@@ -349,13 +357,16 @@ product of the derotation, and were not kept.
 Each part of the carrier recovery reads its beat control and its clear from
 registers of its own in the glue, and every output of ``mkb_cpr`` leaves a
 register (see `Changes for timing`_). The glue with its six parts as boxes
-meets the clock by 5 ps, on the recompute multiply of
-``mkb_cpr_alpha_table``, and its latest output leaves 125 ps after the edge.
+meets the clock by 7 ps, on the recompute multiply of
+``mkb_cpr_alpha_table``, and its latest output leaves 132 ps after the edge
+(``make LARGE_RULES=1 build/synth/mkb_cpr-large-boxed/figures.json
+SYNTH_BUILD=large``).
 Before these changes the glue missed by 26 ps from its beat control register
 ``ctrl_q`` to ``ctrl_i`` of ``mkb_cpr_tentative`` and by 11 ps from
 ``srst_i`` to ``clear_i`` of ``mkb_cpr_phasor``, and its status followed
 ``cfg_i`` in the same clock, so that it was refused as a box. Every part but
-``mkb_cpr_phasor`` meets the clock alone.
+``mkb_cpr_phasor`` meets the clock alone, and that part misses by 7 ps at
+its outputs (see `Failing paths`_).
 
 Ports of the units
 ~~~~~~~~~~~~~~~~~~
@@ -843,8 +854,8 @@ Area by build
      - Area
      - Source
    * - large
-     - 12,932,351
-     - 1,966,773
+     - 13,013,623
+     - 1,976,783
      - total of `Units at the large build`_, ``make synth SYNTH_BUILD=large``
    * - small
      - 3,679,220
@@ -877,7 +888,7 @@ and is not counted. The budgets are those of the architecture.
      - 4,549
      - 3,840 for the gradient (16·NTAPS·GRAD_LANES)
    * - ``mkb_cpr``
-     - 4,277
+     - 5,057
      - 3,840 (about 30 per lane and polarization)
    * - ``mkb_ingress``
      - 3,332
@@ -898,14 +909,17 @@ and is not counted. The budgets are those of the architecture.
      - 0
      -
    * - Total
-     - 30,518
+     - 31,298
      -
 
 The budget of the adaptation covers its gradient alone, and the count of the
 unit includes the error path and the step-size products. The ingress is 832
 multipliers above its budget. The frequency-offset unit is 368 above, because
 each of the 512 products of its derotation is formed as two products of
-12 × 6 bits, counted apart.
+12 × 6 bits, counted apart. The row of ``mkb_cpr`` comes from a later run
+with the carrier recovery in ``MULTIPLIER_MODULES``, after the changes for
+timing of its normalization and joint sum, and counts split products apart
+in the same way (see below).
 
 The carrier recovery had 5,047 real multipliers at the large build, about 39
 per lane and polarization. Three steps used general multipliers where none is
@@ -941,11 +955,11 @@ count by part, each part counted once:
    * - ``mkb_cpr_relative``
      - 1
      - 18
-     - 16
+     - 28
    * - ``mkb_cpr_phasor``
      - 1
      - 1,920
-     - 1,792
+     - 2,560
    * - ``mkb_cpr_alpha_table``
      - 1
      - 1
@@ -953,9 +967,13 @@ count by part, each part counted once:
    * - ``mkb_cpr``
      - 1
      - 5,047
-     - 4,277
+     - 5,057
 
-The 4,277 are about 33 per lane and polarization, 437 above the budget. The
+The count takes each half of a split product apart: the 512 products of
+24 × 6 bits of the joint sum, and in each of the 130 normalizations the
+four products of the scaling and the four of the Newton step (see `Changes
+for timing`_). Counted as whole products the unit has 4,281 multipliers,
+about 33 per lane and polarization and 441 above the budget. The
 rest lie in the complex products that take four multipliers each: the
 tentative derotation and the final correction of both polarizations, and the
 two rotations of joint mode. Each could take three, but only with the sum of
@@ -1346,6 +1364,46 @@ changes in the monitor chapter.
      - Each of the three products keeps its own copies, one per two
        samples, marked ``keep``. They load in the same clock as the single
        copy did, so the latency and every result are unchanged.
+   * - ``mkb_cpr_normalize``, ``mkb_rsqrt``
+     - At the large build with the clock uncertainty, ``mkb_cpr_phasor``
+       missed by 102 ps by the timing of the whole part, from the mantissa
+       register of the reciprocal square root to the two 16 × 17 bit
+       products that scale a normalized V, both of which each bit fed.
+     - The mantissa is registered in one kept copy per product. Each
+       product is split at the byte of the mantissa into two products of
+       16 × 9 bits, and the next stage adds the halves and the rounding
+       constant in one sum ahead of its shift. The Newton step splits its
+       two products in the same way, at the byte of y₀² and of y₀. The
+       latency and every result are unchanged.
+   * - ``mkb_cpr_phasor``
+     - With that path mended, the part missed by 11 ps from a copy of ê to
+       the lower products of the joint sum, which take the lower part of e
+       as a positive operand of 7 bits. Each bit of a copy fed two products
+       of 24 × 7 bits.
+     - e is split as 64·e\ :sub:`h` + e\ :sub:`l` into two signed parts of
+       6 bits in the stage that copies ê, and the parts are held in one copy
+       per lane and component of V_Y, so a bit feeds one product of 24 × 6
+       bits. V_Y is held in one kept copy for the upper and one for the
+       lower products. V_J is exactly as before.
+   * - ``mkb_cpr_hold``, ``mkb_cpr_phasor``
+     - The output register of the hold of Y fed the four products of the
+       final correction of its lane and the output delay, 18 pins a bit, and
+       the part missed by 9 ps on that path.
+     - Each hold keeps its output register in two copies, one for the
+       products by the same component of the other operand and one for the
+       others, and the last stage of the wait of X is held in the same two
+       copies. Latency and values are unchanged.
+   * - ``mkb_cpr_phasor``
+     - Synthesis joined registers of equal value: the stage that the
+       normalization reads with the port copy of ``v_o`` and with
+       ``v_joint_o``, and the decision bits that equal a sign of z with the
+       register of ``z_o``, so one register drove a port and logic, or two
+       ports. The held flag left a register with asynchronous reset 155 ps
+       after the edge, where the budget left 149 ps.
+     - Every output register drives its port alone. The equal registers are
+       kept apart, and V_J has a register for the port of its own. The
+       output stage of the held flag has no asynchronous reset and is
+       zeroed by the clear of the part, which is high throughout a reset.
 
 The early selection of α\ :sup:`j` and of the weights of the terms is
 safe because a table bank is never written while a beat that uses it is in
@@ -1367,6 +1425,14 @@ over 4 million cycles. No output differed on any cycle. After the change to
 ``mkb_farrow``, the top-level QPSK and 16-QAM tests at the test build
 (``make test-top-qpsk test-top-qam16``, seed 1) compared 19,252 and 20,292
 beats of the ingress with the model, and none differed.
+
+The changes to the normalization, the joint sum, the holds and the outputs
+of ``mkb_cpr_phasor`` were checked by the unit testbench (``make test-cpr``,
+33 cases, every output and tap beat equal to the model) and by ``make
+test-top-qam16 test-top-target-cpr test-top-joint-r2
+test-top-qam16-middle-bursts`` at the test build (seed 1), which compared
+22,166 to 1,018,412 beats of the carrier recovery and of its V(k) tap with
+the model in each test, and none differed.
 
 The copies of the reset bit were checked by ``make test-regs``, which reads
 every copy after each write of SRST, by the shadow proof at all three sizes
@@ -1456,22 +1522,26 @@ Carrier recovery at the small build.
    which other units share, was not changed.
 
 Large build by unit.
-   Three runs of ``make synth SYNTH_BUILD=large`` miss the clock on paths
-   inside them (see `Units at the large build`_). ``mkb_cpr_phasor``
-   misses by 42 ps by the timing of the whole part, from a copy of the
-   relative phasor ê to the high half of a product of the joint sum
-   (``relative_q[8]`` to ``g_joint[8].im_re_high_q``), and its module
-   estimate meets the clock by 5 ps. ``mkb_eq_adapt`` misses by 23 ps, from
-   a word of the delay line (``u_delay_line.current_q``) to a product of
-   the gradient (``u_grad`` tap 4, ``product_ii_q``). ``mkb_ted`` misses by
+   Runs of ``make synth SYNTH_BUILD=large`` miss the clock (see `Units at
+   the large build`_). ``mkb_cpr_phasor`` misses by 7 ps at its outputs (``make synth-part-mkb_cpr_phasor
+   SYNTH_BUILD=large``). Its clock tree is estimated at 299 ps for its
+   238,183 registers, which leaves an output 150 ps after the edge at the
+   registers, and each output leaves its own register (one of the smallest,
+   with three inverters behind it) 152 to 156 ps after that edge. Inside
+   the part the latest paths miss by 1.4 ps, from a copy of the lower part
+   of ê to a product of the joint sum (``relative_low_q`` to
+   ``g_joint[59].re_re_low_q``) and from those products to V_J.
+   The register count sets the tree, which grows by about 20 ps for each
+   doubling, so the outputs would meet their budget with about a fifth
+   fewer registers in the part. Without the uncertainty, ``mkb_eq_adapt``
+   missed by 23 ps, from a word of the delay line (``u_delay_line.current_q``) to a product of
+   the gradient (``u_grad`` tap 4, ``product_ii_q``), and ``mkb_ted`` by
    19 ps in the adder tree of its contrast sum (``u_contrast_sum``), an add
-   of 25 bits between the registers of level 2 and level 3. Each of these
-   paths runs from a register to a register inside the unit. The path of
-   ``mkb_ted`` is a carry chain, which a copy of a register does not
-   shorten. By the notes of their runs, synthesis at a higher effort meets
-   two such misses in three for ``mkb_eq_adapt`` and ``mkb_ted``, and more
-   effort seldom meets that of ``mkb_cpr_phasor``. None of these was tried.
-   The top and every other unit and part meet the clock.
+   of 25 bits between the registers of level 2 and level 3. Both paths run
+   from a register to a register inside the unit. The path of ``mkb_ted``
+   is a carry chain, which a copy of a register does not shorten. By the
+   notes of the runs, synthesis at a higher effort meets two such misses in
+   three, for ``mkb_cpr_phasor`` too. None of these was tried.
 
 Copies of the sign of y in ``mkb_cordic``, marked ``keep``, were tried for
 the CORDIC stages of ``mkb_monitor_angles``. With them synthesis built the

@@ -174,7 +174,7 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | Synthesis elaboration of the test, small and large builds | no errors and no warnings | `make elab` |
 | Synthesis, timing and area per unit and for the whole block | see `doc/implementation.rst` | `make synth` |
 | Whole block at 575 MHz, slow corner, by the synthesis layout estimate | small build +61 ps (3,679,220 cells, 570,646 µm², peak 10.8 GB) on the RTL with the shifted seed before the seed orientation; test build +36 ps on the RTL before this round, not run again | `make synth SYNTH_BUILD=small`, `make synth SYNTH_BUILD=test` |
-| Large build by unit at 575 MHz, slow corner, by the layout estimate, with port budgets written once in `syn/mkb.sdc` and read by the unit runs and the box model (outputs 30 %, inputs from another unit 60 %), 35 ps of setup uncertainty, a driving cell and a load on every port | current RTL: the top with nine boxes +5 ps; misses `mkb_foe` −148 ps, `mkb_cpr_phasor` −102 ps, `mkb_eq_adapt` −80 ps, `mkb_monitor` −53 ps, `mkb_ted` −21 ps, `mkb_ingress` −16 ps, `mkb_mimo_eq` −10 ps; 12,932,351 cells and 1,966,773 µm², 17 minutes (see Known issues) | `make synth SYNTH_BUILD=large` |
+| Large build by unit at 575 MHz, slow corner, by the layout estimate, with port budgets written once in `syn/mkb.sdc` and read by the unit runs and the box model (outputs 30 %, inputs from another unit 60 %), 35 ps of setup uncertainty, a driving cell and a load on every port | current RTL: the top with nine boxes +5 ps; misses `mkb_foe` −148 ps, `mkb_cpr_phasor` −7 ps (at its outputs, by a later run of the part), `mkb_eq_adapt` −80 ps, `mkb_monitor` −53 ps, `mkb_ted` −21 ps, `mkb_ingress` −16 ps, `mkb_mimo_eq` −10 ps; the carrier recovery glue +7 ps; 13,013,623 cells and 1,976,783 µm², 17 minutes (see Known issues) | `make synth SYNTH_BUILD=large`, `make synth-part-mkb_cpr_phasor SYNTH_BUILD=large` |
 | Real multipliers at the large build | equalizer 15,360, adaptation 4,549, carrier recovery 4,533 (about 35 per lane and polarization), ingress 3,332, frequency offset 1,668 (each half-product of the split derotation counts as one), on the RTL before the shifted seed and seed orientation for the adaptation | `make multipliers SYNTH_BUILD=large` |
 | Gate level: QPSK on the synthesized test-build netlist, stream port against the model's stream recorded by a passing RTL run | 23,668 of 23,668 clocks and 4,825 beats equal, BER 4.73e-4, on the netlist of the current RTL | `make gate-top-qpsk-cross` (outside CI) |
 | Gate level: control outputs of the test-build netlist of the current RTL started from unknown values, in the last clock of reset and 218 clocks after it | tvalid, tlast, pready, pslverr, irq_o and the PLL word known, ID read as in the register map | `make gate-reset-x` (outside CI) |
@@ -192,7 +192,7 @@ This tree is not release 1.0. Every feature of the requirements is in the RTL an
 
 Tests that fail today stay in `make test` and are listed here; the test runner reports them as known failures.
 
-- Timing at 575 MHz by the synthesis layout estimate (implementation chapter, Units at the large build). The large build is synthesized by unit in one `make synth SYNTH_BUILD=large`, because a flat run does not fit in the machine's 24 GiB: every unit and part alone, the equalizer and the carrier recovery glue with their parts as boxes, and the top with nine units as boxes, each port with one budget written in `syn/mkb.sdc`. The constraints now hold 35 ps of setup uncertainty for the clock's jitter, a driving cell and a load on every port. On the current RTL the top meets by 5 ps, and seven runs miss: `mkb_foe` by 148 ps, `mkb_cpr_phasor` by 102 ps, `mkb_eq_adapt` by 80 ps, `mkb_monitor` by 53 ps, `mkb_ted` by 21 ps, `mkb_ingress` by 16 ps and `mkb_mimo_eq` by 10 ps (12,932,351 cells, 1,966,773 µm²). Without the uncertainty, on the RTL before this round, the top met by 20 ps and only `mkb_cpr_phasor` (−42), `mkb_eq_adapt` (−45) and `mkb_ted` (−19) missed. The new misses have not been traced. The whole small build met by 61 ps (`make synth SYNTH_BUILD=small`, 3,679,220 cells, 570,646 µm², peak 10.8 GB) on an earlier RTL without the uncertainty, and was not run again.
+- Timing at 575 MHz by the synthesis layout estimate (implementation chapter, Units at the large build). The large build is synthesized by unit in one `make synth SYNTH_BUILD=large`, because a flat run does not fit in the machine's 24 GiB: every unit and part alone, the equalizer and the carrier recovery glue with their parts as boxes, and the top with nine units as boxes, each port with one budget written in `syn/mkb.sdc`. The constraints now hold 35 ps of setup uncertainty for the clock's jitter, a driving cell and a load on every port. On the current RTL the top meets by 5 ps, and seven runs miss: `mkb_foe` by 148 ps, `mkb_cpr_phasor` by 7 ps, `mkb_eq_adapt` by 80 ps, `mkb_monitor` by 53 ps, `mkb_ted` by 21 ps, `mkb_ingress` by 16 ps and `mkb_mimo_eq` by 10 ps (13,013,623 cells, 1,976,783 µm²). `mkb_cpr_phasor` misses at its outputs alone: its clock tree, estimated at 299 ps for 238,183 registers, leaves an output 150 ps after the edge at the registers, and its output registers leave 152 to 156 ps after it. The carrier recovery glue with its parts as boxes meets by 7 ps. Without the uncertainty, on the RTL before this round, the top met by 20 ps and only `mkb_cpr_phasor` (−42), `mkb_eq_adapt` (−45) and `mkb_ted` (−19) missed. The new misses have not been traced. The whole small build met by 61 ps (`make synth SYNTH_BUILD=small`, 3,679,220 cells, 570,646 µm², peak 10.8 GB) on an earlier RTL without the uncertainty, and was not run again.
 - Layout at the test build (`make pnr`) under the composed hold budgets (output minimum delay −117 ps against an input credit of +87 ps), 35 ps of setup and 15 ps of hold uncertainty, a driving cell and a load: all 46 units, parts and glues are routed with no DRC violation and every routed netlist is equivalent, but five fail timing. Four miss hold at the fast corner on paths from registers or the reset to outputs, because the flow repairs hold at the slow corner: `mkb_cpr_hold` −39.1 ps, the `mkb_ingress` glue −25.5 ps, the `mkb_foe` glue −16.4 ps and `mkb_derotate` −0.9 ps. `mkb_cpr_alpha_table` misses setup by 479.7 ps on its path from `alpha_i` to `switch_o`, which the budgets of a part leave no time for (the synthesis of the large build builds it in the carrier recovery glue for that reason). A second run with hold repaired to 80 ps at the slow corner left 17 units failing and was not kept. The 30 ps of skew between separately built clock trees that the hold budgets allow is a requirement on the top's clock distribution, which no layout of a whole build checks.
 - At the large build DD now lasts `DD_SETTLE` + `ACQ_DD_BLOCKS` = 133 + 192 blocks (acquisition chapter, DD length), so LOCKED starts on DD-updated taps, but `test-top-dd-settle` fails there on seeds 2, 3 and 4. On seed 3 a channel with 2.5 dB of polarization-dependent loss locks mixed and stays so: its X polarization carries 4,394 to 5,328 bit errors per superframe of 15,872 in all 16 counted superframes, with `MON_SNR` about 10 dB on X, and lock is never lost. On seeds 2 and 4 one such channel does not lock within 2^17 symbols and a superframe of its software reset, as on the RTL before this change (seeds 3 and 4 there). The case passes at the test and small builds, and the six 16-QAM acquisitions of its first part had no bit error at the large build before or after the change. A DD state of 1,024 blocks cleaned every channel in an earlier measurement, but would break target (c). The 261 blocks added at the large build also move lock past the cycle budgets of tests that count from reset: `test-top-singular` fails on seeds 2 and 4 (after one guard restart DD is still running when its 2^17-symbol check, counted from reset, ends), and `test-top-joint-r2` on seed 1 and `test-top-joint-entry-y-slip` on seeds 1 to 3 reach their cycle watchdogs; each passed at the large build on the RTL before. After lock the frequency-offset step also rises by 300 to 1,080 NCO units for 8 to 12 superframes before it returns; the cause has not been found.
 - The seed orientation is chosen from fourth moments summed over TIMING on 4 lanes at the test and small builds and 16 at the large build. Over 150 channels per build it took the channel's best orientation 137 to 139 times and never left an output within 0.148 of an equal split, and every channel locked in its first attempt, but the block's estimate is noisier than an ideal float simulation of the same statistic (at 4 lanes at the large build one channel took an orientation 0.059 from an equal split), which has not been traced. `test-eq-adapt-large` (outside CI) is bit exact but fails its stimulus check, because 50,000 clocks give only two tone checks and no halving of the offset sum.
