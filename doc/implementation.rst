@@ -1533,15 +1533,16 @@ Large build by unit.
    ``g_joint[59].re_re_low_q``) and from those products to V_J.
    The register count sets the tree, which grows by about 20 ps for each
    doubling, so the outputs would meet their budget with about a fifth
-   fewer registers in the part. Without the uncertainty, ``mkb_eq_adapt``
+   fewer registers in the part. A run of the same RTL at the high effort of
+   synthesis missed by 8 ps on the same outputs. Without the uncertainty, ``mkb_eq_adapt``
    missed by 23 ps, from a word of the delay line (``u_delay_line.current_q``) to a product of
    the gradient (``u_grad`` tap 4, ``product_ii_q``), and ``mkb_ted`` by
    19 ps in the adder tree of its contrast sum (``u_contrast_sum``), an add
    of 25 bits between the registers of level 2 and level 3. Both paths run
    from a register to a register inside the unit. The path of ``mkb_ted``
    is a carry chain, which a copy of a register does not shorten. By the
-   notes of the runs, synthesis at a higher effort meets two such misses in
-   three, for ``mkb_cpr_phasor`` too. None of these was tried.
+   notes of their runs, synthesis at a higher effort meets two such misses
+   in three. This was not tried for them.
 
 Copies of the sign of y in ``mkb_cordic``, marked ``keep``, were tried for
 the CORDIC stages of ``mkb_monitor_angles``. With them synthesis built the
