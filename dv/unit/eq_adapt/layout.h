@@ -73,11 +73,11 @@ constexpr int kSwapRows = 5;
 constexpr int kReseed = 6;
 constexpr int kMode = 7;
 constexpr int kFreeze = 9;
-constexpr int kShiftSeed = 14;
-constexpr int kSeedRestart = 15;
-constexpr int kSeedEstimate = 16;
-constexpr int kSeedOrientation = 17;
-constexpr int kWidth = 19;
+constexpr int kShiftSeed = 15;
+constexpr int kSeedRestart = 16;
+constexpr int kSeedEstimate = 17;
+constexpr int kSeedOrientation = 18;
+constexpr int kWidth = 20;
 }  // namespace cmd
 
 // adapt_status_t
