@@ -197,7 +197,7 @@ Tests that fail today stay in `make test` and are listed here; the test runner r
 - At the large build DD now lasts `DD_SETTLE` + `ACQ_DD_BLOCKS` = 133 + 192 blocks (acquisition chapter, DD length), so LOCKED starts on DD-updated taps, but `test-top-dd-settle` fails there on seeds 2, 3 and 4. On seed 3 a channel with 2.5 dB of polarization-dependent loss locks mixed and stays so: its X polarization carries 4,394 to 5,328 bit errors per superframe of 15,872 in all 16 counted superframes, with `MON_SNR` about 10 dB on X, and lock is never lost. On seeds 2 and 4 one such channel does not lock within 2^17 symbols and a superframe of its software reset, as on the RTL before this change (seeds 3 and 4 there). The case passes at the test and small builds, and the six 16-QAM acquisitions of its first part had no bit error at the large build before or after the change. A DD state of 1,024 blocks cleaned every channel in an earlier measurement, but would break target (c). The 261 blocks added at the large build also move lock past the cycle budgets of tests that count from reset: `test-top-singular` fails on seeds 2 and 4 (after one guard restart DD is still running when its 2^17-symbol check, counted from reset, ends), and `test-top-joint-r2` on seed 1 and `test-top-joint-entry-y-slip` on seeds 1 to 3 reach their cycle watchdogs; each passed at the large build on the RTL before. After lock the frequency-offset step also rises by 300 to 1,080 NCO units for 8 to 12 superframes before it returns; the cause has not been found.
 - The seed orientation is chosen from fourth moments summed over TIMING on 4 lanes at the test and small builds and 16 at the large build. Over 150 channels per build it took the channel's best orientation 137 to 139 times and never left an output within 0.148 of an equal split, and every channel locked in its first attempt, but the block's estimate is noisier than an ideal float simulation of the same statistic (at 4 lanes at the large build one channel took an orientation 0.059 from an equal split), which has not been traced. `test-eq-adapt-large` (outside CI) is bit exact but fails its stimulus check, because 50,000 clocks give only two tone checks and no halving of the offset sum.
 - Early losses (a LOCKED visit whose first pilot window fails) are counted in `CNT_EARLY_LOSSES`, and the cycle through the seed orientations that a channel would make if every orientation failed its first window has no bound across attempts (acquisition chapter). A slip count in the first window was tried as a second early-loss test and removed, because at 15 dB with σp² 1e-3 a separated 16-QAM channel slips as often as a mixed one at 18 dB.
-- The carrier recovery unit testbench at 64 lanes (`make cpr-unit CPR_LANES=64`, outside CI) passed 32 of 33 cases, every one bit exact, on the RTL before the relative phase held its value over a zero average; it was not run again. The grid case at α 0.9, L 1 fails its own sensitivity check: a weight one power too high is caught in 48.9 % of V(k) against 90 %, because at 64 lanes the table part of the tolerance is about 0.35 times the mean term. The design's largest error is 0.014 of the tolerance. A tighter tolerance would have to be derived from the carrier recovery chapter's Accuracy section.
+- The carrier recovery unit testbench at 64 lanes (`make cpr-unit CPR_LANES=64`, outside CI) passes 32 of 33 cases on the current RTL, every one bit exact. The grid case at α 0.9, L 1 fails its own sensitivity check: a weight one power too high is caught in 48.9 % of V(k) against 90 %, because at 64 lanes the table part of the tolerance is about 0.35 times the mean term. The design's largest error is 0.014 of the tolerance. A tighter tolerance would have to be derived from the carrier recovery chapter's Accuracy section.
 - The slip unit's enable, written under traffic, was seen to take effect one clock later in the design than in the model in a planted run of the slip test; the slip chapter does not say which clock's enable applies to a beat, and no test writes it under traffic.
 - `test-top-modulation` fails at the small build on seed 4 with one bit error: the test's far end changed modulation one superframe before the block for one of its twelve rewrites (124 beats packed in QPSK were sent in 16-QAM), the slips that this caused were corrected, and one error followed in the next superframe. The block changed at the superframe that the test's own rule allows, within its window, so the test's prediction of the first superframe in the new modulation is off by one for a rewrite close to a boundary at 16 lanes. It passes on seeds 1 to 4 at the test and large builds.
 - `test-top-timing-restart` passes at the test build but fails at the small build on seeds 1 and 3 and at the large build on seeds 1, 2 and 4. Every timeout taken with the timing loop out of lock now restarts its acquisition, so the loop is no longer left outside its pull-in, and the block locks after the restart. But the first acquisition after the loss of signal still runs while the ingress loops come back from the ends the test drove them to, and fails. At the large build the restart then comes with the TIMING timeout, 2,049 clocks after LOS ends, when the 2^17 symbols of target (c) have passed; at the small build a short false lock lets the attempt leave TIMING, and the restart comes with the FRAME timeout. Meeting target (c) in this case needs the first acquisition after LOS to succeed, which has not been done.
