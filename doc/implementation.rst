@@ -1435,7 +1435,7 @@ test-top-qam16-middle-bursts`` at the test build (seed 1), which compared
 the model in each test, and none differed. The unit testbench passes its 33
 cases at 16 lanes as well, and at 64 lanes every case is bit exact and 32
 pass, the grid case at α 0.9, L 1 failing its own sensitivity check as
-before (see the README's known issues).
+before (README, Known issues).
 
 The copies of the reset bit were checked by ``make test-regs``, which reads
 every copy after each write of SRST, by the shadow proof at all three sizes
