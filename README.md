@@ -198,7 +198,7 @@ Tests that fail today stay in `make test` and are listed here; the test runner r
 - At the large build the frequency-offset step leaves the offset by up to about 1,060 NCO units at the entry to DD and returns over 8 to 12 superframes of LOCKED. Traces of `test-top-dd-settle` (seeds 1 to 4) show the error following the equalizer's error power, and the same step with the taps frozen in the offset probe: the estimator's terms are taken while the equalizer is still converging, and the residual intersymbol interference and crosstalk bias them, while the average's time constant is 16,384 symbols (about 3.9 superframes). No bit error or lock loss has been traced to it. Restarting the average at the entry to DD or LOCKED would drop the biased terms, but was not tried.
 - The seed orientation is chosen from fourth moments over squared power, summed over TIMING on 4 lanes at the test and small builds and 16 at the large build. With the fourth moments alone, over 150 unitary channels per build, it took the channel's best orientation 137 to 139 times and never left an output within 0.148 of an equal split, and every channel locked in its first attempt, but the block's estimate was noisier than an ideal float simulation of the same statistic (at 4 lanes at the large build one channel took an orientation 0.059 from an equal split), which has not been traced. The 150-channel runs were not repeated with the comparison at equal power. `test-eq-adapt-large` (outside CI) is bit exact but fails its stimulus check, because 50,000 clocks give only two tone checks and no halving of the offset sum.
 - Early losses (a LOCKED visit whose first pilot window fails) are counted in `CNT_EARLY_LOSSES`, and the cycle through the seed orientations that a channel would make if every orientation failed its first window has no bound across attempts (acquisition chapter). A slip count in the first window was tried as a second early-loss test and removed, because at 15 dB with σp² 1e-3 a separated 16-QAM channel slips as often as a mixed one at 18 dB.
-- The carrier recovery unit testbench at 64 lanes (`make cpr-unit CPR_LANES=64`, outside CI) passed 32 of 33 cases, every one bit exact, on the RTL before the relative phase held its value over a zero average; it was not run again. The grid case at α 0.9, L 1 fails its own sensitivity check: a weight one power too high is caught in 48.9 % of V(k) against 90 %, because at 64 lanes the table part of the tolerance is about 0.35 times the mean term. The design's largest error is 0.014 of the tolerance. A tighter tolerance would have to be derived from the carrier recovery chapter's Accuracy section.
+- The carrier recovery unit testbench at 64 lanes (`make cpr-unit CPR_LANES=64`, outside CI) passes 32 of 33 cases on the current RTL, every one bit exact. The grid case at α 0.9, L 1 fails its own sensitivity check: a weight one power too high is caught in 48.9 % of V(k) against 90 %, because at 64 lanes the table part of the tolerance is about 0.35 times the mean term. The design's largest error is 0.014 of the tolerance. A tighter tolerance would have to be derived from the carrier recovery chapter's Accuracy section.
 - The slip unit's enable, written under traffic, was seen to take effect one clock later in the design than in the model in a planted run of the slip test; the slip chapter does not say which clock's enable applies to a beat, and no test writes it under traffic.
 - Deviations from the wording of the requirements, each with its reason in the design overview. Tentative decisions are made from a feed-forward fourth-power reference and not from the carried-in DA reference, because the carried-in reference is at least one recursion latency old (0.32 rad of drift at 64 lanes at target (b), beyond the 16-QAM decision margin). A slip does not restart the carrier recovery's window: the slip unit corrects the quadrant of every symbol in flight, and a consistent rotation of r and m̃ leaves r·m̃* and so the window unchanged.
 - Target (b) passes against the causal float chain model, but the model is worse than the block (penalty −0.30 dB on seed 1 on the current RTL, with the model's CMA started from the shifted seed as the block's). Above 18 dB a single carrier-recovery slip of the model that the block did not make doubles the model's count, and over seeds 1 and 2 the two slip about equally often. The model takes its ADC instants from the block's own timing loop, which its interpolator only follows. It runs the ingress loops ahead of its interpolator at a fixed step without the acquisition schedule, follows a fixed acquisition schedule in place of lock detection and frame search, keeps its frequency-offset average across the entry to FOE, and has no deskew, singularity guard or weak-beat rule (design overview, Float chain model). At 64 lanes it has been run against the large build's ADC samples by the offset probe and the slip-rate run.
