@@ -225,12 +225,12 @@ the run itself.
      - +175
    * - ``mkb_acq``
      - 0
-     - 780
+     - 781
      - 115
      - 110
      - −60
      - +16
-     - 394
+     - 399
      - +478
    * - ``mkb_ted``
      - 1
@@ -243,13 +243,13 @@ the run itself.
      - +16
    * - ``mkb_eq_adapt``
      - 1
-     - 2,167,062
-     - 297,427
-     - 338,887
+     - 2,169,437
+     - 300,740
+     - 340,655
      - −949
-     - +15
-     - 164
-     - +29
+     - +4
+     - 166
+     - +25
    * - ``mkb_frame``
      - 0
      - 235,743
@@ -315,13 +315,13 @@ the run itself.
      - +251
    * - ``mkb_ingress``
      - 1
-     - 664,247
+     - 668,822
      - 115,541
-     - 99,915
-     - −434
-     - +2
-     - 156
-     - +11
+     - 100,438
+     - −257
+     - +8
+     - 158
+     - +8
    * - ``mkb_mimo_eq``
      - 1
      - 29,719
@@ -351,36 +351,25 @@ the run itself.
      - +60
    * - ``mkb_top``
      - 1
-     - 425,423
+     - 425,516
      - 100,778
-     - 75,889
-     - −175
+     - 75,984
+     - −428
      - +5
-     - 800
-     - +63
+     - 757
+     - +106
 
-The total counts each run once per instance, with the logic of the top, of
-the units built in place and of the glue of the equalizer, the
-frequency-offset unit and the carrier recovery. The runs are of the current
-RTL under the constraints of `Ports of the units`_ and `Hold and clock
-uncertainty`_, whose 35 ps of setup uncertainty every path now pays. The
-rows of ``mkb_foe`` and its three parts come from their own rules of this
-make (``make synth-part-mkb_foe_term SYNTH_BUILD=large`` and likewise for
-each part, then ``make synth-boxed SYNTH_BUILD=large BOXED_TOP=mkb_foe
-BOXES="mkb_foe_term mkb_phasor_rom mkb_derotate"``), and those of
-``mkb_eq_adapt`` and ``mkb_mimo_eq`` from ``make synth-part-mkb_eq_adapt
-SYNTH_BUILD=large`` (9 minutes, peak 8.0 GB) and ``make LARGE_RULES=1
-build/synth/mkb_mimo_eq-large-boxed/figures.json SYNTH_BUILD=large``, after
-the changes to their coefficient and window registers (see `Changes for
-timing`_). The top with its nine boxes meets the clock by 5 ps. Four runs
-miss the clock: ``mkb_cpr_phasor`` by 102 ps, ``mkb_monitor`` by 53 ps,
-``mkb_ted`` by 21 ps and ``mkb_ingress`` by 16 ps. The latest outputs of
-``mkb_cpr_phasor``, ``mkb_ingress`` and ``mkb_monitor`` also miss their
-budgets. Without the uncertainty, on the RTL before this round's changes,
-the top met by 20 ps and only ``mkb_cpr_phasor`` (−42),
-``mkb_eq_adapt`` (−45) and ``mkb_ted`` (−19) missed; the paths of those
-runs are listed in `Failing paths`_, and the new misses of ``mkb_foe``,
-``mkb_monitor`` and ``mkb_ingress`` have not been traced.
+The total counts each run once per instance: 13,062,907 cells and
+1,983,427 µm², with the logic of the top, of the units built in place and of
+the glue of the ingress, the equalizer, the frequency-offset unit and the
+carrier recovery. The rows come from one ``make synth SYNTH_BUILD=large`` on
+the current RTL under the constraints of `Ports of the units`_ and `Hold
+and clock uncertainty`_, whose 35 ps of setup uncertainty every path pays,
+on four threads. The whole hierarchy took 27 minutes on a machine shared
+with simulations, each run waiting for 6 GB of free memory. The top with
+its nine boxes meets the clock by 5 ps, and every unit, part and glue meets
+it but ``mkb_cpr_phasor``, which misses by 7 ps on its outputs (see
+`Failing paths`_). The summary fails for that run alone.
 
 Built whole, ``mkb_ingress`` held 241,309 registers and its layout estimate
 took a clock tree of 299 ps, so that every output left 16 ps after its
@@ -394,11 +383,13 @@ rotations and decisions of ``mkb_monitor_angles``, with 3 to 13 ps to spare,
 and those of ``mkb_ted`` from the middle samples to the Gardner terms and
 into the error filter of the loop, with 0 to 5 ps to spare.
 
-``mkb_eq_adapt`` meets the clock by 15 ps, from a word of the delay line
-(``u_delay_line.current_q``), whose registers the estimate puts behind a
-clock gate that launches them 139 ps after the tree, to a product of the
-gradient. Its latest output leaves a coefficient register of ``u_update``
-164 ps after the end of its clock tree of 305 ps, 29 ps inside its budget.
+``mkb_eq_adapt`` meets the clock by 4 ps, in the adder trees of the
+gradient (level 2 to level 3 of a tap's sum), and by the same margin from a
+word of the delay line (``u_delay_line.current_q``), whose registers the
+estimate puts behind a clock gate, to a product of the gradient. The
+comparison of the seed orientations at equal power meets the clock inside
+these figures. The latest output leaves a coefficient register of
+``u_update`` 166 ps after the edge, 25 ps inside its budget.
 The glue of ``mkb_mimo_eq`` meets the clock by 5 ps, on the filter outputs
 that it passes to ``sym_o``, and its window reaches the filters with 23 ps
 to spare.
