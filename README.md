@@ -175,8 +175,8 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | Synthesis elaboration of the test, small and large builds | no errors and no warnings | `make elab` |
 | Synthesis, timing and area per unit and for the whole block | see `doc/implementation.rst` | `make synth` |
 | Whole block at 575 MHz, slow corner, by the synthesis layout estimate | small build +61 ps (3,679,220 cells, 570,646 µm², peak 10.8 GB) on the RTL with the shifted seed before the seed orientation; test build +36 ps on the RTL before this round, not run again | `make synth SYNTH_BUILD=small`, `make synth SYNTH_BUILD=test` |
-| Large build by unit at 575 MHz, slow corner, by the layout estimate, with port budgets written once in `syn/mkb.sdc` and read by the unit runs and the box model (outputs 30 %, inputs from another unit 60 %), 35 ps of setup uncertainty, a driving cell and a load on every port | current RTL: the top with nine boxes +5 ps, `mkb_eq_adapt` +15 ps, the `mkb_mimo_eq` glue +5 ps; misses `mkb_foe` −148 ps, `mkb_cpr_phasor` −102 ps, `mkb_monitor` −53 ps, `mkb_ted` −21 ps, `mkb_ingress` −16 ps; 12,935,957 cells and 1,968,044 µm², 17 minutes (see Known issues) | `make synth SYNTH_BUILD=large`, `make synth-part-mkb_eq_adapt`, `make LARGE_RULES=1 build/synth/mkb_mimo_eq-large-boxed/figures.json` |
-| Real multipliers at the large build | equalizer 15,360, adaptation 4,549, carrier recovery 4,533 (about 35 per lane and polarization), ingress 3,332, frequency offset 1,668 (each half-product of the split derotation counts as one), on the RTL before the shifted seed and seed orientation for the adaptation | `make multipliers SYNTH_BUILD=large` |
+| Large build by unit at 575 MHz, slow corner, by the layout estimate, with port budgets written once in `syn/mkb.sdc` and read by the unit runs and the box model (outputs 30 %, inputs from another unit 60 %), 35 ps of setup uncertainty, a driving cell and a load on every port | current RTL: the top with nine boxes +5 ps; every unit, part and glue meets the clock (`mkb_ted` +0, `mkb_derotate` +1, `mkb_farrow` +2, `mkb_eq_adapt` +4, the `mkb_mimo_eq` glue +5, the `mkb_cpr` glue +7, the `mkb_foe` glue +48 ps) but `mkb_cpr_phasor`, −7 ps on its outputs; 13,062,907 cells and 1,983,427 µm², 27 minutes (see Known issues) | `make synth SYNTH_BUILD=large` |
+| Real multipliers at the large build | equalizer 15,360, adaptation 4,549, ingress 3,332 and frequency offset 1,668 (each half-product of the split derotation counts as one) on the RTL before the shifted seed and seed orientation for the adaptation; carrier recovery 5,057 on the current RTL, each half of a product split to meet the clock counted as one (4,281 as whole products) | `make multipliers SYNTH_BUILD=large` |
 | Gate level: QPSK on the synthesized test-build netlist, stream port against the model's stream recorded by a passing RTL run | 23,668 of 23,668 clocks and 4,825 beats equal, BER 4.73e-4, on the netlist of the current RTL | `make gate-top-qpsk-cross` (outside CI) |
 | Gate level: control outputs of the test-build netlist of the current RTL started from unknown values, in the last clock of reset and 218 clocks after it | tvalid, tlast, pready, pslverr, irq_o and the PLL word known, ID read as in the register map | `make gate-reset-x` (outside CI) |
 | Layout of each unit at the test build to the routed design, timed at the slow and fast corners under the constraints of `syn/mkb.sdc` (composed hold budgets, uncertainty, drive and load), and the routed netlist proved equal to the RTL | one `make pnr PNR_JOBS=3 PNR_CORES=2 PNR_FREE_GB=8` in 95 minutes on the current RTL, with hold repaired at both corners and again after the detailed route, and `mkb_cpr_alpha_table` laid out in the `mkb_cpr` glue: 45 of 45 pass, routed with no DRC violation and every routed netlist equivalent; worst setup slack +7.4 ps at WC (`mkb_eq_adapt_update`) and +220.8 ps at BC, worst hold slack +14.2 ps at WC and +5.4 ps at BC (`mkb_mimo_eq` glue); per unit in `doc/implementation.rst` | `make pnr` |
@@ -185,15 +185,14 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 
 This tree is not release 1.0. Every feature of the requirements is in the RTL and compared bit exact at the top level of every build, but the release gate does not hold, for these reasons, each detailed under Known issues:
 
-- The large build, the product, is synthesized by unit with port budgets that compose. Under the constraints' clock uncertainty the top with its nine boxes meets 575 MHz by 5 ps by the layout estimate, but seven units or parts miss, by 10 to 148 ps.
+- The large build, the product, is synthesized by unit with port budgets that compose. Under the constraints' clock uncertainty the top with its nine boxes meets 575 MHz by 5 ps by the layout estimate, and every unit, part and glue meets it but `mkb_cpr_phasor`, by 7 ps on its outputs.
 - The gate-level runs were not repeated on this RTL.
 
 ## Known issues
 
 Tests that fail today stay in `make test` and are listed here; the test runner reports them as known failures.
 
-- The comparison of the seed orientations at equal power adds three products of 12 × 12 bits and six of 16 × 16 bits, one per register stage, to the adaptation's seed unit. The synthesis and layout results below are of the RTL before it.
-- Timing at 575 MHz by the synthesis layout estimate (implementation chapter, Units at the large build). The large build is synthesized by unit in one `make synth SYNTH_BUILD=large`, because a flat run does not fit in the machine's 24 GiB: every unit and part alone, the equalizer and the carrier recovery glue with their parts as boxes, and the top with nine units as boxes, each port with one budget written in `syn/mkb.sdc`. The constraints now hold 35 ps of setup uncertainty for the clock's jitter, a driving cell and a load on every port. On the current RTL the top meets by 5 ps, `mkb_eq_adapt` by 15 ps and the `mkb_mimo_eq` glue by 5 ps (both in runs of their own after the change to their coefficient and window registers), and five runs miss: `mkb_foe` by 148 ps, `mkb_cpr_phasor` by 102 ps, `mkb_monitor` by 53 ps, `mkb_ted` by 21 ps and `mkb_ingress` by 16 ps (12,935,957 cells, 1,968,044 µm²). Without the uncertainty, on the RTL before this round, the top met by 20 ps and only `mkb_cpr_phasor` (−42), `mkb_eq_adapt` (−45) and `mkb_ted` (−19) missed. The new misses have not been traced. The whole small build met by 61 ps (`make synth SYNTH_BUILD=small`, 3,679,220 cells, 570,646 µm², peak 10.8 GB) on an earlier RTL without the uncertainty, and was not run again.
+- Timing at 575 MHz by the synthesis layout estimate (implementation chapter, Units at the large build). The large build is synthesized by unit in one `make synth SYNTH_BUILD=large`, because a flat run does not fit in the machine's 24 GiB: every unit and part alone, the ingress, equalizer, frequency-offset and carrier recovery glues with their parts as boxes, and the top with nine units as boxes, each port with one budget written in `syn/mkb.sdc`, under 35 ps of setup uncertainty. On the current RTL the top meets by 5 ps and every run meets but `mkb_cpr_phasor`, which misses by 7 ps on its outputs: the estimate sets its clock tree at 299 ps for 238,183 registers, so an output leaves 150 to 156 ps after the edge at the registers, although each output register drives its port alone, and its register-to-register paths miss by about 1.4 ps. Two rounds of changes to the part took it from −102 ps to −7 ps, and a run at the high effort of synthesis missed by 8 ps on the same outputs. Several runs meet by 0 to 5 ps (`mkb_ted`, `mkb_derotate`, `mkb_farrow`, `mkb_eq_adapt`, `mkb_mimo_eq`), within the estimate's spread between runs. The whole small build met by 61 ps (`make synth SYNTH_BUILD=small`, peak 10.8 GB) on an earlier RTL without the uncertainty and was not run again; `mkb_foe` alone at the small build, built whole, misses by 82 ps by the same whole-unit wire estimate that the large build avoids by its parts.
 - Layout at the test build (`make pnr`) under the composed hold budgets (output minimum delay −117 ps against an input credit of +87 ps), 35 ps of setup and 15 ps of hold uncertainty, a driving cell and a load: all 45 units, parts and glues pass at both corners (worst hold slack +5.4 ps at BC). The layout is made unit by unit at the test build only, and the 30 ps of skew between separately built clock trees that the hold budgets allow is a requirement on the top's clock distribution, which no layout of a whole build checks.
 - At the large build the frequency-offset step leaves the offset by up to about 1,060 NCO units at the entry to DD and returns over 8 to 12 superframes of LOCKED. Traces of `test-top-dd-settle` (seeds 1 to 4) show the error following the equalizer's error power, and the same step with the taps frozen in the offset probe: the estimator's terms are taken while the equalizer is still converging, and the residual intersymbol interference and crosstalk bias them, while the average's time constant is 16,384 symbols (about 3.9 superframes). No bit error or lock loss has been traced to it. Restarting the average at the entry to DD or LOCKED would drop the biased terms, but was not tried.
 - The seed orientation is chosen from fourth moments over squared power, summed over TIMING on 4 lanes at the test and small builds and 16 at the large build. With the fourth moments alone, over 150 unitary channels per build, it took the channel's best orientation 137 to 139 times and never left an output within 0.148 of an equal split, and every channel locked in its first attempt, but the block's estimate was noisier than an ideal float simulation of the same statistic (at 4 lanes at the large build one channel took an orientation 0.059 from an equal split), which has not been traced. The 150-channel runs were not repeated with the comparison at equal power. `test-eq-adapt-large` (outside CI) is bit exact but fails its stimulus check, because 50,000 clocks give only two tone checks and no halving of the offset sum.
@@ -205,7 +204,7 @@ Tests that fail today stay in `make test` and are listed here; the test runner r
 - The timing loop acquires with doubled proportional and quadrupled integral gain, a 7.6 ppm integrator step per slip, and a half-symbol pulse on the word while the strobes stay within about an eighth of a symbol of the eye edge (timing error detector chapter, Acquisition). `make ted-acquire` passes at every build on seeds 1 and 2, and with the sampling PLL lagging by 4 clocks, the limit the interface chapter states, but no larger sample has been run. A lag of 8 clocks was not taken as the limit because the large build then took up to 1,085 beats to lock on an earlier RTL, against a TIMING budget of 1,206 (interface chapter). A pulse with a detector gain above about 2.6 makes the acquiring loop unstable at the small and large builds (from the margin table, not simulated). The opening window does not set lock, which adds up to one window to target (c) at every build. The per-offset table of the pull-in sweep in the timing error detector chapter comes from a testbench that drew I and Q alike, since mended; only the pull-in ranges have been measured again.
 - With one transmitted polarization off, the guard fires in every pass at the test build, never at the large build with the reset values (a pass holds about 970 blocks of blind adaptation against the 1,600 to 1,850 that the rows need to collapse), and at the small build, which lies between the two, 0 or 1 time per attempt on seeds 1 and 2 (acquisition chapter, Guard restarts). At the small and large builds each attempt then ends by a timeout, and the guard bound is exercised only with a longer FRAME timeout, which `make test-top-pol-off` sets in its second phase.
 - Acquisition control bounds the guard restarts and the returns from DD to FRAME of each attempt (`ACQ_GUARD`, `ACQ_RETURNS`), so an attempt outside LOCKED ends within a bound of its timeouts (acquisition chapter, Attempt bound). That bound is checked in simulation only: its proof did not finish within 13 minutes, while the proof of the counts and visit lengths it rests on passes. A channel that locks and then keeps firing the guard still cycles through lock losses and relocks, because each entry to LOCKED starts a new attempt and a bound across attempts would run out on a long-lived link; `CNT_LOCK_LOSSES` and `CNT_RELOCKS` show it.
-- Multipliers are above the plan in three units at the large build: the carrier recovery 4,533 against 3,840 (about 35 per lane and polarization against 30), after the joint sum's products were split in halves of ê to meet the clock, the ingress 3,332 against 2,500, and the frequency-offset unit 1,668 against 1,300, where each half-product of the split derotation counts as one. The seed estimate and orientation add 14 complex products and 192 plus 96 small products at the large build.
+- Multipliers are above the plan in three units at the large build: the carrier recovery 5,057 against 3,840 (4,281 as whole products, about 33 per lane and polarization against 30), after products of the joint sum and the normalization were split to meet the clock, the ingress 3,332 against 2,500, and the frequency-offset unit 1,668 against 1,300, where each half-product of the split derotation counts as one. The seed estimate and orientation add 14 complex products and 192 plus 96 small products at the large build, and the comparison of the orientations at equal power three products of 12 × 12 bits and six of 16 × 16 bits.
 - The adaptation delay line still bounds the carrier recovery latency at 105 clocks, against 92 at the large build. It keeps only the gradient's samples, 58 register-file macros at the large build.
 - The monitor takes its beats at the frame unit's output, so pilots and preamble symbols are marked only while framed. Before frame lock every symbol counts as data. Its σp² and drift leave out the increments around the slips that the slip unit reports, but slips corrected by a preamble result, or made while slip correction is disabled, still disturb them, and σp² reads from 15 % below to 34 % above the channel's value at the top level, within its tolerance. The longest result delay, 460 + 128/`LANES` cycles, has been checked by derivation; the runs reached at most 485 of the test build's 492 cycles.
 - 16-QAM at σp² 1e-3 reads 0.8 % to 1.4 % above the monitor test's σn² reference at the test build, within the tolerance; the cause has not been confirmed.
