@@ -93,15 +93,21 @@ endif
 # source file of its hierarchy, the constraints, the script or the figures of
 # one of its boxes are newer than its result.
 LARGE_PARTS := mkb_ingress_deskew mkb_farrow mkb_eq_fir mkb_foe_term mkb_phasor_rom mkb_derotate \
-  mkb_cpr_tentative mkb_cpr_terms mkb_cpr_scan mkb_cpr_recursion mkb_cpr_relative mkb_cpr_phasor
+  mkb_cpr_tentative mkb_cpr_terms mkb_cpr_scan mkb_cpr_recursion mkb_cpr_relative mkb_cpr_normalize
 LARGE_UNITS := mkb_rst_sync mkb_regs mkb_acq mkb_ted mkb_eq_adapt mkb_frame \
   mkb_slip mkb_demap mkb_gearbox mkb_skid mkb_monitor mkb_capture
-LARGE_GLUE := mkb_ingress mkb_mimo_eq mkb_foe mkb_cpr
+LARGE_GLUE := mkb_ingress mkb_mimo_eq mkb_foe mkb_cpr mkb_cpr_phasor
 LARGE_BOXES_mkb_mimo_eq := mkb_eq_fir
 # The phasor table runs alone at its default parameters, which are those of
 # the NCO's tables.
 LARGE_BOXES_mkb_foe := mkb_foe_term mkb_phasor_rom mkb_derotate
-LARGE_BOXES_mkb_cpr := $(filter mkb_cpr_%,$(LARGE_PARTS))
+LARGE_BOXES_mkb_cpr := mkb_cpr_tentative mkb_cpr_terms mkb_cpr_scan mkb_cpr_recursion mkb_cpr_relative \
+  mkb_cpr_phasor
+
+# The phasor step is a glue of its own with its 128 normalizations as boxes,
+# because whole it holds so many registers that the clock tree of the layout
+# estimate makes its outputs late.
+LARGE_BOXES_mkb_cpr_phasor := mkb_cpr_normalize
 
 # The deskew and interpolation of each rail read only registers of the glue
 # and each other. The other parts of the ingress stay in the glue, because

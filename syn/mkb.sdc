@@ -49,6 +49,12 @@ set after_macro_budget [expr {0.70 * $clock_period}]
 # The modulation setting is one register whose net reaches every unit, 179
 # pins at the top, so modulation_i takes 75 % and leaves 15 % for that tree.
 set broadcast_budget [expr {0.75 * $clock_period}]
+
+# The glue of the phasor step passes its floor_i straight to its 128
+# normalizations, so their floor_i takes 50 % and leaves 10 % of the 60 % of
+# the step for the net that spreads it.
+set spread_budget [expr {0.50 * $clock_period}]
+
 set common_input_budgets [list srst_i $after_register_budget cfg_i $after_register_budget \
   cpr_window_i $after_register_budget modulation_i $broadcast_budget]
 set input_budgets [dict create \
@@ -65,6 +71,7 @@ set input_budgets [dict create \
     restart_i $after_register_budget] \
   mkb_cpr_phasor [list clear_i $after_register_budget ctrl_i $after_register_budget \
     relative_early_i $after_register_budget sym_i $after_macro_budget] \
+  mkb_cpr_normalize [list floor_i $spread_budget] \
   mkb_slip [list meta_i $after_register_budget z_i $after_register_budget \
     decision_i $after_register_budget preamble_quadrant_valid_i $after_register_budget \
     preamble_quadrant_i $after_register_budget] \

@@ -88,11 +88,18 @@ def main():
             errors.append(f"{name}: refused as a box, path from an input to an output: "
                           f"{', '.join(figures[name]['through_paths'])}")
 
-    # instances of each run, from the top down
+    # instances of each run, from the top down, a glue after every glue that holds it
     count = dict.fromkeys(folders, 0)
     count[args.top] = 1
     placed = {}
-    for name in [args.top] + [run for run in boxes if run != args.top]:
+    order = [args.top]
+    while len(order) < len(boxes.keys() | {args.top}):
+        ready = [run for run in boxes if run not in order
+                 and all(holder in order for holder, names in boxes.items() if run in names)]
+        if not ready:
+            raise SystemExit("error: the boxes of the glue runs form a loop")
+        order += ready
+    for name in order:
         if name not in figures:
             continue
         netlist = Path(folders[name]) / f"{name}.v"
