@@ -652,13 +652,14 @@ Every output port is driven by a register with no logic behind it. The
 outputs of an invalid beat are zeroed ahead of these registers, and
 ``status_o`` is registered as well, so ``floor_hold`` belongs to the beat on
 the outputs. At the large build, with its six parts as black boxes, the unit
-meets 575 MHz by 7 ps by the synthesis layout estimate, and its latest
-output leaves 132 ps after the clock edge, within the 174 ps that the top
+meets 575 MHz by 4 ps by the synthesis layout estimate, and its latest
+output leaves 131 ps after the clock edge, within the 174 ps that the top
 run gives a box output (``make LARGE_RULES=1
 build/synth/mkb_cpr-large-boxed/figures.json SYNTH_BUILD=large``, which runs
-each part first). The parts meet it by 5 to 15 ps, but for
-``mkb_cpr_phasor``, whose outputs miss their budget by 7 ps (see the
-implementation chapter).
+each part first). The parts meet it by 5 to 24 ps. ``mkb_cpr_phasor`` is
+synthesized with its 128 normalizations as black boxes of its own run,
+because whole it holds so many registers that the clock tree of the
+estimate leaves its outputs 7 ps late (see the implementation chapter).
 
 Reset
 -----

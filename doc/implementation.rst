@@ -50,9 +50,11 @@ growing.
 #. ``mkb_foe_term``, ``mkb_phasor_rom`` and ``mkb_derotate`` alone, then
    ``mkb_foe`` with its 64 pair terms, 64 phasor tables and the derotation
    products as black boxes,
-#. the six clocked parts of the carrier recovery alone, then ``mkb_cpr``
-   with them as black boxes. ``mkb_cpr_alpha_table`` has outputs that follow
-   its inputs in the same clock, so it is built in the glue,
+#. ``mkb_cpr_normalize`` alone, then ``mkb_cpr_phasor`` with its 128
+   normalizations as black boxes, then the other five clocked parts of the
+   carrier recovery alone, and ``mkb_cpr`` with all six as black boxes.
+   ``mkb_cpr_alpha_table`` has outputs that follow its inputs in the same
+   clock, so it is built in the glue,
 #. ``mkb_top`` with nine units as black boxes: ``mkb_ingress``,
    ``mkb_ted``, ``mkb_mimo_eq``, ``mkb_eq_adapt``, ``mkb_foe``,
    ``mkb_cpr``, ``mkb_slip``, ``mkb_demap`` and ``mkb_monitor``.
@@ -196,15 +198,24 @@ the run itself.
      - +5
      - 133
      - +135
+   * - ``mkb_cpr_normalize``
+     - 128
+     - 5,565
+     - 981
+     - 787
+     - −47
+     - +24
+     - 111
+     - +194
    * - ``mkb_cpr_phasor``
      - 1
-     - 1,337,214
-     - 238,183
-     - 190,938
-     - −285
-     - −7
-     - 156
-     - −7
+     - 620,704
+     - 112,355
+     - 89,860
+     - −496
+     - +5
+     - 141
+     - +26
    * - ``mkb_rst_sync``
      - 0
      - 5
@@ -342,34 +353,36 @@ the run itself.
      - +78
    * - ``mkb_cpr``
      - 1
-     - 136,706
+     - 136,751
      - 55,032
-     - 47,806
-     - −2791
-     - +7
-     - 132
+     - 47,808
+     - −2716
+     - +4
+     - 131
      - +60
    * - ``mkb_top``
      - 1
-     - 425,516
+     - 425,884
      - 100,778
-     - 75,984
-     - −428
+     - 75,982
+     - −185
      - +5
-     - 757
-     - +106
+     - 763
+     - +107
 
-The total counts each run once per instance: 13,062,907 cells and
-1,983,427 µm², with the logic of the top, of the units built in place and of
-the glue of the ingress, the equalizer, the frequency-offset unit and the
-carrier recovery. The rows come from one ``make synth SYNTH_BUILD=large`` on
-the current RTL under the constraints of `Ports of the units`_ and `Hold
-and clock uncertainty`_, whose 35 ps of setup uncertainty every path pays,
-on four threads. The whole hierarchy took 27 minutes on a machine shared
-with simulations, each run waiting for 6 GB of free memory. The top with
-its nine boxes meets the clock by 5 ps, and every unit, part and glue meets
-it but ``mkb_cpr_phasor``, which misses by 7 ps on its outputs (see
-`Failing paths`_). The summary fails for that run alone.
+The total counts each run once per instance: 13,059,130 cells and
+1,983,048 µm², with the logic of the top, of the units built in place and of
+the glue of the ingress, the equalizer, the frequency-offset unit, the
+carrier recovery and its phasor step. The rows come from one ``make synth
+SYNTH_BUILD=large`` on the current RTL under the constraints of `Ports of
+the units`_ and `Hold and clock uncertainty`_, whose 35 ps of setup
+uncertainty every path pays, on four threads. The whole hierarchy took
+27 minutes on a machine shared with simulations, each run waiting for 6 GB
+of free memory. The rows of ``mkb_cpr_normalize``, ``mkb_cpr_phasor``,
+``mkb_cpr`` and ``mkb_top`` come from their rules of the same make, run
+again once the phasor step had become a glue. The top with its nine boxes
+meets the clock by 5 ps, and every unit, part and glue meets the clock and
+its output budget.
 
 Built whole, ``mkb_ingress`` held 241,309 registers and its layout estimate
 took a clock tree of 299 ps, so that every output left 16 ps after its
@@ -424,16 +437,35 @@ unit, which takes 30 % as well.
 Each part of the carrier recovery reads its beat control and its clear from
 registers of its own in the glue, and every output of ``mkb_cpr`` leaves a
 register (see `Changes for timing`_). The glue with its six parts as boxes
-meets the clock by 7 ps, on the recompute multiply of
-``mkb_cpr_alpha_table``, and its latest output leaves 132 ps after the edge
-(``make LARGE_RULES=1 build/synth/mkb_cpr-large-boxed/figures.json
+meets the clock by 4 ps, from the tables of ``mkb_cpr_alpha_table`` to
+``tables_i`` of ``mkb_cpr_recursion``, and its latest output leaves 131 ps
+after the edge (``make LARGE_RULES=1 build/synth/mkb_cpr-large-boxed/figures.json
 SYNTH_BUILD=large``).
 Before these changes the glue missed by 26 ps from its beat control register
 ``ctrl_q`` to ``ctrl_i`` of ``mkb_cpr_tentative`` and by 11 ps from
 ``srst_i`` to ``clear_i`` of ``mkb_cpr_phasor``, and its status followed
-``cfg_i`` in the same clock, so that it was refused as a box. Every part but
-``mkb_cpr_phasor`` meets the clock alone, and that part misses by 7 ps at
-its outputs (see `Failing paths`_).
+``cfg_i`` in the same clock, so that it was refused as a box. Every part
+meets the clock alone.
+
+``mkb_cpr_phasor`` is itself synthesized as a glue, with its 128
+normalizations (``mkb_cpr_normalize``, two per lane) as black boxes
+(``make LARGE_RULES=1 build/synth/mkb_cpr_phasor-large-boxed/figures.json
+SYNTH_BUILD=large``). Built whole, the part held 238,183 registers, and the
+layout estimate took a clock tree of 299 ps, so that its outputs left
+156 ps after the edge at the registers and missed their budget by 7 ps,
+although each output register drives its port alone, and its joint sum
+missed by 1 ps between registers. The normalizations hold 125,568
+of those registers. Without them the glue has a tree of 278 ps and meets
+the clock by 5 ps, from a symbol register to a product of the final
+correction, and its latest output, ``phasor_o``, leaves 141 ps after the
+edge, 26 ps inside its budget. ``floor_i`` passes through the glue to
+every normalization, which gives it 50 % (see `Ports of the units`_), and
+reaches them with 257 ps to spare. A normalization alone has a tree of
+144 ps and meets the clock by 24 ps, in the Newton step of its reciprocal
+square root, and its outputs leave registers that drive nothing but their
+ports. The box model of ``mkb_cpr`` takes the area of the phasor step from
+its boxed run, which includes the normalizations, and its budgets from the
+constraints as before.
 
 Ports of the units
 ~~~~~~~~~~~~~~~~~~
@@ -510,6 +542,12 @@ clock trees and arrivals of the runs at the large build.
      - 522
      - The read data of the register-file macro leaves 218 ps after the
        clock at the macro.
+   * - ``floor_i`` of ``mkb_cpr_normalize``
+     - 870
+     - 50 %
+     - 870
+     - The glue of ``mkb_cpr_phasor`` passes its own ``floor_i`` of 60 % to
+       the 128 normalizations, and 10 % is left for the net that spreads it.
    * - Every other port of a unit timed in place, in its own run
      - 1,217
      - 70 %
@@ -552,8 +590,9 @@ of every output bit by ideal clocks.
 
 The top run times the middle part of every connection between two boxes
 against the box models, and times the units that are built in place whole.
-The run of the glue of ``mkb_ingress``, ``mkb_mimo_eq``, ``mkb_foe`` or
-``mkb_cpr`` does the same for the connections inside that unit.
+The run of the glue of ``mkb_ingress``, ``mkb_mimo_eq``, ``mkb_foe``,
+``mkb_cpr`` or ``mkb_cpr_phasor`` does the same for the connections inside
+that unit or part.
 
 .. list-table:: Budgets of the connections
    :header-rows: 1
@@ -594,6 +633,12 @@ The run of the glue of ``mkb_ingress``, ``mkb_mimo_eq``, ``mkb_foe`` or
      - 1,217
      - 1,565
      - 174
+   * - ``floor_i`` of ``mkb_cpr_phasor`` to its normalizations, across the
+       glue
+     - 696 (the maximum delay of ``floor_i``)
+     - 870
+     - 1,565
+     - 174
    * - A pin of the block to the ADC inputs of ``mkb_ingress``
      - 522 (the chip)
      - 1,043
@@ -616,7 +661,8 @@ build whether a register or RAM macro meets it directly
 (``syn/port_sides.py`` on the netlist of its own run in the run above), and
 the budget of each port that does not take the default of its side in
 parentheses. A port marked box meets a part that is itself registered at
-that port. A unit marked in place is timed in place. The reset input and
+that port, but for ``floor_i`` of ``mkb_cpr_phasor``, which meets the logic of
+its normalizations. A unit marked in place is timed in place. The reset input and
 inputs that a unit leaves unused are left out.
 
 .. list-table::
@@ -727,9 +773,14 @@ inputs that a unit leaves unused are left out.
      - ``clear_i`` (80 %), ``valid_i`` (80 %), ``restart_i`` (80 %), ``v_x_i``, ``v_y_i``, ``floor_i``
      - ``relative_o``
      -
+   * - ``mkb_cpr_normalize``
+     -
+     - ``v_i``, ``floor_i`` (50 %)
+     - ``phasor_o``, ``hold_o``
+     -
    * - ``mkb_cpr_phasor``
      - ``v_i``, ``sym_i`` (70 %)
-     - ``clear_i`` (80 %), ``ctrl_i`` (80 %), ``relative_early_i`` (80 %), ``floor_i``
+     - ``clear_i`` (80 %), ``ctrl_i`` (80 %), ``relative_early_i`` (80 %), ``floor_i`` (box)
      - ``v_o``, ``v_joint_o``, ``z_o``, ``decision_o``, ``phasor_o``, ``held_o``
      -
    * - ``mkb_frame`` (in place)
@@ -948,8 +999,8 @@ Area by build
      - Area
      - Source
    * - large
-     - 12,953,099
-     - 1,968,526
+     - 13,059,130
+     - 1,983,048
      - total of `Units at the large build`_, ``make synth SYNTH_BUILD=large``
    * - small
      - 3,679,220
@@ -958,7 +1009,8 @@ Area by build
 
 The large figures count every run once per instance, with the logic of the
 top, of the units built in place and of the glue of the ingress, the
-equalizer and the carrier recovery, and they equal the area of the top run
+equalizer, the frequency-offset unit, the carrier recovery and its phasor
+step, and they equal the area of the top run
 with its boxes.
 
 Multipliers
@@ -1083,12 +1135,13 @@ Run times
 On a machine shared with other jobs, with two threads, ``make synth
 SYNTH_BUILD=large`` took 13 minutes for every run of the hierarchy. The
 largest runs were ``mkb_eq_adapt`` (3.5 minutes, peak 5.8 GB),
-``mkb_ingress`` (1.8 minutes, 3.9 GB), ``mkb_cpr_phasor`` (1.1 minutes,
-3.0 GB), ``mkb_cpr_tentative`` (1 minute, 2.1 GB) and the top with its
+``mkb_ingress`` (1.8 minutes, 3.9 GB), ``mkb_cpr_tentative`` (1 minute, 2.1 GB) and the top with its
 boxes (1 minute, 1.9 GB). Every other run took under 31 seconds and
 1.3 GB, and the glue of the equalizer 2 seconds. With the ingress split
 and four threads, its glue took 3 minutes with a peak of 2.6 GB, and
-``mkb_farrow`` 40 seconds with 1 GB. A run whose result was
+``mkb_farrow`` 40 seconds with 1 GB. With four threads, the glue of
+``mkb_cpr_phasor`` took 2 minutes with a peak of 2.2 GB, and
+``mkb_cpr_normalize`` 1 second. A run whose result was
 newer than its inputs was taken as it stood, so a second invocation on
 unchanged RTL took 18 seconds. The carrier recovery at the small build took
 9 to 13 minutes with 2.3 GB, and the whole block 3 to 9 minutes at the test
@@ -1548,6 +1601,16 @@ changes in the monitor chapter.
        kept apart, and V_J has a register for the port of its own. The
        output stage of the held flag has no asynchronous reset and is
        zeroed by the clear of the part, which is high throughout a reset.
+   * - ``mkb_cpr_phasor``
+     - Built whole at the large build, the part held 238,183 registers, and
+       the layout estimate put its output registers at the end of a clock
+       tree of 299 ps, after which every output left 156 ps later and
+       missed its budget by 7 ps.
+     - The large build synthesizes the part as a glue with its 128
+       normalizations as black boxes, and ``floor_i`` of a normalization
+       takes 50 %. The glue holds 112,355 registers behind a tree of
+       278 ps, and its outputs meet their budget by 26 ps. The RTL is
+       unchanged.
 
 The early selection of α\ :sup:`j` and of the weights of the terms is
 safe because a table bank is never written while a beat that uses it is in
@@ -1670,11 +1733,10 @@ Carrier recovery at the small build.
 
 Large build by unit.
    Runs of ``make synth SYNTH_BUILD=large`` missed the clock on paths
-   inside them (see `Units at the large build`_). ``mkb_cpr_phasor`` missed
-   by 42 ps without the uncertainty, from a copy of the relative phasor ê to
-   the high half of a product of the joint sum, and by 102 ps under it, from
-   the mantissa register of the reciprocal square root to the products that
-   scale a normalized V. ``mkb_eq_adapt`` missed by 23 ps from a word of the
+   inside them (see `Units at the large build`_). ``mkb_cpr_phasor`` built
+   whole misses by 7 ps at its outputs, behind the clock tree of its
+   238,183 registers, and meets the clock with its normalizations as boxes.
+   ``mkb_eq_adapt`` missed by 23 ps from a word of the
    delay line to a product of the gradient, and under the uncertainty meets
    the clock by 15 ps on that path. ``mkb_ted`` missed by 19 ps in the adder
    tree of its contrast sum and meets the clock with the contrast products

@@ -175,7 +175,7 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | Synthesis elaboration of the test, small and large builds | no errors and no warnings | `make elab` |
 | Synthesis, timing and area per unit and for the whole block | see `doc/implementation.rst` | `make synth` |
 | Whole block at 575 MHz, slow corner, by the synthesis layout estimate | small build +61 ps (3,679,220 cells, 570,646 µm², peak 10.8 GB) on the RTL with the shifted seed before the seed orientation; test build +36 ps on the RTL before this round, not run again | `make synth SYNTH_BUILD=small`, `make synth SYNTH_BUILD=test` |
-| Large build by unit at 575 MHz, slow corner, by the layout estimate, with port budgets written once in `syn/mkb.sdc` and read by the unit runs and the box model (outputs 30 %, inputs from another unit 60 %), 35 ps of setup uncertainty, a driving cell and a load on every port | current RTL: the top with nine boxes +5 ps; every unit, part and glue meets the clock (`mkb_ted` +0, `mkb_derotate` +1, `mkb_farrow` +2, `mkb_eq_adapt` +4, the `mkb_mimo_eq` glue +5, the `mkb_cpr` glue +7, the `mkb_foe` glue +48 ps) but `mkb_cpr_phasor`, −7 ps on its outputs; 13,062,907 cells and 1,983,427 µm², 27 minutes (see Known issues) | `make synth SYNTH_BUILD=large` |
+| Large build by unit at 575 MHz, slow corner, by the layout estimate, with port budgets written once in `syn/mkb.sdc` and read by the unit runs and the box model (outputs 30 %, inputs from another unit 60 %), 35 ps of setup uncertainty, a driving cell and a load on every port | current RTL: the top with nine boxes +5 ps; every unit, part and glue meets the clock (`mkb_ted` +0, `mkb_derotate` +1, `mkb_farrow` +2, `mkb_eq_adapt` +4, the `mkb_cpr` glue +4, the `mkb_mimo_eq` glue +5, the `mkb_cpr_phasor` glue +5, the `mkb_foe` glue +48 ps); 13,059,130 cells and 1,983,048 µm², 27 minutes (see Known issues) | `make synth SYNTH_BUILD=large` |
 | Real multipliers at the large build | equalizer 15,360, adaptation 4,549, ingress 3,332 and frequency offset 1,668 (each half-product of the split derotation counts as one) on the RTL before the shifted seed and seed orientation for the adaptation; carrier recovery 5,057 on the current RTL, each half of a product split to meet the clock counted as one (4,281 as whole products) | `make multipliers SYNTH_BUILD=large` |
 | Gate level: QPSK on the synthesized test-build netlist, stream port against the model's stream recorded by a passing RTL run | 23,668 of 23,668 clocks and 4,825 beats equal, BER 4.73e-4, on the netlist of the current RTL | `make gate-top-qpsk-cross` (outside CI) |
 | Gate level: control outputs of the test-build netlist of the current RTL started from unknown values, in the last clock of reset and 218 clocks after it | tvalid, tlast, pready, pslverr, irq_o and the PLL word known, ID read as in the register map | `make gate-reset-x` (outside CI) |
@@ -185,14 +185,14 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 
 This tree is not release 1.0. Every feature of the requirements is in the RTL and compared bit exact at the top level of every build, but the release gate does not hold, for these reasons, each detailed under Known issues:
 
-- The large build, the product, is synthesized by unit with port budgets that compose. Under the constraints' clock uncertainty the top with its nine boxes meets 575 MHz by 5 ps by the layout estimate, and every unit, part and glue meets it but `mkb_cpr_phasor`, by 7 ps on its outputs.
+- The large build, the product, is synthesized by unit with port budgets that compose. Under the constraints' clock uncertainty the top with its nine boxes meets 575 MHz by 5 ps by the layout estimate, and every unit, part and glue meets it.
 - The gate-level runs were not repeated on this RTL.
 
 ## Known issues
 
 Tests that fail today stay in `make test` and are listed here; the test runner reports them as known failures.
 
-- Timing at 575 MHz by the synthesis layout estimate (implementation chapter, Units at the large build). The large build is synthesized by unit in one `make synth SYNTH_BUILD=large`, because a flat run does not fit in the machine's 24 GiB: every unit and part alone, the ingress, equalizer, frequency-offset and carrier recovery glues with their parts as boxes, and the top with nine units as boxes, each port with one budget written in `syn/mkb.sdc`, under 35 ps of setup uncertainty. On the current RTL the top meets by 5 ps and every run meets but `mkb_cpr_phasor`, which misses by 7 ps on its outputs: the estimate sets its clock tree at 299 ps for 238,183 registers, so an output leaves 150 to 156 ps after the edge at the registers, although each output register drives its port alone, and its register-to-register paths miss by about 1.4 ps. Two rounds of changes to the part took it from −102 ps to −7 ps, and a run at the high effort of synthesis missed by 8 ps on the same outputs. Several runs meet by 0 to 5 ps (`mkb_ted`, `mkb_derotate`, `mkb_farrow`, `mkb_eq_adapt`, `mkb_mimo_eq`), within the estimate's spread between runs. The whole small build met by 61 ps (`make synth SYNTH_BUILD=small`, peak 10.8 GB) on an earlier RTL without the uncertainty and was not run again; `mkb_foe` alone at the small build, built whole, misses by 82 ps by the same whole-unit wire estimate that the large build avoids by its parts.
+- Timing at 575 MHz by the synthesis layout estimate (implementation chapter, Units at the large build). The large build is synthesized by unit in one `make synth SYNTH_BUILD=large`, because a flat run does not fit in the machine's 24 GiB: every unit and part alone, the ingress, equalizer, frequency-offset, carrier recovery and phasor step glues with their parts as boxes, and the top with nine units as boxes, each port with one budget written in `syn/mkb.sdc`, under 35 ps of setup uncertainty. On the current RTL the top meets by 5 ps and every run meets. `mkb_cpr_phasor` built whole missed by 7 ps on its outputs, because the estimate set its clock tree at 299 ps for 238,183 registers, so it is synthesized as a glue with its 128 normalizations as boxes, which meets by 5 ps with its outputs 26 ps inside their budget. Several runs meet by 0 to 5 ps (`mkb_ted`, `mkb_derotate`, `mkb_farrow`, `mkb_eq_adapt`, `mkb_mimo_eq`), within the estimate's spread between runs. The whole small build met by 61 ps (`make synth SYNTH_BUILD=small`, peak 10.8 GB) on an earlier RTL without the uncertainty and was not run again; `mkb_foe` alone at the small build, built whole, misses by 82 ps by the same whole-unit wire estimate that the large build avoids by its parts.
 - Layout at the test build (`make pnr`) under the composed hold budgets (output minimum delay −117 ps against an input credit of +87 ps), 35 ps of setup and 15 ps of hold uncertainty, a driving cell and a load: all 45 units, parts and glues pass at both corners (worst hold slack +5.4 ps at BC). The layout is made unit by unit at the test build only, and the 30 ps of skew between separately built clock trees that the hold budgets allow is a requirement on the top's clock distribution, which no layout of a whole build checks.
 - At the large build the frequency-offset step leaves the offset by up to about 1,060 NCO units at the entry to DD and returns over 8 to 12 superframes of LOCKED. Traces of `test-top-dd-settle` (seeds 1 to 4) show the error following the equalizer's error power, and the same step with the taps frozen in the offset probe: the estimator's terms are taken while the equalizer is still converging, and the residual intersymbol interference and crosstalk bias them, while the average's time constant is 16,384 symbols (about 3.9 superframes). No bit error or lock loss has been traced to it. Restarting the average at the entry to DD or LOCKED would drop the biased terms, but was not tried.
 - The seed orientation is chosen from fourth moments over squared power, summed over TIMING on 4 lanes at the test and small builds and 16 at the large build. With the fourth moments alone, over 150 unitary channels per build, it took the channel's best orientation 137 to 139 times and never left an output within 0.148 of an equal split, and every channel locked in its first attempt, but the block's estimate was noisier than an ideal float simulation of the same statistic (at 4 lanes at the large build one channel took an orientation 0.059 from an equal split), which has not been traced. The 150-channel runs were not repeated with the comparison at equal power. `test-eq-adapt-large` (outside CI) is bit exact but fails its stimulus check, because 50,000 clocks give only two tone checks and no halving of the offset sum.
