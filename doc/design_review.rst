@@ -391,11 +391,15 @@ says whether that test exists and what it showed at the last run.
        its lock state through every timeout.
      - high
      - Every timeout taken with the TED out of lock lowers ``ted_enable``
-       for one clock, so the loop acquires again.
-     - ``test-top-timing-restart``, acquisition unit testbench and proof.
-     - The loop is restarted and the block locks at every build, but at the
-       small and large builds not always within 2\ :sup:`17` symbols of the
-       clean channel's first preamble (README, Known issues).
+       for one clock, so the loop acquires again, and the ingress loops take
+       their reset values in every clock of LOS, so the first acquisition
+       after it starts as after a reset.
+     - ``test-top-timing-restart``, ``test-top-ingress-range``, acquisition
+       and ingress unit testbenches, acquisition proof.
+     - Locks within 2\ :sup:`17` symbols of the clean channel's first
+       preamble on seeds 1 to 4 at every build. The design with the restart
+       alone failed seeds 1 and 3 at the small build and 1, 2 and 4 at the
+       large build.
    * - R14
      - After a timeout's reseed the adaptation applied the updates of blocks
        filtered with the old, collapsed bank to the new seed. At the large
