@@ -119,7 +119,7 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | Target (d), slips corrected within two pilot periods, 1,000 slips of both polarizations per run at the SNR of BER 1e-3 with the impairments of target (b) | seed 1: QPSK at 9.80 dB 1,989 of 2,000 slip events (99.5 %), 16-QAM at 16.54 dB 1,994 of 2,000 (99.7 %), limit 99 %. Small build: 1,988 and 1,996 of 2,000; large build: 1,990 and 1,995 of 2,000 | `make test-top-slip-target-qpsk`, `make test-top-slip-target-qam16` |
 | End-to-end BER with every channel impairment | QPSK at 11 dB 4.9e-4 against a limit of 1.42e-3, 16-QAM at 18 dB 6.2e-4 against 1.05e-3, each 16-QAM case counted on the bits outside the correction window of each carrier slip (design overview, Bit errors and carrier slips). The test build's seed 4 slip in superframe 30 is now left out in its window, and the hardware reset, gap and software reset tests pass on it | `make test-top-qpsk`, `make test-top-qam16` (`SEED=2` to `4`) |
 | Ingress (deskew, DC removal, Gram-Schmidt, AGC, loss of signal), timing error detector and loop (frequency word and lock flag in every clock), equalizer with its adaptation and singularity guard, frequency-offset unit, CPR (every V(k), V_J, decisions), frame, slip, demapper, gearbox: bit exact against their models at the top level | no differing beat, word, lock flag, status word, coefficient load or step in any top-level test. A tap fails on a beat without its partner on the other side and when it compared no beat in a run with traffic, and the 35 top-level tests pass with these checks on seed 1; the timing loop over 5.0 million clocks with 336 slip steps, 26 hang-up pulses and 4,612 lock windows | every `make test-top-*` |
-| Small and large builds at the top level, every tap bit exact in every run, acquisition control included (design review finding 9) | current RTL but the adaptation's rewrite decode, which moved from the update part to its glue unchanged in function. Large build, seeds 1 to 4: QPSK, 16-QAM, slips, relock, backpressure, software and hardware reset, QPSK and 16-QAM front-end, the 45° lock, the singularity test, joint mode (`test-top-joint-r2`, `test-top-joint-entry-y-slip`), `MODULATION` rewrites, the back-end cases, capture and ingress ranges pass on every seed; target (a), target (c), target (d) in both modulations, α and L rewrite, DD quadrants, DD returns, gap, `test-top-pol-off`, the three monitor tests, LOS, all-zero input, overflow, bypass, the 45° rotation and the edge case pass on seed 1. Small build, seeds 1 to 4: QPSK, 16-QAM, singularity, joint mode, `MODULATION` rewrites, the back-end cases, capture and ingress ranges pass, and slips, relock, software and hardware reset, the 16-QAM front-end, `test-top-pol-off` and target (c) pass on seed 1. The figures of the earlier RTL, for example the large build's 16-QAM front-end cases at 44 to 96 errors against 100, were not measured again | `make test-top-builds`, and the same models for the other cases |
+| Small and large builds at the top level, every tap bit exact in every run, acquisition control included (design review finding 9) | current RTL, one model per build, 103 large-build runs and 39 small-build runs, every one passing. Large build, seeds 1 to 4: QPSK, 16-QAM, slips, relock, backpressure, software and hardware reset, QPSK and 16-QAM front-end, the 45° lock, the singularity test, joint mode (`test-top-joint-r2`, `test-top-joint-entry-y-slip`), `MODULATION` rewrites, the back-end cases, capture, ingress ranges, the middle-ring bursts, the timing restart, the polarization return and the DD settling with polarization-dependent loss; seed 1: target (a), target (c), target (d) in both modulations, α and L rewrite, DD quadrants, DD returns, gap, `test-top-pol-off`, the three monitor tests, LOS, all-zero input, overflow, bypass, the 45° rotation, smoke and the edge case. Small build, seeds 1 to 4: singularity, joint mode, `MODULATION` rewrites, ingress ranges, timing restart and DD settling; seed 1: QPSK, 16-QAM, slips, relock, software reset, LOS, capture, the back-end cases, the 45° lock, the polarization return and target (c). The figures of earlier RTL, for example the large build's 16-QAM front-end cases at 44 to 96 errors against 100, were not measured again | `make test-top-builds`, and the same models for the other cases |
 | 16-QAM on a clean channel (35 dB, no phase noise or offset, step forced to 20 NCO units) whose payload holds bursts of 20 middle-ring symbols every 263 symbols from symbol 1,000, so that fourth-power windows are empty | no bit error and no slip in 8 superframes (12 at the large build) on seeds 1 to 4 at the test, small and large builds; the RTL that took θ from the angle of an empty sum gave 362 to 575 errors and up to two slips per run at the test build | `make test-top-qam16-middle-bursts` |
 | `MODULATION` rewritten in LOCKED twelve times, three superframes apart (four at the small build, six at the large), QPSK at 30 dB with random rotation and offset within ±0.02, the far end switching at the superframe the interface chapter gives | every superframe whole in one modulation, each rewrite changing it once, no zero LLR, every LLR sign equal to its decision and no bit error in superframes sent and packed alike, on seeds 1 to 4 at the test, small and large builds, the first superframe in the new modulation being the one predicted for every rewrite. A write that would complete within a few beats of the frame unit's superframe boundary is moved past it, because a write in the clock of the boundary waits for the next one (interface chapter, Simultaneous requests). The RTL that fed the setting to each unit undelayed failed every seed at the test build with 492 to 504 zero LLRs and a misplaced tag | `make test-top-modulation` |
 | Ingress loops driven to their ends in manual TIMING, then loss of signal and a clean QPSK channel at 22 dB (the ingress loops restart in LOS) | lock within 2^17 symbols of the clean channel's first preamble on seeds 1 to 4 at every build: 42,774 to 51,066 symbols at the test build, 54,066 to 62,366 at the small build and 112,542 to 116,718 at the large build. The RTL that only froze the ingress loops in LOS failed seeds 1 and 3 at the small build and 1, 2 and 4 at the large build, where the AGC gain stood at 27.8 against the channel's 4.56 when LOS ended and the timing loop's first acquisition failed | `make test-top-timing-restart` |
@@ -134,7 +134,7 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | Lock on 150 random channels per build, 4 superframes each, 16-QAM at 18 dB (slip-rate harness from lock) | every channel locked in its first attempt: worst 57,904 (test), 66,496 (small) and 107,584 symbols (large, median 93,888), no lock loss, at most 2 slips per channel; the chosen orientation was the channel's best in 137 to 139 of 150, and the 11 channels near 45° that had not separated at the large build before took the real or complex orientation. On the RTL before the guard and early-loss changes of the acquisition chapter | `+test=slip_rate +settle=0 +frames=4`, seeds 1 to 150 |
 | Lock from the start and after it, large build, slip-rate harness on channels 101 to 140 at carrier offsets 0 and ±1/10 (16-QAM at 18 dB, 8 superframes recorded from lock) | 120 of 120 runs locked in their first attempt, 80,512 to 105,920 symbols from the first ADC beat, with no lock loss or relock after it; channel 114, whose step had left its value during RDE and which then lost lock every two superframes with the diagonal seed, locks at every offset. The float chain model was not run on these records; the block lost lock in none | `+test=slip_rate +settle=0 +frames=8 +offset=` (`0`, `0.1`, `-0.1`), seeds 101 to 140 |
 | DD acquisition after each of the four preamble quadrants, and a slip during DD (design review finding 1); runs beyond the four quarter turns of the carrier, with new noise, until the preamble has set all four quadrants, because blind adaptation leaves the output phase free | no bit error in any run, adaptation error power 116 to 125 against a limit of 145; seed 1 took five runs (its third landed on quadrant 3), seeds 2 to 4 four | `make test-top-dd-quadrants` (`SEED=1` to `4`) |
-| Both outputs driven onto one polarization (design review finding 2): the channel turns to a 45° rotation each time a shifted seed is written, so that the chosen seed converges both rows to one polarization | guard off: outputs correlate at 1.000 at the test and small builds and 0.995 to 0.996 at the large build; guard on: one accepted guard restart before lock in every run, outputs at 0.024 to 0.031, 0.023 to 0.045 and 0.033 to 0.054 after lock, and lock after 51,312 to 54,000, 68,160 to 70,976 and 122,624 to 133,696 symbols from the first ADC beat at the test, small and large builds, seeds 1 to 4. The lock budget is 2^17 symbols for the pass that locks, with the clocks of the pass that the restart cut short added: 5,288 to 5,908, 11,472 to 11,744 and 22,912 to 24,576 symbols, so the large build locked 99,712 to 110,016 symbols into its budget | `make test-top-singular` |
+| Both outputs driven onto one polarization (design review finding 2): the channel turns to a 45° rotation each time a shifted seed is written, so that the chosen seed converges both rows to one polarization | guard off: outputs correlate at 1.000 at the test and small builds and 0.994 to 0.996 at the large build; guard on: one accepted guard restart before lock in every run, outputs at 0.025 to 0.035, 0.026 to 0.050 and 0.032 to 0.062 after lock, and lock after 51,312 to 54,000, 66,816 to 69,504 and 122,624 to 133,696 symbols from the first ADC beat at the test, small and large builds, seeds 1 to 4. The lock budget is 2^17 symbols for the pass that locks, with the clocks of the pass that the restart cut short added: 5,288 to 5,908, 11,472 to 11,744 and 22,912 to 24,576 symbols, so the large build locked 99,712 to 110,016 symbols into its budget | `make test-top-singular` |
 | Relock without reset after a polarization jump, an SNR drop, false preambles and all-zero input, with the lock-lost flag and an APB access in the first cycle after each recovery | all four relock, one superframe flagged lock lost in each | `make test-top-relock` |
 | Acquisition control against a model written from the acquisition chapter, in every top-level test: state, every command (reseed, row swap, frequency-offset restart, freezes, adaptation mode, search, lock) and every status pulse in every clock, on the unit's inputs, each of which another tap compares bit exact | no differing clock in the 35 top-level tests on seed 1 at the test build, nor in the runs of the small and large builds below | every `make test-top-*` |
 | DD and FRAME in turn: preambles with random signs in every DD visit drop the frame lock, with `ACQ_RETURNS` at 2 | two returns to FRAME with the lock regained, the third loss to TIMING with a reseed and one `return_limit` pulse, `STATUS` bit 17, irq_o two clocks later and `CNT_RETURN_LIMIT` 1 equal to the model, then one return and lock in the next attempt; seeds 1 to 4 pass at the test, small and large builds (BER 2.5e-4 to 7.2e-4 against 1.42e-3) | `make test-top-dd-returns` |
@@ -174,10 +174,10 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | Planted faults (deliberate test bugs, `dv/mutants/mutants.csv`) | 30 of 30: 27 killed, m05, m12 and m13 proved equivalent, none waived (m11's line is gone and m32 was drawn in its place) | `make mutants` |
 | Synthesis elaboration of the test, small and large builds | no errors and no warnings | `make elab` |
 | Synthesis, timing and area per unit and for the whole block | see `doc/implementation.rst` | `make synth` |
-| Whole block at 575 MHz, slow corner, by the synthesis layout estimate | small build +61 ps (3,679,220 cells, 570,646 µm², peak 10.8 GB) on the RTL with the shifted seed before the seed orientation; test build +36 ps on the RTL before this round, not run again | `make synth SYNTH_BUILD=small`, `make synth SYNTH_BUILD=test` |
+| Whole block at 575 MHz, slow corner, by the synthesis layout estimate | test build −13 ps on the current RTL under the 35 ps of setup uncertainty (1,575,100 cells, 245,633 µm², peak 5.8 GB), on the accumulator of the correlation in the ingress loops (see Known issues); small build +61 ps (3,679,220 cells, 570,646 µm², peak 10.8 GB) on the RTL with the shifted seed before the seed orientation and without the uncertainty | `make synth SYNTH_BUILD=test`, `make synth SYNTH_BUILD=small` |
 | Large build by unit at 575 MHz, slow corner, by the layout estimate, with port budgets written once in `syn/mkb.sdc` and read by the unit runs and the box model (outputs 30 %, inputs from another unit 60 %), 35 ps of setup uncertainty, a driving cell and a load on every port | current RTL: the top with nine boxes +5 ps; every unit, part and glue meets the clock (`mkb_ted` +0, `mkb_derotate` +1, `mkb_farrow` +2, `mkb_eq_adapt` +4, the `mkb_cpr` glue +4, the `mkb_mimo_eq` glue +5, the `mkb_cpr_phasor` glue +5, the `mkb_foe` glue +48 ps); 13,059,130 cells and 1,983,048 µm², 27 minutes (see Known issues) | `make synth SYNTH_BUILD=large` |
 | Real multipliers at the large build | equalizer 15,360, adaptation 4,549, ingress 3,332 and frequency offset 1,668 (each half-product of the split derotation counts as one) on the RTL before the shifted seed and seed orientation for the adaptation; carrier recovery 5,057 on the current RTL, each half of a product split to meet the clock counted as one (4,281 as whole products) | `make multipliers SYNTH_BUILD=large` |
-| Gate level: QPSK on the synthesized test-build netlist, stream port against the model's stream recorded by a passing RTL run | 23,668 of 23,668 clocks and 4,825 beats equal, BER 4.73e-4, on the netlist of the current RTL | `make gate-top-qpsk-cross` (outside CI) |
+| Gate level: QPSK on the synthesized test-build netlist, stream port against the model's stream recorded by a passing RTL run | 24,698 of 24,698 clocks and 4,819 beats equal, BER 4.67e-4, on the netlist of the current RTL | `make gate-top-qpsk-cross` (outside CI) |
 | Gate level: control outputs of the test-build netlist of the current RTL started from unknown values, in the last clock of reset and 218 clocks after it | tvalid, tlast, pready, pslverr, irq_o and the PLL word known, ID read as in the register map | `make gate-reset-x` (outside CI) |
 | Layout of each unit at the test build to the routed design, timed at the slow and fast corners under the constraints of `syn/mkb.sdc` (composed hold budgets, uncertainty, drive and load), and the routed netlist proved equal to the RTL | one `make pnr PNR_JOBS=3 PNR_CORES=2 PNR_FREE_GB=8` in 95 minutes on the current RTL, with hold repaired at both corners and again after the detailed route, and `mkb_cpr_alpha_table` laid out in the `mkb_cpr` glue: 45 of 45 pass, routed with no DRC violation and every routed netlist equivalent; worst setup slack +7.4 ps at WC (`mkb_eq_adapt_update`) and +220.8 ps at BC, worst hold slack +14.2 ps at WC and +5.4 ps at BC (`mkb_mimo_eq` glue); per unit in `doc/implementation.rst` | `make pnr` |
 
@@ -186,7 +186,6 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 This tree is not release 1.0. Every feature of the requirements is in the RTL and compared bit exact at the top level of every build, but the release gate does not hold, for these reasons, each detailed under Known issues:
 
 - The large build, the product, is synthesized by unit with port budgets that compose. Under the constraints' clock uncertainty the top with its nine boxes meets 575 MHz by 5 ps by the layout estimate, and every unit, part and glue meets it.
-- The gate-level runs were not repeated on this RTL.
 
 ## Known issues
 
