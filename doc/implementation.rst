@@ -207,15 +207,6 @@ the run itself.
      - +24
      - 111
      - +194
-   * - ``mkb_cpr_phasor``
-     - 1
-     - 620,704
-     - 112,355
-     - 89,860
-     - −496
-     - +5
-     - 141
-     - +26
    * - ``mkb_rst_sync``
      - 0
      - 5
@@ -360,6 +351,15 @@ the run itself.
      - +4
      - 131
      - +60
+   * - ``mkb_cpr_phasor``
+     - 1
+     - 620,704
+     - 112,355
+     - 89,860
+     - −496
+     - +5
+     - 141
+     - +26
    * - ``mkb_top``
      - 1
      - 425,884
@@ -377,11 +377,9 @@ carrier recovery and its phasor step. The rows come from one ``make synth
 SYNTH_BUILD=large`` on the current RTL under the constraints of `Ports of
 the units`_ and `Hold and clock uncertainty`_, whose 35 ps of setup
 uncertainty every path pays, on four threads. The whole hierarchy took
-27 minutes on a machine shared with simulations, each run waiting for 6 GB
-of free memory. The rows of ``mkb_cpr_normalize``, ``mkb_cpr_phasor``,
-``mkb_cpr`` and ``mkb_top`` come from their rules of the same make, run
-again once the phasor step had become a glue. The top with its nine boxes
-meets the clock by 5 ps, and every unit, part and glue meets the clock and
+37 minutes on a machine shared with simulations and layouts, each run
+waiting for 8 GB of free memory. The top with its nine boxes meets the clock
+by 5 ps, and every unit, part and glue meets the clock and
 its output budget.
 
 Built whole, ``mkb_ingress`` held 241,309 registers and its layout estimate
@@ -1830,14 +1828,14 @@ over the core. Slack is the worst of all paths in ps, from ports and the
 reset included. DRC counts the violations left by the detailed router.
 Time is the wall time of the layout and of the equivalence check.
 
-The rows come from one ``make pnr PNR_JOBS=3 PNR_CORES=2 PNR_FREE_GB=8``
-under the constraints above, which laid out all 45 units, parts and glues
-in 95 minutes on a machine shared with other jobs. Every unit is routed
-with no DRC violation or wiring fault, meets setup and hold at both
-corners, and its routed netlist is proved equal to its RTL. The worst
-setup slack is +7.4 ps at WC (``mkb_eq_adapt_update``) and +220.8 ps at BC
-(``mkb_eq_fir``), and the worst hold slack is +14.2 ps at WC (``mkb_nco``)
-and +5.4 ps at BC (the glue of ``mkb_mimo_eq``).
+The rows come from one ``make pnr PNR_JOBS=3 PNR_CORES=2 PNR_FREE_GB=6``
+on the current RTL under the constraints above, which laid out all 45
+units, parts and glues in 64 minutes on a machine shared with other jobs.
+Every unit is routed with no DRC violation or wiring fault, meets setup and
+hold at both corners, and its routed netlist is proved equal to its RTL. The
+worst setup slack is +16.6 ps at WC (``mkb_eq_adapt_update``) and +220.8 ps
+at BC (``mkb_eq_fir``), and the worst hold slack is +14.2 ps at WC
+(``mkb_nco``) and +5.0 ps at BC (``mkb_derotate``).
 
 .. list-table:: ``make pnr``
    :header-rows: 1
@@ -1854,19 +1852,19 @@ and +5.4 ps at BC (the glue of ``mkb_mimo_eq``).
      - Equivalence
      - Time, s
    * - ``mkb_acq``
-     - 1,215
+     - 1,210
      - 147
      - 53.9 %
-     - +257.7
-     - +46.5
-     - +604.3
-     - +18.1
+     - +246.9
+     - +42.9
+     - +655.5
+     - +16.9
      - 0
      - pass
-     - 120, 3
+     - 258, 4
    * - ``mkb_slip``
      - 5,558
-     - 729
+     - 730
      - 54.7 %
      - +150.8
      - +22.6
@@ -1874,7 +1872,7 @@ and +5.4 ps at BC (the glue of ``mkb_mimo_eq``).
      - +9.4
      - 0
      - pass
-     - 187, 6
+     - 221, 3
    * - ``mkb_gearbox``
      - 3,808
      - 528
@@ -1885,7 +1883,7 @@ and +5.4 ps at BC (the glue of ``mkb_mimo_eq``).
      - +12.4
      - 0
      - pass
-     - 202, 7
+     - 126, 4
    * - ``mkb_regs``
      - 9,665
      - 1,304
@@ -1896,7 +1894,7 @@ and +5.4 ps at BC (the glue of ``mkb_mimo_eq``).
      - +11.5
      - 0
      - pass
-     - 228, 17
+     - 146, 7
    * - ``mkb_capture``
      - 2,615
      - 5,971
@@ -1907,7 +1905,7 @@ and +5.4 ps at BC (the glue of ``mkb_mimo_eq``).
      - +18.9
      - 0
      - pass
-     - 188, 4
+     - 114, 3
    * - ``mkb_skid``
      - 8,746
      - 1,219
@@ -1918,18 +1916,18 @@ and +5.4 ps at BC (the glue of ``mkb_mimo_eq``).
      - +14.5
      - 0
      - pass
-     - 235, 39
+     - 121, 15
    * - ``mkb_ted``
-     - 15,983
-     - 2,217
+     - 16,827
+     - 2,354
      - 43.9 %
-     - +85.4
-     - +39.6
-     - +279.8
-     - +11.4
+     - +124.5
+     - +38.9
+     - +300.1
+     - +11.5
      - 0
      - pass
-     - 317, 106
+     - 139, 27
    * - ``mkb_demap``
      - 21,986
      - 3,082
@@ -1940,7 +1938,7 @@ and +5.4 ps at BC (the glue of ``mkb_mimo_eq``).
      - +12.8
      - 0
      - pass
-     - 224, 64
+     - 685, 142
    * - ``mkb_frame``
      - 31,263
      - 4,905
@@ -1951,7 +1949,7 @@ and +5.4 ps at BC (the glue of ``mkb_mimo_eq``).
      - +11.5
      - 0
      - pass
-     - 352, 69
+     - 163, 30
    * - ``mkb_monitor_accum``
      - 3,406
      - 476
@@ -1962,7 +1960,7 @@ and +5.4 ps at BC (the glue of ``mkb_mimo_eq``).
      - +10.3
      - 0
      - pass
-     - 203, 11
+     - 99, 5
    * - ``mkb_monitor_phase``
      - 37,570
      - 5,692
@@ -1973,7 +1971,7 @@ and +5.4 ps at BC (the glue of ``mkb_mimo_eq``).
      - +11.7
      - 0
      - pass
-     - 343, 124
+     - 412, 93
    * - ``mkb_serial_divide``
      - 1,183
      - 155
@@ -1984,10 +1982,10 @@ and +5.4 ps at BC (the glue of ``mkb_mimo_eq``).
      - +13.0
      - 0
      - pass
-     - 163, 5
+     - 78, 3
    * - ``mkb_foe_estimator``
      - 42,708
-     - 5,991
+     - 5,990
      - 43.3 %
      - +37.6
      - +44.6
@@ -1995,7 +1993,7 @@ and +5.4 ps at BC (the glue of ``mkb_mimo_eq``).
      - +11.0
      - 0
      - pass
-     - 338, 105
+     - 457, 59
    * - ``mkb_nco``
      - 2,887
      - 328
@@ -2006,18 +2004,18 @@ and +5.4 ps at BC (the glue of ``mkb_mimo_eq``).
      - +13.2
      - 0
      - pass
-     - 169, 15
+     - 84, 6
    * - ``mkb_derotate``
-     - 14,879
-     - 1,954
-     - 44.9 %
-     - +179.2
-     - +46.2
-     - +320.3
-     - +5.7
+     - 14,853
+     - 1,897
+     - 46.6 %
+     - +171.1
+     - +43.9
+     - +319.1
+     - +5.0
      - 0
      - pass
-     - 297, 56
+     - 124, 14
    * - ``mkb_ingress_deskew``
      - 1,851
      - 233
@@ -2028,10 +2026,10 @@ and +5.4 ps at BC (the glue of ``mkb_mimo_eq``).
      - +10.4
      - 0
      - pass
-     - 187, 5
+     - 81, 1
    * - ``mkb_farrow``
      - 12,601
-     - 1,841
+     - 1,840
      - 43.4 %
      - +95.3
      - +37.7
@@ -2039,18 +2037,18 @@ and +5.4 ps at BC (the glue of ``mkb_mimo_eq``).
      - +11.7
      - 0
      - pass
-     - 295, 34
+     - 103, 17
    * - ``mkb_ingress_dc``
-     - 2,081
-     - 254
-     - 55.6 %
-     - +123.7
-     - +19.7
-     - +312.8
-     - +20.2
+     - 2,016
+     - 255
+     - 55.8 %
+     - +106.3
+     - +15.9
+     - +303.5
+     - +13.6
      - 0
      - pass
-     - 174, 5
+     - 55, 2
    * - ``mkb_ingress_gain``
      - 15,055
      - 2,001
@@ -2061,18 +2059,18 @@ and +5.4 ps at BC (the glue of ``mkb_mimo_eq``).
      - +9.5
      - 0
      - pass
-     - 274, 44
+     - 182, 33
    * - ``mkb_ingress_loops``
-     - 8,231
-     - 1,213
+     - 8,147
+     - 1,206
      - 43.3 %
-     - +49.0
-     - +38.0
-     - +261.3
-     - +11.5
+     - +37.9
+     - +39.7
+     - +260.8
+     - +10.8
      - 0
      - pass
-     - 173, 12
+     - 73, 9
    * - ``mkb_ingress_los``
      - 5,442
      - 806
@@ -2083,7 +2081,7 @@ and +5.4 ps at BC (the glue of ``mkb_mimo_eq``).
      - +9.1
      - 0
      - pass
-     - 149, 10
+     - 60, 5
    * - ``mkb_eq_fir``
      - 37,204
      - 5,256
@@ -2094,10 +2092,10 @@ and +5.4 ps at BC (the glue of ``mkb_mimo_eq``).
      - +13.9
      - 0
      - pass
-     - 370, 71
+     - 152, 21
    * - ``mkb_eq_adapt_error``
      - 16,141
-     - 2,205
+     - 2,204
      - 45.3 %
      - +91.4
      - +23.0
@@ -2105,7 +2103,7 @@ and +5.4 ps at BC (the glue of ``mkb_mimo_eq``).
      - +8.9
      - 0
      - pass
-     - 218, 36
+     - 96, 13
    * - ``mkb_eq_adapt_power``
      - 4,752
      - 670
@@ -2116,7 +2114,7 @@ and +5.4 ps at BC (the glue of ``mkb_mimo_eq``).
      - +10.6
      - 0
      - pass
-     - 170, 81
+     - 68, 29
    * - ``mkb_eq_adapt_dd``
      - 39,461
      - 5,415
@@ -2127,7 +2125,7 @@ and +5.4 ps at BC (the glue of ``mkb_mimo_eq``).
      - +10.9
      - 0
      - pass
-     - 449, 235
+     - 502, 286
    * - ``mkb_eq_guard``
      - 11,911
      - 1,720
@@ -2138,7 +2136,7 @@ and +5.4 ps at BC (the glue of ``mkb_mimo_eq``).
      - +11.5
      - 0
      - pass
-     - 201, 18
+     - 75, 8
    * - ``mkb_eq_delay_line``
      - 10,075
      - 3,440
@@ -2149,7 +2147,7 @@ and +5.4 ps at BC (the glue of ``mkb_mimo_eq``).
      - +27.5
      - 0
      - pass
-     - 220, 3
+     - 76, 2
    * - ``mkb_eq_adapt_grad``
      - 49,626
      - 6,879
@@ -2160,18 +2158,18 @@ and +5.4 ps at BC (the glue of ``mkb_mimo_eq``).
      - +16.7
      - 0
      - pass
-     - 479, 92
+     - 367, 56
    * - ``mkb_eq_adapt_update``
-     - 56,956
-     - 7,677
-     - 44.7 %
-     - +7.4
-     - +48.1
-     - +247.5
-     - +14.0
+     - 62,516
+     - 8,159
+     - 46.6 %
+     - +16.6
+     - +47.4
+     - +248.4
+     - +13.0
      - 0
      - pass
-     - 522, 114
+     - 884, 257
    * - ``mkb_cpr_terms``
      - 18,973
      - 2,640
@@ -2182,7 +2180,7 @@ and +5.4 ps at BC (the glue of ``mkb_mimo_eq``).
      - +11.6
      - 0
      - pass
-     - 266, 70
+     - 107, 23
    * - ``mkb_cpr_scan``
      - 10,375
      - 1,426
@@ -2193,7 +2191,7 @@ and +5.4 ps at BC (the glue of ``mkb_mimo_eq``).
      - +7.6
      - 0
      - pass
-     - 199, 34
+     - 81, 11
    * - ``mkb_cpr_recursion``
      - 11,725
      - 1,595
@@ -2204,40 +2202,40 @@ and +5.4 ps at BC (the glue of ``mkb_mimo_eq``).
      - +8.0
      - 0
      - pass
-     - 272, 26
+     - 88, 6
    * - ``mkb_cpr_relative``
-     - 20,209
-     - 2,884
-     - 42.7 %
-     - +126.3
-     - +40.4
-     - +299.8
+     - 20,450
+     - 2,942
+     - 42.5 %
+     - +120.9
+     - +38.8
+     - +302.3
+     - +10.7
+     - 0
+     - pass
+     - 104, 19
+   * - ``mkb_cpr_normalize``
+     - 6,089
+     - 844
+     - 43.3 %
+     - +141.2
+     - +40.2
+     - +313.3
      - +10.9
      - 0
      - pass
-     - 316, 44
-   * - ``mkb_cpr_normalize``
-     - 5,798
-     - 805
-     - 43.4 %
-     - +104.4
-     - +37.6
-     - +295.0
-     - +10.8
-     - 0
-     - pass
-     - 217, 18
+     - 72, 5
    * - ``mkb_cpr_hold``
-     - 1,068
-     - 118
-     - 74.6 %
-     - +137.1
-     - +32.8
-     - +319.9
-     - +11.3
+     - 1,100
+     - 117
+     - 74.0 %
+     - +143.8
+     - +38.9
+     - +323.4
+     - +14.4
      - 0
      - pass
-     - 104, 2
+     - 56, 2
    * - ``mkb_cpr_unwrap``
      - 313
      - 40
@@ -2248,7 +2246,7 @@ and +5.4 ps at BC (the glue of ``mkb_mimo_eq``).
      - +15.1
      - 0
      - pass
-     - 89, 2
+     - 53, 1
    * - ``mkb_cpr_fourth``
      - 11,591
      - 1,461
@@ -2259,7 +2257,7 @@ and +5.4 ps at BC (the glue of ``mkb_mimo_eq``).
      - +9.0
      - 0
      - pass
-     - 121, 11
+     - 73, 8
    * - ``mkb_cpr_tentative``
      - 58,020
      - 8,169
@@ -2270,73 +2268,73 @@ and +5.4 ps at BC (the glue of ``mkb_mimo_eq``).
      - +11.0
      - 0
      - pass
-     - 398, 236
+     - 1088, 136
    * - ``mkb_cpr_phasor``
-     - 91,007
-     - 12,523
-     - 43.8 %
-     - +65.8
-     - +37.8
-     - +260.8
-     - +10.4
+     - 94,576
+     - 13,080
+     - 43.5 %
+     - +79.5
+     - +37.6
+     - +267.7
+     - +10.8
      - 0
      - pass
-     - 762, 163
+     - 906, 135
    * - ``mkb_monitor``
-     - 9,857
-     - 1,378
-     - 49.6 %
-     - +130.5
-     - +28.1
-     - +496.4
-     - +8.6
+     - 9,808
+     - 1,377
+     - 49.5 %
+     - +183.9
+     - +26.5
+     - +522.8
+     - +8.3
      - 0
      - pass
-     - 105, 8
+     - 57, 4
    * - ``mkb_foe``
-     - 7,496
-     - 1,037
-     - 57.6 %
-     - +710.5
-     - +22.1
-     - +776.3
+     - 9,639
+     - 1,287
+     - 56.7 %
+     - +293.3
+     - +21.4
+     - +711.1
      - +6.4
      - 0
      - pass
-     - 87, 5
+     - 57, 3
    * - ``mkb_ingress``
-     - 4,579
-     - 629
-     - 61.9 %
-     - +273.9
-     - +17.3
-     - +709.6
-     - +8.6
+     - 4,547
+     - 628
+     - 61.8 %
+     - +266.7
+     - +17.4
+     - +740.8
+     - +9.4
      - 0
      - pass
-     - 87, 6
+     - 54, 3
    * - ``mkb_mimo_eq``
-     - 20,654
-     - 2,870
-     - 53.8 %
-     - +852.4
-     - +17.3
-     - +1009.6
-     - +5.4
+     - 20,544
+     - 2,889
+     - 54.2 %
+     - +831.3
+     - +23.8
+     - +1001.4
+     - +7.1
      - 0
      - pass
-     - 164, 11
+     - 82, 7
    * - ``mkb_eq_adapt``
-     - 60,925
-     - 8,427
-     - 46.5 %
-     - +136.7
-     - +37.9
-     - +511.2
-     - +9.7
+     - 68,908
+     - 9,664
+     - 46.1 %
+     - +162.1
+     - +37.5
+     - +442.4
+     - +10.7
      - 0
      - pass
-     - 309, 66
+     - 194, 61
    * - ``mkb_cpr``
      - 28,441
      - 5,799
@@ -2347,7 +2345,7 @@ and +5.4 ps at BC (the glue of ``mkb_mimo_eq``).
      - +9.3
      - 0
      - pass
-     - 168, 40
+     - 101, 27
 
 The glue of ``mkb_eq_adapt`` (its ports with those of its parts) and of
 ``mkb_mimo_eq`` stopped at pin placement on every second track, and they

@@ -179,7 +179,7 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | Real multipliers at the large build | equalizer 15,360, adaptation 4,549, ingress 3,332 and frequency offset 1,668 (each half-product of the split derotation counts as one) on the RTL before the shifted seed and seed orientation for the adaptation; carrier recovery 5,057 on the current RTL, each half of a product split to meet the clock counted as one (4,281 as whole products) | `make multipliers SYNTH_BUILD=large` |
 | Gate level: QPSK on the synthesized test-build netlist, stream port against the model's stream recorded by a passing RTL run | 24,698 of 24,698 clocks and 4,819 beats equal, BER 4.67e-4, on the netlist of the current RTL | `make gate-top-qpsk-cross` (outside CI) |
 | Gate level: control outputs of the test-build netlist of the current RTL started from unknown values, in the last clock of reset and 218 clocks after it | tvalid, tlast, pready, pslverr, irq_o and the PLL word known, ID read as in the register map | `make gate-reset-x` (outside CI) |
-| Layout of each unit at the test build to the routed design, timed at the slow and fast corners under the constraints of `syn/mkb.sdc` (composed hold budgets, uncertainty, drive and load), and the routed netlist proved equal to the RTL | one `make pnr PNR_JOBS=3 PNR_CORES=2 PNR_FREE_GB=8` in 95 minutes on the current RTL, with hold repaired at both corners and again after the detailed route, and `mkb_cpr_alpha_table` laid out in the `mkb_cpr` glue: 45 of 45 pass, routed with no DRC violation and every routed netlist equivalent; worst setup slack +7.4 ps at WC (`mkb_eq_adapt_update`) and +220.8 ps at BC, worst hold slack +14.2 ps at WC and +5.4 ps at BC (`mkb_mimo_eq` glue); per unit in `doc/implementation.rst` | `make pnr` |
+| Layout of each unit at the test build to the routed design, timed at the slow and fast corners under the constraints of `syn/mkb.sdc` (composed hold budgets, uncertainty, drive and load), and the routed netlist proved equal to the RTL | one `make pnr PNR_JOBS=3 PNR_CORES=2 PNR_FREE_GB=6` in 64 minutes on the current RTL, with hold repaired at both corners and again after the detailed route, and `mkb_cpr_alpha_table` laid out in the `mkb_cpr` glue: 45 of 45 pass, routed with no DRC violation and every routed netlist equivalent; worst setup slack +16.6 ps at WC (`mkb_eq_adapt_update`) and +220.8 ps at BC, worst hold slack +14.2 ps at WC (`mkb_nco`) and +5.0 ps at BC (`mkb_derotate`); per unit in `doc/implementation.rst` | `make pnr` |
 
 ## Release status
 
@@ -192,9 +192,12 @@ This tree is not release 1.0. Every feature of the requirements is in the RTL an
 Tests that fail today stay in `make test` and are listed here; the test runner reports them as known failures.
 
 - Timing at 575 MHz by the synthesis layout estimate (implementation chapter, Units at the large build). The large build is synthesized by unit in one `make synth SYNTH_BUILD=large`, because a flat run does not fit in the machine's 24 GiB: every unit and part alone, the ingress, equalizer, frequency-offset, carrier recovery and phasor step glues with their parts as boxes, and the top with nine units as boxes, each port with one budget written in `syn/mkb.sdc`, under 35 ps of setup uncertainty. On the current RTL the top meets by 5 ps and every run meets. `mkb_cpr_phasor` built whole missed by 7 ps on its outputs, because the estimate set its clock tree at 299 ps for 238,183 registers, so it is synthesized as a glue with its 128 normalizations as boxes, which meets by 5 ps with its outputs 26 ps inside their budget. Several runs meet by 0 to 5 ps (`mkb_ted`, `mkb_derotate`, `mkb_farrow`, `mkb_eq_adapt`, `mkb_mimo_eq`), within the estimate's spread between runs. The whole small build met by 61 ps (`make synth SYNTH_BUILD=small`, peak 10.8 GB) on an earlier RTL without the uncertainty and was not run again; `mkb_foe` alone at the small build, built whole, misses by 82 ps by the same whole-unit wire estimate that the large build avoids by its parts.
-- Layout at the test build (`make pnr`) under the composed hold budgets (output minimum delay −117 ps against an input credit of +87 ps), 35 ps of setup and 15 ps of hold uncertainty, a driving cell and a load: all 45 units, parts and glues pass at both corners (worst hold slack +5.4 ps at BC). The layout is made unit by unit at the test build only, and the 30 ps of skew between separately built clock trees that the hold budgets allow is a requirement on the top's clock distribution, which no layout of a whole build checks.
+- Layout at the test build (`make pnr`) under the composed hold budgets (output minimum delay −117 ps against an input credit of +87 ps), 35 ps of setup and 15 ps of hold uncertainty, a driving cell and a load: all 45 units, parts and glues pass at both corners (worst hold slack +5.0 ps at BC). The layout is made unit by unit at the test build only, and the 30 ps of skew between separately built clock trees that the hold budgets allow is a requirement on the top's clock distribution, which no layout of a whole build checks.
 - At the large build the frequency-offset step leaves the offset by up to about 1,060 NCO units at the entry to DD and returns over 8 to 12 superframes of LOCKED. Traces of `test-top-dd-settle` (seeds 1 to 4) show the error following the equalizer's error power, and the same step with the taps frozen in the offset probe: the estimator's terms are taken while the equalizer is still converging, and the residual intersymbol interference and crosstalk bias them, while the average's time constant is 16,384 symbols (about 3.9 superframes). No bit error or lock loss has been traced to it. Restarting the average at the entry to DD or LOCKED would drop the biased terms, but was not tried.
 - The seed orientation is chosen from fourth moments over squared power, summed over TIMING on 4 lanes at the test and small builds and 16 at the large build. With the fourth moments alone, over 150 unitary channels per build, it took the channel's best orientation 137 to 139 times and never left an output within 0.148 of an equal split, and every channel locked in its first attempt, but the block's estimate was noisier than an ideal float simulation of the same statistic (at 4 lanes at the large build one channel took an orientation 0.059 from an equal split), which has not been traced. The 150-channel runs were not repeated with the comparison at equal power. `test-eq-adapt-large` (outside CI) is bit exact but fails its stimulus check, because 50,000 clocks give only two tone checks and no halving of the offset sum.
+- The whole test build, synthesized flat (`make synth SYNTH_BUILD=test`), misses 575 MHz by 13 ps by the layout estimate under the 35 ps of setup uncertainty, on the 32-bit accumulator of the correlation in the ingress loops, whose reset now also takes the restart in LOS. The same logic meets the clock in the large build's ingress glue (+8 ps) and in the layout of the loops at the test build (implementation chapter).
+- The output register of the held flag of `mkb_cpr_phasor` has no asynchronous reset, because a register with one leaves too late for the output budget at the large build. The clear of the part, which the glue holds high throughout a reset, zeroes it (carrier recovery chapter, Reset), so it departs from the house rule that control state is reset asynchronously.
+- The adaptation's rewrite is decoded once, in the glue, from the write select, and an assertion in the update part compares it with the write select. The adaptation unit testbench does not reach a guard judgement on a due and unfrozen block, so a decode without its guard term still passes it (the row-swap term is caught). The same testbench packs the command word by bit positions of its own, which a field added to the command type moves.
 - Early losses (a LOCKED visit whose first pilot window fails) are counted in `CNT_EARLY_LOSSES`, and the cycle through the seed orientations that a channel would make if every orientation failed its first window has no bound across attempts (acquisition chapter). A slip count in the first window was tried as a second early-loss test and removed, because at 15 dB with σp² 1e-3 a separated 16-QAM channel slips as often as a mixed one at 18 dB.
 - The carrier recovery unit testbench at 64 lanes (`make cpr-unit CPR_LANES=64`, outside CI) passes 32 of 33 cases on the current RTL, every one bit exact. The grid case at α 0.9, L 1 fails its own sensitivity check: a weight one power too high is caught in 48.9 % of V(k) against 90 %, because at 64 lanes the table part of the tolerance is about 0.35 times the mean term. The design's largest error is 0.014 of the tolerance. A tighter tolerance would have to be derived from the carrier recovery chapter's Accuracy section.
 - The slip unit's enable, written under traffic, was seen to take effect one clock later in the design than in the model in a planted run of the slip test; the slip chapter does not say which clock's enable applies to a beat, and no test writes it under traffic.
