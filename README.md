@@ -98,7 +98,7 @@ and multiply driven nets). `make test` runs the test suite alone, and a
 test named under Known issues below counts as a known failure.
 `.ci/run` installs what it needs, with its Python packages in a virtual
 environment of its own, and calls `make ci`. On a clean clone of this tree it
-took 2,594 s (43 minutes) on an 8-core machine shared with layout, synthesis and simulation jobs, and failed only on the mutant whose line is gone, which has since been replaced and killed (`make elab` was then run alone and passes);
+passed in 2,763 s (46 minutes) on an 8-core machine shared with layout, synthesis and simulation jobs, and it needs a few GB of free disk for its build folders;
 the coverage model of the top level builds in about two minutes. `make synth`, `make pnr`,
 `make foe-settling`, `make ted-pull-in`, `make ted-acquire`, the gate-level runs
 (`make gate-top-qpsk-cross`, `make gate-reset-x`) and the top-level cases
@@ -183,9 +183,7 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 
 ## Release status
 
-This tree is not release 1.0. Every feature of the requirements is in the RTL and compared bit exact at the top level of every build, but the release gate does not hold, for these reasons, each detailed under Known issues:
-
-- The large build, the product, is synthesized by unit with port budgets that compose. Under the constraints' clock uncertainty the top with its nine boxes meets 575 MHz by 5 ps by the layout estimate, and every unit, part and glue meets it.
+The release gate of the requirements holds on this tree, as measured by the rows above: every feature is in the RTL and compared bit exact at the top level of every build; `make pnr` lays out all 45 units, parts and glues at the test build with no DRC violation, no negative setup or hold slack at either corner and every routed netlist proved equal to its RTL; the synthesized test-build netlist passes `make gate-top-qpsk-cross` and leaves reset with every control output known (`make gate-reset-x`); the large build, the product, is synthesized by unit with port budgets that compose and meets 575 MHz by the layout estimate in every run (`make synth SYNTH_BUILD=large`); and at the large build the 103 top-level runs of the current RTL (twenty cases on seeds 1 to 4 and the rest on seed 1) all pass. The items under Known issues remain open and none of them is a known data corruption or hang. Among them, the whole test build synthesized flat misses by 13 ps by the layout estimate, the small build was not synthesized again on this RTL, and the frequency-offset step leaves its value for some superframes after DD at the large build.
 
 ## Known issues
 
