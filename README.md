@@ -170,7 +170,7 @@ All figures are from the test build (4 lanes) and seed 1 unless a build or seed 
 | Capture read-back: a `CAPTURE_DATA` read during a fill answers PSLVERR and 0; a read without error returns the word last written before its setup phase | proved by k-induction (k = 3) with the register file at the three build sizes | `make formal-capture` |
 | Acquisition progress: a state with a nonzero timeout L is left within L + 1 clocks outside manual mode, LOS when `los` falls, with guard events and returns from DD taken in: at most `ACQ_GUARD` accepted restarts and `ACQ_RETURNS` returns from DD to FRAME per attempt, CMA left within (`ACQ_GUARD` + 1)·(L + 1) clocks, one `guard_limit` pulse on the first refused event and one `return_limit` pulse when the returns run out | proved by k-induction (k = 3) for any inputs and settings at the lane counts of the three builds. The bound on a whole attempt outside LOCKED (acquisition chapter, Attempt bound) is checked in simulation only, by the row below | `make formal-acq` |
 | The four proofs' properties as concurrent assertions on random traffic, 200,000 clocks, with commits under HOLD, bursts of guard events and losses of frame lock in DD, and every attempt against the attempt bound | pass on seed 1 in Verilator and in the second simulator (Verilator: 7 returns from DD, one `return_limit` pulse and 184 attempts checked against the bound; second simulator: 8 returns, one pulse, 269 attempts) | `make test-control-props`, `make test-control-props-4state` |
-| Coverage of the RTL lines, branches and cover points by the test suite, two exclusions with their reasons in `dv/coverage.exclude` | lines 98.3 %, branches 95.2 %, cover points 21 of 21, against 90 %; the whole suite of 61 tests passes with no known failure | `make coverage` |
+| Coverage of the RTL lines, branches and cover points by the test suite, two exclusions with their reasons in `dv/coverage.exclude` | lines 98.2 %, branches 95.1 %, cover points 21 of 21, against 90 %; the whole suite of 61 tests passes with no known failure | `make coverage` |
 | Planted faults (deliberate test bugs, `dv/mutants/mutants.csv`) | 30 of 30: 27 killed, m05, m12 and m13 proved equivalent, none waived (m11's line is gone and m32 was drawn in its place) | `make mutants` |
 | Synthesis elaboration of the test, small and large builds | no errors and no warnings | `make elab` |
 | Synthesis, timing and area per unit and for the whole block | see `doc/implementation.rst` | `make synth` |
